@@ -1,0 +1,33 @@
+// AXI4-Lite channel set
+
+interface mz_axil_if #(
+    parameter int unsigned AddrW = 12,
+    parameter int unsigned DataW = 32
+);
+  logic [AddrW-1:0] awaddr;
+  logic awvalid;
+  logic awready;
+  logic [DataW-1:0] wdata;
+  logic [DataW/8-1:0] wstrb;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [AddrW-1:0] araddr;
+  logic arvalid;
+  logic arready;
+  logic [DataW-1:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready;
+
+  modport slv(
+      input awaddr, input awvalid, output awready, input wdata, input wstrb, input wvalid,
+      output wready, output bresp, output bvalid, input bready, input araddr, input arvalid,
+      output arready, output rdata, output rresp, output rvalid, input rready);
+  modport mst(
+      output awaddr, output awvalid, input awready, output wdata, output wstrb, output wvalid,
+      input wready, input bresp, input bvalid, output bready, output araddr, output arvalid,
+      input arready, input rdata, input rresp, input rvalid, output rready);
+endinterface

@@ -1,0 +1,30 @@
+// Ordered trigger hits to the session table
+
+interface mz_hit_if;
+  import mz_pkg::*;
+
+  logic valid;
+  logic ready;
+  trg_t trg;
+  tmpl_t tmpl;
+  sid_t sid;
+  gen_t gen;
+  spec_e spec;
+  ctr_mask_t ctr_mask;
+  tick_t tick;
+  logic tick_first;
+  logic tick_last;
+  // Refusals decided in the trigger unit (rate, kill, session)
+  logic refuse;
+  refuse_reason_e reason;
+
+  modport src(
+      output valid, output trg, output tmpl, output sid, output gen, output spec, output ctr_mask,
+      output tick, output tick_first, output tick_last, output refuse, output reason, input ready);
+  modport dst(
+      input valid, input trg, input tmpl, input sid, input gen, input spec, input ctr_mask,
+      input tick, input tick_first, input tick_last, input refuse, input reason, output ready);
+  modport mon(
+      input valid, input trg, input tmpl, input sid, input gen, input spec, input ctr_mask,
+      input tick, input tick_first, input tick_last, input refuse, input reason, input ready);
+endinterface

@@ -1,0 +1,69 @@
+// Frame jobs from the session table to the frame builder, and the
+// speculation verdict for the frame in flight
+
+interface mz_job_if;
+  import mz_pkg::*;
+
+  logic valid;
+  logic ready;
+  job_id_t id;
+  job_kind_e kind;
+  sid_t sid;
+  mode_e mode;
+
+  // Header fields
+  logic [47:0] dst_mac;
+  logic [47:0] src_mac;
+  logic vlan_en;
+  logic [15:0] vlan_tci;
+  logic [31:0] src_ip;
+  logic [31:0] dst_ip;
+  logic [7:0] ip_ttl;
+  logic [7:0] ip_tos;
+  logic [15:0] ip_id;
+  logic [15:0] src_port;
+  logic [15:0] dst_port;
+  seq_t seq;
+  seq_t ack;
+  logic [7:0] tcp_flags;
+  logic [15:0] wnd;
+  logic ts_en;
+  logic [31:0] tsval;
+  logic [31:0] tsecr;
+  logic [15:0] pay_len;
+
+  // Fire
+  spec_e spec;
+  trg_t trg;
+  tmpl_t tmpl;
+  tick_t tick;
+  ctr_ahead_t ctr_ahead;
+  rec_t rec_seq;
+
+  // Host segment, raw frame and resend sources
+  logic [HbufAddrW-1:0] hbuf_offset;
+  logic [3:0] rtx_slot;
+  logic [15:0] pay_sum;
+
+  // Verdict for a speculative frame, due before its checksum beat
+  logic go_valid;
+  job_id_t go_id;
+  logic go_ok;
+  refuse_reason_e go_reason;
+
+  modport src(
+      output valid, output id, output kind, output sid, output mode, output dst_mac, output src_mac,
+      output vlan_en, output vlan_tci, output src_ip, output dst_ip, output ip_ttl, output ip_tos,
+      output ip_id, output src_port, output dst_port, output seq, output ack, output tcp_flags,
+      output wnd, output ts_en, output tsval, output tsecr, output pay_len, output spec, output trg,
+      output tmpl, output tick, output ctr_ahead, output rec_seq, output hbuf_offset,
+      output rtx_slot, output pay_sum, output go_valid, output go_id, output go_ok,
+      output go_reason, input ready);
+  modport dst(
+      input valid, input id, input kind, input sid, input mode, input dst_mac, input src_mac,
+      input vlan_en, input vlan_tci, input src_ip, input dst_ip, input ip_ttl, input ip_tos,
+      input ip_id, input src_port, input dst_port, input seq, input ack, input tcp_flags,
+      input wnd, input ts_en, input tsval, input tsecr, input pay_len, input spec, input trg,
+      input tmpl, input tick, input ctr_ahead, input rec_seq, input hbuf_offset, input rtx_slot,
+      input pay_sum, input go_valid, input go_id, input go_ok, input go_reason, output ready);
+endinterface

@@ -1,0 +1,25 @@
+// Payload copy of each sent segment into the ring writer
+
+interface mz_ring_wr_if;
+  import mz_pkg::*;
+
+  logic valid;
+  logic ready;
+  logic first;
+  sid_t sid;
+  seq_t seq;
+  logic [15:0] len;
+  logic [MacDataW-1:0] data;
+  logic [MacDataW/8-1:0] keep;
+  logic last;
+  // Free bytes outside the fire reserve, and the reserve itself
+  logic [15:0] room_bulk;
+  logic room_fire;
+
+  modport src(
+      output valid, output first, output sid, output seq, output len, output data, output keep,
+      output last, input ready, input room_bulk, input room_fire);
+  modport dst(
+      input valid, input first, input sid, input seq, input len, input data, input keep,
+      input last, output ready, output room_bulk, output room_fire);
+endinterface

@@ -1,0 +1,23 @@
+// Timer and congestion requests to the session table
+
+interface mz_tmr_req_if;
+  import mz_pkg::*;
+
+  logic valid;
+  logic ready;
+  sid_t sid;
+  tmr_req_e kind;
+  handback_reason_e reason;
+
+  // Congestion window updates
+  logic cwnd_valid;
+  sid_t cwnd_sid;
+  logic [31:0] cwnd;
+
+  modport src(
+      output valid, output sid, output kind, output reason, output cwnd_valid, output cwnd_sid,
+      output cwnd, input ready);
+  modport dst(
+      input valid, input sid, input kind, input reason, input cwnd_valid, input cwnd_sid,
+      input cwnd, output ready);
+endinterface

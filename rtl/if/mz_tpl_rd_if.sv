@@ -1,0 +1,38 @@
+// Patched template payload for a fire, from the template unit to the frame builder
+
+interface mz_tpl_rd_if;
+  import mz_pkg::*;
+
+  // Request
+  logic req_valid;
+  logic req_ready;
+  tmpl_t req_tmpl;
+  sid_t req_sid;
+  tick_t req_tick;
+  ctr_ahead_t req_ctr_ahead;
+  ptp_t req_time;
+
+  // Length, plaintext payload sum and counter use, ahead of the data
+  logic info_valid;
+  logic [TmplLenW-1:0] info_len;
+  logic [15:0] info_sum;
+  ctr_mask_t info_ctr_mask;
+
+  // Patched plaintext, payload byte 0 in lane 0
+  logic data_valid;
+  logic data_ready;
+  logic [MacDataW-1:0] data;
+  logic [MacDataW/8-1:0] keep;
+  logic last;
+
+  modport src(
+      input req_valid, input req_tmpl, input req_sid, input req_tick, input req_ctr_ahead,
+      input req_time, output req_ready, output info_valid, output info_len, output info_sum,
+      output info_ctr_mask, output data_valid, output data, output keep, output last,
+      input data_ready);
+  modport dst(
+      output req_valid, output req_tmpl, output req_sid, output req_tick, output req_ctr_ahead,
+      output req_time, input req_ready, input info_valid, input info_len, input info_sum,
+      input info_ctr_mask, input data_valid, input data, input keep, input last,
+      output data_ready);
+endinterface
