@@ -1,0 +1,15 @@
+// Per-session ring state from the ring manager to the session table
+
+interface mz_ring_stat_if;
+  import mz_pkg::*;
+
+  // A segment descriptor is free for each session
+  logic [CfgSessions-1:0] desc_avail;
+  // Highest sequence number whose ring write has been acknowledged by DDR
+  logic wt_valid;
+  sid_t wt_sid;
+  seq_t wt_seq;
+
+  modport src(output desc_avail, output wt_valid, output wt_sid, output wt_seq);
+  modport dst(input desc_avail, input wt_valid, input wt_sid, input wt_seq);
+endinterface
