@@ -7,9 +7,10 @@ interface mz_bind_if;
   tmpl_t tmpl;
   sid_t sid;
   ctr_mask_t ctr_mask;
+  logic [TmplLenW-1:0] len;
   // Armed triggers plus reserved fires not yet reported, per template
   logic [CfgTemplates-1:0] tmpl_busy;
 
-  modport src(output valid, output tmpl, output sid, output ctr_mask, input tmpl_busy);
-  modport dst(input valid, input tmpl, input sid, input ctr_mask, output tmpl_busy);
+  modport src(output valid, output tmpl, output sid, output ctr_mask, output len, input tmpl_busy);
+  modport dst(input valid, input tmpl, input sid, input ctr_mask, input len, output tmpl_busy);
 endinterface

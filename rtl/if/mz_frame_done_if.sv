@@ -18,13 +18,14 @@ interface mz_frame_done_if;
   logic [15:0] pay_sum;
   ctr_mask_t ctr_mask;
   ptp_t time_first_beat;
+  logic [47:0] tod_bcd;
 
   modport src(
       output pass_valid, output pass_id, output valid, output id, output kind, output sid,
       output committed, output seq, output pay_len, output pay_sum, output ctr_mask,
-      output time_first_beat);
+      output time_first_beat, output tod_bcd);
   modport dst(
       input pass_valid, input pass_id, input valid, input id, input kind, input sid,
       input committed, input seq, input pay_len, input pay_sum, input ctr_mask,
-      input time_first_beat);
+      input time_first_beat, input tod_bcd);
 endinterface

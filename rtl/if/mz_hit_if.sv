@@ -11,6 +11,7 @@ interface mz_hit_if;
   gen_t gen;
   spec_e spec;
   ctr_mask_t ctr_mask;
+  logic [TmplLenW-1:0] tmpl_len;
   tick_t tick;
   logic tick_first;
   logic tick_last;
@@ -20,11 +21,13 @@ interface mz_hit_if;
 
   modport src(
       output valid, output trg, output tmpl, output sid, output gen, output spec, output ctr_mask,
-      output tick, output tick_first, output tick_last, output refuse, output reason, input ready);
+      output tmpl_len, output tick, output tick_first, output tick_last, output refuse, output reason, input ready);
   modport dst(
       input valid, input trg, input tmpl, input sid, input gen, input spec, input ctr_mask,
-      input tick, input tick_first, input tick_last, input refuse, input reason, output ready);
+      input tmpl_len, input tick, input tick_first, input tick_last, input refuse, input reason,
+      output ready);
   modport mon(
       input valid, input trg, input tmpl, input sid, input gen, input spec, input ctr_mask,
-      input tick, input tick_first, input tick_last, input refuse, input reason, input ready);
+      input tmpl_len, input tick, input tick_first, input tick_last, input refuse, input reason,
+      input ready);
 endinterface

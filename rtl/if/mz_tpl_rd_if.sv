@@ -17,6 +17,7 @@ interface mz_tpl_rd_if;
   logic [TmplLenW-1:0] info_len;
   logic [15:0] info_sum;
   ctr_mask_t info_ctr_mask;
+  logic [47:0] info_tod_bcd;
 
   // Patched plaintext, payload byte 0 in lane 0
   logic data_valid;
@@ -28,11 +29,11 @@ interface mz_tpl_rd_if;
   modport src(
       input req_valid, input req_tmpl, input req_sid, input req_tick, input req_ctr_ahead,
       input req_time, output req_ready, output info_valid, output info_len, output info_sum,
-      output info_ctr_mask, output data_valid, output data, output keep, output last,
+      output info_ctr_mask, output info_tod_bcd, output data_valid, output data, output keep, output last,
       input data_ready);
   modport dst(
       output req_valid, output req_tmpl, output req_sid, output req_tick, output req_ctr_ahead,
       output req_time, input req_ready, input info_valid, input info_len, input info_sum,
-      input info_ctr_mask, input data_valid, input data, input keep, input last,
+      input info_ctr_mask, input info_tod_bcd, input data_valid, input data, input keep, input last,
       output data_ready);
 endinterface

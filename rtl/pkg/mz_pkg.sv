@@ -432,10 +432,9 @@ package mz_pkg;
     evt_type_e etype;
   } evt_fired_b0_t;
 
+  // tod_bcd is the time of day written into BCD time fields, HHMMSSuuuuuu
   typedef struct packed {
-    logic [15:0] reserved;
-    logic [15:0] len;
-    logic [15:0] ip_id;
+    logic [47:0] tod_bcd;
     ptp_t time_first_beat;
   } evt_fired_b1_t;
 
