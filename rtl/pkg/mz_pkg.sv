@@ -245,14 +245,14 @@ package mz_pkg;
 
   typedef struct packed {
     logic [7:0] arg;
-    logic [2:0] reserved;
+    logic [6:0] reserved;
     patch_kind_e kind;
     logic [4:0] width;
     logic [7:0] offset;
   } patch_desc_t;
 
   typedef struct packed {
-    logic [15:0] reserved;
+    logic [23:0] reserved;
     logic [HbufAddrW-1:0] hbuf_offset;
     logic [3:0] reserved_b;
     logic [3:0] npatch;
@@ -283,6 +283,7 @@ package mz_pkg;
   } spec_e;
 
   typedef struct packed {
+    logic [7:0] reserved_e;
     logic [InstrW-1:0] instr;
     logic [7:0] reserved;
     logic [FiresW-1:0] fires;
@@ -421,8 +422,7 @@ package mz_pkg;
   // FIRED, two beats
   typedef struct packed {
     rec_t rec;
-    seq_t seq;
-    logic [2:0] reserved;
+    logic [14:0] reserved;
     tmpl_t tmpl;
     logic [3:0] reserved_b;
     trg_t trg;
@@ -432,15 +432,15 @@ package mz_pkg;
     evt_type_e etype;
   } evt_fired_b0_t;
 
-  // tod_bcd is the time of day written into BCD time fields, HHMMSSuuuuuu
   typedef struct packed {
-    logic [47:0] tod_bcd;
+    logic [15:0] len;
+    seq_t seq;
     ptp_t time_first_beat;
   } evt_fired_b1_t;
 
   // REFUSED, one beat
   typedef struct packed {
-    logic [63:0] reserved;
+    logic [71:0] reserved;
     logic [2:0] reserved_b;
     tmpl_t tmpl;
     logic [3:0] reserved_c;
@@ -455,7 +455,7 @@ package mz_pkg;
   // RX and RX_RAW: one head beat, then the payload or whole frame in
   // ceil(len/16) beats with tkeep on the last one
   typedef struct packed {
-    logic [31:0] reserved;
+    logic [47:0] reserved;
     seq_t seq;
     logic [15:0] len;
     logic [7:0] flags;
