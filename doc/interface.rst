@@ -1,0 +1,769 @@
+===========================
+Mainz-TOE interface guide
+===========================
+
+Mainz-TOE is a TCP order-entry engine for one 25 Gb/s Ethernet port. Your host software opens each TCP (and, where used, TLS 1.3) connection itself, then installs the session into the engine. From then on the engine owns the session's send path. It matches a normalized tick stream against armed triggers, and for every hit it puts a pre-built order segment on the wire a few cycles after the tick. It also sends your own messages, acknowledges and delivers received data, retransmits from a ring in DDR, and hands the session back to you when the connection ends or fails.
+
+This guide describes everything that is visible at the ports and registers. It is written so that you can drive the block, and so that a verification engineer can predict every frame and event from it without reading the RTL.
+
+.. contents::
+   :local:
+   :depth: 2
+
+Sizes
+=====
+
+Every size is a parameter of the top level ``mz_top``. Three builds are defined. Field encodings use the full-size widths in every build, and an identifier beyond the build's range is rejected as a bad field.
+
+.. table:: Build sizes
+
+   ===============================  ===================  ================  =============
+   Parameter                        Full                 Layout            Formal
+   ===============================  ===================  ================  =============
+   Sessions                         64                   8                 4
+   Trigger IDs                      4,096 (2 x 512 x 4)  512 (2 x 64 x 4)  8 (2 x 1 x 2)
+   Overflow CAM entries             32                   32                4
+   Templates                        512                  64                4
+   Host transmit buffer             64 KiB               16 KiB            1 KiB
+   Segment descriptors per session  32                   32                4
+   ===============================  ===================  ================  =============
+
+The build is chosen with the define ``MZ_CFG_LAYOUT`` or ``MZ_CFG_FORMAL``; without either you get the full size.
+
+Clock, reset and initialization
+===============================
+
+The whole engine runs on one clock, ``clk``, at 575 MHz (1.739 ns). All ports are synchronous to it. There is one clock domain and one reset.
+
+``rst`` is synchronous and active high. While ``rst`` is high, and after it falls until initialization ends, the engine accepts no transfer on any port. ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, every ``s_axi_*ready``, ``s_axis_tick_tready`` and ``m_axi_ddr_*ready`` outputs stay low, and every valid output stays low. Frames arriving on ``s_axis_rx`` during that time are dropped.
+
+Reset clears all control state. Tables held in RAM are cleared by an initialization sweep of their valid bits, which takes at most 1,024 cycles after ``rst`` falls. ``STATUS.ready`` reads 0 until the sweep ends. The first transfer on any port may be offered in the first cycle after ``STATUS.ready`` would read 1, and it is accepted normally.
+
+A reset in mid-traffic cuts any frame on ``m_axis_tx`` without ``tlast``. The MAC must treat that frame as aborted. Every session, trigger, template, command and event in the engine is lost, and outstanding DDR transactions are abandoned. The DDR controller must be reset with the engine, or must be allowed to complete them into nothing. The registers return to their reset values.
+
+Ports
+=====
+
+.. table:: Top-level ports
+
+   =================  =========  =======  =================================================================
+   Port               Direction  Width    Use
+   =================  =========  =======  =================================================================
+   ``clk``            in         1        575 MHz clock
+   ``rst``            in         1        Synchronous reset, active high
+   ``ptp_time``       in         80       PTP time, [79:32] seconds, [31:0] nanoseconds
+   ``irq``            out        1        Interrupt, level, active high
+   ``s_axil_*``       slave      32-bit   AXI4-Lite registers, 12-bit address
+   ``s_axi_*``        slave      128-bit  AXI4 command window, 20-bit address, 4-bit ID
+   ``m_axis_evt_*``   master     128-bit  Event stream with ``tkeep`` and ``tlast``
+   ``s_axis_tick_*``  slave      128-bit  Ticks, two beats each
+   ``m_axis_tx_*``    master     64-bit   MAC transmit, ``tkeep``, ``tlast``, ``tuser`` abort
+   ``s_axis_rx_*``    slave      64-bit   MAC receive, ``tkeep``, ``tlast``, ``tuser`` error, no ``tready``
+   ``m_axi_ddr_*``    master     128-bit  DDR, 40-bit address, 4-bit ID
+   =================  =========  =======  =================================================================
+
+The AXI4 and AXI4-Lite ports carry every signal of their protocol (``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``, and the same for reads). Every handshake follows the AXI rules: a source holds valid and its payload stable until ready.
+
+On every stream, byte 0 of a frame, event or tick is in ``tdata[7:0]`` of its first beat, and ``tkeep`` bit *i* qualifies byte *i*. Network fields are big-endian on the wire, so the destination MAC address starts in ``tdata[7:0]`` of beat 0 of a frame.
+
+MAC transmit
+------------
+
+The engine sends complete Ethernet frames without preamble, FCS or padding; the MAC adds them. ``tkeep`` is all ones on every beat but the last. ``tvalid`` never drops between the first beat and ``tlast`` of a frame. The engine never starts a frame that it cannot feed to the end. A frame whose last beat carries ``tuser`` = 1 is aborted: the MAC must discard it or send it with a bad FCS. An aborted frame always ends at or before its checksum beat (beat 6), so no TLS ciphertext of a frame that does not commit ever leaves the engine.
+
+MAC receive
+-----------
+
+``s_axis_rx`` has no ``tready``. The engine accepts one beat in every cycle. ``tuser`` on the last beat marks a frame with an error, which is dropped. Frames arrive without preamble and FCS.
+
+Ticks
+=====
+
+A tick is two 128-bit beats, with ``tlast`` on the second. The lookup starts on beat 0, so put everything the match needs there. A beat 0 that carries ``tlast`` is discarded, and the next beat is taken as a new beat 0.
+
+.. table:: Tick beat 0
+
+   ======  ========  =============================
+   Bits    Field     Meaning
+   ======  ========  =============================
+   31:0    instr     Instrument
+   39:32   reserved  Write 0
+   40      side      0 bid, 1 ask
+   63:41   reserved  Write 0
+   127:64  price     Signed price in units of 1e-8
+   ======  ========  =============================
+
+.. table:: Tick beat 1
+
+   ======  =========  ====================
+   Bits    Field      Meaning
+   ======  =========  ====================
+   63:0    qty        Signed quantity
+   95:64   feed_seq   Feed sequence number
+   127:96  feed_time  Feed time field
+   ======  =========  ====================
+
+The engine may hold ``s_axis_tick_tready`` low. It takes at most one tick every two cycles, and it holds ticks while its hit queue cannot take a full tick's hits (40 at full size).
+
+Time
+====
+
+``ptp_time`` is the box's PTP time. It must advance monotonically, by the clock period rounded to whole nanoseconds, and it may jump when the PTP servo steps it. Three things are taken from it.
+
+* The FIRED event reports the PTP time of the cycle in which a frame's first beat was accepted on ``m_axis_tx``.
+* A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles.
+* The TCP timestamp clock counts PTP time in units of ``TS_DIVIDER`` nanoseconds. A session's TSval is that count plus its ``ts_offset``, modulo 2^32. After a PTP jump, the timestamp clock moves to the new time at once.
+
+The timers count timer ticks of ``TIMER_TICK`` cycles (1 µs with the reset value 575).
+
+Registers
+=========
+
+The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addresses read as 0 and ignore writes, both with an OKAY response. Every register resets to the value given.
+
+.. table:: Register map
+
+   =======  ====================  ======  ==========  =======================================================================
+   Address  Name                  Access  Reset       Meaning
+   =======  ====================  ======  ==========  =======================================================================
+   0x000    ID                    RO      0x4d5a0100  Block identifier and version
+   0x004    CONFIG                RO      build       [7:0] sessions, [15:8] templates / 8, [31:16] trigger IDs / 8
+   0x008    CTRL                  RW      0           [0] enable, [1] kill all
+   0x00c    STATUS                RO      \-          [0] ready, [1] command queue empty
+   0x010    KILL_LO               RW      0           Kill mask, sessions 31..0
+   0x014    KILL_HI               RW      0           Kill mask, sessions 63..32
+   0x018    TOD_OFFSET            RW      0           Signed seconds added to PTP seconds for the time of day
+   0x020    TIMER_TICK            RW      575         Cycles per timer tick
+   0x024    RTO_INIT              RW      1,000,000   Initial retransmission timeout, timer ticks
+   0x028    RTO_MIN               RW      200,000     Lower bound of the timeout, timer ticks
+   0x02c    RTO_MAX               RW      60,000,000  Upper bound of the timeout, timer ticks
+   0x030    RETRY_LIMIT           RW      8           Timeouts in a row before handback
+   0x034    DELACK                RW      40,000      Delayed-ACK time, timer ticks
+   0x038    KEEPALIVE_IDLE        RW      0           Idle time before the first keepalive, timer ticks; 0 disables keepalive
+   0x03c    KEEPALIVE_INTVL       RW      1,000,000   Time between keepalive probes, timer ticks
+   0x040    KEEPALIVE_PROBES      RW      5           Unanswered probes before handback
+   0x044    PERSIST               RW      200,000     First persist interval, timer ticks
+   0x048    FIRE_WAIT_LIMIT       RW      2,000       Longest wait of a fire in its session's queue, cycles
+   0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback, timer ticks
+   0x050    TS_DIVIDER            RW      1,000,000   PTP nanoseconds per TCP timestamp unit
+   0x060    IRQ_STATUS            RW1C    0           [0] event, [1] command error, [2] DDR error, [3] receive drop
+   0x064    IRQ_ENABLE            RW      0           Same bits as IRQ_STATUS
+   0x068    CMDQ_SPACE            RO      \-          Free 128-bit words in the command queue
+   0x06c    STAMP_NEXT            RO      0           Next arming stamp
+   0x100    STAT_*                RO      0           Statistics, one 32-bit wrapping counter per word
+   =======  ====================  ======  ==========  =======================================================================
+
+``CTRL.enable`` must be 1 for the engine to take ticks, start frames or dispatch commands. While it is 0, ticks are held, no new frame starts (a frame in flight finishes) and commands wait in the queue. ``CTRL.kill_all`` and the kill mask stop fires, as described under `Refusals`_. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. ``IRQ_STATUS[0]`` is set while the event stream has an event waiting.
+
+.. table:: Statistics counters
+
+   =======  ===========  =============================================================
+   Address  Name         Counts
+   =======  ===========  =============================================================
+   0x100    TX_FRAMES    Frames that left whole
+   0x104    TX_ABORTS    Frames ended with the abort flag
+   0x108    FIRES        FIRED events
+   0x10c    REFUSALS     REFUSED events
+   0x110    HOST_SEGS    Host-send segments that left whole
+   0x114    RESENDS      Resent segments that left whole
+   0x118    RX_FRAMES    Frames received
+   0x11c    RX_BAD_CSUM  Frames dropped for an IPv4 or TCP checksum error or ``tuser``
+   0x120    RX_NO_ROOM   Session segments dropped because the event FIFO was full
+   0x124    RX_OOO       Out-of-order segments dropped
+   0x128    RX_RAW       Non-session frames passed to the host
+   0x12c    DDR_ERRORS   DDR error responses
+   0x130    CMD_ERRORS   Commands completed with a status other than OK
+   0x134    TICKS        Ticks accepted
+   0x138    TICK_HOLDS   Cycles in which a tick was offered and held
+   0x13c    EVENTS       Events delivered
+   =======  ===========  =============================================================
+
+Command window
+==============
+
+The AXI4 slave port is the command window. It accepts INCR and FIXED bursts of 16-byte beats.
+
+.. table:: Command window map
+
+   ===============  ========================  ====================================================================  ===========================================================================
+   Address          Region                    Access                                                                Behaviour
+   ===============  ========================  ====================================================================  ===========================================================================
+   0x00000-0x0ffff  Command queue             W                                                                     Every beat written anywhere in the range is appended to the queue, in order
+   0x10000-0x1ffff  Host transmit buffer R/W  Payload for HOST_SEND, RAW_SEND and TMPL_LOAD, byte strobes honoured
+   ===============  ========================  ====================================================================  ===========================================================================
+
+A read of the command queue region, or an access beyond the host buffer of the build, completes with SLVERR and changes nothing. A write to a full command queue is held (``wready`` low), never dropped. The command queue holds 64 words. Write beats to the command queue with all strobes set; the strobes are not looked at there.
+
+Commands
+--------
+
+A command is one to eight 128-bit words. Word 0 starts with a common head.
+
+.. table:: Command head (word 0)
+
+   ======  ======  =======================================
+   Bits    Field   Meaning
+   ======  ======  =======================================
+   7:0     opcode  Command opcode
+   15:8    words   Words in the command, this one included
+   31:16   tag     Your cookie, returned in the completion
+   127:32  body    Command fields
+   ======  ======  =======================================
+
+.. table:: Opcodes
+
+   ======  =============  =====  ===============
+   Opcode  Command        Words  Executed by
+   ======  =============  =====  ===============
+   0x00    NOP            1      Command decoder
+   0x01    SESS_INSTALL   8      Session table
+   0x02    SESS_HANDBACK  1      Session table
+   0x03    TMPL_LOAD      1-3    Template store
+   0x04    ARM            2      Trigger table
+   0x05    DISARM         1      Trigger table
+   0x06    MODIFY         2      Trigger table
+   0x07    HOST_SEND      1      Session table
+   0x08    RAW_SEND       1      Session table
+   0x09    CTR_SET        1      Template store
+   ======  =============  =====  ===============
+
+Commands take effect in queue order. Commands for one unit may run back to back, but a command is only dispatched to a unit after every earlier command to another unit has completed, so every command sees the effect of all earlier ones. Every command produces exactly one DONE event. An unknown opcode completes with BAD_OPCODE and a wrong ``words`` with BAD_LENGTH; in both cases the decoder consumes ``words`` words (at least one) and continues. A command whose status is not OK changes nothing. Reserved fields must be written as zero and are not checked.
+
+.. table:: Completion statuses
+
+   =====  ===========  ================================================================
+   Value  Status       Meaning
+   =====  ===========  ================================================================
+   0x00   OK           Done
+   0x01   BAD_OPCODE   Unknown opcode
+   0x02   BAD_LENGTH   Word count or length out of range
+   0x03   BAD_FIELD    A field out of range or inconsistent
+   0x04   NO_SESSION   The session is not installed
+   0x05   NO_TEMPLATE  The template is not loaded
+   0x06   NO_TRIGGER   The trigger is not armed
+   0x07   BUSY         The install would reuse a generation still held by live triggers
+   0x08   TABLE_FULL   No trigger place is free
+   0x09   TRG_EXISTS   The trigger ID is already armed
+   0x0a   TMPL_IN_USE  Armed triggers or unreported fires use the template
+   0x0b   PATCH_LIMIT  More patch fields, patched bytes or patched blocks than allowed
+   0x0c   SESS_ACTIVE  The session is installed and has not been handed back
+   0x0d   HANDED_BACK  The session was handed back before the send could complete
+   0x0e   NOT_READY    The engine is not enabled or the session's keys are not ready
+   =====  ===========  ================================================================
+
+SESS_INSTALL
+~~~~~~~~~~~~
+
+SESS_INSTALL hands a connection over to the engine after your handshakes. It takes eight words.
+
+.. table:: SESS_INSTALL words
+
+   ====  =======  ============  =========================================================
+   Word  Bits     Field         Meaning
+   ====  =======  ============  =========================================================
+   0     37:32    sid           Session
+   0     41:40    mode          0 plain TCP, 1 TLS 1.3 AES-128-GCM, 2 TLS 1.3 AES-256-GCM
+   0     44       vlan_en       Insert an 802.1Q tag
+   0     45       ts_en         Send the RFC 7323 timestamp option
+   0     63:48    vlan_tci      802.1Q tag control field
+   0     79:64    mss           Largest TCP payload per segment, 1 to 9,000
+   0     83:80    peer_wscale   Shift applied to the peer's window field, 0 to 14
+   0     87:84    own_wscale    Your negotiated receive scale; reported, not applied
+   0     95:88    cwnd_floor    Congestion window floor in MSS units
+   0     111:96   rate_burst    Fires allowed in a burst; 0 means no rate limit
+   0     127:112  rate_period   Timer ticks per fire returned to the burst
+   1     47:0     dst_mac       Peer (next hop) MAC address
+   1     95:48    src_mac       Own MAC address
+   1     127:96   ts_recent     Last TSval received from the peer
+   2     31:0     src_ip        Own IPv4 address
+   2     63:32    dst_ip        Peer IPv4 address
+   2     79:64    src_port      Own TCP port
+   2     95:80    dst_port      Peer TCP port
+   2     127:96   snd_nxt       Next sequence number to send
+   3     31:0     rcv_nxt       Next sequence number expected from the peer
+   3     47:32    peer_wnd      Peer's last window field, unscaled
+   3     63:48    rcv_wnd       Window field sent in every segment
+   3     127:64   rec_seq       Next TLS record sequence number
+   4     127:0    key[127:0]    AES key, low half (TLS only)
+   5     127:0    key[255:128]  AES key, high half (AES-256 only)
+   6     95:0     iv            TLS write IV (TLS only)
+   6     127:96   ts_offset     Added to the timestamp clock to form TSval
+   7     39:0     ring_base     Retransmit ring base address, aligned to the ring size
+   7     47:40    ring_log2     Ring size as a power of two, 12 to 30
+   7     55:48    ip_ttl        IPv4 TTL
+   7     63:56    ip_tos        IPv4 TOS byte
+   7     79:64    ip_id         First IPv4 identification to use
+   ====  =======  ============  =========================================================
+
+Multi-byte fields are numbers, not byte strings: ``dst_mac`` 0x0a0b0c0d0e0f goes on the wire as 0a:0b:0c:0d:0e:0f, and ``src_ip`` 0x0a010007 is 10.1.0.7.
+
+An install is rejected with BAD_FIELD for a session beyond the build, a mode of 3, an ``mss`` of 0 or above 9,000, a ``peer_wscale`` above 14, a ``ring_log2`` outside 12 to 30 or a ``ring_base`` not aligned to the ring size. It is rejected with SESS_ACTIVE if the session is installed and not handed back, and with BUSY if the new generation would be one still held by live triggers of the session (see `Generations`_).
+
+On success the session's generation advances by one, every per-session table is written, and for TLS the round keys and the GHASH key are computed before the command completes. The DONE detail carries the new generation in bits [3:0]. From then on the session's snd_una equals snd_nxt, its congestion window is ten segments of ``mss`` bytes, and nothing is in flight.
+
+SESS_HANDBACK
+~~~~~~~~~~~~~
+
+SESS_HANDBACK (``sid`` in bits [37:32] of word 0) asks the engine to return a session to you. It completes after the HANDBACK event, described under `Handback`_, has been queued. NO_SESSION is returned for a session that is not installed or already handed back.
+
+TMPL_LOAD
+~~~~~~~~~
+
+TMPL_LOAD copies a template body from the host transmit buffer into the template store and sets its patch list. The body is the application payload (for TLS, the plaintext of the record).
+
+.. table:: TMPL_LOAD word 0
+
+   ======  ===========  ====================================================================
+   Bits    Field        Meaning
+   ======  ===========  ====================================================================
+   40:32   tmpl         Template
+   53:48   sid          Session the template sends on
+   72:64   len          Body length in bytes, 1 to 256
+   83:80   npatch       Patch fields, 0 to 8
+   103:88  hbuf_offset  Byte offset of the body in the host transmit buffer, 16-byte aligned
+   ======  ===========  ====================================================================
+
+Words 1 and 2 each hold four patch descriptors, descriptor *i* in bits [32*(i mod 4)+31 : 32*(i mod 4)] of word 1 + i/4. ``words`` must be 1 + ceil(npatch/4).
+
+.. table:: Patch descriptor
+
+   =====  ======  ========================================================
+   Bits   Field   Meaning
+   =====  ======  ========================================================
+   7:0    offset  First byte of the field in the body
+   12:8   width   Field width in bytes
+   16:13  kind    Patch kind, below
+   31:24  arg     Counter index, summed range start or tick field, by kind
+   =====  ======  ========================================================
+
+.. table:: Patch kinds
+
+   ====  =========  =======  ================================================================================================================================================
+   Kind  Name       Width    Written value
+   ====  =========  =======  ================================================================================================================================================
+   0     BIN_CTR    1 to 8   Counter ``arg`` as an unsigned binary number, its low ``width`` bytes, big-endian
+   1     ASCII_CTR  1 to 20  Counter ``arg`` in ASCII decimal, zero-padded, its low ``width`` digits
+   2     BCD_TIME   6        Time of day as packed BCD: HH MM SS then six microsecond digits
+   3     SUM8       3        Sum of body bytes [arg, offset) modulo 256, as three ASCII decimal digits
+   4     TICK_BIN   1 to 8   Tick field ``arg`` (0 instr, 1 side, 2 price, 3 qty, 4 feed_seq, 5 feed_time), its low ``width`` bytes, big-endian, as a two's-complement number
+   ====  =========  =======  ================================================================================================================================================
+
+SUM8 is computed after every other field has been written, over the body bytes as they are sent, so a FIX checksum ``10=`` field with ``arg`` = 0 covers the whole message before it. The tick fields are those of the tick that fired the trigger.
+
+TMPL_LOAD is rejected, changing nothing, with:
+
+* BAD_FIELD for a template or session beyond the build, a ``hbuf_offset`` not 16-byte aligned or a body that runs past the buffer, a field that runs past ``len``, two fields that overlap, a width that does not fit its kind, a counter index of 2 or more, a tick field above 5, an unknown kind, or a SUM8 whose range is empty or does not end at or before its own offset;
+* BAD_LENGTH for ``len`` of 0 or above 256, or ``words`` that does not match ``npatch``;
+* PATCH_LIMIT for more than 8 fields, more than 32 patched bytes, or patched bytes in more than 4 distinct 16-byte blocks of the body (blocks start at body offsets 0, 16, 32 and so on);
+* NO_SESSION if the session is not installed;
+* TMPL_IN_USE while any armed trigger, or any reserved fire not yet reported as FIRED or REFUSED, uses the template.
+
+Each successful load invalidates everything the engine derived from the template's earlier body.
+
+ARM and MODIFY
+~~~~~~~~~~~~~~
+
+ARM places a trigger. MODIFY changes an armed trigger in one step.
+
+.. table:: ARM and MODIFY words
+
+   ====  ======  =====  =====================================
+   Word  Bits    Field  Meaning
+   ====  ======  =====  =====================================
+   0     43:32   trg    Trigger ID
+   0     56:48   tmpl   Template to send
+   0     64      side   Tick side to match, 0 bid, 1 ask
+   0     67:65   cond   Price condition, below
+   0     68      spec   0 none, 1 header
+   0     79:72   fires  Fires allowed, 1 to 255
+   0     119:88  instr  Instrument to match
+   1     63:0    price  Signed trigger price in units of 1e-8
+   ====  ======  =====  =====================================
+
+.. table:: Price conditions
+
+   ====  ====  ===========================
+   Code  Name  A tick matches when
+   ====  ====  ===========================
+   0     ANY   always
+   1     LE    tick price <= trigger price
+   2     LT    tick price <  trigger price
+   3     GE    tick price >= trigger price
+   4     GT    tick price >  trigger price
+   5     EQ    tick price == trigger price
+   ====  ====  ===========================
+
+Prices compare as signed 64-bit numbers. A tick matches a trigger when the instrument and side are equal, the condition holds, and the trigger has a fire left that no earlier tick has reserved.
+
+The trigger sends on the session of its template. ARM is rejected with BAD_FIELD for a trigger or template ID beyond the build, ``fires`` of 0 or a condition above 5; NO_TEMPLATE if the template has never been loaded; NO_SESSION if the template's session is not installed; TRG_EXISTS if the ID is armed; and TABLE_FULL if no place is free under the placement rule. On success the DONE detail carries the place in bits [15:0] (bit 15 set for the CAM, then the CAM index in [4:0]; otherwise bank in bit 14, bucket in [13:2] and way in [1:0]) and the arming stamp in bits [47:24].
+
+MODIFY takes the same words for an armed ID and replaces its template, side, condition, spec, fires and price. It keeps the arming stamp, so the trigger keeps its place in arming order. If the instrument changes, the trigger is placed again as an ARM would place it. MODIFY is rejected with NO_TRIGGER for an ID that is not armed, and otherwise as ARM is. The new ``fires`` counts from the MODIFY on: fires reserved before it are not taken from it.
+
+DISARM
+~~~~~~
+
+DISARM (``trg`` in bits [43:32] of word 0) removes an armed trigger. Its DONE detail bits [1:0] give the outcome against ticks in flight, and bits [15:8] the number of that trigger's fires reserved and not yet reported.
+
+.. table:: DISARM outcomes
+
+   =====  =========  ===============================================================================================================================
+   Value  Outcome    Meaning
+   =====  =========  ===============================================================================================================================
+   0      WON        The trigger was removed and no fire of it is outstanding
+   1      LOST       The trigger was removed, and fires that ticks ahead of the DISARM reserved are still outstanding; each ends in FIRED or REFUSED
+   2      EXHAUSTED  The trigger had no fire left; its last reserved fire is still outstanding; nothing was removed
+   =====  =========  ===============================================================================================================================
+
+DISARM of an ID that is neither armed nor exhausted with a fire outstanding completes with NO_TRIGGER.
+
+HOST_SEND and RAW_SEND
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. table:: HOST_SEND and RAW_SEND word 0
+
+   =====  ===========  ===================================================
+   Bits   Field        Meaning
+   =====  ===========  ===================================================
+   53:48  sid          Session (HOST_SEND only)
+   79:64  hbuf_offset  Byte offset of the data in the host transmit buffer
+   95:80  len          Bytes, 1 to 65,535
+   =====  ===========  ===================================================
+
+HOST_SEND sends ``len`` bytes of your data on a session, as one message (for TLS, as one record). RAW_SEND puts the ``len`` bytes on the wire as one complete frame, unchanged; this is how you send handshakes, ARP and other traffic through the port. A raw frame must be 14 to 9,018 bytes long.
+
+Both are rejected with BAD_LENGTH for a length out of range or data that runs past the buffer, and HOST_SEND with NO_SESSION or HANDED_BACK for a session that is not installed or is being handed back. A TLS message must fit one record: at most 16,384 bytes.
+
+The command completes when the last byte has left in a frame that committed. The DONE detail carries the bytes sent. The buffer range belongs to the engine until then, so do not write it before the completion.
+
+CTR_SET
+~~~~~~~
+
+CTR_SET writes ``value`` (bits [127:64]) into counter ``ctr`` (bits [47:40], 0 or 1) of session ``sid`` (bits [37:32]). BAD_FIELD is returned for a session beyond the build or a counter of 2 or more. Every install sets both counters of the session to 0.
+
+Events
+======
+
+The event stream carries one event per transfer, with ``tlast`` on its last beat. ``tkeep`` is all ones except on the last beat of an RX or RX_RAW event, where it marks the valid payload bytes. Every event starts with this head.
+
+.. table:: Event head
+
+   ====  =====  ==================================
+   Bits  Field  Meaning
+   ====  =====  ==================================
+   7:0   etype  Event type
+   15:8  beats  Beats in this event, head included
+   ====  =====  ==================================
+
+.. table:: Event types
+
+   =====  ========  =====  ================================================
+   Value  Event     Beats  Sent when
+   =====  ========  =====  ================================================
+   0x01   DONE      1      A command completes
+   0x02   FIRED     2      A fired frame has left whole
+   0x03   REFUSED   1      A reserved fire was refused or its frame aborted
+   0x04   RX        1 + n  In-order payload arrived on a session
+   0x05   RX_RAW    1 + n  A frame for no session arrived
+   0x06   HANDBACK  2      The engine returned a session to you
+   =====  ========  =====  ================================================
+
+Events from one source keep their order: the DONE events follow command order, the FIRED and REFUSED events of the hits of one tick follow arming order, and the RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
+
+.. table:: DONE
+
+   ======  ======  ===========================================
+   Bits    Field   Meaning
+   ======  ======  ===========================================
+   31:16   tag     The command's tag
+   39:32   opcode  The command's opcode
+   47:40   status  Completion status
+   127:64  detail  Per command, as described with each command
+   ======  ======  ===========================================
+
+.. table:: FIRED
+
+   ====  =======  ===============  =====================================================
+   Beat  Bits     Field            Meaning
+   ====  =======  ===============  =====================================================
+   0     21:16    sid              Session
+   0     35:24    trg              Trigger
+   0     48:40    tmpl             Template sent
+   0     127:64   rec              TLS record sequence number used; 0 on a plain session
+   1     79:0     time_first_beat  PTP time at which the first beat was accepted
+   1     111:80   seq              Sequence number of the first payload byte
+   1     127:112  len              TCP payload bytes
+   ====  =======  ===============  =====================================================
+
+.. table:: REFUSED
+
+   =====  ======  =====================
+   Bits   Field   Meaning
+   =====  ======  =====================
+   21:16  sid     Session
+   35:24  trg     Trigger
+   39:36  reason  Refusal reason, below
+   52:44  tmpl    Template
+   =====  ======  =====================
+
+.. table:: RX and RX_RAW head
+
+   =====  =====  ======================================================
+   Bits   Field  Meaning
+   =====  =====  ======================================================
+   21:16  sid    Session (RX only)
+   31:24  flags  TCP flags of the segment (RX only)
+   47:32  len    Payload bytes that follow (RX) or frame bytes (RX_RAW)
+   79:48  seq    Sequence number of the first payload byte (RX only)
+   =====  =====  ======================================================
+
+The head is followed by ``ceil(len / 16)`` beats of data.
+
+.. table:: HANDBACK
+
+   ====  =======  =============  ========================================================
+   Beat  Bits     Field          Meaning
+   ====  =======  =============  ========================================================
+   0     21:16    sid            Session
+   0     27:24    reason         Handback reason, below
+   0     63:32    snd_nxt        Next sequence number the host sends
+   0     95:64    snd_una        Oldest unacknowledged sequence number
+   0     127:96   rcv_nxt        Next sequence number expected from the peer
+   1     63:0     rec_seq        Next TLS record sequence number
+   1     95:64    ts_recent      Last TSval received
+   1     111:96   partial_bytes  Bytes already sent of a message that was cut off, else 0
+   1     127:112  peer_wnd       Peer's last window field, unscaled
+   ====  =======  =============  ========================================================
+
+Triggers
+========
+
+Placement
+---------
+
+The trigger table has two banks of buckets with four ways each (two at formal size) and a 32-entry overflow CAM. An instrument's bucket in each bank comes from two fixed hashes, so you can predict where an ARM lands. With ``rotl(x, n)`` a 32-bit left rotation:
+
+.. code-block:: text
+
+   m0 = instr ^ rotl(instr, 7) ^ rotl(instr, 19)
+   h0 = m0[15:0] ^ m0[31:16]
+
+   m1 = instr ^ rotl(instr, 13) ^ rotl(instr, 25) ^ 0x2545f491
+   h1 = bitreverse16(m1[15:0]) ^ m1[31:16]
+
+   bucket in bank 0 = h0 mod buckets per bank
+   bucket in bank 1 = h1 mod buckets per bank
+
+An ARM takes a free way in the bucket with fewer used ways, bank 0 on a tie, the lowest free way first. When both buckets are full, it looks, in order of bank 0 ways 0 to 3 and then bank 1 ways 0 to 3, for a resident whose other bucket has a free way. It moves the first one it finds there (to the lowest free way) and takes its place. This is one move, never a chain. Otherwise the ARM takes the lowest free CAM entry, and if the CAM is full it fails with TABLE_FULL. A background drain moves CAM entries back into bucket ways when a way frees, in free update slots. Each move writes both places at once, and ticks see the trigger either in its old place or in its new one, never in both or neither.
+
+Up to 8 bucket triggers and all 32 CAM triggers can share one instrument, so one tick can hit at most 40 triggers.
+
+Arming stamps
+-------------
+
+Every ARM takes the next 24-bit arming stamp; ``STAMP_NEXT`` shows it. Hits are ordered by serial-number comparison of their stamps (a is older than b when ``(b - a) mod 2^24`` lies in 1 to 2^23 - 1). The order is exact while the stamps of the hits of one tick span less than 2^23. A trigger armed more than 8,388,607 ARMs before the newest should be armed again if its order against new triggers matters.
+
+Generations
+-----------
+
+Every install of a session advances its 4-bit generation. A trigger records the generation of its template's session at ARM. A hit of a trigger whose generation is not the session's current one, or whose session is handed back, is refused with reason SESSION and removes the trigger. An install is rejected with BUSY while the session still has a live trigger of the generation the install would reuse, so a trigger can never fire on a later connection. Disarm the old triggers, or let ticks remove them, before the sixteenth install after their ARM.
+
+Ticks, table updates and reservations
+-------------------------------------
+
+ARM, DISARM and MODIFY enter the same pipeline as ticks. A tick takes at most every other cycle, and table updates take the cycles between. A tick sees exactly the table updates that entered before it. When a tick and an update are ready in the same cycle, the tick enters first.
+
+All candidates of a tick (8 bucket ways and 32 CAM entries) are compared at once. Every hit reserves one fire of its trigger at once, and the reservation applies to every later tick and every later table update, including moves and MODIFY. A trigger therefore never fires more often than its ``fires`` count, whatever the spacing of ticks and commands. A trigger whose last fire is reserved leaves the table at once and its ID may be armed again; DISARM reports it as EXHAUSTED until that fire is reported.
+
+The hits of one tick go to the session table in arming order, oldest first. A reserved fire always ends in exactly one FIRED or REFUSED event.
+
+Refusals
+--------
+
+.. table:: Refusal reasons
+
+   =====  ===========  =================================================================================
+   Value  Reason       The fire was refused because
+   =====  ===========  =================================================================================
+   0      PEER_WINDOW  The segment does not fit the peer's window, or a started message is blocked by it
+   1      CWND         The segment does not fit the congestion window
+   2      RING         The session's ring has no room for the segment
+   3      RATE         The session's rate limit has no fire left
+   4      KILL         ``CTRL.kill_all`` or the session's kill bit was set
+   5      SESSION      The trigger's session was handed back or reinstalled
+   6      STALE        The fire waited in its session's queue longer than ``FIRE_WAIT_LIMIT``
+   7      QUEUE_FULL   The session's fire queue (4 fires) was full
+   8      DESC         The session has no free segment descriptor
+   =====  ===========  =================================================================================
+
+The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the fire reaches the head of its session, PEER_WINDOW, CWND, RING, DESC and, until the frame's checksum beat, KILL again. The first that fails gives the reason.
+
+* Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
+* Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
+* Ring: ``snd_nxt + len - snd_una`` must not exceed the ring size.
+* Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
+
+A refused fire consumes its reservation and changes no sequence, record or counter state.
+
+The fire path
+=============
+
+With ``spec = header`` a fire starts its frame as soon as the trigger hits, before the window, congestion, ring, descriptor and late kill checks are known. They settle before the TCP checksum beat (beat 6, which carries bytes 48 to 55 and so the checksum in bytes 50 and 51, or 54 and 55 with 802.1Q). If one fails, the frame ends at or before that beat with ``tlast`` and ``tuser`` = 1, and a REFUSED event follows. With ``spec = none`` the frame starts only after every check has passed and is never aborted. A frame that has passed its checksum beat always completes.
+
+Tick to wire is measured from the cycle in which the tick's last beat is accepted to the cycle in which the frame's first beat is valid on ``m_axis_tx``. It is at most 12 cycles with ``spec = header`` on an idle port, in any session mode, with the table 75% full.
+
+The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed.
+
+When a frame ends, the engine takes the next ready job in this priority: fire, resend, control segment (ACKs and probes), then host segments and raw frames in command order.
+
+Frames
+======
+
+Every frame is Ethernet II with an optional 802.1Q tag, IPv4 and TCP.
+
+.. table:: Frame layout without 802.1Q
+
+   =====  ===============================================================================
+   Bytes  Content
+   =====  ===============================================================================
+   0-5    Destination MAC (``dst_mac``)
+   6-11   Source MAC (``src_mac``)
+   12-13  0x0800 (with 802.1Q: 0x8100, TCI, then 0x0800, and every later byte moves by 4)
+   14     0x45
+   15     ``ip_tos``
+   16-17  IPv4 total length
+   18-19  IPv4 identification
+   20-21  0x4000 (don't fragment)
+   22     ``ip_ttl``
+   23     6
+   24-25  IPv4 header checksum
+   26-29  Source address
+   30-33  Destination address
+   34-35  Source port
+   36-37  Destination port
+   38-41  Sequence number
+   42-45  Acknowledgment number (``rcv_nxt``)
+   46     Data offset: 0x80 with timestamps, 0x50 without
+   47     Flags
+   48-49  Window (``rcv_wnd``)
+   50-51  TCP checksum
+   52-53  0
+   54-65  With timestamps: 0x01, 0x01, 0x08, 0x0a, TSval, TSecr (``ts_recent``)
+   66-    Payload (54- without timestamps)
+   =====  ===============================================================================
+
+Every session segment carries ACK. Fires and the last segment of a host message also carry PSH. The IPv4 identification starts at the install's ``ip_id`` and advances by one for every frame of the session that leaves whole, resends and pure ACKs included. An aborted frame consumes nothing.
+
+A fire's payload on a plain session is the template body with its fields patched. On a TLS session it is one TLS 1.3 record: the header 0x17 0x03 0x03 and the 16-bit length (body + 17), the ciphertext of the body followed by the content type byte 0x17, and the 16-byte tag. The record uses AES-GCM with the session key, the nonce ``iv XOR rec_seq`` (the record sequence number left-padded to 96 bits), and the five header bytes as additional data. A host message on a TLS session is sent the same way as one record, split into segments of at most ``mss`` bytes.
+
+A fire commits when its last beat leaves whole. Then, and only then, snd_nxt advances by the payload length, the record number by one on a TLS session, the IP ID by one, and each counter the template patches by one.
+
+Host sends and raw frames
+=========================
+
+HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window. The sequence and record numbers of a message are assigned when it starts.
+
+Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
+
+RAW_SEND frames go out in command order with host segments. They use no session state and are never retransmitted.
+
+Retransmission
+==============
+
+Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before it is acknowledged, because a segment is only sent when the ring has room for it (the RING check). A resend reads the segment back only after every write of it has been acknowledged by DDR.
+
+The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A resend changes no sequence state.
+
+A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una) or by the retransmission timeout. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer.
+
+Receive path
+============
+
+Every received frame is parsed at line rate and held until both checksums are known at its last beat. A frame with a bad IPv4 or TCP checksum, or with ``tuser`` set, is dropped and counted. A frame whose four-tuple (source and destination address and port, seen from the engine) matches no installed session goes to you whole as RX_RAW.
+
+A session segment is processed in this order:
+
+* RST with a sequence number in the receive window hands the session back (reason RST).
+* The acknowledgment number: if it lies after snd_una and not after the committed snd_nxt, snd_una moves to it, descriptors of fully acknowledged segments are freed, and RTT and congestion state are updated. If it equals snd_una, carries no payload, does not change the window and data is outstanding, it counts as a duplicate ACK. The window field, scaled by ``peer_wscale``, becomes the peer window. TSval becomes ``ts_recent`` when the segment is in order.
+* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once. If the event FIFO has no room for the payload outside the fire reserve, the segment is dropped unacknowledged and counted.
+* FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
+
+An ACK for received data rides on the next segment the session sends. A pure ACK is sent after every second in-order segment, or ``DELACK`` timer ticks after an in-order segment, whichever comes first.
+
+Timers and congestion control
+=============================
+
+The engine keeps the RFC 6298 retransmission timer with SRTT and RTTVAR in fixed point (gains 1/8 and 1/4 by shifts), one timed segment per round trip, exponential backoff, and bounds ``RTO_MIN`` and ``RTO_MAX``. After ``RETRY_LIMIT`` timeouts in a row the session is handed back (reason RETRIES). It uses NewReno (RFC 6582) with slow start and congestion avoidance (RFC 5681), a congestion window that starts at ten segments and never falls below ``cwnd_floor * mss``, fast retransmit on the third duplicate ACK and partial-ACK recovery.
+
+When the peer window is too small for the next segment and nothing is in flight, persist probes go at ``PERSIST`` timer ticks, doubling up to ``RTO_MAX``. When nothing has been received for ``KEEPALIVE_IDLE`` timer ticks, keepalive probes go every ``KEEPALIVE_INTVL``. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. After ``KEEPALIVE_PROBES`` unanswered keepalives the session is handed back (reason KEEPALIVE).
+
+Handback
+========
+
+.. table:: Handback reasons
+
+   =====  ===========  ==============================================================
+   Value  Reason       Cause
+   =====  ===========  ==============================================================
+   0      HOST         SESS_HANDBACK
+   1      RST          RST received
+   2      FIN          FIN received
+   3      RETRIES      ``RETRY_LIMIT`` timeouts in a row
+   4      KEEPALIVE    ``KEEPALIVE_PROBES`` unanswered keepalives
+   5      DDR_ERROR    A DDR error response for the session's ring
+   6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
+   =====  ===========  ==============================================================
+
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. The ring contents stay in DDR for you.
+
+Where requests meet
+===================
+
+.. table:: Outcomes of requests that meet
+
+   ======================================================  ===========================================================================================
+   Requests                                                Outcome
+   ======================================================  ===========================================================================================
+   Tick and ARM, DISARM or MODIFY ready in the same cycle  The tick enters first and does not see the update. DISARM reports the outcome.
+   Two ticks on triggers with fires left                   Each fire is reserved by the first tick that hits it; no trigger fires more than its count.
+   A tick and a drain move or an ARM displacement          The moved trigger is seen in exactly one place, with every earlier reservation applied.
+   Fire and host send on one session                       Message-boundary ordering, under `Host sends and raw frames`_.
+   ACK and a fire's window check in the same cycle         The check uses the state before the ACK.
+   Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
+   TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
+   CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.
+   Resend and a new segment on one session                 They touch different bytes of the ring. The resend goes first at a frame boundary.
+   Host buffer write and a send that reads the same bytes  Order free: the frame carries old or new bytes. Write only after the send's DONE.
+   Second install while installed                          SESS_ACTIVE.
+   Event FIFO full                                         The source waits; fire events use their reserve; received data is dropped unacknowledged.
+   ======================================================  ===========================================================================================
+
+Limits
+======
+
+.. table:: Limits
+
+   ===============================  ==========================
+   Limit                            Value
+   ===============================  ==========================
+   Template body                    256 bytes
+   Patch fields per template        8
+   Patched bytes per template       32
+   Distinct 16-byte blocks patched  4
+   Fires per trigger                255
+   Arming stamp                     24 bits
+   Session generation               4 bits
+   Segment descriptors per session  32
+   Fires queued per session         4
+   Hits per tick                    40
+   Command queue                    64 words
+   Event FIFO                       512 beats
+   HOST_SEND length                 65,535 bytes (TLS: 16,384)
+   Ring size                        4 KiB to 1 GiB
+   DDR transactions outstanding     16 reads and 16 writes
+   ===============================  ==========================
+
+Errors
+======
+
+A command that fails changes nothing and completes with its status. A DDR error response hands the affected session back with reason DDR_ERROR, counts in ``DDR_ERRORS`` and sets ``IRQ_STATUS[2]``. A received frame with an error is dropped and counted. The engine never drops an event.
+
