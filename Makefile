@@ -1,0 +1,147 @@
+# Mainz-TOE build and checks
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+TOP := mz_top
+FULL_F := rtl/mz_full.f
+LAYOUT_F := rtl/mz_layout.f
+CHECKER_F := rtl/chk.f
+SDC := syn/mz_top.sdc
+LAYOUT_CONFIG := syn/config.mk
+
+BUILDS := full layout formal
+NPROC ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+SBY ?= sby
+
+include tools/tools.mk
+include syn/asap7.mk
+
+export NPROC FLOW_HOME MZ_SLOW_CELL_LIBS MZ_FAST_CELL_LIBS MZ_MACRO_LIBS MZ_DONT_USE
+
+# Test runner settings, read from the environment by the runners
+export MZ_SIM_RUN := $(SIM_RUN)
+export MZ_SIM_RANDOM_INIT := $(SIM_RANDOM_INIT)
+export MZ_SIM_COMPILE := $(SIM_COMPILE)
+export MZ_SIM_ERROR_PATTERN := $(SIM_ERROR_PATTERN)
+
+LINT_WAIVERS := $(sort $(wildcard lint/*.vlt))
+MACRO_MODELS := $(sort $(wildcard dv/macros/*.sv))
+SLANG_ARGS := lint/slang.f
+
+.PHONY: help lint test elab model synth pnr formal coverage mutants tool-versions clean
+
+help:
+	@echo "Targets:"
+	@echo "  lint       Verilator -Wall and slang on the full, layout and formal builds"
+	@echo "  test       every test of dv/tests.list on $(NPROC) jobs, results in build/test/"
+	@echo "  elab       design rule check of the full build (latches, loops, drivers)"
+	@echo "  model      protocol models (model/run.sh)"
+	@echo "  synth      full-size synthesis at the ASAP7 slow corner, reports in build/synth/"
+	@echo "  pnr        layout-size synthesis, place and route, sign-off and equivalence in build/pnr/"
+	@echo "  formal     SymbiYosys over formal/*.sby, results in build/formal/"
+	@echo "  coverage   line and branch coverage of the top-level tests in build/coverage/"
+	@echo "  mutants    mutation runs of scripts/mutants/table.tsv in build/mutants/"
+	@echo "  tool-versions  versions of the simulator, synthesis, router and equivalence checker"
+	@echo "  clean      remove build/"
+	@echo "Tools and versions: tools/README.rst"
+
+# Lint every build, then the full build with its checkers
+lint:
+	@mkdir -p build/lint
+	@failed=0; \
+	for build in $(BUILDS) full_chk; do \
+	  case $$build in \
+	    full_chk) lists="$(MACRO_MODELS) -f $(FULL_F) -f $(CHECKER_F)" ;; \
+	    *) lists="$(MACRO_MODELS) -f rtl/mz_$$build.f" ;; \
+	  esac; \
+	  echo "lint: Verilator on $$build"; \
+	  if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) $$lists \
+	       > build/lint/verilator_$$build.log 2>&1; then \
+	    echo "lint: Verilator on $$build passed"; \
+	  else \
+	    cat build/lint/verilator_$$build.log; echo "lint: Verilator on $$build FAILED"; failed=1; \
+	  fi; \
+	  echo "lint: slang on $$build"; \
+	  if $(SLANG) --top $(TOP) -f $(SLANG_ARGS) $$lists > build/lint/slang_$$build.log 2>&1; then \
+	    echo "lint: slang on $$build passed"; \
+	  else \
+	    cat build/lint/slang_$$build.log; echo "lint: slang on $$build FAILED"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+test:
+	$(PYTHON) dv/scripts/run_tests.py --list dv/tests.list --known dv/known_issues.list \
+	  --jobs $(NPROC) --out build/test
+
+elab:
+	$(call require_tool,$(SYN_EXE))
+	@mkdir -p build/elab
+	@echo "elab: design rules on $(FULL_F)"
+	$(ELAB_LINT) 2>&1 | tee build/elab/elab.log
+	@echo "elab: passed"
+
+model:
+	@test -f model/run.sh || { echo "error: model/run.sh is missing"; exit 1; }
+	bash model/run.sh
+
+synth:
+	$(call require_tool,$(SYN_EXE))
+	$(SYNTH) $(TOP) $(FULL_F) $(SDC) build/synth
+
+# Layout size: synthesis, the stock flow, sign-off checks, equivalence
+PNR_DIR := build/pnr
+PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
+  DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/$(LAYOUT_CONFIG) \
+  WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
+  MZ_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v \
+  NUM_CORES=$(NPROC)
+
+pnr:
+	$(call require_tool,$(SYN_EXE))
+	$(call require_tool,$(PNR_EXE))
+	$(call require_tool,$(EQ_EXE))
+	$(SYNTH) $(TOP) $(LAYOUT_F) $(SDC) $(PNR_DIR)/synth
+	rm -rf $(PNR_DIR)/flow
+	$(PNR_FLOW) $(PNR_FLOW_ARGS) 2>&1 | tee $(PNR_DIR)/flow.log
+	rm -rf $(PNR_DIR)/signoff
+	$(PNR_SIGNOFF) MZ_SIGNOFF_DIR=$(CURDIR)/$(PNR_DIR)/signoff MZ_PHYSICAL_CELLS="$(PHYSICAL_CELLS)"
+	@grep -qx passed $(PNR_DIR)/signoff/result.txt || { cat $(PNR_DIR)/signoff/result.txt; echo "pnr: sign-off FAILED"; exit 1; }
+	$(EQCHECK) $(TOP) $(LAYOUT_F) $(PNR_DIR)/signoff/$(TOP)_routed.v $(PNR_DIR)/equivalence $(PNR_DIR)/synth/stages
+	@echo "pnr: passed"
+
+formal:
+	@ls formal/*.sby > /dev/null 2>&1 || { echo "error: no formal/*.sby to run"; exit 1; }
+	@mkdir -p build/formal
+	@failed=0; passed=0; \
+	for job in formal/*.sby; do \
+	  name=$$(basename $$job .sby); \
+	  echo "formal: $$name"; \
+	  if (cd formal && $(SBY) -f --prefix ../build/formal/$$name $$name.sby) > build/formal/$$name.log 2>&1; then \
+	    passed=$$((passed + 1)); echo "formal: $$name passed"; \
+	  else \
+	    failed=$$((failed + 1)); tail -n 20 build/formal/$$name.log; echo "formal: $$name FAILED"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+coverage:
+	$(PYTHON) dv/scripts/coverage.py --list dv/tests.list --jobs $(NPROC) --out build/coverage
+
+mutants:
+	$(PYTHON) scripts/mutants/run.py --table scripts/mutants/table.tsv --list dv/tests.list \
+	  --jobs $(NPROC) --out build/mutants
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf build

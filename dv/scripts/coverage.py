@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the top-level tests under Verilator."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+TARGET_PERCENT = 90.0
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+
+
+def build(test, out_dir, jobs):
+    """Build one testbench with coverage; tests sharing a list and top share a build."""
+    tag = re.sub(r"\W", "_", f"{test.filelist}_{test.top}")
+    obj_dir = out_dir / "obj" / tag
+    command = [
+        VERILATOR, "--binary", "--timing", "--assert",
+        "--coverage-line", "--coverage-user",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "-j", str(jobs),
+        "--top-module", test.top,
+        "-f", test.filelist,
+        "-Mdir", str(obj_dir),
+        "-o", "sim",
+    ]
+    log_path = out_dir / f"build_{tag}.log"
+    with open(log_path, "w") as log:
+        log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
+        log.flush()
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    return obj_dir / "sim", result.returncode == 0, log_path
+
+
+def run(test, binary, out_dir, error_re):
+    data = out_dir / "data" / f"{test.name}_s{test.seed}.dat"
+    log_path = out_dir / "logs" / f"{test.name}_s{test.seed}.log"
+    command = [
+        str(binary),
+        f"+verilator+seed+{test.seed}",
+        "+verilator+rand+reset+2",
+        f"+verilator+coverage+file+{data}",
+        *test.plusargs,
+    ]
+    reason = ""
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, timeout=test.timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            code = None
+            reason = f"time-out after {test.timeout} s"
+    errors, saw_pass, _ = run_tests.check_log(log_path.read_text(errors="replace"), error_re)
+    if not reason:
+        if code != 0:
+            reason = f"exit code {code}"
+        elif errors:
+            reason = f"error message: {errors[0].strip()}"
+        elif not saw_pass:
+            reason = f"no '{run_tests.PASS_LINE}' line"
+        elif not data.exists():
+            reason = "no coverage data written"
+    return data, reason, log_path
+
+
+def summarize(info_path):
+    """Count lines and branches of rtl/ files in an lcov file."""
+    lines_total = lines_hit = branches_total = branches_hit = 0
+    per_file = {}
+    current = None
+    for raw in info_path.read_text().splitlines():
+        if raw.startswith("SF:"):
+            name = raw[3:]
+            current = name if "/rtl/" in "/" + os.path.relpath(name) else None
+            if current:
+                per_file.setdefault(current, [0, 0, 0, 0])
+        elif current and raw.startswith("DA:"):
+            count = int(raw.split(",")[1])
+            per_file[current][0] += 1
+            per_file[current][1] += count > 0
+        elif current and raw.startswith("BRDA:"):
+            taken = raw.split(",")[3]
+            per_file[current][2] += 1
+            per_file[current][3] += taken not in ("-", "0")
+    for values in per_file.values():
+        lines_total += values[0]
+        lines_hit += values[1]
+        branches_total += values[2]
+        branches_hit += values[3]
+    return per_file, (lines_hit, lines_total), (branches_hit, branches_total)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--out", default="build/coverage")
+    args = parser.parse_args()
+
+    error_pattern = os.environ.get("MZ_SIM_ERROR_PATTERN", "")
+    if not error_pattern:
+        print("error: the error pattern is not set (run through make)", file=sys.stderr)
+        return 1
+    error_re = re.compile(error_pattern + r"|^%Error")
+    tests = [test for test in run_tests.read_list(args.list) if "coverage" in test.flags]
+    if not tests:
+        print(f"error: no test in {args.list} carries the coverage flag, so coverage cannot be measured",
+              file=sys.stderr)
+        return 1
+
+    out_dir = Path(args.out)
+    for folder in ("obj", "data", "logs"):
+        (out_dir / folder).mkdir(parents=True, exist_ok=True)
+    for stale in (out_dir / "data").glob("*.dat"):
+        stale.unlink()
+
+    binaries = {}
+    for test in tests:
+        key = (test.filelist, test.top)
+        if key not in binaries:
+            print(f"coverage: building {test.top} from {test.filelist}", flush=True)
+            binary, built, log_path = build(test, out_dir, args.jobs)
+            if not built:
+                print(f"coverage: build FAILED, see {log_path}")
+                return 1
+            binaries[key] = binary
+
+    failures = 0
+    data_files = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run, test, binaries[(test.filelist, test.top)], out_dir, error_re): test
+                   for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            data, reason, log_path = future.result()
+            if reason:
+                failures += 1
+                print(f"coverage: {test.key} FAILED: {reason} ({log_path})", flush=True)
+            else:
+                data_files.append(data)
+                print(f"coverage: {test.key} passed", flush=True)
+    if failures:
+        print(f"coverage: {failures} runs failed, so the coverage is not measured")
+        return 1
+
+    info = out_dir / "coverage.info"
+    subprocess.run([VERILATOR_COVERAGE, "--write-info", str(info), *map(str, data_files)], check=True)
+    subprocess.run([VERILATOR_COVERAGE, "--annotate", str(out_dir / "annotated"), *map(str, data_files)],
+                   check=True, stdout=subprocess.DEVNULL)
+    per_file, lines, branches = summarize(info)
+    if not per_file:
+        print("coverage: the data names no file under rtl/")
+        return 1
+    report = [f"{'file':60} {'lines':>14} {'branches':>14}"]
+    for name, values in sorted(per_file.items()):
+        report.append(f"{os.path.relpath(name):60} {values[1]:6}/{values[0]:<6} {values[3]:6}/{values[2]:<6}")
+    line_percent = percent(*lines)
+    branch_percent = percent(*branches)
+    report.append(f"line coverage {line_percent:.1f}% ({lines[0]}/{lines[1]}), "
+                  f"branch coverage {branch_percent:.1f}% ({branches[0]}/{branches[1]}), "
+                  f"target {TARGET_PERCENT:.0f}%")
+    (out_dir / "summary.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT
+    print("coverage: target met" if met else "coverage: target MISSED")
+    return 0 if met else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,31 @@
+# Layout-size flow settings for ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = mz_top
+export DESIGN_NICKNAME = mz_top
+
+MZ_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+include $(MZ_SYN_DIR)/asap7.mk
+
+# Netlist from synthesis at the layout size, named by the caller
+export VERILOG_FILES = $(MZ_NETLIST)
+export SYNTH_NETLIST_FILES = $(MZ_NETLIST)
+export SDC_FILE = $(MZ_SYN_DIR)/mz_top.sdc
+
+# Macros
+export ADDITIONAL_LEFS = $(MZ_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(MZ_MACRO_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for optimization, both corners for sign-off
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60

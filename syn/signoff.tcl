@@ -1,0 +1,67 @@
+# Layout sign-off checks
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set out_dir $::env(MZ_SIGNOFF_DIR)
+file mkdir $out_dir
+set failures {}
+
+# Time with the extracted wires at both corners
+if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  lappend failures "no extracted parasitics (6_final.spef)"
+}
+set_propagated_clock [all_clocks]
+foreach corner {WC BC} {
+  set setup [worst_slack -corner $corner -max]
+  set hold [worst_slack -corner $corner -min]
+  puts "signoff: corner $corner setup slack [format %.1f $setup] ps, hold slack [format %.1f $hold] ps"
+  if { $setup < 0 } { lappend failures "setup slack $setup ps at $corner" }
+  if { $hold < 0 } { lappend failures "hold slack $hold ps at $corner" }
+  report_checks -corner $corner -path_delay max -digits 1 > $out_dir/setup_$corner.rpt
+  report_checks -corner $corner -path_delay min -digits 1 > $out_dir/hold_$corner.rpt
+}
+
+# Find signal nets without wires
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] ne "SIGNAL" } { continue }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } { continue }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+    if { $unrouted <= 10 } { puts "signoff: unrouted net [$net getName]" }
+  }
+}
+puts "signoff: unrouted signal nets $unrouted"
+if { $unrouted > 0 } { lappend failures "$unrouted unrouted nets" }
+
+# Count the router's remaining violations
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if { [file exists $drc_file] } {
+  set handle [open $drc_file]
+  set violations [regexp -all -line {^\s*violation type:} [read $handle]]
+  close $handle
+} else {
+  set violations 0
+}
+puts "signoff: router violations $violations"
+if { $violations > 0 } { lappend failures "$violations router violations" }
+
+# Write the routed netlist without fill and tap cells for the equivalence check
+write_verilog -remove_cells $::env(MZ_PHYSICAL_CELLS) $out_dir/$::env(DESIGN_NAME)_routed.v
+
+# Write the verdict for the Makefile, because the flow's run step hides the exit code
+set result [open $out_dir/result.txt w]
+if { [llength $failures] > 0 } {
+  foreach failure $failures {
+    puts "signoff: FAILED $failure"
+    puts $result "FAILED $failure"
+  }
+} else {
+  puts "signoff: passed"
+  puts $result "passed"
+}
+close $result
+exit [expr { [llength $failures] > 0 }]
