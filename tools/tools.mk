@@ -22,7 +22,7 @@ ELAB_LINT = $(SYN_EXE) lint --top $(TOP) --rules chip --no-latches --portable $(
 
 # Synthesis and equivalence hooks
 SYNTH = tools/synth.sh
-EQCHECK = tools/eqcheck.sh
+EQUIV_CHECK = tools/eqcheck.sh
 
 # Stock layout flow run by the router
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE))
