@@ -114,7 +114,7 @@ pnr:
 	rm -rf $(PNR_DIR)/signoff
 	$(PNR_SIGNOFF) MZ_SIGNOFF_DIR=$(CURDIR)/$(PNR_DIR)/signoff MZ_PHYSICAL_CELLS="$(PHYSICAL_CELLS)"
 	@grep -qx passed $(PNR_DIR)/signoff/result.txt || { cat $(PNR_DIR)/signoff/result.txt; echo "pnr: sign-off FAILED"; exit 1; }
-	$(EQCHECK) $(TOP) $(LAYOUT_F) $(PNR_DIR)/signoff/$(TOP)_routed.v $(PNR_DIR)/equivalence $(PNR_DIR)/synth/stages
+	$(EQUIV_CHECK) $(TOP) $(LAYOUT_F) $(PNR_DIR)/signoff/$(TOP)_routed.v $(PNR_DIR)/equivalence $(PNR_DIR)/synth/stages
 	@echo "pnr: passed"
 
 formal:
