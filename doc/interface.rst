@@ -669,7 +669,7 @@ RAW_SEND frames go out in command order with host segments. They use no session 
 Retransmission
 ==============
 
-Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before it is acknowledged, because a segment is only sent when the ring has room for it (the RING check). A resend reads the segment back only after every write of it has been acknowledged by DDR.
+Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before it is acknowledged, because a segment is only sent when the ring has room for it (the RING check). A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
 The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A resend changes no sequence state.
 

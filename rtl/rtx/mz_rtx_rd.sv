@@ -1,0 +1,525 @@
+// Resend reader: DDR reads into slot buffers and the aligned payload stream
+
+module mz_rtx_rd
+  import mz_pkg::*;
+#(
+    parameter int unsigned Sessions = CfgSessions,
+    parameter int unsigned Slots = 2,
+    // Lines per slot cover a 9,000-byte segment at any offset
+    parameter int unsigned SlotLines = 576,
+    parameter int unsigned MaxOutstanding = 16,
+    // A first burst this long is started on at once
+    parameter int unsigned MinFirstBurst = 21
+) (
+    input logic clk,
+    input logic rst,
+
+    // Resend requests
+    input logic req_valid,
+    output logic req_ready,
+    input sid_t req_sid,
+
+    // Head descriptors and written-through points
+    input logic [Sessions-1:0] head_valid,
+    input seq_t head_seq[Sessions],
+    input logic [15:0] head_len[Sessions],
+    input logic [15:0] head_sum[Sessions],
+    input seq_t wt_seq[Sessions],
+    input logic [Sessions-1:0][DdrAddrW-1:0] ring_base,
+    input logic [Sessions-1:0][DdrAddrW-1:0] ring_mask,
+
+    // DDR read channels
+    output logic [DdrIdW-1:0] arid,
+    output logic [DdrAddrW-1:0] araddr,
+    output logic [7:0] arlen,
+    output logic [2:0] arsize,
+    output logic [1:0] arburst,
+    output logic arvalid,
+    input logic arready,
+    input logic [DdrIdW-1:0] rid,
+    input logic [DdrDataW-1:0] rdata,
+    input logic [1:0] rresp,
+    input logic rlast,
+    input logic rvalid,
+    output logic rready,
+
+    mz_resend_if.src resend,
+
+    output logic err_valid,
+    output sid_t err_sid
+);
+  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned LineIdxW = $clog2(SlotLines + 1);
+  localparam int unsigned RamDepth = Slots * SlotLines;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned OutW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned TrackW = SlotW + LineIdxW;
+  localparam int unsigned LineBytes = DdrDataW / 8;
+  localparam int unsigned PageLines = 256;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [2:0] Size16 = 3'b100;
+
+  // ---------------------------------------------------------------------------
+  // Slot state
+  // ---------------------------------------------------------------------------
+
+  logic [Slots-1:0] busy;
+  logic [Slots-1:0] failed;
+  logic [Slots-1:0] rdy_sent;
+  logic [Slots-1:0] reading;
+  logic [Slots-1:0] wait_full;
+  sid_t slot_sid[Slots];
+  seq_t slot_seq[Slots];
+  logic [15:0] slot_len[Slots];
+  logic [15:0] slot_sum[Slots];
+  logic [LineIdxW-1:0] lines_total[Slots];
+  logic [LineIdxW-1:0] lines_rcvd[Slots];
+  logic [LineIdxW-1:0] ready_at[Slots];
+
+  // ---------------------------------------------------------------------------
+  // Allocation
+  // ---------------------------------------------------------------------------
+
+  logic free_found;
+  logic [SlotW-1:0] free_slot;
+  logic req_fire;
+  logic req_alloc;
+  seq_t req_seq;
+  logic [15:0] req_len;
+  logic [LineIdxW-1:0] req_total;
+  logic [LineIdxW-1:0] req_first;
+  logic [LineIdxW-1:0] req_last_start;
+  logic [LineIdxW-1:0] req_ready_at;
+  logic [8:0] req_page_lines;
+  logic aq_full;
+  logic aq_empty;
+  logic [SlotW-1:0] aq_slot;
+  logic aq_pop;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_slot = '0;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (!busy[i]) begin
+        free_found = 1'b1;
+        free_slot = SlotW'(i);
+      end
+    end
+  end
+
+  assign req_ready = free_found && !aq_full;
+  assign req_fire = req_valid && req_ready;
+  assign req_alloc = req_fire && head_valid[req_sid];
+  assign req_seq = head_seq[req_sid];
+  assign req_len = head_len[req_sid];
+
+  // Lines of the segment, of its first page, and where its last burst starts
+  assign req_total = LineIdxW'((20'(req_seq[3:0]) + 20'(req_len) + 20'd15) >> 4);
+  assign req_page_lines = 9'(PageLines) - 9'(req_seq[11:4]);
+  assign req_first = ({{(LineIdxW - 9) {1'b0}}, req_page_lines} < req_total) ?
+      LineIdxW'(req_page_lines) : req_total;
+  assign req_last_start = (req_first == req_total) ? '0 :
+      LineIdxW'(req_page_lines) + LineIdxW'(((req_total - LineIdxW'(req_page_lines) - 1'b1) >> 8) << 8);
+  assign req_ready_at = (req_first >= LineIdxW'(MinFirstBurst) || req_first == req_total) ?
+      LineIdxW'(1) : req_last_start + 1'b1;
+
+  // Slots waiting for their reads, in allocation order
+
+  mz_fifo #(
+      .Width(SlotW),
+      .Depth(Slots)
+  ) u_aq (
+      .clk(clk),
+      .rst(rst),
+      .push(req_alloc),
+      .wdata(free_slot),
+      .pop(aq_pop),
+      .rdata(aq_slot),
+      .empty(aq_empty),
+      .full(aq_full),
+      .count()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read bursts
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    RD_IDLE,
+    RD_WAIT_WT,
+    RD_BURST,
+    RD_ADDR
+  } rd_state_e;
+
+  rd_state_e rd_state;
+  logic [SlotW-1:0] cur_slot;
+  sid_t cur_sid;
+  logic [DdrAddrW-1:0] cur_off;
+  logic [DdrAddrW-1:0] cur_base;
+  logic [DdrAddrW-1:0] cur_mask;
+  logic [15:0] cur_left;
+  logic [LineIdxW-1:0] cur_line;
+  seq_t cur_end;
+  seq_t wt_gap;
+  logic [12:0] to_page;
+  logic [15:0] take_bytes;
+  logic [8:0] burst_lines;
+  logic [OutW-1:0] outstanding;
+  logic ar_fire;
+  logic r_fire;
+  logic track_full;
+  logic track_empty;
+  logic [TrackW-1:0] track_rdata;
+  logic [LineIdxW-1:0] r_line;
+
+  assign wt_gap = wt_seq[cur_sid] - cur_end;
+  assign to_page = 13'd4096 - {1'b0, cur_off[11:0]};
+  assign take_bytes = ({3'b000, to_page} < cur_left) ? {3'b000, to_page} : cur_left;
+  assign burst_lines = 9'((17'(cur_off[3:0]) + 17'(take_bytes) + 17'd15) >> 4);
+  assign ar_fire = arvalid && arready;
+  assign aq_pop = (rd_state == RD_IDLE) && !aq_empty;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_state <= RD_IDLE;
+      arvalid <= 1'b0;
+    end else begin
+      case (rd_state)
+        RD_IDLE: begin
+          if (!aq_empty) begin
+            rd_state <= RD_WAIT_WT;
+          end
+        end
+        // Never read a segment before DDR has acknowledged its writes
+        RD_WAIT_WT: begin
+          if (!wt_gap[SeqW-1]) begin
+            rd_state <= RD_BURST;
+          end
+        end
+        RD_BURST: begin
+          if (outstanding < OutW'(MaxOutstanding) && !track_full) begin
+            arvalid <= 1'b1;
+            rd_state <= RD_ADDR;
+          end
+        end
+        RD_ADDR: begin
+          if (ar_fire) begin
+            arvalid <= 1'b0;
+            rd_state <= (cur_left == take_bytes) ? RD_IDLE : RD_BURST;
+          end
+        end
+        default: rd_state <= RD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aq_pop) begin
+      cur_slot <= aq_slot;
+      cur_sid <= slot_sid[aq_slot];
+      cur_base <= ring_base[slot_sid[aq_slot]];
+      cur_mask <= ring_mask[slot_sid[aq_slot]];
+      cur_off <= DdrAddrW'(slot_seq[aq_slot]) & ring_mask[slot_sid[aq_slot]];
+      cur_left <= slot_len[aq_slot];
+      cur_end <= slot_seq[aq_slot] + SeqW'(slot_len[aq_slot]);
+      cur_line <= '0;
+    end else if (rd_state == RD_BURST) begin
+      araddr <= cur_base | {cur_off[DdrAddrW-1:4], 4'h0};
+      arlen <= 8'(burst_lines - 1'b1);
+    end else if (ar_fire) begin
+      cur_off <= (cur_off + DdrAddrW'(take_bytes)) & cur_mask;
+      cur_left <= cur_left - take_bytes;
+      cur_line <= cur_line + LineIdxW'(burst_lines);
+    end
+  end
+
+  assign arid = '0;
+  assign arsize = Size16;
+  assign arburst = BurstIncr;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OutW'(ar_fire) - OutW'(r_fire && rlast);
+    end
+  end
+
+  mz_fifo #(
+      .Width(TrackW),
+      .Depth(MaxOutstanding)
+  ) u_track (
+      .clk(clk),
+      .rst(rst),
+      .push(ar_fire),
+      .wdata({cur_slot, cur_line}),
+      .pop(r_fire && rlast),
+      .rdata(track_rdata),
+      .empty(track_empty),
+      .full(track_full),
+      .count()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read data into the slots
+  // ---------------------------------------------------------------------------
+
+  logic [SlotW-1:0] r_slot;
+  logic [LineIdxW-1:0] r_base;
+  logic [LineIdxW-1:0] r_beat;
+
+  assign rready = !track_empty;
+  assign r_fire = rvalid && rready;
+  assign {r_slot, r_base} = track_rdata;
+  assign r_line = r_base + r_beat;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      r_beat <= '0;
+    end else if (r_fire) begin
+      r_beat <= rlast ? '0 : r_beat + 1'b1;
+    end
+  end
+
+  logic [RamAddrW-1:0] ram_waddr;
+  logic [RamAddrW-1:0] ram_raddr;
+  logic ram_re;
+  logic [DdrDataW-1:0] ram_rdata;
+
+  assign ram_waddr = RamAddrW'(r_slot) * RamAddrW'(SlotLines) + RamAddrW'(r_line);
+
+  mz_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width(DdrDataW)
+  ) u_slots (
+      .clk(clk),
+      .we(r_fire),
+      .waddr(ram_waddr),
+      .wdata(rdata),
+      .re(ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Aligned payload stream for the frame builder
+  // ---------------------------------------------------------------------------
+
+  logic out_active;
+  logic [SlotW-1:0] out_slot;
+  logic [LineIdxW-1:0] fetch_line;
+  logic fetch_pending;
+  logic [1:0] held;
+  logic [2:0][DdrDataW-1:0] held_line;
+  logic [4:0] byte_pos;
+  logic [15:0] bytes_left;
+  logic need_second;
+  logic beat_ok;
+  logic beat_fire;
+  logic dry_now;
+  logic drop_line;
+  logic [1:0] held_after_drop;
+  logic [2*DdrDataW-1:0] pair;
+  logic [5:0] pos_after;
+
+  assign need_second = (byte_pos + ((bytes_left < 16'd8) ? 5'(bytes_left) : 5'd8)) > 5'(LineBytes);
+  assign beat_ok = out_active && bytes_left != 16'd0 && held != 2'd0 &&
+      (!need_second || held >= 2'd2);
+  assign dry_now = out_active && bytes_left != 16'd0 && !beat_ok && resend.data_ready &&
+      !fetch_pending && fetch_line >= lines_rcvd[out_slot];
+
+  assign pair = {held_line[1], held_line[0]};
+  assign resend.data_valid = beat_ok || dry_now;
+  assign resend.data = MacDataW'(pair >> (8 * byte_pos));
+  assign resend.keep = (bytes_left >= 16'd8 || dry_now) ? 8'hff : 8'((9'd1 << bytes_left[3:0]) - 1'b1);
+  assign resend.last = dry_now || bytes_left <= 16'd8;
+  assign resend.dry = dry_now;
+  assign beat_fire = beat_ok && resend.data_ready;
+
+  assign pos_after = 6'(byte_pos) + 6'd8;
+  assign drop_line = beat_fire && pos_after >= 6'(LineBytes);
+  assign held_after_drop = held - 2'(drop_line);
+  assign ram_re = out_active && (3'(held_after_drop) + 3'(fetch_pending)) < 3'd3 &&
+      fetch_line < lines_total[out_slot] && fetch_line < lines_rcvd[out_slot] && !dry_now;
+  assign ram_raddr = RamAddrW'(out_slot) * RamAddrW'(SlotLines) + RamAddrW'(fetch_line);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_active <= 1'b0;
+      fetch_pending <= 1'b0;
+      held <= 2'd0;
+    end else begin
+      fetch_pending <= ram_re;
+      if (resend.rd_start) begin
+        out_active <= 1'b1;
+        held <= 2'd0;
+      end else begin
+        if (dry_now && resend.data_ready) begin
+          out_active <= 1'b0;
+        end
+        if (beat_fire && resend.last) begin
+          out_active <= 1'b0;
+        end
+        held <= held_after_drop + 2'(fetch_pending);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resend.rd_start) begin
+      out_slot <= resend.rd_slot[SlotW-1:0];
+      fetch_line <= '0;
+      byte_pos <= {1'b0, slot_seq[resend.rd_slot[SlotW-1:0]][3:0]};
+      bytes_left <= slot_len[resend.rd_slot[SlotW-1:0]];
+    end else begin
+      if (ram_re) begin
+        fetch_line <= fetch_line + 1'b1;
+      end
+      if (beat_fire) begin
+        bytes_left <= (bytes_left > 16'd8) ? bytes_left - 16'd8 : 16'd0;
+        byte_pos <= drop_line ? 5'(pos_after - 6'(LineBytes)) : 5'(pos_after);
+      end
+      if (drop_line) begin
+        held_line[0] <= held_line[1];
+        held_line[1] <= held_line[2];
+      end
+      if (fetch_pending) begin
+        held_line[held_after_drop] <= ram_rdata;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readiness to the session table
+  // ---------------------------------------------------------------------------
+
+  logic [Slots-1:0] presentable;
+  logic present_found;
+  logic [SlotW-1:0] present_slot;
+  logic [SlotW-1:0] shown_slot;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_present
+    assign presentable[i] = busy[i] && !failed[i] && !rdy_sent[i] && !reading[i] &&
+        (wait_full[i] ? lines_rcvd[i] == lines_total[i] : lines_rcvd[i] >= ready_at[i]);
+  end
+
+  always_comb begin
+    present_found = 1'b0;
+    present_slot = '0;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (presentable[i]) begin
+        present_found = 1'b1;
+        present_slot = SlotW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resend.rdy_valid <= 1'b0;
+    end else if (resend.rdy_valid) begin
+      if (resend.rdy_ready) begin
+        resend.rdy_valid <= 1'b0;
+      end
+    end else if (present_found) begin
+      resend.rdy_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!resend.rdy_valid && present_found) begin
+      shown_slot <= present_slot;
+      resend.rdy_sid <= slot_sid[present_slot];
+      resend.rdy_seq <= slot_seq[present_slot];
+      resend.rdy_len <= slot_len[present_slot];
+      resend.rdy_sum <= slot_sum[present_slot];
+      resend.rdy_slot <= 4'(present_slot);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot bookkeeping
+  // ---------------------------------------------------------------------------
+
+  logic [Slots-1:0] slot_done;
+  logic out_dry;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_done
+    assign slot_done[i] = failed[i] && lines_rcvd[i] == lines_total[i];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      busy <= '0;
+      failed <= '0;
+      rdy_sent <= '0;
+      reading <= '0;
+      wait_full <= '0;
+      out_dry <= 1'b0;
+      err_valid <= 1'b0;
+      for (int i = 0; i < Slots; i++) begin
+        lines_rcvd[i] <= '0;
+      end
+    end else begin
+      err_valid <= 1'b0;
+      if (resend.rd_start) begin
+        out_dry <= 1'b0;
+      end else if (dry_now && resend.data_ready) begin
+        out_dry <= 1'b1;
+      end
+      for (int i = 0; i < Slots; i++) begin
+        if (req_alloc && free_slot == SlotW'(i)) begin
+          busy[i] <= 1'b1;
+          failed[i] <= 1'b0;
+          rdy_sent[i] <= 1'b0;
+          reading[i] <= 1'b0;
+          wait_full[i] <= 1'b0;
+          lines_rcvd[i] <= '0;
+        end else begin
+          if (r_fire && r_slot == SlotW'(i)) begin
+            lines_rcvd[i] <= lines_rcvd[i] + 1'b1;
+            if (rresp != 2'b00 && !failed[i]) begin
+              failed[i] <= 1'b1;
+              err_valid <= 1'b1;
+            end
+          end
+          if (resend.rdy_valid && resend.rdy_ready && shown_slot == SlotW'(i)) begin
+            rdy_sent[i] <= 1'b1;
+          end
+          if (resend.rd_start && resend.rd_slot[SlotW-1:0] == SlotW'(i)) begin
+            reading[i] <= 1'b1;
+          end
+          // A read that ran dry is offered again once the slot is full
+          if (resend.rd_done && reading[i] && out_slot == SlotW'(i)) begin
+            reading[i] <= 1'b0;
+            if (out_dry || (dry_now && resend.data_ready)) begin
+              rdy_sent[i] <= 1'b0;
+              wait_full[i] <= 1'b1;
+            end else begin
+              busy[i] <= 1'b0;
+            end
+          end
+          if (slot_done[i] && !reading[i]) begin
+            busy[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire && rresp != 2'b00) begin
+      err_sid <= slot_sid[r_slot];
+    end
+    for (int i = 0; i < Slots; i++) begin
+      if (req_alloc && free_slot == SlotW'(i)) begin
+        slot_sid[i] <= req_sid;
+        slot_seq[i] <= req_seq;
+        slot_len[i] <= req_len;
+        slot_sum[i] <= head_sum[req_sid];
+        lines_total[i] <= req_total;
+        ready_at[i] <= req_ready_at;
+      end
+    end
+  end
+endmodule
