@@ -231,9 +231,9 @@ Commands take effect in queue order. Commands for one unit may run back to back,
 
 .. table:: Completion statuses
 
-   =====  ===========  ================================================================
+   =====  ===========  =========================================================================================
    Value  Status       Meaning
-   =====  ===========  ================================================================
+   =====  ===========  =========================================================================================
    0x00   OK           Done
    0x01   BAD_OPCODE   Unknown opcode
    0x02   BAD_LENGTH   Word count or length out of range
@@ -241,7 +241,7 @@ Commands take effect in queue order. Commands for one unit may run back to back,
    0x04   NO_SESSION   The session is not installed
    0x05   NO_TEMPLATE  The template is not loaded
    0x06   NO_TRIGGER   The trigger is not armed
-   0x07   BUSY         The install would reuse a generation still held by live triggers
+   0x07   BUSY         The install would reuse a generation still held by live triggers, or a send queue is full
    0x08   TABLE_FULL   No trigger place is free
    0x09   TRG_EXISTS   The trigger ID is already armed
    0x0a   TMPL_IN_USE  Armed triggers or unreported fires use the template
@@ -249,7 +249,7 @@ Commands take effect in queue order. Commands for one unit may run back to back,
    0x0c   SESS_ACTIVE  The session is installed and has not been handed back
    0x0d   HANDED_BACK  The session was handed back before the send could complete
    0x0e   NOT_READY    The engine is not enabled or the session's keys are not ready
-   =====  ===========  ================================================================
+   =====  ===========  =========================================================================================
 
 SESS_INSTALL
 ~~~~~~~~~~~~
@@ -664,7 +664,7 @@ HOST_SEND waits in its session's queue. A message starts when all of it fits the
 
 Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
-RAW_SEND frames go out in command order with host segments. They use no session state and are never retransmitted.
+Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Raw frames queue up to 4 as well. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
 
 Retransmission
 ==============

@@ -45,6 +45,16 @@ interface mz_job_if;
   logic [3:0] rtx_slot;
   logic [15:0] pay_sum;
 
+  // Second variant of a job that follows a fire still before its checksum
+  // beat: used in place of seq, ip_id, rec_seq and ctr_ahead when the frame
+  // alt_lead_id ends aborted
+  logic alt_valid;
+  job_id_t alt_lead_id;
+  seq_t alt_seq;
+  logic [15:0] alt_ip_id;
+  rec_t alt_rec_seq;
+  ctr_ahead_t alt_ctr_ahead;
+
   // Verdict for a speculative frame, due before its checksum beat
   logic go_valid;
   job_id_t go_id;
@@ -52,18 +62,95 @@ interface mz_job_if;
   refuse_reason_e go_reason;
 
   modport src(
-      output valid, output id, output kind, output sid, output mode, output dst_mac, output src_mac,
-      output vlan_en, output vlan_tci, output src_ip, output dst_ip, output ip_ttl, output ip_tos,
-      output ip_id, output src_port, output dst_port, output seq, output ack, output tcp_flags,
-      output wnd, output ts_en, output tsval, output tsecr, output pay_len, output spec, output trg,
-      output tmpl, output tick, output ctr_ahead, output rec_seq, output hbuf_offset,
-      output rtx_slot, output pay_sum, output go_valid, output go_id, output go_ok,
-      output go_reason, input ready);
+      output valid,
+      output id,
+      output kind,
+      output sid,
+      output mode,
+      output dst_mac,
+      output src_mac,
+      output vlan_en,
+      output vlan_tci,
+      output src_ip,
+      output dst_ip,
+      output ip_ttl,
+      output ip_tos,
+      output ip_id,
+      output src_port,
+      output dst_port,
+      output seq,
+      output ack,
+      output tcp_flags,
+      output wnd,
+      output ts_en,
+      output tsval,
+      output tsecr,
+      output pay_len,
+      output spec,
+      output trg,
+      output tmpl,
+      output tick,
+      output ctr_ahead,
+      output rec_seq,
+      output hbuf_offset,
+      output rtx_slot,
+      output pay_sum,
+      output alt_valid,
+      output alt_lead_id,
+      output alt_seq,
+      output alt_ip_id,
+      output alt_rec_seq,
+      output alt_ctr_ahead,
+      output go_valid,
+      output go_id,
+      output go_ok,
+      output go_reason,
+      input ready
+  );
   modport dst(
-      input valid, input id, input kind, input sid, input mode, input dst_mac, input src_mac,
-      input vlan_en, input vlan_tci, input src_ip, input dst_ip, input ip_ttl, input ip_tos,
-      input ip_id, input src_port, input dst_port, input seq, input ack, input tcp_flags,
-      input wnd, input ts_en, input tsval, input tsecr, input pay_len, input spec, input trg,
-      input tmpl, input tick, input ctr_ahead, input rec_seq, input hbuf_offset, input rtx_slot,
-      input pay_sum, input go_valid, input go_id, input go_ok, input go_reason, output ready);
+      input valid,
+      input id,
+      input kind,
+      input sid,
+      input mode,
+      input dst_mac,
+      input src_mac,
+      input vlan_en,
+      input vlan_tci,
+      input src_ip,
+      input dst_ip,
+      input ip_ttl,
+      input ip_tos,
+      input ip_id,
+      input src_port,
+      input dst_port,
+      input seq,
+      input ack,
+      input tcp_flags,
+      input wnd,
+      input ts_en,
+      input tsval,
+      input tsecr,
+      input pay_len,
+      input spec,
+      input trg,
+      input tmpl,
+      input tick,
+      input ctr_ahead,
+      input rec_seq,
+      input hbuf_offset,
+      input rtx_slot,
+      input pay_sum,
+      input alt_valid,
+      input alt_lead_id,
+      input alt_seq,
+      input alt_ip_id,
+      input alt_rec_seq,
+      input alt_ctr_ahead,
+      input go_valid,
+      input go_id,
+      input go_ok,
+      input go_reason,
+      output ready
+  );
 endinterface

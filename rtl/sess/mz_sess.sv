@@ -1,0 +1,512 @@
+// Session table unit
+
+module mz_sess
+  import mz_pkg::*;
+  import mz_sess_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    output logic init_done,
+    mz_stat_if.src stat,
+    mz_cfg_if.dst cfg,
+    input ptp_t ptp_time,
+    mz_cmd_if.dst cmd,
+    mz_done_if.src done,
+    mz_evt_if.src evt,
+    mz_hit_if.dst hit,
+    mz_install_if.src install,
+    mz_gen_if.dst gen,
+    mz_fire_rpt_if.src fire_rpt,
+    mz_job_if.src job,
+    mz_frame_done_if.dst frame_done,
+    mz_ctr_if.src ctr,
+    mz_txcommit_if.src txcommit,
+    mz_ackupd_if.dst ackupd,
+    mz_tmr_req_if.dst tmr_req,
+    mz_resend_if.sched resend,
+    mz_ring_stat_if.dst ring_stat
+);
+  localparam int unsigned CountW = $clog2(FlightDepth + 1);
+
+  // Session state
+  sess_state_e state[CfgSessions];
+  gen_t sess_gen[CfgSessions];
+  mode_e mode[CfgSessions];
+  logic [15:0] mss[CfgSessions];
+  logic [3:0] peer_wscale[CfgSessions];
+  seq_t snd_una[CfgSessions];
+  logic [31:0] peer_wnd[CfgSessions];
+  seq_t rcv_nxt[CfgSessions];
+  logic [31:0] ts_recent[CfgSessions];
+  seq_t wnd_edge[CfgSessions];
+  seq_t cwnd_edge[CfgSessions];
+  seq_t ring_edge[CfgSessions];
+
+  logic inst_valid;
+  sid_t inst_sid;
+  logic [CmdMaxWords-1:0][AxiDataW-1:0] inst_words;
+  logic hdr_re;
+  sid_t hdr_raddr;
+  sess_hdr_t hdr_rdata;
+
+  // Sends
+  logic send_push;
+  logic send_raw;
+  sid_t send_sid;
+  tag_t send_tag;
+  logic [HbufAddrW-1:0] send_offset;
+  logic [15:0] send_len;
+  order_t send_order;
+  logic [CfgSessions-1:0] send_room;
+  logic raw_room;
+  logic host_valid;
+  job_req_t host_req;
+  order_t host_order;
+  logic host_take;
+  logic host_res_valid;
+  logic host_res_ok;
+  logic raw_valid;
+  job_req_t raw_req;
+  order_t raw_order;
+  logic raw_take;
+  logic [CfgSessions-1:0] msg_started;
+  logic [CfgSessions-1:0] msg_blocked;
+  logic [15:0] msg_sent_bytes[CfgSessions];
+  logic flush_req;
+  sid_t flush_sid;
+  logic flush_busy;
+  logic flush_done_valid;
+  done_t flush_done;
+  logic flush_done_ready;
+
+  // Fires
+  logic [CfgSessions-1:0] fire_go;
+  logic fire_valid;
+  job_req_t fire_req;
+  logic fire_take;
+  logic ref_room;
+  logic hit_ref_valid;
+  refusal_t hit_ref;
+  logic pool_ref_valid;
+  refusal_t pool_ref;
+  logic pool_ref_ready;
+  logic c_ref_valid;
+  refusal_t c_ref;
+  logic c_ref_ready;
+
+  // Frames in flight
+  seq_t iss_nxt[CfgSessions];
+  logic [15:0] iss_ip_id[CfgSessions];
+  rec_t iss_rec[CfgSessions];
+  ctr_ahead_t iss_ahead[CfgSessions];
+  seq_t com_nxt[CfgSessions];
+  rec_t com_rec[CfgSessions];
+  logic [1:0] undecided[CfgSessions];
+  logic [1:0] fires_ahead[CfgSessions];
+  logic [CfgSessions-1:0] lead_valid;
+  flight_idx_t lead_idx[CfgSessions];
+  logic [CfgSessions-1:0] flight_busy;
+  logic [CfgSessions-1:0] pipe_busy;
+  flight_t flight[FlightDepth];
+  logic res_valid;
+  flight_idx_t res_idx;
+  logic res_abort;
+  logic alloc_ok;
+  flight_idx_t alloc_idx;
+  logic alloc_valid;
+  job_t alloc_job;
+  logic alloc_checked;
+  logic chk_valid;
+  flight_idx_t chk_idx;
+  logic chk_ok;
+  logic chk_ok_alt;
+  refuse_reason_e chk_reason;
+  refuse_reason_e chk_reason_alt;
+  logic out_valid;
+  job_t out_job;
+  flight_idx_t out_idx;
+
+  // Results
+  logic report_push;
+  report_t report;
+  logic [CountW-1:0] report_free;
+  logic fdone_push;
+  done_t fdone;
+  logic [CountW-1:0] fdone_free;
+  logic cmd_done_valid;
+  done_t cmd_done;
+  logic cmd_done_ready;
+  logic hb_done_valid;
+  done_t hb_done;
+  logic hb_done_ready;
+  logic hb_evt_valid;
+  logic [1:0][EvtDataW-1:0] hb_evt_beats;
+  logic hb_evt_ready;
+  logic stat_fired;
+  logic stat_refused;
+  logic host_seg_committed;
+
+  // Timer requests split by kind
+  logic tmr_hb_valid;
+  logic tmr_ack_valid;
+  logic tmr_probe_valid;
+
+  // No table needs a sweep, so the unit is ready one cycle after reset
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+  assign tmr_req.ready = init_done;
+  assign tmr_hb_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_HANDBACK;
+  assign tmr_ack_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_ACK_NOW;
+  assign tmr_probe_valid = tmr_req.valid && init_done &&
+      (tmr_req.kind == TMR_PERSIST || tmr_req.kind == TMR_KEEPALIVE);
+
+  mz_sess_table u_table (
+      .clk(clk),
+      .rst(rst),
+      .inst_valid(inst_valid),
+      .inst_sid(inst_sid),
+      .inst_words(inst_words),
+      .hdr_re(hdr_re),
+      .hdr_raddr(hdr_raddr),
+      .hdr_rdata(hdr_rdata),
+      .ackupd(ackupd),
+      .cwnd_valid(tmr_req.cwnd_valid),
+      .cwnd_sid(tmr_req.cwnd_sid),
+      .cwnd_value(tmr_req.cwnd),
+      .mode(mode),
+      .mss(mss),
+      .peer_wscale(peer_wscale),
+      .snd_una(snd_una),
+      .peer_wnd(peer_wnd),
+      .rcv_nxt(rcv_nxt),
+      .ts_recent(ts_recent),
+      .wnd_edge(wnd_edge),
+      .cwnd_edge(cwnd_edge),
+      .ring_edge(ring_edge)
+  );
+
+  mz_sess_ctl u_ctl (
+      .clk(clk),
+      .rst(rst),
+      .cmd(cmd),
+      .timer_tick(cfg.timer_tick),
+      .drain_limit(cfg.handback_drain_limit),
+      .install_block(gen.install_block),
+      .state(state),
+      .gen(sess_gen),
+      .inst_valid(inst_valid),
+      .inst_sid(inst_sid),
+      .inst_words(inst_words),
+      .install(install),
+      .send_push(send_push),
+      .send_raw(send_raw),
+      .send_sid(send_sid),
+      .send_tag(send_tag),
+      .send_offset(send_offset),
+      .send_len(send_len),
+      .send_order(send_order),
+      .send_room(send_room),
+      .raw_room(raw_room),
+      .tmr_hb_valid(tmr_hb_valid),
+      .tmr_hb_sid(tmr_req.sid),
+      .tmr_hb_reason(tmr_req.reason),
+      .msg_started(msg_started),
+      .msg_sent_bytes(msg_sent_bytes),
+      .flight_busy(flight_busy | pipe_busy),
+      .com_nxt(com_nxt),
+      .com_rec(com_rec),
+      .mode(mode),
+      .peer_wscale(peer_wscale),
+      .snd_una(snd_una),
+      .peer_wnd(peer_wnd),
+      .rcv_nxt(rcv_nxt),
+      .ts_recent(ts_recent),
+      .flush_req(flush_req),
+      .flush_sid(flush_sid),
+      .flush_busy(flush_busy),
+      .cmd_done_valid(cmd_done_valid),
+      .cmd_done(cmd_done),
+      .cmd_done_ready(cmd_done_ready),
+      .hb_done_valid(hb_done_valid),
+      .hb_done(hb_done),
+      .hb_done_ready(hb_done_ready),
+      .hb_evt_valid(hb_evt_valid),
+      .hb_evt_beats(hb_evt_beats),
+      .hb_evt_ready(hb_evt_ready)
+  );
+
+  mz_sess_hsend u_hsend (
+      .clk(clk),
+      .rst(rst),
+      .state(state),
+      .mss(mss),
+      .inst_valid(inst_valid),
+      .inst_sid(inst_sid),
+      .send_push(send_push),
+      .send_raw(send_raw),
+      .send_sid(send_sid),
+      .send_tag(send_tag),
+      .send_offset(send_offset),
+      .send_len(send_len),
+      .send_order(send_order),
+      .send_room(send_room),
+      .raw_room(raw_room),
+      .wake_valid(ackupd.valid),
+      .wake_sid(ackupd.sid),
+      .wake2_valid(tmr_req.cwnd_valid),
+      .wake2_sid(tmr_req.cwnd_sid),
+      .host_valid(host_valid),
+      .host_req(host_req),
+      .host_order(host_order),
+      .host_take(host_take),
+      .host_res_valid(host_res_valid),
+      .host_res_ok(host_res_ok),
+      .raw_valid(raw_valid),
+      .raw_req(raw_req),
+      .raw_order(raw_order),
+      .raw_take(raw_take),
+      .msg_started(msg_started),
+      .msg_blocked(msg_blocked),
+      .msg_sent_bytes(msg_sent_bytes),
+      .flush_req(flush_req),
+      .flush_sid(flush_sid),
+      .flush_busy(flush_busy),
+      .flush_done_valid(flush_done_valid),
+      .flush_done(flush_done),
+      .flush_done_ready(flush_done_ready)
+  );
+
+  mz_sess_fire u_fire (
+      .clk(clk),
+      .rst(rst),
+      .hit(hit),
+      .wait_limit(cfg.fire_wait_limit),
+      .state(state),
+      .gen(sess_gen),
+      .msg_started(msg_started),
+      .msg_blocked(msg_blocked),
+      .fire_go(fire_go),
+      .fire_valid(fire_valid),
+      .fire_req(fire_req),
+      .fire_take(fire_take),
+      .refuse_room(ref_room && init_done),
+      .hit_ref_valid(hit_ref_valid),
+      .hit_ref(hit_ref),
+      .pool_ref_valid(pool_ref_valid),
+      .pool_ref(pool_ref),
+      .pool_ref_ready(pool_ref_ready)
+  );
+
+  mz_sess_sched u_sched (
+      .clk(clk),
+      .rst(rst),
+      .ptp_time(ptp_time),
+      .ts_divider(cfg.ts_divider),
+      .state(state),
+      .fire_valid(fire_valid),
+      .fire_req(fire_req),
+      .fire_take(fire_take),
+      .fire_go(fire_go),
+      .msg_started(msg_started),
+      .resend(resend),
+      .ctrl_ack_valid(tmr_ack_valid),
+      .ctrl_ack_sid(tmr_req.sid),
+      .ctrl_dup_valid(ackupd.valid && ackupd.out_of_order),
+      .ctrl_dup_sid(ackupd.sid),
+      .ctrl_probe_valid(tmr_probe_valid),
+      .ctrl_probe_sid(tmr_req.sid),
+      .host_valid(host_valid),
+      .host_req(host_req),
+      .host_order(host_order),
+      .host_take(host_take),
+      .host_res_valid(host_res_valid),
+      .host_res_ok(host_res_ok),
+      .raw_valid(raw_valid),
+      .raw_req(raw_req),
+      .raw_order(raw_order),
+      .raw_take(raw_take),
+      .hdr_re(hdr_re),
+      .hdr_raddr(hdr_raddr),
+      .hdr_rdata(hdr_rdata),
+      .snd_una(snd_una),
+      .rcv_nxt(rcv_nxt),
+      .ts_recent(ts_recent),
+      .wnd_edge(wnd_edge),
+      .cwnd_edge(cwnd_edge),
+      .ring_edge(ring_edge),
+      .desc_avail(ring_stat.desc_avail),
+      .iss_nxt(iss_nxt),
+      .iss_ip_id(iss_ip_id),
+      .iss_rec(iss_rec),
+      .iss_ahead(iss_ahead),
+      .undecided(undecided),
+      .fires_ahead(fires_ahead),
+      .lead_valid(lead_valid),
+      .lead_idx(lead_idx),
+      .flight(flight),
+      .res_valid(res_valid),
+      .res_idx(res_idx),
+      .res_abort(res_abort),
+      .alloc_ok(alloc_ok),
+      .alloc_idx(alloc_idx),
+      .alloc_valid(alloc_valid),
+      .alloc_job(alloc_job),
+      .alloc_checked(alloc_checked),
+      .chk_valid(chk_valid),
+      .chk_idx(chk_idx),
+      .chk_ok(chk_ok),
+      .chk_ok_alt(chk_ok_alt),
+      .chk_reason(chk_reason),
+      .chk_reason_alt(chk_reason_alt),
+      .c_ref_valid(c_ref_valid),
+      .c_ref(c_ref),
+      .c_ref_ready(c_ref_ready),
+      .pipe_busy(pipe_busy),
+      .out_valid(out_valid),
+      .out_job(out_job),
+      .out_idx(out_idx),
+      .out_ready(job.ready)
+  );
+
+  mz_sess_commit u_commit (
+      .clk(clk),
+      .rst(rst),
+      .inst_valid(inst_valid),
+      .inst_sid(inst_sid),
+      .inst_words(inst_words),
+      .alloc_valid(alloc_valid),
+      .alloc_job(alloc_job),
+      .alloc_checked(alloc_checked),
+      .alloc_ok(alloc_ok),
+      .alloc_idx(alloc_idx),
+      .report_free(report_free),
+      .fdone_free(fdone_free),
+      .chk_valid(chk_valid),
+      .chk_idx(chk_idx),
+      .chk_ok(chk_ok),
+      .chk_ok_alt(chk_ok_alt),
+      .chk_reason(chk_reason),
+      .chk_reason_alt(chk_reason_alt),
+      .frame_done(frame_done),
+      .go_valid(job.go_valid),
+      .go_id(job.go_id),
+      .go_ok(job.go_ok),
+      .go_reason(job.go_reason),
+      .iss_nxt(iss_nxt),
+      .iss_ip_id(iss_ip_id),
+      .iss_rec(iss_rec),
+      .iss_ahead(iss_ahead),
+      .com_nxt(com_nxt),
+      .com_rec(com_rec),
+      .undecided(undecided),
+      .fires_ahead(fires_ahead),
+      .lead_valid(lead_valid),
+      .lead_idx(lead_idx),
+      .flight_busy(flight_busy),
+      .flight(flight),
+      .res_valid(res_valid),
+      .res_idx(res_idx),
+      .res_abort(res_abort),
+      .report_push(report_push),
+      .report(report),
+      .fdone_push(fdone_push),
+      .fdone(fdone),
+      .ctr(ctr),
+      .txcommit(txcommit),
+      .host_seg_committed(host_seg_committed)
+  );
+
+  // Refusals from the check stage go ahead of those from the pool
+  assign c_ref_ready = ref_room;
+  assign pool_ref_ready = ref_room && !c_ref_valid;
+
+  mz_sess_evt u_evt (
+      .clk(clk),
+      .rst(rst),
+      .report_push(report_push),
+      .report(report),
+      .report_free(report_free),
+      .fdone_push(fdone_push),
+      .fdone(fdone),
+      .fdone_free(fdone_free),
+      .ref0_push(hit_ref_valid),
+      .ref0(hit_ref),
+      .ref1_push(c_ref_valid ? ref_room : (pool_ref_valid && pool_ref_ready)),
+      .ref1(c_ref_valid ? c_ref : pool_ref),
+      .ref_room(ref_room),
+      .hb_evt_valid(hb_evt_valid),
+      .hb_evt_beats(hb_evt_beats),
+      .hb_evt_ready(hb_evt_ready),
+      .cmd_done_valid(cmd_done_valid),
+      .cmd_done(cmd_done),
+      .cmd_done_ready(cmd_done_ready),
+      .hb_done_valid(hb_done_valid),
+      .hb_done(hb_done),
+      .hb_done_ready(hb_done_ready),
+      .flush_done_valid(flush_done_valid),
+      .flush_done(flush_done),
+      .flush_done_ready(flush_done_ready),
+      .evt(evt),
+      .done(done),
+      .fire_rpt(fire_rpt),
+      .stat_fired(stat_fired),
+      .stat_refused(stat_refused)
+  );
+
+  // Job to the frame builder
+  assign job.valid = out_valid;
+  assign job.id = job_id_t'(out_idx);
+  assign job.kind = out_job.kind;
+  assign job.sid = out_job.sid;
+  assign job.mode = out_job.hdr.mode;
+  assign job.dst_mac = out_job.hdr.dst_mac;
+  assign job.src_mac = out_job.hdr.src_mac;
+  assign job.vlan_en = out_job.hdr.vlan_en;
+  assign job.vlan_tci = out_job.hdr.vlan_tci;
+  assign job.src_ip = out_job.hdr.src_ip;
+  assign job.dst_ip = out_job.hdr.dst_ip;
+  assign job.ip_ttl = out_job.hdr.ip_ttl;
+  assign job.ip_tos = out_job.hdr.ip_tos;
+  assign job.ip_id = out_job.ip_id;
+  assign job.src_port = out_job.hdr.src_port;
+  assign job.dst_port = out_job.hdr.dst_port;
+  assign job.seq = out_job.seq;
+  assign job.ack = out_job.ack;
+  assign job.tcp_flags = out_job.tcp_flags;
+  assign job.wnd = out_job.hdr.wnd;
+  assign job.ts_en = out_job.hdr.ts_en;
+  assign job.tsval = out_job.tsval;
+  assign job.tsecr = out_job.tsecr;
+  assign job.pay_len = out_job.pay_len;
+  assign job.spec = out_job.spec;
+  assign job.trg = out_job.trg;
+  assign job.tmpl = out_job.tmpl;
+  assign job.tick = out_job.tick;
+  assign job.ctr_ahead = out_job.ctr_ahead;
+  assign job.rec_seq = out_job.rec_seq;
+  assign job.hbuf_offset = out_job.hbuf_offset;
+  assign job.rtx_slot = out_job.rtx_slot;
+  assign job.pay_sum = out_job.pay_sum;
+  assign job.alt_valid = out_job.has_lead;
+  assign job.alt_lead_id = job_id_t'(out_job.lead);
+  assign job.alt_seq = out_job.alt_seq;
+  assign job.alt_ip_id = out_job.alt_ip_id;
+  assign job.alt_rec_seq = out_job.alt_rec_seq;
+  assign job.alt_ctr_ahead = out_job.alt_ctr_ahead;
+
+  // Statistics
+  always_comb begin
+    stat.inc = '0;
+    stat.inc[int'(STAT_FIRES)] = stat_fired;
+    stat.inc[int'(STAT_REFUSALS)] = stat_refused;
+    stat.inc[int'(STAT_HOST_SEGS)] = host_seg_committed;
+  end
+  assign stat.ddr_error = 1'b0;
+  assign stat.rx_drop   = 1'b0;
+endmodule

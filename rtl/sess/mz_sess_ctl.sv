@@ -1,0 +1,450 @@
+// Session install and handback control
+
+module mz_sess_ctl
+  import mz_pkg::*;
+  import mz_sess_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    mz_cmd_if.dst cmd,
+    input logic [15:0] timer_tick,
+    input logic [31:0] drain_limit,
+    input logic [CfgSessions-1:0] install_block,
+
+    output sess_state_e state[CfgSessions],
+    output gen_t gen[CfgSessions],
+
+    // Table write and broadcast of an install or handback
+    output logic inst_valid,
+    output sid_t inst_sid,
+    output logic [CmdMaxWords-1:0][AxiDataW-1:0] inst_words,
+    mz_install_if.src install,
+
+    // Sends to the host-send queues
+    output logic send_push,
+    output logic send_raw,
+    output sid_t send_sid,
+    output tag_t send_tag,
+    output logic [HbufAddrW-1:0] send_offset,
+    output logic [15:0] send_len,
+    output order_t send_order,
+    input logic [CfgSessions-1:0] send_room,
+    input logic raw_room,
+
+    // Handback requests from the timers
+    input logic tmr_hb_valid,
+    input sid_t tmr_hb_sid,
+    input handback_reason_e tmr_hb_reason,
+
+    // Session facts for the handback report
+    input logic [CfgSessions-1:0] msg_started,
+    input logic [15:0] msg_sent_bytes[CfgSessions],
+    input logic [CfgSessions-1:0] flight_busy,
+    input seq_t com_nxt[CfgSessions],
+    input rec_t com_rec[CfgSessions],
+    input mode_e mode[CfgSessions],
+    input logic [3:0] peer_wscale[CfgSessions],
+    input seq_t snd_una[CfgSessions],
+    input logic [31:0] peer_wnd[CfgSessions],
+    input seq_t rcv_nxt[CfgSessions],
+    input logic [31:0] ts_recent[CfgSessions],
+
+    // Flush of queued sends
+    output logic flush_req,
+    output sid_t flush_sid,
+    input  logic flush_busy,
+
+    // Completions and the HANDBACK event
+    output logic cmd_done_valid,
+    output done_t cmd_done,
+    input logic cmd_done_ready,
+    output logic hb_done_valid,
+    output done_t hb_done,
+    input logic hb_done_ready,
+    output logic hb_evt_valid,
+    output logic [1:0][EvtDataW-1:0] hb_evt_beats,
+    input logic hb_evt_ready
+);
+  localparam int unsigned SessIdxW = $clog2(CfgSessions);
+
+  typedef enum logic [2:0] {
+    CMD_IDLE,
+    CMD_EVAL,
+    CMD_WRITE,
+    CMD_BCAST,
+    CMD_DONE
+  } cmd_state_e;
+
+  typedef enum logic [2:0] {
+    HB_IDLE,
+    HB_FLUSH,
+    HB_EVENT,
+    HB_BCAST,
+    HB_DONE
+  } hb_state_e;
+
+  cmd_state_e cmd_state;
+  hb_state_e hb_state;
+
+  logic [CmdMaxWords-1:0][AxiDataW-1:0] words;
+  cmd_head_t head;
+  cmd_install_w0_t w0;
+  cmd_install_w7_t w7;
+  cmd_send_t send_word;
+  cmd_handback_t hb_word;
+  status_e status;
+  logic status_final;
+  logic host_hb;
+  order_t order_next;
+
+  logic [CfgSessions-1:0] installed_once;
+  logic [CfgSessions-1:0] hb_cmd;
+  tag_t hb_tag[CfgSessions];
+  handback_reason_e hb_reason[CfgSessions];
+  logic [31:0] deadline[CfgSessions];
+
+  logic [15:0] tick_cycles;
+  logic [31:0] tick_count;
+  logic [SessIdxW-1:0] sweep;
+
+  logic [CfgSessions-1:0] stop_ready;
+  logic stop_any;
+  logic [SessIdxW-1:0] stop_first;
+  sid_t hb_sid;
+  logic bcast_cmd;
+
+  logic [DdrAddrW-1:0] ring_mask;
+  logic [HbufAddrW:0] send_end;
+
+  evt_handback_b0_t hb_b0;
+  evt_handback_b1_t hb_b1;
+
+  assign head = cmd_head_t'(words[0]);
+  assign w0 = cmd_install_w0_t'(words[0]);
+  assign w7 = cmd_install_w7_t'(words[7]);
+  assign send_word = cmd_send_t'(words[0]);
+  assign hb_word = cmd_handback_t'(words[0]);
+  assign ring_mask = DdrAddrW'((41'd1 << w7.ring_log2[5:0]) - 41'd1);
+  assign send_end = (HbufAddrW + 1)'(send_word.hbuf_offset) + (HbufAddrW + 1)'(send_word.len);
+
+  assign cmd.ready = (cmd_state == CMD_IDLE);
+
+  // Check a command and pick its outcome
+  always_comb begin
+    status = ST_OK;
+    status_final = 1'b1;
+    host_hb = 1'b0;
+    case (head.opcode)
+      OP_SESS_INSTALL: begin
+        if (32'(w0.sid) >= CfgSessions || w0.mode == mode_e'(2'd3) || w0.mss == '0 ||
+            w0.mss > 16'd9000 || w0.peer_wscale > 4'd14 || w7.ring_log2 < 8'd12 ||
+            w7.ring_log2 > 8'd30 || (w7.ring_base & ring_mask) != '0) begin
+          status = ST_BAD_FIELD;
+        end else if (state[w0.sid] != SESS_FREE) begin
+          status = ST_SESS_ACTIVE;
+        end else if (install_block[w0.sid]) begin
+          status = ST_BUSY;
+        end else begin
+          status_final = 1'b0;
+        end
+      end
+      OP_SESS_HANDBACK: begin
+        if (32'(hb_word.sid) >= CfgSessions) begin
+          status = ST_BAD_FIELD;
+        end else if (state[hb_word.sid] == SESS_FREE) begin
+          status = ST_NO_SESSION;
+        end else if (hb_cmd[hb_word.sid]) begin
+          status = ST_BUSY;
+        end else begin
+          status_final = 1'b0;
+          host_hb = 1'b1;
+        end
+      end
+      OP_HOST_SEND: begin
+        if (send_word.len == '0 || send_end > (HbufAddrW + 1)'(CfgHostBufBytes)) begin
+          status = ST_BAD_LENGTH;
+        end else if (32'(send_word.sid) >= CfgSessions) begin
+          status = ST_BAD_FIELD;
+        end else if (!installed_once[send_word.sid]) begin
+          status = ST_NO_SESSION;
+        end else if (state[send_word.sid] != SESS_ACTIVE) begin
+          status = ST_HANDED_BACK;
+        end else if (mode[send_word.sid] != MODE_TCP && send_word.len > 16'd16384) begin
+          status = ST_BAD_LENGTH;
+        end else if (!send_room[send_word.sid]) begin
+          status = ST_BUSY;
+        end else begin
+          status_final = 1'b0;
+        end
+      end
+      OP_RAW_SEND: begin
+        if (send_word.len < 16'd14 || send_word.len > 16'd9018 ||
+            send_end > (HbufAddrW + 1)'(CfgHostBufBytes)) begin
+          status = ST_BAD_LENGTH;
+        end else if (!raw_room) begin
+          status = ST_BUSY;
+        end else begin
+          status_final = 1'b0;
+        end
+      end
+      default: status = ST_BAD_OPCODE;
+    endcase
+  end
+
+  // Command sequence
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cmd_state <= CMD_IDLE;
+      cmd_done_valid <= 1'b0;
+      send_push <= 1'b0;
+      inst_valid <= 1'b0;
+      order_next <= '0;
+    end else begin
+      send_push  <= 1'b0;
+      inst_valid <= 1'b0;
+      if (cmd_done_valid && cmd_done_ready) begin
+        cmd_done_valid <= 1'b0;
+      end
+      case (cmd_state)
+        CMD_IDLE: begin
+          if (cmd.valid) begin
+            cmd_state <= CMD_EVAL;
+          end
+        end
+        CMD_EVAL: begin
+          cmd_done.tag <= head.tag;
+          cmd_done.opcode <= head.opcode;
+          cmd_done.status <= status;
+          cmd_done.detail <= '0;
+          if (status_final) begin
+            cmd_state <= CMD_DONE;
+          end else if (head.opcode == OP_SESS_INSTALL) begin
+            inst_valid <= 1'b1;
+            cmd_state  <= CMD_WRITE;
+          end else if (head.opcode == OP_SESS_HANDBACK) begin
+            cmd_state <= CMD_IDLE;
+          end else begin
+            send_push  <= 1'b1;
+            order_next <= order_next + 1'b1;
+            cmd_state  <= CMD_IDLE;
+          end
+        end
+        CMD_WRITE: begin
+          cmd_state <= CMD_BCAST;
+        end
+        CMD_BCAST: begin
+          cmd_done.detail <= 64'(gen[w0.sid]);
+          cmd_state <= CMD_DONE;
+        end
+        default: begin
+          if (!cmd_done_valid || cmd_done_ready) begin
+            cmd_done_valid <= 1'b1;
+            cmd_state <= CMD_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Hold the command words
+  always_ff @(posedge clk) begin
+    if (cmd_state == CMD_IDLE && cmd.valid) begin
+      words <= cmd.words;
+    end
+  end
+
+  assign inst_sid = w0.sid;
+  assign inst_words = words;
+  assign send_raw = (head.opcode == OP_RAW_SEND);
+  assign send_sid = send_word.sid;
+  assign send_tag = send_word.tag;
+  assign send_offset = send_word.hbuf_offset;
+  assign send_len = send_word.len;
+  assign send_order = order_next;
+
+  // Count timer ticks for the drain limit
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tick_cycles <= '0;
+      tick_count <= '0;
+      sweep <= '0;
+    end else begin
+      if (tick_cycles + 16'd1 >= timer_tick) begin
+        tick_cycles <= '0;
+        tick_count  <= tick_count + 1'b1;
+      end else begin
+        tick_cycles <= tick_cycles + 1'b1;
+      end
+      sweep <= (32'(sweep) == CfgSessions - 1) ? '0 : sweep + 1'b1;
+    end
+  end
+
+  // Pick a stopped session with nothing left on the wire
+  always_comb begin
+    stop_any   = 1'b0;
+    stop_first = '0;
+    for (int s = CfgSessions - 1; s >= 0; s--) begin
+      stop_ready[s] = (state[s] == SESS_STOP) && !flight_busy[s];
+      if (stop_ready[s]) begin
+        stop_any   = 1'b1;
+        stop_first = SessIdxW'(s);
+      end
+    end
+  end
+
+  // Session states, generations and handback requests
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        state[s] <= SESS_FREE;
+        gen[s] <= '0;
+        hb_reason[s] <= HB_HOST;
+      end
+      installed_once <= '0;
+      hb_cmd <= '0;
+    end else begin
+      // Install
+      if (inst_valid) begin
+        state[inst_sid] <= SESS_ACTIVE;
+        gen[inst_sid] <= gen[inst_sid] + 1'b1;
+        installed_once[inst_sid] <= 1'b1;
+      end
+
+      // Host request: finish a started message first
+      if (cmd_state == CMD_EVAL && host_hb) begin
+        hb_cmd[hb_word.sid] <= 1'b1;
+        hb_tag[hb_word.sid] <= hb_word.tag;
+        if (state[hb_word.sid] == SESS_ACTIVE) begin
+          state[hb_word.sid] <= SESS_DRAIN;
+          hb_reason[hb_word.sid] <= HB_HOST;
+          deadline[hb_word.sid] <= tick_count + drain_limit;
+        end
+      end
+
+      // Timer request: FIN drains, every other reason stops at once
+      if (tmr_hb_valid && state[tmr_hb_sid] != SESS_FREE) begin
+        if (tmr_hb_reason == HB_FIN) begin
+          if (state[tmr_hb_sid] == SESS_ACTIVE) begin
+            state[tmr_hb_sid] <= SESS_DRAIN;
+            hb_reason[tmr_hb_sid] <= HB_FIN;
+            deadline[tmr_hb_sid] <= tick_count + drain_limit;
+          end
+        end else if (state[tmr_hb_sid] != SESS_STOP) begin
+          state[tmr_hb_sid] <= SESS_STOP;
+          hb_reason[tmr_hb_sid] <= tmr_hb_reason;
+        end
+      end
+
+      // Drain sweep: stop once the message is out or the limit passes
+      if (state[sweep] == SESS_DRAIN && !(tmr_hb_valid && tmr_hb_sid == sid_t'(sweep))) begin
+        if (!msg_started[sweep]) begin
+          state[sweep] <= SESS_STOP;
+        end else if ($signed(tick_count - deadline[sweep]) >= 0) begin
+          state[sweep] <= SESS_STOP;
+          hb_reason[sweep] <= HB_DRAIN_LIMIT;
+        end
+      end
+
+      // Handback finished
+      if (hb_state == HB_DONE && (!hb_done_valid || hb_done_ready)) begin
+        state[hb_sid]  <= SESS_FREE;
+        hb_cmd[hb_sid] <= 1'b0;
+      end
+    end
+  end
+
+  // Build the HANDBACK event from the committed state
+  always_comb begin
+    hb_b0 = '0;
+    hb_b1 = '0;
+    hb_b0.etype = EVT_HANDBACK;
+    hb_b0.beats = 8'd2;
+    hb_b0.sid = hb_sid;
+    hb_b0.reason = hb_reason[hb_sid];
+    hb_b0.snd_nxt = com_nxt[hb_sid];
+    hb_b0.snd_una = snd_una[hb_sid];
+    hb_b0.rcv_nxt = rcv_nxt[hb_sid];
+    hb_b1.rec_seq = com_rec[hb_sid] + rec_t'(msg_started[hb_sid] && mode[hb_sid] != MODE_TCP);
+    hb_b1.ts_recent = ts_recent[hb_sid];
+    hb_b1.partial_bytes = msg_started[hb_sid] ? msg_sent_bytes[hb_sid] : '0;
+    hb_b1.peer_wnd = 16'(peer_wnd[hb_sid] >> peer_wscale[hb_sid]);
+  end
+
+  assign bcast_cmd = (cmd_state == CMD_WRITE);
+
+  // Handback sequence, one session at a time
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hb_state <= HB_IDLE;
+      hb_sid <= '0;
+      flush_req <= 1'b0;
+      hb_evt_valid <= 1'b0;
+      hb_done_valid <= 1'b0;
+    end else begin
+      flush_req <= 1'b0;
+      if (hb_done_valid && hb_done_ready) begin
+        hb_done_valid <= 1'b0;
+      end
+      case (hb_state)
+        HB_IDLE: begin
+          if (stop_any) begin
+            hb_sid <= sid_t'(stop_first);
+            flush_req <= 1'b1;
+            hb_state <= HB_FLUSH;
+          end
+        end
+        HB_FLUSH: begin
+          if (!flush_req && !flush_busy) begin
+            hb_evt_valid <= 1'b1;
+            hb_evt_beats <= {hb_b1, hb_b0};
+            hb_state <= HB_EVENT;
+          end
+        end
+        HB_EVENT: begin
+          if (hb_evt_ready) begin
+            hb_evt_valid <= 1'b0;
+            hb_state <= HB_BCAST;
+          end
+        end
+        HB_BCAST: begin
+          if (!bcast_cmd) begin
+            hb_state <= HB_DONE;
+          end
+        end
+        default: begin
+          if (!hb_done_valid || hb_done_ready) begin
+            hb_done_valid <= hb_cmd[hb_sid];
+            hb_done.tag <= hb_tag[hb_sid];
+            hb_done.opcode <= OP_SESS_HANDBACK;
+            hb_done.status <= ST_OK;
+            hb_done.detail <= '0;
+            hb_state <= HB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign flush_sid = hb_sid;
+
+  // Broadcast installs and handbacks after the table is written
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      install.valid <= 1'b0;
+    end else begin
+      install.valid <= bcast_cmd || (hb_state == HB_BCAST);
+    end
+    if (bcast_cmd) begin
+      install.sid <= w0.sid;
+      install.gen <= gen[w0.sid] + 1'b1;
+      install.active <= 1'b1;
+      install.words <= words;
+    end else begin
+      install.sid <= hb_sid;
+      install.gen <= gen[hb_sid];
+      install.active <= 1'b0;
+      install.words <= '0;
+    end
+  end
+endmodule

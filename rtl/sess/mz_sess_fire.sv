@@ -1,0 +1,229 @@
+// Fire admission and fire pool
+
+module mz_sess_fire
+  import mz_pkg::*;
+  import mz_sess_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    mz_hit_if.dst hit,
+    input logic [15:0] wait_limit,
+
+    input sess_state_e state[CfgSessions],
+    input gen_t gen[CfgSessions],
+    input logic [CfgSessions-1:0] msg_started,
+    input logic [CfgSessions-1:0] msg_blocked,
+    // Session can take a fire now
+    input logic [CfgSessions-1:0] fire_go,
+
+    // Oldest ready fire to the builder
+    output logic fire_valid,
+    output job_req_t fire_req,
+    input logic fire_take,
+
+    // Refusals: one from the hit, one from the pool
+    input logic refuse_room,
+    output logic hit_ref_valid,
+    output refusal_t hit_ref,
+    output logic pool_ref_valid,
+    output refusal_t pool_ref,
+    input logic pool_ref_ready
+);
+  typedef struct packed {
+    trg_t trg;
+    tmpl_t tmpl;
+    sid_t sid;
+    gen_t gen;
+    spec_e spec;
+    ctr_mask_t ctr_mask;
+    logic [TmplLenW-1:0] tmpl_len;
+    tick_t tick;
+  } pool_entry_t;
+
+  pool_entry_t entry[FirePoolDepth];
+  pool_entry_t hit_entry;
+  logic [FirePoolDepth-1:0] valid;
+  logic [AgeW-1:0] age[FirePoolDepth];
+  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
+
+  logic [FirePoolDepth-1:0] ready;
+  logic [FirePoolDepth-1:0] doomed;
+  logic [FirePoolDepth-1:0] expired;
+  logic [FirePoolDepth-1:0] blocked;
+  logic pool_any;
+  logic [FirePoolW-1:0] pool_pick;
+  logic doom_any;
+  logic [FirePoolW-1:0] doom_pick;
+  logic free_any;
+  logic [FirePoolW-1:0] free_pick;
+  logic [FirePoolW:0] same_sid;
+
+  logic hit_accept;
+  logic hit_stale;
+  logic hit_window;
+  logic hit_direct;
+  logic hit_full;
+  logic hit_push;
+  logic pool_pop;
+  logic doom_pop;
+
+  assign hit_entry = '{
+          trg: hit.trg,
+          tmpl: hit.tmpl,
+          sid: hit.sid,
+          gen: hit.gen,
+          spec: hit.spec,
+          ctr_mask: hit.ctr_mask,
+          tmpl_len: hit.tmpl_len,
+          tick: hit.tick
+      };
+
+  // Entry readiness and the oldest ready entry
+  always_comb begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      expired[i] = valid[i] && (age[i] >= wait_limit);
+      blocked[i] = valid[i] && msg_started[entry[i].sid] && msg_blocked[entry[i].sid];
+      doomed[i] = valid[i] && (state[entry[i].sid] != SESS_ACTIVE ||
+                               gen[entry[i].sid] != entry[i].gen || expired[i] || blocked[i]);
+      ready[i] = valid[i] && !doomed[i] && fire_go[entry[i].sid];
+    end
+    pool_any  = 1'b0;
+    pool_pick = '0;
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < FirePoolDepth; j++) begin
+        if (ready[j] && older[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      if (ready[i] && !beaten) begin
+        pool_any  = 1'b1;
+        pool_pick = FirePoolW'(i);
+      end
+    end
+    doom_any  = 1'b0;
+    doom_pick = '0;
+    free_any  = 1'b0;
+    free_pick = '0;
+    same_sid  = '0;
+    for (int i = FirePoolDepth - 1; i >= 0; i--) begin
+      if (doomed[i]) begin
+        doom_any  = 1'b1;
+        doom_pick = FirePoolW'(i);
+      end
+      if (!valid[i]) begin
+        free_any  = 1'b1;
+        free_pick = FirePoolW'(i);
+      end
+    end
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      same_sid = same_sid + (FirePoolW + 1)'(valid[i] && entry[i].sid == hit.sid);
+    end
+  end
+
+  // Classify the hit in the cycle it arrives
+  assign hit.ready = refuse_room;
+  assign hit_accept = hit.valid && hit.ready;
+  assign hit_stale = state[hit.sid] != SESS_ACTIVE || gen[hit.sid] != hit.gen;
+  assign hit_window = msg_started[hit.sid] && msg_blocked[hit.sid];
+  assign hit_direct = hit_accept && !hit.refuse && !hit_stale && !hit_window && !pool_any &&
+      fire_go[hit.sid] && (same_sid == '0);
+  assign hit_full = !free_any || (32'(same_sid) >= FirePerSession);
+
+  always_comb begin
+    hit_ref_valid = 1'b0;
+    hit_ref = '{trg: hit.trg, tmpl: hit.tmpl, sid: hit.sid, reason: hit.reason};
+    hit_push = 1'b0;
+    if (hit_accept) begin
+      if (hit.refuse) begin
+        hit_ref_valid = 1'b1;
+      end else if (hit_stale) begin
+        hit_ref_valid  = 1'b1;
+        hit_ref.reason = RSN_SESSION;
+      end else if (hit_direct && fire_take) begin
+        hit_push = 1'b0;
+      end else if (hit_full) begin
+        hit_ref_valid  = 1'b1;
+        hit_ref.reason = RSN_QUEUE_FULL;
+      end else if (hit_window) begin
+        hit_ref_valid  = 1'b1;
+        hit_ref.reason = RSN_PEER_WINDOW;
+      end else begin
+        hit_push = 1'b1;
+      end
+    end
+  end
+
+  // Offer the oldest ready pool entry, else the hit itself
+  always_comb begin
+    fire_valid = pool_any || hit_direct;
+    fire_req = '0;
+    fire_req.kind = JOB_FIRE;
+    if (pool_any) begin
+      fire_req.sid = entry[pool_pick].sid;
+      fire_req.trg = entry[pool_pick].trg;
+      fire_req.tmpl = entry[pool_pick].tmpl;
+      fire_req.spec = entry[pool_pick].spec;
+      fire_req.ctr_mask = entry[pool_pick].ctr_mask;
+      fire_req.tick = entry[pool_pick].tick;
+      fire_req.len = 16'(entry[pool_pick].tmpl_len);
+    end else begin
+      fire_req.sid = hit.sid;
+      fire_req.trg = hit.trg;
+      fire_req.tmpl = hit.tmpl;
+      fire_req.spec = hit.spec;
+      fire_req.ctr_mask = hit.ctr_mask;
+      fire_req.tick = hit.tick;
+      fire_req.len = 16'(hit.tmpl_len);
+    end
+  end
+
+  // Refuse doomed entries one at a time
+  assign pool_ref_valid = doom_any;
+  always_comb begin
+    pool_ref = '{
+        trg: entry[doom_pick].trg,
+        tmpl: entry[doom_pick].tmpl,
+        sid: entry[doom_pick].sid,
+        reason: RSN_SESSION
+    };
+    if (state[entry[doom_pick].sid] == SESS_ACTIVE && gen[entry[doom_pick].sid] == entry[doom_pick].gen) begin
+      pool_ref.reason = expired[doom_pick] ? RSN_STALE : RSN_PEER_WINDOW;
+    end
+  end
+
+  assign pool_pop = pool_any && fire_take;
+  assign doom_pop = doom_any && pool_ref_ready;
+
+  // Pool bookkeeping
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      valid <= '0;
+      older <= '0;
+    end else begin
+      for (int i = 0; i < FirePoolDepth; i++) begin
+        if (valid[i]) begin
+          age[i] <= (age[i] == '1) ? age[i] : age[i] + 1'b1;
+        end
+      end
+      if (pool_pop) begin
+        valid[pool_pick] <= 1'b0;
+      end
+      if (doom_pop) begin
+        valid[doom_pick] <= 1'b0;
+      end
+      if (hit_push) begin
+        valid[free_pick] <= 1'b1;
+        entry[free_pick] <= hit_entry;
+        age[free_pick]   <= '0;
+        for (int j = 0; j < FirePoolDepth; j++) begin
+          older[free_pick][j] <= 1'b0;
+          older[j][free_pick] <= valid[j] && !(pool_pop && pool_pick == FirePoolW'(j)) &&
+              !(doom_pop && doom_pick == FirePoolW'(j));
+        end
+      end
+    end
+  end
+endmodule

@@ -1,0 +1,383 @@
+// Host-send queues and segmentation
+
+module mz_sess_hsend
+  import mz_pkg::*;
+  import mz_sess_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input sess_state_e state[CfgSessions],
+    input logic [15:0] mss[CfgSessions],
+    input logic inst_valid,
+    input sid_t inst_sid,
+
+    // Accepted sends
+    input logic send_push,
+    input logic send_raw,
+    input sid_t send_sid,
+    input tag_t send_tag,
+    input logic [HbufAddrW-1:0] send_offset,
+    input logic [15:0] send_len,
+    input order_t send_order,
+    output logic [CfgSessions-1:0] send_room,
+    output logic raw_room,
+
+    // Conditions that can unblock a session
+    input logic wake_valid,
+    input sid_t wake_sid,
+    input logic wake2_valid,
+    input sid_t wake2_sid,
+
+    // Next host segment to the builder, and its outcome
+    output logic host_valid,
+    output job_req_t host_req,
+    output order_t host_order,
+    input logic host_take,
+    input logic host_res_valid,
+    input logic host_res_ok,
+
+    // Next raw frame to the builder
+    output logic raw_valid,
+    output job_req_t raw_req,
+    output order_t raw_order,
+    input logic raw_take,
+
+    // Started messages, for fires and handback
+    output logic [CfgSessions-1:0] msg_started,
+    output logic [CfgSessions-1:0] msg_blocked,
+    output logic [15:0] msg_sent_bytes[CfgSessions],
+
+    // Flush of queued sends at handback
+    input  logic  flush_req,
+    input  sid_t  flush_sid,
+    output logic  flush_busy,
+    output logic  flush_done_valid,
+    output done_t flush_done,
+    input  logic  flush_done_ready
+);
+  localparam int unsigned SessIdxW = $clog2(CfgSessions);
+  localparam int unsigned QueueDepth = CfgSessions * SendPerSession;
+  localparam int unsigned QueueAddrW = $clog2(QueueDepth);
+
+  typedef struct packed {
+    tag_t tag;
+    logic [HbufAddrW-1:0] offset;
+    logic [15:0] len;
+    order_t order;
+  } send_entry_t;
+
+  typedef enum logic [2:0] {
+    EV_IDLE,
+    EV_READ,
+    EV_FORM,
+    EV_OFFER,
+    EV_WAIT
+  } eval_state_e;
+
+  typedef enum logic [1:0] {
+    FL_IDLE,
+    FL_READ,
+    FL_DATA,
+    FL_PUSH
+  } flush_state_e;
+
+  eval_state_e ev_state;
+  flush_state_e fl_state;
+
+  logic [SendPtrW:0] wr_ptr[CfgSessions];
+  logic [SendPtrW:0] rd_ptr[CfgSessions];
+  logic [CfgSessions-1:0] queue_nonempty;
+
+  tag_t msg_tag[CfgSessions];
+  logic [HbufAddrW-1:0] msg_offset[CfgSessions];
+  logic [15:0] msg_left[CfgSessions];
+  logic [15:0] msg_total[CfgSessions];
+  order_t msg_order[CfgSessions];
+
+  logic ram_we;
+  logic [QueueAddrW-1:0] ram_waddr;
+  send_entry_t ram_wdata;
+  logic ram_re;
+  logic [QueueAddrW-1:0] ram_raddr;
+  logic [$bits(send_entry_t)-1:0] ram_rword;
+  send_entry_t ram_rdata;
+
+  logic [CfgSessions-1:0] pending;
+  logic [SessIdxW-1:0] rr_ptr;
+  logic pick_any;
+  logic [SessIdxW-1:0] pick;
+  sid_t ev_sid;
+  logic [15:0] seg_len;
+  logic [15:0] seg_total;
+
+  sid_t fl_sid;
+  logic fl_msg;
+
+  send_entry_t raw_mem[RawDepth];
+  logic [$clog2(RawDepth):0] raw_wr;
+  logic [$clog2(RawDepth):0] raw_rd;
+
+  // Session queues in RAM, SendPerSession entries each
+  assign ram_we = send_push && !send_raw;
+  assign ram_waddr = QueueAddrW'({send_sid[SessIdxW-1:0], wr_ptr[send_sid][SendPtrW-1:0]});
+  assign ram_wdata = '{tag: send_tag, offset: send_offset, len: send_len, order: send_order};
+  assign ram_re = (fl_state == FL_READ) || (ev_state == EV_READ && fl_state == FL_IDLE);
+  assign ram_raddr = (fl_state == FL_READ) ?
+      QueueAddrW'({fl_sid[SessIdxW-1:0], rd_ptr[fl_sid][SendPtrW-1:0]}) :
+      QueueAddrW'({ev_sid[SessIdxW-1:0], rd_ptr[ev_sid][SendPtrW-1:0]});
+
+  mz_ram_1r1w #(
+      .Depth(QueueDepth),
+      .Width($bits(send_entry_t))
+  ) u_queue (
+      .clk(clk),
+      .we(ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re(ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rword)
+  );
+
+  assign ram_rdata = send_entry_t'(ram_rword);
+
+  // Queue state per session
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      queue_nonempty[s] = (wr_ptr[s] != rd_ptr[s]);
+      send_room[s] = ((wr_ptr[s] - rd_ptr[s]) != (SendPtrW + 1)'(SendPerSession));
+      pending[s] = !msg_blocked[s] && (fl_state == FL_IDLE || fl_sid != sid_t'(s)) &&
+          ((msg_started[s] && (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN)) ||
+           (queue_nonempty[s] && state[s] == SESS_ACTIVE));
+    end
+  end
+
+  // Round-robin pick of the next session with host data
+  always_comb begin
+    pick_any = 1'b0;
+    pick = '0;
+    for (int s = CfgSessions - 1; s >= 0; s--) begin
+      if (pending[s] && SessIdxW'(s) < rr_ptr) begin
+        pick_any = 1'b1;
+        pick = SessIdxW'(s);
+      end
+    end
+    for (int s = CfgSessions - 1; s >= 0; s--) begin
+      if (pending[s] && SessIdxW'(s) >= rr_ptr) begin
+        pick_any = 1'b1;
+        pick = SessIdxW'(s);
+      end
+    end
+  end
+
+  // Size the next segment
+  always_comb begin
+    seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.len;
+    seg_len   = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
+  end
+
+  // Evaluate one session at a time
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ev_state <= EV_IDLE;
+      ev_sid <= '0;
+      rr_ptr <= '0;
+      host_valid <= 1'b0;
+    end else begin
+      case (ev_state)
+        EV_IDLE: begin
+          if (pick_any) begin
+            ev_sid   <= sid_t'(pick);
+            rr_ptr   <= (32'(pick) == CfgSessions - 1) ? '0 : pick + 1'b1;
+            ev_state <= EV_READ;
+          end
+        end
+        EV_READ: begin
+          if (fl_state == FL_IDLE) begin
+            ev_state <= EV_FORM;
+          end
+        end
+        EV_FORM: begin
+          host_valid <= 1'b1;
+          host_req <= '0;
+          host_req.kind <= JOB_HOST_SEG;
+          host_req.sid <= ev_sid;
+          host_req.len <= seg_len;
+          host_req.msg_len <= seg_total;
+          host_req.msg_total <= msg_started[ev_sid] ? msg_total[ev_sid] : ram_rdata.len;
+          if (msg_started[ev_sid]) begin
+            host_req.hbuf_offset <= msg_offset[ev_sid];
+            host_req.tag <= msg_tag[ev_sid];
+            host_order <= msg_order[ev_sid];
+          end else begin
+            host_req.hbuf_offset <= ram_rdata.offset;
+            host_req.tag <= ram_rdata.tag;
+            host_req.msg_start <= 1'b1;
+            host_order <= ram_rdata.order;
+          end
+          host_req.msg_last <= (seg_total <= mss[ev_sid]);
+          ev_state <= EV_OFFER;
+        end
+        EV_OFFER: begin
+          // Withdraw an offer whose session stopped or got new window facts
+          if (host_take) begin
+            host_valid <= 1'b0;
+            ev_state   <= EV_WAIT;
+          end else if (!pending[ev_sid] || (wake_valid && wake_sid == ev_sid)) begin
+            host_valid <= 1'b0;
+            ev_state   <= EV_IDLE;
+          end
+        end
+        default: begin
+          if (host_res_valid) begin
+            ev_state <= EV_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Message progress and blocking
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      msg_started <= '0;
+      msg_blocked <= '0;
+      for (int s = 0; s < CfgSessions; s++) begin
+        wr_ptr[s] <= '0;
+        rd_ptr[s] <= '0;
+      end
+    end else begin
+      if (ram_we) begin
+        wr_ptr[send_sid] <= wr_ptr[send_sid] + 1'b1;
+      end
+
+      // Segment issued: start or advance the message
+      if (ev_state == EV_WAIT && host_res_valid && host_res_ok) begin
+        if (host_req.msg_start) begin
+          rd_ptr[ev_sid] <= rd_ptr[ev_sid] + 1'b1;
+          msg_tag[ev_sid] <= host_req.tag;
+          msg_order[ev_sid] <= host_order;
+          msg_total[ev_sid] <= host_req.msg_len;
+        end
+        msg_started[ev_sid] <= !host_req.msg_last;
+        msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
+        msg_left[ev_sid] <= host_req.msg_len - host_req.len;
+      end
+      if (ev_state == EV_WAIT && host_res_valid && !host_res_ok) begin
+        msg_blocked[ev_sid] <= 1'b1;
+      end
+
+      // Flush pops the queue and drops the started message
+      if (fl_state == FL_PUSH && flush_done_ready) begin
+        if (fl_msg) begin
+          msg_started[fl_sid] <= 1'b0;
+        end else begin
+          rd_ptr[fl_sid] <= rd_ptr[fl_sid] + 1'b1;
+        end
+      end
+
+      if (wake_valid) begin
+        msg_blocked[wake_sid] <= 1'b0;
+      end
+      if (wake2_valid) begin
+        msg_blocked[wake2_sid] <= 1'b0;
+      end
+      if (inst_valid) begin
+        msg_started[inst_sid] <= 1'b0;
+        msg_blocked[inst_sid] <= 1'b0;
+        rd_ptr[inst_sid] <= wr_ptr[inst_sid];
+      end
+    end
+  end
+
+  // Bytes of the started message already sent
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      msg_sent_bytes[s] = msg_total[s] - msg_left[s];
+    end
+  end
+
+  // Complete every queued send of a handed-back session
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fl_state <= FL_IDLE;
+      fl_sid <= '0;
+      fl_msg <= 1'b0;
+      flush_done_valid <= 1'b0;
+    end else begin
+      case (fl_state)
+        FL_IDLE: begin
+          if (flush_req) begin
+            fl_sid   <= flush_sid;
+            fl_state <= FL_READ;
+          end
+        end
+        FL_READ: begin
+          if (msg_started[fl_sid]) begin
+            fl_msg <= 1'b1;
+            flush_done_valid <= 1'b1;
+            flush_done.tag <= msg_tag[fl_sid];
+            flush_done.detail <= 64'(msg_total[fl_sid] - msg_left[fl_sid]);
+            fl_state <= FL_PUSH;
+          end else if (queue_nonempty[fl_sid]) begin
+            fl_msg   <= 1'b0;
+            fl_state <= FL_DATA;
+          end else begin
+            fl_state <= FL_IDLE;
+          end
+        end
+        FL_DATA: begin
+          flush_done_valid <= 1'b1;
+          flush_done.tag <= ram_rdata.tag;
+          flush_done.detail <= '0;
+          fl_state <= FL_PUSH;
+        end
+        default: begin
+          if (flush_done_ready) begin
+            flush_done_valid <= 1'b0;
+            fl_state <= FL_READ;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign flush_done.opcode = OP_HOST_SEND;
+  assign flush_done.status = ST_HANDED_BACK;
+  assign flush_busy = (fl_state != FL_IDLE);
+
+  // Raw frames in command order
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      raw_wr <= '0;
+      raw_rd <= '0;
+    end else begin
+      if (send_push && send_raw) begin
+        raw_wr <= raw_wr + 1'b1;
+      end
+      if (raw_take) begin
+        raw_rd <= raw_rd + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_push && send_raw) begin
+      raw_mem[raw_wr[$clog2(RawDepth)-1:0]] <=
+          '{tag: send_tag, offset: send_offset, len: send_len, order: send_order};
+    end
+  end
+
+  assign raw_room  = ((raw_wr - raw_rd) != ($clog2(RawDepth) + 1)'(RawDepth));
+  assign raw_valid = (raw_wr != raw_rd);
+  assign raw_order = raw_mem[raw_rd[$clog2(RawDepth)-1:0]].order;
+
+  always_comb begin
+    raw_req = '0;
+    raw_req.kind = JOB_RAW;
+    raw_req.hbuf_offset = raw_mem[raw_rd[$clog2(RawDepth)-1:0]].offset;
+    raw_req.len = raw_mem[raw_rd[$clog2(RawDepth)-1:0]].len;
+    raw_req.tag = raw_mem[raw_rd[$clog2(RawDepth)-1:0]].tag;
+  end
+endmodule

@@ -1,0 +1,172 @@
+// Session unit internal types
+
+package mz_sess_pkg;
+  import mz_pkg::*;
+
+  // Queue and table sizes
+  localparam int unsigned FirePoolDepth = 8;
+  localparam int unsigned FirePoolW = $clog2(FirePoolDepth);
+  localparam int unsigned FirePerSession = 4;
+  localparam int unsigned FlightDepth = 8;
+  localparam int unsigned FlightW = $clog2(FlightDepth);
+  localparam int unsigned SendPerSession = 4;
+  localparam int unsigned SendPtrW = $clog2(SendPerSession);
+  localparam int unsigned RawDepth = 8;
+  localparam int unsigned OrderW = 16;
+  localparam int unsigned AgeW = 16;
+
+  // A session holds at most this many fires that can still abort
+  localparam int unsigned MaxUndecided = 2;
+  localparam int unsigned MaxAhead = 3;
+
+  // Initial congestion window in segments
+  localparam int unsigned InitCwndSegs = 10;
+
+  typedef logic [FlightW-1:0] flight_idx_t;
+  typedef logic [OrderW-1:0] order_t;
+
+  typedef enum logic [1:0] {
+    SESS_FREE   = 2'd0,
+    SESS_ACTIVE = 2'd1,
+    SESS_DRAIN  = 2'd2,
+    SESS_STOP   = 2'd3
+  } sess_state_e;
+
+  // Header fields written at install and read for every job
+  typedef struct packed {
+    mode_e mode;
+    logic [47:0] dst_mac;
+    logic [47:0] src_mac;
+    logic vlan_en;
+    logic [15:0] vlan_tci;
+    logic [31:0] src_ip;
+    logic [31:0] dst_ip;
+    logic [7:0] ip_ttl;
+    logic [7:0] ip_tos;
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic ts_en;
+    logic [15:0] wnd;
+    logic [31:0] ts_offset;
+  } sess_hdr_t;
+
+  // Request entering the job builder
+  typedef struct packed {
+    job_kind_e kind;
+    sid_t sid;
+    trg_t trg;
+    tmpl_t tmpl;
+    spec_e spec;
+    ctr_mask_t ctr_mask;
+    tick_t tick;
+    logic [15:0] len;
+    logic [HbufAddrW-1:0] hbuf_offset;
+    logic msg_start;
+    logic msg_last;
+    logic [15:0] msg_len;
+    logic [15:0] msg_total;
+    tag_t tag;
+    seq_t rtx_seq;
+    logic [15:0] rtx_sum;
+    logic [3:0] rtx_slot;
+    logic keepalive;
+  } job_req_t;
+
+  // Job as built, with its second variant and its bookkeeping
+  typedef struct packed {
+    job_kind_e kind;
+    sid_t sid;
+    sess_hdr_t hdr;
+    seq_t seq;
+    seq_t ack;
+    logic [7:0] tcp_flags;
+    logic [31:0] tsval;
+    logic [31:0] tsecr;
+    logic [15:0] pay_len;
+    logic [15:0] ip_id;
+    spec_e spec;
+    trg_t trg;
+    tmpl_t tmpl;
+    tick_t tick;
+    ctr_mask_t ctr_mask;
+    ctr_ahead_t ctr_ahead;
+    rec_t rec_seq;
+    logic [HbufAddrW-1:0] hbuf_offset;
+    logic [3:0] rtx_slot;
+    logic [15:0] pay_sum;
+    logic has_lead;
+    flight_idx_t lead;
+    seq_t alt_seq;
+    logic [15:0] alt_ip_id;
+    rec_t alt_rec_seq;
+    ctr_ahead_t alt_ctr_ahead;
+    logic takes_rec;
+    logic takes_ip_id;
+    logic msg_start;
+    logic msg_last;
+    logic [15:0] msg_len;
+    logic [15:0] msg_total;
+    tag_t tag;
+  } job_t;
+
+  // Frame between its job and its end on the wire
+  typedef struct packed {
+    job_kind_e kind;
+    sid_t sid;
+    trg_t trg;
+    tmpl_t tmpl;
+    spec_e spec;
+    logic undecided;
+    logic verdict_due;
+    logic checked;
+    logic ok;
+    logic ok_alt;
+    refuse_reason_e reason;
+    refuse_reason_e reason_alt;
+    logic has_lead;
+    flight_idx_t lead;
+    logic alt_used;
+    seq_t seq;
+    seq_t alt_seq;
+    logic [15:0] pay_len;
+    logic [15:0] ip_id;
+    logic [15:0] alt_ip_id;
+    rec_t rec_seq;
+    rec_t alt_rec_seq;
+    ctr_mask_t ctr_mask;
+    logic takes_rec;
+    logic takes_ip_id;
+    logic msg_start;
+    logic msg_last;
+    logic [15:0] msg_total;
+    tag_t tag;
+    logic [7:0] tcp_flags;
+    logic [31:0] tsval;
+  } flight_t;
+
+  // One-beat refusal on its way to the event stream
+  typedef struct packed {
+    trg_t trg;
+    tmpl_t tmpl;
+    sid_t sid;
+    refuse_reason_e reason;
+  } refusal_t;
+
+  // Completion on its way to the done channel
+  typedef struct packed {
+    tag_t tag;
+    opcode_e opcode;
+    status_e status;
+    logic [63:0] detail;
+  } done_t;
+
+  // Frame report on its way to the event stream
+  typedef struct packed {
+    logic fired;
+    refusal_t refusal;
+    seq_t seq;
+    logic [15:0] pay_len;
+    rec_t rec_seq;
+    ptp_t time_first_beat;
+  } report_t;
+endpackage

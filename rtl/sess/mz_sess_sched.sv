@@ -1,0 +1,590 @@
+// Job scheduler and builder
+
+module mz_sess_sched
+  import mz_pkg::*;
+  import mz_sess_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input ptp_t ptp_time,
+    input logic [31:0] ts_divider,
+
+    input sess_state_e state[CfgSessions],
+
+    // Requests
+    input logic fire_valid,
+    input job_req_t fire_req,
+    output logic fire_take,
+    output logic [CfgSessions-1:0] fire_go,
+    input logic [CfgSessions-1:0] msg_started,
+    mz_resend_if.sched resend,
+    input logic ctrl_ack_valid,
+    input sid_t ctrl_ack_sid,
+    input logic ctrl_dup_valid,
+    input sid_t ctrl_dup_sid,
+    input logic ctrl_probe_valid,
+    input sid_t ctrl_probe_sid,
+    input logic host_valid,
+    input job_req_t host_req,
+    input order_t host_order,
+    output logic host_take,
+    output logic host_res_valid,
+    output logic host_res_ok,
+    input logic raw_valid,
+    input job_req_t raw_req,
+    input order_t raw_order,
+    output logic raw_take,
+
+    // Session table
+    output logic hdr_re,
+    output sid_t hdr_raddr,
+    input sess_hdr_t hdr_rdata,
+    input seq_t snd_una[CfgSessions],
+    input seq_t rcv_nxt[CfgSessions],
+    input logic [31:0] ts_recent[CfgSessions],
+    input seq_t wnd_edge[CfgSessions],
+    input seq_t cwnd_edge[CfgSessions],
+    input seq_t ring_edge[CfgSessions],
+    input logic [CfgSessions-1:0] desc_avail,
+
+    // Issued numbers and frames in flight
+    input seq_t iss_nxt[CfgSessions],
+    input logic [15:0] iss_ip_id[CfgSessions],
+    input rec_t iss_rec[CfgSessions],
+    input ctr_ahead_t iss_ahead[CfgSessions],
+    input logic [1:0] undecided[CfgSessions],
+    input logic [1:0] fires_ahead[CfgSessions],
+    input logic [CfgSessions-1:0] lead_valid,
+    input flight_idx_t lead_idx[CfgSessions],
+    input flight_t flight[FlightDepth],
+    input logic res_valid,
+    input flight_idx_t res_idx,
+    input logic res_abort,
+
+    // Allocation of a frame and the verdict of a speculative one
+    input logic alloc_ok,
+    input flight_idx_t alloc_idx,
+    output logic alloc_valid,
+    output job_t alloc_job,
+    output logic alloc_checked,
+    output logic chk_valid,
+    output flight_idx_t chk_idx,
+    output logic chk_ok,
+    output logic chk_ok_alt,
+    output refuse_reason_e chk_reason,
+    output refuse_reason_e chk_reason_alt,
+
+    // Fires refused before they start
+    output logic c_ref_valid,
+    output refusal_t c_ref,
+    input logic c_ref_ready,
+
+    output logic [CfgSessions-1:0] pipe_busy,
+
+    output logic out_valid,
+    output job_t out_job,
+    output flight_idx_t out_idx,
+    input logic out_ready
+);
+  localparam int unsigned SessIdxW = $clog2(CfgSessions);
+
+  typedef struct packed {
+    job_t job;
+    seq_t end_seq;
+    seq_t alt_end;
+    seq_t msg_end;
+    seq_t alt_msg_end;
+    seq_t una;
+    seq_t wnd_edge;
+    seq_t cwnd_edge;
+    seq_t ring_edge;
+    logic desc;
+  } check_t;
+
+  // Pending control segments
+  logic [CfgSessions-1:0] ack_pend;
+  logic [CfgSessions-1:0] probe_pend;
+  logic [CfgSessions-1:0] ctrl_ok;
+  logic ctrl_any;
+  logic [SessIdxW-1:0] ctrl_pick;
+
+  // Timestamp clock
+  logic [31:0] ts_clock;
+  logic [31:0] ts_acc;
+  logic [31:0] ns_prev;
+  logic [31:0] ns_delta;
+  logic ts_started;
+
+  // Stages
+  logic a_valid;
+  job_req_t a_req;
+  logic b_to_c;
+  logic b_to_out;
+  logic b_advance;
+  job_t b_job;
+  check_t b_chk;
+
+  logic c_valid;
+  logic c_shadow;
+  flight_idx_t c_idx;
+  check_t c_chk;
+  logic c_ok;
+  logic c_ok_alt;
+  refuse_reason_e c_reason;
+  refuse_reason_e c_reason_alt;
+  logic c_pass;
+  logic c_fail;
+  logic c_advance;
+  logic c_drop;
+
+  logic sel_fire;
+  logic sel_resend;
+  logic sel_ctrl;
+  logic sel_host;
+  logic sel_raw;
+  logic issue;
+  job_req_t sel_req;
+  logic [CfgSessions-1:0] hazard;
+  logic [CfgSessions-1:0] crowded;
+  logic [CfgSessions-1:0] live;
+  logic out_free;
+  logic resend_live;
+  logic host_first;
+
+  // Stale window facts of a session in the pipeline
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      logic [2:0] und;
+      logic [2:0] ahead;
+      und   = 3'(undecided[s]);
+      ahead = 3'(fires_ahead[s]);
+      if (a_valid && a_req.sid == sid_t'(s) && a_req.kind == JOB_FIRE) begin
+        und   = und + 1'b1;
+        ahead = ahead + 1'b1;
+      end
+      if (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s) && c_chk.job.kind == JOB_FIRE) begin
+        und   = und + 1'b1;
+        ahead = ahead + 1'b1;
+      end
+      hazard[s] = (a_valid && a_req.sid == sid_t'(s) && a_req.kind != JOB_RAW &&
+                   (a_req.kind == JOB_HOST_SEG || (a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE))) ||
+          (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s));
+      crowded[s] = (und >= 3'(MaxUndecided));
+      live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
+      fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
+          (ahead < 3'(MaxAhead));
+      ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s];
+      pipe_busy[s] = (a_valid && a_req.sid == sid_t'(s) && a_req.kind != JOB_RAW) ||
+          (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s)) ||
+          (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW);
+    end
+  end
+
+  // Pick a control segment, lowest session first
+  always_comb begin
+    ctrl_any  = 1'b0;
+    ctrl_pick = '0;
+    for (int s = CfgSessions - 1; s >= 0; s--) begin
+      if (ctrl_ok[s]) begin
+        ctrl_any  = 1'b1;
+        ctrl_pick = SessIdxW'(s);
+      end
+    end
+  end
+
+  // Select the request of highest priority
+  assign out_free = !out_valid || out_ready;
+  assign resend_live = live[resend.rdy_sid] && !hazard[resend.rdy_sid] && !crowded[resend.rdy_sid];
+  assign host_first = !raw_valid || $signed(host_order - raw_order) < 0;
+
+  always_comb begin
+    issue = !a_valid || b_advance;
+    sel_fire = 1'b0;
+    sel_resend = 1'b0;
+    sel_ctrl = 1'b0;
+    sel_host = 1'b0;
+    sel_raw = 1'b0;
+    if (fire_valid) begin
+      sel_fire = 1'b1;
+    end else if (resend.rdy_valid && resend_live) begin
+      sel_resend = 1'b1;
+    end else if (ctrl_any) begin
+      sel_ctrl = 1'b1;
+    end else if (host_valid && host_first && !hazard[host_req.sid] && !crowded[host_req.sid]) begin
+      sel_host = 1'b1;
+    end else if (raw_valid) begin
+      sel_raw = 1'b1;
+    end
+    sel_req = '0;
+    if (sel_fire) begin
+      sel_req = fire_req;
+    end else if (sel_resend) begin
+      sel_req.kind = JOB_RESEND;
+      sel_req.sid = resend.rdy_sid;
+      sel_req.len = resend.rdy_len;
+      sel_req.rtx_seq = resend.rdy_seq;
+      sel_req.rtx_sum = resend.rdy_sum;
+      sel_req.rtx_slot = resend.rdy_slot;
+    end else if (sel_ctrl) begin
+      sel_req.kind = JOB_CTRL;
+      sel_req.sid = sid_t'(ctrl_pick);
+      sel_req.keepalive = !ack_pend[ctrl_pick];
+    end else if (sel_host) begin
+      sel_req = host_req;
+    end else begin
+      sel_req = raw_req;
+    end
+  end
+
+  assign fire_take = issue && sel_fire;
+  assign host_take = issue && sel_host;
+  assign raw_take = issue && sel_raw;
+  // Resends of a stopped session are dropped, the ring manager offers them again
+  assign resend.rdy_ready = (issue && sel_resend) || (resend.rdy_valid && !live[resend.rdy_sid]);
+
+  assign hdr_re = issue;
+  assign hdr_raddr = sel_req.sid;
+
+  // Control segment requests
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ack_pend   <= '0;
+      probe_pend <= '0;
+    end else begin
+      if (issue && sel_ctrl) begin
+        if (ack_pend[ctrl_pick]) begin
+          ack_pend[ctrl_pick] <= 1'b0;
+        end else begin
+          probe_pend[ctrl_pick] <= 1'b0;
+        end
+      end
+      if (ctrl_ack_valid) begin
+        ack_pend[ctrl_ack_sid] <= 1'b1;
+      end
+      if (ctrl_dup_valid) begin
+        ack_pend[ctrl_dup_sid] <= 1'b1;
+      end
+      if (ctrl_probe_valid) begin
+        probe_pend[ctrl_probe_sid] <= 1'b1;
+      end
+    end
+  end
+
+  // Count PTP nanoseconds into timestamp units without a divider
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ts_clock <= '0;
+      ts_acc <= '0;
+      ns_prev <= '0;
+      ns_delta <= '0;
+      ts_started <= 1'b0;
+    end else begin
+      ts_started <= 1'b1;
+      ns_prev <= ptp_time[31:0];
+      // A step of the PTP time counts as no time at all
+      if (!ts_started) begin
+        ns_delta <= '0;
+      end else if (ptp_time[31:0] >= ns_prev) begin
+        ns_delta <= ((ptp_time[31:0] - ns_prev) > 32'd65535) ? '0 : ptp_time[31:0] - ns_prev;
+      end else begin
+        ns_delta <= ((ptp_time[31:0] + 32'd1_000_000_000 - ns_prev) > 32'd65535) ? '0 :
+            ptp_time[31:0] + 32'd1_000_000_000 - ns_prev;
+      end
+      if (ts_acc + ns_delta >= ts_divider && ts_divider != '0) begin
+        ts_acc   <= ts_acc + ns_delta - ts_divider;
+        ts_clock <= ts_clock + 1'b1;
+      end else begin
+        ts_acc <= ts_acc + ns_delta;
+      end
+    end
+  end
+
+  // Stage A: request registered, header read in flight
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      a_valid <= 1'b0;
+    end else if (issue) begin
+      a_valid <= sel_fire || sel_resend || sel_ctrl || sel_host || sel_raw;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      a_req <= sel_req;
+    end
+  end
+
+  // Stage B: build the job from the table
+  always_comb begin
+    flight_t lead;
+    logic [15:0] pay;
+    sid_t sid;
+    sid  = a_req.sid;
+    lead = flight[lead_idx[sid]];
+    pay  = a_req.len;
+    if (a_req.kind == JOB_FIRE && hdr_rdata.mode != MODE_TCP) begin
+      pay = a_req.len + 16'(TlsOverhead);
+    end
+
+    b_job = '0;
+    b_job.kind = a_req.kind;
+    b_job.sid = (a_req.kind == JOB_RAW) ? '0 : sid;
+    b_job.hdr = hdr_rdata;
+    b_job.ack = rcv_nxt[sid];
+    b_job.tsval = ts_clock + hdr_rdata.ts_offset;
+    b_job.tsecr = ts_recent[sid];
+    b_job.ip_id = iss_ip_id[sid];
+    b_job.rec_seq = iss_rec[sid];
+    b_job.ctr_ahead = iss_ahead[sid];
+    b_job.spec = a_req.spec;
+    b_job.trg = a_req.trg;
+    b_job.tmpl = a_req.tmpl;
+    b_job.tick = a_req.tick;
+    b_job.ctr_mask = a_req.ctr_mask;
+    b_job.hbuf_offset = a_req.hbuf_offset;
+    b_job.rtx_slot = a_req.rtx_slot;
+    b_job.pay_sum = a_req.rtx_sum;
+    b_job.pay_len = pay;
+    b_job.msg_start = a_req.msg_start;
+    b_job.msg_last = a_req.msg_last;
+    b_job.msg_len = a_req.msg_len;
+    b_job.msg_total = a_req.msg_total;
+    b_job.tag = a_req.tag;
+    b_job.tcp_flags = 8'(1 << TcpAck);
+    b_job.seq = iss_nxt[sid];
+    case (a_req.kind)
+      JOB_FIRE: begin
+        b_job.tcp_flags   = 8'((1 << TcpAck) | (1 << TcpPsh));
+        b_job.takes_ip_id = 1'b1;
+        b_job.takes_rec   = (hdr_rdata.mode != MODE_TCP);
+      end
+      JOB_HOST_SEG: begin
+        if (a_req.msg_last) begin
+          b_job.tcp_flags = 8'((1 << TcpAck) | (1 << TcpPsh));
+        end
+        b_job.takes_ip_id = 1'b1;
+        b_job.takes_rec   = (hdr_rdata.mode != MODE_TCP) && a_req.msg_start;
+      end
+      JOB_CTRL: begin
+        b_job.takes_ip_id = 1'b1;
+        if (a_req.keepalive) begin
+          b_job.seq = snd_una[sid] - 1'b1;
+        end
+      end
+      JOB_RESEND: begin
+        b_job.takes_ip_id = 1'b1;
+        b_job.seq = a_req.rtx_seq;
+      end
+      default: begin
+        b_job.seq = '0;
+        b_job.ack = '0;
+      end
+    endcase
+
+    // Second variant: the open frame ahead (a fire or a resend) aborts
+    b_job.has_lead = lead_valid[sid] && a_req.kind != JOB_RAW;
+    b_job.lead = lead_idx[sid];
+    b_job.alt_seq = b_job.seq;
+    if (lead.kind == JOB_FIRE && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG ||
+                                  (a_req.kind == JOB_CTRL && !a_req.keepalive))) begin
+      b_job.alt_seq = lead.alt_used ? lead.alt_seq : lead.seq;
+    end
+    b_job.alt_ip_id   = lead.alt_used ? lead.alt_ip_id : lead.ip_id;
+    b_job.alt_rec_seq = b_job.rec_seq;
+    if (lead.takes_rec) begin
+      b_job.alt_rec_seq = lead.alt_used ? lead.alt_rec_seq : lead.rec_seq;
+    end
+    for (int c = 0; c < AppCtrs; c++) begin
+      b_job.alt_ctr_ahead[c] = iss_ahead[sid][c] - 2'(lead.ctr_mask[c]);
+    end
+
+    b_chk.job = b_job;
+    b_chk.end_seq = b_job.seq + 32'(pay);
+    b_chk.alt_end = b_job.alt_seq + 32'(pay);
+    b_chk.msg_end = b_job.seq + 32'(a_req.msg_len);
+    b_chk.alt_msg_end = b_job.alt_seq + 32'(a_req.msg_len);
+    b_chk.una = snd_una[sid];
+    b_chk.wnd_edge = wnd_edge[sid];
+    b_chk.cwnd_edge = cwnd_edge[sid];
+    b_chk.ring_edge = ring_edge[sid];
+    b_chk.desc = desc_avail[sid];
+  end
+
+  // Route B: checked jobs through C, the rest straight out
+  always_comb begin
+    logic checked_first;
+    checked_first = (a_req.kind == JOB_HOST_SEG) || (a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE);
+    b_to_c = a_valid && checked_first;
+    b_to_out = a_valid && !checked_first;
+    b_advance = 1'b0;
+    if (b_to_c) begin
+      b_advance = !c_valid || c_advance;
+    end else if (b_to_out) begin
+      b_advance = out_free && alloc_ok && !(c_valid && !c_shadow && c_pass) &&
+          (!(a_req.kind == JOB_FIRE) || !c_valid || c_advance);
+    end
+  end
+
+  // Stage C: window, cwnd, ring and descriptor checks
+  always_comb begin
+    logic wnd_ok;
+    logic cwnd_ok;
+    logic ring_ok;
+    logic wnd_ok_alt;
+    logic cwnd_ok_alt;
+    logic ring_ok_alt;
+    logic msg_fit;
+    logic msg_fit_alt;
+    logic idle;
+    logic idle_alt;
+    wnd_ok = $signed(c_chk.wnd_edge - c_chk.end_seq) >= 0;
+    cwnd_ok = $signed(c_chk.cwnd_edge - c_chk.end_seq) >= 0;
+    ring_ok = $signed(c_chk.ring_edge - c_chk.end_seq) >= 0;
+    wnd_ok_alt = $signed(c_chk.wnd_edge - c_chk.alt_end) >= 0;
+    cwnd_ok_alt = $signed(c_chk.cwnd_edge - c_chk.alt_end) >= 0;
+    ring_ok_alt = $signed(c_chk.ring_edge - c_chk.alt_end) >= 0;
+    msg_fit = $signed(c_chk.wnd_edge - c_chk.msg_end) >= 0 && $signed(
+        c_chk.cwnd_edge - c_chk.msg_end) >= 0 && $signed(c_chk.ring_edge - c_chk.msg_end) >= 0;
+    msg_fit_alt = $signed(c_chk.wnd_edge - c_chk.alt_msg_end) >= 0 &&
+        $signed(c_chk.cwnd_edge - c_chk.alt_msg_end) >= 0 &&
+        $signed(c_chk.ring_edge - c_chk.alt_msg_end) >= 0;
+    idle = (c_chk.una == c_chk.job.seq);
+    idle_alt = (c_chk.una == c_chk.job.alt_seq);
+
+    c_reason = RSN_PEER_WINDOW;
+    c_reason_alt = RSN_PEER_WINDOW;
+    if (c_chk.job.kind == JOB_HOST_SEG) begin
+      c_ok = ring_ok && c_chk.desc && (c_chk.job.msg_start ? (msg_fit || (idle && wnd_ok)) : wnd_ok);
+      c_ok_alt = ring_ok_alt && c_chk.desc &&
+          (c_chk.job.msg_start ? (msg_fit_alt || (idle_alt && wnd_ok_alt)) : wnd_ok_alt);
+    end else begin
+      c_ok = wnd_ok && cwnd_ok && ring_ok && c_chk.desc;
+      c_ok_alt = wnd_ok_alt && cwnd_ok_alt && ring_ok_alt && c_chk.desc;
+      if (!wnd_ok) begin
+        c_reason = RSN_PEER_WINDOW;
+      end else if (!cwnd_ok) begin
+        c_reason = RSN_CWND;
+      end else if (!ring_ok) begin
+        c_reason = RSN_RING;
+      end else begin
+        c_reason = RSN_DESC;
+      end
+      if (!wnd_ok_alt) begin
+        c_reason_alt = RSN_PEER_WINDOW;
+      end else if (!cwnd_ok_alt) begin
+        c_reason_alt = RSN_CWND;
+      end else if (!ring_ok_alt) begin
+        c_reason_alt = RSN_RING;
+      end else begin
+        c_reason_alt = RSN_DESC;
+      end
+    end
+
+    // With the fire ahead still open, go only when both variants agree
+    c_pass = c_valid && !c_shadow && (c_chk.job.has_lead ? (c_ok && c_ok_alt) : c_ok) &&
+        live[c_chk.job.sid];
+    c_fail = c_valid && !c_shadow && (!live[c_chk.job.sid] ||
+        (c_chk.job.has_lead ? (!c_ok && !c_ok_alt) : !c_ok));
+    c_drop = c_fail && (c_chk.job.kind != JOB_FIRE || c_ref_ready);
+    c_advance = c_shadow || (c_pass && out_free && alloc_ok) || c_drop;
+  end
+
+  assign c_ref_valid = c_fail && c_chk.job.kind == JOB_FIRE;
+  assign c_ref = '{
+          trg: c_chk.job.trg,
+          tmpl: c_chk.job.tmpl,
+          sid: c_chk.job.sid,
+          reason: !live[c_chk.job.sid] ? RSN_SESSION : c_reason
+      };
+
+  assign chk_valid = c_valid && c_shadow;
+  assign chk_idx = c_idx;
+  assign chk_ok = c_ok;
+  assign chk_ok_alt = c_ok_alt;
+  assign chk_reason = c_reason;
+  assign chk_reason_alt = c_reason_alt;
+
+  assign host_res_valid = (c_valid && !c_shadow && c_chk.job.kind == JOB_HOST_SEG) &&
+      ((c_pass && out_free && alloc_ok) || c_drop);
+  assign host_res_ok = c_pass;
+
+  // Follow the fate of the fire ahead
+  function automatic job_t resolve(job_t pending, logic valid, flight_idx_t idx, logic abort);
+    job_t result;
+    result = pending;
+    if (valid && pending.has_lead && pending.lead == idx) begin
+      result.has_lead = 1'b0;
+      if (abort) begin
+        result.seq = pending.alt_seq;
+        result.ip_id = pending.alt_ip_id;
+        result.rec_seq = pending.alt_rec_seq;
+        result.ctr_ahead = pending.alt_ctr_ahead;
+      end
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      c_valid  <= 1'b0;
+      c_shadow <= 1'b0;
+    end else begin
+      if (c_advance) begin
+        c_valid  <= 1'b0;
+        c_shadow <= 1'b0;
+      end
+      if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
+        c_valid  <= 1'b1;
+        c_shadow <= b_to_out;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
+      c_chk <= b_chk;
+      c_chk.job <= resolve(b_job, res_valid, res_idx, res_abort);
+      c_idx <= alloc_idx;
+      if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
+        c_chk.end_seq <= b_chk.alt_end;
+        c_chk.msg_end <= b_chk.alt_msg_end;
+      end
+    end else if (c_valid) begin
+      c_chk.job <= resolve(c_chk.job, res_valid, res_idx, res_abort);
+      if (res_valid && res_abort && c_chk.job.has_lead && c_chk.job.lead == res_idx) begin
+        c_chk.end_seq <= c_chk.alt_end;
+        c_chk.msg_end <= c_chk.alt_msg_end;
+      end
+    end
+  end
+
+  // Output register and frame allocation
+  assign alloc_valid = (b_advance && b_to_out) || (c_pass && out_free && alloc_ok);
+  assign alloc_job = (b_advance && b_to_out) ? resolve(
+      b_job, res_valid, res_idx, res_abort
+  ) : resolve(
+      c_chk.job, res_valid, res_idx, res_abort
+  );
+  assign alloc_checked = !(b_advance && b_to_out && a_req.kind == JOB_FIRE);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid <= 1'b0;
+    end else begin
+      if (out_valid && out_ready) begin
+        out_valid <= 1'b0;
+      end
+      if (alloc_valid) begin
+        out_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      out_job <= alloc_job;
+      out_idx <= alloc_idx;
+    end
+  end
+endmodule
