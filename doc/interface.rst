@@ -266,7 +266,7 @@ SESS_INSTALL hands a connection over to the engine after your handshakes. It tak
    0     44       vlan_en       Insert an 802.1Q tag
    0     45       ts_en         Send the RFC 7323 timestamp option
    0     63:48    vlan_tci      802.1Q tag control field
-   0     79:64    mss           Largest TCP payload per segment, 1 to 9,000
+   0     79:64    mss           Largest TCP payload per segment, 1 to 1,460
    0     83:80    peer_wscale   Shift applied to the peer's window field, 0 to 14
    0     87:84    own_wscale    Your negotiated receive scale; reported, not applied
    0     95:88    cwnd_floor    Congestion window floor in MSS units
@@ -297,7 +297,7 @@ SESS_INSTALL hands a connection over to the engine after your handshakes. It tak
 
 Multi-byte fields are numbers, not byte strings: ``dst_mac`` 0x0a0b0c0d0e0f goes on the wire as 0a:0b:0c:0d:0e:0f, and ``src_ip`` 0x0a010007 is 10.1.0.7.
 
-An install is rejected with BAD_FIELD for a session beyond the build, a mode of 3, an ``mss`` of 0 or above 9,000, a ``peer_wscale`` above 14, a ``ring_log2`` outside 12 to 30 or a ``ring_base`` not aligned to the ring size. It is rejected with SESS_ACTIVE if the session is installed and not handed back, and with BUSY if the new generation would be one still held by live triggers of the session (see `Generations`_).
+An install is rejected with BAD_FIELD for a session beyond the build, a mode of 3, an ``mss`` of 0 or above 1,460, a ``peer_wscale`` above 14, a ``ring_log2`` outside 12 to 30 or a ``ring_base`` not aligned to the ring size. It is rejected with SESS_ACTIVE if the session is installed and not handed back, and with BUSY if the new generation would be one still held by live triggers of the session (see `Generations`_).
 
 On success the session's generation advances by one, every per-session table is written, and for TLS the round keys and the GHASH key are computed before the command completes. The DONE detail carries the new generation in bits [3:0]. From then on the session's snd_una equals snd_nxt, its congestion window is ten segments of ``mss`` bytes, and nothing is in flight.
 
@@ -429,7 +429,7 @@ HOST_SEND and RAW_SEND
    95:80  len          Bytes, 1 to 65,535
    =====  ===========  ===================================================
 
-HOST_SEND sends ``len`` bytes of your data on a session, as one message (for TLS, as one record). RAW_SEND puts the ``len`` bytes on the wire as one complete frame, unchanged; this is how you send handshakes, ARP and other traffic through the port. A raw frame must be 14 to 9,018 bytes long.
+HOST_SEND sends ``len`` bytes of your data on a session, as one message (for TLS, as one record). RAW_SEND puts the ``len`` bytes on the wire as one complete frame, unchanged; this is how you send handshakes, ARP and other traffic through the port. A raw frame must be 14 to 1,518 bytes long; a longer one completes with BAD_LENGTH.
 
 Both are rejected with BAD_LENGTH for a length out of range or data that runs past the buffer, and HOST_SEND with NO_SESSION or HANDED_BACK for a session that is not installed or is being handed back. A TLS message must fit one record: at most 16,384 bytes.
 

@@ -7,7 +7,8 @@ interface mz_frame_done_if;
   logic pass_valid;
   job_id_t pass_id;
 
-  // The frame ended, whole or aborted
+  // The frame ended, whole or aborted, with its last beat accepted. After an
+  // abort only id, kind, sid, seq and pay_len are meaningful.
   logic valid;
   job_id_t id;
   job_kind_e kind;
@@ -21,11 +22,33 @@ interface mz_frame_done_if;
   logic [47:0] tod_bcd;
 
   modport src(
-      output pass_valid, output pass_id, output valid, output id, output kind, output sid,
-      output committed, output seq, output pay_len, output pay_sum, output ctr_mask,
-      output time_first_beat, output tod_bcd);
+      output pass_valid,
+      output pass_id,
+      output valid,
+      output id,
+      output kind,
+      output sid,
+      output committed,
+      output seq,
+      output pay_len,
+      output pay_sum,
+      output ctr_mask,
+      output time_first_beat,
+      output tod_bcd
+  );
   modport dst(
-      input pass_valid, input pass_id, input valid, input id, input kind, input sid,
-      input committed, input seq, input pay_len, input pay_sum, input ctr_mask,
-      input time_first_beat, input tod_bcd);
+      input pass_valid,
+      input pass_id,
+      input valid,
+      input id,
+      input kind,
+      input sid,
+      input committed,
+      input seq,
+      input pay_len,
+      input pay_sum,
+      input ctr_mask,
+      input time_first_beat,
+      input tod_bcd
+  );
 endinterface

@@ -1,0 +1,250 @@
+// Frame builder
+
+module mz_txb
+  import mz_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    output logic init_done,
+    mz_stat_if.src stat,
+    mz_cfg_if.dst cfg,
+    input ptp_t ptp_time,
+    mz_job_if.dst job,
+    mz_frame_done_if.src frame_done,
+    mz_tpl_rd_if.dst tpl_rd,
+    mz_hbuf_rd_if.reader hbuf,
+    mz_ring_wr_if.src ring_wr,
+    mz_resend_if.reader resend,
+    mz_axis_if.src mac_tx
+);
+  localparam int unsigned HdrBytes = 72;
+  localparam int unsigned LenW = 12;
+  localparam int unsigned Slots = 2;
+
+  // No tables to sweep, so ready one cycle after reset
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // Header slots
+  logic [Slots-1:0] slot_load;
+  logic [Slots-1:0] slot_sum_load;
+  logic [Slots-1:0][15:0] slot_sum;
+  logic [Slots-1:0][HdrBytes*8-1:0] slot_hdr_bytes;
+  logic [Slots-1:0][6:0] slot_hdr_len;
+  logic [Slots-1:0] slot_ip_ready;
+  logic [Slots-1:0] slot_tcp_ready;
+  logic head;
+  seq_t job_seq;
+  logic [15:0] job_ip_id;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_slot
+    mz_txb_hdr #(
+        .HdrBytes(HdrBytes)
+    ) u_hdr (
+        .clk(clk),
+        .rst(rst),
+        .load(slot_load[i]),
+        .dst_mac(job.dst_mac),
+        .src_mac(job.src_mac),
+        .vlan_en(job.vlan_en),
+        .vlan_tci(job.vlan_tci),
+        .src_ip(job.src_ip),
+        .dst_ip(job.dst_ip),
+        .ip_ttl(job.ip_ttl),
+        .ip_tos(job.ip_tos),
+        .ip_id(job_ip_id),
+        .src_port(job.src_port),
+        .dst_port(job.dst_port),
+        .seq(job_seq),
+        .ack(job.ack),
+        .tcp_flags(job.tcp_flags),
+        .wnd(job.wnd),
+        .ts_en(job.ts_en),
+        .tsval(job.tsval),
+        .tsecr(job.tsecr),
+        .pay_len(job.pay_len),
+        .pay_sum_load(slot_sum_load[i]),
+        .pay_sum(slot_sum[i]),
+        .hdr_bytes(slot_hdr_bytes[i]),
+        .hdr_len(slot_hdr_len[i]),
+        .ip_ready(slot_ip_ready[i]),
+        .tcp_ready(slot_tcp_ready[i])
+    );
+  end
+
+  // Staging
+  logic stage_req_valid;
+  logic stage_req_ready;
+  logic stage_req_slot;
+  logic [HbufAddrW-1:0] stage_req_offset;
+  logic [LenW-1:0] stage_req_len;
+  logic stage_done_valid;
+  logic stage_done_slot;
+  logic [15:0] stage_done_sum;
+  logic stage_pay_valid;
+  logic [MacDataW-1:0] stage_pay_data;
+  logic stage_pay_pop;
+
+  mz_txb_stage #(
+      .LenW(LenW)
+  ) u_stage (
+      .clk(clk),
+      .rst(rst),
+      .req_valid(stage_req_valid),
+      .req_ready(stage_req_ready),
+      .req_slot(stage_req_slot),
+      .req_offset(stage_req_offset),
+      .req_len(stage_req_len),
+      .hbuf(hbuf),
+      .done_valid(stage_done_valid),
+      .done_slot(stage_done_slot),
+      .done_sum(stage_done_sum),
+      .pay_valid(stage_pay_valid),
+      .pay_data(stage_pay_data),
+      .pay_pop(stage_pay_pop)
+  );
+
+  // Sequencing
+  logic startable;
+  job_id_t frame_id;
+  logic [LenW-1:0] frame_pay_len;
+  logic frame_raw;
+  logic frame_fire;
+  logic frame_spec_wait;
+  logic frame_resend;
+  logic frame_copy;
+  logic verdict_valid;
+  logic verdict_ok;
+  logic kill;
+  logic copy_block;
+  logic pay_valid;
+  logic [MacDataW-1:0] pay_data;
+  logic pay_pop;
+  logic [MacDataW/8-1:0] pay_keep;
+  logic pay_first;
+  logic pay_last;
+  logic gen_end;
+  logic gen_abort;
+  logic gen_pass;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only
+  logic active;
+  logic gen;
+  logic gen_first;
+  logic gen_late_verdict;
+  logic gen_late_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic out_first;
+  logic out_pass;
+  job_id_t out_id;
+  logic mac_accept;
+
+  assign mac_accept = mac_tx.tvalid && mac_tx.tready;
+
+  mz_txb_ctl #(
+      .LenW(LenW)
+  ) u_ctl (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .ptp_time(ptp_time),
+      .job(job),
+      .tpl_rd(tpl_rd),
+      .resend(resend),
+      .ring_wr(ring_wr),
+      .frame_done(frame_done),
+      .cfg(cfg),
+      .stat(stat),
+      .slot_load(slot_load),
+      .slot_sum_load(slot_sum_load),
+      .slot_sum(slot_sum),
+      .head(head),
+      .job_seq(job_seq),
+      .job_ip_id(job_ip_id),
+      .stage_req_valid(stage_req_valid),
+      .stage_req_ready(stage_req_ready),
+      .stage_req_slot(stage_req_slot),
+      .stage_req_offset(stage_req_offset),
+      .stage_req_len(stage_req_len),
+      .stage_done_valid(stage_done_valid),
+      .stage_done_slot(stage_done_slot),
+      .stage_done_sum(stage_done_sum),
+      .stage_pay_valid(stage_pay_valid),
+      .stage_pay_data(stage_pay_data),
+      .stage_pay_pop(stage_pay_pop),
+      .startable(startable),
+      .frame_id(frame_id),
+      .frame_pay_len(frame_pay_len),
+      .frame_raw(frame_raw),
+      .frame_fire(frame_fire),
+      .frame_spec_wait(frame_spec_wait),
+      .frame_resend(frame_resend),
+      .frame_copy(frame_copy),
+      .verdict_valid(verdict_valid),
+      .verdict_ok(verdict_ok),
+      .kill(kill),
+      .copy_block(copy_block),
+      .pay_valid(pay_valid),
+      .pay_data(pay_data),
+      .pay_pop(pay_pop),
+      .pay_keep(pay_keep),
+      .pay_first(pay_first),
+      .pay_last(pay_last),
+      .gen_end(gen_end),
+      .gen_abort(gen_abort),
+      .gen_pass(gen_pass),
+      .mac_accept(mac_accept),
+      .mac_last(mac_tx.tlast),
+      .out_first(out_first),
+      .out_pass(out_pass),
+      .out_id(out_id)
+  );
+
+  // Beats of the head frame
+  mz_txb_beat #(
+      .HdrBytes(HdrBytes),
+      .LenW(LenW)
+  ) u_beat (
+      .clk(clk),
+      .rst(rst),
+      .startable(startable),
+      .frame_id(frame_id),
+      .hdr_bytes(slot_hdr_bytes[head]),
+      .hdr_len(frame_raw ? 7'd0 : slot_hdr_len[head]),
+      .pay_len(frame_pay_len),
+      .has_tcp(!frame_raw),
+      .fire(frame_fire),
+      .spec_wait(frame_spec_wait),
+      .resend(frame_resend),
+      .copy_en(frame_copy),
+      .ip_ready(slot_ip_ready[head]),
+      .tcp_ready(slot_tcp_ready[head]),
+      .verdict_valid(verdict_valid),
+      .verdict_ok(verdict_ok),
+      .kill(kill),
+      .copy_block(copy_block),
+      .pay_valid(pay_valid),
+      .pay_data(pay_data),
+      .pay_pop(pay_pop),
+      .pay_keep(pay_keep),
+      .pay_first(pay_first),
+      .pay_last(pay_last),
+      .active(active),
+      .gen(gen),
+      .gen_first(gen_first),
+      .gen_end(gen_end),
+      .gen_abort(gen_abort),
+      .gen_pass(gen_pass),
+      .gen_late_verdict(gen_late_verdict),
+      .gen_late_info(gen_late_info),
+      .out_first(out_first),
+      .out_pass(out_pass),
+      .out_id(out_id),
+      .mac_tx(mac_tx)
+  );
+endmodule

@@ -1,0 +1,175 @@
+// Frame builder checker
+
+module mz_txb_chk
+  import mz_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+    input logic job_valid,
+    input logic job_ready,
+    input job_kind_e job_kind,
+    input logic [15:0] job_pay_len,
+    input logic mac_tvalid,
+    input logic mac_tready,
+    input logic [MacDataW-1:0] mac_tdata,
+    input logic [MacDataW/8-1:0] mac_tkeep,
+    input logic mac_tlast,
+    input logic mac_tuser,
+    input logic ring_valid,
+    input logic ring_ready,
+    input logic ring_first,
+    input logic [15:0] ring_len,
+    input logic [MacDataW-1:0] ring_data,
+    input logic [MacDataW/8-1:0] ring_keep,
+    input logic ring_last,
+    input logic tpl_req_valid,
+    input logic tpl_req_ready,
+    input tmpl_t tpl_req_tmpl,
+    input sid_t tpl_req_sid,
+    input logic hbuf_req,
+    input logic [HbufAddrW-5:0] hbuf_addr,
+    input logic pass_valid,
+    input logic done_valid,
+    input logic gen_late_verdict,
+    input logic gen_late_info,
+    input logic copy_push,
+    input logic copy_full
+);
+  localparam int unsigned MaxStaged = 2048;
+
+  // A test that withholds a verdict on purpose sets this plusarg
+  logic late_verdict_ok;
+
+  initial begin
+    late_verdict_ok = $test$plusargs("txb_late_verdict_ok");
+  end
+
+  // Handshakes driven by the frame builder
+  mz_hs_chk #(
+      .Width(MacDataW + MacDataW / 8 + 2),
+      .Name ("mz_txb mac_tx")
+  ) u_mac_hs (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(mac_tvalid),
+      .ready(mac_tready),
+      .data ({mac_tdata, mac_tkeep, mac_tlast, mac_tuser})
+  );
+
+  mz_hs_chk #(
+      .Width(1 + 16 + MacDataW + MacDataW / 8 + 1),
+      .Name ("mz_txb ring_wr")
+  ) u_ring_hs (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(ring_valid),
+      .ready(ring_ready),
+      .data ({ring_first, ring_len, ring_data, ring_keep, ring_last})
+  );
+
+  mz_hs_chk #(
+      .Width(TmplW + SidW),
+      .Name ("mz_txb tpl_rd request")
+  ) u_tpl_hs (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(tpl_req_valid),
+      .ready(tpl_req_ready),
+      .data ({tpl_req_tmpl, tpl_req_sid})
+  );
+
+  // Frames on the wire
+  a_no_gap_in_frame :
+  assert property (@(posedge clk) disable iff (rst)
+    mac_tvalid && mac_tready && !mac_tlast |=> mac_tvalid)
+  else $error("mz_txb: tvalid dropped inside a frame");
+
+  a_abort_on_last :
+  assert property (@(posedge clk) disable iff (rst) mac_tvalid && mac_tuser |-> mac_tlast)
+  else $error("mz_txb: abort flag before the last beat");
+
+  a_keep_dense :
+  assert property (@(posedge clk) disable iff (rst) mac_tvalid && !mac_tlast |-> mac_tkeep == '1)
+  else $error("mz_txb: partial tkeep before the last beat");
+
+  a_pass_whole :
+  assert property (@(posedge clk) disable iff (rst)
+    pass_valid |-> mac_tvalid && mac_tready && !mac_tuser)
+  else $error("mz_txb: checksum beat passed on an aborted beat");
+
+  a_done_at_last :
+  assert property (@(posedge clk) disable iff (rst)
+    done_valid |-> mac_tvalid && mac_tready && mac_tlast)
+  else $error("mz_txb: frame result away from the last beat");
+
+  // Nothing moves until initialization ends
+  a_quiet_before_init :
+  assert property (@(posedge clk) disable iff (rst)
+    !init_done |-> !mac_tvalid && !job_ready && !ring_valid && !tpl_req_valid && !hbuf_req)
+  else $error("mz_txb: transfer before init_done");
+
+  // Verdict and template info due before the checksum beat
+  a_verdict_in_time :
+  assert property (@(posedge clk) disable iff (rst || late_verdict_ok) !gen_late_verdict)
+  else $error("mz_txb: no verdict by the checksum beat");
+
+  a_info_in_time :
+  assert property (@(posedge clk) disable iff (rst) !gen_late_info)
+  else $error("mz_txb: template info or data late at the checksum beat");
+
+  // Staged payloads fit one half of the double buffer
+  a_staged_len :
+  assert property (@(posedge clk) disable iff (rst)
+    job_valid && job_ready && (job_kind == JOB_HOST_SEG || job_kind == JOB_RAW) |->
+      job_pay_len != '0 && job_pay_len <= 16'(MaxStaged))
+  else $error("mz_txb: staged payload length %0d out of range", job_pay_len);
+
+  // Ring copy never overflows its queue
+  a_copy_room :
+  assert property (@(posedge clk) disable iff (rst) copy_push |-> !copy_full)
+  else $error("mz_txb: ring copy queue overflow");
+
+  a_ring_len :
+  assert property (@(posedge clk) disable iff (rst) ring_valid && ring_first |-> ring_len != '0)
+  else $error("mz_txb: ring copy of an empty payload");
+
+  a_hbuf_addr_held :
+  assert property (@(posedge clk) disable iff (rst) hbuf_req |-> !$isunknown(hbuf_addr))
+  else $error("mz_txb: host buffer address unknown");
+endmodule
+
+bind mz_txb mz_txb_chk u_mz_txb_chk (
+    .clk(clk),
+    .rst(rst),
+    .init_done(init_done),
+    .job_valid(job.valid),
+    .job_ready(job.ready),
+    .job_kind(job.kind),
+    .job_pay_len(job.pay_len),
+    .mac_tvalid(mac_tx.tvalid),
+    .mac_tready(mac_tx.tready),
+    .mac_tdata(mac_tx.tdata),
+    .mac_tkeep(mac_tx.tkeep),
+    .mac_tlast(mac_tx.tlast),
+    .mac_tuser(mac_tx.tuser[0]),
+    .ring_valid(ring_wr.valid),
+    .ring_ready(ring_wr.ready),
+    .ring_first(ring_wr.first),
+    .ring_len(ring_wr.len),
+    .ring_data(ring_wr.data),
+    .ring_keep(ring_wr.keep),
+    .ring_last(ring_wr.last),
+    .tpl_req_valid(tpl_rd.req_valid),
+    .tpl_req_ready(tpl_rd.req_ready),
+    .tpl_req_tmpl(tpl_rd.req_tmpl),
+    .tpl_req_sid(tpl_rd.req_sid),
+    .hbuf_req(hbuf.req),
+    .hbuf_addr(hbuf.addr),
+    .pass_valid(frame_done.pass_valid),
+    .done_valid(frame_done.valid),
+    .gen_late_verdict(gen_late_verdict),
+    .gen_late_info(gen_late_info),
+    .copy_push(u_ctl.copy_push),
+    .copy_full(u_ctl.copy_full)
+);

@@ -1,0 +1,533 @@
+// Frame sequencing, payload sources, verdicts and results
+
+module mz_txb_ctl
+  import mz_pkg::*;
+#(
+    parameter int unsigned LenW = 12
+) (
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+    input ptp_t ptp_time,
+
+    mz_job_if.dst job,
+    mz_tpl_rd_if.dst tpl_rd,
+    mz_resend_if.reader resend,
+    mz_ring_wr_if.src ring_wr,
+    mz_frame_done_if.src frame_done,
+    mz_cfg_if.dst cfg,
+    mz_stat_if.src stat,
+
+    // Header slots
+    output logic [1:0] slot_load,
+    output logic [1:0] slot_sum_load,
+    output logic [1:0][15:0] slot_sum,
+    output logic head,
+    output seq_t job_seq,
+    output logic [15:0] job_ip_id,
+
+    // Staging
+    output logic stage_req_valid,
+    input logic stage_req_ready,
+    output logic stage_req_slot,
+    output logic [HbufAddrW-1:0] stage_req_offset,
+    output logic [LenW-1:0] stage_req_len,
+    input logic stage_done_valid,
+    input logic stage_done_slot,
+    input logic [15:0] stage_done_sum,
+    input logic stage_pay_valid,
+    input logic [MacDataW-1:0] stage_pay_data,
+    output logic stage_pay_pop,
+
+    // Beat formatter
+    output logic startable,
+    output job_id_t frame_id,
+    output logic [LenW-1:0] frame_pay_len,
+    output logic frame_raw,
+    output logic frame_fire,
+    output logic frame_spec_wait,
+    output logic frame_resend,
+    output logic frame_copy,
+    output logic verdict_valid,
+    output logic verdict_ok,
+    output logic kill,
+    output logic copy_block,
+    output logic pay_valid,
+    output logic [MacDataW-1:0] pay_data,
+    input logic pay_pop,
+    input logic [MacDataW/8-1:0] pay_keep,
+    input logic pay_first,
+    input logic pay_last,
+    input logic gen_end,
+    input logic gen_abort,
+    input logic gen_pass,
+    input logic mac_accept,
+    input logic mac_last,
+    input logic out_first,
+    input logic out_pass,
+    input job_id_t out_id
+);
+  localparam int unsigned Slots = 2;
+  localparam int unsigned JobIds = 2 ** JobIdW;
+  localparam int unsigned Lanes = MacDataW / 8;
+  localparam int unsigned RoomW = 17;
+  localparam int unsigned CopyW = 1 + 1 + Lanes + MacDataW + SidW + SeqW + 16;
+  localparam int unsigned DoneW = JobIdW + 3 + SidW + 1 + SeqW + 16 + 16 + AppCtrs + 48;
+  localparam int unsigned DrainW = LenW;
+
+  // Slot state
+  logic [Slots-1:0] occ;
+  logic [Slots-1:0] gen_done;
+  logic [Slots-1:0] info_got;
+  logic [Slots-1:0] staged;
+  logic [Slots-1:0] rd_started;
+  logic [Slots-1:0] ring_ok_q;
+  logic [Slots-1:0] slot_free;
+  job_id_t id_q[Slots];
+  job_kind_e kind_q[Slots];
+  sid_t sid_q[Slots];
+  seq_t seq_q[Slots];
+  logic [15:0] pay_len_q[Slots];
+  spec_e spec_q[Slots];
+  logic [15:0] pay_sum_q[Slots];
+  ctr_mask_t ctr_mask_q[Slots];
+  logic [47:0] tod_q[Slots];
+  logic [3:0] rtx_slot_q[Slots];
+  logic tail;
+
+  // Outcome of each job's frame, known at its checksum beat or its end
+  logic [JobIds-1:0] lead_known;
+  logic [JobIds-1:0] lead_aborted;
+  logic alt_wait;
+  logic use_alt;
+
+  assign alt_wait  = job.alt_valid && !lead_known[job.alt_lead_id];
+  assign use_alt   = job.alt_valid && lead_aborted[job.alt_lead_id];
+  assign job_seq   = use_alt ? job.alt_seq : job.seq;
+  assign job_ip_id = use_alt ? job.alt_ip_id : job.ip_id;
+
+  // Accept jobs into the tail slot, a second variant once its lead is decided
+  logic accept;
+  logic job_fire;
+  logic job_staged;
+
+  assign job_fire = (job.kind == JOB_FIRE);
+  assign job_staged = (job.kind == JOB_HOST_SEG) || (job.kind == JOB_RAW);
+  assign job.ready = init_done && !occ[tail] && !alt_wait && (!job_fire || tpl_rd.req_ready) &&
+      (!job_staged || stage_req_ready);
+  assign accept = job.valid && job.ready;
+
+  // Request the template payload with the job
+  assign tpl_rd.req_valid = job.valid && init_done && !occ[tail] && !alt_wait && job_fire;
+  assign tpl_rd.req_tmpl = job.tmpl;
+  assign tpl_rd.req_sid = job.sid;
+  assign tpl_rd.req_tick = job.tick;
+  assign tpl_rd.req_ctr_ahead = use_alt ? job.alt_ctr_ahead : job.ctr_ahead;
+  assign tpl_rd.req_time = ptp_time;
+
+  // Stage host segments and raw frames
+  assign stage_req_valid = accept && job_staged;
+  assign stage_req_slot = tail;
+  assign stage_req_offset = job.hbuf_offset;
+  assign stage_req_len = LenW'(job.pay_len);
+
+  // Template info returns in request order
+  logic info_slot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Occupancy outputs of the queues are not needed, so they stay open
+  logic info_empty;
+  logic info_full;
+  logic [1:0] info_count;
+  logic [2:0] copy_count;
+  logic done_empty;
+  logic done_full;
+  logic [1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mz_fifo #(
+      .Width(1),
+      .Depth(Slots)
+  ) u_info_fifo (
+      .clk  (clk),
+      .rst  (rst),
+      .push (accept && job_fire),
+      .wdata(tail),
+      .pop  (tpl_rd.info_valid),
+      .rdata(info_slot),
+      .empty(info_empty),
+      .full (info_full),
+      .count(info_count)
+  );
+
+  // Payload sums for the TCP checksum
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      slot_load[i] = accept && (tail == 1'(i));
+      slot_sum_load[i] = 1'b0;
+      slot_sum[i] = '0;
+      if (slot_load[i] && (job.kind == JOB_RESEND)) begin
+        slot_sum_load[i] = 1'b1;
+        slot_sum[i] = job.pay_sum;
+      end else if (slot_load[i] && (job.kind == JOB_CTRL)) begin
+        slot_sum_load[i] = 1'b1;
+      end else if (tpl_rd.info_valid && (info_slot == 1'(i))) begin
+        slot_sum_load[i] = 1'b1;
+        slot_sum[i] = tpl_rd.info_sum;
+      end else if (stage_done_valid && (stage_done_slot == 1'(i)) && (kind_q[i] == JOB_HOST_SEG)) begin
+        slot_sum_load[i] = 1'b1;
+        slot_sum[i] = stage_done_sum;
+      end
+    end
+  end
+
+  // Head slot view
+  job_kind_e head_kind;
+  logic head_copy;
+  logic [Slots-1:0] slot_copy;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      slot_copy[i] = ((kind_q[i] == JOB_FIRE) || (kind_q[i] == JOB_HOST_SEG)) &&
+          (pay_len_q[i] != '0);
+    end
+  end
+
+  assign head_kind = kind_q[head];
+  assign head_copy = slot_copy[head];
+  assign frame_id = id_q[head];
+  assign frame_pay_len = LenW'(pay_len_q[head]);
+  assign frame_raw = (head_kind == JOB_RAW);
+  assign frame_fire = (head_kind == JOB_FIRE);
+  assign frame_spec_wait = frame_fire && (spec_q[head] == SPEC_HEADER);
+  assign frame_resend = (head_kind == JOB_RESEND);
+  assign frame_copy = head_copy;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lead_known   <= '0;
+      lead_aborted <= '0;
+    end else begin
+      for (int v = 0; v < JobIds; v++) begin
+        if ((gen_end || gen_pass) && (frame_id == JobIdW'(v))) begin
+          lead_known[v]   <= 1'b1;
+          lead_aborted[v] <= gen_abort;
+        end else if (accept && (job.id == JobIdW'(v))) begin
+          lead_known[v]   <= 1'b0;
+          lead_aborted[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Verdicts by job ID
+  logic [JobIds-1:0] verdict_seen;
+  logic [JobIds-1:0] verdict_pass;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      verdict_seen <= '0;
+    end else begin
+      for (int v = 0; v < JobIds; v++) begin
+        if (job.go_valid && (job.go_id == JobIdW'(v))) begin
+          verdict_seen[v] <= 1'b1;
+        end else if (gen_end && (frame_id == JobIdW'(v))) begin
+          verdict_seen[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job.go_valid) begin
+      verdict_pass[job.go_id] <= job.go_ok;
+    end
+  end
+
+  assign verdict_valid = verdict_seen[frame_id];
+  assign verdict_ok = verdict_pass[frame_id];
+
+  // Kill switch of the head session, one cycle old
+  logic [63:0] kill_vec;
+
+  assign kill_vec = 64'(cfg.kill_sess);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      kill <= 1'b0;
+    end else begin
+      kill <= cfg.kill_all || kill_vec[sid_q[head]];
+    end
+  end
+
+  // Template data left over from aborted fires
+  logic [DrainW-1:0] drain;
+  logic drain_pop;
+
+  assign drain_pop = (drain != '0) && tpl_rd.data_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain <= '0;
+    end else begin
+      drain <= drain - DrainW'(drain_pop) +
+          ((gen_end && gen_abort && frame_fire) ? DrainW'((frame_pay_len + LenW'(Lanes - 1)) >> 3)
+                                                 : '0);
+    end
+  end
+
+  // Payload source of the head frame
+  always_comb begin
+    unique case (head_kind)
+      JOB_FIRE: begin
+        pay_valid = tpl_rd.data_valid && (drain == '0);
+        pay_data  = tpl_rd.data;
+      end
+      JOB_RESEND: begin
+        pay_valid = resend.data_valid;
+        pay_data  = resend.data;
+      end
+      default: begin
+        pay_valid = stage_pay_valid;
+        pay_data  = stage_pay_data;
+      end
+    endcase
+  end
+
+  assign tpl_rd.data_ready = (pay_pop && frame_fire) || drain_pop;
+  assign resend.data_ready = pay_pop && frame_resend;
+  assign stage_pay_pop = pay_pop && !frame_fire && !frame_resend;
+
+  // Resend reads, one at a time, oldest slot first
+  logic rd_busy;
+  logic [Slots-1:0] rd_cand;
+  logic rd_sel;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      rd_cand[i] = occ[i] && !gen_done[i] && (kind_q[i] == JOB_RESEND) && !rd_started[i];
+    end
+  end
+
+  assign rd_sel = rd_cand[head] ? head : !head;
+  assign resend.rd_start = !rd_busy && (rd_cand != '0);
+  assign resend.rd_slot = rtx_slot_q[rd_sel];
+  assign resend.rd_done = gen_end && frame_resend;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_busy <= 1'b0;
+    end else if (resend.rd_start) begin
+      rd_busy <= 1'b1;
+    end else if (resend.rd_done) begin
+      rd_busy <= 1'b0;
+    end
+  end
+
+  // Ring copy of the payload as it is sent
+  logic copy_push;
+  logic copy_empty;
+  logic copy_full;
+  logic [CopyW-1:0] copy_head;
+  logic ring_accept;
+  logic [3:0] push_bytes;
+  logic [3:0] accept_bytes;
+  logic [RoomW-1:0] inflight;
+  logic [RoomW-1:0] pending;
+
+  assign copy_push  = pay_pop && head_copy;
+  assign copy_block = copy_full;
+
+  mz_fifo #(
+      .Width(CopyW),
+      .Depth(4)
+  ) u_copy_fifo (
+      .clk  (clk),
+      .rst  (rst),
+      .push (copy_push),
+      .wdata({pay_first, pay_last, pay_keep, pay_data, sid_q[head], seq_q[head], pay_len_q[head]}),
+      .pop  (ring_accept),
+      .rdata(copy_head),
+      .empty(copy_empty),
+      .full (copy_full),
+      .count(copy_count)
+  );
+
+  assign ring_wr.valid = !copy_empty;
+  assign {ring_wr.first, ring_wr.last, ring_wr.keep, ring_wr.data, ring_wr.sid, ring_wr.seq,
+          ring_wr.len} = copy_head;
+  assign ring_accept = ring_wr.valid && ring_wr.ready;
+
+  assign push_bytes = copy_push ? 4'($countones(pay_keep)) : 4'd0;
+  assign accept_bytes = ring_accept ? 4'($countones(ring_wr.keep)) : 4'd0;
+  assign pending = inflight + RoomW'(push_bytes);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      inflight <= '0;
+    end else begin
+      inflight <= pending - RoomW'(accept_bytes);
+    end
+  end
+
+  // Ring room for a whole payload, judged on the previous cycle's room
+  function automatic logic room_for(input logic [15:0] len, input logic fire, input logic copy);
+    return !copy || (RoomW'(ring_wr.room_bulk) >= pending + RoomW'(len)) ||
+        (fire && ring_wr.room_fire && (pending == '0));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (slot_load[i]) begin
+        ring_ok_q[i] <= room_for(job.pay_len, job_fire,
+                                 (job_fire || (job.kind == JOB_HOST_SEG)) && (job.pay_len != '0));
+      end else begin
+        ring_ok_q[i] <= room_for(pay_len_q[i], kind_q[i] == JOB_FIRE, slot_copy[i]);
+      end
+    end
+  end
+
+  // Start condition of the head frame
+  always_comb begin
+    startable = occ[head] && !gen_done[head];
+    unique case (head_kind)
+      JOB_FIRE: startable = startable && (drain == '0) && ring_ok_q[head];
+      JOB_HOST_SEG: startable = startable && staged[head] && ring_ok_q[head];
+      JOB_RAW: startable = startable && staged[head] && stage_pay_valid;
+      JOB_RESEND: startable = startable && rd_started[head] && (resend.data_valid || resend.dry);
+      default: startable = startable;
+    endcase
+  end
+
+  // Slot bookkeeping
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      slot_free[i] = gen_done[i] && ((kind_q[i] != JOB_FIRE) || info_got[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      occ <= '0;
+      gen_done <= '0;
+      info_got <= '0;
+      staged <= '0;
+      rd_started <= '0;
+      head <= 1'b0;
+      tail <= 1'b0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        if (slot_load[i]) begin
+          occ[i] <= 1'b1;
+          gen_done[i] <= 1'b0;
+          info_got[i] <= 1'b0;
+          staged[i] <= 1'b0;
+          rd_started[i] <= 1'b0;
+        end else begin
+          if (slot_free[i]) begin
+            occ[i] <= 1'b0;
+            gen_done[i] <= 1'b0;
+          end else if (gen_end && (head == 1'(i))) begin
+            gen_done[i] <= 1'b1;
+          end
+          if (tpl_rd.info_valid && (info_slot == 1'(i))) begin
+            info_got[i] <= 1'b1;
+          end
+          if (stage_done_valid && (stage_done_slot == 1'(i))) begin
+            staged[i] <= 1'b1;
+          end
+          if (resend.rd_start && (rd_sel == 1'(i))) begin
+            rd_started[i] <= 1'b1;
+          end
+        end
+      end
+      if (accept) begin
+        tail <= !tail;
+      end
+      if (gen_end) begin
+        head <= !head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (slot_load[i]) begin
+        id_q[i] <= job.id;
+        kind_q[i] <= job.kind;
+        sid_q[i] <= job.sid;
+        seq_q[i] <= job_seq;
+        pay_len_q[i] <= job.pay_len;
+        spec_q[i] <= job.spec;
+        rtx_slot_q[i] <= job.rtx_slot;
+        ctr_mask_q[i] <= '0;
+        tod_q[i] <= '0;
+      end else if (tpl_rd.info_valid && (info_slot == 1'(i))) begin
+        ctr_mask_q[i] <= tpl_rd.info_ctr_mask;
+        tod_q[i] <= tpl_rd.info_tod_bcd;
+      end
+      if (slot_sum_load[i]) begin
+        pay_sum_q[i] <= slot_sum[i];
+      end else if (slot_load[i]) begin
+        pay_sum_q[i] <= '0;
+      end
+    end
+  end
+
+  // Frame results at the last beat on the wire
+  logic [DoneW-1:0] done_head;
+  logic done_pop;
+  ptp_t first_time;
+  job_kind_e done_kind;
+
+  mz_fifo #(
+      .Width(DoneW),
+      .Depth(2)
+  ) u_done_fifo (
+      .clk(clk),
+      .rst(rst),
+      .push(gen_end),
+      .wdata({
+        frame_id,
+        head_kind,
+        sid_q[head],
+        !gen_abort,
+        seq_q[head],
+        pay_len_q[head],
+        pay_sum_q[head],
+        ctr_mask_q[head],
+        tod_q[head]
+      }),
+      .pop(done_pop),
+      .rdata(done_head),
+      .empty(done_empty),
+      .full(done_full),
+      .count(done_count)
+  );
+
+  assign done_pop = mac_accept && mac_last;
+
+  always_ff @(posedge clk) begin
+    if (mac_accept && out_first) begin
+      first_time <= ptp_time;
+    end
+  end
+
+  assign frame_done.valid = done_pop;
+  assign {frame_done.id, done_kind, frame_done.sid, frame_done.committed, frame_done.seq,
+          frame_done.pay_len, frame_done.pay_sum, frame_done.ctr_mask, frame_done.tod_bcd} =
+      done_head;
+  assign frame_done.kind = done_kind;
+  assign frame_done.time_first_beat = out_first ? ptp_time : first_time;
+  assign frame_done.pass_valid = mac_accept && out_pass;
+  assign frame_done.pass_id = out_id;
+
+  // Statistics
+  always_comb begin
+    stat.inc = '0;
+    stat.inc[4'(STAT_TX_FRAMES)] = frame_done.valid && frame_done.committed;
+    stat.inc[4'(STAT_TX_ABORTS)] = frame_done.valid && !frame_done.committed;
+  end
+
+  assign stat.ddr_error = 1'b0;
+  assign stat.rx_drop   = 1'b0;
+endmodule
