@@ -358,6 +358,8 @@ TMPL_LOAD is rejected, changing nothing, with:
 * NO_SESSION if the session is not installed;
 * TMPL_IN_USE while any armed trigger, or any reserved fire not yet reported as FIRED or REFUSED, uses the template.
 
+A SUM8 range may start inside another field, but BAD_FIELD is also returned for a SUM8 range that holds another SUM8 field and for two SUM8 ranges that start inside one field. When several checks fail, the first status in the list above is returned. The DONE detail is 0.
+
 Each successful load invalidates everything the engine derived from the template's earlier body.
 
 ARM and MODIFY

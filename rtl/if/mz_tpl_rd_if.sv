@@ -1,5 +1,10 @@
 // Patched template payload for a fire, from the template unit to the frame builder
 
+// A request is taken only while req_time lies within a microsecond of the
+// time-of-day clock, so req_ready depends on req_time in the same cycle. Info
+// is a one-cycle pulse exactly six cycles after the request was taken, and the
+// payload of up to two taken requests follows in order.
+
 interface mz_tpl_rd_if;
   import mz_pkg::*;
 

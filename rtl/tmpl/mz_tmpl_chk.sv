@@ -1,0 +1,137 @@
+// Template unit checker
+
+module mz_tmpl_chk
+  import mz_pkg::*;
+  import mz_tmpl_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+    input logic cmd_ready,
+    input logic done_valid,
+    input logic done_ready,
+    input logic [TagW+8+8+64-1:0] done_data,
+    input logic bind_valid,
+    input logic req_valid,
+    input logic req_ready,
+    input logic info_valid,
+    input logic data_valid,
+    input logic data_ready,
+    input logic [MacDataW-1:0] data,
+    input logic [MacDataW/8-1:0] keep,
+    input logic last,
+    input logic [$clog2(CommitDepth+1)-1:0] commit_count,
+    input logic fire_desc_valid,
+    input logic fire_desc_loaded
+);
+  localparam int unsigned Lanes = MacDataW / 8;
+  localparam int unsigned InfoLatency = 6;
+
+  logic [3:0] info_owed;
+  logic [3:0] frames_owed;
+
+  mz_hs_chk #(
+      .Width(TagW + 8 + 8 + 64),
+      .Name ("tmpl done")
+  ) u_done_hs (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(done_valid),
+      .ready(done_ready),
+      .data (done_data)
+  );
+
+  mz_hs_chk #(
+      .Width(MacDataW + Lanes + 1),
+      .Name ("tmpl payload")
+  ) u_data_hs (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(data_valid),
+      .ready(data_ready),
+      .data ({data, keep, last})
+  );
+
+  // Nothing moves before the descriptors are cleared
+  a_quiet_until_init :
+  assert property (@(posedge clk) disable iff (rst) !init_done |->
+      !cmd_ready && !req_ready && !done_valid && !info_valid && !data_valid && !bind_valid)
+  else $error("mz_tmpl: transfer offered before init_done");
+
+  a_bind_with_done :
+  assert property (@(posedge clk) disable iff (rst) bind_valid |-> done_valid && done_ready)
+  else $error("mz_tmpl: binding outside a completion");
+
+  // Payload beats carry whole lanes from lane 0
+  a_keep_nonzero :
+  assert property (@(posedge clk) disable iff (rst) data_valid |-> keep != '0)
+  else $error("mz_tmpl: payload beat without bytes");
+
+  a_keep_full_inside :
+  assert property (@(posedge clk) disable iff (rst) data_valid && !last |-> &keep)
+  else $error("mz_tmpl: partial beat inside a payload");
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (rst) data_valid |-> ((keep & (keep + 1'b1)) == '0))
+  else $error("mz_tmpl: keep not contiguous from lane 0");
+
+  // Every accepted request gets one info pulse after a fixed latency, then one payload
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      info_owed   <= '0;
+      frames_owed <= '0;
+    end else begin
+      info_owed <= info_owed + 4'(req_valid && req_ready) - 4'(info_valid);
+      frames_owed <= frames_owed + 4'(req_valid && req_ready) - 4'(data_valid && data_ready && last);
+    end
+  end
+
+  a_info_latency :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_ready |-> ##InfoLatency info_valid)
+  else $error("mz_tmpl: info not %0d cycles after the request", InfoLatency);
+
+  a_info_owed :
+  assert property (@(posedge clk) disable iff (rst) info_valid |-> info_owed != '0)
+  else $error("mz_tmpl: info without a request");
+
+  a_frame_owed :
+  assert property (@(posedge clk) disable iff (rst) data_valid |-> frames_owed != '0)
+  else $error("mz_tmpl: payload without a request");
+
+  a_fire_slots :
+  assert property (@(posedge clk) disable iff (rst) frames_owed <= 4'(FireSlots))
+  else $error("mz_tmpl: more requests accepted than fire slots");
+
+  a_fire_loaded :
+  assert property (@(posedge clk) disable iff (rst) fire_desc_valid |-> fire_desc_loaded)
+  else $error("mz_tmpl: fire on a template that is not loaded");
+
+  a_commit_room :
+  assert property (@(posedge clk) disable iff (rst) commit_count <= ($clog2(
+      CommitDepth + 1
+  ))'(CommitDepth))
+  else $error("mz_tmpl: counter commit queue overflow");
+endmodule
+
+bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
+    .clk(clk),
+    .rst(rst),
+    .init_done(init_done),
+    .cmd_ready(cmd.ready),
+    .done_valid(done.valid),
+    .done_ready(done.ready),
+    .done_data({done.tag, done.opcode, done.status, done.detail}),
+    .bind_valid(binding.valid),
+    .req_valid(tpl_rd.req_valid),
+    .req_ready(tpl_rd.req_ready),
+    .info_valid(tpl_rd.info_valid),
+    .data_valid(tpl_rd.data_valid),
+    .data_ready(tpl_rd.data_ready),
+    .data(tpl_rd.data),
+    .keep(tpl_rd.keep),
+    .last(tpl_rd.last),
+    .commit_count(u_ctr.queue_count),
+    .fire_desc_valid(u_patch.s2_valid),
+    .fire_desc_loaded(u_patch.s2_desc.loaded)
+);

@@ -1,0 +1,334 @@
+// Fire-time field values and payload sum
+
+module mz_tmpl_patch
+  import mz_pkg::*;
+  import mz_tmpl_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+
+    // Request
+    input logic req_valid,
+    output logic req_ready,
+    input tmpl_t req_tmpl,
+    input sid_t req_sid,
+    input tick_t req_tick,
+    input ctr_ahead_t req_ctr_ahead,
+
+    // Time of day for the request time
+    input logic tod_ok,
+    input logic [TodW-1:0] tod_bcd,
+
+    // Counter and descriptor reads
+    output logic ctr_rd_en,
+    output sid_t ctr_rd_sid,
+    input ctr_word_t ctr_rd_word,
+    input logic [AppCtrs-1:0][CtrAddW-1:0] ctr_rd_pend,
+    input logic ctr_busy,
+    output logic desc_rd_en,
+    output logic [DescAddrW-1:0] desc_rd_addr,
+    input tmpl_desc_t desc_rdata,
+
+    // Info, a one-cycle pulse for each request in order
+    output logic info_valid,
+    output logic [TmplLenW-1:0] info_len,
+    output logic [15:0] info_sum,
+    output ctr_mask_t info_ctr_mask,
+    output logic [TodW-1:0] info_tod_bcd,
+
+    // Fire slots of the payload stream
+    output logic alloc_valid,
+    output logic [FireSlots-1:0] alloc_slot,
+    output tmpl_t alloc_tmpl,
+    output logic [TmplLenW-1:0] alloc_len,
+    output logic fill_valid,
+    output logic [FireSlots-1:0] fill_slot,
+    output fire_slot_t fill_data,
+    input logic slot_done
+);
+  localparam int unsigned CtrIdxW = (AppCtrs > 1) ? $clog2(AppCtrs) : 1;
+  localparam int unsigned OutstandW = $clog2(FireSlots + 1);
+  localparam int unsigned SumWords = (FieldW + 8 + 15) / 16;
+  localparam int unsigned Sum8Words = 2 * MaxPatches;
+
+  logic accept;
+  logic [OutstandW-1:0] outstanding;
+  logic [FireSlots-1:0] next_slot;
+
+  // Stage registers
+  logic s1_valid;
+  logic [FireSlots-1:0] s1_slot;
+  tmpl_t s1_tmpl;
+  tick_t s1_tick;
+  ctr_ahead_t s1_ahead;
+  logic [TodW-1:0] s1_tod;
+
+  logic s2_valid;
+  logic [FireSlots-1:0] s2_slot;
+  tmpl_desc_t s2_desc;
+  field_t [MaxPatches-1:0] s2_value;
+  logic [TodW-1:0] s2_tod;
+
+  logic s3_valid;
+  logic [FireSlots-1:0] s3_slot;
+  tmpl_desc_t s3_desc;
+  field_t [MaxPatches-1:0] s3_value;
+  logic [MaxPatches-1:0][7:0] s3_byte_sum;
+  logic [MaxPatches-1:0][7:0] s3_cut_sum;
+  logic [MaxPatches-1:0][19:0] s3_word_sum;
+  logic [TodW-1:0] s3_tod;
+
+  logic s4_valid;
+  logic [TmplLenW-1:0] s4_len;
+  ctr_mask_t s4_ctr_mask;
+  logic [23:0] s4_sum;
+  logic [Sum8Words-1:0][15:0] s4_sum8_words;
+  logic [TodW-1:0] s4_tod;
+
+  logic s5_valid;
+  logic [TmplLenW-1:0] s5_len;
+  ctr_mask_t s5_ctr_mask;
+  logic [23:0] s5_sum;
+  logic [TodW-1:0] s5_tod;
+
+  // Accept while a slot is free and the time of day is known
+  assign req_ready = init_done && !ctr_busy && tod_ok && (outstanding < OutstandW'(FireSlots));
+  assign accept = req_valid && req_ready;
+
+  assign ctr_rd_en = accept;
+  assign ctr_rd_sid = req_sid;
+  assign desc_rd_en = accept;
+  assign desc_rd_addr = req_tmpl[DescAddrW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      outstanding <= '0;
+      next_slot   <= FireSlots'(1);
+    end else begin
+      outstanding <= outstanding + OutstandW'(accept) - OutstandW'(slot_done);
+      if (accept) begin
+        next_slot <= {next_slot[FireSlots-2:0], next_slot[FireSlots-1]};
+      end
+    end
+  end
+
+  // Stage 0: request registered while the RAMs read
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= accept;
+    end
+    s1_slot  <= next_slot;
+    s1_tmpl  <= req_tmpl;
+    s1_tick  <= req_tick;
+    s1_ahead <= req_ctr_ahead;
+    s1_tod   <= tod_bcd;
+  end
+
+  // Descriptor bits that only the load uses
+  logic unused_desc;
+  assign unused_desc = ^{s3_desc.loaded, s3_desc.load_count, s3_desc.sid, s3_desc.cut_low};
+
+  // Stage 1: counters brought forward, field values formed
+  bin_ctr_t [AppCtrs-1:0] ctr_bin;
+  bcd_ctr_t [AppCtrs-1:0] ctr_bcd;
+  field_t [MaxPatches-1:0] value;
+
+  always_comb begin
+    for (int c = 0; c < AppCtrs; c++) begin
+      logic [CtrAddW-1:0] amount;
+      logic wrapped;
+      amount = CtrAddW'(s1_ahead[c]) + ctr_rd_pend[c];
+      {wrapped, ctr_bin[c]} = {1'b0, ctr_rd_word.bin[c]} + (AppCtrW + 1)'(amount);
+      // A count that wraps is below ten, so its low bits are its one digit
+      ctr_bcd[c] = wrapped ? BcdW'(ctr_bin[c][3:0]) : bcd_add_small(ctr_rd_word.bcd[c], amount);
+    end
+  end
+
+  function automatic logic [63:0] tick_field(input tick_t tick, input logic [2:0] arg);
+    case (arg)
+      TICK_FIELD_INSTR: return 64'(tick.instr);
+      TICK_FIELD_SIDE: return 64'(tick.side);
+      TICK_FIELD_PRICE: return tick.price;
+      TICK_FIELD_QTY: return tick.qty;
+      TICK_FIELD_FEED_SEQ: return 64'(tick.feed_seq);
+      default: return 64'(tick.feed_time);
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int j = 0; j < MaxPatches; j++) begin
+      logic [CtrIdxW-1:0] index;
+      field_t source;
+      index  = desc_rdata.patch[j].arg[CtrIdxW-1:0];
+      source = '0;
+      case (desc_rdata.patch[j].kind)
+        PATCH_BIN_CTR: source = FieldW'(ctr_bin[index]);
+        PATCH_ASCII_CTR: begin
+          for (int digit = 0; digit < BcdDigits; digit++) begin
+            source[digit*8+:8] = {4'h3, ctr_bcd[index][digit*4+:4]};
+          end
+        end
+        PATCH_BCD_TIME: source = FieldW'(s1_tod);
+        PATCH_TICK_BIN: source = FieldW'(tick_field(s1_tick, desc_rdata.patch[j].arg[2:0]));
+        default: source = '0;
+      endcase
+      value[j] = desc_rdata.patch_valid[j] ? (source & width_mask(desc_rdata.patch[j].width)) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+    s2_slot  <= s1_slot;
+    s2_desc  <= desc_rdata;
+    s2_value <= value;
+    s2_tod   <= s1_tod;
+  end
+
+  // Stage 2: byte sum and aligned word sum of every field
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+    s3_slot  <= s2_slot;
+    s3_desc  <= s2_desc;
+    s3_value <= s2_value;
+    s3_tod   <= s2_tod;
+    for (int j = 0; j < MaxPatches; j++) begin
+      logic [7:0] bytes;
+      logic [7:0] low_bytes;
+      logic [19:0] words;
+      logic [SumWords*16-1:0] aligned;
+      bytes = '0;
+      low_bytes = '0;
+      for (int b = 0; b < FieldBytes; b++) begin
+        bytes = bytes + s2_value[j][b*8+:8];
+        if (5'(b) < s2_desc.cut_low[j]) begin
+          low_bytes = low_bytes + s2_value[j][b*8+:8];
+        end
+      end
+      // A field that ends on an even position carries its last byte high
+      if (s2_desc.patch[j].offset[0] ^ s2_desc.patch[j].width[0]) begin
+        aligned = (SumWords * 16)'({s2_value[j], 8'h00});
+      end else begin
+        aligned = (SumWords * 16)'(s2_value[j]);
+      end
+      words = '0;
+      for (int w = 0; w < SumWords; w++) begin
+        words = words + 20'(aligned[w*16+:16]);
+      end
+      s3_byte_sum[j] <= bytes;
+      s3_cut_sum[j]  <= low_bytes;
+      s3_word_sum[j] <= words;
+    end
+  end
+
+  // Stage 3: SUM8 digits, field sums added to the template sum
+  logic [MaxPatches-1:0][23:0] sum8_ascii;
+  field_t [MaxPatches-1:0] final_value;
+  logic [23:0] field_total;
+
+  always_comb begin
+    field_total = 24'(s3_desc.sum);
+    for (int j = 0; j < MaxPatches; j++) begin
+      field_total = field_total + 24'(s3_word_sum[j]);
+    end
+    for (int i = 0; i < MaxPatches; i++) begin
+      logic [7:0] total;
+      total = s3_desc.sum8_base[i];
+      for (int j = 0; j < MaxPatches; j++) begin
+        if (s3_desc.sum8_cover[i][j]) begin
+          total = total + s3_byte_sum[j];
+        end else if (s3_desc.sum8_cut[i][j]) begin
+          total = total + s3_cut_sum[j];
+        end
+      end
+      sum8_ascii[i] = ascii3(total);
+      if (s3_desc.patch_valid[i] && (s3_desc.patch[i].kind == PATCH_SUM8)) begin
+        final_value[i] = FieldW'(sum8_ascii[i]);
+      end else begin
+        final_value[i] = s3_value[i];
+      end
+    end
+  end
+
+  always_comb begin
+    fill_data.len = s3_desc.len;
+    fill_data.patch_valid = s3_desc.patch_valid;
+    fill_data.value = final_value;
+    for (int j = 0; j < MaxPatches; j++) begin
+      fill_data.first[j] = {1'b0, s3_desc.patch[j].offset};
+      fill_data.last[j]  = {1'b0, s3_desc.patch[j].offset} + 9'(s3_desc.patch[j].width) - 9'd1;
+    end
+  end
+
+  assign fill_valid  = s3_valid;
+  assign fill_slot   = s3_slot;
+  assign alloc_valid = s1_valid;
+  assign alloc_slot  = s1_slot;
+  assign alloc_tmpl  = s1_tmpl;
+  assign alloc_len   = desc_rdata.len;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+    end
+    s4_len <= s3_desc.len;
+    s4_ctr_mask <= s3_desc.ctr_mask;
+    s4_sum <= field_total;
+    s4_tod <= s3_tod;
+    for (int i = 0; i < MaxPatches; i++) begin
+      logic [31:0] aligned;
+      if (!(s3_desc.patch_valid[i] && (s3_desc.patch[i].kind == PATCH_SUM8))) begin
+        aligned = '0;
+      end else if (s3_desc.patch[i].offset[0]) begin
+        aligned = {8'h00, sum8_ascii[i]};
+      end else begin
+        aligned = {sum8_ascii[i], 8'h00};
+      end
+      s4_sum8_words[2*i]   <= aligned[15:0];
+      s4_sum8_words[2*i+1] <= aligned[31:16];
+    end
+  end
+
+  // Stage 4: SUM8 fields added
+  always_ff @(posedge clk) begin
+    logic [23:0] total;
+    total = 24'(s4_sum[15:0]) + 24'(s4_sum[23:16]);
+    for (int w = 0; w < Sum8Words; w++) begin
+      total = total + 24'(s4_sum8_words[w]);
+    end
+    if (rst) begin
+      s5_valid <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid;
+    end
+    s5_len <= s4_len;
+    s5_ctr_mask <= s4_ctr_mask;
+    s5_sum <= total;
+    s5_tod <= s4_tod;
+  end
+
+  // Stage 5: folded sum out
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      info_valid <= 1'b0;
+    end else begin
+      info_valid <= s5_valid;
+    end
+    info_len <= s5_len;
+    info_ctr_mask <= s5_ctr_mask;
+    info_sum <= fold16(s5_sum);
+    info_tod_bcd <= s5_tod;
+  end
+endmodule

@@ -1,0 +1,127 @@
+// Template unit definitions
+
+package mz_tmpl_pkg;
+  import mz_pkg::*;
+
+  localparam int unsigned RowBytes = 64;
+  localparam int unsigned RowW = RowBytes * 8;
+  localparam int unsigned RowsPerTmpl = MaxTmplBytes / RowBytes;
+  localparam int unsigned RowSelW = $clog2(RowsPerTmpl);
+  localparam int unsigned RowAddrW = $clog2(CfgTemplates * RowsPerTmpl);
+  localparam int unsigned DescAddrW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1;
+  localparam int unsigned SessAddrW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
+  localparam int unsigned LoadCountW = 8;
+  localparam int unsigned PatchIdxW = $clog2(MaxPatches);
+
+  // Widest field is an ASCII counter of 20 digits
+  localparam int unsigned FieldBytes = 20;
+  localparam int unsigned FieldW = FieldBytes * 8;
+  localparam int unsigned BcdDigits = 20;
+  localparam int unsigned BcdW = BcdDigits * 4;
+  localparam int unsigned TodW = 48;
+
+  // Fire context slots: one streaming, one being prepared
+  localparam int unsigned FireSlots = 2;
+
+  // Commits queued for the counter read-modify-write engine
+  localparam int unsigned CommitDepth = 4;
+  // Queued commits plus the one being written, plus two frames ahead
+  localparam int unsigned CtrAddW = 3;
+
+  typedef logic [PatchIdxW-1:0] patch_idx_t;
+  typedef logic [MaxPatches-1:0] patch_mask_t;
+  typedef logic [FieldW-1:0] field_t;
+  typedef logic [BcdW-1:0] bcd_ctr_t;
+  typedef logic [AppCtrW-1:0] bin_ctr_t;
+
+  // Stored per template. The SUM8 entries only mean something on SUM8 slots.
+  typedef struct packed {
+    logic loaded;
+    logic [LoadCountW-1:0] load_count;
+    sid_t sid;
+    logic [TmplLenW-1:0] len;
+    logic [15:0] sum;
+    ctr_mask_t ctr_mask;
+    patch_mask_t patch_valid;
+    patch_desc_t [MaxPatches-1:0] patch;
+    logic [MaxPatches-1:0][7:0] sum8_base;
+    patch_mask_t [MaxPatches-1:0] sum8_cover;
+    patch_mask_t [MaxPatches-1:0] sum8_cut;
+    logic [MaxPatches-1:0][4:0] cut_low;
+  } tmpl_desc_t;
+
+  localparam int unsigned DescW = $bits(tmpl_desc_t);
+
+  // One counter pair of a session as held in RAM
+  typedef struct packed {
+    bcd_ctr_t [AppCtrs-1:0] bcd;
+    bin_ctr_t [AppCtrs-1:0] bin;
+  } ctr_word_t;
+
+  localparam int unsigned CtrWordW = $bits(ctr_word_t);
+
+  // Patched field values of one fire, held while its payload streams
+  typedef struct packed {
+    logic [TmplLenW-1:0] len;
+    patch_mask_t patch_valid;
+    logic [MaxPatches-1:0][8:0] first;
+    logic [MaxPatches-1:0][8:0] last;
+    field_t [MaxPatches-1:0] value;
+  } fire_slot_t;
+
+  // Fold a wide sum into a ones'-complement 16-bit sum
+  function automatic logic [15:0] fold16(input logic [23:0] wide);
+    logic [16:0] once;
+    once = {1'b0, wide[15:0]} + {9'd0, wide[23:16]};
+    return once[15:0] + {15'd0, once[16]};
+  endfunction
+
+  // Add a small amount to a 20-digit BCD number
+  function automatic bcd_ctr_t bcd_add_small(input bcd_ctr_t value,
+                                             input logic [CtrAddW-1:0] amount);
+    bcd_ctr_t result;
+    logic [4:0] low;
+    logic carry;
+    low = {1'b0, value[3:0]} + {2'b0, amount};
+    carry = (low > 5'd9);
+    result[3:0] = carry ? 4'(low - 5'd10) : low[3:0];
+    for (int digit = 1; digit < BcdDigits; digit++) begin
+      if (carry) begin
+        if (value[digit*4+:4] == 4'd9) begin
+          result[digit*4+:4] = 4'd0;
+        end else begin
+          result[digit*4+:4] = value[digit*4+:4] + 4'd1;
+          carry = 1'b0;
+        end
+      end else begin
+        result[digit*4+:4] = value[digit*4+:4];
+      end
+    end
+    return result;
+  endfunction
+
+  // Byte mask of the low width bytes of a field
+  function automatic field_t width_mask(input logic [4:0] width);
+    field_t mask;
+    for (int b = 0; b < FieldBytes; b++) begin
+      mask[b*8+:8] = (5'(b) < width) ? 8'hff : 8'h00;
+    end
+    return mask;
+  endfunction
+
+  // Byte value 0..255 as three ASCII decimal digits, most significant first
+  function automatic logic [23:0] ascii3(input logic [7:0] value);
+    logic [11:0] bcd;
+    bcd = '0;
+    for (int bit_idx = 7; bit_idx >= 0; bit_idx--) begin
+      for (int digit = 0; digit < 3; digit++) begin
+        if (bcd[digit*4+:4] >= 4'd5) begin
+          bcd[digit*4+:4] = bcd[digit*4+:4] + 4'd3;
+        end
+      end
+      bcd = {bcd[10:0], value[bit_idx]};
+    end
+    return {4'h3, bcd[11:8], 4'h3, bcd[7:4], 4'h3, bcd[3:0]};
+  endfunction
+
+endpackage

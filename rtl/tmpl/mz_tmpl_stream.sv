@@ -1,0 +1,279 @@
+// Patched payload stream
+
+module mz_tmpl_stream
+  import mz_pkg::*;
+  import mz_tmpl_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    // Fire slots
+    input logic alloc_valid,
+    input logic [FireSlots-1:0] alloc_slot,
+    input tmpl_t alloc_tmpl,
+    input logic [TmplLenW-1:0] alloc_len,
+    input logic fill_valid,
+    input logic [FireSlots-1:0] fill_slot,
+    input fire_slot_t fill_data,
+    output logic slot_done,
+
+    // Template rows
+    output logic row_rd_en,
+    output logic [RowAddrW-1:0] row_rd_addr,
+    input logic [RowW-1:0] row_rdata,
+
+    // Payload
+    output logic data_valid,
+    input logic data_ready,
+    output logic [MacDataW-1:0] data,
+    output logic [MacDataW/8-1:0] keep,
+    output logic last
+);
+  localparam int unsigned Lanes = MacDataW / 8;
+  localparam int unsigned BeatsPerRow = RowBytes / Lanes;
+  localparam int unsigned RowFifoDepth = 2;
+  localparam int unsigned RowCountW = $clog2(RowFifoDepth + 1);
+  // Field bytes padded to a power of two for the lane select
+  localparam int unsigned FieldPad = 32;
+
+  typedef struct packed {
+    logic [FireSlots-1:0] slot;
+    logic [RowSelW-1:0] row;
+    logic [RowW-1:0] bytes;
+  } row_entry_t;
+
+  // Slot state
+  logic [FireSlots-1:0] fetch_pending;
+  logic [FireSlots-1:0] slot_ready;
+  tmpl_t [FireSlots-1:0] slot_tmpl;
+  logic [FireSlots-1:0][RowSelW:0] slot_rows;
+  fire_slot_t slot_data[FireSlots];
+
+  // Row fetch
+  logic [FireSlots-1:0] fetch_slot;
+  logic [RowSelW-1:0] fetch_row;
+  logic fetch_idx;
+  logic read_inflight;
+  logic [FireSlots-1:0] read_slot;
+  logic [RowSelW-1:0] read_row;
+  row_entry_t fifo_wdata;
+  row_entry_t fifo_head;
+  logic fifo_push;
+  logic fifo_pop;
+  logic fifo_empty;
+  logic fifo_full;
+  logic [RowCountW-1:0] fifo_count;
+
+  // Beat pipeline
+  logic advance;
+  logic head_idx;
+  logic head_go;
+  logic [2:0] beat_idx;
+  logic [7:0] head_pos;
+  logic [TmplLenW-1:0] head_len;
+  logic head_last;
+
+  logic b1_valid;
+  logic b1_slot;
+  logic [7:0] b1_pos;
+  logic [MacDataW-1:0] b1_data;
+  logic [Lanes-1:0] b1_keep;
+  logic b1_last;
+
+  logic b2_valid;
+  logic b2_slot;
+  logic [MacDataW-1:0] b2_data;
+  logic [Lanes-1:0] b2_keep;
+  logic b2_last;
+  logic [MaxPatches-1:0][9:0] b2_end_dist;
+  logic [MaxPatches-1:0][Lanes-1:0] b2_hit;
+  logic out_slot;
+
+  assign fetch_idx = fetch_slot[FireSlots-1];
+  assign head_idx = fifo_head.slot[FireSlots-1];
+
+  // Read the rows of each fire in turn while the row FIFO has room
+  assign row_rd_en = |(fetch_pending & fetch_slot) &&
+      (fifo_count + RowCountW'(read_inflight) < RowCountW'(RowFifoDepth));
+  assign row_rd_addr = RowAddrW'({slot_tmpl[fetch_idx][DescAddrW-1:0], fetch_row});
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fetch_pending <= '0;
+      fetch_slot <= FireSlots'(1);
+      fetch_row <= '0;
+      read_inflight <= 1'b0;
+    end else begin
+      read_inflight <= row_rd_en;
+      for (int s = 0; s < FireSlots; s++) begin
+        if (alloc_valid && alloc_slot[s]) begin
+          fetch_pending[s] <= 1'b1;
+        end else if (row_rd_en && fetch_slot[s] &&
+                     ({1'b0, fetch_row} == slot_rows[s] - (RowSelW + 1)'(1))) begin
+          fetch_pending[s] <= 1'b0;
+        end
+      end
+      if (row_rd_en) begin
+        if ({1'b0, fetch_row} == slot_rows[fetch_idx] - (RowSelW + 1)'(1)) begin
+          fetch_row  <= '0;
+          fetch_slot <= {fetch_slot[FireSlots-2:0], fetch_slot[FireSlots-1]};
+        end else begin
+          fetch_row <= fetch_row + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < FireSlots; s++) begin
+      if (alloc_valid && alloc_slot[s]) begin
+        slot_tmpl[s] <= alloc_tmpl;
+        // An empty template still reads one row, so its single beat can end
+        slot_rows[s] <= (alloc_len == '0) ? (RowSelW + 1)'(1) :
+            (RowSelW + 1)'((alloc_len + TmplLenW'(RowBytes - 1)) >> $clog2(
+            RowBytes
+        ));
+      end
+    end
+    if (row_rd_en) begin
+      read_slot <= fetch_slot;
+      read_row  <= fetch_row;
+    end
+  end
+
+  assign fifo_push = read_inflight;
+
+  // Room is checked before each read
+  logic unused_full;
+  assign unused_full = fifo_full;
+  assign fifo_wdata  = '{slot: read_slot, row: read_row, bytes: row_rdata};
+
+  mz_fifo #(
+      .Width($bits(row_entry_t)),
+      .Depth(RowFifoDepth)
+  ) u_rows (
+      .clk  (clk),
+      .rst  (rst),
+      .push (fifo_push),
+      .wdata(fifo_wdata),
+      .pop  (fifo_pop),
+      .rdata(fifo_head),
+      .empty(fifo_empty),
+      .full (fifo_full),
+      .count(fifo_count)
+  );
+
+  // Slot contents arrive once the field values are final
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_ready <= '0;
+    end else begin
+      for (int s = 0; s < FireSlots; s++) begin
+        if (fill_valid && fill_slot[s]) begin
+          slot_ready[s] <= 1'b1;
+        end else if (slot_done && (out_slot == 1'(s))) begin
+          slot_ready[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < FireSlots; s++) begin
+      if (fill_valid && fill_slot[s]) begin
+        slot_data[s] <= fill_data;
+      end
+    end
+  end
+
+  // Stage 0: pick the next beat of the head row
+  assign advance   = !data_valid || data_ready;
+  assign head_go   = !fifo_empty && slot_ready[head_idx];
+  assign head_pos  = {fifo_head.row, beat_idx, 3'b000};
+  assign head_len  = slot_data[head_idx].len;
+  assign head_last = ({1'b0, head_pos} + TmplLenW'(Lanes) >= head_len);
+  assign fifo_pop  = advance && head_go && (head_last || (beat_idx == 3'(BeatsPerRow - 1)));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      beat_idx <= '0;
+      b1_valid <= 1'b0;
+    end else if (advance) begin
+      b1_valid <= head_go;
+      if (head_go) begin
+        beat_idx <= fifo_pop ? '0 : beat_idx + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      b1_slot <= head_idx;
+      b1_pos  <= head_pos;
+      b1_data <= fifo_head.bytes[beat_idx*MacDataW+:MacDataW];
+      b1_last <= head_last;
+      for (int l = 0; l < Lanes; l++) begin
+        b1_keep[l] <= ({1'b0, head_pos} + TmplLenW'(l) < head_len);
+      end
+    end
+  end
+
+  // Stage 1: where each field falls in the beat
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      b2_valid <= 1'b0;
+    end else if (advance) begin
+      b2_valid <= b1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      b2_slot <= b1_slot;
+      b2_data <= b1_data;
+      b2_keep <= b1_keep;
+      b2_last <= b1_last;
+      for (int j = 0; j < MaxPatches; j++) begin
+        b2_end_dist[j] <= {1'b0, slot_data[b1_slot].last[j]} - {2'b00, b1_pos};
+        for (int l = 0; l < Lanes; l++) begin
+          b2_hit[j][l] <= slot_data[b1_slot].patch_valid[j] &&
+              ({1'b0, b1_pos} + 9'(l) >= slot_data[b1_slot].first[j]) &&
+              ({1'b0, b1_pos} + 9'(l) <= slot_data[b1_slot].last[j]);
+        end
+      end
+    end
+  end
+
+  // Stage 2: field bytes over the template bytes
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      data_valid <= 1'b0;
+    end else if (advance) begin
+      data_valid <= b2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int l = 0; l < Lanes; l++) begin
+        logic [7:0] lane_byte;
+        lane_byte = b2_data[l*8+:8];
+        for (int j = 0; j < MaxPatches; j++) begin
+          logic [4:0] index;
+          logic [FieldPad*8-1:0] padded;
+          index  = 5'(b2_end_dist[j] - 10'(l));
+          padded = (FieldPad * 8)'(slot_data[b2_slot].value[j]);
+          if (b2_hit[j][l]) begin
+            lane_byte = padded[index*8+:8];
+          end
+        end
+        data[l*8+:8] <= b2_keep[l] ? lane_byte : 8'h00;
+      end
+      keep <= b2_keep;
+      last <= b2_last;
+      out_slot <= b2_slot;
+    end
+  end
+
+  assign slot_done = data_valid && data_ready && last;
+endmodule
