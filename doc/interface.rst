@@ -157,9 +157,9 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
 
 .. table:: Statistics counters
 
-   =======  ===========  =============================================================
+   =======  ===========  =====================================================================================
    Address  Name         Counts
-   =======  ===========  =============================================================
+   =======  ===========  =====================================================================================
    0x100    TX_FRAMES    Frames that left whole
    0x104    TX_ABORTS    Frames ended with the abort flag
    0x108    FIRES        FIRED events
@@ -168,7 +168,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x114    RESENDS      Resent segments that left whole
    0x118    RX_FRAMES    Frames received
    0x11c    RX_BAD_CSUM  Frames dropped for an IPv4 or TCP checksum error or ``tuser``
-   0x120    RX_NO_ROOM   Session segments dropped because the event FIFO was full
+   0x120    RX_NO_ROOM   Session payloads and raw frames dropped for lack of event FIFO or receive buffer room
    0x124    RX_OOO       Out-of-order segments dropped
    0x128    RX_RAW       Non-session frames passed to the host
    0x12c    DDR_ERRORS   DDR error responses
@@ -176,7 +176,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x134    TICKS        Ticks accepted
    0x138    TICK_HOLDS   Cycles in which a tick was offered and held
    0x13c    EVENTS       Events delivered
-   =======  ===========  =============================================================
+   =======  ===========  =====================================================================================
 
 Command window
 ==============
@@ -258,9 +258,9 @@ SESS_INSTALL hands a connection over to the engine after your handshakes. It tak
 
 .. table:: SESS_INSTALL words
 
-   ====  =======  ============  =========================================================
+   ====  =======  ============  ==================================================================
    Word  Bits     Field         Meaning
-   ====  =======  ============  =========================================================
+   ====  =======  ============  ==================================================================
    0     37:32    sid           Session
    0     41:40    mode          0 plain TCP, 1 TLS 1.3 AES-128-GCM, 2 TLS 1.3 AES-256-GCM
    0     44       vlan_en       Insert an 802.1Q tag
@@ -268,7 +268,7 @@ SESS_INSTALL hands a connection over to the engine after your handshakes. It tak
    0     63:48    vlan_tci      802.1Q tag control field
    0     79:64    mss           Largest TCP payload per segment, 1 to 1,460
    0     83:80    peer_wscale   Shift applied to the peer's window field, 0 to 14
-   0     87:84    own_wscale    Your negotiated receive scale; reported, not applied
+   0     87:84    own_wscale    Scale of the window field you advertise; bounds the receive window
    0     95:88    cwnd_floor    Congestion window floor in MSS units
    0     111:96   rate_burst    Fires allowed in a burst; 0 means no rate limit
    0     127:112  rate_period   Timer ticks per fire returned to the burst
@@ -293,7 +293,7 @@ SESS_INSTALL hands a connection over to the engine after your handshakes. It tak
    7     55:48    ip_ttl        IPv4 TTL
    7     63:56    ip_tos        IPv4 TOS byte
    7     79:64    ip_id         First IPv4 identification to use
-   ====  =======  ============  =========================================================
+   ====  =======  ============  ==================================================================
 
 Multi-byte fields are numbers, not byte strings: ``dst_mac`` 0x0a0b0c0d0e0f goes on the wire as 0a:0b:0c:0d:0e:0f, and ``src_ip`` 0x0a010007 is 10.1.0.7.
 
@@ -518,7 +518,7 @@ Events from one source keep their order: the DONE events follow command order, t
    79:48  seq    Sequence number of the first payload byte (RX only)
    =====  =====  ======================================================
 
-The head is followed by ``ceil(len / 16)`` beats of data.
+The head is followed by ``ceil(len / 16)`` beats of data. ``beats`` stops at 255 for a longer event; take the length from ``len``.
 
 .. table:: HANDBACK
 
@@ -684,9 +684,9 @@ Every received frame is parsed at line rate and held until both checksums are kn
 
 A session segment is processed in this order:
 
-* RST with a sequence number in the receive window hands the session back (reason RST).
+* RST with a sequence number in the receive window, ``rcv_nxt`` up to but not including ``rcv_nxt + (rcv_wnd << own_wscale)``, hands the session back (reason RST). Any other RST is ignored.
 * The acknowledgment number: if it lies after snd_una and not after the committed snd_nxt, snd_una moves to it, descriptors of fully acknowledged segments are freed, and RTT and congestion state are updated. If it equals snd_una, carries no payload, does not change the window and data is outstanding, it counts as a duplicate ACK. The window field, scaled by ``peer_wscale``, becomes the peer window. TSval becomes ``ts_recent`` when the segment is in order.
-* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once. If the event FIFO has no room for the payload outside the fire reserve, the segment is dropped unacknowledged and counted.
+* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once. If the event FIFO has no room for the payload outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
 * FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
 
 An ACK for received data rides on the next segment the session sends. A pure ACK is sent after every second in-order segment, or ``DELACK`` timer ticks after an in-order segment, whichever comes first.
