@@ -1,0 +1,1415 @@
+// Transaction-level reference model
+
+// Frame the model expects on MAC TX
+class mz_expect_frame;
+  typedef enum {
+    KIND_FIRE,
+    KIND_HOST,
+    KIND_RAW
+  } kind_e;
+
+  kind_e                kind;
+  int                   sid;
+  int                   trg;
+  logic          [31:0] seq;
+  mz_bytes_t            data;
+  // Bytes the comparison skips, one flag a byte
+  bit                   skip           [$];
+  // The frame must end with the abort flag at or before this byte count
+  bit                   abort;
+  int                   abort_by_bytes;
+  int                   ip_offset;
+  int                   tcp_offset;
+  int                   payload_offset;
+  bit                   ts_on;
+  logic          [31:0] ts_offset;
+  // Recipe of a fire payload whose time fields are filled at comparison
+  bit                   timed;
+  mz_fire_recipe        recipe;
+  longint               earliest_cycle;
+  string                context_text;
+
+  function void skip_range(int first, int count);
+    while (skip.size() < data.size()) skip.push_back(1'b0);
+    for (int i = first; i < first + count && i < skip.size(); i++) skip[i] = 1'b1;
+  endfunction
+endclass
+
+// Event the model expects, with a mask of bits to compare
+class mz_expect_event;
+  mz_pkg::evt_type_e etype;
+  logic [127:0] beats[$];
+  logic [127:0] care[$];
+  mz_bytes_t payload;
+  int key;
+  // Trigger whose outstanding fire this event reports
+  int report_trg;
+  string context_text;
+
+  function new();
+    report_trg = -1;
+  endfunction
+endclass
+
+// Values a session field took, with the cycle each was set
+class mz_value_history;
+  logic [31:0] values[$];
+  longint cycles[$];
+
+  function void set(logic [31:0] value);
+    if (values.size() > 0 && values[$] == value) return;
+    values.push_back(value);
+    cycles.push_back(mz_now());
+    if (values.size() > 64) begin
+      void'(values.pop_front());
+      void'(cycles.pop_front());
+    end
+  endfunction
+
+  // The value was current at some point between two cycles
+  function bit held(logic [31:0] value, longint first, longint last);
+    foreach (values[i]) begin
+      longint ended = (i + 1 < values.size()) ? cycles[i+1] : last;
+      if (values[i] == value && cycles[i] <= last && ended >= first) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+endclass
+
+class mz_model_patch;
+  int                  offset;
+  int                  width;
+  mz_pkg::patch_kind_e kind;
+  int                  arg;
+endclass
+
+// Everything a fire payload depends on besides the time of day
+class mz_fire_recipe;
+  mz_bytes_t               body;
+  mz_model_patch           patches [              $];
+  longint unsigned         counters[mz_pkg::AppCtrs];
+  mz_tick                  tick;
+  mz_pkg::mode_e           mode;
+  logic            [255:0] key;
+  logic            [ 95:0] iv;
+  longint unsigned         rec_seq;
+endclass
+
+class mz_model_session;
+  bit                      installed;
+  bit                      handed_back;
+  int unsigned             generation;
+  mz_pkg::mode_e           mode;
+  bit                      vlan_on;
+  logic            [ 15:0] vlan_tci;
+  bit                      ts_on;
+  int                      mss;
+  int                      peer_wscale;
+  int                      own_wscale;
+  int                      cwnd_floor;
+  int                      rate_burst;
+  int                      rate_period;
+  logic            [ 47:0] dst_mac;
+  logic            [ 47:0] src_mac;
+  logic            [ 31:0] ts_recent;
+  logic            [ 31:0] src_ip;
+  logic            [ 31:0] dst_ip;
+  logic            [ 15:0] src_port;
+  logic            [ 15:0] dst_port;
+  logic            [ 31:0] snd_nxt;
+  logic            [ 31:0] snd_una;
+  logic            [ 31:0] rcv_nxt;
+  logic            [ 15:0] peer_wnd;
+  logic            [ 15:0] rcv_wnd;
+  longint unsigned         rec_seq;
+  logic            [255:0] key;
+  logic            [ 95:0] iv;
+  logic            [ 31:0] ts_offset;
+  logic            [ 39:0] ring_base;
+  int                      ring_log2;
+  logic            [  7:0] ttl;
+  logic            [  7:0] tos;
+  logic            [ 15:0] ip_id;
+  longint unsigned         counters    [mz_pkg::AppCtrs];
+  longint                  cwnd;
+  // Ends of unacknowledged segments, oldest first
+  logic            [ 31:0] segment_ends[              $];
+  int                      rate_tokens;
+  longint                  rate_cycle;
+endclass
+
+class mz_model_template;
+  bit            loaded;
+  int            sid;
+  int            len;
+  mz_bytes_t     body;
+  mz_model_patch patches[$];
+  // Armed triggers plus reserved fires not yet reported
+  int            users;
+endclass
+
+class mz_model_trigger;
+  bit                   armed;
+  logic          [31:0] instr;
+  bit                   side;
+  mz_pkg::cond_e        cond;
+  longint               price;
+  int                   tmpl;
+  int                   sid;
+  int unsigned          generation;
+  int                   fires;
+  mz_pkg::spec_e        spec;
+  logic          [23:0] stamp;
+  // Place: CAM entry, or bank, bucket and way
+  bit                   in_cam;
+  int                   bank;
+  int                   bucket;
+  int                   way;
+  // Reserved fires not yet reported
+  int                   outstanding;
+endclass
+
+class mz_ref_model;
+  localparam int Buckets = mz_pkg::CfgBankBuckets;
+  localparam int Ways = mz_pkg::CfgWays;
+  localparam int CamEntries = mz_pkg::CfgCamEntries;
+  localparam int Sessions = mz_pkg::CfgSessions;
+  localparam int Templates = mz_pkg::CfgTemplates;
+  localparam int Triggers = mz_pkg::CfgTriggers;
+
+  mz_tb_env env;
+  mz_model_session sessions[Sessions];
+  mz_model_template templates[Templates];
+  mz_model_trigger triggers[Triggers];
+  int bank_table[2][Buckets][Ways];
+  int cam_table[CamEntries];
+  byte unsigned host_buffer[int];
+  logic [23:0] next_stamp;
+
+  // Registers
+  bit enable;
+  bit kill_all;
+  logic [63:0] kill_mask;
+  int tod_offset;
+  int timer_tick;
+  longint ts_divider;
+
+  mz_expect_frame frames[$];
+  mz_expect_event events[$];
+  // Next IPv4 identification of each session on the wire
+  logic [15:0] wire_ip_id[Sessions];
+  // Acknowledgment and TSecr values over time, because a frame carries those of its build cycle
+  mz_value_history rcv_nxt_history[Sessions];
+  mz_value_history ts_recent_history[Sessions];
+  // Acknowledgment numbers that arrived before the model predicted the data they cover
+  logic [31:0] early_ack[Sessions];
+  bit early_ack_valid[Sessions];
+  // Conditions a test sets up and tells the model about: fires wait behind a started
+  // message longer than FIRE_WAIT_LIMIT, or the session's fire queue has this many places
+  bit fire_stale[Sessions];
+  int fire_queue_room[Sessions];
+  // The test predicts the handback of this session itself
+  bit manual_handback[Sessions];
+  int predicted_fires;
+  int predicted_refusals;
+  bit verbose;
+
+  // PTP time the testbench drives, as the model sees it
+  longint unsigned ptp_start_s;
+  longint unsigned ptp_start_ns;
+  longint period_ps;
+
+  function new(mz_tb_env env);
+    this.env = env;
+    verbose = 1'b0;
+    ptp_start_s = 64'd1700000000;
+    ptp_start_ns = 64'd999000000;
+    period_ps = 1739;
+    reset();
+  endfunction
+
+  function logic [79:0] ptp_at(longint cycle);
+    longint unsigned total_ns = ptp_start_ns + longint'(cycle) * period_ps / 1000;
+    logic [47:0] seconds = 48'(ptp_start_s + total_ns / 64'd1000000000);
+    logic [31:0] nanoseconds = 32'(total_ns % 64'd1000000000);
+    return {seconds, nanoseconds};
+  endfunction
+
+  // Every session, trigger and template is lost on reset
+  function void reset();
+    foreach (fire_stale[i]) begin
+      fire_stale[i] = 1'b0;
+      fire_queue_room[i] = -1;
+      manual_handback[i] = 1'b0;
+    end
+    foreach (rcv_nxt_history[i]) begin
+      rcv_nxt_history[i]   = new();
+      ts_recent_history[i] = new();
+      early_ack_valid[i]   = 1'b0;
+    end
+    foreach (sessions[i]) begin
+      sessions[i] = new();
+      sessions[i].installed = 1'b0;
+      sessions[i].handed_back = 1'b0;
+      sessions[i].generation = 0;
+    end
+    foreach (templates[i]) begin
+      templates[i] = new();
+      templates[i].loaded = 1'b0;
+      templates[i].users = 0;
+    end
+    foreach (triggers[i]) begin
+      triggers[i] = new();
+      triggers[i].armed = 1'b0;
+      triggers[i].outstanding = 0;
+    end
+    foreach (bank_table[bank, bucket, way]) bank_table[bank][bucket][way] = -1;
+    foreach (cam_table[i]) cam_table[i] = -1;
+    host_buffer.delete();
+    next_stamp = '0;
+    enable = 1'b0;
+    kill_all = 1'b0;
+    kill_mask = '0;
+    tod_offset = 0;
+    timer_tick = 575;
+    ts_divider = 1000000;
+    frames.delete();
+    events.delete();
+    predicted_fires = 0;
+    predicted_refusals = 0;
+  endfunction
+
+  function void note(string text);
+    if (verbose) $display("[%0d] model: %s", mz_now(), text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers and host buffer
+  // ---------------------------------------------------------------------------
+
+  function void buffer_write(int offset, mz_bytes_t bytes);
+    foreach (bytes[i]) host_buffer[offset+i] = bytes[i];
+  endfunction
+
+  function mz_bytes_t buffer_read(int offset, int count);
+    mz_bytes_t bytes;
+    for (int i = 0; i < count; i++)
+    bytes.push_back(host_buffer.exists(offset + i) ? host_buffer[offset+i] : 8'h00);
+    return bytes;
+  endfunction
+
+  function void register_write(logic [11:0] addr, logic [31:0] data);
+    case (addr)
+      12'h008: begin
+        enable   = data[0];
+        kill_all = data[1];
+      end
+      12'h010: kill_mask[31:0] = data;
+      12'h014: kill_mask[63:32] = data;
+      12'h018: tod_offset = int'(data);
+      12'h020: timer_tick = int'(data);
+      12'h050: ts_divider = longint'(data);
+      default: ;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected events
+  // ---------------------------------------------------------------------------
+
+  function void expect_done(logic [127:0] head_word, logic [7:0] status, logic [63:0] detail,
+                            logic [63:0] detail_care, string context_text);
+    mz_expect_event item = new();
+    logic [127:0] value = '0;
+    logic [127:0] care = '0;
+    value[7:0] = 8'h01;
+    value[15:8] = 8'd1;
+    value[31:16] = head_word[31:16];
+    value[39:32] = head_word[7:0];
+    value[47:40] = status;
+    value[127:64] = detail;
+    care[47:0] = '1;
+    care[127:64] = detail_care;
+    item.etype = mz_pkg::EVT_DONE;
+    item.beats.push_back(value);
+    item.care.push_back(care);
+    item.key = int'(head_word[31:16]);
+    item.context_text =
+        $sformatf("%s (tag %0d, status 0x%02x)", context_text, head_word[31:16], status);
+    events.push_back(item);
+  endfunction
+
+  function void expect_refused(int trg, int sid, int tmpl, int reason, string text);
+    mz_expect_event item = new();
+    logic [127:0] value = '0;
+    logic [127:0] care = '0;
+    value[7:0]   = 8'h03;
+    value[15:8]  = 8'd1;
+    value[21:16] = 6'(sid);
+    value[35:24] = 12'(trg);
+    value[39:36] = 4'(reason);
+    value[52:44] = 9'(tmpl);
+    care[21:0]   = '1;
+    care[39:24]  = '1;
+    care[52:44]  = '1;
+    item.etype   = mz_pkg::EVT_REFUSED;
+    item.beats.push_back(value);
+    item.care.push_back(care);
+    item.key = trg;
+    item.report_trg = trg;
+    item.context_text = $sformatf("REFUSED of trigger %0d reason %0d: %s", trg, reason, text);
+    events.push_back(item);
+    predicted_refusals++;
+  endfunction
+
+  function void expect_fired(int trg, int sid, int tmpl, longint unsigned rec, logic [31:0] seq,
+                             int len, string text);
+    mz_expect_event item = new();
+    logic [127:0] head = '0;
+    logic [127:0] tail = '0;
+    logic [127:0] head_care = '0;
+    logic [127:0] tail_care = '0;
+    head[7:0] = 8'h02;
+    head[15:8] = 8'd2;
+    head[21:16] = 6'(sid);
+    head[35:24] = 12'(trg);
+    head[48:40] = 9'(tmpl);
+    head[127:64] = rec;
+    head_care[21:0] = '1;
+    head_care[35:24] = '1;
+    head_care[48:40] = '1;
+    head_care[127:64] = '1;
+    tail[111:80] = seq;
+    tail[127:112] = 16'(len);
+    // The scoreboard checks the time against the first beat
+    tail_care[127:80] = '1;
+    item.etype = mz_pkg::EVT_FIRED;
+    item.beats = {head, tail};
+    item.care = {head_care, tail_care};
+    item.key = trg;
+    item.report_trg = trg;
+    item.context_text = $sformatf("FIRED of trigger %0d: %s", trg, text);
+    events.push_back(item);
+    predicted_fires++;
+  endfunction
+
+  function void expect_handback(int sid, int reason, int partial_bytes);
+    mz_model_session session = sessions[sid];
+    mz_expect_event item = new();
+    logic [127:0] head = '0;
+    logic [127:0] tail = '0;
+    logic [127:0] head_care = '0;
+    logic [127:0] tail_care = '0;
+    head[7:0] = 8'h06;
+    head[15:8] = 8'd2;
+    head[21:16] = 6'(sid);
+    head[27:24] = 4'(reason);
+    head[63:32] = session.snd_nxt;
+    head[95:64] = session.snd_una;
+    head[127:96] = session.rcv_nxt;
+    tail[63:0] = session.rec_seq;
+    tail[95:64] = session.ts_recent;
+    tail[111:96] = 16'(partial_bytes);
+    tail[127:112] = session.peer_wnd;
+    head_care[21:0] = '1;
+    head_care[27:24] = '1;
+    head_care[127:32] = '1;
+    tail_care = '1;
+    item.etype = mz_pkg::EVT_HANDBACK;
+    item.beats = {head, tail};
+    item.care = {head_care, tail_care};
+    item.key = sid;
+    item.context_text = $sformatf("HANDBACK of session %0d reason %0d", sid, reason);
+    events.push_back(item);
+    session.installed   = 1'b0;
+    session.handed_back = 1'b1;
+  endfunction
+
+  // A reserved fire was reported on the event stream
+  function void fire_reported(int trg);
+    mz_model_trigger trigger = triggers[trg];
+    if (trigger.outstanding > 0) begin
+      trigger.outstanding--;
+      templates[trigger.tmpl].users--;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+
+  function void command(logic [127:0] words[$]);
+    logic [7:0] opcode = words[0][7:0];
+    int count = int'(words[0][15:8]);
+    string text = $sformatf("command 0x%02x", opcode);
+    case (opcode)
+      8'h00: expect_done(words[0], (count == 1) ? 8'h00 : 8'h02, '0, '0, "NOP");
+      8'h01: install(words);
+      8'h02: handback_request(words);
+      8'h03: template_load(words);
+      8'h04, 8'h06: arm(words);
+      8'h05: disarm(words);
+      8'h07: host_send(words);
+      8'h08: raw_send(words);
+      8'h09: counter_set(words);
+      default: expect_done(words[0], 8'h01, '0, '0, text);
+    endcase
+  endfunction
+
+  function int live_triggers(int sid, int unsigned generation);
+    int count = 0;
+    foreach (triggers[i]) begin
+      if ((triggers[i].armed || triggers[i].outstanding > 0) && triggers[i].sid == sid &&
+          triggers[i].generation == generation)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function void install(logic [127:0] words[$]);
+    int sid = int'(words[0][37:32]);
+    int mode = int'(words[0][41:40]);
+    int mss = int'(words[0][79:64]);
+    int peer_wscale = int'(words[0][83:80]);
+    int ring_log2 = int'(words[7][47:40]);
+    logic [39:0] ring_base = words[7][39:0];
+    mz_model_session session;
+    int unsigned next_generation;
+    if (words.size() != 8 || words[0][15:8] != 8) begin
+      expect_done(words[0], 8'h02, '0, '0, "SESS_INSTALL");
+      return;
+    end
+    if (sid >= Sessions || mode == 3 || mss == 0 || mss > 9000 || peer_wscale > 14 ||
+        ring_log2 < 12 || ring_log2 > 30 || (ring_base & ((40'd1 << ring_log2) - 1)) != 0) begin
+      expect_done(words[0], 8'h03, '0, '0, "SESS_INSTALL");
+      return;
+    end
+    session = sessions[sid];
+    if (session.installed) begin
+      expect_done(words[0], 8'h0c, '0, '0, "SESS_INSTALL");
+      return;
+    end
+    next_generation = (session.generation + 1) % 16;
+    if (live_triggers(sid, next_generation) > 0) begin
+      expect_done(words[0], 8'h07, '0, '0, "SESS_INSTALL");
+      return;
+    end
+    session.installed = 1'b1;
+    session.handed_back = 1'b0;
+    session.generation = next_generation;
+    session.mode = mz_pkg::mode_e'(mode);
+    session.vlan_on = words[0][44];
+    session.ts_on = words[0][45];
+    session.vlan_tci = words[0][63:48];
+    session.mss = mss;
+    session.peer_wscale = peer_wscale;
+    session.own_wscale = int'(words[0][87:84]);
+    session.cwnd_floor = int'(words[0][95:88]);
+    session.rate_burst = int'(words[0][111:96]);
+    session.rate_period = int'(words[0][127:112]);
+    session.rate_tokens = session.rate_burst;
+    session.rate_cycle = mz_now();
+    session.dst_mac = words[1][47:0];
+    session.src_mac = words[1][95:48];
+    session.ts_recent = words[1][127:96];
+    session.src_ip = words[2][31:0];
+    session.dst_ip = words[2][63:32];
+    session.src_port = words[2][79:64];
+    session.dst_port = words[2][95:80];
+    session.snd_nxt = words[2][127:96];
+    session.snd_una = words[2][127:96];
+    session.rcv_nxt = words[3][31:0];
+    rcv_nxt_history[sid] = new();
+    ts_recent_history[sid] = new();
+    rcv_nxt_history[sid].set(words[3][31:0]);
+    ts_recent_history[sid].set(words[1][127:96]);
+    early_ack_valid[sid] = 1'b0;
+    session.peer_wnd = words[3][47:32];
+    session.rcv_wnd = words[3][63:48];
+    session.rec_seq = words[3][127:64];
+    session.key = {words[5], words[4]};
+    session.iv = words[6][95:0];
+    session.ts_offset = words[6][127:96];
+    session.ring_base = ring_base;
+    session.ring_log2 = ring_log2;
+    session.ttl = words[7][55:48];
+    session.tos = words[7][63:56];
+    session.ip_id = words[7][79:64];
+    wire_ip_id[sid] = words[7][79:64];
+    session.cwnd = 10 * longint'(mss);
+    session.segment_ends.delete();
+    foreach (session.counters[i]) session.counters[i] = 0;
+    note($sformatf("install session %0d generation %0d", sid, next_generation));
+    expect_done(words[0], 8'h00, 64'(next_generation), 64'hf, "SESS_INSTALL");
+  endfunction
+
+  function void handback_request(logic [127:0] words[$]);
+    int sid = int'(words[0][37:32]);
+    if (words.size() != 1 || words[0][15:8] != 1) begin
+      expect_done(words[0], 8'h02, '0, '0, "SESS_HANDBACK");
+      return;
+    end
+    if (sid >= Sessions) begin
+      expect_done(words[0], 8'h03, '0, '0, "SESS_HANDBACK");
+      return;
+    end
+    if (!sessions[sid].installed) begin
+      expect_done(words[0], 8'h04, '0, '0, "SESS_HANDBACK");
+      return;
+    end
+    expect_handback(sid, 0, 0);
+    expect_done(words[0], 8'h00, '0, '0, "SESS_HANDBACK");
+  endfunction
+
+  function bit patch_width_ok(int kind, int width);
+    case (kind)
+      0: return width >= 1 && width <= 8;
+      1: return width >= 1 && width <= 20;
+      2: return width == 6;
+      3: return width == 3;
+      4: return width >= 1 && width <= 8;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function void template_load(logic [127:0] words[$]);
+    int tmpl = int'(words[0][40:32]);
+    int sid = int'(words[0][53:48]);
+    int len = int'(words[0][72:64]);
+    int npatch = int'(words[0][83:80]);
+    int offset = int'(words[0][103:88]);
+    int patch_words = (npatch + 3) / 4;
+    bit bad_field = 1'b0;
+    bit bad_length = 1'b0;
+    int patched_bytes = 0;
+    bit used[256];
+    bit blocks[16];
+    int block_count = 0;
+    mz_model_patch patches[$];
+    mz_model_template entry;
+
+    // Decode the descriptors that are present
+    for (int i = 0; i < npatch && 1 + i / 4 < words.size(); i++) begin
+      mz_model_patch patch = new();
+      logic [31:0] desc = words[1+i/4][i%4*32+:32];
+      patch.offset = int'(desc[7:0]);
+      patch.width = int'(desc[12:8]);
+      patch.kind = mz_pkg::patch_kind_e'(desc[16:13]);
+      patch.arg = int'(desc[31:24]);
+      patches.push_back(patch);
+    end
+
+    if (len == 0 || len > 256 || npatch > 8 || words.size() != 1 + patch_words ||
+        int'(words[0][15:8]) != 1 + patch_words)
+      bad_length = 1'b1;
+    if (tmpl >= Templates || sid >= Sessions || offset % 16 != 0 ||
+        offset + len > mz_pkg::CfgHostBufBytes)
+      bad_field = 1'b1;
+    foreach (patches[i]) begin
+      mz_model_patch patch = patches[i];
+      if (int'(patch.kind) > 4 || !patch_width_ok(
+              int'(patch.kind), patch.width
+          ) || patch.offset + patch.width > len)
+        bad_field = 1'b1;
+      if ((patch.kind == mz_pkg::PATCH_BIN_CTR || patch.kind == mz_pkg::PATCH_ASCII_CTR) && patch.arg >= 2)
+        bad_field = 1'b1;
+      if (patch.kind == mz_pkg::PATCH_TICK_BIN && patch.arg > 5) bad_field = 1'b1;
+      if (patch.kind == mz_pkg::PATCH_SUM8 && patch.arg >= patch.offset) bad_field = 1'b1;
+      for (int j = patch.offset; j < patch.offset + patch.width && j < 256; j++) begin
+        if (used[j]) bad_field = 1'b1;
+        used[j] = 1'b1;
+        if (!blocks[j/16]) block_count++;
+        blocks[j/16] = 1'b1;
+      end
+      patched_bytes += patch.width;
+    end
+    if (bad_field) begin
+      expect_done(words[0], 8'h03, '0, '0, "TMPL_LOAD");
+      return;
+    end
+    if (bad_length) begin
+      expect_done(words[0], 8'h02, '0, '0, "TMPL_LOAD");
+      return;
+    end
+    if (patched_bytes > 32 || block_count > 4) begin
+      expect_done(words[0], 8'h0b, '0, '0, "TMPL_LOAD");
+      return;
+    end
+    if (!sessions[sid].installed) begin
+      expect_done(words[0], 8'h04, '0, '0, "TMPL_LOAD");
+      return;
+    end
+    entry = templates[tmpl];
+    if (entry.users != 0) begin
+      expect_done(words[0], 8'h0a, '0, '0, "TMPL_LOAD");
+      return;
+    end
+    entry.loaded = 1'b1;
+    entry.sid = sid;
+    entry.len = len;
+    entry.body = buffer_read(offset, len);
+    entry.patches = patches;
+    note($sformatf("template %0d for session %0d, %0d bytes, %0d patches", tmpl, sid, len, npatch));
+    expect_done(words[0], 8'h00, '0, '0, "TMPL_LOAD");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Trigger placement
+  // ---------------------------------------------------------------------------
+
+  function logic [31:0] rotl(logic [31:0] value, int count);
+    return (value << count) | (value >> (32 - count));
+  endfunction
+
+  function int bucket_of(int bank, logic [31:0] instr);
+    logic [31:0] mixed;
+    logic [15:0] hash;
+    if (bank == 0) begin
+      mixed = instr ^ rotl(instr, 7) ^ rotl(instr, 19);
+      hash  = mixed[15:0] ^ mixed[31:16];
+    end else begin
+      mixed = instr ^ rotl(instr, 13) ^ rotl(instr, 25) ^ 32'h2545f491;
+      for (int i = 0; i < 16; i++) hash[i] = mixed[15-i];
+      hash ^= mixed[31:16];
+    end
+    return int'(hash) % Buckets;
+  endfunction
+
+  function int used_ways(int bank, int bucket);
+    int count = 0;
+    for (int way = 0; way < Ways; way++) if (bank_table[bank][bucket][way] >= 0) count++;
+    return count;
+  endfunction
+
+  function int free_way(int bank, int bucket);
+    for (int way = 0; way < Ways; way++) if (bank_table[bank][bucket][way] < 0) return way;
+    return -1;
+  endfunction
+
+  function void put_way(int trg, int bank, int bucket, int way);
+    bank_table[bank][bucket][way] = trg;
+    triggers[trg].in_cam = 1'b0;
+    triggers[trg].bank = bank;
+    triggers[trg].bucket = bucket;
+    triggers[trg].way = way;
+  endfunction
+
+  function int cam_used();
+    int count = 0;
+    foreach (cam_table[i]) if (cam_table[i] >= 0) count++;
+    return count;
+  endfunction
+
+  // Place a trigger as ARM does; returns 0 when no place is free
+  function bit place(int trg, logic [31:0] instr);
+    int bucket0 = bucket_of(0, instr);
+    int bucket1 = bucket_of(1, instr);
+    int used0 = used_ways(0, bucket0);
+    int used1 = used_ways(1, bucket1);
+    if (used0 < Ways || used1 < Ways) begin
+      int bank = (used1 < used0) ? 1 : 0;
+      int bucket = bank ? bucket1 : bucket0;
+      put_way(trg, bank, bucket, free_way(bank, bucket));
+      return 1'b1;
+    end
+
+    // Move one resident to its other bucket
+    for (int bank = 0; bank < 2; bank++) begin
+      int bucket = bank ? bucket1 : bucket0;
+      for (int way = 0; way < Ways; way++) begin
+        int resident = bank_table[bank][bucket][way];
+        int other_bucket = bucket_of(1 - bank, triggers[resident].instr);
+        int other_way = free_way(1 - bank, other_bucket);
+        if (other_way >= 0) begin
+          put_way(resident, 1 - bank, other_bucket, other_way);
+          put_way(trg, bank, bucket, way);
+          return 1'b1;
+        end
+      end
+    end
+
+    foreach (cam_table[i]) begin
+      if (cam_table[i] < 0) begin
+        cam_table[i] = trg;
+        triggers[trg].in_cam = 1'b1;
+        triggers[trg].bank = 0;
+        triggers[trg].bucket = 0;
+        triggers[trg].way = i;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void unplace(int trg);
+    mz_model_trigger trigger = triggers[trg];
+    if (trigger.in_cam) cam_table[trigger.way] = -1;
+    else bank_table[trigger.bank][trigger.bucket][trigger.way] = -1;
+    drain();
+  endfunction
+
+  // Move CAM entries back into free bucket ways, lowest entry first
+  function void drain();
+    foreach (cam_table[i]) begin
+      int trg = cam_table[i];
+      if (trg >= 0) begin
+        int bucket0 = bucket_of(0, triggers[trg].instr);
+        int bucket1 = bucket_of(1, triggers[trg].instr);
+        int used0 = used_ways(0, bucket0);
+        int used1 = used_ways(1, bucket1);
+        if (used0 < Ways || used1 < Ways) begin
+          int bank = (used1 < used0) ? 1 : 0;
+          int bucket = bank ? bucket1 : bucket0;
+          cam_table[i] = -1;
+          put_way(trg, bank, bucket, free_way(bank, bucket));
+        end
+      end
+    end
+  endfunction
+
+  function logic [15:0] place_code(int trg);
+    mz_model_trigger trigger = triggers[trg];
+    if (trigger.in_cam) return 16'h8000 | 16'(trigger.way);
+    return (16'(trigger.bank) << 14) | (16'(trigger.bucket) << 2) | 16'(trigger.way);
+  endfunction
+
+  function void arm(logic [127:0] words[$]);
+    bit modify = (words[0][7:0] == 8'h06);
+    string name = modify ? "MODIFY" : "ARM";
+    int trg = int'(words[0][43:32]);
+    int tmpl = int'(words[0][56:48]);
+    int cond = int'(words[0][67:65]);
+    int fires = int'(words[0][79:72]);
+    logic [31:0] instr = words[0][119:88];
+    mz_model_trigger trigger;
+    bit cam_was_empty = (cam_used() == 0);
+    logic [63:0] detail;
+    if (words.size() != 2 || words[0][15:8] != 2) begin
+      expect_done(words[0], 8'h02, '0, '0, name);
+      return;
+    end
+    if (trg >= Triggers || tmpl >= Templates || fires == 0 || cond > 5) begin
+      expect_done(words[0], 8'h03, '0, '0, name);
+      return;
+    end
+    trigger = triggers[trg];
+    if (modify && !trigger.armed) begin
+      expect_done(words[0], 8'h06, '0, '0, name);
+      return;
+    end
+    if (!templates[tmpl].loaded) begin
+      expect_done(words[0], 8'h05, '0, '0, name);
+      return;
+    end
+    if (!sessions[templates[tmpl].sid].installed) begin
+      expect_done(words[0], 8'h04, '0, '0, name);
+      return;
+    end
+    if (!modify && trigger.armed) begin
+      expect_done(words[0], 8'h09, '0, '0, name);
+      return;
+    end
+
+    // Place the trigger, again for MODIFY when the instrument changes
+    if (!modify || instr != trigger.instr) begin
+      int bank = trigger.bank;
+      int bucket = trigger.bucket;
+      int way = trigger.way;
+      bit in_cam = trigger.in_cam;
+      if (modify) begin
+        if (in_cam) cam_table[way] = -1;
+        else bank_table[bank][bucket][way] = -1;
+      end
+      trigger.instr = instr;
+      if (!place(trg, instr)) begin
+        if (modify) begin
+          if (in_cam) cam_table[way] = trg;
+          else bank_table[bank][bucket][way] = trg;
+        end
+        expect_done(words[0], 8'h08, '0, '0, name);
+        return;
+      end
+    end
+
+    if (modify) templates[trigger.tmpl].users--;
+    else begin
+      trigger.stamp = next_stamp;
+      next_stamp++;
+    end
+    trigger.armed = 1'b1;
+    trigger.tmpl = tmpl;
+    trigger.sid = templates[tmpl].sid;
+    trigger.generation = sessions[trigger.sid].generation;
+    trigger.side = words[0][64];
+    trigger.cond = mz_pkg::cond_e'(cond);
+    trigger.spec = mz_pkg::spec_e'(words[0][68]);
+    trigger.fires = fires;
+    trigger.price = words[1][63:0];
+    templates[tmpl].users++;
+    detail = '0;
+    detail[15:0] = place_code(trg);
+    detail[47:24] = trigger.stamp;
+    note($sformatf(
+         "%s trigger %0d instr=0x%08x price=%0d fires=%0d place=0x%04x stamp=%0d",
+         name,
+         trg,
+         instr,
+         trigger.price,
+         fires,
+         place_code(
+             trg
+         ),
+         trigger.stamp
+         ));
+    expect_done(words[0], 8'h00, detail, cam_was_empty ? 64'hffffff00ffff : 64'hffffff000000, name);
+  endfunction
+
+  function void disarm(logic [127:0] words[$]);
+    int trg = int'(words[0][43:32]);
+    mz_model_trigger trigger;
+    logic [63:0] detail = '0;
+    if (words.size() != 1 || words[0][15:8] != 1) begin
+      expect_done(words[0], 8'h02, '0, '0, "DISARM");
+      return;
+    end
+    if (trg >= Triggers) begin
+      expect_done(words[0], 8'h03, '0, '0, "DISARM");
+      return;
+    end
+    trigger = triggers[trg];
+    if (!trigger.armed && trigger.outstanding == 0) begin
+      expect_done(words[0], 8'h06, '0, '0, "DISARM");
+      return;
+    end
+    detail[15:8] = 8'(trigger.outstanding);
+    if (!trigger.armed) detail[1:0] = 2'd2;
+    else begin
+      detail[1:0]   = (trigger.outstanding > 0) ? 2'd1 : 2'd0;
+      trigger.armed = 1'b0;
+      templates[trigger.tmpl].users--;
+      unplace(trg);
+    end
+    // Fires still in flight may be reported before the DISARM runs
+    expect_done(words[0], 8'h00, detail, (trigger.outstanding > 0) ? 64'h0 : 64'hffff, "DISARM");
+  endfunction
+
+  function void counter_set(logic [127:0] words[$]);
+    int sid = int'(words[0][37:32]);
+    int ctr = int'(words[0][47:40]);
+    if (words.size() != 1 || words[0][15:8] != 1) begin
+      expect_done(words[0], 8'h02, '0, '0, "CTR_SET");
+      return;
+    end
+    if (sid >= Sessions || ctr >= 2) begin
+      expect_done(words[0], 8'h03, '0, '0, "CTR_SET");
+      return;
+    end
+    if (!sessions[sid].installed) begin
+      expect_done(words[0], 8'h04, '0, '0, "CTR_SET");
+      return;
+    end
+    sessions[sid].counters[ctr] = words[0][127:64];
+    expect_done(words[0], 8'h00, '0, '0, "CTR_SET");
+  endfunction
+
+  function void raw_send(logic [127:0] words[$]);
+    int offset = int'(words[0][79:64]);
+    int len = int'(words[0][95:80]);
+    mz_expect_frame frame;
+    if (len < 14 || len > 9018 || offset + len > mz_pkg::CfgHostBufBytes) begin
+      expect_done(words[0], 8'h02, '0, '0, "RAW_SEND");
+      return;
+    end
+    frame = new();
+    frame.kind = mz_expect_frame::KIND_RAW;
+    frame.sid = -1;
+    frame.data = buffer_read(offset, len);
+    frame.context_text = $sformatf("RAW_SEND of %0d bytes", len);
+    frames.push_back(frame);
+    expect_done(words[0], 8'h00, 64'(len), '1, "RAW_SEND");
+  endfunction
+
+  function void host_send(logic [127:0] words[$]);
+    int sid = int'(words[0][53:48]);
+    int offset = int'(words[0][79:64]);
+    int len = int'(words[0][95:80]);
+    mz_model_session session;
+    mz_bytes_t message;
+    if (len == 0 || offset + len > mz_pkg::CfgHostBufBytes || words[0][15:8] != 1) begin
+      expect_done(words[0], 8'h02, '0, '0, "HOST_SEND");
+      return;
+    end
+    if (sid >= Sessions) begin
+      expect_done(words[0], 8'h03, '0, '0, "HOST_SEND");
+      return;
+    end
+    session = sessions[sid];
+    if (!session.installed) begin
+      expect_done(words[0], session.handed_back ? 8'h0d : 8'h04, '0, '0, "HOST_SEND");
+      return;
+    end
+    if (session.mode != mz_pkg::MODE_TCP && len > 16384) begin
+      expect_done(words[0], 8'h02, '0, '0, "HOST_SEND");
+      return;
+    end
+    message = buffer_read(offset, len);
+    if (session.mode != mz_pkg::MODE_TCP) begin
+      message = mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, message);
+      session.rec_seq++;
+    end
+    host_segments(sid, message, $sformatf("HOST_SEND of %0d bytes on session %0d", len, sid));
+    expect_done(words[0], 8'h00, 64'(len), '1, "HOST_SEND");
+  endfunction
+
+  // Message cut into segments of at most mss bytes, PSH on the last
+  function void host_segments(int sid, mz_bytes_t message, string text);
+    mz_model_session session = sessions[sid];
+    int position = 0;
+    while (position < message.size()) begin
+      mz_bytes_t payload;
+      mz_expect_frame frame;
+      int count = message.size() - position;
+      if (count > session.mss) count = session.mss;
+      for (int i = 0; i < count; i++) payload.push_back(message[position+i]);
+      position += count;
+      frame = data_frame(
+          sid,
+          mz_expect_frame::KIND_HOST,
+          -1,
+          payload,
+          (position == message.size()) ? (TcpFlagAck | TcpFlagPsh) : TcpFlagAck,
+          text
+      );
+      frames.push_back(frame);
+      commit(sid, payload.size());
+    end
+  endfunction
+
+  // Frame of a session segment; IP ID, ACK and timestamps are set at comparison
+  function mz_expect_frame data_frame(int sid, mz_expect_frame::kind_e kind, int trg,
+                                      mz_bytes_t payload, logic [7:0] flags, string text);
+    mz_model_session session = sessions[sid];
+    mz_expect_frame  frame = new();
+    frame.kind = kind;
+    frame.sid = sid;
+    frame.trg = trg;
+    frame.seq = session.snd_nxt;
+    frame.ts_on = session.ts_on;
+    frame.ts_offset = session.ts_offset;
+    frame.data = mz_build_frame(
+        session.dst_mac,
+        session.src_mac,
+        session.vlan_on,
+        session.vlan_tci,
+        session.tos,
+        session.ip_id,
+        session.ttl,
+        session.src_ip,
+        session.dst_ip,
+        session.src_port,
+        session.dst_port,
+        session.snd_nxt,
+        session.rcv_nxt,
+        flags,
+        session.rcv_wnd,
+        session.ts_on,
+        32'h0,
+        session.ts_recent,
+        payload
+    );
+    frame.ip_offset = session.vlan_on ? 18 : 14;
+    frame.tcp_offset = frame.ip_offset + 20;
+    frame.payload_offset = frame.tcp_offset + (session.ts_on ? 32 : 20);
+    frame.skip_range(0, 0);
+    frame.earliest_cycle = mz_now();
+    frame.context_text   = text;
+    return frame;
+  endfunction
+
+  function void commit(int sid, int len);
+    mz_model_session session = sessions[sid];
+    session.snd_nxt += len;
+    session.ip_id++;
+    session.segment_ends.push_back(session.snd_nxt);
+    if (early_ack_valid[sid] && $signed(session.snd_nxt - early_ack[sid]) >= 0) begin
+      early_ack_valid[sid] = 1'b0;
+      if ($signed(early_ack[sid] - session.snd_una) > 0) acknowledge(sid, early_ack[sid]);
+    end
+  endfunction
+
+  function void acknowledge(int sid, logic [31:0] ack);
+    mz_model_session session = sessions[sid];
+    session.snd_una = ack;
+    while (session.segment_ends.size() > 0 && $signed(
+        session.segment_ends[0] - session.snd_una
+    ) <= 0)
+    void'(session.segment_ends.pop_front());
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ticks and fires
+  // ---------------------------------------------------------------------------
+
+  function bit condition_met(mz_model_trigger trigger, longint price);
+    case (trigger.cond)
+      mz_pkg::COND_ANY: return 1'b1;
+      mz_pkg::COND_LE: return price <= trigger.price;
+      mz_pkg::COND_LT: return price < trigger.price;
+      mz_pkg::COND_GE: return price >= trigger.price;
+      mz_pkg::COND_GT: return price > trigger.price;
+      mz_pkg::COND_EQ: return price == trigger.price;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Serial-number order of arming stamps
+  function bit older(logic [23:0] first, logic [23:0] second);
+    logic [23:0] distance = second - first;
+    return distance != 0 && distance < 24'h800000;
+  endfunction
+
+  function void tick(mz_tick tick_item);
+    int hits[$];
+    foreach (triggers[i]) begin
+      mz_model_trigger trigger = triggers[i];
+      if (trigger.armed && trigger.fires > 0 && trigger.instr == tick_item.instr &&
+          trigger.side == tick_item.side && condition_met(
+              trigger, tick_item.price
+          )) begin
+        int position = 0;
+        while (position < hits.size() && older(
+            triggers[hits[position]].stamp, trigger.stamp
+        ))
+        position++;
+        hits.insert(position, i);
+      end
+    end
+    note($sformatf("%s: %0d hits", tick_item.describe(), hits.size()));
+
+    // Reserve every hit at once
+    foreach (hits[i]) begin
+      mz_model_trigger trigger = triggers[hits[i]];
+      trigger.fires--;
+      trigger.outstanding++;
+      templates[trigger.tmpl].users++;
+      if (trigger.fires == 0) begin
+        trigger.armed = 1'b0;
+        templates[trigger.tmpl].users--;
+        unplace(hits[i]);
+      end
+    end
+    foreach (hits[i]) fire(hits[i], tick_item);
+  endfunction
+
+  function mz_bytes_t ascii_decimal(longint unsigned value, int width);
+    mz_bytes_t digits;
+    repeat (width) digits.push_back(8'h30);
+    for (int i = width - 1; i >= 0; i--) begin
+      digits[i] = 8'h30 + 8'(value % 10);
+      value = value / 10;
+    end
+    return digits;
+  endfunction
+
+  function longint unsigned tick_field(mz_tick tick_item, int field);
+    case (field)
+      0: return longint'(tick_item.instr);
+      1: return longint'(tick_item.side);
+      2: return tick_item.price;
+      3: return tick_item.qty;
+      4: return longint'(tick_item.feed_seq);
+      5: return longint'(tick_item.feed_time);
+      default: return 0;
+    endcase
+  endfunction
+
+  // Time of day for a BCD field: seconds of the day and microseconds
+  function void time_of_day(logic [79:0] ptp, output int seconds, output int micros);
+    longint total = longint'(ptp[79:32]) + longint'(tod_offset);
+    total = total % 86400;
+    if (total < 0) total += 86400;
+    seconds = int'(total);
+    micros  = int'(ptp[31:0] / 1000);
+  endfunction
+
+  // Payload of a fire from its recipe and the PTP time of its patch cycle
+  function mz_bytes_t fire_payload(mz_fire_recipe recipe, logic [79:0] ptp);
+    mz_bytes_t payload = recipe.body;
+    foreach (recipe.patches[i]) begin
+      mz_model_patch patch = recipe.patches[i];
+      case (patch.kind)
+        mz_pkg::PATCH_BIN_CTR:
+        mz_put_be(payload, patch.offset, patch.width, recipe.counters[patch.arg]);
+        mz_pkg::PATCH_ASCII_CTR: begin
+          mz_bytes_t digits = ascii_decimal(recipe.counters[patch.arg], patch.width);
+          foreach (digits[j]) payload[patch.offset+j] = digits[j];
+        end
+        mz_pkg::PATCH_TICK_BIN:
+        mz_put_be(payload, patch.offset, patch.width, tick_field(recipe.tick, patch.arg));
+        mz_pkg::PATCH_BCD_TIME: begin
+          int seconds;
+          int micros;
+          int digits  [12];
+          time_of_day(ptp, seconds, micros);
+          digits[0] = seconds / 36000;
+          digits[1] = (seconds / 3600) % 10;
+          digits[2] = (seconds % 3600) / 600;
+          digits[3] = ((seconds % 3600) / 60) % 10;
+          digits[4] = (seconds % 60) / 10;
+          digits[5] = seconds % 10;
+          for (int j = 0; j < 6; j++) digits[11-j] = (micros / (10 ** j)) % 10;
+          for (int j = 0; j < 6; j++)
+          payload[patch.offset+j] = 8'((digits[2*j] << 4) | digits[2*j+1]);
+        end
+        default: ;
+      endcase
+    end
+
+    // Byte sums last, over the bytes as sent
+    foreach (recipe.patches[i]) begin
+      mz_model_patch patch = recipe.patches[i];
+      if (patch.kind == mz_pkg::PATCH_SUM8) begin
+        int sum = 0;
+        mz_bytes_t digits;
+        for (int j = patch.arg; j < patch.offset; j++) sum += payload[j];
+        digits = ascii_decimal(sum % 256, 3);
+        foreach (digits[j]) payload[patch.offset+j] = digits[j];
+      end
+    end
+    if (recipe.mode != mz_pkg::MODE_TCP)
+      payload = mz_tls_record(recipe.mode, recipe.key, recipe.iv, recipe.rec_seq, payload);
+    return payload;
+  endfunction
+
+  function bit has_time_field(mz_fire_recipe recipe);
+    foreach (recipe.patches[i]) if (recipe.patches[i].kind == mz_pkg::PATCH_BCD_TIME) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit rate_take(mz_model_session session);
+    if (session.rate_burst == 0) return 1'b1;
+    if (session.rate_period != 0 && timer_tick != 0) begin
+      longint period = longint'(session.rate_period) * timer_tick;
+      longint refill = (mz_now() - session.rate_cycle) / period;
+      if (refill > 0) begin
+        session.rate_tokens += int'(refill);
+        session.rate_cycle += refill * period;
+        if (session.rate_tokens > session.rate_burst) session.rate_tokens = session.rate_burst;
+      end
+    end
+    if (session.rate_tokens == 0) return 1'b0;
+    session.rate_tokens--;
+    return 1'b1;
+  endfunction
+
+  function void fire(int trg, mz_tick tick_item);
+    mz_model_trigger trigger = triggers[trg];
+    int sid = trigger.sid;
+    mz_model_session session = sessions[sid];
+    mz_model_template entry = templates[trigger.tmpl];
+    mz_fire_recipe recipe;
+    mz_expect_frame frame;
+    mz_bytes_t payload;
+    int len;
+    longint in_flight;
+    logic [31:0] outstanding;
+    int reason = -1;
+    string text = $sformatf("trigger %0d on %s", trg, tick_item.describe());
+
+    // Checks at the hit
+    if (!session.installed || trigger.generation != session.generation) begin
+      if (trigger.armed) begin
+        trigger.armed = 1'b0;
+        templates[trigger.tmpl].users--;
+        unplace(trg);
+      end
+      expect_refused(trg, sid, trigger.tmpl, 5, text);
+      return;
+    end
+    if (kill_all || kill_mask[sid]) begin
+      expect_refused(trg, sid, trigger.tmpl, 4, text);
+      return;
+    end
+    if (!rate_take(session)) begin
+      expect_refused(trg, sid, trigger.tmpl, 3, text);
+      return;
+    end
+    if (fire_queue_room[sid] == 0) begin
+      expect_refused(trg, sid, trigger.tmpl, 7, text);
+      return;
+    end
+    if (fire_queue_room[sid] > 0) fire_queue_room[sid]--;
+    if (fire_stale[sid]) begin
+      expect_refused(trg, sid, trigger.tmpl, 6, text);
+      return;
+    end
+
+    // Checks at the head of the session
+    len = entry.len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
+    outstanding = session.snd_nxt - session.snd_una;
+    in_flight = longint'(outstanding) + len;
+    if (in_flight > (longint'(session.peer_wnd) << session.peer_wscale)) reason = 0;
+    else if (in_flight > ((session.cwnd > longint'(session.cwnd_floor) * session.mss) ?
+                          session.cwnd : longint'(session.cwnd_floor) * session.mss))
+      reason = 1;
+    else if (in_flight > (longint'(1) << session.ring_log2)) reason = 2;
+    else if (session.segment_ends.size() >= mz_pkg::CfgDescPerSession) reason = 8;
+
+    recipe = new();
+    recipe.body = entry.body;
+    recipe.patches = entry.patches;
+    recipe.counters = session.counters;
+    recipe.tick = tick_item;
+    recipe.mode = session.mode;
+    recipe.key = session.key;
+    recipe.iv = session.iv;
+    recipe.rec_seq = session.rec_seq;
+    payload = fire_payload(recipe, ptp_at(mz_now()));
+    frame =
+        data_frame(sid, mz_expect_frame::KIND_FIRE, trg, payload, TcpFlagAck | TcpFlagPsh, text);
+    frame.recipe = recipe;
+    frame.timed = has_time_field(recipe);
+    frame.earliest_cycle = tick_item.last_beat_cycle;
+
+    if (reason >= 0) begin
+      if (trigger.spec == mz_pkg::SPEC_HEADER) begin
+        frame.abort = 1'b1;
+        frame.abort_by_bytes = 56;
+        frames.push_back(frame);
+      end
+      expect_refused(trg, sid, trigger.tmpl, reason, text);
+      return;
+    end
+
+    expect_fired(trg, sid, trigger.tmpl, (session.mode == mz_pkg::MODE_TCP) ? 0 : session.rec_seq,
+                 session.snd_nxt, len, text);
+    frames.push_back(frame);
+    commit(sid, len);
+    if (session.mode != mz_pkg::MODE_TCP) session.rec_seq++;
+    foreach (entry.patches[i]) begin
+      mz_model_patch patch = entry.patches[i];
+      bit seen = 1'b0;
+      if (patch.kind != mz_pkg::PATCH_BIN_CTR && patch.kind != mz_pkg::PATCH_ASCII_CTR) continue;
+      for (int j = 0; j < i; j++) begin
+        if ((entry.patches[j].kind == mz_pkg::PATCH_BIN_CTR ||
+             entry.patches[j].kind == mz_pkg::PATCH_ASCII_CTR) && entry.patches[j].arg == patch.arg)
+          seen = 1'b1;
+      end
+      if (!seen) session.counters[patch.arg]++;
+    end
+    note($sformatf("fire trigger %0d seq=0x%08x len=%0d", trg, frame.seq, len));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Received frames
+  // ---------------------------------------------------------------------------
+
+  function void rx_frame(mz_frame frame);
+    mz_segment segment;
+    int sid = -1;
+    mz_model_session session;
+    if (frame.error) return;
+    segment = mz_parse_frame(frame.data);
+    if (!segment.valid || !segment.ip_sum_ok || !segment.tcp_sum_ok) begin
+      if (segment.valid) return;
+    end
+    if (segment.valid) begin
+      foreach (sessions[i]) begin
+        if (sessions[i].installed && sessions[i].src_ip == segment.dst_ip &&
+            sessions[i].dst_ip == segment.src_ip && sessions[i].src_port == segment.dst_port &&
+            sessions[i].dst_port == segment.src_port)
+          sid = i;
+      end
+    end
+
+    // Frames of no session go to the host whole
+    if (sid < 0) begin
+      mz_expect_event item = new();
+      logic [127:0] head = '0;
+      logic [127:0] care = '0;
+      head[7:0]   = 8'h05;
+      head[15:8]  = 8'(1 + (frame.size() + 15) / 16);
+      head[47:32] = 16'(frame.size());
+      care[15:0]  = '1;
+      care[47:32] = '1;
+      item.etype  = mz_pkg::EVT_RX_RAW;
+      item.beats.push_back(head);
+      item.care.push_back(care);
+      item.payload = frame.data;
+      item.key = 0;
+      item.context_text = $sformatf("RX_RAW of %0d bytes", frame.size());
+      events.push_back(item);
+      return;
+    end
+    session = sessions[sid];
+
+    if ((segment.flags & TcpFlagRst) != 0) begin
+      if (segment.seq == session.rcv_nxt) begin
+        if (manual_handback[sid]) session.installed = 1'b0;
+        else expect_handback(sid, 1, 0);
+      end
+      return;
+    end
+    if ((segment.flags & TcpFlagAck) != 0) begin
+      if ($signed(segment.ack - session.snd_una) > 0 && $signed(session.snd_nxt - segment.ack) >= 0)
+        acknowledge(sid, segment.ack);
+      else if ($signed(segment.ack - session.snd_nxt) > 0) begin
+        // The test has not yet told the model about the frames this covers
+        early_ack[sid] = segment.ack;
+        early_ack_valid[sid] = 1'b1;
+      end
+      session.peer_wnd = segment.window;
+    end
+    if (segment.seq == session.rcv_nxt && segment.ts_present) begin
+      session.ts_recent = segment.ts_val;
+      ts_recent_history[sid].set(segment.ts_val);
+    end
+    if (segment.payload.size() > 0 && segment.seq == session.rcv_nxt) begin
+      mz_expect_event item = new();
+      logic [127:0] head = '0;
+      logic [127:0] care = '0;
+      head[7:0]   = 8'h04;
+      head[15:8]  = 8'(1 + (segment.payload.size() + 15) / 16);
+      head[21:16] = 6'(sid);
+      head[31:24] = segment.flags;
+      head[47:32] = 16'(segment.payload.size());
+      head[79:48] = segment.seq;
+      care[79:0]  = '1;
+      item.etype  = mz_pkg::EVT_RX;
+      item.beats.push_back(head);
+      item.care.push_back(care);
+      item.payload = segment.payload;
+      item.key = sid;
+      item.context_text = $sformatf("RX of %0d bytes on session %0d", segment.payload.size(), sid);
+      events.push_back(item);
+      session.rcv_nxt += segment.payload.size();
+      rcv_nxt_history[sid].set(session.rcv_nxt);
+    end
+    if ((segment.flags & TcpFlagFin) != 0 && segment.seq + segment.payload.size() == session.rcv_nxt)
+      expect_handback(sid, 2, 0);
+  endfunction
+
+  // Forget the completion of a command whose outcome a test checks itself
+  function void forget_done(logic [15:0] tag);
+    int index = 0;
+    while (index < events.size()) begin
+      if (events[index].etype == mz_pkg::EVT_DONE && events[index].key == int'(tag))
+        events.delete(index);
+      else index++;
+    end
+  endfunction
+
+  // Forget the expected frames of a session that a handback cut off
+  function void drop_expected(int sid);
+    int index = 0;
+    while (index < frames.size()) begin
+      if (frames[index].sid == sid) frames.delete(index);
+      else index++;
+    end
+  endfunction
+
+  // Sequence state of a session, for the tests
+  function logic [31:0] snd_nxt_of(int sid);
+    return sessions[sid].snd_nxt;
+  endfunction
+endclass

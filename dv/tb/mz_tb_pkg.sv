@@ -1,0 +1,160 @@
+// Top-level testbench classes
+
+package mz_tb_pkg;
+  typedef class mz_tb_env;
+  typedef class mz_scoreboard;
+  typedef class mz_fire_recipe;
+
+  `include "mz_frame.svh"
+  `include "mz_net.svh"
+  `include "mz_pcap_writer.svh"
+  `include "mz_mac_tx_sink.svh"
+  `include "mz_mac_rx_source.svh"
+  `include "mz_ddr_model.svh"
+  `include "mz_feed.svh"
+  `include "mz_host.svh"
+  `include "mz_peer.svh"
+  `include "mz_aes_gcm.svh"
+  `include "mz_ref_model.sv"
+  `include "mz_keylog.svh"
+  `include "mz_scoreboard.svh"
+  `include "mz_tb_env.svh"
+  `include "mz_test.svh"
+  `include "tests/mz_test_fire_basic.svh"
+  `include "tests/mz_test_fire_order.svh"
+  `include "tests/mz_test_second_fire.svh"
+  `include "tests/mz_test_disarm_race.svh"
+  `include "tests/mz_test_peer_window.svh"
+  `include "tests/mz_test_rate_limit.svh"
+  `include "tests/mz_test_kill_switch.svh"
+  `include "tests/mz_test_stale_session.svh"
+  `include "tests/mz_test_tick_to_wire.svh"
+  `include "tests/mz_test_mac_backpressure.svh"
+  `include "tests/mz_test_ddr_error.svh"
+  `include "tests/mz_test_reset_traffic.svh"
+  `include "tests/mz_test_first_access.svh"
+  `include "tests/mz_test_dr1_second_fire.svh"
+  `include "tests/mz_test_dr2_two_ticks.svh"
+  `include "tests/mz_test_dr6_generation.svh"
+  `include "tests/mz_test_dr7_tmpl_in_use.svh"
+  `include "tests/mz_test_dr10_churn.svh"
+  `include "tests/mz_test_dr12_reserves.svh"
+  `include "tests/mz_test_dec2_moves.svh"
+  `include "tests/mz_test_dec3_fire_wait.svh"
+  `include "tests/mz_test_dec4_tls_fires.svh"
+  `include "tests/mz_test_dec5_handback.svh"
+  `include "tests/mz_test_dec6_resend.svh"
+  `include "tests/mz_test_model_selfcheck.svh"
+  `include "tests/mz_test_rx_path.svh"
+
+  // Test by name
+  function automatic mz_test mz_make_test(string name, mz_tb_env env);
+    case (name)
+      "fire_basic": begin
+        mz_test_fire_basic test = new(env);
+        return test;
+      end
+      "fire_order": begin
+        mz_test_fire_order test = new(env);
+        return test;
+      end
+      "second_fire": begin
+        mz_test_second_fire test = new(env);
+        return test;
+      end
+      "disarm_race": begin
+        mz_test_disarm_race test = new(env);
+        return test;
+      end
+      "peer_window": begin
+        mz_test_peer_window test = new(env);
+        return test;
+      end
+      "rate_limit": begin
+        mz_test_rate_limit test = new(env);
+        return test;
+      end
+      "kill_switch": begin
+        mz_test_kill_switch test = new(env);
+        return test;
+      end
+      "stale_session": begin
+        mz_test_stale_session test = new(env);
+        return test;
+      end
+      "tick_to_wire": begin
+        mz_test_tick_to_wire test = new(env);
+        return test;
+      end
+      "mac_backpressure": begin
+        mz_test_mac_backpressure test = new(env);
+        return test;
+      end
+      "ddr_error": begin
+        mz_test_ddr_error test = new(env);
+        return test;
+      end
+      "reset_traffic": begin
+        mz_test_reset_traffic test = new(env);
+        return test;
+      end
+      "first_access": begin
+        mz_test_first_access test = new(env);
+        return test;
+      end
+      "dr1_second_fire": begin
+        mz_test_dr1_second_fire test = new(env);
+        return test;
+      end
+      "dr2_two_ticks": begin
+        mz_test_dr2_two_ticks test = new(env);
+        return test;
+      end
+      "dr6_generation": begin
+        mz_test_dr6_generation test = new(env);
+        return test;
+      end
+      "dr7_tmpl_in_use": begin
+        mz_test_dr7_tmpl_in_use test = new(env);
+        return test;
+      end
+      "dr10_churn": begin
+        mz_test_dr10_churn test = new(env);
+        return test;
+      end
+      "dr12_reserves": begin
+        mz_test_dr12_reserves test = new(env);
+        return test;
+      end
+      "dec2_moves": begin
+        mz_test_dec2_moves test = new(env);
+        return test;
+      end
+      "dec3_fire_wait": begin
+        mz_test_dec3_fire_wait test = new(env);
+        return test;
+      end
+      "dec4_tls_fires": begin
+        mz_test_dec4_tls_fires test = new(env);
+        return test;
+      end
+      "dec5_handback": begin
+        mz_test_dec5_handback test = new(env);
+        return test;
+      end
+      "dec6_resend": begin
+        mz_test_dec6_resend test = new(env);
+        return test;
+      end
+      "rx_path": begin
+        mz_test_rx_path test = new(env);
+        return test;
+      end
+      "model_selfcheck": begin
+        mz_test_model_selfcheck test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage

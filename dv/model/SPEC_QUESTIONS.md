@@ -1,0 +1,41 @@
+# Questions on the interface specification
+
+The reference model and the top-level tests are written from the interface guide alone. Where the guide leaves a point open, the model takes the reading given here, and the tests avoid depending on it where they can. Each entry names the section of the guide.
+
+## SESS_INSTALL
+
+1. Key and IV byte order. The guide says multi-byte fields are numbers. The model takes the AES-128 key as `key[127:0]` with its most significant byte as the first key byte, the AES-256 key as `key[255:0]` (word 5 holding the first 16 key bytes), and the IV as a 96-bit number whose most significant byte is the first IV byte. The nonce is `iv XOR rec_seq` on these numbers. Please confirm.
+2. Generation after reset. The model starts every session at generation 0 after reset, so the first install reports generation 1.
+
+## TMPL_LOAD
+
+3. Order of statuses when a command breaks several rules. The model reports BAD_FIELD first, then BAD_LENGTH, PATCH_LIMIT, NO_SESSION and TMPL_IN_USE. The tests break one rule at a time.
+4. SUM8 range. The range `[arg, offset)` always ends at its own offset, so the rule "does not end at or before its own offset" can never fail. The model rejects only an empty range (`arg >= offset`). Is another limit meant, such as a range that covers another SUM8 field?
+
+## Triggers
+
+5. Background drain. When a bucket way frees, which CAM entry moves first, and into which bank and way? The model moves the lowest CAM entry that has a free way in either of its buckets, into the bucket with fewer used ways (bank 0 on a tie), lowest free way first, at once. Because the drain runs in free update slots, the model compares the place in the ARM completion only while the CAM is empty.
+6. Rate refill phase. "Gains one fire every `rate_period` timer ticks" does not say where the period starts. The model starts it at the install. The rate test keeps its hits far from any refill edge.
+7. Fire queue without a started message. Can more than four hits of one tick on one session be refused with QUEUE_FULL when nothing blocks the session, or does the queue always drain fast enough? The model refuses only when a test tells it that a started message holds the queue.
+8. DISARM of a re-armed ID. An ID whose last fire is reserved may be armed again before that fire is reported. Which incarnation does a DISARM then report, and which count goes into detail bits [15:8]?
+9. DISARM detail while fires are outstanding. The completion may run before or after the outstanding fires are reported, so the model does not predict the outcome or count then, and the tests check the rule instead (WON means no fire follows).
+
+## The fire path
+
+10. Window check behind a started message. The model takes `snd_nxt` as including every byte of a started message, because its sequence numbers are assigned at its start.
+11. FIRED time. The model compares `time_first_beat` with the value of `ptp_time` sampled at the clock edge that accepted the first beat. A design that registers `ptp_time` first would report the previous cycle's value. Please state which edge is meant.
+12. TSval. The guide does not say in which cycle the timestamp clock is read for a frame. The model accepts any value between the cycle its job could start and the frame's first beat.
+
+## Receive path
+
+13. RST window. With `own_wscale` reported but not applied, is the receive window for an RST `rcv_wnd` bytes or `rcv_wnd << own_wscale` bytes? The tests send RST exactly at `rcv_nxt`.
+14. ACK field of an RST. The model hands the session back without applying the acknowledgment number of the RST segment. The tests send RST only when everything is acknowledged or the value does not matter.
+
+## Handback
+
+15. Completion of a cut message. For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT, the started message is cut. The model expects its HOST_SEND to complete with HANDED_BACK. What does the detail field carry then, the bytes sent or 0?
+16. `snd_nxt` in HANDBACK after a cut message. The model reports the sequence number after the last byte that left, that is the message start plus `partial_bytes`.
+
+## Limits
+
+17. Fire larger than `mss`. A TLS fire of a 256-byte body carries 278 bytes of TCP payload. What happens when the session's `mss` is smaller than a fire's payload? The tests keep `mss` at 300 bytes or more on sessions that fire.
