@@ -126,15 +126,14 @@ module mz_sess_table
       ts_recent[inst_sid] <= w1.ts_recent;
       wnd_edge[inst_sid]  <= w2.snd_nxt + (32'(w3.peer_wnd) << w0.peer_wscale);
       ring_edge[inst_sid] <= w2.snd_nxt + (32'd1 << w7.ring_log2[4:0]);
-    end else if (ackupd.valid) begin
+    end else if (ackupd.valid && !ackupd.rst) begin
+      // A window update can come without new data acknowledged
       rcv_nxt[ackupd.sid]   <= ackupd.rcv_nxt;
       ts_recent[ackupd.sid] <= ackupd.ts_recent;
-      if (ackupd.una_valid) begin
-        snd_una[ackupd.sid]   <= ackupd.snd_una;
-        peer_wnd[ackupd.sid]  <= ackupd.peer_wnd;
-        wnd_edge[ackupd.sid]  <= ackupd.snd_una + ackupd.peer_wnd;
-        ring_edge[ackupd.sid] <= ackupd.snd_una + (32'd1 << ring_log2[ackupd.sid][4:0]);
-      end
+      snd_una[ackupd.sid]   <= ackupd.snd_una;
+      peer_wnd[ackupd.sid]  <= ackupd.peer_wnd;
+      wnd_edge[ackupd.sid]  <= ackupd.snd_una + ackupd.peer_wnd;
+      ring_edge[ackupd.sid] <= ackupd.snd_una + (32'd1 << ring_log2[ackupd.sid][4:0]);
     end
   end
 
