@@ -35,9 +35,9 @@ Clock, reset and initialization
 
 The whole engine runs on one clock, ``clk``, at 575 MHz (1.739 ns). All ports are synchronous to it. There is one clock domain and one reset.
 
-``rst`` is synchronous and active high. While ``rst`` is high, and after it falls until initialization ends, the engine accepts no transfer on any port. ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, every ``s_axi_*ready``, ``s_axis_tick_tready`` and ``m_axi_ddr_*ready`` outputs stay low, and every valid output stays low. Frames arriving on ``s_axis_rx`` during that time are dropped.
+``rst`` is synchronous and active high. While ``rst`` is high the engine accepts no transfer on any port and every valid output stays low. The register port accepts transfers from the second cycle after ``rst`` falls, so that you can read ``STATUS``. Every other port waits until initialization ends: every ``s_axi_*ready``, ``s_axis_tick_tready`` and ``m_axi_ddr_*ready`` output stays low, every other valid output stays low, and frames arriving on ``s_axis_rx`` are dropped.
 
-Reset clears all control state. Tables held in RAM are cleared by an initialization sweep of their valid bits, which takes at most 1,024 cycles after ``rst`` falls. ``STATUS.ready`` reads 0 until the sweep ends. The first transfer on any port may be offered in the first cycle after ``STATUS.ready`` would read 1, and it is accepted normally.
+Reset clears all control state. Tables held in RAM are cleared by an initialization sweep of their valid bits, which takes one cycle per trigger ID plus a few, at most 4,200 cycles at full size. ``STATUS.ready`` reads 0 until the sweep ends. The first transfer on any other port may be offered in the cycle in which ``STATUS.ready`` first reads 1, and it is accepted normally. Commands wait in the queue until ``CTRL.enable`` is set.
 
 A reset in mid-traffic cuts any frame on ``m_axis_tx`` without ``tlast``. The MAC must treat that frame as aborted. Every session, trigger, template, command and event in the engine is lost, and outstanding DDR transactions are abandoned. The DDR controller must be reset with the engine, or must be allowed to complete them into nothing. The registers return to their reset values.
 
@@ -112,7 +112,7 @@ Time
 
 * The FIRED event reports the PTP time of the cycle in which a frame's first beat was accepted on ``m_axis_tx``.
 * A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles.
-* The TCP timestamp clock counts PTP time in units of ``TS_DIVIDER`` nanoseconds. A session's TSval is that count plus its ``ts_offset``, modulo 2^32. After a PTP jump, the timestamp clock moves to the new time at once.
+* The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 70 cycles and then moves to the new time.
 
 The timers count timer ticks of ``TIMER_TICK`` cycles (1 µs with the reset value 575).
 
@@ -123,9 +123,9 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
 
 .. table:: Register map
 
-   =======  ====================  ======  ==========  =======================================================================
+   =======  ====================  ======  ==========  =========================================================================================
    Address  Name                  Access  Reset       Meaning
-   =======  ====================  ======  ==========  =======================================================================
+   =======  ====================  ======  ==========  =========================================================================================
    0x000    ID                    RO      0x4d5a0100  Block identifier and version
    0x004    CONFIG                RO      build       [7:0] sessions, [15:8] templates / 8, [31:16] trigger IDs / 8
    0x008    CTRL                  RW      0           [0] enable, [1] kill all
@@ -145,13 +145,13 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x044    PERSIST               RW      200,000     First persist interval, timer ticks
    0x048    FIRE_WAIT_LIMIT       RW      2,000       Longest wait of a fire in its session's queue, cycles
    0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback, timer ticks
-   0x050    TS_DIVIDER            RW      1,000,000   PTP nanoseconds per TCP timestamp unit
+   0x050    TS_SHIFT              RW      20          TCP timestamp unit as 2^TS_SHIFT nanoseconds, 12 to 40; values outside act as the nearest
    0x060    IRQ_STATUS            RW1C    0           [0] event, [1] command error, [2] DDR error, [3] receive drop
    0x064    IRQ_ENABLE            RW      0           Same bits as IRQ_STATUS
    0x068    CMDQ_SPACE            RO      \-          Free 128-bit words in the command queue
    0x06c    STAMP_NEXT            RO      0           Next arming stamp
    0x100    STAT_*                RO      0           Statistics, one 32-bit wrapping counter per word
-   =======  ====================  ======  ==========  =======================================================================
+   =======  ====================  ======  ==========  =========================================================================================
 
 ``CTRL.enable`` must be 1 for the engine to take ticks, start frames or dispatch commands. While it is 0, ticks are held, no new frame starts (a frame in flight finishes) and commands wait in the queue. ``CTRL.kill_all`` and the kill mask stop fires, as described under `Refusals`_. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. ``IRQ_STATUS[0]`` is set while the event stream has an event waiting.
 

@@ -14,7 +14,7 @@ MZ_FAST_CELL_LIBS = $(call asap7_cells,FF)
 
 # Macros that the RAM wrappers may map to. The list is the whole fakeram set of
 # the platform, so a change of wrapper mapping needs no change here.
-MZ_MACROS = $(sort $(basename $(notdir $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib))))
+MZ_MACROS = $(sort $(basename $(notdir $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib))))
 MZ_MACRO_LIBS = $(foreach macro,$(MZ_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 MZ_MACRO_LEFS = $(foreach macro,$(MZ_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
 

@@ -192,7 +192,7 @@ class mz_ref_model;
   logic [63:0] kill_mask;
   int tod_offset;
   int timer_tick;
-  longint ts_divider;
+  longint ts_shift;
 
   mz_expect_frame frames[$];
   mz_expect_event events[$];
@@ -272,7 +272,7 @@ class mz_ref_model;
     kill_mask = '0;
     tod_offset = 0;
     timer_tick = 575;
-    ts_divider = 1000000;
+    ts_shift = 20;
     frames.delete();
     events.delete();
     predicted_fires = 0;
@@ -308,7 +308,7 @@ class mz_ref_model;
       12'h014: kill_mask[63:32] = data;
       12'h018: tod_offset = int'(data);
       12'h020: timer_tick = int'(data);
-      12'h050: ts_divider = longint'(data);
+      12'h050: ts_shift = longint'(data[5:0]);
       default: ;
     endcase
   endfunction

@@ -92,7 +92,7 @@ class mz_scoreboard;
   function logic [31:0] ts_clock(longint cycle, logic [31:0] offset);
     logic [79:0] ptp = env.ptp_at(cycle);
     longint unsigned nanoseconds = longint'(ptp[79:32]) * 64'd1000000000 + longint'(ptp[31:0]);
-    return 32'(nanoseconds / longint'(model.ts_divider)) + offset;
+    return 32'(nanoseconds >> model.ts_shift) + offset;
   endfunction
 
   // A session value the frame may carry: one the model held while the frame could be built

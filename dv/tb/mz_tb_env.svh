@@ -167,6 +167,8 @@ class mz_tb_env;
         return;
       end
       if (status[mz_pkg::StatusReady]) begin
+        // Commands and ticks wait until the engine is enabled
+        host.write_reg(mz_pkg::REG_CTRL, 32'h1 << mz_pkg::CtrlEnable);
         ready = 1'b1;
         return;
       end

@@ -59,5 +59,9 @@ module mz_ram_1r1w_macro #(
     end
   end
 
-  assign rdata = row_rdata[rrow_q][Width-1:0];
+  if (Rows > 1) begin : g_row_mux
+    assign rdata = row_rdata[rrow_q][Width-1:0];
+  end else begin : g_row_only
+    assign rdata = row_rdata[0][Width-1:0];
+  end
 endmodule

@@ -99,5 +99,9 @@ module mz_ram_sp_macro #(
     end
   end
 
-  assign rdata = row_rdata[row_sel_q][Width-1:0];
+  if (Rows > 1) begin : g_row_mux
+    assign rdata = row_rdata[row_sel_q][Width-1:0];
+  end else begin : g_row_only
+    assign rdata = row_rdata[0][Width-1:0];
+  end
 endmodule

@@ -546,7 +546,7 @@ package mz_pkg;
   localparam logic [AxilAddrW-1:0] REG_PERSIST = 12'h044;
   localparam logic [AxilAddrW-1:0] REG_FIRE_WAIT_LIMIT = 12'h048;
   localparam logic [AxilAddrW-1:0] REG_HANDBACK_DRAIN_LIMIT = 12'h04c;
-  localparam logic [AxilAddrW-1:0] REG_TS_DIVIDER = 12'h050;
+  localparam logic [AxilAddrW-1:0] REG_TS_SHIFT = 12'h050;
   localparam logic [AxilAddrW-1:0] REG_IRQ_STATUS = 12'h060;
   localparam logic [AxilAddrW-1:0] REG_IRQ_ENABLE = 12'h064;
   localparam logic [AxilAddrW-1:0] REG_CMDQ_SPACE = 12'h068;

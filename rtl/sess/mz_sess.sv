@@ -307,7 +307,7 @@ module mz_sess
       .clk(clk),
       .rst(rst),
       .ptp_time(ptp_time),
-      .ts_divider(cfg.ts_divider),
+      .ts_shift(cfg.ts_shift),
       .state(state),
       .fire_valid(fire_valid),
       .fire_req(fire_req),

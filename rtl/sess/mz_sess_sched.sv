@@ -8,7 +8,7 @@ module mz_sess_sched
     input logic rst,
 
     input ptp_t ptp_time,
-    input logic [31:0] ts_divider,
+    input logic [31:0] ts_shift,
 
     input sess_state_e state[CfgSessions],
 
@@ -111,10 +111,6 @@ module mz_sess_sched
 
   // Timestamp clock
   logic [31:0] ts_clock;
-  logic [31:0] ts_acc;
-  logic [31:0] ns_prev;
-  logic [31:0] ns_delta;
-  logic ts_started;
 
   // Stages
   logic a_valid;
@@ -271,34 +267,13 @@ module mz_sess_sched
     end
   end
 
-  // Count PTP nanoseconds into timestamp units without a divider
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      ts_clock <= '0;
-      ts_acc <= '0;
-      ns_prev <= '0;
-      ns_delta <= '0;
-      ts_started <= 1'b0;
-    end else begin
-      ts_started <= 1'b1;
-      ns_prev <= ptp_time[31:0];
-      // A step of the PTP time counts as no time at all
-      if (!ts_started) begin
-        ns_delta <= '0;
-      end else if (ptp_time[31:0] >= ns_prev) begin
-        ns_delta <= ((ptp_time[31:0] - ns_prev) > 32'd65535) ? '0 : ptp_time[31:0] - ns_prev;
-      end else begin
-        ns_delta <= ((ptp_time[31:0] + 32'd1_000_000_000 - ns_prev) > 32'd65535) ? '0 :
-            ptp_time[31:0] + 32'd1_000_000_000 - ns_prev;
-      end
-      if (ts_acc + ns_delta >= ts_divider && ts_divider != '0) begin
-        ts_acc   <= ts_acc + ns_delta - ts_divider;
-        ts_clock <= ts_clock + 1'b1;
-      end else begin
-        ts_acc <= ts_acc + ns_delta;
-      end
-    end
-  end
+  mz_sess_tsclk u_tsclk (
+      .clk(clk),
+      .rst(rst),
+      .ptp_time(ptp_time),
+      .ts_shift(ts_shift),
+      .ts_clock(ts_clock)
+  );
 
   // Stage A: request registered, header read in flight
   always_ff @(posedge clk) begin

@@ -56,11 +56,16 @@ class mz_test_first_access extends mz_top_test;
     env.host.event_log.delete();
     watching = 1'b1;
     env.mac_rx.send(stray_frame(1), 1'b0, 1'b1);
+    // The register port answers at once; the other ports wait for STATUS.ready
     env.host.read_reg(12'h000, value, resp);
+    progress($sformatf("register port answered at cycle %0d", mz_now()));
+    check(resp == 2'b00 && value == 32'h4d5a0100, $sformatf("ID reads 0x%08x", value));
+    do begin
+      env.host.read_reg(12'h00c, status, resp);
+    end while (resp == 2'b00 && !status[0]);
     ready_cycle = mz_now();
     watching = 1'b0;
-    progress($sformatf("register port opened at cycle %0d", ready_cycle));
-    check(resp == 2'b00 && value == 32'h4d5a0100, $sformatf("ID reads 0x%08x", value));
+    progress($sformatf("STATUS.ready read at cycle %0d", ready_cycle));
     check(early_transfers == 0, $sformatf("%0d transfers before the ports opened", early_transfers
           ));
 

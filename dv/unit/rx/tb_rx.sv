@@ -68,7 +68,7 @@ module tb_rx;
     cfg.persist = 32'd200000;
     cfg.fire_wait_limit = 16'd2000;
     cfg.handback_drain_limit = 32'd100000;
-    cfg.ts_divider = 32'd1000000;
+    cfg.ts_shift = 32'd20;
     ptp_time = '0;
   end
 

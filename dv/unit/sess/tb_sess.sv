@@ -61,7 +61,7 @@ module tb_sess;
   assign cfg.timer_tick = 16'd575;
   assign cfg.fire_wait_limit = 16'd2000;
   assign cfg.handback_drain_limit = 32'd100000;
-  assign cfg.ts_divider = 32'd1000;
+  assign cfg.ts_shift = 32'd10;
   assign gen.install_block = '0;
   assign ring_stat.desc_avail = '1;
   assign done.ready = 1'b1;

@@ -102,7 +102,7 @@ module tb_txb;
     cfg.persist = '0;
     cfg.fire_wait_limit = '0;
     cfg.handback_drain_limit = '0;
-    cfg.ts_divider = '0;
+    cfg.ts_shift = '0;
   end
 
   // ---------------------------------------------------------------------------
