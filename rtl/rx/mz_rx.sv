@@ -268,7 +268,7 @@ module mz_rx
       ^ (^cfg.tod_offset) ^ (^cfg.timer_tick) ^ (^cfg.rto_init) ^ (^cfg.rto_min)
       ^ (^cfg.rto_max) ^ (^cfg.retry_limit) ^ (^cfg.delack) ^ (^cfg.keepalive_idle)
       ^ (^cfg.keepalive_intvl) ^ (^cfg.keepalive_probes) ^ (^cfg.persist)
-      ^ (^cfg.fire_wait_limit) ^ (^cfg.handback_drain_limit) ^ (^cfg.ts_divider) ^ (^ptp_time)
+      ^ (^cfg.fire_wait_limit) ^ (^cfg.handback_drain_limit) ^ (^cfg.ts_shift) ^ (^ptp_time)
       ^ sum_valid ^ ts_valid ^ (^txcommit.kind) ^ (^txcommit.seq) ^ (^txcommit.pay_len)
       ^ (^txcommit.pay_sum) ^ (^txcommit.tcp_flags) ^ (^txcommit.tsval) ^ (^install.gen);
 endmodule
