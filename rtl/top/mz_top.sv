@@ -371,7 +371,7 @@ module mz_top
       .hit(hit),
       .install(install),
       .gen(gen),
-      .bind(bind_tmpl),
+      .binding(bind_tmpl),
       .fire_rpt(fire_rpt)
   );
 
@@ -385,7 +385,7 @@ module mz_top
       .cmd(cmd_tmpl),
       .done(done_tmpl),
       .hbuf(hbuf_tmpl),
-      .bind(bind_tmpl),
+      .binding(bind_tmpl),
       .tpl_rd(tpl_rd),
       .ctr(ctr),
       .install(install)
