@@ -689,14 +689,16 @@ A session segment is processed in this order:
 * Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once. If the event FIFO has no room for the payload outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
 * FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
 
-An ACK for received data rides on the next segment the session sends. A pure ACK is sent after every second in-order segment, or ``DELACK`` timer ticks after an in-order segment, whichever comes first.
+An ACK for received data rides on the next segment the session sends, or goes as a pure ACK, as described under `Timers and congestion control`_.
 
 Timers and congestion control
 =============================
 
-The engine keeps the RFC 6298 retransmission timer with SRTT and RTTVAR in fixed point (gains 1/8 and 1/4 by shifts), one timed segment per round trip, exponential backoff, and bounds ``RTO_MIN`` and ``RTO_MAX``. After ``RETRY_LIMIT`` timeouts in a row the session is handed back (reason RETRIES). It uses NewReno (RFC 6582) with slow start and congestion avoidance (RFC 5681), a congestion window that starts at ten segments and never falls below ``cwnd_floor * mss``, fast retransmit on the third duplicate ACK and partial-ACK recovery.
+The engine keeps the RFC 6298 retransmission timer. One segment per round trip is timed, never a retransmitted one, and its round trip in timer ticks updates SRTT and RTTVAR in fixed point with gains 1/8 and 1/4. The timeout is SRTT + max(1, 4 * RTTVAR), bounded by ``RTO_MIN`` and ``RTO_MAX``, and ``RTO_INIT`` until the first sample. Each timeout resends the segment at snd_una and doubles the interval up to ``RTO_MAX``; an ACK of new data restarts it. The ``RETRY_LIMIT``-th timeout in a row hands the session back (reason RETRIES).
 
-When the peer window is too small for the next segment and nothing is in flight, persist probes go at ``PERSIST`` timer ticks, doubling up to ``RTO_MAX``. When nothing has been received for ``KEEPALIVE_IDLE`` timer ticks, keepalive probes go every ``KEEPALIVE_INTVL``. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. After ``KEEPALIVE_PROBES`` unanswered keepalives the session is handed back (reason KEEPALIVE).
+Congestion control is NewReno (RFC 6582) with slow start and congestion avoidance by byte counting (RFC 5681). The congestion window starts at ten segments, and the window used for the congestion check never falls below ``cwnd_floor * mss``. The third duplicate ACK outside recovery sets ssthresh to max(flight / 2, 2 * mss), resends the segment at snd_una and sets cwnd to ssthresh + 3 * mss. Each further duplicate ACK in recovery adds mss. A partial ACK resends the next segment and takes the newly acknowledged bytes off cwnd, adding mss back when at least mss was acknowledged. An ACK at or beyond the recovery point sets cwnd to ssthresh and ends recovery. A timeout sets ssthresh the same way and cwnd to one segment.
+
+A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. When the peer window is zero and nothing is in flight, persist probes go at ``PERSIST`` timer ticks, doubling up to ``RTO_MAX``, until the window opens. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Every interval is at most 2^31 - 1 timer ticks.
 
 Handback
 ========

@@ -1,0 +1,87 @@
+// RTT estimator
+
+module mz_tmr_rtt
+  import mz_pkg::*;
+  import mz_tmr_pkg::*;
+(
+    input logic clk,
+    input logic first,
+    input tmr_time_t sample,
+    input logic [SrttW-1:0] srtt8,
+    input logic [RttvarW-1:0] rttvar4,
+    input logic [31:0] rto_min,
+    input logic [31:0] rto_max,
+    output logic [SrttW-1:0] srtt8_out,
+    output logic [RttvarW-1:0] rttvar4_out,
+    output logic [31:0] rto_out
+);
+  localparam int unsigned RawW = SrttW + 1;
+
+  // SRTT is kept times 8 and RTTVAR times 4, so both gains are shifts. A
+  // sample is held below 2^31 ticks, the longest interval of the timers.
+  localparam int unsigned SampleW = 31;
+
+  logic [SampleW-1:0] sample_held;
+
+  assign sample_held = sample[SampleW] ? '1 : sample[SampleW-1:0];
+
+  // Stage A: decayed terms and the error
+  logic [  SrttW-1:0] srtt_keep_a;
+  logic [  SrttW-1:0] sample_term_a;
+  logic [RttvarW-1:0] rttvar_keep_a;
+  logic [RttvarW-1:0] error_a;
+  logic [  SrttW-1:0] srtt_whole;
+  logic [RttvarW-1:0] error_up;
+  logic [RttvarW-1:0] error_down;
+
+  assign srtt_whole = srtt8 >> 3;
+  assign error_up   = RttvarW'(SrttW'(sample_held) - srtt_whole);
+  assign error_down = RttvarW'(srtt_whole - SrttW'(sample_held));
+
+  // Both estimates are zero until the first sample, so their decayed terms
+  // need no select there
+  always_ff @(posedge clk) begin
+    srtt_keep_a   <= srtt8 - (srtt8 >> 3);
+    rttvar_keep_a <= rttvar4 - (rttvar4 >> 2);
+    if (first) begin
+      sample_term_a <= SrttW'(sample_held) << 3;
+      error_a <= RttvarW'(sample_held) << 1;
+    end else begin
+      sample_term_a <= SrttW'(sample_held);
+      error_a <= (srtt_whole > SrttW'(sample_held)) ? error_down : error_up;
+    end
+  end
+
+  // Stage B: new SRTT and RTTVAR
+  logic [  SrttW-1:0] srtt8_b;
+  logic [RttvarW-1:0] rttvar4_b;
+
+  always_ff @(posedge clk) begin
+    srtt8_b   <= srtt_keep_a + sample_term_a;
+    rttvar4_b <= rttvar_keep_a + error_a;
+  end
+
+  // Stage C: SRTT plus the larger of one tick and 4 RTTVAR
+  logic [SrttW-1:0] srtt8_c;
+  logic [RttvarW-1:0] rttvar4_c;
+  logic [RawW-1:0] rto_raw_c;
+
+  always_ff @(posedge clk) begin
+    srtt8_c   <= srtt8_b;
+    rttvar4_c <= rttvar4_b;
+    rto_raw_c <= RawW'(srtt8_b >> 3) + ((rttvar4_b == '0) ? RawW'(1) : RawW'(rttvar4_b));
+  end
+
+  // Stage D: clamp to the configured bounds
+  always_ff @(posedge clk) begin
+    srtt8_out   <= srtt8_c;
+    rttvar4_out <= rttvar4_c;
+    if (rto_raw_c > RawW'(rto_max)) begin
+      rto_out <= rto_max;
+    end else if (rto_raw_c < RawW'(rto_min)) begin
+      rto_out <= rto_min;
+    end else begin
+      rto_out <= rto_raw_c[31:0];
+    end
+  end
+endmodule

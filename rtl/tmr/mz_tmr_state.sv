@@ -1,0 +1,694 @@
+// Per-session timer state and its update pipeline
+
+module mz_tmr_state
+  import mz_pkg::*;
+  import mz_tmr_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    output logic init_done,
+    mz_cfg_if.dst cfg,
+    input tmr_time_t now,
+
+    input logic inst_valid,
+    input tmr_inst_t inst_head,
+    output logic inst_take,
+    input logic ack_valid,
+    input tmr_ack_t ack_head,
+    output logic ack_take,
+    input logic commit_valid,
+    input tmr_commit_t commit_head,
+    output logic commit_take,
+    input logic err_valid,
+    input sid_t err_sid,
+    output logic err_take,
+    input logic visit_valid,
+    input sid_t visit_sid,
+    output logic visit_take,
+
+    input logic tmr_room,
+    input logic tmr_full,
+    input logic rtx_room,
+    input logic rtx_full,
+    output logic tmr_push,
+    output tmr_req_t tmr_push_data,
+    output logic rtx_push,
+    output rtx_req_t rtx_push_data,
+
+    output logic cwnd_valid,
+    output sid_t cwnd_sid,
+    output logic [31:0] cwnd
+);
+  localparam int unsigned Sessions = CfgSessions;
+  localparam int unsigned IdxW = (Sessions > 1) ? $clog2(Sessions) : 1;
+  localparam int unsigned StateW = $bits(tmr_state_t);
+
+  typedef logic [IdxW-1:0] idx_t;
+
+  // Decisions carried from the decision stage to the write
+  typedef struct packed {
+    logic write;
+    logic visit;
+    sid_t sid;
+    tmr_time_t now;
+    tmr_state_t st;
+    logic cc_take;
+    logic cwnd_changed;
+    logic rtt_take;
+    logic rto_reset;
+    arm_e rtx_arm;
+    logic [31:0] rto_backoff;
+    arm_e persist_arm;
+    logic [31:0] persist_backoff;
+    arm_e delack_arm;
+    logic tmr_push;
+    tmr_req_t tmr_req;
+    logic rtx_push;
+    rtx_req_t rtx_req;
+  } carry_t;
+
+  // ---------------------------------------------------------------------------
+  // State RAM and its clearing sweep
+  // ---------------------------------------------------------------------------
+
+  logic init_busy;
+  idx_t init_addr;
+  logic ram_re;
+  idx_t ram_raddr;
+  logic [StateW-1:0] ram_rdata;
+  logic ram_we;
+  idx_t ram_waddr;
+  logic [StateW-1:0] ram_wdata;
+  logic pipe_we;
+  logic c7_valid;
+  // The arithmetic controls end at stage 6 and are left for synthesis to trim
+  /* verilator lint_off UNUSEDSIGNAL */
+  carry_t c7;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      init_busy <= 1'b1;
+      init_addr <= '0;
+      init_done <= 1'b0;
+    end else if (init_busy) begin
+      init_addr <= init_addr + 1'b1;
+      if (init_addr == idx_t'(Sessions - 1)) begin
+        init_busy <= 1'b0;
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  assign ram_we = init_busy || pipe_we;
+  assign ram_waddr = init_busy ? init_addr : idx_t'(c7.sid);
+  assign ram_wdata = init_busy ? '0 : StateW'(c7.st);
+
+  mz_ram_1r1w #(
+      .Depth(Sessions),
+      .Width(StateW)
+  ) u_ram (
+      .clk(clk),
+      .we(ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re(ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: pick one operation whose session is not in the pipeline
+  // ---------------------------------------------------------------------------
+
+  // An operation writes its session's word eight cycles after the pick. One
+  // on a session still in flight waits, so no stage needs a bypass.
+
+  logic [Sessions-1:0] busy;
+  logic issued_valid;
+  tmr_op_t issued_op;
+  logic s1_valid;
+  tmr_op_t s1_op;
+  logic inst_ok;
+  logic ack_ok;
+  logic commit_ok;
+  logic err_ok;
+  logic visit_ok;
+  logic issue;
+  tmr_op_t op0;
+
+  // A session is busy from the read until its write. The operation just
+  // picked is compared directly, so the busy bits are set from a register.
+  function automatic logic held(input sid_t sid);
+    return busy[idx_t'(sid)] || (issued_valid && idx_t'(issued_op.sid) == idx_t'(sid));
+  endfunction
+
+  // Acknowledgments and DDR errors may queue a request that must not be
+  // dropped, so they enter only while every operation ahead can still push
+  assign inst_ok = inst_valid && !held(inst_head.sid);
+  assign ack_ok = ack_valid && !held(ack_head.sid) && tmr_room && rtx_room;
+  assign commit_ok = commit_valid && !held(commit_head.sid);
+  assign err_ok = err_valid && !held(err_sid) && tmr_room;
+  assign visit_ok = visit_valid && !held(visit_sid);
+
+  assign inst_take = init_done && inst_ok;
+  assign ack_take = init_done && !inst_ok && ack_ok;
+  assign commit_take = init_done && !inst_ok && !ack_ok && commit_ok;
+  assign err_take = init_done && !inst_ok && !ack_ok && !commit_ok && err_ok;
+  assign visit_take = init_done && !inst_ok && !ack_ok && !commit_ok && !err_ok && visit_ok;
+  assign issue = inst_take || ack_take || commit_take || err_take || visit_take;
+
+  always_comb begin
+    op0 = '0;
+    op0.now = now;
+    op0.inst = inst_head;
+    op0.ack = ack_head;
+    op0.commit = commit_head;
+    if (inst_ok) begin
+      op0.kind = TMR_OP_INSTALL;
+      op0.sid  = inst_head.sid;
+    end else if (ack_ok) begin
+      op0.kind = TMR_OP_ACK;
+      op0.sid  = ack_head.sid;
+    end else if (commit_ok) begin
+      op0.kind = TMR_OP_COMMIT;
+      op0.sid  = commit_head.sid;
+    end else if (err_ok) begin
+      op0.kind = TMR_OP_DDR_ERR;
+      op0.sid  = err_sid;
+    end else begin
+      op0.kind = TMR_OP_VISIT;
+      op0.sid  = visit_sid;
+    end
+  end
+
+  // Register the pick, so the arbiter does not drive the RAM address pins
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      issued_valid <= 1'b0;
+    end else begin
+      issued_valid <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_op <= op0;
+  end
+
+  assign ram_re = issued_valid;
+  assign ram_raddr = idx_t'(issued_op.sid);
+
+  // Mark a session from the read until its write
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      busy <= '0;
+    end else begin
+      for (int s = 0; s < Sessions; s++) begin
+        if (issued_valid && idx_t'(issued_op.sid) == idx_t'(s)) begin
+          busy[s] <= 1'b1;
+        end else if (c7_valid && idx_t'(c7.sid) == idx_t'(s)) begin
+          busy[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: current state and first-level differences
+  // ---------------------------------------------------------------------------
+
+  tmr_state_t s1_cur;
+  tmr_state_t fresh;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= issued_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s1_op <= issued_op;
+  end
+
+  // Build a new session word at install; a handback clears it
+  always_comb begin
+    fresh = '0;
+    if (s1_op.inst.active) begin
+      fresh.active = 1'b1;
+      fresh.mss = s1_op.inst.mss;
+      fresh.floor = s1_op.inst.floor;
+      fresh.snd_una = s1_op.inst.snd_nxt;
+      fresh.snd_nxt = s1_op.inst.snd_nxt;
+      fresh.zero_wnd = s1_op.inst.zero_wnd;
+      fresh.cwnd = s1_op.inst.cwnd_init;
+      fresh.ssthresh = '1;
+      fresh.rto = cfg.rto_init;
+      fresh.rto_cur = cfg.rto_init;
+      fresh.ka_start = s1_op.now;
+    end
+  end
+
+  assign s1_cur = (s1_op.kind == TMR_OP_INSTALL) ? fresh : tmr_state_t'(ram_rdata);
+
+  logic s2_valid;
+  tmr_op_t s2_op;
+  tmr_state_t s2_cur;
+  logic [31:0] s2_acked;
+  logic s2_past_recover;
+  logic s2_past_timed;
+  logic s2_all_acked;
+  logic [31:0] s2_flight;
+  tmr_time_t s2_sample;
+  logic s2_rtx_due;
+  logic s2_persist_due;
+  logic s2_delack_due;
+  tmr_time_t s2_ka_age;
+  logic s2_cwnd_lt_ssthresh;
+  logic [31:0] s2_rto_backoff;
+  logic [31:0] s2_persist_backoff;
+  logic s2_retries_out;
+  logic s2_probes_out;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_op <= s1_op;
+    s2_cur <= s1_cur;
+    s2_acked <= s1_op.ack.snd_una - s1_cur.snd_una;
+    s2_past_recover <= serial_ge(s1_op.ack.snd_una, s1_cur.recover);
+    s2_past_timed <= serial_ge(s1_op.ack.snd_una, s1_cur.timed_end);
+    s2_all_acked <= s1_op.ack.snd_una == s1_cur.snd_nxt;
+    s2_flight <= s1_cur.snd_nxt - s1_cur.snd_una;
+    s2_sample <= s1_op.now - s1_cur.timed_start;
+    s2_rtx_due <= serial_ge(s1_op.now, s1_cur.rtx_deadline);
+    s2_persist_due <= serial_ge(s1_op.now, s1_cur.persist_deadline);
+    s2_delack_due <= serial_ge(s1_op.now, s1_cur.delack_deadline);
+    s2_ka_age <= s1_op.now - s1_cur.ka_start;
+    s2_cwnd_lt_ssthresh <= s1_cur.cwnd < s1_cur.ssthresh;
+    s2_rto_backoff <= ({s1_cur.rto_cur, 1'b0} > {1'b0, cfg.rto_max}) ?
+        cfg.rto_max : {s1_cur.rto_cur[30:0], 1'b0};
+    s2_persist_backoff <= ({s1_cur.persist_intvl, 1'b0} > {1'b0, cfg.rto_max}) ?
+        cfg.rto_max : {s1_cur.persist_intvl[30:0], 1'b0};
+    s2_retries_out <= ({1'b0, s1_cur.backoff} + 1'b1) >= {1'b0, cfg.retry_limit};
+    s2_probes_out <= s1_cur.ka_probes >= cfg.keepalive_probes;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: decisions
+  // ---------------------------------------------------------------------------
+
+  carry_t d2;
+  cc_action_e cc_action;
+  logic new_data;
+  logic idle_after;
+  logic ka_due;
+  logic rto_due;
+  tmr_time_t ka_limit;
+
+  assign new_data = s2_op.ack.una_valid && s2_acked != '0 && !s2_acked[31];
+  assign ka_limit = (s2_cur.ka_probes == '0) ? cfg.keepalive_idle : cfg.keepalive_intvl;
+  assign ka_due = cfg.keepalive_idle != '0 && s2_ka_age >= ka_limit;
+  assign rto_due = s2_cur.rtx_armed && s2_rtx_due;
+  assign idle_after = new_data ? s2_all_acked : (s2_flight == '0);
+
+  always_comb begin
+    d2 = '0;
+    d2.write = 1'b1;
+    d2.visit = s2_op.kind == TMR_OP_VISIT;
+    d2.sid = s2_op.sid;
+    d2.now = s2_op.now;
+    d2.st = s2_cur;
+    d2.rto_backoff = s2_rto_backoff;
+    d2.persist_backoff = s2_persist_backoff;
+    d2.tmr_req.sid = s2_op.sid;
+    d2.tmr_req.kind = TMR_ACK_NOW;
+    d2.tmr_req.reason = HB_HOST;
+    d2.rtx_req.sid = s2_op.sid;
+    d2.rtx_req.seq = s2_cur.snd_una;
+    d2.rtx_req.kind = RTX_FAST;
+    cc_action = CC_NONE;
+
+    unique case (s2_op.kind)
+      TMR_OP_INSTALL: begin
+        if (s2_op.inst.active && s2_op.inst.zero_wnd) begin
+          d2.persist_arm = ARM_START;
+        end
+      end
+
+      TMR_OP_DDR_ERR: begin
+        if (!s2_cur.active) begin
+          d2.write = 1'b0;
+        end else begin
+          d2.st.active = 1'b0;
+          d2.tmr_push = 1'b1;
+          d2.tmr_req.kind = TMR_HANDBACK;
+          d2.tmr_req.reason = HB_DDR_ERROR;
+        end
+      end
+
+      TMR_OP_ACK: begin
+        if (!s2_cur.active) begin
+          d2.write = 1'b0;
+        end else if (s2_op.ack.rst || s2_op.ack.fin) begin
+          d2.st.active = 1'b0;
+          d2.tmr_push = 1'b1;
+          d2.tmr_req.kind = TMR_HANDBACK;
+          d2.tmr_req.reason = s2_op.ack.rst ? HB_RST : HB_FIN;
+        end else begin
+          // Restart keepalive on anything received
+          d2.st.ka_start  = s2_op.now;
+          d2.st.ka_probes = '0;
+
+          d2.st.zero_wnd  = s2_op.ack.zero_wnd;
+
+          if (new_data) begin
+            d2.st.snd_una = s2_op.ack.snd_una;
+            d2.st.dup_count = '0;
+            d2.st.backoff = '0;
+            d2.rto_reset = 1'b1;
+            d2.rtx_arm = s2_all_acked ? ARM_STOP : ARM_START;
+
+            // Take an RTT sample when the timed segment is covered
+            if (s2_cur.timed_valid && s2_past_timed) begin
+              d2.rtt_take = 1'b1;
+              d2.st.timed_valid = 1'b0;
+            end
+
+            if (s2_cur.in_recovery && s2_past_recover) begin
+              cc_action = CC_FULL;
+              d2.st.in_recovery = 1'b0;
+            end else if (s2_cur.in_recovery) begin
+              // Partial acknowledgment resends the next segment
+              cc_action = CC_PARTIAL;
+              d2.rtx_push = 1'b1;
+              d2.rtx_req.seq = s2_op.ack.snd_una;
+              d2.st.timed_valid = 1'b0;
+            end else if (s2_cwnd_lt_ssthresh) begin
+              cc_action = CC_SLOW_START;
+            end else begin
+              cc_action = CC_AVOID;
+            end
+          end else if (s2_op.ack.dup_ack) begin
+            if (s2_cur.in_recovery) begin
+              cc_action = CC_INFLATE;
+            end else if (s2_cur.dup_count == DupCountW'(DupThresh - 1)) begin
+              // Third duplicate: fast retransmit and enter recovery
+              cc_action = CC_FAST_RTX;
+              d2.st.dup_count = DupCountW'(DupThresh);
+              d2.st.in_recovery = 1'b1;
+              d2.st.recover = s2_cur.snd_nxt;
+              d2.st.timed_valid = 1'b0;
+              d2.rtx_push = 1'b1;
+            end else begin
+              d2.st.dup_count = s2_cur.dup_count + 1'b1;
+            end
+          end
+
+          // Probe a zero window while nothing is in flight
+          if (s2_op.ack.zero_wnd && idle_after) begin
+            if (!s2_cur.persist_armed) begin
+              d2.persist_arm = ARM_START;
+            end
+          end else begin
+            d2.persist_arm = ARM_STOP;
+          end
+
+          // Acknowledge every second in-order segment at once
+          if (s2_op.ack.data_in_order) begin
+            if (s2_cur.delack_count) begin
+              d2.st.delack_count = 1'b0;
+              d2.delack_arm = ARM_STOP;
+              d2.tmr_push = 1'b1;
+              d2.tmr_req.kind = TMR_ACK_NOW;
+            end else begin
+              d2.st.delack_count = 1'b1;
+              d2.delack_arm = ARM_START;
+            end
+          end
+        end
+      end
+
+      TMR_OP_COMMIT: begin
+        if (!s2_cur.active) begin
+          d2.write = 1'b0;
+        end else begin
+          // Every session segment carries the acknowledgment
+          d2.st.snd_nxt = s2_op.commit.snd_nxt;
+          d2.st.delack_count = 1'b0;
+          d2.delack_arm = ARM_STOP;
+
+          if (s2_op.commit.data && !s2_cur.timed_valid) begin
+            d2.st.timed_valid = 1'b1;
+            d2.st.timed_end   = s2_op.commit.snd_nxt;
+            d2.st.timed_start = s2_op.now;
+          end
+          if ((s2_op.commit.data || s2_op.commit.resend) && !s2_cur.rtx_armed) begin
+            d2.rtx_arm = ARM_START;
+          end
+          if (s2_op.commit.data) begin
+            d2.persist_arm = ARM_STOP;
+          end
+        end
+      end
+
+      default: begin
+        if (!s2_cur.active) begin
+          d2.write = 1'b0;
+        end else if (rto_due && s2_retries_out) begin
+          d2.st.active = 1'b0;
+          d2.tmr_push = 1'b1;
+          d2.tmr_req.kind = TMR_HANDBACK;
+          d2.tmr_req.reason = HB_RETRIES;
+        end else if (ka_due && s2_probes_out) begin
+          d2.st.active = 1'b0;
+          d2.tmr_push = 1'b1;
+          d2.tmr_req.kind = TMR_HANDBACK;
+          d2.tmr_req.reason = HB_KEEPALIVE;
+        end else begin
+          // Retransmission timeout
+          if (rto_due) begin
+            cc_action = CC_TIMEOUT;
+            d2.st.backoff = (s2_cur.backoff == '1) ? s2_cur.backoff : s2_cur.backoff + 1'b1;
+            d2.st.in_recovery = 1'b0;
+            d2.st.dup_count = '0;
+            d2.st.timed_valid = 1'b0;
+            d2.rtx_arm = ARM_BACKOFF;
+            d2.rtx_push = 1'b1;
+            d2.rtx_req.kind = RTX_RTO;
+          end
+
+          // One control segment per visit; the rest wait for the next tick
+          if (ka_due) begin
+            d2.st.ka_probes = s2_cur.ka_probes + 1'b1;
+            d2.st.ka_start = s2_op.now;
+            d2.tmr_push = 1'b1;
+            d2.tmr_req.kind = TMR_KEEPALIVE;
+          end else if (s2_cur.persist_armed && s2_persist_due) begin
+            d2.persist_arm = ARM_BACKOFF;
+            d2.tmr_push = 1'b1;
+            d2.tmr_req.kind = TMR_PERSIST;
+          end else if (s2_cur.delack_armed && s2_delack_due) begin
+            d2.st.delack_count = 1'b0;
+            d2.delack_arm = ARM_STOP;
+            d2.tmr_push = 1'b1;
+            d2.tmr_req.kind = TMR_ACK_NOW;
+          end
+
+          // Hold an idle session's keepalive age inside the serial horizon
+          if (!ka_due && s2_ka_age > MaxAge) begin
+            d2.st.ka_start = s2_op.now - MaxAge;
+          end
+        end
+      end
+    endcase
+
+    d2.cc_take = cc_action != CC_NONE;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 3 to 6: congestion window and RTT arithmetic
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] cc_cwnd;
+  logic [31:0] cc_ssthresh;
+  logic [31:0] cc_bytes_acked;
+  logic cc_changed;
+  logic [SrttW-1:0] rtt_srtt8;
+  logic [RttvarW-1:0] rtt_rttvar4;
+  logic [31:0] rtt_rto;
+
+  mz_tmr_cc u_cc (
+      .clk(clk),
+      .action(cc_action),
+      .cwnd(s2_cur.cwnd),
+      .ssthresh(s2_cur.ssthresh),
+      .bytes_acked(s2_cur.bytes_acked),
+      .acked(s2_acked),
+      .flight(s2_flight),
+      .mss(s2_cur.mss),
+      .floor(s2_cur.floor),
+      .cwnd_out(cc_cwnd),
+      .ssthresh_out(cc_ssthresh),
+      .bytes_acked_out(cc_bytes_acked),
+      .changed(cc_changed)
+  );
+
+  mz_tmr_rtt u_rtt (
+      .clk(clk),
+      .first(!s2_cur.rtt_seen),
+      .sample(s2_sample),
+      .srtt8(s2_cur.srtt8),
+      .rttvar4(s2_cur.rttvar4),
+      .rto_min(cfg.rto_min),
+      .rto_max(cfg.rto_max),
+      .srtt8_out(rtt_srtt8),
+      .rttvar4_out(rtt_rttvar4),
+      .rto_out(rtt_rto)
+  );
+
+  logic   c3_valid;
+  logic   c4_valid;
+  logic   c5_valid;
+  logic   c6_valid;
+  carry_t c3;
+  carry_t c4;
+  carry_t c5;
+  carry_t c6;
+  carry_t c6_next;
+  carry_t c7_next;
+
+  // Take the window results when they leave the last arithmetic stage
+  always_comb begin
+    c6_next = c5;
+    if (c5.cc_take) begin
+      c6_next.st.cwnd = cc_cwnd;
+      c6_next.st.ssthresh = cc_ssthresh;
+      c6_next.st.bytes_acked = cc_bytes_acked;
+      c6_next.cwnd_changed = cc_changed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      c3_valid <= 1'b0;
+      c4_valid <= 1'b0;
+      c5_valid <= 1'b0;
+      c6_valid <= 1'b0;
+    end else begin
+      c3_valid <= s2_valid;
+      c4_valid <= c3_valid;
+      c5_valid <= c4_valid;
+      c6_valid <= c5_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c3 <= d2;
+    c4 <= c3;
+    c5 <= c4;
+    c6 <= c6_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: new timeout and deadlines
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] rto_next;
+  logic [31:0] rto_armed;
+
+  assign rto_next = c6.rtt_take ? rtt_rto : c6.st.rto;
+  assign rto_armed = c6.rto_reset ? rto_next :
+      (c6.rtx_arm == ARM_BACKOFF) ? c6.rto_backoff : c6.st.rto_cur;
+
+  always_comb begin
+    c7_next = c6;
+
+    if (c6.rtt_take) begin
+      c7_next.st.rtt_seen = 1'b1;
+      c7_next.st.srtt8 = rtt_srtt8;
+      c7_next.st.rttvar4 = rtt_rttvar4;
+      c7_next.st.rto = rtt_rto;
+    end
+    c7_next.st.rto_cur = rto_armed;
+
+    unique case (c6.rtx_arm)
+      ARM_STOP: c7_next.st.rtx_armed = 1'b0;
+      ARM_START, ARM_BACKOFF: begin
+        c7_next.st.rtx_armed = 1'b1;
+        c7_next.st.rtx_deadline = c6.now + rto_armed;
+      end
+      default:  ;
+    endcase
+
+    unique case (c6.persist_arm)
+      ARM_STOP: c7_next.st.persist_armed = 1'b0;
+      ARM_START: begin
+        c7_next.st.persist_armed = 1'b1;
+        c7_next.st.persist_intvl = cfg.persist;
+        c7_next.st.persist_deadline = c6.now + cfg.persist;
+      end
+      ARM_BACKOFF: begin
+        c7_next.st.persist_intvl = c6.persist_backoff;
+        c7_next.st.persist_deadline = c6.now + c6.persist_backoff;
+      end
+      default:  ;
+    endcase
+
+    unique case (c6.delack_arm)
+      ARM_STOP: c7_next.st.delack_armed = 1'b0;
+      ARM_START: begin
+        c7_next.st.delack_armed = 1'b1;
+        c7_next.st.delack_deadline = c6.now + tmr_time_t'(cfg.delack);
+      end
+      default:  ;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      c7_valid <= 1'b0;
+    end else begin
+      c7_valid <= c6_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c7 <= c7_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: write back and queue requests
+  // ---------------------------------------------------------------------------
+
+  logic cancel;
+
+  // A visit that finds a request queue full does nothing and is retried on
+  // the next tick
+  assign cancel = c7.visit && ((c7.tmr_push && tmr_full) || (c7.rtx_push && rtx_full));
+  assign pipe_we = c7_valid && c7.write && !cancel;
+  assign tmr_push = pipe_we && c7.tmr_push;
+  assign tmr_push_data = c7.tmr_req;
+  assign rtx_push = pipe_we && c7.rtx_push;
+  assign rtx_push_data = c7.rtx_req;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cwnd_valid <= 1'b0;
+    end else begin
+      cwnd_valid <= pipe_we && c7.cwnd_changed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cwnd_sid <= c7.sid;
+    cwnd <= c7.st.cwnd;
+  end
+endmodule
