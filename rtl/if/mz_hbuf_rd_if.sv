@@ -1,6 +1,6 @@
-// Host transmit buffer read port, 128-bit words; rvalid follows a granted
-// request by HbufReadLatency cycles
+// Host transmit buffer read port
 
+// rvalid follows a granted request by HbufReadLatency cycles.
 interface mz_hbuf_rd_if;
   import mz_pkg::*;
 

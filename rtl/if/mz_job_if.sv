@@ -1,5 +1,4 @@
-// Frame jobs from the session table to the frame builder, and the
-// speculation verdict for the frame in flight
+// Frame jobs and speculation verdicts
 
 interface mz_job_if;
   import mz_pkg::*;

@@ -1,5 +1,4 @@
-// Resend segments from the ring manager: readiness to the session table,
-// data to the frame builder
+// Resend segments from the ring manager
 
 interface mz_resend_if;
   import mz_pkg::*;
