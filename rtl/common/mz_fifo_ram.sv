@@ -1,9 +1,9 @@
 // Synchronous FIFO in RAM with a show-ahead output
 
 module mz_fifo_ram #(
-    parameter int unsigned Width = 64,
-    parameter int unsigned Depth = 512,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter  int unsigned Width  = 64,
+    parameter  int unsigned Depth  = 512,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 3)
 ) (
     input logic clk,
@@ -68,9 +68,9 @@ module mz_fifo_ram #(
       if (issue) begin
         rptr <= (rptr == PtrW'(Depth - 1)) ? '0 : rptr + 1'b1;
       end
-      ram_count <= ram_count + CountW'(push && !full) - CountW'(issue);
+      ram_count  <= ram_count + CountW'(push && !full) - CountW'(issue);
       rd_pending <= issue;
-      buf_count <= occ_after_pop + 2'(rd_pending);
+      buf_count  <= occ_after_pop + 2'(rd_pending);
     end
   end
 

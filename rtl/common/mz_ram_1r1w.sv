@@ -3,8 +3,8 @@
 // Read data appears one cycle after re. A read of the address written in the
 // same cycle returns the old contents.
 module mz_ram_1r1w #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,

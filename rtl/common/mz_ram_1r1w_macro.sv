@@ -1,8 +1,8 @@
 // One-read one-write RAM tiled over ASAP7 register-file macros
 
 module mz_ram_1r1w_macro #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 64,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,

@@ -3,8 +3,8 @@
 // Read data appears one cycle after an enabled access. A write returns the
 // old contents on rdata, as the macros do.
 module mz_ram_sp #(
-    parameter int unsigned Depth = 64,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 64,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,

@@ -1,8 +1,8 @@
 // Single-port RAM tiled over ASAP7 macros
 
 module mz_ram_sp_macro #(
-    parameter int unsigned Depth = 1024,
-    parameter int unsigned Width = 64,
+    parameter  int unsigned Depth = 1024,
+    parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
@@ -27,7 +27,7 @@ module mz_ram_sp_macro #(
   logic [TileAddrW-1:0] tile_addr;
 
   assign wdata_wide = {{(Cols * TileW - Width) {1'b0}}, wdata};
-  assign tile_addr = TileAddrW'(addr);
+  assign tile_addr  = TileAddrW'(addr);
 
   if (Rows > 1) begin : g_row_sel
     assign row_sel = RowSelW'(addr >> TileAddrW);

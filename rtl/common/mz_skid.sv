@@ -19,12 +19,12 @@ module mz_skid #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      out_valid <= 1'b0;
+      out_valid  <= 1'b0;
       skid_valid <= 1'b0;
     end else begin
       // Fill the output, spill into the skid entry when it stalls
       if (!out_valid || out_ready) begin
-        out_valid <= in_valid || skid_valid;
+        out_valid  <= in_valid || skid_valid;
         skid_valid <= 1'b0;
       end else if (in_valid && in_ready) begin
         skid_valid <= 1'b1;

@@ -159,8 +159,8 @@ module mz_rtx
   );
 
   assign ring_stat.wt_valid = wt_valid;
-  assign ring_stat.wt_sid = wt_sid;
-  assign ring_stat.wt_seq = wt_value;
+  assign ring_stat.wt_sid   = wt_sid;
+  assign ring_stat.wt_seq   = wt_value;
 
   // ---------------------------------------------------------------------------
   // Descriptors
@@ -258,14 +258,14 @@ module mz_rtx
       .Width(SidW),
       .Depth(ErrDepth)
   ) u_wr_err (
-      .clk(clk),
-      .rst(rst),
-      .push(wr_err_valid && !err_full[0]),
+      .clk  (clk),
+      .rst  (rst),
+      .push (wr_err_valid && !err_full[0]),
       .wdata(wr_err_sid),
-      .pop(err_pop[0]),
+      .pop  (err_pop[0]),
       .rdata(err_head[0]),
       .empty(err_empty[0]),
-      .full(err_full[0]),
+      .full (err_full[0]),
       .count()
   );
 
@@ -273,14 +273,14 @@ module mz_rtx
       .Width(SidW),
       .Depth(ErrDepth)
   ) u_rd_err (
-      .clk(clk),
-      .rst(rst),
-      .push(rd_err_valid && !err_full[1]),
+      .clk  (clk),
+      .rst  (rst),
+      .push (rd_err_valid && !err_full[1]),
       .wdata(rd_err_sid),
-      .pop(err_pop[1]),
+      .pop  (err_pop[1]),
       .rdata(err_head[1]),
       .empty(err_empty[1]),
-      .full(err_full[1]),
+      .full (err_full[1]),
       .count()
   );
 

@@ -37,18 +37,29 @@ module mz_rtx_chk
 
   // AXI sources hold their requests
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      awvalid && !awready |=> awvalid && $stable(awaddr) && $stable(awlen))
+  assert property (@(posedge clk) disable iff (rst) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ) && $stable(
+      awlen
+  ))
   else $error("mz_rtx: AW changed before awready");
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb) && $stable(wlast))
+  assert property (@(posedge clk) disable iff (rst) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ) && $stable(
+      wlast
+  ))
   else $error("mz_rtx: W changed before wready");
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      arvalid && !arready |=> arvalid && $stable(araddr) && $stable(arlen))
+  assert property (@(posedge clk) disable iff (rst) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ))
   else $error("mz_rtx: AR changed before arready");
 
   // No burst crosses a 4 KiB boundary

@@ -7,10 +7,10 @@
 module mz_rtx_desc
   import mz_pkg::*;
 #(
-    parameter int unsigned Sessions = CfgSessions,
+    parameter int unsigned Sessions   = CfgSessions,
     parameter int unsigned PerSession = CfgDescPerSession,
     // Frames a session may have issued and not yet committed
-    parameter int unsigned InFlight = 3
+    parameter int unsigned InFlight   = 3
 ) (
     input logic clk,
     input logic rst,
@@ -93,7 +93,7 @@ module mz_rtx_desc
   always_ff @(posedge clk) begin
     if (rst) begin
       refill_valid <= 1'b0;
-      head_valid <= '0;
+      head_valid   <= '0;
       for (int s = 0; s < Sessions; s++) begin
         head_idx[s] <= '0;
         tail_idx[s] <= '0;
@@ -101,7 +101,7 @@ module mz_rtx_desc
       end
     end else begin
       refill_valid <= pop_any && count[pop_sid] > CountW'(1);
-      refill_sid <= pop_sid;
+      refill_sid   <= pop_sid;
 
       for (int s = 0; s < Sessions; s++) begin
         logic pushing;

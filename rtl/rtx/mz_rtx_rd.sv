@@ -15,9 +15,9 @@ module mz_rtx_rd
     input logic rst,
 
     // Resend requests
-    input logic req_valid,
+    input  logic req_valid,
     output logic req_ready,
-    input sid_t req_sid,
+    input  sid_t req_sid,
 
     // Head descriptors and written-through points
     input logic [Sessions-1:0] head_valid,
@@ -98,11 +98,11 @@ module mz_rtx_rd
 
   always_comb begin
     free_found = 1'b0;
-    free_slot = '0;
+    free_slot  = '0;
     for (int i = Slots - 1; i >= 0; i--) begin
       if (!busy[i]) begin
         free_found = 1'b1;
-        free_slot = SlotW'(i);
+        free_slot  = SlotW'(i);
       end
     end
   end
@@ -129,14 +129,14 @@ module mz_rtx_rd
       .Width(SlotW),
       .Depth(Slots)
   ) u_aq (
-      .clk(clk),
-      .rst(rst),
-      .push(req_alloc),
+      .clk  (clk),
+      .rst  (rst),
+      .push (req_alloc),
       .wdata(free_slot),
-      .pop(aq_pop),
+      .pop  (aq_pop),
       .rdata(aq_slot),
       .empty(aq_empty),
-      .full(aq_full),
+      .full (aq_full),
       .count()
   );
 
@@ -182,7 +182,7 @@ module mz_rtx_rd
   always_ff @(posedge clk) begin
     if (rst) begin
       rd_state <= RD_IDLE;
-      arvalid <= 1'b0;
+      arvalid  <= 1'b0;
     end else begin
       case (rd_state)
         RD_IDLE: begin
@@ -198,13 +198,13 @@ module mz_rtx_rd
         end
         RD_BURST: begin
           if (outstanding < OutW'(MaxOutstanding) && !track_full) begin
-            arvalid <= 1'b1;
+            arvalid  <= 1'b1;
             rd_state <= RD_ADDR;
           end
         end
         RD_ADDR: begin
           if (ar_fire) begin
-            arvalid <= 1'b0;
+            arvalid  <= 1'b0;
             rd_state <= (cur_left == take_bytes) ? RD_IDLE : RD_BURST;
           end
         end
@@ -216,18 +216,18 @@ module mz_rtx_rd
   always_ff @(posedge clk) begin
     if (aq_pop) begin
       cur_slot <= aq_slot;
-      cur_sid <= slot_sid[aq_slot];
+      cur_sid  <= slot_sid[aq_slot];
       cur_base <= ring_base[slot_sid[aq_slot]];
       cur_mask <= ring_mask[slot_sid[aq_slot]];
-      cur_off <= DdrAddrW'(slot_seq[aq_slot]) & ring_mask[slot_sid[aq_slot]];
+      cur_off  <= DdrAddrW'(slot_seq[aq_slot]) & ring_mask[slot_sid[aq_slot]];
       cur_left <= slot_len[aq_slot];
-      cur_end <= slot_seq[aq_slot] + SeqW'(slot_len[aq_slot]);
+      cur_end  <= slot_seq[aq_slot] + SeqW'(slot_len[aq_slot]);
       cur_line <= '0;
     end else if (rd_state == RD_BURST) begin
       araddr <= cur_base | {cur_off[DdrAddrW-1:4], 4'h0};
-      arlen <= 8'(burst_lines - 1'b1);
+      arlen  <= 8'(burst_lines - 1'b1);
     end else if (ar_fire) begin
-      cur_off <= (cur_off + DdrAddrW'(take_bytes)) & cur_mask;
+      cur_off  <= (cur_off + DdrAddrW'(take_bytes)) & cur_mask;
       cur_left <= cur_left - take_bytes;
       cur_line <= cur_line + LineIdxW'(burst_lines);
     end
@@ -249,14 +249,14 @@ module mz_rtx_rd
       .Width(TrackW),
       .Depth(MaxOutstanding)
   ) u_track (
-      .clk(clk),
-      .rst(rst),
-      .push(ar_fire),
+      .clk  (clk),
+      .rst  (rst),
+      .push (ar_fire),
       .wdata({cur_slot, cur_line}),
-      .pop(r_fire && rlast),
+      .pop  (r_fire && rlast),
       .rdata(track_rdata),
       .empty(track_empty),
-      .full(track_full),
+      .full (track_full),
       .count()
   );
 
@@ -325,14 +325,15 @@ module mz_rtx_rd
   assign need_second = (byte_pos + ((bytes_left < 16'd8) ? 5'(bytes_left) : 5'd8)) > 5'(LineBytes);
   assign beat_ok = out_active && bytes_left != 16'd0 && held != 2'd0 &&
       (!need_second || held >= 2'd2);
-  assign dry_now = out_active && bytes_left != 16'd0 && !beat_ok && resend.data_ready &&
-      !fetch_pending && fetch_line >= lines_rcvd[out_slot];
+  // The slot has run dry when the next beat waits for a line DDR has not sent
+  assign dry_now = out_active && bytes_left != 16'd0 && !beat_ok && !fetch_pending &&
+      fetch_line >= lines_rcvd[out_slot];
 
   assign pair = {held_line[1], held_line[0]};
-  assign resend.data_valid = beat_ok || dry_now;
+  assign resend.data_valid = beat_ok;
   assign resend.data = MacDataW'(pair >> (8 * byte_pos));
-  assign resend.keep = (bytes_left >= 16'd8 || dry_now) ? 8'hff : 8'((9'd1 << bytes_left[3:0]) - 1'b1);
-  assign resend.last = dry_now || bytes_left <= 16'd8;
+  assign resend.keep = (bytes_left >= 16'd8) ? 8'hff : 8'((9'd1 << bytes_left[3:0]) - 1'b1);
+  assign resend.last = bytes_left <= 16'd8;
   assign resend.dry = dry_now;
   assign beat_fire = beat_ok && resend.data_ready;
 
@@ -340,7 +341,7 @@ module mz_rtx_rd
   assign drop_line = beat_fire && pos_after >= 6'(LineBytes);
   assign held_after_drop = held - 2'(drop_line);
   assign ram_re = out_active && (3'(held_after_drop) + 3'(fetch_pending)) < 3'd3 &&
-      fetch_line < lines_total[out_slot] && fetch_line < lines_rcvd[out_slot] && !dry_now;
+      fetch_line < lines_total[out_slot] && fetch_line < lines_rcvd[out_slot];
   assign ram_raddr = RamAddrW'(out_slot) * RamAddrW'(SlotLines) + RamAddrW'(fetch_line);
 
   always_ff @(posedge clk) begin
@@ -353,10 +354,10 @@ module mz_rtx_rd
       if (resend.rd_start) begin
         out_active <= 1'b1;
         held <= 2'd0;
+      end else if (resend.rd_done) begin
+        out_active <= 1'b0;
+        held <= 2'd0;
       end else begin
-        if (dry_now && resend.data_ready) begin
-          out_active <= 1'b0;
-        end
         if (beat_fire && resend.last) begin
           out_active <= 1'b0;
         end
@@ -367,9 +368,9 @@ module mz_rtx_rd
 
   always_ff @(posedge clk) begin
     if (resend.rd_start) begin
-      out_slot <= resend.rd_slot[SlotW-1:0];
+      out_slot   <= resend.rd_slot[SlotW-1:0];
       fetch_line <= '0;
-      byte_pos <= {1'b0, slot_seq[resend.rd_slot[SlotW-1:0]][3:0]};
+      byte_pos   <= {1'b0, slot_seq[resend.rd_slot[SlotW-1:0]][3:0]};
       bytes_left <= slot_len[resend.rd_slot[SlotW-1:0]];
     end else begin
       if (ram_re) begin
@@ -377,7 +378,7 @@ module mz_rtx_rd
       end
       if (beat_fire) begin
         bytes_left <= (bytes_left > 16'd8) ? bytes_left - 16'd8 : 16'd0;
-        byte_pos <= drop_line ? 5'(pos_after - 6'(LineBytes)) : 5'(pos_after);
+        byte_pos   <= drop_line ? 5'(pos_after - 6'(LineBytes)) : 5'(pos_after);
       end
       if (drop_line) begin
         held_line[0] <= held_line[1];
@@ -405,11 +406,11 @@ module mz_rtx_rd
 
   always_comb begin
     present_found = 1'b0;
-    present_slot = '0;
+    present_slot  = '0;
     for (int i = Slots - 1; i >= 0; i--) begin
       if (presentable[i]) begin
         present_found = 1'b1;
-        present_slot = SlotW'(i);
+        present_slot  = SlotW'(i);
       end
     end
   end
@@ -442,7 +443,6 @@ module mz_rtx_rd
   // ---------------------------------------------------------------------------
 
   logic [Slots-1:0] slot_done;
-  logic out_dry;
 
   for (genvar i = 0; i < Slots; i++) begin : g_done
     assign slot_done[i] = failed[i] && lines_rcvd[i] == lines_total[i];
@@ -455,18 +455,12 @@ module mz_rtx_rd
       rdy_sent <= '0;
       reading <= '0;
       wait_full <= '0;
-      out_dry <= 1'b0;
       err_valid <= 1'b0;
       for (int i = 0; i < Slots; i++) begin
         lines_rcvd[i] <= '0;
       end
     end else begin
       err_valid <= 1'b0;
-      if (resend.rd_start) begin
-        out_dry <= 1'b0;
-      end else if (dry_now && resend.data_ready) begin
-        out_dry <= 1'b1;
-      end
       for (int i = 0; i < Slots; i++) begin
         if (req_alloc && free_slot == SlotW'(i)) begin
           busy[i] <= 1'b1;
@@ -492,8 +486,9 @@ module mz_rtx_rd
           // A read that ran dry is offered again once the slot is full
           if (resend.rd_done && reading[i] && out_slot == SlotW'(i)) begin
             reading[i] <= 1'b0;
-            if (out_dry || (dry_now && resend.data_ready)) begin
-              rdy_sent[i] <= 1'b0;
+            // A frame that ended before its last byte ran dry
+            if (bytes_left != 16'd0) begin
+              rdy_sent[i]  <= 1'b0;
               wait_full[i] <= 1'b1;
             end else begin
               busy[i] <= 1'b0;

@@ -89,14 +89,14 @@ module mz_rtx_wfifo
       .Width(HdrW),
       .Depth(HdrDepth)
   ) u_hdr (
-      .clk(clk),
-      .rst(rst),
-      .push(push && ring_wr.first),
+      .clk  (clk),
+      .rst  (rst),
+      .push (push && ring_wr.first),
       .wdata({ring_wr.sid, ring_wr.seq, ring_wr.len}),
-      .pop(hdr_valid && hdr_ready),
+      .pop  (hdr_valid && hdr_ready),
       .rdata(hdr_rdata),
       .empty(hdr_empty),
-      .full(hdr_full),
+      .full (hdr_full),
       .count(hdr_count)
   );
 

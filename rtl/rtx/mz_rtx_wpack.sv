@@ -97,7 +97,7 @@ module mz_rtx_wpack
         flush_pending <= beat_last && (end_pos > 5'(LineBytes));
       end else begin
         acc_strb <= beat_last ? '0 : win_strb[LineBytes-1:0];
-        acc_pos <= beat_last ? 5'd0 : end_pos;
+        acc_pos  <= beat_last ? 5'd0 : end_pos;
       end
     end
   end
@@ -116,14 +116,14 @@ module mz_rtx_wpack
       .Width(LineW),
       .Depth(QueueDepth)
   ) u_lines (
-      .clk(clk),
-      .rst(rst),
-      .push(push_line),
+      .clk  (clk),
+      .rst  (rst),
+      .push (push_line),
       .wdata({push_strb, push_data}),
-      .pop(line_valid && line_ready),
+      .pop  (line_valid && line_ready),
       .rdata(q_rdata),
       .empty(q_empty),
-      .full(),
+      .full (),
       .count(q_count)
   );
 

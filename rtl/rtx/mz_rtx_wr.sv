@@ -112,7 +112,7 @@ module mz_rtx_wr
         PLAN_IDLE: begin
           if (hdr_valid) begin
             plan_state <= PLAN_BURST;
-            seg_left <= hdr_len;
+            seg_left   <= hdr_len;
           end
         end
         PLAN_BURST: begin
@@ -136,14 +136,14 @@ module mz_rtx_wr
   // Segment cursor
   always_ff @(posedge clk) begin
     if (plan_state == PLAN_IDLE && hdr_valid) begin
-      seg_sid <= hdr_sid;
-      seg_seq <= hdr_seq;
+      seg_sid  <= hdr_sid;
+      seg_seq  <= hdr_seq;
       seg_base <= ring_base[hdr_sid];
       seg_mask <= ring_mask[hdr_sid];
-      seg_off <= DdrAddrW'(hdr_seq) & ring_mask[hdr_sid];
+      seg_off  <= DdrAddrW'(hdr_seq) & ring_mask[hdr_sid];
     end else if (plan_state == PLAN_BURST) begin
       awaddr <= seg_base | {seg_off[DdrAddrW-1:4], 4'h0};
-      awlen <= 8'(burst_lines - 1'b1);
+      awlen  <= 8'(burst_lines - 1'b1);
     end else if (aw_fire) begin
       seg_off <= next_off;
       seg_seq <= burst_end;
@@ -168,14 +168,14 @@ module mz_rtx_wr
       .Width(PlanW),
       .Depth(MaxOutstanding)
   ) u_plan (
-      .clk(clk),
-      .rst(rst),
-      .push(aw_fire),
+      .clk  (clk),
+      .rst  (rst),
+      .push (aw_fire),
       .wdata(8'(awlen) + PlanW'(1)),
-      .pop(w_fire && wlast),
+      .pop  (w_fire && wlast),
       .rdata(plan_lines),
       .empty(plan_empty),
-      .full(plan_full),
+      .full (plan_full),
       .count()
   );
 
@@ -199,14 +199,14 @@ module mz_rtx_wr
       .Width(TrackW),
       .Depth(MaxOutstanding)
   ) u_track (
-      .clk(clk),
-      .rst(rst),
-      .push(aw_fire),
+      .clk  (clk),
+      .rst  (rst),
+      .push (aw_fire),
       .wdata({seg_sid, burst_end}),
-      .pop(b_fire),
+      .pop  (b_fire),
       .rdata(track_rdata),
       .empty(track_empty),
-      .full(track_full),
+      .full (track_full),
       .count()
   );
 
@@ -214,10 +214,10 @@ module mz_rtx_wr
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      wt_valid <= 1'b0;
+      wt_valid  <= 1'b0;
       err_valid <= 1'b0;
     end else begin
-      wt_valid <= b_fire && (bresp == 2'b00);
+      wt_valid  <= b_fire && (bresp == 2'b00);
       err_valid <= b_fire && (bresp != 2'b00);
     end
   end

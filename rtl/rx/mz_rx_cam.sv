@@ -31,7 +31,7 @@ module mz_rx_cam
 
   // Entries
   logic [CfgSessions-1:0] entry_valid;
-  tuple_t entry_key[CfgSessions];
+  tuple_t [CfgSessions-1:0] entry_key;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -81,12 +81,10 @@ module mz_sess_commit
   flight_t aborted;
   flight_t new_entry;
 
-  cmd_install_w0_t w0;
   cmd_install_w2_t w2;
   cmd_install_w3_t w3;
   cmd_install_w7_t w7;
 
-  assign w0 = cmd_install_w0_t'(inst_words[0]);
   assign w2 = cmd_install_w2_t'(inst_words[2]);
   assign w3 = cmd_install_w3_t'(inst_words[3]);
   assign w7 = cmd_install_w7_t'(inst_words[7]);

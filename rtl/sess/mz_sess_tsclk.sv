@@ -62,19 +62,19 @@ module mz_sess_tsclk
 
   // Nanoseconds since the last cycle, within the same or the next second
   always_comb begin
-    delta = '0;
+    delta   = '0;
     step_ok = 1'b0;
     if (ptp_time[79:32] == sec_prev && ptp_time[31:0] >= ns_prev) begin
-      delta = ptp_time[31:0] - ns_prev;
+      delta   = ptp_time[31:0] - ns_prev;
       step_ok = (delta <= StepLimit);
     end else if (ptp_time[79:32] == sec_prev + 1'b1 && ptp_time[31:0] < ns_prev) begin
-      delta = ptp_time[31:0] + 32'(NsPerSecond) - ns_prev;
+      delta   = ptp_time[31:0] + 32'(NsPerSecond) - ns_prev;
       step_ok = (delta <= StepLimit);
     end
   end
 
   assign rem_sum = {1'b0, rem} + (MaxShift + 1)'(delta);
-  assign addend = NsPerSecond[step] ? (TotalW'(sample_sec) << step) : '0;
+  assign addend  = NsPerSecond[step] ? (TotalW'(sample_sec) << step) : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -85,7 +85,7 @@ module mz_sess_tsclk
       carry <= 1'b0;
     end else begin
       sec_prev <= ptp_time[79:32];
-      ns_prev <= ptp_time[31:0];
+      ns_prev  <= ptp_time[31:0];
       case (state)
         // Take a sample and start the sum
         TS_RESYNC_START: begin
@@ -106,7 +106,7 @@ module mz_sess_tsclk
           if (step == 5'd29) begin
             state <= TS_TRACK;
           end else begin
-            step <= step + 1'b1;
+            step  <= step + 1'b1;
             state <= TS_RESYNC_LOW;
           end
         end

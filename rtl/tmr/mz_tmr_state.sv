@@ -139,17 +139,28 @@ module mz_tmr_state
 
   // A session is busy from the read until its write. The operation just
   // picked is compared directly, so the busy bits are set from a register.
-  function automatic logic held(input sid_t sid);
-    return busy[idx_t'(sid)] || (issued_valid && idx_t'(issued_op.sid) == idx_t'(sid));
+  function automatic logic held(input idx_t sid, input logic [Sessions-1:0] busy_now,
+                                input logic issued_now, input idx_t issued_sid);
+    return busy_now[sid] || (issued_now && issued_sid == sid);
   endfunction
 
   // Acknowledgments and DDR errors may queue a request that must not be
   // dropped, so they enter only while every operation ahead can still push
-  assign inst_ok = inst_valid && !held(inst_head.sid);
-  assign ack_ok = ack_valid && !held(ack_head.sid) && tmr_room && rtx_room;
-  assign commit_ok = commit_valid && !held(commit_head.sid);
-  assign err_ok = err_valid && !held(err_sid) && tmr_room;
-  assign visit_ok = visit_valid && !held(visit_sid);
+  assign inst_ok = inst_valid && !held(
+      idx_t'(inst_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
+  );
+  assign ack_ok = ack_valid && !held(
+      idx_t'(ack_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
+  ) && tmr_room && rtx_room;
+  assign commit_ok = commit_valid && !held(
+      idx_t'(commit_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
+  );
+  assign err_ok = err_valid && !held(
+      idx_t'(err_sid), busy, issued_valid, idx_t'(issued_op.sid)
+  ) && tmr_room;
+  assign visit_ok = visit_valid && !held(
+      idx_t'(visit_sid), busy, issued_valid, idx_t'(issued_op.sid)
+  );
 
   assign inst_take = init_done && inst_ok;
   assign ack_take = init_done && !inst_ok && ack_ok;
