@@ -145,3 +145,37 @@ tool-versions:
 
 clean:
 	rm -rf build
+
+# S-box study: each realization in a SubBytes half-round stage
+SBOX_DIR := build/sbox
+SBOX_KINDS := composite table
+SBOX_SHIPPED := composite
+EQY ?= eqy
+
+.PHONY: sbox-study sbox-proof
+
+sbox-study:
+	$(call require_tool,$(SYN_EXE))
+	@mkdir -p $(SBOX_DIR)
+	@for kind in $(SBOX_KINDS); do \
+	  echo "sbox-study: synthesis of the $$kind stage"; \
+	  $(SYNTH) mz_sbox_stage_$$kind syn/sbox/$$kind.f syn/sbox/mz_sbox_stage.sdc $(SBOX_DIR)/$$kind \
+	    > $(SBOX_DIR)/$$kind.log 2>&1 || { tail -n 20 $(SBOX_DIR)/$$kind.log; echo "sbox-study: $$kind FAILED"; exit 1; }; \
+	done
+	$(PYTHON) syn/sbox/study.py --shipped $(SBOX_SHIPPED) --out $(SBOX_DIR)/study.txt \
+	  $(foreach kind,$(SBOX_KINDS),$(kind)=$(SBOX_DIR)/$(kind)/summary.txt)
+
+# S-box proofs: the reference table's spot checks, then each realization against it
+sbox-proof:
+	@mkdir -p $(SBOX_DIR)
+	@echo "sbox-proof: reference table"
+	@(cd formal/sbox && timeout 600 $(SBY) -f -d ../../$(SBOX_DIR)/figure figure.sby) > $(SBOX_DIR)/figure.log 2>&1 \
+	  && grep -q "DONE (PASS" $(SBOX_DIR)/figure.log \
+	  || { tail -n 20 $(SBOX_DIR)/figure.log; echo "sbox-proof: reference table FAILED"; exit 1; }
+	@for kind in $(SBOX_KINDS); do \
+	  echo "sbox-proof: $$kind realization"; \
+	  (cd formal/sbox && timeout 600 $(EQY) -f -d ../../$(SBOX_DIR)/proof_$$kind $$kind.eqy) \
+	    > $(SBOX_DIR)/proof_$$kind.log 2>&1 && grep -q "DONE (PASS" $(SBOX_DIR)/proof_$$kind.log \
+	    || { tail -n 20 $(SBOX_DIR)/proof_$$kind.log; echo "sbox-proof: $$kind FAILED"; exit 1; }; \
+	done
+	@echo "sbox-proof: passed"

@@ -1,0 +1,305 @@
+// Keystream buffer for the next two records of every TLS session
+
+// Each session has two slots, record r in slot r[0], each holding E_K(J0) and
+// the keystream of counters 2 to 18. A slot waiting for its rebuild is marked
+// pending, and the rebuild of a record given to a fire is also held until the
+// frame builder has read that frame's last payload byte. The pipeline cannot
+// stall, so the hold keeps the rebuild from starting rather than holding its
+// writes. The fire port always wins the read port over the precompute port.
+module mz_aes_ksbuf
+  import mz_pkg::*;
+  import mz_aes_pkg::*;
+#(
+    localparam int unsigned SessW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1,
+    localparam int unsigned Slots = KsSlots * CfgSessions,
+    localparam int unsigned SlotW = SessW + 1,
+    localparam int unsigned Depth = KsBlocksPerRecord * (1 << SlotW),
+    localparam int unsigned AddrW = $clog2(Depth)
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [CfgSessions-1:0] sess_active,
+    input gen_t [CfgSessions-1:0] sess_gen,
+
+    // Install: build records start_rec and start_rec + 1
+    input logic start_valid,
+    output logic start_ready,
+    input logic [SessW-1:0] start_sid,
+    input rec_t start_rec,
+
+    // Handback
+    input logic drop,
+    input logic [SessW-1:0] drop_sid,
+
+    mz_rec_if.dst rec,
+
+    // Rebuild handed to the scheduler; rb_rec follows a cycle after the take
+    output logic rb_valid,
+    input  logic rb_ready,
+    output sid_t rb_sid,
+    output logic rb_slot,
+    output rec_t rb_rec,
+
+    // Rebuilt blocks from the pipeline
+    input logic wr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Kind and key size of the tag are not needed past the pipeline
+    input blk_tag_t wr_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input block_t wr_data,
+    input rec_t wr_rec,
+
+    mz_ks_rd_if.src ks_fire,
+    mz_ks_rd_if.src ks_pre
+);
+  logic [Slots-1:0] pending;
+  logic [Slots-1:0] hold;
+  logic [Slots-1:0] ready_slots;
+  logic [SlotW-1:0] pointer;
+  logic [Slots-1:0] above;
+  logic [Slots-1:0] candidates;
+  logic [Slots-1:0] lowest;
+  logic [SlotW-1:0] pick;
+  logic pick_any;
+  logic [SlotW-1:0] pick_q;
+  logic pick_valid_q;
+  logic take;
+
+  logic [SlotW-1:0] give_slot;
+  logic [SlotW-1:0] start_slot;
+  logic [SlotW-1:0] start_other;
+  rec_t [KsSlots-1:0] rec_rdata;
+  logic take_slot_q;
+
+  logic write_ok;
+  logic write_q;
+  logic [AddrW-1:0] waddr_q;
+  block_t wdata_q;
+  logic built_q;
+  sid_t built_sid_q;
+  logic built_slot_q;
+  rec_t built_rec_q;
+  logic clear_q;
+  sid_t clear_sid_q;
+  logic clear_slot_q;
+  logic rd_fire;
+  logic rd_pre;
+  logic [AddrW-1:0] rd_addr;
+  block_t rd_data;
+  logic [KsReadLatency-1:0] fire_pipe;
+  logic [KsReadLatency-1:0] pre_pipe;
+  block_t rd_data_q;
+
+  assign give_slot = {SessW'(rec.give_sid), rec.give_rec[0]};
+  assign start_slot = {start_sid, start_rec[0]};
+  assign start_other = {start_sid, !start_rec[0]};
+
+  // An install writes both record numbers, in a cycle without a give
+  assign start_ready = !rec.give;
+
+  // Round-robin pick of a pending slot that is not held
+  assign ready_slots = pending & ~hold;
+  assign above = ready_slots & ~((Slots'(1) << pointer) - Slots'(1));
+  assign candidates = (above != '0) ? above : ready_slots;
+  assign lowest = candidates & (~candidates + Slots'(1));
+  assign pick_any = (candidates != '0);
+
+  always_comb begin
+    pick = '0;
+    for (int i = 0; i < Slots; i++) begin
+      if (lowest[i]) begin
+        pick = pick | SlotW'(i);
+      end
+    end
+  end
+
+  // Register the pick and check it again when it is taken
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pick_valid_q <= 1'b0;
+      pick_q <= '0;
+    end else begin
+      pick_valid_q <= pick_any;
+      pick_q <= pick;
+    end
+  end
+
+  assign rb_valid = pick_valid_q && ready_slots[pick_q];
+  assign rb_sid = sid_t'(pick_q[SlotW-1:1]);
+  assign rb_slot = pick_q[0];
+  assign take = rb_valid && rb_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pointer <= '0;
+    end else if (take) begin
+      pointer <= pick_q + 1'b1;
+    end
+  end
+
+  // Pending and hold flags
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pending <= '0;
+      hold <= '0;
+    end else begin
+      if (take) begin
+        pending[pick_q] <= 1'b0;
+      end
+      if (rec.read_done) begin
+        hold[{SessW'(rec.read_done_sid), 1'b0}] <= 1'b0;
+        hold[{SessW'(rec.read_done_sid), 1'b1}] <= 1'b0;
+      end
+      if (rec.give && sess_active[SessW'(rec.give_sid)]) begin
+        pending[give_slot] <= 1'b1;
+        if (rec.give_hold) begin
+          hold[give_slot] <= 1'b1;
+        end
+      end
+      if (start_valid && start_ready) begin
+        pending[start_slot] <= 1'b1;
+        pending[start_other] <= 1'b1;
+        hold[start_slot] <= 1'b0;
+        hold[start_other] <= 1'b0;
+      end
+      if (drop) begin
+        pending[{drop_sid, 1'b0}] <= 1'b0;
+        pending[{drop_sid, 1'b1}] <= 1'b0;
+        hold[{drop_sid, 1'b0}] <= 1'b0;
+        hold[{drop_sid, 1'b1}] <= 1'b0;
+      end
+    end
+  end
+
+  // Record to build next in each slot
+  for (genvar s = 0; s < KsSlots; s++) begin : g_rec
+    logic we;
+    rec_t wdata;
+
+    always_comb begin
+      we = 1'b0;
+      wdata = '0;
+      if (rec.give && rec.give_rec[0] == 1'(s)) begin
+        we = 1'b1;
+        wdata = rec.give_rec + rec_t'(2);
+      end else if (start_valid && start_ready) begin
+        we = 1'b1;
+        wdata = (start_rec[0] == 1'(s)) ? start_rec : start_rec + rec_t'(1);
+      end
+    end
+
+    mz_ram_1r1w #(
+        .Depth(CfgSessions),
+        .Width(RecW)
+    ) u_rec (
+        .clk(clk),
+        .we(we),
+        .waddr((rec.give && rec.give_rec[0] == 1'(s)) ? SessW'(rec.give_sid) : start_sid),
+        .wdata(wdata),
+        .re(take),
+        .raddr(pick_q[SlotW-1:1]),
+        .rdata(rec_rdata[s])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      take_slot_q <= pick_q[0];
+    end
+  end
+
+  assign rb_rec = rec_rdata[take_slot_q];
+
+  // Tell the readers that a slot is being rewritten
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clear_sid_q  <= rb_sid;
+    clear_slot_q <= rb_slot;
+  end
+
+  assign ks_fire.clear = clear_q;
+  assign ks_fire.clear_sid = clear_sid_q;
+  assign ks_fire.clear_slot = clear_slot_q;
+  assign ks_pre.clear = clear_q;
+  assign ks_pre.clear_sid = clear_sid_q;
+  assign ks_pre.clear_slot = clear_slot_q;
+
+  // Check the session generation, then write a cycle later
+  assign write_ok = wr_valid && sess_active[SessW'(wr_tag.sid)]
+      && sess_gen[SessW'(wr_tag.sid)] == wr_tag.gen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_q <= 1'b0;
+      built_q <= 1'b0;
+    end else begin
+      write_q <= write_ok;
+      built_q <= write_ok && wr_tag.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
+    wdata_q <= wr_data;
+    built_sid_q <= wr_tag.sid;
+    built_slot_q <= wr_tag.slot;
+    built_rec_q <= wr_rec;
+  end
+
+  assign ks_fire.built = built_q;
+  assign ks_fire.built_sid = built_sid_q;
+  assign ks_fire.built_slot = built_slot_q;
+  assign ks_fire.built_rec = built_rec_q;
+  assign ks_pre.built = built_q;
+  assign ks_pre.built_sid = built_sid_q;
+  assign ks_pre.built_slot = built_slot_q;
+  assign ks_pre.built_rec = built_rec_q;
+
+  // Read port, fire first
+  assign rd_fire = ks_fire.req;
+  assign rd_pre = ks_pre.req && !ks_fire.req;
+  assign ks_fire.gnt = 1'b1;
+  assign ks_pre.gnt = !ks_fire.req;
+  assign rd_addr = rd_fire ? AddrW'({ks_fire.block, SessW'(ks_fire.sid), ks_fire.slot})
+                           : AddrW'({ks_pre.block, SessW'(ks_pre.sid), ks_pre.slot});
+
+  mz_ram_1r1w #(
+      .Depth(Depth),
+      .Width(BlockW)
+  ) u_buffer (
+      .clk(clk),
+      .we(write_q),
+      .waddr(waddr_q),
+      .wdata(wdata_q),
+      .re(rd_fire || rd_pre),
+      .raddr(rd_addr),
+      .rdata(rd_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fire_pipe <= '0;
+      pre_pipe  <= '0;
+    end else begin
+      fire_pipe <= {fire_pipe[KsReadLatency-2:0], rd_fire};
+      pre_pipe  <= {pre_pipe[KsReadLatency-2:0], rd_pre};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_data_q <= rd_data;
+  end
+
+  assign ks_fire.rsp  = fire_pipe[KsReadLatency-1];
+  assign ks_fire.data = rd_data_q;
+  assign ks_pre.rsp   = pre_pipe[KsReadLatency-1];
+  assign ks_pre.data  = rd_data_q;
+endmodule

@@ -1,0 +1,63 @@
+// Keystream buffer read port and record status
+
+// A request is taken in a cycle with req and gnt, and data follows with rsp
+// exactly mz_aes_pkg::KsReadLatency cycles later. Record r of a session sits
+// in slot r[0]. Block 0 is E_K(J0) and block k (1 to 17) the keystream of
+// counter k + 1. Keystream bytes are in payload order, byte 0 in data[7:0].
+// clear pulses when a slot starts to be rewritten, built when all its blocks
+// hold record built_rec.
+interface mz_ks_rd_if;
+  import mz_pkg::*;
+  import mz_aes_pkg::*;
+
+  logic req;
+  logic gnt;
+  sid_t sid;
+  logic slot;
+  ks_block_t block;
+
+  logic rsp;
+  block_t data;
+
+  logic clear;
+  sid_t clear_sid;
+  logic clear_slot;
+
+  logic built;
+  sid_t built_sid;
+  logic built_slot;
+  rec_t built_rec;
+
+  modport src(
+      input req,
+      input sid,
+      input slot,
+      input block,
+      output gnt,
+      output rsp,
+      output data,
+      output clear,
+      output clear_sid,
+      output clear_slot,
+      output built,
+      output built_sid,
+      output built_slot,
+      output built_rec
+  );
+  modport reader(
+      output req,
+      output sid,
+      output slot,
+      output block,
+      input gnt,
+      input rsp,
+      input data,
+      input clear,
+      input clear_sid,
+      input clear_slot,
+      input built,
+      input built_sid,
+      input built_slot,
+      input built_rec
+  );
+endinterface
