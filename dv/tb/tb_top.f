@@ -1,5 +1,11 @@
 -f rtl/mz_full.f
 -f rtl/chk.f
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeram7_64x256.sv
+dv/macros/fakeram_256x128.sv
+dv/macros/fakeram_256x64.sv
+dv/macros/fakeregfile_128x64.sv
 +incdir+dv/bfm
 +incdir+dv/model
 +incdir+dv/tb
