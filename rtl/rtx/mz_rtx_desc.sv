@@ -41,7 +41,7 @@ module mz_rtx_desc
   localparam int unsigned SidIdxW = (Sessions > 1) ? $clog2(Sessions) : 1;
   localparam int unsigned IdxW = (PerSession > 1) ? $clog2(PerSession) : 1;
   localparam int unsigned CountW = $clog2(PerSession + 1);
-  localparam int unsigned DescW = SeqW + 16 + 16;
+  localparam int unsigned DescW = SeqW + SeqW + 16 + 16;
   localparam int unsigned Depth = Sessions * PerSession;
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
 
@@ -51,26 +51,35 @@ module mz_rtx_desc
   seq_t una[Sessions];
 
   logic [Sessions-1:0] can_pop;
+  logic [Sessions-1:0] can_pop_q;
+  seq_t head_end[Sessions];
   logic pop_any;
   logic [SidIdxW-1:0] pop_sid;
   logic refill_valid;
   logic [SidIdxW-1:0] refill_sid;
   logic [DescW-1:0] ram_rdata;
 
-  // A head is done when its end does not pass the acknowledged point
+  // A head is done when its end does not pass the acknowledged point. The
+  // test is registered, so a head loaded in one cycle can pop two cycles later.
   for (genvar s = 0; s < Sessions; s++) begin : g_can_pop
-    seq_t head_end;
     seq_t gap;
-    assign head_end = head_seq[s] + SeqW'(head_len[s]);
-    assign gap = una[s] - head_end;
-    assign can_pop[s] = head_valid[s] && !gap[SeqW-1] && !(refill_valid && refill_sid == SidIdxW'(s));
+    assign gap = una[s] - head_end[s];
+    assign can_pop[s] = head_valid[s] && !gap[SeqW-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      can_pop_q <= '0;
+    end else begin
+      can_pop_q <= can_pop;
+    end
   end
 
   always_comb begin
     pop_any = 1'b0;
     pop_sid = '0;
     for (int s = Sessions - 1; s >= 0; s--) begin
-      if (can_pop[s]) begin
+      if (can_pop_q[s] && head_valid[s]) begin
         pop_any = 1'b1;
         pop_sid = SidIdxW'(s);
       end
@@ -84,7 +93,7 @@ module mz_rtx_desc
       .clk(clk),
       .we(push_valid),
       .waddr(AddrW'({push_sid[SidIdxW-1:0], tail_idx[push_sid[SidIdxW-1:0]]})),
-      .wdata({push_seq, push_len, push_sum}),
+      .wdata({push_seq + SeqW'(push_len), push_seq, push_len, push_sum}),
       .re(pop_any && count[pop_sid] > CountW'(1)),
       .raddr(AddrW'({pop_sid, head_idx[pop_sid] + 1'b1})),
       .rdata(ram_rdata)
@@ -143,8 +152,9 @@ module mz_rtx_desc
         head_seq[s] <= push_seq;
         head_len[s] <= push_len;
         head_sum[s] <= push_sum;
+        head_end[s] <= push_seq + SeqW'(push_len);
       end else if (refill_valid && refill_sid == SidIdxW'(s)) begin
-        {head_seq[s], head_len[s], head_sum[s]} <= ram_rdata;
+        {head_end[s], head_seq[s], head_len[s], head_sum[s]} <= ram_rdata;
       end
     end
   end

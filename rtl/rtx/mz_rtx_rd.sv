@@ -5,8 +5,9 @@ module mz_rtx_rd
 #(
     parameter int unsigned Sessions = CfgSessions,
     parameter int unsigned Slots = 2,
-    // Lines per slot cover a 9,000-byte segment at any offset
-    parameter int unsigned SlotLines = 576,
+    // Lines per slot cover a 1,460-byte segment at any offset; a power of
+    // two keeps the slot address a concatenation
+    parameter int unsigned SlotLines = 128,
     parameter int unsigned MaxOutstanding = 16,
     // A first burst this long is started on at once
     parameter int unsigned MinFirstBurst = 21
@@ -50,10 +51,11 @@ module mz_rtx_rd
 );
   localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned LineIdxW = $clog2(SlotLines + 1);
+  localparam int unsigned LineAddrW = $clog2(SlotLines);
   localparam int unsigned RamDepth = Slots * SlotLines;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned OutW = $clog2(MaxOutstanding + 1);
-  localparam int unsigned TrackW = SlotW + LineIdxW;
+  localparam int unsigned TrackW = SlotW + LineAddrW;
   localparam int unsigned LineBytes = DdrDataW / 8;
   localparam int unsigned PageLines = 256;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -116,10 +118,9 @@ module mz_rtx_rd
   // Lines of the segment, of its first page, and where its last burst starts
   assign req_total = LineIdxW'((20'(req_seq[3:0]) + 20'(req_len) + 20'd15) >> 4);
   assign req_page_lines = 9'(PageLines) - 9'(req_seq[11:4]);
-  assign req_first = ({{(LineIdxW - 9) {1'b0}}, req_page_lines} < req_total) ?
-      LineIdxW'(req_page_lines) : req_total;
-  assign req_last_start = (req_first == req_total) ? '0 :
-      LineIdxW'(req_page_lines) + LineIdxW'(((req_total - LineIdxW'(req_page_lines) - 1'b1) >> 8) << 8);
+  assign req_first = (10'(req_page_lines) < 10'(req_total)) ? LineIdxW'(req_page_lines) : req_total;
+  // A segment of at most 1,460 bytes crosses at most one 4 KiB boundary
+  assign req_last_start = (req_first == req_total) ? '0 : LineIdxW'(req_page_lines);
   assign req_ready_at = (req_first >= LineIdxW'(MinFirstBurst) || req_first == req_total) ?
       LineIdxW'(1) : req_last_start + 1'b1;
 
@@ -158,7 +159,7 @@ module mz_rtx_rd
   logic [DdrAddrW-1:0] cur_base;
   logic [DdrAddrW-1:0] cur_mask;
   logic [15:0] cur_left;
-  logic [LineIdxW-1:0] cur_line;
+  logic [LineAddrW-1:0] cur_line;
   seq_t cur_end;
   seq_t wt_gap;
   logic [12:0] to_page;
@@ -170,7 +171,7 @@ module mz_rtx_rd
   logic track_full;
   logic track_empty;
   logic [TrackW-1:0] track_rdata;
-  logic [LineIdxW-1:0] r_line;
+  logic [LineAddrW-1:0] r_line;
 
   assign wt_gap = wt_seq[cur_sid] - cur_end;
   assign to_page = 13'd4096 - {1'b0, cur_off[11:0]};
@@ -229,7 +230,7 @@ module mz_rtx_rd
     end else if (ar_fire) begin
       cur_off  <= (cur_off + DdrAddrW'(take_bytes)) & cur_mask;
       cur_left <= cur_left - take_bytes;
-      cur_line <= cur_line + LineIdxW'(burst_lines);
+      cur_line <= cur_line + LineAddrW'(burst_lines);
     end
   end
 
@@ -265,8 +266,8 @@ module mz_rtx_rd
   // ---------------------------------------------------------------------------
 
   logic [SlotW-1:0] r_slot;
-  logic [LineIdxW-1:0] r_base;
-  logic [LineIdxW-1:0] r_beat;
+  logic [LineAddrW-1:0] r_base;
+  logic [LineAddrW-1:0] r_beat;
 
   assign rready = !track_empty;
   assign r_fire = rvalid && rready;
@@ -285,17 +286,36 @@ module mz_rtx_rd
   logic [RamAddrW-1:0] ram_raddr;
   logic ram_re;
   logic [DdrDataW-1:0] ram_rdata;
+  logic wr_valid;
+  logic [SlotW-1:0] wr_slot;
+  logic [DdrDataW-1:0] wr_data;
 
-  assign ram_waddr = RamAddrW'(r_slot) * RamAddrW'(SlotLines) + RamAddrW'(r_line);
+  // Register read data on its way into the slot RAM; a line counts as
+  // received once it is written
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wr_valid <= 1'b0;
+    end else begin
+      wr_valid <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_fire) begin
+      wr_slot   <= r_slot;
+      ram_waddr <= RamAddrW'({r_slot, r_line});
+      wr_data   <= rdata;
+    end
+  end
 
   mz_ram_1r1w #(
       .Depth(RamDepth),
       .Width(DdrDataW)
   ) u_slots (
       .clk(clk),
-      .we(r_fire),
+      .we(wr_valid),
       .waddr(ram_waddr),
-      .wdata(rdata),
+      .wdata(wr_data),
       .re(ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata)
@@ -342,7 +362,7 @@ module mz_rtx_rd
   assign held_after_drop = held - 2'(drop_line);
   assign ram_re = out_active && (3'(held_after_drop) + 3'(fetch_pending)) < 3'd3 &&
       fetch_line < lines_total[out_slot] && fetch_line < lines_rcvd[out_slot];
-  assign ram_raddr = RamAddrW'(out_slot) * RamAddrW'(SlotLines) + RamAddrW'(fetch_line);
+  assign ram_raddr = RamAddrW'({out_slot, fetch_line[LineAddrW-1:0]});
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -470,8 +490,10 @@ module mz_rtx_rd
           wait_full[i] <= 1'b0;
           lines_rcvd[i] <= '0;
         end else begin
-          if (r_fire && r_slot == SlotW'(i)) begin
+          if (wr_valid && wr_slot == SlotW'(i)) begin
             lines_rcvd[i] <= lines_rcvd[i] + 1'b1;
+          end
+          if (r_fire && r_slot == SlotW'(i)) begin
             if (rresp != 2'b00 && !failed[i]) begin
               failed[i] <= 1'b1;
               err_valid <= 1'b1;
