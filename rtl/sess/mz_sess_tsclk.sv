@@ -1,10 +1,10 @@
 // TCP timestamp clock from the PTP time
 
 // The clock is the PTP time in nanoseconds shifted right by TS_SHIFT. It
-// follows ptp_time by small increments. A step of the PTP time, a shift change
-// or reset starts a resynchronisation that computes seconds * 10^9 +
-// nanoseconds by shift and add in about 70 cycles; the clock holds its value
-// meanwhile.
+// follows ptp_time by small increments, two cycles behind it. A step of the
+// PTP time, a shift change or reset starts a resynchronisation that computes
+// seconds * 10^9 + nanoseconds by shift and add in about 70 cycles; the clock
+// holds its value meanwhile.
 module mz_sess_tsclk
   import mz_pkg::*;
 (
@@ -30,7 +30,9 @@ module mz_sess_tsclk
 
   ts_state_e state;
   logic [5:0] shift;
+  logic [5:0] shift_in;
   logic [5:0] shift_q;
+  ptp_t ptp_q;
   logic [47:0] sec_prev;
   logic [31:0] ns_prev;
   logic [MaxShift-1:0] rem;
@@ -40,41 +42,48 @@ module mz_sess_tsclk
   logic [31:0] sample_ns;
   logic [TotalW-1:0] acc;
   logic [TotalW-1:0] addend;
+  logic [TotalW-1:0] sec_shifted;
   logic carry;
   logic [4:0] step;
+  logic loaded;
+  logic fresh;
 
   logic [31:0] delta;
   logic step_ok;
+  logic [31:0] delta_q;
+  logic step_ok_q;
   logic [MaxShift:0] rem_sum;
 
-  // Clamp the shift to the supported range
-  always_comb begin
-    if (ts_shift > 32'(MaxShift)) begin
-      shift = 6'(MaxShift);
-    end else if (ts_shift < 32'(MinShift)) begin
-      shift = 6'(MinShift);
-    end else begin
-      shift = ts_shift[5:0];
-    end
+  // Register the inputs on entry
+  always_ff @(posedge clk) begin
+    ptp_q <= ptp_time;
+    shift_in <= (ts_shift > 32'(MaxShift)) ? 6'(MaxShift) :
+        (ts_shift < 32'(MinShift)) ? 6'(MinShift) : ts_shift[5:0];
   end
 
-  assign unit = MaxShift'(1) << shift_q;
+  assign shift = shift_in;
+  assign unit  = MaxShift'(1) << shift_q;
 
   // Nanoseconds since the last cycle, within the same or the next second
   always_comb begin
     delta   = '0;
     step_ok = 1'b0;
-    if (ptp_time[79:32] == sec_prev && ptp_time[31:0] >= ns_prev) begin
-      delta   = ptp_time[31:0] - ns_prev;
+    if (ptp_q[79:32] == sec_prev && ptp_q[31:0] >= ns_prev) begin
+      delta   = ptp_q[31:0] - ns_prev;
       step_ok = (delta <= StepLimit);
-    end else if (ptp_time[79:32] == sec_prev + 1'b1 && ptp_time[31:0] < ns_prev) begin
-      delta   = ptp_time[31:0] + 32'(NsPerSecond) - ns_prev;
+    end else if (ptp_q[79:32] == sec_prev + 1'b1 && ptp_q[31:0] < ns_prev) begin
+      delta   = ptp_q[31:0] + 32'(NsPerSecond) - ns_prev;
       step_ok = (delta <= StepLimit);
     end
   end
 
-  assign rem_sum = {1'b0, rem} + (MaxShift + 1)'(delta);
-  assign addend  = NsPerSecond[step] ? (TotalW'(sample_sec) << step) : '0;
+  always_ff @(posedge clk) begin
+    delta_q   <= delta;
+    step_ok_q <= step_ok;
+  end
+
+  assign rem_sum = {1'b0, rem} + (MaxShift + 1)'(delta_q);
+  assign addend  = NsPerSecond[step] ? sec_shifted : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -83,17 +92,22 @@ module mz_sess_tsclk
       shift_q <= 6'(MinShift);
       step <= '0;
       carry <= 1'b0;
+      loaded <= 1'b0;
+      fresh <= 1'b0;
     end else begin
-      sec_prev <= ptp_time[79:32];
-      ns_prev  <= ptp_time[31:0];
+      fresh <= 1'b0;
+      sec_prev <= ptp_q[79:32];
+      ns_prev <= ptp_q[31:0];
       case (state)
         // Take a sample and start the sum
         TS_RESYNC_START: begin
           shift_q <= shift;
-          sample_sec <= ptp_time[79:32];
-          sample_ns <= ptp_time[31:0];
-          acc <= TotalW'(ptp_time[31:0]);
+          sample_sec <= ptp_q[79:32];
+          sample_ns <= ptp_q[31:0];
+          sec_shifted <= TotalW'(ptp_q[79:32]);
+          acc <= TotalW'(ptp_q[31:0]);
           step <= '0;
+          loaded <= 1'b0;
           state <= TS_RESYNC_LOW;
         end
         // Add one shifted copy of the seconds per bit of 10^9, in two halves
@@ -103,6 +117,7 @@ module mz_sess_tsclk
         end
         TS_RESYNC_HIGH: begin
           acc[TotalW-1:HalfW] <= acc[TotalW-1:HalfW] + addend[TotalW-1:HalfW] + HalfW'(carry);
+          sec_shifted <= sec_shifted << 1;
           if (step == 5'd29) begin
             state <= TS_TRACK;
           end else begin
@@ -111,14 +126,18 @@ module mz_sess_tsclk
           end
         end
         default: begin
-          if (step == 5'd29) begin
-            // First cycle after the sum: load the clock and remainder
-            step <= '0;
+          if (!loaded) begin
+            // First cycle after the sum: load the clock and remainder, and
+            // count the time since the sample from there
+            loaded <= 1'b1;
+            fresh <= 1'b1;
             ts_clock <= 32'(acc >> shift_q);
             rem <= acc[MaxShift-1:0] & (unit - 1'b1);
             sec_prev <= sample_sec;
             ns_prev <= sample_ns;
-          end else if (!step_ok || shift != shift_q) begin
+          end else if (fresh) begin
+            // The step registered in this cycle is from before the load
+          end else if (!step_ok_q || shift != shift_q) begin
             state <= TS_RESYNC_START;
           end else if (rem_sum >= {1'b0, unit}) begin
             ts_clock <= ts_clock + 1'b1;
