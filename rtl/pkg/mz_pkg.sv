@@ -67,6 +67,8 @@ package mz_pkg;
   localparam int unsigned MaxFirePayload = MaxTmplBytes + TlsOverhead;
   localparam int unsigned KsBlocksPerRecord = 18;
   localparam int unsigned HbufReadLatency = 2;
+  localparam int unsigned MaxMss = 1460;
+  localparam int unsigned MaxRawFrame = 1518;
   localparam int unsigned RamBitsInFlops = 4096;
 
   // Widths of the external buses

@@ -21,6 +21,9 @@ module mz_sess_ctl
     output logic [CmdMaxWords-1:0][AxiDataW-1:0] inst_words,
     mz_install_if.src install,
 
+    // Keys of a TLS install, complete once the cipher reports them ready
+    mz_aes_key_if.src key,
+
     // Sends to the host-send queues
     output logic send_push,
     output logic send_raw,
@@ -73,6 +76,8 @@ module mz_sess_ctl
     CMD_EVAL,
     CMD_WRITE,
     CMD_BCAST,
+    CMD_KEY,
+    CMD_KEY_WAIT,
     CMD_DONE
   } cmd_state_e;
 
@@ -90,6 +95,8 @@ module mz_sess_ctl
   logic [CmdMaxWords-1:0][AxiDataW-1:0] words;
   cmd_head_t head;
   cmd_install_w0_t w0;
+  cmd_install_w3_t w3;
+  cmd_install_w6_t w6;
   cmd_install_w7_t w7;
   cmd_send_t send_word;
   cmd_handback_t hb_word;
@@ -122,6 +129,8 @@ module mz_sess_ctl
 
   assign head = cmd_head_t'(words[0]);
   assign w0 = cmd_install_w0_t'(words[0]);
+  assign w3 = cmd_install_w3_t'(words[3]);
+  assign w6 = cmd_install_w6_t'(words[6]);
   assign w7 = cmd_install_w7_t'(words[7]);
   assign send_word = cmd_send_t'(words[0]);
   assign hb_word = cmd_handback_t'(words[0]);
@@ -138,7 +147,7 @@ module mz_sess_ctl
     case (head.opcode)
       OP_SESS_INSTALL: begin
         if (32'(w0.sid) >= CfgSessions || w0.mode == mode_e'(2'd3) || w0.mss == '0 ||
-            w0.mss > 16'd9000 || w0.peer_wscale > 4'd14 || w7.ring_log2 < 8'd12 ||
+            w0.mss > 16'(MaxMss) || w0.peer_wscale > 4'd14 || w7.ring_log2 < 8'd12 ||
             w7.ring_log2 > 8'd30 || (w7.ring_base & ring_mask) != '0) begin
           status = ST_BAD_FIELD;
         end else if (state[w0.sid] != SESS_FREE) begin
@@ -179,7 +188,7 @@ module mz_sess_ctl
         end
       end
       OP_RAW_SEND: begin
-        if (send_word.len < 16'd14 || send_word.len > 16'd9018 ||
+        if (send_word.len < 16'd14 || send_word.len > 16'(MaxRawFrame) ||
             send_end > (HbufAddrW + 1)'(CfgHostBufBytes)) begin
           status = ST_BAD_LENGTH;
         end else if (!raw_room) begin
@@ -235,7 +244,17 @@ module mz_sess_ctl
         end
         CMD_BCAST: begin
           cmd_done.detail <= 64'(gen[w0.sid]);
-          cmd_state <= CMD_DONE;
+          cmd_state <= (w0.mode == MODE_TCP) ? CMD_DONE : CMD_KEY;
+        end
+        CMD_KEY: begin
+          if (key.ready) begin
+            cmd_state <= CMD_KEY_WAIT;
+          end
+        end
+        CMD_KEY_WAIT: begin
+          if (key.done && (key.done_sid == w0.sid)) begin
+            cmd_state <= CMD_DONE;
+          end
         end
         default: begin
           if (!cmd_done_valid || cmd_done_ready) begin
@@ -262,6 +281,15 @@ module mz_sess_ctl
   assign send_offset = send_word.hbuf_offset;
   assign send_len = send_word.len;
   assign send_order = order_next;
+
+  // Session keys, IV and first record for the cipher
+  assign key.valid = (cmd_state == CMD_KEY);
+  assign key.sid = w0.sid;
+  assign key.gen = gen[w0.sid];
+  assign key.mode = w0.mode;
+  assign key.key = {words[5], words[4]};
+  assign key.iv = w6.iv;
+  assign key.rec = w3.rec_seq;
 
   // Count timer ticks for the drain limit
   always_ff @(posedge clk) begin

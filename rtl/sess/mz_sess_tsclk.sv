@@ -36,7 +36,7 @@ module mz_sess_tsclk
   logic [47:0] sec_prev;
   logic [31:0] ns_prev;
   logic [MaxShift-1:0] rem;
-  logic [MaxShift-1:0] unit;
+  logic [MaxShift:0] unit;
 
   logic [47:0] sample_sec;
   logic [31:0] sample_ns;
@@ -62,7 +62,7 @@ module mz_sess_tsclk
   end
 
   assign shift = shift_in;
-  assign unit  = MaxShift'(1) << shift_q;
+  assign unit  = (MaxShift + 1)'(1) << shift_q;
 
   // Nanoseconds since the last cycle, within the same or the next second
   always_comb begin
@@ -132,16 +132,16 @@ module mz_sess_tsclk
             loaded <= 1'b1;
             fresh <= 1'b1;
             ts_clock <= 32'(acc >> shift_q);
-            rem <= acc[MaxShift-1:0] & (unit - 1'b1);
+            rem <= acc[MaxShift-1:0] & MaxShift'(unit - 1'b1);
             sec_prev <= sample_sec;
             ns_prev <= sample_ns;
           end else if (fresh) begin
             // The step registered in this cycle is from before the load
           end else if (!step_ok_q || shift != shift_q) begin
             state <= TS_RESYNC_START;
-          end else if (rem_sum >= {1'b0, unit}) begin
+          end else if (rem_sum >= unit) begin
             ts_clock <= ts_clock + 1'b1;
-            rem <= MaxShift'(rem_sum - {1'b0, unit});
+            rem <= MaxShift'(rem_sum - unit);
           end else begin
             rem <= MaxShift'(rem_sum);
           end
