@@ -176,6 +176,7 @@ class mz_ref_model;
   localparam int Sessions = mz_pkg::CfgSessions;
   localparam int Templates = mz_pkg::CfgTemplates;
   localparam int Triggers = mz_pkg::CfgTriggers;
+  localparam int HostQueue = 4;
 
   mz_tb_env env;
   mz_model_session sessions[Sessions];
@@ -210,6 +211,10 @@ class mz_ref_model;
   int fire_queue_room[Sessions];
   // The test predicts the handback of this session itself
   bit manual_handback[Sessions];
+  // The test has filled the event FIFO, so in-order payload of the session is dropped
+  bit rx_no_room[Sessions];
+  // HOST_SEND tags of each session that have not completed
+  int host_pending[Sessions][$];
   int predicted_fires;
   int predicted_refusals;
   bit verbose;
@@ -241,6 +246,8 @@ class mz_ref_model;
       fire_stale[i] = 1'b0;
       fire_queue_room[i] = -1;
       manual_handback[i] = 1'b0;
+      rx_no_room[i] = 1'b0;
+      host_pending[i].delete();
     end
     foreach (rcv_nxt_history[i]) begin
       rcv_nxt_history[i]   = new();
@@ -308,7 +315,7 @@ class mz_ref_model;
       12'h014: kill_mask[63:32] = data;
       12'h018: tod_offset = int'(data);
       12'h020: timer_tick = int'(data);
-      12'h050: ts_shift = longint'(data[5:0]);
+      12'h050: ts_shift = (data < 12) ? 12 : (data > 40) ? 40 : longint'(data);
       default: ;
     endcase
   endfunction
@@ -479,7 +486,7 @@ class mz_ref_model;
       expect_done(words[0], 8'h02, '0, '0, "SESS_INSTALL");
       return;
     end
-    if (sid >= Sessions || mode == 3 || mss == 0 || mss > 9000 || peer_wscale > 14 ||
+    if (sid >= Sessions || mode == 3 || mss == 0 || mss > 1460 || peer_wscale > 14 ||
         ring_log2 < 12 || ring_log2 > 30 || (ring_base & ((40'd1 << ring_log2) - 1)) != 0) begin
       expect_done(words[0], 8'h03, '0, '0, "SESS_INSTALL");
       return;
@@ -538,6 +545,8 @@ class mz_ref_model;
     wire_ip_id[sid] = words[7][79:64];
     session.cwnd = 10 * longint'(mss);
     session.segment_ends.delete();
+    host_pending[sid].delete();
+    rx_no_room[sid] = 1'b0;
     foreach (session.counters[i]) session.counters[i] = 0;
     note($sformatf("install session %0d generation %0d", sid, next_generation));
     expect_done(words[0], 8'h00, 64'(next_generation), 64'hf, "SESS_INSTALL");
@@ -916,7 +925,7 @@ class mz_ref_model;
     int offset = int'(words[0][79:64]);
     int len = int'(words[0][95:80]);
     mz_expect_frame frame;
-    if (len < 14 || len > 9018 || offset + len > mz_pkg::CfgHostBufBytes) begin
+    if (len < 14 || len > 1518 || offset + len > mz_pkg::CfgHostBufBytes) begin
       expect_done(words[0], 8'h02, '0, '0, "RAW_SEND");
       return;
     end
@@ -952,6 +961,11 @@ class mz_ref_model;
       expect_done(words[0], 8'h02, '0, '0, "HOST_SEND");
       return;
     end
+    if (host_pending[sid].size() >= HostQueue) begin
+      expect_done(words[0], 8'h07, '0, '0, "HOST_SEND");
+      return;
+    end
+    host_pending[sid].push_back(int'(words[0][31:16]));
     message = buffer_read(offset, len);
     if (session.mode != mz_pkg::MODE_TCP) begin
       message = mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, message);
@@ -1343,8 +1357,10 @@ class mz_ref_model;
     end
     session = sessions[sid];
 
+    // RST inside the receive window hands the session back
     if ((segment.flags & TcpFlagRst) != 0) begin
-      if (segment.seq == session.rcv_nxt) begin
+      longint unsigned offset = longint'(segment.seq - session.rcv_nxt);
+      if (offset < (longint'(session.rcv_wnd) << session.own_wscale)) begin
         if (manual_handback[sid]) session.installed = 1'b0;
         else expect_handback(sid, 1, 0);
       end
@@ -1363,6 +1379,12 @@ class mz_ref_model;
     if (segment.seq == session.rcv_nxt && segment.ts_present) begin
       session.ts_recent = segment.ts_val;
       ts_recent_history[sid].set(segment.ts_val);
+    end
+    // Payload without event room is dropped unacknowledged, and a FIN with it
+    if (segment.payload.size() > 0 && segment.seq == session.rcv_nxt && rx_no_room[sid]) begin
+      note($sformatf("RX of %0d bytes on session %0d dropped for room", segment.payload.size(), sid
+           ));
+      return;
     end
     if (segment.payload.size() > 0 && segment.seq == session.rcv_nxt) begin
       mz_expect_event item = new();
@@ -1387,6 +1409,32 @@ class mz_ref_model;
     end
     if ((segment.flags & TcpFlagFin) != 0 && segment.seq + segment.payload.size() == session.rcv_nxt)
       expect_handback(sid, 2, 0);
+  endfunction
+
+  // A completion arrived; its send no longer holds a queue place
+  function void done_reported(logic [15:0] tag);
+    foreach (host_pending[i]) begin
+      int index = 0;
+      while (index < host_pending[i].size()) begin
+        if (host_pending[i][index] == int'(tag)) host_pending[i].delete(index);
+        else index++;
+      end
+    end
+  endfunction
+
+  // The engine dropped an in-order payload for lack of event room: take back its RX event
+  function void rx_retract(int sid, logic [31:0] seq);
+    int index = 0;
+    while (index < events.size()) begin
+      if (events[index].etype == mz_pkg::EVT_RX && events[index].key == sid &&
+          events[index].beats[0][79:48] == seq) begin
+        events.delete(index);
+        break;
+      end
+      index++;
+    end
+    sessions[sid].rcv_nxt = seq;
+    rcv_nxt_history[sid].set(seq);
   endfunction
 
   // Forget the completion of a command whose outcome a test checks itself

@@ -71,6 +71,7 @@ def main():
         return 2
     try:
         sessions, _ = mz_capture.read_keylog(args.keylog)
+        sessions = {sid: session for sid, session in sessions.items() if session.suite != mz_capture.PLAIN}
         frames = mz_capture.read_pcap(args.pcap)
     except (OSError, mz_capture.CheckError) as error:
         print(f"check_tls: {error}")

@@ -7,7 +7,8 @@ of the capture (client and server hello and both Finished messages, under the
 handshake secrets of the key log), so that tshark knows the suite and switches
 to the traffic secrets. Every application record of the engine must then
 decrypt, and tshark may flag as retransmitted only the segments the test
-dropped on purpose.
+dropped on purpose. A plain TCP session (suite TCP in the key log) gets no
+handshake and only the retransmission check.
 """
 
 import argparse
@@ -133,6 +134,8 @@ def main():
         start = frames[0][0] if frames else 0.0
         merged = []
         for sid in sorted(sessions):
+            if sessions[sid].suite == mz_capture.PLAIN:
+                continue
             for index, data in enumerate(prologue(sessions[sid])):
                 merged.append((max(start - 0.001 + 0.0000001 * (sid * 4 + index), 0.0), data))
         merged.sort(key=lambda item: item[0])
@@ -144,7 +147,7 @@ def main():
     work = tempfile.mkdtemp(prefix="mz_tshark_")
     path = args.keep or os.path.join(work, "merged.pcap")
     write_pcap(path, merged)
-    ports = sorted({session.dst[1] for session in sessions.values()})
+    ports = sorted({session.dst[1] for session in sessions.values() if session.suite != mz_capture.PLAIN})
     command = [tshark, "-n", "-r", path, "-o", f"tls.keylog_file:{os.path.abspath(args.keylog)}",
                "-o", "tcp.analyze_sequence_numbers:TRUE", "-o", "tcp.relative_sequence_numbers:FALSE"]
     for port in ports:
@@ -165,6 +168,7 @@ def main():
     flagged = {}
     decrypted = {}
     opaque = {}
+    data_frames = {}
     by_tuple = {(session.src, session.dst): session for session in sessions.values()}
     for line in result.stdout.splitlines():
         fields = line.split("|")
@@ -179,6 +183,8 @@ def main():
             continue
         if retrans or fast:
             flagged.setdefault(session.sid, []).append(int(seq))
+        if length and int(length) > 0:
+            data_frames[session.sid] = data_frames.get(session.sid, 0) + 1
         if outer:
             records = outer.split(",")
             opaque[session.sid] = opaque.get(session.sid, 0) + len(records)
@@ -186,12 +192,18 @@ def main():
             decrypted[session.sid] = decrypted.get(session.sid, 0) + sum(1 for value in inner_types if value == "23")
 
     for sid, session in sorted(sessions.items()):
-        seen = opaque.get(sid, 0)
-        clear = decrypted.get(sid, 0)
-        print(f"check_tshark: session {sid}: {seen} application records, {clear} decrypted, "
-              f"{len(flagged.get(sid, []))} retransmissions flagged, {len(session.induced)} induced", flush=True)
-        if clear != seen:
-            failures.append(f"session {sid}: {seen - clear} records did not decrypt")
+        if session.suite == mz_capture.PLAIN:
+            print(f"check_tshark: session {sid} (plain TCP): {data_frames.get(sid, 0)} data segments, "
+                  f"{len(flagged.get(sid, []))} retransmissions flagged, {len(session.induced)} induced", flush=True)
+            if data_frames.get(sid, 0) == 0:
+                failures.append(f"session {sid}: no data segment in the capture")
+        else:
+            seen = opaque.get(sid, 0)
+            clear = decrypted.get(sid, 0)
+            print(f"check_tshark: session {sid}: {seen} application records, {clear} decrypted, "
+                  f"{len(flagged.get(sid, []))} retransmissions flagged, {len(session.induced)} induced", flush=True)
+            if clear != seen:
+                failures.append(f"session {sid}: {seen - clear} records did not decrypt")
         for seq in flagged.get(sid, []):
             if seq not in session.induced:
                 failures.append(f"session {sid}: retransmission of seq {seq} was not induced by the test")
@@ -201,13 +213,14 @@ def main():
     total = sum(opaque.values())
     for line in failures:
         print(f"check_tshark: {line}")
-    if total == 0:
+    tls_sessions = [session for session in sessions.values() if session.suite != mz_capture.PLAIN]
+    if tls_sessions and total == 0:
         print("check_tshark: FAIL, no application record in the capture")
         return 1
     if failures:
         print("check_tshark: FAIL")
         return 1
-    print(f"check_tshark: PASS, {total} records decrypted")
+    print(f"check_tshark: PASS, {total} records decrypted, {sum(data_frames.values())} segments of plain sessions read")
     return 0
 
 

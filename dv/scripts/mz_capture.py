@@ -10,6 +10,9 @@ SUITES = {
     "TLS_AES_256_GCM_SHA384": (0x1302, 32, "sha384", 48),
 }
 
+# Suite name of a plain TCP session, which has no records and no secrets
+PLAIN = "TCP"
+
 SESSION_RE = re.compile(
     r"^#\s*SESSION\s+sid=(\d+)\s+random=([0-9a-fA-F]{64})\s+suite=(\S+)\s+"
     r"src=([\d.]+):(\d+)\s+dst=([\d.]+):(\d+)\s+rec=(\d+)\s+snd_nxt=(\d+)\s+rcv_nxt=(\d+)\s*$")
@@ -48,7 +51,7 @@ def read_keylog(path):
             match = SESSION_RE.match(line)
             if match:
                 sid, random, suite, sip, sport, dip, dport, rec, snd, rcv = match.groups()
-                if suite not in SUITES:
+                if suite not in SUITES and suite != PLAIN:
                     raise CheckError(f"{path}:{number}: unknown suite {suite}")
                 session = TlsSession(int(sid), random.lower(), suite, (sip, int(sport)),
                                      (dip, int(dport)), int(rec), int(snd), int(rcv))

@@ -297,12 +297,19 @@ class mz_scoreboard;
     acks_seen++;
     if (!segment.ip_sum_ok || !segment.tcp_sum_ok)
       fail($sformatf("control frame %0d has a bad checksum: %s", frame.index, segment.describe()));
-    if (segment.seq != session.snd_nxt && segment.seq != session.snd_una - 32'd1)
+    // A message not yet started holds no sequence numbers on the wire, so a pure ACK may
+    // carry any sequence number from a probe's snd_una - 1 up to the model's snd_nxt
+    if ($signed(
+            segment.seq - (session.snd_una - 32'd1)
+        ) < 0 || $signed(
+            session.snd_nxt - segment.seq
+        ) < 0)
       fail($sformatf(
-           "control frame %0d of session %0d has seq 0x%08x, snd_nxt 0x%08x",
+           "control frame %0d of session %0d has seq 0x%08x, snd_una 0x%08x, snd_nxt 0x%08x",
            frame.index,
            sid,
            segment.seq,
+           session.snd_una,
            session.snd_nxt
            ));
     if (!loose_rx.exists(sid) && $signed(session.rcv_nxt - segment.ack) < 0)
@@ -362,10 +369,21 @@ class mz_scoreboard;
            item.describe(),
            shown.describe()
            ));
-    end else if (item.etype == mz_pkg::EVT_RX && item.payload != model.events[index].payload) begin
-      fail($sformatf("RX payload differs for %s", model.events[index].context_text));
+    end else if ((item.etype == mz_pkg::EVT_RX || item.etype == mz_pkg::EVT_RX_RAW) &&
+                 item.payload != model.events[index].payload) begin
+      fail($sformatf(
+           "RX payload differs for %s\nseen:\n%s\nexpected:\n%s",
+           model.events[index].context_text,
+           mz_hex(
+               item.payload
+           ),
+           mz_hex(
+               model.events[index].payload
+           )
+           ));
     end
     if (model.events[index].report_trg >= 0) model.fire_reported(model.events[index].report_trg);
+    if (item.etype == mz_pkg::EVT_DONE) model.done_reported(item.beats[0][31:16]);
     model.events.delete(index);
     events_matched++;
     if (verbose) $display("[%0d] scoreboard: event %s matches", mz_now(), item.describe());

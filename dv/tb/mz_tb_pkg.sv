@@ -46,6 +46,17 @@ package mz_tb_pkg;
   `include "tests/mz_test_dec6_resend.svh"
   `include "tests/mz_test_model_selfcheck.svh"
   `include "tests/mz_test_rx_path.svh"
+  `include "tests/mz_tcp_test.svh"
+  `include "tests/mz_test_rx_delivery.svh"
+  `include "tests/mz_test_host_send.svh"
+  `include "tests/mz_test_fast_retransmit.svh"
+  `include "tests/mz_test_rto_backoff.svh"
+  `include "tests/mz_test_ring_wrap_race.svh"
+  `include "tests/mz_test_zero_window.svh"
+  `include "tests/mz_test_keepalive.svh"
+  `include "tests/mz_test_rst_fin.svh"
+  `include "tests/mz_test_dr9_multiburst.svh"
+  `include "tests/mz_test_host_send_line_rate.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -148,6 +159,46 @@ package mz_tb_pkg;
       end
       "rx_path": begin
         mz_test_rx_path test = new(env);
+        return test;
+      end
+      "rx_delivery": begin
+        mz_test_rx_delivery test = new(env);
+        return test;
+      end
+      "host_send": begin
+        mz_test_host_send test = new(env);
+        return test;
+      end
+      "fast_retransmit": begin
+        mz_test_fast_retransmit test = new(env);
+        return test;
+      end
+      "rto_backoff": begin
+        mz_test_rto_backoff test = new(env);
+        return test;
+      end
+      "ring_wrap_race": begin
+        mz_test_ring_wrap_race test = new(env);
+        return test;
+      end
+      "zero_window": begin
+        mz_test_zero_window test = new(env);
+        return test;
+      end
+      "keepalive": begin
+        mz_test_keepalive test = new(env);
+        return test;
+      end
+      "rst_fin": begin
+        mz_test_rst_fin test = new(env);
+        return test;
+      end
+      "dr9_multiburst": begin
+        mz_test_dr9_multiburst test = new(env);
+        return test;
+      end
+      "host_send_line_rate": begin
+        mz_test_host_send_line_rate test = new(env);
         return test;
       end
       "model_selfcheck": begin

@@ -28,14 +28,27 @@ The reference model and the top-level tests are written from the interface guide
 
 ## Receive path
 
-13. RST window. With `own_wscale` reported but not applied, is the receive window for an RST `rcv_wnd` bytes or `rcv_wnd << own_wscale` bytes? The tests send RST exactly at `rcv_nxt`.
-14. ACK field of an RST. The model hands the session back without applying the acknowledgment number of the RST segment. The tests send RST only when everything is acknowledged or the value does not matter.
+13. ACK field of an RST. The model hands the session back without applying the acknowledgment number of the RST segment. The tests send RST only when everything is acknowledged or the value does not matter.
+14. Immediate duplicate ACK. "Sent at once" gives no cycle bound. The test `rx_delivery` allows 200 cycles from the last beat of the out-of-order segment and prints the figure.
+15. Event room for received data. The size of the fire reserve of the event FIFO is not stated, so a test cannot tell which payload is the first one dropped. The test `rx_delivery` stops the event reader, sends 1,400-byte segments one at a time and learns from `RX_NO_ROOM` which one was dropped.
+16. `RX_FRAMES`. Does "frames received" include frames dropped for a checksum error or `tuser`? The design counts them. The test accepts either count.
 
 ## Handback
 
-15. Completion of a cut message. For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT, the started message is cut. The model expects its HOST_SEND to complete with HANDED_BACK. What does the detail field carry then, the bytes sent or 0?
-16. `snd_nxt` in HANDBACK after a cut message. The model reports the sequence number after the last byte that left, that is the message start plus `partial_bytes`.
+17. Completion of a cut message. For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT, the started message is cut. The model expects its HOST_SEND to complete with HANDED_BACK. What does the detail field carry then, the bytes sent or 0?
+18. `snd_nxt` in HANDBACK after a cut message. The model reports the sequence number after the last byte that left, that is the message start plus `partial_bytes`.
 
 ## Limits
 
-17. Fire larger than `mss`. A TLS fire of a 256-byte body carries 278 bytes of TCP payload. What happens when the session's `mss` is smaller than a fire's payload? The tests keep `mss` at 300 bytes or more on sessions that fire.
+19. Fire larger than `mss`. A TLS fire of a 256-byte body carries 278 bytes of TCP payload. What happens when the session's `mss` is smaller than a fire's payload? The tests keep `mss` at 300 bytes or more on sessions that fire.
+
+## Timers
+
+20. Last retry. "The RETRY_LIMIT-th timeout in a row hands the session back" is read as: timeouts 1 to RETRY_LIMIT - 1 each resend, and the RETRY_LIMIT-th hands back without a further resend. The test `rto_backoff` checks exactly RETRY_LIMIT - 1 resends.
+21. Last keepalive probe. "The KEEPALIVE_PROBES-th unanswered probe hands the session back" is read as: KEEPALIVE_PROBES probes go on the wire, and the handback comes one `KEEPALIVE_INTVL` after the last of them, when it is known to be unanswered. The test `keepalive` checks that timing.
+22. RTO_INIT bounds. Is `RTO_INIT` itself bounded by `RTO_MIN` and `RTO_MAX`? The tests keep it between them.
+23. Persist start. Does the first persist interval start when the window closes with nothing in flight, or when data is waiting for the window? The test `zero_window` checks only that the first probe comes within `PERSIST` of the send and that later intervals double up to `RTO_MAX`.
+
+## Host sends and raw frames
+
+24. Raw frame queue. Raw frames queue up to 4. Does a fifth RAW_SEND complete with BUSY, or is it held until a place frees? The model predicts neither and the tests keep at most one raw frame queued.
