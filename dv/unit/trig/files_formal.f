@@ -1,0 +1,2 @@
++define+MZ_CFG_FORMAL
+-f dv/unit/trig/files.f

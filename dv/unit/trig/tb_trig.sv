@@ -1,0 +1,1273 @@
+// Trigger unit testbench
+
+module tb_trig;
+  import mz_pkg::*;
+
+  localparam int Triggers = CfgTriggers;
+  localparam int Sessions = CfgSessions;
+  localparam int Templates = CfgTemplates;
+  localparam int Buckets = CfgBankBuckets;
+  localparam int Ways = CfgWays;
+  localparam int CamEntries = CfgCamEntries;
+  localparam int WatchdogCycles = 4_000_000;
+
+  logic clk;
+  logic rst;
+  logic init_done;
+  int unsigned cycle;
+  int errors;
+
+  mz_stat_if stat ();
+  mz_cfg_if cfg ();
+  mz_axis_if #(
+      .DataW(TickDataW),
+      .UserW(1)
+  ) tick ();
+  mz_cmd_if cmd ();
+  mz_done_if done ();
+  mz_hit_if hit ();
+  mz_install_if install ();
+  mz_gen_if gen ();
+  mz_bind_if binding ();
+  mz_fire_rpt_if fire_rpt ();
+
+  mz_trig dut (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .stat(stat),
+      .cfg(cfg),
+      .tick(tick),
+      .cmd(cmd),
+      .done(done),
+      .hit(hit),
+      .install(install),
+      .gen(gen),
+      .binding(binding),
+      .fire_rpt(fire_rpt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the table, written from the specification
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit armed;
+    logic [31:0] instr;
+    side_e side;
+    cond_e cond;
+    longint price;
+    int tmpl;
+    int sid;
+    int gen;
+    int fires;
+    spec_e spec;
+    int unsigned stamp;
+    int outstanding;
+  } model_trigger_t;
+
+  typedef struct {
+    int trg;
+    int tmpl;
+    int sid;
+    int gen;
+    spec_e spec;
+    int ctr;
+    int len;
+    bit refuse;
+    refuse_reason_e reason;
+    bit first;
+    bit last;
+    logic [31:0] instr;
+    longint price;
+    longint qty;
+  } expected_hit_t;
+
+  typedef struct {
+    int trg;
+    int tmpl;
+  } report_t;
+
+  model_trigger_t triggers[Triggers];
+  bit tmpl_bound[Templates];
+  int tmpl_sid[Templates];
+  int tmpl_ctr[Templates];
+  int tmpl_len[Templates];
+  int sess_gen[Sessions];
+  bit sess_active[Sessions];
+  int sess_burst[Sessions];
+  int sess_tokens[Sessions];
+  int unsigned model_stamp;
+  expected_hit_t expected[$];
+  report_t reports[$];
+  int hits_seen;
+  int fires_total[Triggers];
+  int armed_fires[Triggers];
+
+  int sink_ready_percent;
+  bit sink_stall;
+  bit kill_all;
+  logic [Sessions-1:0] kill_sess;
+
+  int table_full_count;
+  int max_tick_to_hit;
+  int last_beat_cycle;
+  bit measure_latency;
+  bit latency_taken;
+
+  function automatic int bucket_of(int bank, logic [31:0] instr);
+    logic [15:0] hash;
+    hash = bank ? bucket_hash1(instr) : bucket_hash0(instr);
+    return int'(hash) % Buckets;
+  endfunction
+
+  function automatic bit condition_met(model_trigger_t trigger, longint price);
+    case (trigger.cond)
+      COND_ANY: return 1'b1;
+      COND_LE:  return price <= trigger.price;
+      COND_LT:  return price < trigger.price;
+      COND_GE:  return price >= trigger.price;
+      COND_GT:  return price > trigger.price;
+      COND_EQ:  return price == trigger.price;
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  // Serial-number order of two stamps
+  function automatic bit older(int unsigned a, int unsigned b);
+    logic [StampW-1:0] diff;
+    diff = StampW'(a - b);
+    return diff[StampW-1];
+  endfunction
+
+  function automatic int live_at(int sid, int generation);
+    int count = 0;
+    foreach (triggers[i]) begin
+      if (triggers[i].armed && triggers[i].sid == sid && triggers[i].gen == generation) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int template_use(int tmpl);
+    int count = 0;
+    foreach (triggers[i]) begin
+      if (triggers[i].tmpl == tmpl) begin
+        if (triggers[i].armed) count++;
+      end
+    end
+    foreach (reports[i]) if (reports[i].tmpl == tmpl) count++;
+    foreach (expected[i]) if (expected[i].tmpl == tmpl) count++;
+    return count;
+  endfunction
+
+  // Hits of one tick in arming order
+  function automatic void model_tick(logic [31:0] instr, side_e side, longint price, longint qty);
+    int order [$];
+    int count;
+    foreach (triggers[i]) begin
+      if (triggers[i].armed && triggers[i].fires > 0 && triggers[i].instr == instr &&
+          triggers[i].side == side && condition_met(
+              triggers[i], price
+          )) begin
+        order.push_back(i);
+      end
+    end
+    for (int a = 0; a < order.size(); a++) begin
+      for (int b = a + 1; b < order.size(); b++) begin
+        if (older(triggers[order[b]].stamp, triggers[order[a]].stamp)) begin
+          int keep = order[a];
+          order[a] = order[b];
+          order[b] = keep;
+        end
+      end
+    end
+    count = order.size();
+    foreach (order[k]) begin
+      expected_hit_t item;
+      int trg = order[k];
+      item.trg = trg;
+      item.tmpl = triggers[trg].tmpl;
+      item.sid = triggers[trg].sid;
+      item.gen = triggers[trg].gen;
+      item.spec = triggers[trg].spec;
+      item.ctr = tmpl_ctr[item.tmpl];
+      item.len = tmpl_len[item.tmpl];
+      item.first = (k == 0);
+      item.last = (k == count - 1);
+      item.instr = instr;
+      item.price = price;
+      item.qty = qty;
+      item.refuse = 1'b1;
+      item.reason = RSN_SESSION;
+      if (sess_active[item.sid] && sess_gen[item.sid] == item.gen) begin
+        if (kill_all || kill_sess[item.sid]) begin
+          item.reason = RSN_KILL;
+        end else if (sess_burst[item.sid] != 0 && sess_tokens[item.sid] == 0) begin
+          item.reason = RSN_RATE;
+        end else begin
+          item.refuse = 1'b0;
+          if (sess_burst[item.sid] != 0) sess_tokens[item.sid]--;
+        end
+      end
+      triggers[trg].fires--;
+      triggers[trg].outstanding++;
+      fires_total[trg]++;
+      if (triggers[trg].fires == 0 || (item.refuse && item.reason == RSN_SESSION)) begin
+        triggers[trg].armed = 1'b0;
+      end
+      expected.push_back(item);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: no finish after %0d cycles", WatchdogCycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic fail(string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Beats are driven in mid-cycle, back to back
+  task automatic send_ticks(int count, logic [31:0] instr, side_e side, longint price, longint qty,
+                            int gap = 0);
+    tick_beat0_t beat0;
+    tick_beat1_t beat1;
+    @(negedge clk);
+    for (int k = 0; k < count; k++) begin
+      beat0 = '0;
+      beat0.instr = instr;
+      beat0.side = side;
+      beat0.price = price;
+      beat1 = '0;
+      beat1.qty = qty + k;
+      beat1.feed_seq = 32'(qty + k);
+      beat1.feed_time = cycle;
+      tick.tdata = 128'(beat0);
+      tick.tlast = 1'b0;
+      tick.tvalid = 1'b1;
+      while (!tick.tready) @(negedge clk);
+      @(negedge clk);
+      tick.tdata = 128'(beat1);
+      tick.tlast = 1'b1;
+      while (!tick.tready) @(negedge clk);
+      last_beat_cycle = cycle;
+      latency_taken   = 0;
+      @(negedge clk);
+      model_tick(instr, side, price, qty + k);
+      if (gap > 0 && k < count - 1) begin
+        tick.tvalid = 1'b0;
+        repeat (gap) @(negedge clk);
+      end
+    end
+    tick.tvalid = 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic send_tick(logic [31:0] instr, side_e side, longint price, longint qty);
+    send_ticks(1, instr, side, price, qty);
+  endtask
+
+  task automatic do_command(logic [127:0] word0, logic [127:0] word1, int words,
+                            output status_e status, output logic [63:0] detail);
+    cmd.words <= '0;
+    cmd.words[0] <= word0;
+    cmd.words[1] <= word1;
+    cmd.nwords <= 4'(words);
+    cmd.valid <= 1'b1;
+    do @(negedge clk); while (!cmd.ready);
+    @(posedge clk);
+    cmd.valid <= 1'b0;
+    do @(negedge clk); while (!(done.valid && done.ready));
+    status = done.status;
+    detail = done.detail;
+    if (done.tag != word0[31:16] || done.opcode != opcode_e'(word0[7:0])) begin
+      fail($sformatf(
+           "completion tag %0h opcode %0h for command tag %0h opcode %0h",
+           done.tag,
+           done.opcode,
+           word0[31:16],
+           word0[7:0]
+           ));
+    end
+    @(posedge clk);
+  endtask
+
+  function automatic logic [127:0] arm_word0(bit modify, int trg, int tmpl, logic [31:0] instr,
+                                             side_e side, cond_e cond, int fires, spec_e spec,
+                                             int tag);
+    cmd_arm_w0_t word;
+    word = '0;
+    word.opcode = modify ? OP_MODIFY : OP_ARM;
+    word.words = 8'd2;
+    word.tag = 16'(tag);
+    word.trg = trg_t'(trg);
+    word.tmpl = tmpl_t'(tmpl);
+    word.side = side;
+    word.cond = cond;
+    word.spec = spec;
+    word.fires = 8'(fires);
+    word.instr = instr;
+    return 128'(word);
+  endfunction
+
+  int tag_next;
+  bit place_check;
+  logic [63:0] place_want;
+
+  // Shared with forked branches, which Verilator gives copies of automatic variables
+  int holds;
+  bit sent;
+  status_e race_status;
+  logic [63:0] race_detail;
+
+  // ARM or MODIFY, checked against the model
+  task automatic arm(bit modify, int trg, int tmpl, logic [31:0] instr, side_e side, cond_e cond,
+                     longint price, int fires, spec_e spec = SPEC_HEADER, bit expect_any = 0);
+    status_e status;
+    status_e want;
+    logic [63:0] detail;
+    cmd_arm_w1_t word1;
+    word1 = '0;
+    word1.price = price;
+    tag_next++;
+    do_command(arm_word0(modify, trg, tmpl, instr, side, cond, fires, spec, tag_next), 128'(word1),
+               2, status, detail);
+    if (trg >= Triggers || tmpl >= Templates || fires == 0 || cond > COND_EQ) want = ST_BAD_FIELD;
+    else if (modify && !triggers[trg].armed) want = ST_NO_TRIGGER;
+    else if (!tmpl_bound[tmpl]) want = ST_NO_TEMPLATE;
+    else if (!sess_active[tmpl_sid[tmpl]]) want = ST_NO_SESSION;
+    else if (!modify && triggers[trg].armed) want = ST_TRG_EXISTS;
+    else want = ST_OK;
+    if (status == ST_TABLE_FULL && want == ST_OK) begin
+      table_full_count++;
+      if (!expect_any) fail($sformatf("ARM trigger %0d: table full", trg));
+      return;
+    end
+    if (status != want) begin
+      fail($sformatf(
+           "%s trigger %0d: status %s, model %s",
+           modify ? "MODIFY" : "ARM",
+           trg,
+           status.name(),
+           want.name()
+           ));
+      return;
+    end
+    if (status != ST_OK) return;
+    check_place(detail, instr);
+    if (place_check && (detail[63] != place_want[63] || detail[15:0] != place_want[15:0])) begin
+      fail($sformatf(
+           "ARM trigger %0d placed at %0h cam %0d, model %0h cam %0d",
+           trg,
+           detail[15:0],
+           detail[63],
+           place_want[15:0],
+           place_want[63]
+           ));
+    end
+    if (!modify) begin
+      if (detail[24+:StampW] != StampW'(model_stamp)) begin
+        fail($sformatf("ARM trigger %0d: stamp %0d, model %0d", trg, detail[24+:StampW], model_stamp
+             ));
+      end
+      triggers[trg].stamp = model_stamp;
+      model_stamp++;
+    end else if (detail[24+:StampW] != StampW'(triggers[trg].stamp)) begin
+      fail($sformatf("MODIFY trigger %0d changed its stamp", trg));
+    end
+    triggers[trg].armed = 1'b1;
+    triggers[trg].instr = instr;
+    triggers[trg].side = side;
+    triggers[trg].cond = cond;
+    triggers[trg].price = price;
+    triggers[trg].tmpl = tmpl;
+    triggers[trg].sid = tmpl_sid[tmpl];
+    triggers[trg].gen = sess_gen[tmpl_sid[tmpl]];
+    triggers[trg].fires = fires;
+    triggers[trg].spec = spec;
+    armed_fires[trg] = modify ? armed_fires[trg] + fires : fires;
+    if (!modify) fires_total[trg] = 0;
+  endtask
+
+  // A bank place must be one of the instrument's buckets
+  task automatic check_place(logic [63:0] detail, logic [31:0] instr);
+    if (detail[63] != detail[15])
+      fail($sformatf("place code %0h disagrees with bit 63", detail[15:0]));
+    if (detail[63]) begin
+      if (detail[14:0] >= CamEntries) fail($sformatf("CAM place %0d out of range", detail[14:0]));
+    end else begin
+      int bank = int'(detail[14]);
+      int bucket = int'(detail[13:2]);
+      if (bucket != bucket_of(bank, instr) || int'(detail[1:0]) >= Ways) begin
+        fail($sformatf(
+             "place bank %0d bucket %0d way %0d is not a bucket of 0x%08x",
+             bank,
+             bucket,
+             detail[1:0],
+             instr
+             ));
+      end
+    end
+  endtask
+
+  task automatic disarm(int trg, output disarm_outcome_e outcome, output int count);
+    status_e status;
+    status_e want;
+    logic [63:0] detail;
+    cmd_disarm_t word;
+    word = '0;
+    word.opcode = OP_DISARM;
+    word.words = 8'd1;
+    tag_next++;
+    word.tag = 16'(tag_next);
+    word.trg = trg_t'(trg);
+    do_command(128'(word), '0, 1, status, detail);
+    outcome = disarm_outcome_e'(detail[1:0]);
+    count = int'(detail[15:8]);
+    want = ST_OK;
+    if (trg >= Triggers) want = ST_BAD_FIELD;
+    else if (!triggers[trg].armed && triggers[trg].outstanding == 0) want = ST_NO_TRIGGER;
+    if (status != want) begin
+      fail($sformatf("DISARM trigger %0d: status %s, model %s", trg, status.name(), want.name()));
+    end
+    if (status == ST_OK) begin
+      disarm_outcome_e model_outcome;
+      if (!triggers[trg].armed) model_outcome = DISARM_EXHAUSTED;
+      else if (triggers[trg].outstanding > 0) model_outcome = DISARM_LOST;
+      else model_outcome = DISARM_WON;
+      if (outcome != model_outcome || count != triggers[trg].outstanding) begin
+        fail($sformatf(
+             "DISARM trigger %0d: %s with %0d reserved, model %s with %0d",
+             trg,
+             outcome.name(),
+             count,
+             model_outcome.name(),
+             triggers[trg].outstanding
+             ));
+      end
+      triggers[trg].armed = 1'b0;
+    end
+  endtask
+
+  task automatic bind_template(int tmpl, int sid, int ctr, int len);
+    // Pulses are driven in mid-cycle so that back-to-back calls never collide
+    @(negedge clk);
+    binding.valid = 1'b1;
+    binding.tmpl = tmpl_t'(tmpl);
+    binding.sid = sid_t'(sid);
+    binding.ctr_mask = ctr_mask_t'(ctr);
+    binding.len = TmplLenW'(len);
+    @(negedge clk);
+    binding.valid = 1'b0;
+    @(posedge clk);
+    tmpl_bound[tmpl] = 1'b1;
+    tmpl_sid[tmpl]   = sid;
+    tmpl_ctr[tmpl]   = ctr;
+    tmpl_len[tmpl]   = len;
+  endtask
+
+  // Install bumps the generation, handback keeps it
+  task automatic install_session(int sid, bit active, int burst = 0, int period = 1);
+    cmd_install_w0_t word;
+    word = '0;
+    word.opcode = OP_SESS_INSTALL;
+    word.sid = sid_t'(sid);
+    word.rate_burst = 16'(burst);
+    word.rate_period = 16'(period);
+    if (active) sess_gen[sid] = (sess_gen[sid] + 1) % (1 << GenW);
+    @(negedge clk);
+    install.valid = 1'b1;
+    install.sid = sid_t'(sid);
+    install.gen = gen_t'(sess_gen[sid]);
+    install.active = active;
+    install.words = '0;
+    install.words[0] = 128'(word);
+    @(negedge clk);
+    install.valid = 1'b0;
+    @(posedge clk);
+    sess_active[sid] = active;
+    if (active) begin
+      sess_burst[sid]  = burst;
+      sess_tokens[sid] = burst;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Session-side model: takes hits, reports fires when told
+  // ---------------------------------------------------------------------------
+
+  // Sample in mid-cycle, where every value is settled
+  always @(negedge clk) begin
+    if (!rst && hit.valid && hit.ready) begin
+      expected_hit_t want;
+      hits_seen++;
+      if (expected.size() == 0) begin
+        fail($sformatf("unexpected hit of trigger %0d", hit.trg));
+      end else begin
+        want = expected.pop_front();
+        if (hit.trg != trg_t'(want.trg) || hit.tmpl != tmpl_t'(want.tmpl) || hit.sid != sid_t'(want.sid) ||
+            hit.gen != gen_t'(want.gen) || hit.spec != want.spec || hit.ctr_mask != ctr_mask_t'(want.ctr) ||
+            hit.tmpl_len != TmplLenW'(want.len) || hit.tick_first != want.first ||
+            hit.tick_last != want.last || hit.refuse != want.refuse ||
+            (want.refuse && hit.reason != want.reason) || hit.tick.instr != want.instr ||
+            hit.tick.price != want.price || hit.tick.qty != want.qty) begin
+          fail($sformatf(
+               "hit trg %0d tmpl %0d sid %0d gen %0d first %0d last %0d refuse %0d reason %0d, model trg %0d tmpl %0d sid %0d gen %0d first %0d last %0d refuse %0d reason %0d",
+               hit.trg,
+               hit.tmpl,
+               hit.sid,
+               hit.gen,
+               hit.tick_first,
+               hit.tick_last,
+               hit.refuse,
+               hit.reason,
+               want.trg,
+               want.tmpl,
+               want.sid,
+               want.gen,
+               want.first,
+               want.last,
+               want.refuse,
+               want.reason
+               ));
+        end
+        reports.push_back('{trg: want.trg, tmpl: want.tmpl});
+      end
+    end
+  end
+
+  // First hit of a tick, counted from the cycle of its last beat
+  always @(negedge clk) begin
+    if (!rst && measure_latency && !latency_taken && hit.valid && hit.tick_first) begin
+      latency_taken = 1;
+      if (int'(cycle) - last_beat_cycle > max_tick_to_hit)
+        max_tick_to_hit = int'(cycle) - last_beat_cycle;
+    end
+  end
+
+  always @(posedge clk) begin
+    hit.ready <= !sink_stall && ($urandom_range(99) < sink_ready_percent);
+  end
+
+  task automatic release_reports(int count = 1 << 30);
+    while (reports.size() > 0 && count > 0) begin
+      report_t item = reports.pop_front();
+      @(negedge clk);
+      fire_rpt.valid = 1'b1;
+      fire_rpt.trg   = trg_t'(item.trg);
+      fire_rpt.tmpl  = tmpl_t'(item.tmpl);
+      @(negedge clk);
+      fire_rpt.valid = 1'b0;
+      @(posedge clk);
+      triggers[item.trg].outstanding--;
+      count--;
+    end
+  endtask
+
+  task automatic drain_hits(int limit = 20000);
+    int waited = 0;
+    while (expected.size() > 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      // Report fires when the unit runs out of room for fires out
+      if (waited % 300 == 0) release_reports();
+    end
+    if (expected.size() > 0) fail($sformatf("%0d expected hits never came", expected.size()));
+    wait_cycles(12);
+  endtask
+
+  // Template use and install guard at a quiet point
+  task automatic check_counts();
+    int quiet = 0;
+    // Let queued retirements finish first
+    for (int waited = 0; waited < 5000 && quiet < 4; waited++) begin
+      @(posedge clk);
+      quiet = (dut.u_upd.state == dut.u_upd.E_IDLE && dut.u_retire.empty) ? quiet + 1 : 0;
+    end
+    for (int t = 0; t < Templates; t++) begin
+      if (binding.tmpl_busy[t] != (template_use(t) != 0)) begin
+        fail($sformatf(
+             "template %0d busy %0d, model use %0d", t, binding.tmpl_busy[t], template_use(t)));
+      end
+    end
+    for (int s = 0; s < Sessions; s++) begin
+      bit want = live_at(s, (sess_gen[s] + 1) % (1 << GenW)) != 0;
+      if (gen.install_block[s] != want) begin
+        fail($sformatf("session %0d install_block %0d, model %0d", s, gen.install_block[s], want));
+      end
+    end
+    if (gen.stamp_next != StampW'(model_stamp)) begin
+      fail($sformatf("stamp_next %0d, model %0d", gen.stamp_next, model_stamp));
+    end
+    foreach (triggers[i]) begin
+      if (fires_total[i] > armed_fires[i])
+        fail($sformatf("trigger %0d fired %0d of %0d", i, fires_total[i], armed_fires[i]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset and set-up
+  // ---------------------------------------------------------------------------
+
+  task automatic model_reset();
+    foreach (triggers[i]) begin
+      triggers[i].armed = 0;
+      triggers[i].instr = '0;
+      triggers[i].side = SIDE_BID;
+      triggers[i].cond = COND_ANY;
+      triggers[i].price = 0;
+      triggers[i].tmpl = 0;
+      triggers[i].sid = 0;
+      triggers[i].gen = 0;
+      triggers[i].fires = 0;
+      triggers[i].spec = SPEC_NONE;
+      triggers[i].stamp = 0;
+      triggers[i].outstanding = 0;
+      fires_total[i] = 0;
+      armed_fires[i] = 0;
+    end
+    foreach (tmpl_bound[t]) begin
+      tmpl_bound[t] = 0;
+      tmpl_sid[t]   = 0;
+      tmpl_ctr[t]   = 0;
+      tmpl_len[t]   = 0;
+    end
+    foreach (sess_gen[s]) begin
+      sess_gen[s] = 0;
+      sess_active[s] = 0;
+      sess_burst[s] = 0;
+      sess_tokens[s] = 0;
+    end
+    model_stamp = 0;
+    expected.delete();
+    reports.delete();
+  endtask
+
+  task automatic apply_reset();
+    rst <= 1'b1;
+    tick.tvalid = 1'b0;
+    tick.tdata  = '0;
+    tick.tlast  = 1'b0;
+    tick.tkeep  = '1;
+    tick.tuser  = '0;
+    cmd.valid  <= 1'b0;
+    cmd.words  <= '0;
+    cmd.nwords <= '0;
+    install.valid = 1'b0;
+    install.sid = '0;
+    install.gen = '0;
+    install.active = 1'b0;
+    install.words = '0;
+    binding.valid = 1'b0;
+    binding.tmpl = '0;
+    binding.sid = '0;
+    binding.ctr_mask = '0;
+    binding.len = '0;
+    fire_rpt.valid = 1'b0;
+    fire_rpt.trg = '0;
+    fire_rpt.tmpl = '0;
+    wait_cycles(4);
+    rst <= 1'b0;
+    model_reset();
+    @(negedge clk);
+    if (tick.tready || hit.valid || done.valid) fail("port active in the first cycle after reset");
+    while (!init_done) begin
+      if (tick.tready || hit.valid) fail("port active during the initialization sweep");
+      @(negedge clk);
+    end
+    @(posedge clk);
+  endtask
+
+  // Sessions installed, templates bound round-robin
+  task automatic setup_sessions();
+    for (int s = 0; s < Sessions; s++) install_session(s, 1'b1);
+    for (int t = 0; t < Templates; t++) bind_template(t, t % Sessions, t % 4, 40 + t);
+  endtask
+
+  assign done.ready = 1'b1;
+  assign cfg.kill_all = kill_all;
+  assign cfg.kill_sess = kill_sess;
+  assign cfg.timer_tick = 16'd575;
+  assign cfg.ready = 1'b1;
+  assign cfg.enable = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Ordered hits on one instrument, from bank ways and the CAM
+  task automatic test_order();
+    logic [31:0] instr = 32'h0004_a100;
+    int count = (2 * Ways + 3 < Triggers) ? 2 * Ways + 3 : Triggers;
+    $display("[%0d] test order: %0d triggers on one instrument", cycle, count);
+    // Fill the two buckets alternately, bank 0 on a tie, then the CAM
+    for (int i = 0; i < count; i++) begin
+      int trg = (i * 7 + 3) % Triggers;
+      place_check = 1;
+      place_want  = '0;
+      if (i < 2 * Ways) begin
+        place_want[14]   = 1'(i % 2);
+        place_want[13:2] = 12'(bucket_of(i % 2, instr));
+        place_want[1:0]  = 2'(i / 2);
+      end else begin
+        place_want[63]   = 1'b1;
+        place_want[15:0] = 16'h8000 | 16'(i - 2 * Ways);
+      end
+      arm(0, trg, i % Templates, instr, SIDE_ASK, (i % 3 == 0) ? COND_ANY : COND_LE,
+          64'sd6431250000 + i, 1 + i % 3);
+    end
+    place_check = 0;
+    measure_latency = 1;
+    for (int n = 0; n < 4; n++) begin
+      send_tick(instr, SIDE_ASK, 64'sd6431250000, 100 + n);
+      drain_hits();
+    end
+    measure_latency = 0;
+    send_tick(instr, SIDE_BID, 64'sd6431250000, 7);
+    send_tick(instr + 1, SIDE_ASK, 64'sd6431250000, 8);
+    drain_hits();
+    release_reports();
+    check_counts();
+  endtask
+
+  // DR-2: two ticks two cycles apart on fires=1 triggers
+  task automatic test_back_to_back(bit with_disarm, int gap);
+    logic [31:0] instr = 32'h0077_0000 + 32'(gap) + (with_disarm ? 32'h100 : 0);
+    disarm_outcome_e outcome;
+    int count;
+    int first = 1 % Triggers;
+    int second = 2 % Triggers;
+    $display("[%0d] test two ticks %0d cycles apart, disarm between %0d", cycle, gap + 2,
+             with_disarm);
+    arm(0, first, 0, instr, SIDE_BID, COND_ANY, 0, 1);
+    arm(0, second, 1 % Templates, instr, SIDE_BID, COND_ANY, 0, 1);
+    sink_stall = 1;
+    if (with_disarm) begin
+      send_tick(instr, SIDE_BID, 5, 1);
+      disarm(second, outcome, count);
+      send_tick(instr, SIDE_BID, 5, 2);
+    end else begin
+      send_ticks(2, instr, SIDE_BID, 5, 1, gap);
+    end
+    wait_cycles(8);
+    sink_stall = 0;
+    drain_hits();
+    release_reports();
+    check_counts();
+  endtask
+
+  // ARM again of a trigger whose last fire still waits to leave the unit
+  task automatic test_rearm_exhausted();
+    logic [31:0] instr = 32'h0044_0000;
+    int trg = 4 % Triggers;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test ARM of a trigger whose last fire waits", cycle);
+    arm(0, trg, 0, instr, SIDE_BID, COND_ANY, 0, 1);
+    sink_stall = 1;
+    send_tick(instr, SIDE_BID, 0, 1);
+    fork
+      arm(0, trg, 1 % Templates, instr, SIDE_BID, COND_ANY, 0, 2);
+      begin
+        wait_cycles(30);
+        sink_stall = 0;
+      end
+    join
+    drain_hits();
+    send_tick(instr, SIDE_BID, 0, 2);
+    drain_hits();
+    release_reports();
+    disarm(trg, outcome, count);
+    check_counts();
+  endtask
+
+  // Each price condition below, at and above its price, across the word halves
+  task automatic test_conditions();
+    logic [31:0] instr = 32'h0033_0000;
+    longint prices[5] = '{
+        64'sd6431250000,
+        -64'sd5,
+        64'sh0000_0000_8000_0000,
+        64'sh0000_0001_0000_0000,
+        -64'sh0000_0001_0000_0000
+    };
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test price conditions", cycle);
+    foreach (prices[p]) begin
+      for (int c = 0; c <= int'(COND_EQ) && c < Triggers; c++) begin
+        arm(0, c, c % Templates, instr, SIDE_ASK, cond_e'(c), prices[p], 3);
+      end
+      send_tick(instr, SIDE_ASK, prices[p] - 1, 1);
+      send_tick(instr, SIDE_ASK, prices[p], 2);
+      send_tick(instr, SIDE_ASK, prices[p] + 1, 3);
+      drain_hits();
+      release_reports();
+      for (int c = 0; c <= int'(COND_EQ) && c < Triggers; c++) begin
+        disarm(c, outcome, count);
+      end
+    end
+    check_counts();
+  endtask
+
+  // A tick and a DISARM or MODIFY entering together
+  task automatic test_same_cycle(bit modify, int shift);
+    logic [31:0] instr = 32'h0055_0000 + 32'(shift) + (modify ? 32'h100 : 0);
+    int trg = 3 % Triggers;
+    cmd_disarm_t word;
+    cmd_arm_w1_t word1;
+    bit hit_seen;
+    $display("[%0d] test same-cycle tick and %s, shift %0d", cycle, modify ? "MODIFY" : "DISARM",
+             shift);
+    arm(0, trg, 2 % Templates, instr, SIDE_ASK, COND_GE, 100, 2);
+    sink_stall = 1;
+    word = '0;
+    word.opcode = OP_DISARM;
+    word.words = 8'd1;
+    word.tag = 16'hbeef;
+    word.trg = trg_t'(trg);
+    word1 = '0;
+    word1.price = 300;
+    hits_seen = 0;
+    fork
+      begin
+        wait_cycles(shift);
+        send_tick(instr, SIDE_ASK, 200, 9);
+      end
+      begin
+        if (modify) begin
+          do_command(arm_word0(
+                     1, trg, 2 % Templates, instr, SIDE_ASK, COND_GE, 1, SPEC_NONE, 16'hbeef),
+                     128'(word1), 2, race_status, race_detail);
+        end else begin
+          do_command(128'(word), '0, 1, race_status, race_detail);
+        end
+      end
+    join
+    // The tick hit exactly when it came ahead of the update
+    sink_stall = 0;
+    wait_cycles(20);
+    hit_seen = (hits_seen != 0);
+    if (modify) begin
+      // After MODIFY the price 300 floor blocks a 200 tick
+      $display("[%0d]   tick hit %0d ahead of MODIFY", cycle, hit_seen);
+      if (race_status != ST_OK) fail("same-cycle MODIFY failed");
+      expected.delete();
+      triggers[trg].price = 300;
+      triggers[trg].spec  = SPEC_NONE;
+      triggers[trg].fires = 1;
+      triggers[trg].armed = 1;
+      armed_fires[trg] += 1;
+      if (hit_seen) fires_total[trg] = 1;
+      triggers[trg].outstanding = hit_seen;
+    end else begin
+      disarm_outcome_e outcome = disarm_outcome_e'(race_detail[1:0]);
+      expected.delete();
+      if (race_status != ST_OK) fail("same-cycle DISARM failed");
+      $display("[%0d]   tick hit %0d, DISARM %s", cycle, hit_seen, outcome.name());
+      // A hit ahead of the DISARM leaves it LOST, or EXHAUSTED when it took the last fire
+      if (hit_seen != (outcome == DISARM_LOST || outcome == DISARM_EXHAUSTED) ||
+          int'(race_detail[15:8]) != int'(hit_seen)) begin
+        fail($sformatf(
+             "same-cycle DISARM: hit %0d but outcome %s count %0d",
+             hit_seen,
+             outcome.name(),
+             race_detail[15:8]
+             ));
+      end
+      triggers[trg].armed = 0;
+      triggers[trg].outstanding = hit_seen;
+    end
+    release_reports();
+    if (modify) begin
+      send_tick(instr, SIDE_ASK, 200, 10);
+      send_tick(instr, SIDE_ASK, 300, 11);
+      drain_hits();
+      release_reports();
+      begin
+        disarm_outcome_e outcome;
+        int count;
+        disarm(trg, outcome, count);
+      end
+    end
+    check_counts();
+  endtask
+
+  // A reserved fire, a drain move of its entry, then another tick
+  task automatic test_drain_after_hit();
+    logic [31:0] instr;
+    int base;
+    int bucket0;
+    int bucket1;
+    int fillers[$];
+    int target;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test hit then drain move then tick", cycle);
+    if (Triggers < 2 * Ways + 2) return;
+    instr = 32'h0100_0000;
+    bucket0 = bucket_of(0, instr);
+    bucket1 = bucket_of(1, instr);
+    base = Triggers / 2;
+    // Fill both buckets with one instrument, then one more goes to the CAM
+    for (int i = 0; i < 2 * Ways; i++) begin
+      arm(0, base + i, 0, instr, SIDE_BID, COND_ANY, 0, 5);
+      fillers.push_back(base + i);
+    end
+    target = base + 2 * Ways;
+    arm(0, target, 1 % Templates, instr, SIDE_ASK, COND_ANY, 0, 1);
+    sink_stall = 1;
+    send_tick(instr, SIDE_ASK, 1, 1);
+    wait_cycles(6);
+    // Free a way so the drain moves the CAM entry while its fire waits
+    disarm(fillers[0], outcome, count);
+    wait_cycles(40);
+    send_tick(instr, SIDE_ASK, 1, 2);
+    wait_cycles(10);
+    sink_stall = 0;
+    drain_hits();
+    release_reports();
+    for (int i = 1; i < fillers.size(); i++) disarm(fillers[i], outcome, count);
+    check_counts();
+  endtask
+
+  // DR-10 churn at 75% fill
+  task automatic test_churn(int operations);
+    int armed_ids[$];
+    int free_ids[$];
+    int target = (Triggers * 3) / 4;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test churn at 75%% fill, %0d operations", cycle, operations);
+    table_full_count = 0;
+    max_tick_to_hit  = 0;
+    for (int i = 0; i < Triggers; i++) if (!triggers[i].armed) free_ids.push_back(i);
+    free_ids.shuffle();
+    // Fill to 75%, then disarm one and arm another for every step
+    while (armed_ids.size() < target && free_ids.size() > 0) begin
+      int trg = free_ids.pop_front();
+      arm(0, trg, $urandom_range(Templates - 1), $urandom(), side_e'($urandom_range(1)), COND_ANY,
+          0, 1, SPEC_HEADER, 1);
+      if (triggers[trg].armed) armed_ids.push_back(trg);
+      else free_ids.push_back(trg);
+    end
+    $display("[%0d]   churn filled to %0d of %0d, %0d table_full", cycle, armed_ids.size(),
+             Triggers, table_full_count);
+    for (int n = 0; n < operations; n++) begin
+      if (n % 2 == 0 || armed_ids.size() >= target) begin
+        int pick = $urandom_range(armed_ids.size() - 1);
+        int trg = armed_ids[pick];
+        armed_ids.delete(pick);
+        disarm(trg, outcome, count);
+        free_ids.push_back(trg);
+      end else begin
+        int pick = $urandom_range(free_ids.size() - 1);
+        int trg = free_ids[pick];
+        free_ids.delete(pick);
+        arm(0, trg, $urandom_range(Templates - 1), $urandom(), side_e'($urandom_range(1)), COND_ANY,
+            0, 1, SPEC_HEADER, 1);
+        if (triggers[trg].armed) armed_ids.push_back(trg);
+        else free_ids.push_back(trg);
+      end
+      // Tick an armed trigger now and then, timing its first hit
+      if (n % 50 == 25 && armed_ids.size() > 0) begin
+        int trg = armed_ids[$urandom_range(armed_ids.size()-1)];
+        measure_latency = 1;
+        send_tick(triggers[trg].instr, triggers[trg].side, 0, n);
+        drain_hits();
+        measure_latency = 0;
+        release_reports();
+        for (int k = armed_ids.size() - 1; k >= 0; k--) begin
+          if (!triggers[armed_ids[k]].armed) begin
+            free_ids.push_back(armed_ids[k]);
+            armed_ids.delete(k);
+          end
+        end
+      end
+      if (n % 1000 == 0)
+        $display("[%0d]   churn %0d operations, %0d armed", cycle, n, armed_ids.size());
+    end
+    $display("FIGURE trig_churn_table_full %0d count limit 0", table_full_count);
+    $display("FIGURE trig_tick_to_hit_churn %0d cycles limit 3", max_tick_to_hit);
+    if (table_full_count != 0)
+      fail($sformatf("churn: %0d table_full at 75%% fill", table_full_count));
+    if (max_tick_to_hit > 3)
+      fail($sformatf("churn: first hit %0d cycles after the last beat", max_tick_to_hit));
+    foreach (armed_ids[i]) disarm(armed_ids[i], outcome, count);
+    check_counts();
+  endtask
+
+  // Random commands and ticks against the model
+  task automatic test_random(int operations);
+    logic [31:0] instruments[8];
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test random, %0d operations", cycle, operations);
+    foreach (instruments[i]) instruments[i] = $urandom();
+    for (int n = 0; n < operations; n++) begin
+      int choice = $urandom_range(99);
+      int trg = $urandom_range(Triggers - 1);
+      logic [31:0] instr = instruments[$urandom_range(7)];
+      longint price = longint'($urandom_range(200)) - 100;
+      if (choice < 30) begin
+        arm(0, trg, $urandom_range(Templates - 1), instr, side_e'($urandom_range(1)),
+            cond_e'($urandom_range(5)), price, $urandom_range(1, 4), spec_e'($urandom_range(1)), 1);
+      end else if (choice < 40) begin
+        arm(1, trg, $urandom_range(Templates - 1), ($urandom_range(3
+            ) == 0) ? instruments[$urandom_range(7)] : triggers[trg].instr, side_e'($urandom_range(1
+            )), cond_e'($urandom_range(5)), price, $urandom_range(1, 4), spec_e'($urandom_range(1)),
+            1);
+      end else if (choice < 55) begin
+        if ($urandom_range(4) != 0) begin
+          for (int k = 0; k < Triggers; k++) begin
+            if (triggers[(trg+k)%Triggers].armed) begin
+              trg = (trg + k) % Triggers;
+              break;
+            end
+          end
+        end
+        disarm(trg, outcome, count);
+      end else if (choice < 90) begin
+        send_ticks($urandom_range(1, 3), instr, side_e'($urandom_range(1)), price, n);
+        drain_hits();
+      end else begin
+        release_reports($urandom_range(4));
+      end
+      if (n % 500 == 0) begin
+        drain_hits();
+        check_counts();
+        $display("[%0d]   random %0d operations, %0d hits", cycle, n, hits_seen);
+      end
+    end
+    drain_hits();
+    release_reports();
+    for (int i = 0; i < Triggers; i++) if (triggers[i].armed) disarm(i, outcome, count);
+    check_counts();
+  endtask
+
+  // DR-6: generation wrap with a stale trigger
+  task automatic test_generation_wrap();
+    int sid = 1 % Sessions;
+    int tmpl = 1 % Templates;
+    int trg = 5 % Triggers;
+    logic [31:0] instr = 32'h0066_0000;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test generation wrap on session %0d", cycle, sid);
+    arm(0, trg, tmpl, instr, SIDE_BID, COND_ANY, 0, 3);
+    for (int k = 0; k < (1 << GenW) - 1; k++) begin
+      install_session(sid, 1'b0);
+      install_session(sid, 1'b1);
+      wait_cycles(2);
+      check_counts();
+    end
+    if (!gen.install_block[sid]) fail("install_block not set before a wrap");
+    // The stale trigger is refused with reason session and freed
+    send_tick(instr, SIDE_BID, 0, 1);
+    drain_hits();
+    release_reports();
+    wait_cycles(20);
+    if (gen.install_block[sid]) fail("install_block still set after the stale trigger was freed");
+    disarm(trg, outcome, count);
+    check_counts();
+  endtask
+
+  // DR-7: template busy while a reserved fire waits
+  task automatic test_template_busy();
+    int tmpl = 3 % Templates;
+    int trg = 6 % Triggers;
+    logic [31:0] instr = 32'h0088_0000;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test template busy with a reserved fire", cycle);
+    arm(0, trg, tmpl, instr, SIDE_ASK, COND_ANY, 0, 5);
+    if (!binding.tmpl_busy[tmpl]) fail("template not busy with an armed trigger");
+    send_tick(instr, SIDE_ASK, 0, 1);
+    drain_hits();
+    disarm(trg, outcome, count);
+    wait_cycles(4);
+    if (!binding.tmpl_busy[tmpl]) fail("template not busy while a reserved fire waits");
+    check_counts();
+    release_reports();
+    wait_cycles(2);
+    if (binding.tmpl_busy[tmpl]) fail("template still busy after its fire was reported");
+    check_counts();
+  endtask
+
+  // Ticks held while the slots cannot take another tick's hits
+  task automatic test_hold();
+    logic [31:0] instr = 32'h0099_0000;
+    int trg0 = 7 % Triggers;
+    int trg1 = 8 % Triggers;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test full hit slots hold ticks", cycle);
+    arm(0, trg0, 0, instr, SIDE_BID, COND_ANY, 0, 200);
+    arm(0, trg1, 1 % Templates, instr, SIDE_BID, COND_ANY, 0, 200);
+    sink_stall = 1;
+    sent = 0;
+    holds = 0;
+    fork
+      begin
+        for (int k = 0; k < 8; k++) send_tick(instr, SIDE_BID, 0, k);
+        sent = 1;
+      end
+      begin
+        repeat (60) begin
+          @(negedge clk);
+          if (tick.tvalid && !tick.tready) holds++;
+        end
+        @(posedge clk);
+        sink_stall = 0;
+        // Report fires so the unit has room for more fires out
+        while (!sent) begin
+          wait_cycles(20);
+          release_reports();
+        end
+      end
+    join
+    if (holds == 0) fail("ticks were never held with the hit slots full");
+    drain_hits();
+    release_reports();
+    disarm(trg0, outcome, count);
+    disarm(trg1, outcome, count);
+    check_counts();
+  endtask
+
+  // Rate limit and kill
+  task automatic test_rate_kill();
+    int sid = 2 % Sessions;
+    int tmpl = 2 % Templates;
+    int trg = 9 % Triggers;
+    logic [31:0] instr = 32'h00aa_0000;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test rate limit and kill", cycle);
+    install_session(sid, 1'b0);
+    install_session(sid, 1'b1, 2, 60000);
+    arm(0, trg, tmpl, instr, SIDE_ASK, COND_ANY, 0, 6);
+    for (int k = 0; k < 3; k++) begin
+      send_tick(instr, SIDE_ASK, 0, k);
+      drain_hits();
+    end
+    kill_sess[sid] = 1'b1;
+    send_tick(instr, SIDE_ASK, 0, 5);
+    drain_hits();
+    kill_sess[sid] = 1'b0;
+    kill_all = 1'b1;
+    send_tick(instr, SIDE_ASK, 0, 6);
+    drain_hits();
+    kill_all = 1'b0;
+    release_reports();
+    disarm(trg, outcome, count);
+    install_session(sid, 1'b0);
+    install_session(sid, 1'b1);
+    check_counts();
+  endtask
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset_mid_traffic();
+    logic [31:0] instr = 32'h00bb_0000;
+    $display("[%0d] test reset in mid-traffic", cycle);
+    arm(0, 10 % Triggers, 0, instr, SIDE_BID, COND_ANY, 0, 50);
+    fork
+      begin
+        for (int k = 0; k < 4; k++) send_tick(instr, SIDE_BID, 0, k);
+      end
+      wait_cycles(5);
+    join_any
+    disable fork;
+    apply_reset();
+    setup_sessions();
+    arm(0, 10 % Triggers, 0, instr, SIDE_BID, COND_ANY, 0, 1);
+    send_tick(instr, SIDE_BID, 0, 1);
+    drain_hits();
+    release_reports();
+    check_counts();
+  endtask
+
+  // Count the table moves the tests reached
+  int displacements;
+  int drains;
+  int cam_places;
+  always @(negedge clk) begin
+    if (!rst && dut.u_upd.state == dut.u_upd.E_COMMIT) begin
+      if (dut.place_en == 2'b11) displacements++;
+      if (dut.u_upd.kind == dut.u_upd.K_DRAIN) drains++;
+      if (dut.place_en[0] && dut.place_loc[0].cam) cam_places++;
+    end
+  end
+
+  initial begin
+    int churn_operations;
+    int random_operations;
+    cycle = 0;
+    errors = 0;
+    hits_seen = 0;
+    tag_next = 0;
+    sink_ready_percent = 70;
+    sink_stall = 0;
+    kill_all = 0;
+    kill_sess = '0;
+    measure_latency = 0;
+    max_tick_to_hit = 0;
+    place_check = 0;
+    if (!$value$plusargs("churn=%d", churn_operations)) churn_operations = 4000;
+    if (!$value$plusargs("random=%d", random_operations)) random_operations = 2000;
+    $display(
+        "tb_trig: %0d triggers, %0d buckets x %0d ways x 2 banks, %0d CAM entries, first draw %0d",
+        Triggers, Buckets, Ways, CamEntries, $urandom_range(1000));
+    apply_reset();
+    setup_sessions();
+    test_order();
+    $display("FIGURE trig_tick_to_hit %0d cycles limit 3", max_tick_to_hit);
+    if (max_tick_to_hit > 3)
+      fail($sformatf("first hit %0d cycles after the last beat", max_tick_to_hit));
+    for (int gap = 0; gap < 3; gap++) test_back_to_back(0, gap);
+    test_back_to_back(1, 0);
+    test_conditions();
+    test_rearm_exhausted();
+    for (int shift = 0; shift < 4; shift++) begin
+      test_same_cycle(0, shift);
+      test_same_cycle(1, shift);
+    end
+    test_drain_after_hit();
+    test_template_busy();
+    test_generation_wrap();
+    test_hold();
+    test_rate_kill();
+    test_random(random_operations);
+    test_churn(churn_operations);
+    test_reset_mid_traffic();
+    $display("tb_trig: %0d displacements, %0d drain moves, %0d CAM places", displacements, drains,
+             cam_places);
+    // One bucket a bank never spills into the CAM
+    if (Buckets > 1 && (displacements == 0 || drains == 0 || cam_places == 0)) begin
+      fail("a table move was never exercised");
+    end
+    $display("tb_trig: %0d hits checked, %0d errors", hits_seen, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

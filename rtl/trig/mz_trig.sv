@@ -1,0 +1,479 @@
+// Trigger unit
+
+module mz_trig
+  import mz_pkg::*;
+  import mz_trig_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    output logic init_done,
+    mz_stat_if.src stat,
+    mz_cfg_if.dst cfg,
+    mz_axis_if.dst tick,
+    mz_cmd_if.dst cmd,
+    mz_done_if.src done,
+    mz_hit_if.src hit,
+    mz_install_if.dst install,
+    mz_gen_if.src gen,
+    mz_bind_if.dst binding,
+    mz_fire_rpt_if.dst fire_rpt
+);
+  // Tick intake
+  logic beat1_expected;
+  logic beat0_take;
+  logic beat1_take;
+  tick_beat0_t beat0_in;
+  logic [InstrW-1:0] tick_instr;
+  side_e tick_side;
+  logic signed [PriceW-1:0] tick_price;
+  tick_beat1_t beat1_q;
+  logic [Banks-1:0][BucketW-1:0] read_bucket;
+  logic [Banks-1:0][BucketW-1:0] tick_bucket;
+  logic compare_pending;
+  logic compare_valid;
+  logic beat1_held;
+  logic ahead_pending;
+  logic select_fire;
+  logic hold;
+  logic ticks_idle;
+  logic slot_room;
+
+  // Table
+  logic table_rd_en;
+  logic [Banks-1:0][BucketW-1:0] table_rd_bucket;
+  entry_t [BankCands-1:0] rd_entry;
+  logic [BankCands-1:0] rd_valid;
+  entry_t [CfgCamEntries-1:0] cam_entry;
+  logic [CfgCamEntries-1:0] cam_valid;
+  logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways;
+  logic upd_rd_en;
+  logic [Banks-1:0][BucketW-1:0] upd_rd_bucket;
+  logic [1:0] place_en;
+  loc_t [1:0] place_loc;
+  entry_t [1:0] place_entry;
+  logic vacate_en;
+  loc_t vacate_loc;
+
+  // Select stage and write-back
+  logic [BankCands-1:0] ahead_hit;
+  logic [Banks-1:0][BucketW-1:0] ahead_bucket;
+  logic [BankCands-1:0] ahead_reserved;
+  logic [Cands-1:0] hit_vec;
+  logic [Cands-1:0] last_fire;
+  logic [Cands-1:0][FiresW-1:0] fires_left;
+  hit_rec_t [Cands-1:0] cand_rec;
+  entry_t [BankCands-1:0] bank_entry;
+  logic [Groups-1:0][GroupSize-1:0][GroupSize-1:0] beats;
+  logic wb_valid;
+  logic [BankCands-1:0] wb_en;
+  logic [Banks-1:0][BucketW-1:0] wb_bucket;
+  entry_t [BankCands-1:0] wb_entry;
+  logic [CfgCamEntries-1:0] cam_fires_en;
+  logic [CfgCamEntries-1:0][FiresW-1:0] cam_fires;
+
+  // Ordering and output
+  logic [SlotW:0] slots_used;
+  logic out_room;
+  logic out_take;
+  logic out_valid;
+  logic out_fresh;
+  hit_rec_t out_rec;
+  tick_t out_tick;
+  logic out_first;
+  logic out_last;
+  logic refuse_now;
+  refuse_reason_e reason_now;
+  logic refuse_held;
+  refuse_reason_e reason_held;
+  logic refuse;
+  refuse_reason_e reason;
+
+  // Retirement and use
+  logic retire_push;
+  logic retire_pop;
+  logic retire_empty;
+  logic retire_full;
+  trg_t retire_trg;
+  logic [$clog2(RetireDepth+1)-1:0] retire_count;
+  logic use_room;
+  trg_t query_trg;
+  logic [OutFires-1:0] out_match;
+  logic [HitSlots*Cands:0] wait_match;
+  logic [OutFires-1:0] out_match_q;
+  logic [HitSlots*Cands:0] wait_match_q;
+  logic [7:0] query_out;
+  logic [7:0] query_waiting;
+  logic query_pending;
+  logic info_rd;
+  logic [TmplIdxW-1:0] info_tmpl;
+  tmpl_info_t info;
+  logic info_bound;
+  logic arm_inc;
+  tmpl_t arm_tmpl;
+  logic free_dec;
+  tmpl_t free_tmpl;
+
+  // Sessions
+  logic [CfgSessions-1:0] active;
+  gen_t [CfgSessions-1:0] cur_gen;
+  logic alloc_en;
+  sid_t alloc_sid;
+  logic free_en;
+  sid_t free_sid;
+  gen_t free_gen;
+  cmd_install_w0_t install_head;
+  logic unused_fields;
+  logic init_sweep_done;
+
+  assign beat0_in = tick_beat0_t'(tick.tdata);
+  assign slot_room = (32'(slots_used) + 32'(compare_valid) + 32'(compare_pending)) < HitSlots;
+  assign tick.tready = beat1_expected || (init_sweep_done && !hold && slot_room);
+  assign beat0_take = tick.tvalid && tick.tready && !beat1_expected;
+  assign beat1_take = tick.tvalid && tick.tready && beat1_expected;
+  assign ticks_idle = !beat1_expected && !compare_pending && !compare_valid && !wb_valid;
+  assign init_done = init_sweep_done;
+
+  // Hash beat 0 and read both rows
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      read_bucket[b] = bucket_of(1'(b), beat0_in.instr);
+    end
+    // Read on every offered beat 0, so that the RAM enables wait for no ready logic
+    table_rd_en = (tick.tvalid && !beat1_expected && !hold) || upd_rd_en;
+    table_rd_bucket = upd_rd_en ? upd_rd_bucket : read_bucket;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      beat1_expected <= 1'b0;
+      compare_pending <= 1'b0;
+      compare_valid <= 1'b0;
+      beat1_held <= 1'b0;
+      ahead_pending <= 1'b0;
+    end else begin
+      if (beat0_take) begin
+        beat1_expected <= 1'b1;
+      end else if (beat1_take) begin
+        beat1_expected <= 1'b0;
+      end
+      compare_pending <= beat0_take;
+      if (compare_pending) begin
+        compare_valid <= 1'b1;
+      end else if (select_fire) begin
+        compare_valid <= 1'b0;
+      end
+      if (beat1_take) begin
+        beat1_held <= 1'b1;
+      end else if (select_fire) begin
+        beat1_held <= 1'b0;
+      end
+      // The tick ahead has not written its reservations back yet
+      if (beat0_take) begin
+        ahead_pending <= compare_valid || wb_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat0_take) begin
+      tick_instr  <= beat0_in.instr;
+      tick_side   <= beat0_in.side;
+      tick_price  <= beat0_in.price;
+      tick_bucket <= read_bucket;
+    end
+    if (beat1_take) begin
+      beat1_q <= tick_beat1_t'(tick.tdata);
+    end
+  end
+
+  assign select_fire = compare_valid && beat1_held;
+
+  mz_trig_table u_table (
+      .clk(clk),
+      .rst(rst),
+      .rd_en(table_rd_en),
+      .rd_bucket(table_rd_bucket),
+      .tick_bucket(read_bucket),
+      .rd_entry(rd_entry),
+      .rd_valid(rd_valid),
+      .cam_entry(cam_entry),
+      .cam_valid(cam_valid),
+      .free_ways(free_ways),
+      .wb_en(wb_en),
+      .wb_bucket(wb_bucket),
+      .wb_entry(wb_entry),
+      .cam_fires_en(cam_fires_en),
+      .cam_fires(cam_fires),
+      .place_en(place_en),
+      .place_loc(place_loc),
+      .place_entry(place_entry),
+      .vacate_en(vacate_en),
+      .vacate_loc(vacate_loc)
+  );
+
+  // Mask fires the tick ahead reserved on the same rows
+  always_comb begin
+    for (int i = 0; i < BankCands; i++) begin
+      ahead_reserved[i] = ahead_pending && ahead_hit[i] &&
+          (ahead_bucket[i/CfgWays] == tick_bucket[i/CfgWays]);
+    end
+  end
+
+  mz_trig_cmp u_cmp (
+      .clk(clk),
+      .load(compare_pending),
+      .tick_instr(tick_instr),
+      .tick_side(tick_side),
+      .tick_price(tick_price),
+      .rd_entry(rd_entry),
+      .rd_valid(rd_valid),
+      .cam_entry(cam_entry),
+      .cam_valid(cam_valid),
+      .ahead_reserved(ahead_reserved),
+      .hit(hit_vec),
+      .last_fire(last_fire),
+      .fires_left(fires_left),
+      .rec(cand_rec),
+      .bank_entry(bank_entry),
+      .beats(beats)
+  );
+
+  // Reserve fires and write them back
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      wb_valid <= 1'b0;
+      wb_en <= '0;
+    end else begin
+      wb_valid <= select_fire;
+      wb_en <= select_fire ? hit_vec[BankCands-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_fire) begin
+      ahead_hit <= hit_vec[BankCands-1:0];
+      ahead_bucket <= tick_bucket;
+      wb_bucket <= tick_bucket;
+      for (int i = 0; i < BankCands; i++) begin
+        wb_entry[i] <= bank_entry[i];
+        wb_entry[i].fires <= fires_left[i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      cam_fires_en[c] = select_fire && hit_vec[BankCands+c];
+      cam_fires[c] = fires_left[BankCands+c];
+    end
+  end
+
+  mz_trig_order u_order (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(select_fire),
+      .in_hit(hit_vec),
+      .in_last_fire(last_fire),
+      .in_rec(cand_rec),
+      .in_beats(beats),
+      .in_tick({
+        tick_instr, tick_side, tick_price, beat1_q.qty, beat1_q.feed_seq, beat1_q.feed_time
+      }),
+      .slots_used(slots_used),
+      .out_room(out_room),
+      .out_take(out_take),
+      .out_valid(out_valid),
+      .out_fresh(out_fresh),
+      .out_rec(out_rec),
+      .out_tick(out_tick),
+      .out_first(out_first),
+      .out_last(out_last),
+      .query_trg(query_trg),
+      .query_match(wait_match)
+  );
+
+  // Decide refusals when a hit is first shown and keep them
+  always_ff @(posedge clk) begin
+    if (out_fresh) begin
+      refuse_held <= refuse_now;
+      reason_held <= reason_now;
+    end
+  end
+
+  assign refuse = out_fresh ? refuse_now : refuse_held;
+  assign reason = out_fresh ? reason_now : reason_held;
+  assign out_take = out_valid && hit.ready;
+  assign out_room = use_room && (32'(retire_count) + 2 <= RetireDepth);
+
+  // Fields this unit has no use for
+  assign unused_fields = ^{out_rec.stamp, beat0_in.reserved, beat0_in.reserved_b, install_head[95:0]};
+
+  assign hit.valid = out_valid;
+  assign hit.trg = out_rec.trg;
+  assign hit.tmpl = out_rec.tmpl;
+  assign hit.sid = out_rec.sid;
+  assign hit.gen = out_rec.gen;
+  assign hit.spec = out_rec.spec;
+  assign hit.ctr_mask = out_rec.ctr_mask;
+  assign hit.tmpl_len = out_rec.len;
+  assign hit.tick = out_tick;
+  assign hit.tick_first = out_first;
+  assign hit.tick_last = out_last;
+  assign hit.refuse = refuse;
+  assign hit.reason = refuse ? reason : RSN_PEER_WINDOW;
+
+  // Free entries after their last fire or a stale hit. An entry with no fires
+  // left matches nothing, so it keeps its place until its last hit leaves.
+  assign retire_push = out_take && (out_rec.last_fire || (refuse && reason == RSN_SESSION));
+
+  mz_fifo #(
+      .Width(TrgW),
+      .Depth(RetireDepth)
+  ) u_retire (
+      .clk  (clk),
+      .rst  (rst),
+      .push (retire_push),
+      .wdata(out_rec.trg),
+      .pop  (retire_pop),
+      .rdata(retire_trg),
+      .empty(retire_empty),
+      .full (retire_full),
+      .count(retire_count)
+  );
+
+  mz_trig_use u_use (
+      .clk(clk),
+      .rst(rst),
+      .bind_valid(binding.valid),
+      .bind_tmpl(TmplIdxW'(binding.tmpl)),
+      .bind_info({binding.sid, binding.ctr_mask, binding.len}),
+      .tmpl_busy(binding.tmpl_busy),
+      .info_rd(info_rd),
+      .info_tmpl(info_tmpl),
+      .info(info),
+      .info_bound(info_bound),
+      .hit_take(out_take),
+      .hit_trg(out_rec.trg),
+      .hit_tmpl(out_rec.tmpl),
+      .report_valid(fire_rpt.valid),
+      .report_trg(fire_rpt.trg),
+      .report_tmpl(fire_rpt.tmpl),
+      .arm_inc(arm_inc),
+      .arm_tmpl(arm_tmpl),
+      .free_dec(free_dec),
+      .free_tmpl(free_tmpl),
+      .query_trg(query_trg),
+      .query_match(out_match),
+      .out_room(use_room)
+  );
+
+  assign install_head = cmd_install_w0_t'(install.words[0]);
+
+  mz_trig_rate u_rate (
+      .clk(clk),
+      .rst(rst),
+      .install_valid(install.valid),
+      .install_sid(install.sid),
+      .install_gen(install.gen),
+      .install_active(install.active),
+      .install_rate_burst(install_head.rate_burst),
+      .install_rate_period(install_head.rate_period),
+      .kill_all(cfg.kill_all),
+      .kill_sess(cfg.kill_sess),
+      .timer_tick(cfg.timer_tick),
+      .alloc_en(alloc_en),
+      .alloc_sid(alloc_sid),
+      .free_en(free_en),
+      .free_sid(free_sid),
+      .free_gen(free_gen),
+      .query_sid(SessIdxW'(out_rec.sid)),
+      .query_gen(out_rec.gen),
+      .refuse(refuse_now),
+      .reason(reason_now),
+      .consume_en(out_take && !refuse),
+      .consume_sid(out_rec.sid),
+      .active(active),
+      .cur_gen(cur_gen),
+      .install_block(gen.install_block)
+  );
+
+  // Register the wide compare against one trigger, then count
+  always_ff @(posedge clk) begin
+    out_match_q  <= out_match;
+    wait_match_q <= wait_match;
+  end
+
+  always_comb begin
+    query_out = '0;
+    for (int e = 0; e < OutFires; e++) begin
+      query_out = query_out + 8'(out_match_q[e]);
+    end
+    query_waiting = '0;
+    for (int e = 0; e <= HitSlots * Cands; e++) begin
+      query_waiting = query_waiting + 8'(wait_match_q[e]);
+    end
+    query_pending = wait_match_q != '0;
+  end
+
+  mz_trig_upd u_upd (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_sweep_done),
+      .cmd_valid(cmd.valid),
+      .cmd_ready(cmd.ready),
+      .cmd_words(cmd.words[1:0]),
+      .cmd_nwords(cmd.nwords),
+      .done_valid(done.valid),
+      .done_ready(done.ready),
+      .done_tag(done.tag),
+      .done_opcode(done.opcode),
+      .done_status(done.status),
+      .done_detail(done.detail),
+      .retire_valid(!retire_empty),
+      .retire_trg(retire_trg),
+      .retire_pop(retire_pop),
+      .hold(hold),
+      .ticks_idle(ticks_idle),
+      .free_ways(free_ways),
+      .cam_entry(cam_entry),
+      .cam_valid(cam_valid),
+      .rd_en(upd_rd_en),
+      .rd_bucket(upd_rd_bucket),
+      .rd_entry(rd_entry),
+      .place_en(place_en),
+      .place_loc(place_loc),
+      .place_entry(place_entry),
+      .vacate_en(vacate_en),
+      .vacate_loc(vacate_loc),
+      .info_rd(info_rd),
+      .info_tmpl(info_tmpl),
+      .info(info),
+      .info_bound(info_bound),
+      .arm_inc(arm_inc),
+      .arm_tmpl(arm_tmpl),
+      .free_dec(free_dec),
+      .free_tmpl(free_tmpl),
+      .query_trg(query_trg),
+      .query_out(query_out),
+      .query_waiting(query_waiting),
+      .query_pending(query_pending),
+      .active(active),
+      .cur_gen(cur_gen),
+      .alloc_en(alloc_en),
+      .alloc_sid(alloc_sid),
+      .free_en(free_en),
+      .free_sid(free_sid),
+      .free_gen(free_gen),
+      .stamp_next(gen.stamp_next)
+  );
+
+  // Statistics
+  always_comb begin
+    stat.inc = '0;
+    stat.inc[int'(STAT_TICKS)] = beat1_take;
+    stat.inc[int'(STAT_TICK_HOLDS)] = tick.tvalid && !tick.tready;
+    stat.ddr_error = 1'b0;
+    stat.rx_drop = 1'b0;
+  end
+
+endmodule

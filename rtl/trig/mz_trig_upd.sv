@@ -1,0 +1,643 @@
+// Table updates: commands, retirement and CAM drain
+
+module mz_trig_upd
+  import mz_pkg::*;
+  import mz_trig_pkg::*;
+(
+    input  logic clk,
+    input  logic rst,
+    output logic init_done,
+
+    // Commands and completions
+    input logic cmd_valid,
+    output logic cmd_ready,
+    input logic [1:0][AxiDataW-1:0] cmd_words,
+    input logic [3:0] cmd_nwords,
+    output logic done_valid,
+    input logic done_ready,
+    output tag_t done_tag,
+    output opcode_e done_opcode,
+    output status_e done_status,
+    output logic [63:0] done_detail,
+
+    // Entries to free after their last or stale hit
+    input  logic retire_valid,
+    input  trg_t retire_trg,
+    output logic retire_pop,
+
+    // Tick interlock
+    output logic hold,
+    input  logic ticks_idle,
+
+    // Table
+    input logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways,
+    input entry_t [CfgCamEntries-1:0] cam_entry,
+    input logic [CfgCamEntries-1:0] cam_valid,
+    output logic rd_en,
+    output logic [Banks-1:0][BucketW-1:0] rd_bucket,
+    input entry_t [BankCands-1:0] rd_entry,
+    output logic [1:0] place_en,
+    output loc_t [1:0] place_loc,
+    output entry_t [1:0] place_entry,
+    output logic vacate_en,
+    output loc_t vacate_loc,
+
+    // Templates and fires out
+    output logic info_rd,
+    output logic [TmplIdxW-1:0] info_tmpl,
+    input tmpl_info_t info,
+    input logic info_bound,
+    output logic arm_inc,
+    output tmpl_t arm_tmpl,
+    output logic free_dec,
+    output tmpl_t free_tmpl,
+    output trg_t query_trg,
+    input logic [7:0] query_out,
+    input logic [7:0] query_waiting,
+    input logic query_pending,
+
+    // Sessions
+    input logic [CfgSessions-1:0] active,
+    input gen_t [CfgSessions-1:0] cur_gen,
+    output logic alloc_en,
+    output sid_t alloc_sid,
+    output logic free_en,
+    output sid_t free_sid,
+    output gen_t free_gen,
+
+    output stamp_t stamp_next
+);
+  localparam int unsigned MapW = $bits(locmap_t);
+
+  typedef enum logic [3:0] {
+    E_INIT,
+    E_IDLE,
+    E_LOOKUP,
+    E_CHECK,
+    E_HOLD,
+    E_READ,
+    E_FETCH,
+    E_DECIDE,
+    E_SCAN,
+    E_COMMIT,
+    E_MAP2,
+    E_WAIT,
+    E_DONE
+  } state_e;
+
+  typedef enum logic [2:0] {
+    K_ARM,
+    K_MODIFY,
+    K_DISARM,
+    K_RETIRE,
+    K_DRAIN
+  } kind_e;
+
+  state_e state;
+  kind_e kind;
+  logic held;
+  cmd_arm_w0_t head;
+  logic signed [PriceW-1:0] price;
+  trg_t trg;
+  logic [TrgIdxW-1:0] sweep;
+
+  loc_t old_loc;
+  tmpl_t old_tmpl;
+  sid_t old_sid;
+  gen_t old_gen;
+  entry_t new_entry;
+  logic rows_new;
+  entry_t current;
+  logic pick_found;
+  loc_t pick_loc;
+  logic [CandW-1:0] scan;
+  logic scan_valid;
+  entry_t scan_resident;
+  logic scan_bank;
+  logic [WayW-1:0] scan_way;
+  logic [BucketW-1:0] scan_bucket;
+  logic scan_last;
+  logic moving;
+
+  logic [1:0] commit_place;
+  loc_t [1:0] commit_loc;
+  entry_t [1:0] commit_entry;
+  logic commit_vacate;
+  logic committed;
+  logic map2_en;
+  logic [TrgIdxW-1:0] map2_trg;
+  locmap_t map2_data;
+  locmap_t map1_data;
+  tmpl_t free_tmpl_q;
+
+  logic map_we;
+  logic [TrgIdxW-1:0] map_waddr;
+  locmap_t map_wdata;
+  logic map_re;
+  logic [TrgIdxW-1:0] map_raddr;
+  logic [MapW-1:0] map_raw;
+  locmap_t map_rd;
+
+  logic [CamW-1:0] drain_ptr;
+  logic drain_go;
+
+  cmd_arm_w0_t cmd_head;
+  cmd_arm_w1_t cmd_price;
+  cmd_disarm_t cmd_disarm;
+  logic unused_fields;
+
+
+  assign cmd_head = cmd_arm_w0_t'(cmd_words[0]);
+  assign cmd_price = cmd_arm_w1_t'(cmd_words[1]);
+  assign cmd_disarm = cmd_disarm_t'(cmd_words[0]);
+  assign map_rd = locmap_t'(map_raw);
+
+  // Command fields this unit has no use for
+  assign unused_fields = ^{head, cmd_price.reserved, cmd_disarm.reserved, cmd_disarm.tag, cmd_disarm.opcode};
+  assign query_trg = trg;
+  assign init_done = state != E_INIT;
+
+  // Place for an ARM, a MODIFY that moves or a drain move
+  mz_trig_place u_place (
+      .free_ways(free_ways),
+      .instr(kind == K_DRAIN ? current.instr : new_entry.instr),
+      .exclude(kind == K_MODIFY && !old_loc.cam),
+      .own_bank(old_loc.bank),
+      .own_bucket(old_loc.bucket),
+      .own_way(old_loc.way),
+      .found(pick_found),
+      .loc(pick_loc)
+  );
+
+  // Location map
+  mz_ram_1r1w #(
+      .Depth(CfgTriggers),
+      .Width(MapW)
+  ) u_map (
+      .clk(clk),
+      .we(map_we),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
+      .re(map_re),
+      .raddr(map_raddr),
+      .rdata(map_raw)
+  );
+
+  // Look for a CAM entry that fits a bucket again
+  always_comb begin
+    logic [InstrW-1:0] instr;
+    instr = cam_entry[drain_ptr].instr;
+    drain_go = cam_valid[drain_ptr] && ((free_ways[0][bucket_of(1'b0, instr)] != '0) ||
+                                        (free_ways[1][bucket_of(1'b1, instr)] != '0));
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_ptr <= '0;
+    end else if (state == E_IDLE && !drain_go) begin
+      drain_ptr <= (drain_ptr == CamW'(CfgCamEntries - 1)) ? '0 : drain_ptr + 1'b1;
+    end
+  end
+
+  // Control outputs of the current state
+  always_comb begin
+    cmd_ready = 1'b0;
+    retire_pop = 1'b0;
+    hold = state inside {E_HOLD, E_READ, E_FETCH, E_DECIDE, E_SCAN, E_COMMIT};
+    rd_en = 1'b0;
+    rd_bucket[0] = old_loc.bucket;
+    rd_bucket[1] = old_loc.bucket;
+    if (rows_new) begin
+      rd_bucket[0] = bucket_of(1'b0, new_entry.instr);
+      rd_bucket[1] = bucket_of(1'b1, new_entry.instr);
+    end
+    map_re = 1'b0;
+    map_raddr = TrgIdxW'(trg);
+    info_rd = 1'b0;
+    info_tmpl = TmplIdxW'(head.tmpl);
+    place_en = '0;
+    place_loc = commit_loc;
+    place_entry = commit_entry;
+    vacate_en = 1'b0;
+    vacate_loc = old_loc;
+    map_we = 1'b0;
+    map_waddr = TrgIdxW'(trg);
+    map_wdata = map1_data;
+    arm_inc = 1'b0;
+    arm_tmpl = new_entry.tmpl;
+    free_dec = 1'b0;
+    free_tmpl = free_tmpl_q;
+    alloc_en = 1'b0;
+    alloc_sid = new_entry.sid;
+    free_en = 1'b0;
+    free_sid = old_sid;
+    free_gen = old_gen;
+
+    unique case (state)
+      E_INIT: begin
+        map_we = 1'b1;
+        map_waddr = sweep;
+        map_wdata = '0;
+      end
+      E_IDLE: begin
+        if (retire_valid) begin
+          retire_pop = 1'b1;
+          map_re = 1'b1;
+          map_raddr = TrgIdxW'(retire_trg);
+        end else if (held) begin
+          map_re = 1'b1;
+          map_raddr = TrgIdxW'(head.trg);
+          info_rd = 1'b1;
+        end else if (cmd_valid) begin
+          cmd_ready = 1'b1;
+          map_re = 1'b1;
+          map_raddr = TrgIdxW'(cmd_head.trg);
+          info_rd = 1'b1;
+          info_tmpl = TmplIdxW'(cmd_head.tmpl);
+        end
+      end
+      E_READ: begin
+        rd_en = 1'b1;
+      end
+      E_COMMIT: begin
+        place_en = commit_place;
+        vacate_en = commit_vacate;
+        map_we = kind != K_DRAIN || commit_place[0];
+        if (kind == K_DRAIN) begin
+          map_waddr = TrgIdxW'(commit_entry[0].trg);
+        end
+        arm_inc  = kind inside {K_ARM, K_MODIFY};
+        alloc_en = kind inside {K_ARM, K_MODIFY};
+        free_en  = kind inside {K_MODIFY, K_DISARM, K_RETIRE};
+      end
+      E_MAP2: begin
+        map_we = map2_en;
+        map_waddr = map2_trg;
+        map_wdata = map2_data;
+      end
+      E_WAIT: begin
+        free_dec = !query_pending;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Sequence one update
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state <= E_INIT;
+      sweep <= '0;
+      held <= 1'b0;
+      done_valid <= 1'b0;
+      stamp_next <= '0;
+      rows_new <= 1'b0;
+    end else begin
+      unique case (state)
+        E_INIT: begin
+          sweep <= sweep + 1'b1;
+          if (sweep == TrgIdxW'(CfgTriggers - 1)) begin
+            state <= E_IDLE;
+          end
+        end
+
+        E_IDLE: begin
+          rows_new <= 1'b0;
+          moving <= 1'b0;
+          commit_place <= '0;
+          commit_vacate <= 1'b0;
+          committed <= 1'b0;
+          map2_en <= 1'b0;
+          if (retire_valid) begin
+            kind  <= K_RETIRE;
+            trg   <= retire_trg;
+            state <= E_LOOKUP;
+          end else if (held) begin
+            held  <= 1'b0;
+            trg   <= head.trg;
+            kind  <= (head.opcode == OP_ARM) ? K_ARM : K_MODIFY;
+            state <= E_LOOKUP;
+          end else if (cmd_valid) begin
+            head <= cmd_head;
+            price <= cmd_price.price;
+            trg <= cmd_head.trg;
+            done_tag <= cmd_head.tag;
+            done_opcode <= cmd_head.opcode;
+            done_status <= ST_OK;
+            done_detail <= '0;
+            state <= E_LOOKUP;
+            unique case (cmd_head.opcode)
+              OP_ARM, OP_MODIFY: begin
+                kind <= (cmd_head.opcode == OP_ARM) ? K_ARM : K_MODIFY;
+                if (cmd_nwords != 4'd2 || cmd_head.words != 8'd2) begin
+                  done_status <= ST_BAD_LENGTH;
+                  state <= E_DONE;
+                end else if (32'(cmd_head.trg) >= CfgTriggers || 32'(cmd_head.tmpl) >= CfgTemplates ||
+                             cmd_head.fires == '0 || cmd_head.cond > COND_EQ) begin
+                  done_status <= ST_BAD_FIELD;
+                  state <= E_DONE;
+                end
+              end
+              OP_DISARM: begin
+                kind <= K_DISARM;
+                if (cmd_nwords != 4'd1 || cmd_disarm.words != 8'd1) begin
+                  done_status <= ST_BAD_LENGTH;
+                  state <= E_DONE;
+                end else if (32'(cmd_disarm.trg) >= CfgTriggers) begin
+                  done_status <= ST_BAD_FIELD;
+                  state <= E_DONE;
+                end
+              end
+              default: begin
+                done_status <= ST_BAD_OPCODE;
+                state <= E_DONE;
+              end
+            endcase
+          end else if (drain_go) begin
+            kind <= K_DRAIN;
+            old_loc <= '0;
+            old_loc.cam <= 1'b1;
+            old_loc.cam_index <= drain_ptr;
+            state <= E_HOLD;
+          end
+        end
+
+        // Wait for the registered fire counts of this trigger
+        E_LOOKUP: begin
+          state <= E_CHECK;
+        end
+
+        E_CHECK: begin
+          old_loc <= map_rd.loc;
+          new_entry.instr <= head.instr;
+          new_entry.side <= head.side;
+          new_entry.cond <= head.cond;
+          new_entry.price <= price;
+          new_entry.tmpl <= head.tmpl;
+          new_entry.sid <= info.sid;
+          new_entry.gen <= cur_gen[SessIdxW'(info.sid)];
+          new_entry.ctr_mask <= info.ctr_mask;
+          new_entry.len <= info.len;
+          new_entry.fires <= head.fires;
+          new_entry.spec <= head.spec;
+          new_entry.trg <= head.trg;
+          new_entry.stamp <= stamp_next;
+          state <= E_HOLD;
+          unique case (kind)
+            K_RETIRE: begin
+              if (!map_rd.valid) begin
+                state <= E_IDLE;
+              end
+            end
+            K_DISARM: begin
+              if (!map_rd.valid) begin
+                // Gone from the table with its last fire still out
+                if (query_out + query_waiting != '0) begin
+                  done_detail[1:0]  <= DISARM_EXHAUSTED;
+                  done_detail[15:8] <= query_out + query_waiting;
+                end else begin
+                  done_status <= ST_NO_TRIGGER;
+                end
+                state <= E_DONE;
+              end
+            end
+            default: begin
+              if (map_rd.valid && (query_pending || retire_valid)) begin
+                // Let a pending retirement of this ID go first
+                held  <= 1'b1;
+                state <= E_IDLE;
+              end else if (kind == K_MODIFY && !map_rd.valid) begin
+                done_status <= ST_NO_TRIGGER;
+                state <= E_DONE;
+              end else if (!info_bound) begin
+                done_status <= ST_NO_TEMPLATE;
+                state <= E_DONE;
+              end else if (!active[SessIdxW'(info.sid)]) begin
+                done_status <= ST_NO_SESSION;
+                state <= E_DONE;
+              end else if (kind == K_ARM && map_rd.valid) begin
+                done_status <= ST_TRG_EXISTS;
+                state <= E_DONE;
+              end else begin
+                rows_new <= kind == K_ARM;
+              end
+            end
+          endcase
+        end
+
+        E_HOLD: begin
+          if (ticks_idle) begin
+            state <= E_READ;
+          end
+        end
+
+        E_READ: begin
+          state <= E_FETCH;
+        end
+
+        // Register the entry at the old place before deciding on it
+        E_FETCH: begin
+          current <= old_loc.cam ? cam_entry[old_loc.cam_index] :
+              rd_entry[CandW'(old_loc.bank)*CandW'(CfgWays)+CandW'(old_loc.way)];
+          state <= E_DECIDE;
+        end
+
+        E_DECIDE: begin
+          state <= E_COMMIT;
+          unique case (kind)
+            K_RETIRE: begin
+              old_tmpl <= current.tmpl;
+              old_sid  <= current.sid;
+              old_gen  <= current.gen;
+              if (current.fires == '0 || !active[SessIdxW'(current.sid)] || current.gen != cur_gen[SessIdxW'(current.sid)]) begin
+                commit_vacate <= 1'b1;
+                map1_data <= '0;
+              end else begin
+                state <= E_IDLE;
+              end
+            end
+            K_DISARM: begin
+              old_tmpl <= current.tmpl;
+              old_sid <= current.sid;
+              old_gen <= current.gen;
+              commit_vacate <= 1'b1;
+              map1_data <= '0;
+              done_detail[15:8] <= query_out + query_waiting;
+              if (current.fires == '0) begin
+                if (query_out + query_waiting != '0) begin
+                  done_detail[1:0] <= DISARM_EXHAUSTED;
+                end else begin
+                  done_status <= ST_NO_TRIGGER;
+                end
+              end else if (query_out + query_waiting != '0) begin
+                done_detail[1:0] <= DISARM_LOST;
+              end else begin
+                done_detail[1:0] <= DISARM_WON;
+              end
+            end
+            K_DRAIN: begin
+              commit_place[0] <= pick_found;
+              commit_vacate <= pick_found;
+              commit_loc[0] <= pick_loc;
+              commit_entry[0] <= current;
+              map1_data <= {1'b1, pick_loc};
+              if (!pick_found) begin
+                state <= E_IDLE;
+              end
+            end
+            K_MODIFY: begin
+              if (!rows_new) begin
+                old_tmpl <= current.tmpl;
+                old_sid <= current.sid;
+                old_gen <= current.gen;
+                new_entry.stamp <= current.stamp;
+                if (current.instr == new_entry.instr) begin
+                  commit_place[0] <= 1'b1;
+                  commit_loc[0] <= old_loc;
+                  commit_entry[0] <= new_entry;
+                  commit_entry[0].stamp <= current.stamp;
+                  map1_data <= {1'b1, old_loc};
+                end else if (pick_found) begin
+                  moving <= 1'b1;
+                  commit_place[0] <= 1'b1;
+                  commit_loc[0] <= pick_loc;
+                  commit_entry[0] <= new_entry;
+                  commit_entry[0].stamp <= current.stamp;
+                  commit_vacate <= 1'b1;
+                  map1_data <= {1'b1, pick_loc};
+                end else begin
+                  moving <= 1'b1;
+                  rows_new <= 1'b1;
+                  state <= E_HOLD;
+                end
+              end else begin
+                scan <= '0;
+                scan_valid <= 1'b0;
+                state <= E_SCAN;
+              end
+            end
+            default: begin
+              if (pick_found) begin
+                commit_place[0] <= 1'b1;
+                commit_loc[0] <= pick_loc;
+                commit_entry[0] <= new_entry;
+                map1_data <= {1'b1, pick_loc};
+              end else begin
+                scan <= '0;
+                scan_valid <= 1'b0;
+                state <= E_SCAN;
+              end
+            end
+          endcase
+        end
+
+        // Two-stage scan: fetch a resident and hash it, then look at its other bucket
+        E_SCAN: begin
+          logic [CfgWays-1:0] other_free;
+          loc_t own;
+          loc_t dest;
+          logic [CfgCamEntries-1:0] cam_free;
+          scan_valid <= 1'b0;
+          if (scan < CandW'(BankCands)) begin
+            scan_resident <= rd_entry[scan];
+            scan_bank <= scan >= CandW'(CfgWays);
+            scan_way <= WayW'((scan >= CandW'(CfgWays)) ? scan - CandW'(CfgWays) : scan);
+            scan_bucket <= bucket_of(scan < CandW'(CfgWays), rd_entry[scan].instr);
+            scan_last <= scan == CandW'(BankCands - 1);
+            scan_valid <= 1'b1;
+            scan <= scan + 1'b1;
+          end
+
+          other_free = free_ways[!scan_bank][scan_bucket];
+          if (moving && !old_loc.cam && old_loc.bank == !scan_bank && old_loc.bucket == scan_bucket) begin
+            other_free[old_loc.way] = 1'b1;
+          end
+          own = '0;
+          own.bank = scan_bank;
+          own.bucket = bucket_of(scan_bank, new_entry.instr);
+          own.way = scan_way;
+          dest = '0;
+          dest.bank = !scan_bank;
+          dest.bucket = scan_bucket;
+          dest.way = lowest_way(other_free);
+          cam_free = ~cam_valid;
+          if (moving && old_loc.cam) begin
+            cam_free[old_loc.cam_index] = 1'b1;
+          end
+          if (scan_valid && other_free != '0) begin
+            commit_place <= 2'b11;
+            commit_loc[0] <= dest;
+            commit_entry[0] <= scan_resident;
+            commit_loc[1] <= own;
+            commit_entry[1] <= new_entry;
+            commit_vacate <= moving;
+            map1_data <= {1'b1, own};
+            map2_en <= 1'b1;
+            map2_trg <= TrgIdxW'(scan_resident.trg);
+            map2_data <= {1'b1, dest};
+            state <= E_COMMIT;
+          end else if (scan_valid && scan_last) begin
+            if (cam_free != '0) begin
+              loc_t cam_loc;
+              cam_loc = '0;
+              cam_loc.cam = 1'b1;
+              for (int c = CfgCamEntries - 1; c >= 0; c--) begin
+                if (cam_free[c]) begin
+                  cam_loc.cam_index = CamW'(c);
+                end
+              end
+              commit_place[0] <= 1'b1;
+              commit_loc[0] <= cam_loc;
+              commit_entry[0] <= new_entry;
+              commit_vacate <= moving;
+              map1_data <= {1'b1, cam_loc};
+              state <= E_COMMIT;
+            end else begin
+              done_status <= ST_TABLE_FULL;
+              state <= E_DONE;
+            end
+          end
+        end
+
+        E_COMMIT: begin
+          if (kind == K_ARM) begin
+            stamp_next <= stamp_next + 1'b1;
+          end
+          if (kind inside {K_ARM, K_MODIFY}) begin
+            done_detail <= place_detail(map1_data.loc, commit_entry[commit_place[1]?1 : 0].stamp);
+          end
+          free_tmpl_q <= old_tmpl;
+          committed <= 1'b1;
+          state <= E_MAP2;
+        end
+
+        E_MAP2: begin
+          unique case (kind)
+            K_DRAIN:  state <= E_IDLE;
+            K_RETIRE: state <= E_WAIT;
+            default:  state <= E_DONE;
+          endcase
+        end
+
+        // Hold the old template until the last hit taken before the update leaves
+        E_WAIT: begin
+          if (!query_pending) begin
+            state <= E_IDLE;
+          end
+        end
+
+        E_DONE: begin
+          if (!done_valid) begin
+            done_valid <= 1'b1;
+          end else if (done_ready) begin
+            done_valid <= 1'b0;
+            state <= (kind inside {K_MODIFY, K_DISARM} && committed) ? E_WAIT : E_IDLE;
+          end
+        end
+
+        default: state <= E_IDLE;
+      endcase
+    end
+  end
+
+endmodule
