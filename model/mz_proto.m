@@ -1,0 +1,1285 @@
+-- Session protocol of the engine
+
+const
+  TRIGGERS: 2;
+  FIRE_COUNT: 1;
+  TICKS: 1;
+  MESSAGE_PARTS: 2;
+  SEQ_LIMIT: 6;
+  RECORD_LIMIT: 4;
+  RING_UNITS: 2;
+  WINDOW_MAX: 2;
+  RETRY_LIMIT: 1;
+  FIRE_QUEUE: 2;
+  COMMAND_QUEUE: 2;
+  WIRE_SLOTS: 2;
+  REPLY_SLOTS: 1;
+  CONTENT_LIMIT: 4;
+  LOSSES: 1;
+  WINDOW_CHANGES: 2;
+  DUPACK_THRESHOLD: 1;
+
+type
+  trigger_t: 0..TRIGGERS-1;
+  count_t: 0..FIRE_COUNT;
+  seq_t: 0..SEQ_LIMIT;
+  record_t: 0..RECORD_LIMIT;
+  content_t: 0..CONTENT_LIMIT;
+  part_t: 0..MESSAGE_PARTS;
+  window_t: 0..WINDOW_MAX;
+  ring_index_t: 0..RING_UNITS-1;
+
+  reason_t: enum { R_RST, R_FIN, R_RETRIES, R_KEEPALIVE, R_HOST, R_DDR, R_DRAIN_LIMIT };
+  refusal_t: enum { F_PEER_WINDOW, F_RING, F_STALE, F_QUEUE_FULL, F_SESSION };
+
+  command_kind_t: enum { C_INSTALL, C_ARM, C_DISARM, C_HOST_SEND, C_HANDBACK };
+  command_t: record
+    kind: command_kind_t;
+    trigger: trigger_t;
+    seq: seq_t;
+    rec: record_t;
+  end;
+
+  event_kind_t: enum {
+    V_INSTALL_DONE, V_INSTALL_ERROR, V_ARM_DONE, V_ARM_ERROR,
+    V_DISARM_WON, V_DISARM_LOST, V_SEND_DONE, V_SEND_ERROR,
+    V_FIRED, V_REFUSED, V_HANDBACK, V_HANDBACK_DONE, V_HANDBACK_ERROR
+  };
+  event_t: record
+    kind: event_kind_t;
+    trigger: trigger_t;
+    refusal: refusal_t;
+    reason: reason_t;
+    una: seq_t;
+    nxt: seq_t;
+    rec: record_t;
+    sent: part_t;
+    remaining: count_t;
+  end;
+
+  -- bytes of one payload unit and their place in a TLS record
+  payload_t: record
+    content: content_t;
+    rec: record_t;
+    part: part_t;
+    last: boolean;
+  end;
+
+  -- frames on the wire toward the peer
+  segment_kind_t: enum { S_DATA, S_PROBE };
+  segment_t: record
+    kind: segment_kind_t;
+    seq: seq_t;
+    data: payload_t;
+  end;
+
+  -- frames from the peer
+  reply_kind_t: enum { P_ACK, P_RST, P_FIN };
+  reply_t: record
+    kind: reply_kind_t;
+    ack: seq_t;
+    window: window_t;
+  end;
+
+  engine_state_t: enum { E_FREE, E_ACTIVE, E_DRAIN, E_STOP };
+  read_split_t: enum { SPLIT_NONE, SPLIT_SHORT_FIRST };
+  resend_state_t: enum { RS_IDLE, RS_WAIT_WRITE, RS_READ };
+
+  session_t: record
+    state: engine_state_t;
+    reason: reason_t;
+    una: seq_t;
+    nxt: seq_t;
+    rec: record_t;
+    window: window_t;
+    dupacks: 0..DUPACK_THRESHOLD;
+    recovery: boolean;
+    retries: 0..RETRY_LIMIT;
+    queued: 0..1;
+    started: boolean;
+    msg_part: part_t;
+    msg_rec: record_t;
+    probe: boolean;
+    fires: array [0..FIRE_QUEUE-1] of trigger_t;
+    fire_count: 0..FIRE_QUEUE;
+    written: seq_t;
+    writes: array [ring_index_t] of seq_t;
+    write_count: 0..RING_UNITS;
+    resend: resend_state_t;
+    resend_seq: seq_t;
+    request: boolean;
+  end;
+
+  ring_slot_t: record
+    seq: seq_t;
+    data: payload_t;
+    good: boolean;
+  end;
+
+  entry_t: record
+    armed: boolean;
+    count: count_t;
+  end;
+
+  host_state_t: enum { H_OWN, H_INSTALLING, H_ENGINE, H_HANDBACK_ASKED };
+  host_trigger_state_t: enum { T_IDLE, T_ARMING, T_ARMED, T_DISARMING, T_DONE };
+  host_trigger_t: record
+    state: host_trigger_state_t;
+    seen: count_t;
+    remaining: count_t;
+  end;
+
+  host_t: record
+    state: host_state_t;
+    installed: boolean;
+    sends: 0..1;
+    send_open: 0..1;
+    handback_open: boolean;
+    triggers: array [trigger_t] of host_trigger_t;
+  end;
+
+  peer_t: record
+    rcv_nxt: seq_t;
+    rec_next: record_t;
+    in_record: boolean;
+    open_rec: record_t;
+    open_part: part_t;
+    window: window_t;
+    closed: boolean;
+    fin_sent: boolean;
+  end;
+
+var
+  commands: array [0..COMMAND_QUEUE-1] of command_t;
+  command_count: 0..COMMAND_QUEUE;
+  to_peer: array [0..WIRE_SLOTS-1] of segment_t;
+  to_peer_count: 0..WIRE_SLOTS;
+  to_engine: array [0..REPLY_SLOTS-1] of reply_t;
+  to_engine_count: 0..REPLY_SLOTS;
+
+  session: session_t;
+  ring: array [ring_index_t] of ring_slot_t;
+  table: array [trigger_t] of entry_t;
+  ticks_left: 0..TICKS;
+  ddr_error_left: 0..1;
+  cause: reason_t;
+  losses_left: 0..LOSSES;
+  window_changes_left: 0..WINDOW_CHANGES;
+
+  host: host_t;
+  peer: peer_t;
+
+  -- history of the wire, for the data invariants
+  history: array [seq_t] of payload_t;
+  rec_content: array [record_t] of content_t;
+  next_content: content_t;
+
+-- Channel helpers
+
+procedure push_command(c: command_t);
+begin
+  assert command_count < COMMAND_QUEUE "command queue overflow";
+  commands[command_count] := c;
+  command_count := command_count + 1;
+end;
+
+procedure pop_command();
+begin
+  for i: 0..COMMAND_QUEUE-2 do
+    if i + 1 < command_count then
+      commands[i] := commands[i + 1];
+    endif;
+  endfor;
+  command_count := command_count - 1;
+  undefine commands[command_count];
+end;
+
+-- Host event handling
+
+-- The host takes the session over from the HANDBACK event and the ring
+-- alone: it resends every unacknowledged unit from the ring, finishes an
+-- open record from its own copy and starts its next record at the reported
+-- numbers.
+procedure check_handover(v: event_t);
+var slot: ring_index_t;
+begin
+  for q: seq_t do
+    if q < v.nxt then
+      if isundefined(history[q].content) then
+        error "handback reports data that was never sent";
+      endif;
+    elsif !isundefined(history[q].content) then
+      error "handback reports fewer bytes than were sent";
+    endif;
+    if q >= v.una & q < v.nxt then
+      slot := q % RING_UNITS;
+      if isundefined(ring[slot].seq) then
+        error "ring lost unacknowledged data";
+      elsif ring[slot].seq != q then
+        error "ring lost unacknowledged data";
+      elsif isundefined(ring[slot].good) then
+        error "handback before a ring write response";
+      elsif ring[slot].good then
+        if ring[slot].data != history[q] then
+          error "ring holds other bytes than were sent";
+        endif;
+      elsif v.reason != R_DDR then
+        error "ring write failed without a DDR error handback";
+      endif;
+    endif;
+  endfor;
+  for r: record_t do
+    if r < v.rec & isundefined(rec_content[r]) then
+      error "handback counts a record that no frame used";
+    endif;
+    if r >= v.rec & !isundefined(rec_content[r]) then
+      error "handback reports a record number already used";
+    endif;
+  endfor;
+  if v.sent < MESSAGE_PARTS & v.sent > 0 then
+    if history[v.nxt - 1].rec != v.rec - 1 | history[v.nxt - 1].part != v.sent - 1 then
+      error "handback reports the open record wrongly";
+    endif;
+  endif;
+  if v.sent = MESSAGE_PARTS & v.nxt > 0 then
+    if !history[v.nxt - 1].last then
+      error "handback leaves a record open without saying so";
+    endif;
+  endif;
+end;
+
+procedure host_fire_seen(t: trigger_t);
+begin
+  if host.triggers[t].state = T_IDLE | host.triggers[t].state = T_ARMING then
+    error "fire event for a trigger that is not armed";
+  endif;
+  if host.triggers[t].seen = FIRE_COUNT then
+    error "trigger fired more than its count";
+  endif;
+  host.triggers[t].seen := host.triggers[t].seen + 1;
+  if !isundefined(host.triggers[t].remaining) then
+    if host.triggers[t].seen + host.triggers[t].remaining > FIRE_COUNT then
+      error "trigger fired after its disarm won";
+    endif;
+  endif;
+end;
+
+procedure host_event(v: event_t);
+begin
+  switch v.kind
+  case V_INSTALL_DONE:
+    if host.state != H_INSTALLING then error "unexpected install completion" endif;
+    host.state := H_ENGINE;
+    host.sends := 0;
+  case V_INSTALL_ERROR:
+    error "install refused";
+  case V_ARM_DONE:
+    if host.triggers[v.trigger].state != T_ARMING then error "unexpected arm completion" endif;
+    host.triggers[v.trigger].state := T_ARMED;
+  case V_ARM_ERROR:
+    if host.triggers[v.trigger].state != T_ARMING then error "unexpected arm completion" endif;
+    host.triggers[v.trigger].state := T_DONE;
+    host.triggers[v.trigger].remaining := FIRE_COUNT;
+  case V_DISARM_WON, V_DISARM_LOST:
+    if host.triggers[v.trigger].state != T_DISARMING then error "unexpected disarm completion" endif;
+    host.triggers[v.trigger].state := T_DONE;
+    host.triggers[v.trigger].remaining := v.remaining;
+    if host.triggers[v.trigger].seen + v.remaining > FIRE_COUNT then
+      error "disarm reports more fires left than were never used";
+    endif;
+    if (v.kind = V_DISARM_WON) != (v.remaining > 0) then
+      error "disarm outcome disagrees with the fires left";
+    endif;
+  case V_SEND_DONE, V_SEND_ERROR:
+    if host.send_open = 0 then error "unexpected send completion" endif;
+    host.send_open := 0;
+  case V_FIRED:
+    if host.state != H_ENGINE & host.state != H_HANDBACK_ASKED then
+      error "frame fired on a session the engine does not own";
+    endif;
+    host_fire_seen(v.trigger);
+  case V_REFUSED:
+    host_fire_seen(v.trigger);
+  case V_HANDBACK:
+    if host.state != H_ENGINE & host.state != H_HANDBACK_ASKED then
+      error "unexpected handback";
+    endif;
+    host.state := H_OWN;
+    check_handover(v);
+  case V_HANDBACK_DONE, V_HANDBACK_ERROR:
+    -- the request completes after the HANDBACK event, or with an error when
+    -- the session was already handed back
+    if !host.handback_open | host.state != H_OWN then
+      error "unexpected handback completion";
+    endif;
+    host.handback_open := false;
+  else
+    error "unknown event";
+  endswitch;
+end;
+
+
+-- The host reads every event as it is written, so the event stream adds no
+-- interleavings of its own.
+procedure push_event(v: event_t);
+begin
+  host_event(v);
+end;
+
+procedure push_segment(s: segment_t);
+begin
+  assert to_peer_count < WIRE_SLOTS "wire to peer overflow";
+  to_peer[to_peer_count] := s;
+  to_peer_count := to_peer_count + 1;
+end;
+
+procedure take_segment(n: 0..WIRE_SLOTS-1);
+begin
+  for i: 0..WIRE_SLOTS-2 do
+    if i >= n & i + 1 < to_peer_count then
+      to_peer[i] := to_peer[i + 1];
+    endif;
+  endfor;
+  to_peer_count := to_peer_count - 1;
+  undefine to_peer[to_peer_count];
+end;
+
+procedure send_reply(k: reply_kind_t; a: seq_t; w: window_t);
+var r: reply_t;
+begin
+  undefine r;
+  r.kind := k;
+  if k = P_ACK then
+    r.ack := a;
+    r.window := w;
+  endif;
+  assert to_engine_count < REPLY_SLOTS "wire to engine overflow";
+  to_engine[to_engine_count] := r;
+  to_engine_count := to_engine_count + 1;
+end;
+
+procedure take_reply();
+begin
+  to_engine_count := 0;
+  undefine to_engine[0];
+end;
+
+-- Event builders
+
+procedure event_plain(k: event_kind_t);
+var v: event_t;
+begin
+  undefine v;
+  v.kind := k;
+  push_event(v);
+end;
+
+procedure event_trigger(k: event_kind_t; t: trigger_t);
+var v: event_t;
+begin
+  undefine v;
+  v.kind := k;
+  v.trigger := t;
+  push_event(v);
+end;
+
+procedure event_disarm(t: trigger_t; left: count_t);
+var v: event_t;
+begin
+  undefine v;
+  if left > 0 then
+    v.kind := V_DISARM_WON;
+  else
+    v.kind := V_DISARM_LOST;
+  endif;
+  v.trigger := t;
+  v.remaining := left;
+  push_event(v);
+end;
+
+procedure event_refused(t: trigger_t; f: refusal_t);
+var v: event_t;
+begin
+  undefine v;
+  v.kind := V_REFUSED;
+  v.trigger := t;
+  v.refusal := f;
+  push_event(v);
+end;
+
+-- Wire history checks
+
+procedure record_data(s: seq_t; p: payload_t);
+begin
+  if isundefined(history[s].content) then
+    history[s] := p;
+  elsif history[s] != p then
+    error "two different payloads at one sequence number";
+  endif;
+  if isundefined(rec_content[p.rec]) then
+    rec_content[p.rec] := p.content;
+  elsif rec_content[p.rec] != p.content then
+    error "record nonce covers two different ciphertexts";
+  endif;
+end;
+
+procedure make_payload(var p: payload_t; c: content_t; r: record_t; part: part_t; last: boolean);
+begin
+  p.content := c;
+  p.rec := r;
+  p.part := part;
+  p.last := last;
+end;
+
+function fresh_content(): content_t;
+var c: content_t;
+begin
+  c := next_content;
+  next_content := next_content + 1;
+  return c;
+end;
+
+-- Engine helpers
+
+function engine_owns(): boolean;
+begin
+  return session.state != E_FREE;
+end;
+
+function fits_window(units: seq_t): boolean;
+begin
+  return session.nxt + units <= session.una + session.window;
+end;
+
+-- Ring space read by an outstanding resend stays allocated.
+function ring_tail(): seq_t;
+begin
+  if session.resend = RS_READ & session.resend_seq < session.una then
+    return session.resend_seq;
+  else
+    return session.una;
+  endif;
+end;
+
+function fits_ring(units: seq_t): boolean;
+begin
+  return session.nxt + units <= ring_tail() + RING_UNITS;
+end;
+
+function message_blocked(): boolean;
+begin
+  return session.started & !fits_window(1);
+end;
+
+procedure refuse_head_fire(f: refusal_t);
+begin
+  event_refused(session.fires[0], f);
+  for i: 0..FIRE_QUEUE-2 do
+    if i + 1 < session.fire_count then
+      session.fires[i] := session.fires[i + 1];
+    endif;
+  endfor;
+  session.fire_count := session.fire_count - 1;
+  undefine session.fires[session.fire_count];
+end;
+
+-- Send one payload unit and hand it to the ring writer.
+procedure send_data(p: payload_t);
+var s: segment_t;
+    slot: ring_index_t;
+begin
+  assert session.state = E_ACTIVE | session.state = E_DRAIN "frame on a session the engine does not own";
+  assert session.write_count < RING_UNITS "ring write queue overflow";
+  assert fits_ring(1) "frame started without ring space";
+
+  slot := session.nxt % RING_UNITS;
+  if !isundefined(ring[slot].seq) then
+    if ring[slot].seq >= session.una then
+      error "ring byte overwritten before it is acknowledged";
+    endif;
+    if session.resend = RS_READ & ring[slot].seq = session.resend_seq then
+      error "ring byte overwritten under a resend read";
+    endif;
+  endif;
+  ring[slot].seq := session.nxt;
+  ring[slot].data := p;
+  undefine ring[slot].good;
+  session.writes[session.write_count] := session.nxt;
+  session.write_count := session.write_count + 1;
+
+  record_data(session.nxt, p);
+  undefine s;
+  s.kind := S_DATA;
+  s.seq := session.nxt;
+  s.data := p;
+  push_segment(s);
+  session.nxt := session.nxt + 1;
+end;
+
+procedure stop_session(why: reason_t);
+begin
+  session.state := E_STOP;
+  session.reason := why;
+  session.dupacks := 0;
+end;
+
+-- Startup
+
+-- Each run allows one cause of handback, chosen at reset. The drain limit
+-- is not a cause of its own.
+assume "handback cause" cause != R_DRAIN_LIMIT;
+
+ruleset why: reason_t do
+startstate "reset"
+begin
+  cause := why;
+  undefine commands;
+  command_count := 0;
+  undefine to_peer;
+  to_peer_count := 0;
+  undefine to_engine;
+  to_engine_count := 0;
+
+  undefine session;
+  session.state := E_FREE;
+  undefine ring;
+  for t: trigger_t do
+    table[t].armed := false;
+    undefine table[t].count;
+  endfor;
+  ticks_left := TICKS;
+  if why = R_DDR then
+    ddr_error_left := 1;
+  else
+    ddr_error_left := 0;
+  endif;
+  losses_left := LOSSES;
+  window_changes_left := WINDOW_CHANGES;
+
+  undefine host;
+  host.state := H_OWN;
+  host.installed := false;
+  host.sends := 0;
+  host.send_open := 0;
+  host.handback_open := false;
+  for t: trigger_t do
+    host.triggers[t].state := T_IDLE;
+    host.triggers[t].seen := 0;
+    undefine host.triggers[t].remaining;
+  endfor;
+
+  peer.rcv_nxt := 0;
+  peer.rec_next := 0;
+  peer.in_record := false;
+  undefine peer.open_rec;
+  undefine peer.open_part;
+  peer.window := WINDOW_MAX;
+  peer.closed := false;
+  peer.fin_sent := false;
+
+  undefine history;
+  undefine rec_content;
+  next_content := 0;
+end;
+endruleset;
+
+-------------------------------------------------------------------------------
+-- Host
+-------------------------------------------------------------------------------
+
+rule "host installs the session"
+  host.state = H_OWN & !host.installed & command_count < COMMAND_QUEUE &
+  !host.handback_open
+==>
+var c: command_t;
+begin
+  undefine c;
+  c.kind := C_INSTALL;
+  c.seq := 0;
+  c.rec := 0;
+  push_command(c);
+  host.state := H_INSTALLING;
+  host.installed := true;
+end;
+
+-- The host arms every trigger in one burst of commands and later disarms
+-- the first one, which races the tick.
+rule "host arms the triggers"
+  host.state = H_ENGINE & host.triggers[0].state = T_IDLE & command_count = 0
+==>
+var c: command_t;
+begin
+  for t: trigger_t do
+    undefine c;
+    c.kind := C_ARM;
+    c.trigger := t;
+    push_command(c);
+    host.triggers[t].state := T_ARMING;
+  endfor;
+end;
+
+rule "host disarms a trigger"
+  host.triggers[0].state = T_ARMED & command_count < COMMAND_QUEUE
+==>
+var c: command_t;
+begin
+  undefine c;
+  c.kind := C_DISARM;
+  c.trigger := 0;
+  push_command(c);
+  host.triggers[0].state := T_DISARMING;
+end;
+
+rule "host sends a message"
+  host.state = H_ENGINE & host.sends = 0 & command_count < COMMAND_QUEUE
+==>
+var c: command_t;
+begin
+  undefine c;
+  c.kind := C_HOST_SEND;
+  push_command(c);
+  host.sends := 1;
+  host.send_open := 1;
+end;
+
+rule "host asks for the session back"
+  cause = R_HOST & host.state = H_ENGINE & command_count < COMMAND_QUEUE
+==>
+var c: command_t;
+begin
+  undefine c;
+  c.kind := C_HANDBACK;
+  push_command(c);
+  host.state := H_HANDBACK_ASKED;
+  host.handback_open := true;
+end;
+
+-------------------------------------------------------------------------------
+-- Engine: command decoder
+-------------------------------------------------------------------------------
+
+rule "engine takes a command"
+  command_count > 0
+==>
+var c: command_t;
+begin
+  c := commands[0];
+  pop_command();
+  switch c.kind
+  case C_INSTALL:
+    if session.state != E_FREE then
+      event_plain(V_INSTALL_ERROR);
+    else
+      undefine session;
+      session.state := E_ACTIVE;
+      session.una := c.seq;
+      session.nxt := c.seq;
+      session.rec := c.rec;
+      session.window := peer.window;
+      session.dupacks := 0;
+      session.recovery := false;
+      session.retries := 0;
+      session.queued := 0;
+      session.started := false;
+      session.probe := false;
+      session.fire_count := 0;
+      session.written := c.seq;
+      session.write_count := 0;
+      session.resend := RS_IDLE;
+      session.request := false;
+      undefine ring;
+      event_plain(V_INSTALL_DONE);
+    endif;
+  case C_ARM:
+    if session.state != E_ACTIVE | table[c.trigger].armed then
+      event_trigger(V_ARM_ERROR, c.trigger);
+    else
+      table[c.trigger].armed := true;
+      table[c.trigger].count := FIRE_COUNT;
+      event_trigger(V_ARM_DONE, c.trigger);
+    endif;
+  case C_DISARM:
+    if !table[c.trigger].armed then
+      event_disarm(c.trigger, 0);
+    else
+      event_disarm(c.trigger, table[c.trigger].count);
+      table[c.trigger].armed := false;
+      undefine table[c.trigger].count;
+    endif;
+  case C_HOST_SEND:
+    if session.state != E_ACTIVE then
+      event_plain(V_SEND_ERROR);
+    else
+      session.queued := 1;
+    endif;
+  case C_HANDBACK:
+    if session.state = E_FREE then
+      event_plain(V_HANDBACK_ERROR);
+    else
+      session.request := true;
+      if session.state = E_ACTIVE then
+        if session.started then
+          session.state := E_DRAIN;
+          session.reason := R_HOST;
+        else
+          stop_session(R_HOST);
+        endif;
+      endif;
+    endif;
+  else
+    error "unknown command";
+  endswitch;
+end;
+
+-------------------------------------------------------------------------------
+-- Engine: trigger table
+-------------------------------------------------------------------------------
+
+-- One tick hits any subset of the armed triggers and reserves a fire for
+-- each hit at once, in arming order.
+ruleset mask: 1..3 do
+  rule "tick hits triggers"
+    ticks_left > 0
+  ==>
+  var hit: boolean;
+  begin
+    ticks_left := ticks_left - 1;
+    for t: trigger_t do
+      hit := ((mask >> t) & 1) = 1;
+      if hit & table[t].armed then
+        if table[t].count > 0 then
+          if !engine_owns() then
+            -- an entry of a handed-back session is refused and freed
+            event_refused(t, F_SESSION);
+            table[t].armed := false;
+                    undefine table[t].count;
+                  else
+            table[t].count := table[t].count - 1;
+            if session.state != E_ACTIVE then
+              event_refused(t, F_SESSION);
+            elsif session.fire_count = FIRE_QUEUE then
+              event_refused(t, F_QUEUE_FULL);
+            else
+              session.fires[session.fire_count] := t;
+              session.fire_count := session.fire_count + 1;
+            endif;
+          endif;
+        endif;
+      endif;
+    endfor;
+  end;
+endruleset;
+
+-------------------------------------------------------------------------------
+-- Engine: frame scheduler
+-------------------------------------------------------------------------------
+
+-- Fire at the head of the fire queue
+rule "fire refused behind a message blocked by the peer window"
+  session.state = E_ACTIVE & session.fire_count > 0 & message_blocked()
+==>
+begin
+  refuse_head_fire(F_PEER_WINDOW);
+end;
+
+-- Only a fire that cannot go now can reach the wait limit.
+rule "queued fire exceeds the wait limit"
+  session.state = E_ACTIVE & session.fire_count > 0 &
+  (session.started | session.write_count = RING_UNITS | to_peer_count = WIRE_SLOTS)
+==>
+begin
+  refuse_head_fire(F_STALE);
+end;
+
+rule "queued fire dropped by the handback"
+  (session.state = E_DRAIN | session.state = E_STOP) & session.fire_count > 0
+==>
+begin
+  refuse_head_fire(F_SESSION);
+end;
+
+rule "fire frame"
+  session.state = E_ACTIVE & session.fire_count > 0 & !session.started &
+  session.write_count < RING_UNITS &
+  to_peer_count < WIRE_SLOTS
+==>
+var t: trigger_t;
+    v: event_t;
+    p: payload_t;
+begin
+  t := session.fires[0];
+  -- The checks settle at the checksum beat, before any ciphertext leaves.
+  if !fits_window(1) then
+    refuse_head_fire(F_PEER_WINDOW);
+  elsif !fits_ring(1) then
+    refuse_head_fire(F_RING);
+  else
+    undefine v;
+    v.kind := V_FIRED;
+    v.trigger := t;
+    v.nxt := session.nxt;
+    v.rec := session.rec;
+    push_event(v);
+    make_payload(p, fresh_content(), session.rec, 0, true);
+    send_data(p);
+    session.rec := session.rec + 1;
+    for i: 0..FIRE_QUEUE-2 do
+      if i + 1 < session.fire_count then
+        session.fires[i] := session.fires[i + 1];
+      endif;
+    endfor;
+    session.fire_count := session.fire_count - 1;
+    undefine session.fires[session.fire_count];
+  endif;
+end;
+
+-- Host message: start, then one segment at a time
+procedure send_part();
+var p: payload_t;
+begin
+  make_payload(p, rec_content[session.msg_rec], session.msg_rec, session.msg_part,
+               session.msg_part = MESSAGE_PARTS - 1);
+  send_data(p);
+  session.msg_part := session.msg_part + 1;
+  session.probe := false;
+  if session.msg_part = MESSAGE_PARTS then
+    session.started := false;
+    undefine session.msg_part;
+    undefine session.msg_rec;
+    event_plain(V_SEND_DONE);
+    if session.state = E_DRAIN then
+      stop_session(session.reason);
+    endif;
+  endif;
+end;
+
+rule "host message starts"
+  session.state = E_ACTIVE & session.queued = 1 & !session.started &
+  session.fire_count = 0 & session.write_count < RING_UNITS & to_peer_count < WIRE_SLOTS &
+  ((fits_window(MESSAGE_PARTS) & fits_ring(MESSAGE_PARTS)) |
+   (session.una = session.nxt & fits_window(1) & fits_ring(1)))
+==>
+begin
+  session.queued := 0;
+  session.started := true;
+  session.msg_part := 0;
+  session.msg_rec := session.rec;
+  session.rec := session.rec + 1;
+  if !isundefined(rec_content[session.msg_rec]) then
+    error "record nonce covers two different ciphertexts";
+  endif;
+  rec_content[session.msg_rec] := fresh_content();
+  send_part();
+end;
+
+rule "host message segment"
+  (session.state = E_ACTIVE | session.state = E_DRAIN) & session.started &
+  fits_window(1) & fits_ring(1) & session.write_count < RING_UNITS &
+  to_peer_count < WIRE_SLOTS
+==>
+begin
+  send_part();
+end;
+
+rule "persist probe"
+  (session.state = E_ACTIVE | session.state = E_DRAIN) &
+  message_blocked() & session.una = session.nxt & !session.probe & to_peer_count < WIRE_SLOTS
+==>
+var s: segment_t;
+begin
+  undefine s;
+  s.kind := S_PROBE;
+  push_segment(s);
+  session.probe := true;
+end;
+
+rule "queued message completes with an error"
+  (session.state = E_DRAIN | session.state = E_STOP) & session.queued = 1
+==>
+begin
+  session.queued := 0;
+  event_plain(V_SEND_ERROR);
+end;
+
+-------------------------------------------------------------------------------
+-- Engine: ring writer and DDR
+-------------------------------------------------------------------------------
+
+ruleset ok: boolean do
+  rule "ring write response"
+    session.state != E_FREE & session.write_count > 0 & (ok | ddr_error_left > 0)
+  ==>
+  var s: seq_t;
+      slot: ring_index_t;
+  begin
+    s := session.writes[0];
+    slot := s % RING_UNITS;
+    for i: 0..RING_UNITS-2 do
+      if i + 1 < session.write_count then
+        session.writes[i] := session.writes[i + 1];
+      endif;
+    endfor;
+    session.write_count := session.write_count - 1;
+    undefine session.writes[session.write_count];
+    if ring[slot].seq = s then
+      ring[slot].good := ok;
+    endif;
+    if ok then
+      session.written := s + 1;
+    else
+      ddr_error_left := 0;
+      if session.state != E_STOP then
+        stop_session(R_DDR);
+      endif;
+    endif;
+  end;
+endruleset;
+
+-------------------------------------------------------------------------------
+-- Engine: retransmission
+-------------------------------------------------------------------------------
+
+rule "fast retransmit"
+  (session.state = E_ACTIVE | session.state = E_DRAIN) &
+  session.dupacks = DUPACK_THRESHOLD & !session.recovery & session.resend = RS_IDLE &
+  session.una < session.nxt
+==>
+begin
+  session.recovery := true;
+  session.resend := RS_WAIT_WRITE;
+  session.resend_seq := session.una;
+  session.dupacks := 0;
+end;
+
+rule "retransmit timeout"
+  (session.state = E_ACTIVE | session.state = E_DRAIN) &
+  session.resend = RS_IDLE & session.una < session.nxt &
+  (session.retries < RETRY_LIMIT | cause = R_RETRIES)
+==>
+begin
+  if session.retries = RETRY_LIMIT then
+    stop_session(R_RETRIES);
+  else
+    session.retries := session.retries + 1;
+    session.resend := RS_WAIT_WRITE;
+    session.resend_seq := session.una;
+  endif;
+end;
+
+-- A resend never reads past the written-through sequence number.
+rule "resend read issued"
+  session.state != E_FREE & session.resend = RS_WAIT_WRITE & session.resend_seq < session.written
+==>
+begin
+  session.resend := RS_READ;
+end;
+
+-- A read crossing a 4 KiB boundary or the ring end comes back in two
+-- bursts. The frame starts on the first burst when that burst is long
+-- enough to cover the spread of DDR latency, otherwise on the last burst,
+-- so it never runs dry. A single burst stands also for a long first burst.
+ruleset split: read_split_t do
+  rule "resend data returns"
+    (session.state = E_ACTIVE | session.state = E_DRAIN) & session.resend = RS_READ &
+    to_peer_count < WIRE_SLOTS
+  ==>
+  var s: segment_t;
+      slot: ring_index_t;
+      start_burst: 1..2;
+  begin
+    if split = SPLIT_SHORT_FIRST then
+      start_burst := 2;
+    else
+      start_burst := 1;
+    endif;
+    if split = SPLIT_SHORT_FIRST & start_burst = 1 then
+      error "resend frame ran dry";
+    endif;
+
+    slot := session.resend_seq % RING_UNITS;
+    if ring[slot].seq != session.resend_seq then
+      error "resend read a ring slot that was overwritten";
+    endif;
+    if isundefined(ring[slot].good) then
+      error "resend read before its write response";
+    elsif !ring[slot].good then
+      error "resend read a ring slot whose write failed";
+    endif;
+    undefine s;
+    s.kind := S_DATA;
+    s.seq := session.resend_seq;
+    s.data := ring[slot].data;
+    record_data(s.seq, s.data);
+    push_segment(s);
+    session.resend := RS_IDLE;
+    undefine session.resend_seq;
+  end;
+endruleset;
+
+-- A read in flight when the session stops is dropped at its response.
+rule "resend dropped by the handback"
+  session.state = E_STOP & session.resend != RS_IDLE
+==>
+begin
+  session.resend := RS_IDLE;
+  undefine session.resend_seq;
+end;
+
+-------------------------------------------------------------------------------
+-- Engine: receive path and timers
+-------------------------------------------------------------------------------
+
+rule "engine receives from the peer"
+  to_engine_count > 0
+==>
+var r: reply_t;
+begin
+    r := to_engine[0];
+    take_reply();
+    if session.state = E_FREE then
+      -- the four-tuple no longer matches, so the frame goes to the host
+    else
+      switch r.kind
+      case P_ACK:
+        if r.ack > session.nxt then
+          error "peer acknowledged data never sent";
+        endif;
+        if r.ack > session.una then
+          session.una := r.ack;
+          session.dupacks := 0;
+          session.recovery := false;
+          session.retries := 0;
+          -- A resend not yet read whose segment is acknowledged is dropped.
+          if session.resend = RS_WAIT_WRITE & session.resend_seq < session.una then
+            session.resend := RS_IDLE;
+            undefine session.resend_seq;
+          endif;
+        elsif r.ack = session.una & session.una < session.nxt & session.dupacks < DUPACK_THRESHOLD then
+          session.dupacks := session.dupacks + 1;
+        endif;
+        session.window := r.window;
+        session.probe := false;
+      case P_RST:
+        if session.state != E_STOP then
+          stop_session(R_RST);
+        endif;
+      case P_FIN:
+        if session.state = E_ACTIVE then
+          if session.started then
+            session.state := E_DRAIN;
+            session.reason := R_FIN;
+          else
+            stop_session(R_FIN);
+          endif;
+        endif;
+      else
+        error "unexpected frame from the peer";
+      endswitch;
+    endif;
+end;
+
+rule "keepalive fails"
+  cause = R_KEEPALIVE & session.state = E_ACTIVE & session.una = session.nxt & !session.started
+==>
+begin
+  stop_session(R_KEEPALIVE);
+end;
+
+-- Past the handback drain limit the session stops as on RST.
+rule "handback drain limit"
+  session.state = E_DRAIN
+==>
+begin
+  stop_session(R_DRAIN_LIMIT);
+end;
+
+-- HANDBACK waits for every ring write response and DDR read.
+rule "handback completes"
+  session.state = E_STOP & session.fire_count = 0 & session.queued = 0 &
+  session.write_count = 0 & session.resend = RS_IDLE
+==>
+var v: event_t;
+begin
+  undefine v;
+  v.kind := V_HANDBACK;
+  v.reason := session.reason;
+  v.una := session.una;
+  v.nxt := session.nxt;
+  v.rec := session.rec;
+  if session.started then
+    v.sent := session.msg_part;
+  else
+    v.sent := MESSAGE_PARTS;
+  endif;
+  push_event(v);
+  if session.request then
+    event_plain(V_HANDBACK_DONE);
+  endif;
+  session.state := E_FREE;
+  undefine session.reason;
+  undefine session.una;
+  undefine session.nxt;
+  undefine session.rec;
+  undefine session.window;
+  undefine session.dupacks;
+  undefine session.recovery;
+  undefine session.retries;
+  undefine session.queued;
+  undefine session.started;
+  undefine session.msg_part;
+  undefine session.msg_rec;
+  undefine session.probe;
+  undefine session.fires;
+  undefine session.fire_count;
+  undefine session.written;
+  undefine session.writes;
+  undefine session.write_count;
+  undefine session.resend;
+  undefine session.resend_seq;
+  undefine session.request;
+end;
+
+-------------------------------------------------------------------------------
+-- Exchange peer and the wire
+-------------------------------------------------------------------------------
+
+-- ACKs are cumulative, so one that finds the wire busy is left out.
+procedure ack_if_room();
+begin
+  if to_engine_count < REPLY_SLOTS then
+    send_reply(P_ACK, peer.rcv_nxt, peer.window);
+  endif;
+end;
+
+ruleset n: 0..WIRE_SLOTS-1 do
+  rule "wire loses a frame to the peer"
+    losses_left > 0 & n < to_peer_count
+  ==>
+  begin
+    losses_left := losses_left - 1;
+    take_segment(n);
+  end;
+
+  -- Frames may be taken in any order, which also models reordering. ACKs
+  -- are cumulative, so a lost ACK is covered by a later one and only frames
+  -- to the peer are lost.
+  rule "peer receives a frame"
+    n < to_peer_count
+  ==>
+  var s: segment_t;
+  begin
+    s := to_peer[n];
+    take_segment(n);
+    if peer.closed then
+      -- after its RST the peer answers nothing
+    else
+      switch s.kind
+      case S_PROBE:
+        ack_if_room();
+      case S_DATA:
+        if s.seq = peer.rcv_nxt then
+          -- records arrive whole and in order
+          if peer.in_record then
+            if s.data.rec != peer.open_rec | s.data.part != peer.open_part then
+              error "peer holds part of a record";
+            endif;
+          else
+            if s.data.rec != peer.rec_next then
+              error "records out of order at the peer";
+            endif;
+            if s.data.part != 0 then
+              error "record starts in its middle";
+            endif;
+          endif;
+          if s.data.last then
+            peer.in_record := false;
+            undefine peer.open_rec;
+            undefine peer.open_part;
+            peer.rec_next := s.data.rec + 1;
+          else
+            peer.in_record := true;
+            peer.open_rec := s.data.rec;
+            peer.open_part := s.data.part + 1;
+          endif;
+          peer.rcv_nxt := peer.rcv_nxt + 1;
+        endif;
+        ack_if_room();
+      else
+        error "unexpected frame at the peer";
+      endswitch;
+    endif;
+  end;
+endruleset;
+
+-- The peer closes its window or opens it in full. It closes it only while
+-- the engine holds data that the window can block.
+ruleset open: boolean do
+  rule "peer changes its window"
+    !peer.closed & window_changes_left > 0 & open = (peer.window = 0) & to_engine_count < REPLY_SLOTS &
+    (open | (session.state != E_FREE & (session.started | session.fire_count > 0 | session.queued = 1)))
+  ==>
+  var w: window_t;
+  begin
+    if open then
+      w := WINDOW_MAX;
+    else
+      w := 0;
+    endif;
+    window_changes_left := window_changes_left - 1;
+    peer.window := w;
+    send_reply(P_ACK, peer.rcv_nxt, peer.window);
+  end;
+endruleset;
+
+rule "peer resets"
+  cause = R_RST & !peer.closed & !peer.fin_sent & to_engine_count < REPLY_SLOTS
+==>
+begin
+  peer.closed := true;
+  send_reply(P_RST, 0, 0);
+end;
+
+rule "peer closes its side"
+  cause = R_FIN & !peer.closed & !peer.fin_sent & to_engine_count < REPLY_SLOTS
+==>
+begin
+  peer.fin_sent := true;
+  send_reply(P_FIN, 0, 0);
+end;
+
+-------------------------------------------------------------------------------
+-- Properties
+-------------------------------------------------------------------------------
+
+invariant "session owned by the host or the engine, never both"
+  !(host.state = H_OWN & engine_owns());
+
+invariant "committed numbers are ordered"
+  session.state = E_FREE |
+  (session.una <= session.nxt & session.written <= session.nxt & session.una <= session.written + RING_UNITS);
+
+invariant "fires of a trigger never exceed its count"
+  forall t: trigger_t do
+    host.triggers[t].seen <= FIRE_COUNT
+  end;
+
+liveness "handback always completes"
+  session.state = E_ACTIVE | session.state = E_FREE;
+
+liveness "every queued fire is answered"
+  session.state = E_FREE | session.fire_count = 0;
+
+-- The run ends with every queue and wire empty and the host owning the
+-- session, or with the engine holding an idle session.
+function run_ended(): boolean;
+begin
+  return command_count = 0 & to_peer_count = 0 & to_engine_count = 0 &
+         ticks_left = 0 &
+         (session.state = E_FREE | session.state = E_ACTIVE);
+end;
+
+rule "run ends"
+  run_ended()
+==>
+begin
+end;

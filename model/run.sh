@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Model checking runs
+
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build="$root/build/model"
+threads=${MODEL_THREADS:-2}
+limit=${MODEL_TIME_LIMIT:-300}
+models=(mz_proto mz_commit)
+
+# Check the tools
+if ! command -v rumur > /dev/null 2>&1; then
+  echo "model: rumur not found (install the Debian package rumur)"
+  echo "model: 0 passed, ${#models[@]} failed"
+  exit 1
+fi
+if ! command -v cc > /dev/null 2>&1; then
+  echo "model: no C compiler found"
+  echo "model: 0 passed, ${#models[@]} failed"
+  exit 1
+fi
+mkdir -p "$build"
+
+passed=0
+failed=0
+
+for name in "${models[@]}"; do
+  source="$root/model/$name.m"
+  log="$build/$name.log"
+  echo "$name: generating the verifier ($threads threads)"
+  if ! rumur --quiet --threads "$threads" --deadlock-detection stuck \
+      --output "$build/$name.c" "$source" > "$build/$name.gen.log" 2>&1; then
+    cat "$build/$name.gen.log"
+    echo "$name: FAIL, rumur rejected the model"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  echo "$name: compiling"
+  if ! cc -O2 -mcx16 -pthread -o "$build/$name" "$build/$name.c" > "$build/$name.cc.log" 2>&1; then
+    cat "$build/$name.cc.log"
+    echo "$name: FAIL, the verifier did not compile"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  # Show every 200th progress line of the verifier
+  echo "$name: checking, full output in $log"
+  start=$(date +%s)
+  timeout "$limit" "$build/$name" 2>&1 | tee "$log" |
+    awk '/states explored/ { if (n++ % 200 == 0) { print "'"$name"':" $0; fflush() } }'
+  status=${PIPESTATUS[0]}
+  seconds=$(( $(date +%s) - start ))
+
+  states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, [0-9][0-9]* rules fired.*/\1/p' "$log" | tail -n 1)
+  if [ "$status" -eq 124 ]; then
+    echo "$name: FAIL, time-out after $limit s"
+    failed=$((failed + 1))
+  elif [ "$status" -ne 0 ] || ! grep -q "No error found" "$log" || [ -z "$states" ]; then
+    reason=$(grep -A 2 "error trace for the error" "$log" | sed -n '3p' | sed 's/^[[:space:]]*//')
+    echo "$name: FAIL, ${reason:-verifier exit status $status}, ${states:-unknown} states, $seconds s"
+    failed=$((failed + 1))
+  else
+    echo "$name: PASS, $states states explored, $seconds s"
+    passed=$((passed + 1))
+  fi
+done
+
+echo "model: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
