@@ -615,7 +615,7 @@ Tick to wire is measured from the cycle in which the tick's last beat is accepte
 
 The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed.
 
-When a frame ends, the engine takes the next ready job in this priority: fire, resend, control segment (ACKs and probes), then host segments and raw frames in command order.
+When a frame ends, the engine takes the next ready job in this priority: fire, resend, control segment (ACKs and probes), then host segments and raw frames in command order. A job of a session is prepared in two variants against at most one earlier frame of that session that has not passed its checksum beat; a further job of the session waits for that beat. A host message starts, and takes its sequence and record numbers, only when no fire of its session is before its checksum beat. A frame after a resend of its session waits for the resend to end, because a resend whose DDR data runs dry can abort at any beat.
 
 Frames
 ======
@@ -717,16 +717,16 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. The ring contents stay in DDR for you.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
 
 Where requests meet
 ===================
 
 .. table:: Outcomes of requests that meet
 
-   ======================================================  ===========================================================================================
+   ======================================================  =========================================================================================================================================================
    Requests                                                Outcome
-   ======================================================  ===========================================================================================
+   ======================================================  =========================================================================================================================================================
    Tick and ARM, DISARM or MODIFY ready in the same cycle  The tick enters first and does not see the update. DISARM reports the outcome.
    Two ticks on triggers with fires left                   Each fire is reserved by the first tick that hits it; no trigger fires more than its count.
    A tick and a drain move or an ARM displacement          The moved trigger is seen in exactly one place, with every earlier reservation applied.
@@ -735,11 +735,11 @@ Where requests meet
    Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
    TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
    CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.
-   Resend and a new segment on one session                 They touch different bytes of the ring. The resend goes first at a frame boundary.
+   Resend and a new segment on one session                 A resend whose segment is acknowledged before its read is issued is dropped. While a resend read is outstanding, the ring space it reads stays allocated.
    Host buffer write and a send that reads the same bytes  Order free: the frame carries old or new bytes. Write only after the send's DONE.
    Second install while installed                          SESS_ACTIVE.
    Event FIFO full                                         The source waits; fire events use their reserve; received data is dropped unacknowledged.
-   ======================================================  ===========================================================================================
+   ======================================================  =========================================================================================================================================================
 
 Limits
 ======

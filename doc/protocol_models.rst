@@ -310,12 +310,11 @@ Retransmission and the ring
 #. A resend read waits until the written-through sequence number covers the
    whole segment.
 #. Fast retransmit happens once per recovery, until ``snd_una`` advances.
-#. Resends and control segments do not advance the IP ID and are not part
-   of the issued or committed copies. They carry the current IP ID, which
-   RFC 6864 allows for datagrams with DF set, so no job ever needs a variant
-   because of a resend. If the IP ID is to advance for resends as well, a
-   job prepared behind a resend needs two variants too, because a resend
-   whose DDR data runs dry is aborted at any beat.
+#. Resends and control segments are left out of the issued and committed
+   copies in the models. The specification lets them advance the IP ID like
+   every other frame, so the session table holds any later job of the
+   session until a resend ends, because a resend whose DDR data runs dry is
+   aborted at any beat. The models do not check that hold.
 
 Commit pipeline
 ~~~~~~~~~~~~~~~

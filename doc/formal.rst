@@ -1,0 +1,100 @@
+=============
+Formal proofs
+=============
+
+The formal proofs check, at the formal build size, the properties that simulation misses most easily: that a trigger never fires more often than it was armed for, that sequence and record numbers move only with whole frames, that a TLS record number is never used for two records, that the retransmit ring is never overwritten ahead of the acknowledgments, and that the MAC stream never stalls inside a frame. The formal size has 4 sessions, 8 trigger IDs (one bucket of two ways in each bank), a 4-entry overflow CAM and 4 templates, and is chosen with the define ``MZ_CFG_FORMAL``.
+
+Each proof is a SymbiYosys job in ``formal/``, and ``make formal`` runs them all, with logs and traces in ``build/formal/``. A job reads the whole formal file list, ``rtl/mz_formal.f``, and elaborates a harness ``formal/mz_*_fv.sv``. The harness instantiates one unit with real interface instances, drives every input of the unit from a free input of the harness, and narrows those inputs with ``assume`` to what the neighbouring units promise in their interface comments and in the interface guide. Yosys takes immediate assertions and a clocked ``assert property`` of one expression, so every property of a harness is written that way. The same properties are written as concurrent SVA in the unit's bound checker (``rtl/<unit>/mz_<unit>_chk.sv``), so that every simulation checks them too.
+
+A job passes only with ``DONE (PASS)``. A failed, undecided or timed-out job fails ``make formal``, and its counterexample is in ``build/formal/<job>/engine_0/``.
+
+Jobs
+====
+
+.. table:: Formal jobs
+
+   ==================  ========  ==========================================================  =============  ===================  ========
+   Job                 Unit      Property                                                    Engine         Mode                 Run time
+   ==================  ========  ==========================================================  =============  ===================  ========
+   ``trig_fires``      mz_trig   A trigger fires no more than its armed count; a DISARM      ``abc bmc3``   bounded, 24 cycles   TIME_TRIG
+                                 wins or loses cleanly
+   ``sess_seq``        mz_sess   snd_nxt and the record number move only with whole frames   ``abc bmc3``   bounded, 12 cycles   TIME_SEQ
+   ``sess_rec``        mz_sess   A record number is never used for two records               ``abc bmc3``   bounded, 12 cycles   TIME_REC
+   ``sess_ring``       mz_sess   A payload copied to the ring lies within one ring size of   ``abc bmc3``   bounded, 12 cycles   TIME_RING
+                                 snd_una
+   ``rtx_ring_addr``   mz_rtx    Byte seq of a session goes to ring_base + (seq mod ring     ``smtbmc``     k-induction, k = 4   TIME_ADDR
+                                 size), and no burst leaves the ring                         yices
+   ``txb_tvalid``      mz_txb    tvalid never drops inside a frame                           TXB_ENGINE     TXB_MODE             TIME_TXB
+   ==================  ========  ==========================================================  =============  ===================  ========
+
+The run times were taken on the development machine, which was shared with other jobs at the time. A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
+
+Trigger fires and DISARM
+========================
+
+The harness ``mz_trig_fv`` watches one trigger ID, chosen freely by the solver and then held. It counts the fires granted to that ID by every ARM and MODIFY the unit takes, and gives the count back when the command completes with a status other than OK. It counts every hit of the ID on ``mz_hit_if``. The properties are:
+
+* ``a_fires_bound``: the hits never outnumber the fires granted.
+* ``a_disarm_clean``: after a DISARM of the ID completes with OK, the hits that still come, until the ID is armed again, are no more than the outstanding fires that the DISARM reported (bits [15:8] of its detail). After a WON outcome none come (``a_disarm_won_quiet``).
+* ``a_done_for_command``: every completion answers a command that was taken, in order.
+
+The granted count is cumulative, so a MODIFY adds its new count to what earlier armings granted. This matches the rule that fires reserved before a MODIFY are not taken from its new count, but it means that the bound is tight only for the fires of one arming. The fires are credited when the command is taken, because a hit of a new arming may leave the unit before the DONE of the ARM does.
+
+Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after about 10 cycles. Cover runs (``MZ_FV_COVER``) reach the first hit of the watched trigger after 18 cycles and a second hit after 20, so 24 cycles cover an ARM, two or three ticks, and a DISARM or MODIFY that meets them.
+
+Left out: ticks that arrive after 24 cycles, moves from the CAM into bucket ways that need more than a few ARMs first, and the rate limiter past its first timer tick.
+
+Sequence and record numbers
+===========================
+
+The harness ``mz_sess_fv`` drives the session table with free commands (SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND), hits, acknowledgments, timer requests and resend offers, and puts a model of the frame builder on ``mz_job_if`` and ``mz_frame_done_if``. The model holds two frames, ends them in job order at any time, and passes the checksum beat of a fire only when the fire does not speculate or its verdict was OK. A fire commits only after it passed, a resend may end aborted, and every other frame commits. The second variant of a job is used when its lead frame aborted, and the model takes such a job only once the lead is decided, as the frame builder does.
+
+``sess_seq`` proves:
+
+* ``a_seq_whole_frames`` and ``a_rec_whole_frames``: the committed snd_nxt and record number of a session change only in the cycle after a committed data frame of that session or its install.
+* ``a_seq_contiguous``: a committed fire or host segment starts exactly at the committed snd_nxt of its session, so the committed sequence space has neither gaps nor overlaps.
+
+``sess_rec`` proves ``a_rec_in_order``: a committed fire or host segment of a TLS session carries the record number that the session has committed next. The record number moves on by one with every fire and every last segment of a message, so two committed records of one session never share a number within one install. A frame that aborts ends at or before its checksum beat, before any ciphertext, so its record number may be used again. The record that the model gives the frame is the one the frame builder would choose: the second variant's when the lead aborted.
+
+Acknowledgments are assumed to move snd_una forward and never past the committed snd_nxt, as the receive path does. Cover runs reach the first committed fire, on a plain and on a TLS session, after 10 cycles, so 12 cycles cover an install, one or two fires and their commits or aborts. Host messages need longer, so their segments are covered by the bounded run only in part.
+
+Left out: the real frame builder (its timing is replaced by the model), sequences longer than 12 cycles, and handback with a message under way.
+
+Ring room
+=========
+
+Two jobs cover the rule that no ring byte is overwritten before it is acknowledged.
+
+``sess_ring`` uses the session harness and proves ``a_ring_room``: whenever payload is copied to the ring, ``seq + len - snd_una`` is at most the ring size of the session. For a fire the copy starts at its checksum beat, for a host segment when the frame builder takes its job, and the check uses snd_una of that cycle. snd_una only moves forward, so the bound holds for the whole copy.
+
+``rtx_ring_addr`` proves on the ring writer of the ring manager (``mz_rtx_wr``) that the burst for byte ``seq`` of a segment starts at ``ring_base + (seq mod ring size)`` rounded down to a DDR line, that the bursts of a segment cover exactly its bytes, and that no burst runs past the ring end or a 4 KiB page. Ring sizes are 4 KiB to 1 GiB with the base aligned to the size, and segment heads are 1 to 1,518 bytes. The proof closes by k-induction with depth 4, using cursor invariants that are asserted and proved with it.
+
+Together they give the property. The bytes in flight of a session lie in ``[snd_una, snd_una + ring size)``, and within one ring size ``seq mod ring size`` is one to one, so a new byte never lands on an unacknowledged one. The data path that packs beats into DDR lines (``mz_rtx_wpack``) is not part of the proofs.
+
+Left out: the session job depth of 12 cycles, and the pairing of the line data with its address.
+
+MAC tvalid
+==========
+
+The harness ``mz_txb_fv`` drives the frame builder with free jobs of every kind and places models of its sources around it. The wrapper tracks the frame on ``m_axis_tx`` and proves:
+
+* ``a_tvalid_in_frame``: after a beat without ``tlast`` is accepted, tvalid is high until ``tlast`` is accepted.
+* ``a_tvalid_held``: a beat that was offered and not taken is offered again.
+
+The sources keep their specified contracts:
+
+* Template store: the info pulse comes exactly 6 cycles after each request, payloads follow in request order, the payload of a request is valid from the cycle after its info pulse and its beats come back to back. At most two requests are outstanding, and a flush drops the oldest payload.
+* Host buffer: read data follows every granted request by exactly 2 cycles, and grants are free.
+* Resend data may stop at any beat, because the frame builder then aborts the frame.
+* Ring writer: a beat FIFO of 512 beats and a 16-entry segment head FIFO that drain at any pace. Room is reported one cycle late, with the fire reserve and margin of the ring manager.
+
+Job lengths are those the session table issues: fires of 1 to 256 bytes, host segments and resends of 1 to 1,460 bytes, raw frames of 14 to 1,518 bytes and control segments without payload.
+
+TXB_RESULT
+
+Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), and the contents of the frame.
+
+Running the proofs
+==================
+
+``make formal`` runs every job in turn. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``; add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and an engine of ``smtbmc yices``, and the run shows how deep each one is reached.
