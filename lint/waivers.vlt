@@ -139,3 +139,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_ctl.sv" -match "Bits of sig
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_sched.sv" -match "Bits of signal are not used: 'lead'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_table.sv" -match "Bits of signal are not used: 'inst_words'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_table.sv" -match "Bits of signal are not used: 'w?'*"
+
+// Template and session numbers keep their full-size widths on the TLS channels
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_gh_tmpl_if.sv" -match "Bits of signal are not used: '*_tmpl'[8:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_gh_tmpl_if.sv" -match "Bits of signal are not used: 'load_sid'[5:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_gh_rdy_if.sv" -match "Bits of signal are not used: 'tmpl'[8:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_rec_if.sv" -match "Bits of signal are not used: 'give_sid'[5:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_hs_tag_if.sv" -match "Bits of signal are not used: 'sid'[5:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_gh_fix_if.sv" -match "Bits of signal are not used: 'tmpl'[8:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_rec_if.sv" -match "Bits of signal are not used: 'read_done_sid'[5:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_ks_rd_if.sv" -match "Bits of signal are not used: 'sid'[5:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_fire.sv" -match "Bits of function variable are not used: 'tmpl'[8:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_fire.sv" -match "Bits of function variable are not used: 'sid'[5:*"

@@ -184,6 +184,8 @@ module mz_ghash
   );
 
   // Slot readiness for the session table
+  assign rdy.ready_all = slot_valid;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       rdy.ready <= 1'b0;

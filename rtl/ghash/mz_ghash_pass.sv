@@ -103,6 +103,7 @@ module mz_ghash_pass
   fin_t fin_head;
   logic fin_empty;
   logic [FinCountW-1:0] fin_count;
+  logic unused_fin_full;
   logic fin_go;
   logic [BlkIdxW-1:0] fin_n;
 
@@ -248,7 +249,7 @@ module mz_ghash_pass
       .pop  (fin_go),
       .rdata(fin_head),
       .empty(fin_empty),
-      .full (),
+      .full (unused_fin_full),
       .count(fin_count)
   );
 

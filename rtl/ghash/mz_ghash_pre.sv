@@ -128,6 +128,8 @@ module mz_ghash_pre
 
   logic key_pop;
   logic key_empty;
+  logic unused_key_full;
+  logic [$clog2(4+1)-1:0] unused_key_count;
   logic [SessW+127:0] key_head;
   logic [PowW-1:0] pow_k;
   gblock_t pow_prev;
@@ -374,8 +376,8 @@ module mz_ghash_pre
       .pop  (key_pop),
       .rdata(key_head),
       .empty(key_empty),
-      .full (),
-      .count()
+      .full (unused_key_full),
+      .count(unused_key_count)
   );
 
   // The key interface carries byte 0 in the top bits

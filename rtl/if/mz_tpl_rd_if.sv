@@ -3,7 +3,10 @@
 // A request is taken only while req_time lies within a microsecond of the
 // time-of-day clock, so req_ready depends on req_time in the same cycle. Info
 // is a one-cycle pulse exactly six cycles after the request was taken, and the
-// payload of up to two taken requests follows in order.
+// payload of up to two taken requests follows in order. A request with
+// req_tls also sends its patched blocks to the GHASH unit, and fix_taken
+// pulses with the request's ID when they are taken, so its tag and sum come
+// exactly mz_ghash_pkg::FixLatency cycles later.
 
 interface mz_tpl_rd_if;
   import mz_pkg::*;
@@ -16,6 +19,10 @@ interface mz_tpl_rd_if;
   tick_t req_tick;
   ctr_ahead_t req_ctr_ahead;
   ptp_t req_time;
+  logic req_tls;
+  rec_t req_rec;
+  job_id_t req_id;
+  logic req_alt;
 
   // Length, plaintext payload sum and counter use, ahead of the data
   logic info_valid;
@@ -31,14 +38,63 @@ interface mz_tpl_rd_if;
   logic [MacDataW/8-1:0] keep;
   logic last;
 
+  // Drop what is left of the oldest taken request's payload (an aborted fire)
+  logic data_flush;
+
+  // Patched blocks of a TLS fire taken by the GHASH unit
+  logic fix_taken;
+  job_id_t fix_id;
+
   modport src(
-      input req_valid, input req_tmpl, input req_sid, input req_tick, input req_ctr_ahead,
-      input req_time, output req_ready, output info_valid, output info_len, output info_sum,
-      output info_ctr_mask, output info_tod_bcd, output data_valid, output data, output keep, output last,
-      input data_ready);
+      input req_valid,
+      input req_tmpl,
+      input req_sid,
+      input req_tick,
+      input req_ctr_ahead,
+      input req_time,
+      input req_tls,
+      input req_rec,
+      input req_id,
+      input req_alt,
+      output req_ready,
+      output info_valid,
+      output info_len,
+      output info_sum,
+      output info_ctr_mask,
+      output info_tod_bcd,
+      output data_valid,
+      output data,
+      output keep,
+      output last,
+      input data_ready,
+      input data_flush,
+      output fix_taken,
+      output fix_id
+  );
   modport dst(
-      output req_valid, output req_tmpl, output req_sid, output req_tick, output req_ctr_ahead,
-      output req_time, input req_ready, input info_valid, input info_len, input info_sum,
-      input info_ctr_mask, input info_tod_bcd, input data_valid, input data, input keep, input last,
-      output data_ready);
+      output req_valid,
+      output req_tmpl,
+      output req_sid,
+      output req_tick,
+      output req_ctr_ahead,
+      output req_time,
+      output req_tls,
+      output req_rec,
+      output req_id,
+      output req_alt,
+      input req_ready,
+      input info_valid,
+      input info_len,
+      input info_sum,
+      input info_ctr_mask,
+      input info_tod_bcd,
+      input data_valid,
+      input data,
+      input keep,
+      input last,
+      output data_ready,
+      output data_flush,
+      input fix_taken,
+      input fix_id
+  );
 endinterface

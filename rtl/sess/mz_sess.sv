@@ -24,7 +24,10 @@ module mz_sess
     mz_ackupd_if.dst ackupd,
     mz_tmr_req_if.dst tmr_req,
     mz_resend_if.sched resend,
-    mz_ring_stat_if.dst ring_stat
+    mz_ring_stat_if.dst ring_stat,
+    mz_aes_key_if.src key,
+    mz_rec_if.sess rec,
+    mz_gh_rdy_if.sess gh_rdy
 );
   localparam int unsigned CountW = $clog2(FlightDepth + 1);
 
@@ -81,6 +84,8 @@ module mz_sess
 
   // Fires
   logic [CfgSessions-1:0] fire_go;
+  logic [CfgSessions-1:0] sess_tls;
+  logic [CfgSessions-1:0] rec_slot;
   logic fire_valid;
   job_req_t fire_req;
   logic fire_take;
@@ -204,6 +209,7 @@ module mz_sess
       .inst_sid(inst_sid),
       .inst_words(inst_words),
       .install(install),
+      .key(key),
       .send_push(send_push),
       .send_raw(send_raw),
       .send_sid(send_sid),
@@ -292,6 +298,9 @@ module mz_sess
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
       .fire_go(fire_go),
+      .sess_tls(sess_tls),
+      .rec_slot(rec_slot),
+      .slot_ready(gh_rdy.ready_all),
       .fire_valid(fire_valid),
       .fire_req(fire_req),
       .fire_take(fire_take),
@@ -499,6 +508,42 @@ module mz_sess
   assign job.alt_ip_id = out_job.alt_ip_id;
   assign job.alt_rec_seq = out_job.alt_rec_seq;
   assign job.alt_ctr_ahead = out_job.alt_ctr_ahead;
+
+  // TLS sessions and the slot of the next record each one issues
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      sess_tls[s] = (mode[s] != MODE_TCP);
+      rec_slot[s] = iss_rec[s][0];
+    end
+  end
+
+  // Fires read every slot's readiness at once, so the single query is idle
+  logic unused_rdy;
+  assign gh_rdy.tmpl = '0;
+  assign gh_rdy.slot = 1'b0;
+  assign unused_rdy  = gh_rdy.ready;
+
+  // Give a fire's record to the cipher once the frame can no longer abort.
+  // The rebuild in its slot is held until the frame has read its payload.
+  flight_idx_t pass_idx;
+
+  assign pass_idx = flight_idx_t'(frame_done.pass_id);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rec.give <= 1'b0;
+    end else begin
+      rec.give <= frame_done.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
+          flight[pass_idx].takes_rec;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rec.give_sid <= flight[pass_idx].sid;
+    rec.give_rec <= flight[pass_idx].alt_used ? flight[pass_idx].alt_rec_seq :
+        flight[pass_idx].rec_seq;
+    rec.give_hold <= 1'b1;
+  end
 
   // Statistics
   always_comb begin

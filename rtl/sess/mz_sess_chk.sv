@@ -25,8 +25,31 @@ module mz_sess_chk
     input logic [2*EvtDataW:0] evt_data,
     input logic done_valid,
     input logic done_ready,
-    input logic [95:0] done_data
+    input logic [95:0] done_data,
+
+    // Committed frames, record use and ring room
+    input logic commit_valid,
+    input logic commit_data,
+    input sid_t commit_sid,
+    input seq_t commit_seq,
+    input rec_t commit_rec,
+    input mode_e mode[CfgSessions],
+    input seq_t snd_una[CfgSessions],
+    input logic [7:0] ring_log2[CfgSessions],
+    input logic pass_valid,
+    input job_kind_e pass_kind,
+    input sid_t pass_sid,
+    input seq_t pass_seq,
+    input logic [15:0] pass_pay_len,
+    input logic job_seg,
+    input sid_t job_sid,
+    input seq_t job_seq,
+    input seq_t job_alt_seq,
+    input logic [15:0] job_pay_len,
+    input logic job_alt_used
 );
+  localparam int unsigned SessIdxW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
+
   logic [31:0] hits_taken;
   logic [31:0] fires_reported;
 
@@ -68,6 +91,37 @@ module mz_sess_chk
     ) >= 0)
     else $error("mz_sess: issued snd_nxt of session %0d behind the committed one", s);
   end
+
+  // A committed data frame starts where the committed sequence space ends
+  a_seq_contiguous :
+  assert property (@(posedge clk) disable iff (rst)
+    commit_valid && commit_data |-> commit_seq == com_nxt[commit_sid[SessIdxW-1:0]])
+  else $error("mz_sess: committed frame of session %0d leaves a gap or overlaps", commit_sid);
+
+  // A committed frame of a TLS session carries the next unused record
+  a_rec_in_order :
+  assert property (@(posedge clk) disable iff (rst)
+    commit_valid && commit_data && mode[commit_sid[SessIdxW-1:0]] != MODE_TCP |->
+      commit_rec == com_rec[commit_sid[SessIdxW-1:0]])
+  else $error("mz_sess: record %0d of session %0d used out of order", commit_rec, commit_sid);
+
+  // Payload bytes copied to the ring stay within one ring size of snd_una
+  seq_t seg_seq;
+
+  assign seg_seq = job_alt_used ? job_alt_seq : job_seq;
+
+  a_ring_room_fire :
+  assert property (@(posedge clk) disable iff (rst)
+    pass_valid && pass_kind == JOB_FIRE |->
+      33'(pass_seq + 32'(pass_pay_len) - snd_una[pass_sid[SessIdxW-1:0]]) <=
+      (33'd1 << ring_log2[pass_sid[SessIdxW-1:0]][4:0]))
+  else $error("mz_sess: fire payload passes the ring of session %0d", pass_sid);
+
+  a_ring_room_segment :
+  assert property (@(posedge clk) disable iff (rst)
+    job_seg |-> 33'(seg_seq + 32'(job_pay_len) - snd_una[job_sid[SessIdxW-1:0]]) <=
+      (33'd1 << ring_log2[job_sid[SessIdxW-1:0]][4:0]))
+  else $error("mz_sess: host segment passes the ring of session %0d", job_sid);
 
   mz_hs_chk #(
       .Width(256),
@@ -143,5 +197,28 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .evt_data({evt.two_beats, evt.beats}),
     .done_valid(done.valid),
     .done_ready(done.ready),
-    .done_data({done.tag, done.opcode, done.status, done.detail})
+    .done_data({done.tag, done.opcode, done.status, done.detail}),
+    .commit_valid(u_commit.done_commit),
+    .commit_data(u_commit.done_data),
+    .commit_sid(u_commit.done_entry.sid),
+    .commit_seq(frame_done.seq),
+    .commit_rec(u_commit.done_rec),
+    .mode(mode),
+    .snd_una(snd_una),
+    .ring_log2(u_table.ring_log2),
+    .pass_valid(frame_done.pass_valid && !frame_done.valid &&
+                u_commit.used[flight_idx_t'(frame_done.pass_id)] &&
+                flight[flight_idx_t'(frame_done.pass_id)].undecided),
+    .pass_kind(flight[flight_idx_t'(frame_done.pass_id)].kind),
+    .pass_sid(flight[flight_idx_t'(frame_done.pass_id)].sid),
+    .pass_seq(flight[flight_idx_t'(frame_done.pass_id)].alt_used ?
+              flight[flight_idx_t'(frame_done.pass_id)].alt_seq :
+              flight[flight_idx_t'(frame_done.pass_id)].seq),
+    .pass_pay_len(flight[flight_idx_t'(frame_done.pass_id)].pay_len),
+    .job_seg(job.valid && job.ready && job.kind == JOB_HOST_SEG),
+    .job_sid(job.sid),
+    .job_seq(job.seq),
+    .job_alt_seq(job.alt_seq),
+    .job_pay_len(job.pay_len),
+    .job_alt_used(job.alt_valid && flight[flight_idx_t'(job.id)].alt_used)
 );

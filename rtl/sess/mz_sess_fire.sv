@@ -17,6 +17,11 @@ module mz_sess_fire
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
 
+    // TLS sessions and the precompute slot of their next record
+    input logic [CfgSessions-1:0] sess_tls,
+    input logic [CfgSessions-1:0] rec_slot,
+    input logic [2*CfgTemplates-1:0] slot_ready,
+
     // Oldest ready fire to the builder
     output logic fire_valid,
     output job_req_t fire_req,
@@ -41,6 +46,8 @@ module mz_sess_fire
     tick_t tick;
   } pool_entry_t;
 
+  localparam int unsigned TmplIdxW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1;
+
   pool_entry_t entry[FirePoolDepth];
   pool_entry_t hit_entry;
   logic [FirePoolDepth-1:0] valid;
@@ -59,6 +66,8 @@ module mz_sess_fire
   logic [FirePoolW-1:0] free_pick;
   logic [FirePoolW:0] same_sid;
 
+  logic [FirePoolDepth-1:0] built;
+  logic hit_built;
   logic hit_accept;
   logic hit_stale;
   logic hit_window;
@@ -79,14 +88,24 @@ module mz_sess_fire
           tick: hit.tick
       };
 
+  // A TLS fire waits until the precompute of its template holds the record
+  function automatic logic slot_built(input tmpl_t tmpl, input sid_t sid);
+    logic [TmplIdxW:0] index;
+    index = {TmplIdxW'(tmpl), rec_slot[sid]};
+    return !sess_tls[sid] || slot_ready[index];
+  endfunction
+
+  assign hit_built = slot_built(hit.tmpl, hit.sid);
+
   // Entry readiness and the oldest ready entry
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
+      built[i] = slot_built(entry[i].tmpl, entry[i].sid);
       expired[i] = valid[i] && (age[i] >= wait_limit);
       blocked[i] = valid[i] && msg_started[entry[i].sid] && msg_blocked[entry[i].sid];
       doomed[i] = valid[i] && (state[entry[i].sid] != SESS_ACTIVE ||
                                gen[entry[i].sid] != entry[i].gen || expired[i] || blocked[i]);
-      ready[i] = valid[i] && !doomed[i] && fire_go[entry[i].sid];
+      ready[i] = valid[i] && !doomed[i] && fire_go[entry[i].sid] && built[i];
     end
     pool_any  = 1'b0;
     pool_pick = '0;
@@ -129,7 +148,7 @@ module mz_sess_fire
   assign hit_stale = state[hit.sid] != SESS_ACTIVE || gen[hit.sid] != hit.gen;
   assign hit_window = msg_started[hit.sid] && msg_blocked[hit.sid];
   assign hit_direct = hit_accept && !hit.refuse && !hit_stale && !hit_window && !pool_any &&
-      fire_go[hit.sid] && (same_sid == '0);
+      fire_go[hit.sid] && hit_built && (same_sid == '0);
   assign hit_full = !free_any || (32'(same_sid) >= FirePerSession);
 
   always_comb begin

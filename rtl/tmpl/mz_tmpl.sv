@@ -16,7 +16,9 @@ module mz_tmpl
     mz_bind_if.src binding,
     mz_tpl_rd_if.src tpl_rd,
     mz_ctr_if.dst ctr,
-    mz_install_if.dst install
+    mz_install_if.dst install,
+    mz_gh_tmpl_if.tmpl gh_tmpl,
+    mz_gh_fix_if.src gh_fix
 );
   typedef enum logic [1:0] {
     CMD_IDLE,
@@ -82,6 +84,16 @@ module mz_tmpl
   logic [FireSlots-1:0] fill_slot;
   fire_slot_t fill_data;
   logic slot_done;
+
+  // TLS: rows for the precompute, patched blocks for the correction
+  logic stream_rd_en;
+  logic [RowAddrW-1:0] stream_rd_addr;
+  logic gh_row_q;
+  logic row_seen;
+  logic [FireSlots-1:0] row_seen_slot;
+  logic [RowSelW-1:0] row_seen_index;
+  logic [FireSlots-1:0] dropping;
+  logic [MaxTmplBytes/16-1:0] load_blocks;
 
   assign stat.inc = '0;
   assign stat.ddr_error = 1'b0;
@@ -300,13 +312,76 @@ module mz_tmpl
       .fill_slot(fill_slot),
       .fill_data(fill_data),
       .slot_done(slot_done),
-      .row_rd_en(row_rd_en),
-      .row_rd_addr(row_rd_addr),
+      .row_rd_en(stream_rd_en),
+      .row_rd_addr(stream_rd_addr),
       .row_rdata(row_rdata),
+      .row_seen(row_seen),
+      .row_seen_slot(row_seen_slot),
+      .row_seen_index(row_seen_index),
+      .dropping(dropping),
       .data_valid(tpl_rd.data_valid),
       .data_ready(tpl_rd.data_ready),
+      .data_flush(tpl_rd.data_flush),
       .data(tpl_rd.data),
       .keep(tpl_rd.keep),
       .last(tpl_rd.last)
+  );
+
+  // Precompute row reads take the store port when the payload stream leaves it
+  assign gh_tmpl.row_gnt = gh_tmpl.row_req && !stream_rd_en;
+  assign row_rd_en = stream_rd_en || gh_tmpl.row_gnt;
+  assign row_rd_addr = stream_rd_en ? stream_rd_addr :
+      RowAddrW'({gh_tmpl.row_tmpl[DescAddrW-1:0], gh_tmpl.row_index});
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gh_row_q <= 1'b0;
+    end else begin
+      gh_row_q <= gh_tmpl.row_gnt;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gh_row_q) begin
+      gh_tmpl.row_data <= row_rdata;
+    end
+  end
+
+  // Announce each load with its patched blocks
+  always_ff @(posedge clk) begin
+    if (desc_load_req && desc_load_we && desc_load_gnt) begin
+      load_blocks <= patched_blocks(desc_load_wdata);
+    end
+  end
+
+  assign gh_tmpl.load_valid = binding.valid;
+  assign gh_tmpl.load_tmpl = load_tmpl;
+  assign gh_tmpl.load_sid = load_sid;
+  assign gh_tmpl.load_len = load_len;
+  assign gh_tmpl.load_blocks = load_blocks;
+
+  mz_tmpl_fix u_fix (
+      .clk(clk),
+      .rst(rst),
+      .req_accept(tpl_rd.req_valid && tpl_rd.req_ready),
+      .req_tls(tpl_rd.req_tls),
+      .req_rec(tpl_rd.req_rec),
+      .req_id(tpl_rd.req_id),
+      .req_alt(tpl_rd.req_alt),
+      .alloc_valid(alloc_valid),
+      .alloc_slot(alloc_slot),
+      .alloc_tmpl(alloc_tmpl),
+      .alloc_desc(desc_rdata),
+      .row_valid(row_seen),
+      .row_slot(row_seen_slot),
+      .row_index(row_seen_index),
+      .row_data(row_rdata),
+      .fill_valid(fill_valid),
+      .fill_slot(fill_slot),
+      .fill_data(fill_data),
+      .dropping(dropping),
+      .gh_fix(gh_fix),
+      .fix_taken(tpl_rd.fix_taken),
+      .fix_id(tpl_rd.fix_id)
   );
 endmodule

@@ -17,6 +17,7 @@ module mz_tmpl_chk
     input logic info_valid,
     input logic data_valid,
     input logic data_ready,
+    input logic data_flush,
     input logic [MacDataW-1:0] data,
     input logic [MacDataW/8-1:0] keep,
     input logic last,
@@ -48,7 +49,7 @@ module mz_tmpl_chk
       .clk  (clk),
       .rst  (rst),
       .valid(data_valid),
-      .ready(data_ready),
+      .ready(data_ready || data_flush),
       .data ({data, keep, last})
   );
 
@@ -82,7 +83,8 @@ module mz_tmpl_chk
       frames_owed <= '0;
     end else begin
       info_owed <= info_owed + 4'(req_valid && req_ready) - 4'(info_valid);
-      frames_owed <= frames_owed + 4'(req_valid && req_ready) - 4'(data_valid && data_ready && last);
+      frames_owed <= frames_owed + 4'(req_valid && req_ready) -
+          4'(data_valid && data_ready && last) - 4'(data_flush);
     end
   end
 
@@ -98,6 +100,15 @@ module mz_tmpl_chk
   a_frame_owed :
   assert property (@(posedge clk) disable iff (rst) data_valid |-> frames_owed != '0)
   else $error("mz_tmpl: payload without a request");
+
+  // A flush drops a whole payload, none of which was taken
+  a_flush_owed :
+  assert property (@(posedge clk) disable iff (rst) data_flush |-> frames_owed != '0)
+  else $error("mz_tmpl: flush without a request");
+
+  a_flush_alone :
+  assert property (@(posedge clk) disable iff (rst) data_flush |-> !(data_valid && data_ready))
+  else $error("mz_tmpl: payload taken in the cycle of a flush");
 
   a_fire_slots :
   assert property (@(posedge clk) disable iff (rst) frames_owed <= 4'(FireSlots))
@@ -128,6 +139,7 @@ bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
     .info_valid(tpl_rd.info_valid),
     .data_valid(tpl_rd.data_valid),
     .data_ready(tpl_rd.data_ready),
+    .data_flush(tpl_rd.data_flush),
     .data(tpl_rd.data),
     .keep(tpl_rd.keep),
     .last(tpl_rd.last),

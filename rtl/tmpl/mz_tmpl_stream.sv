@@ -22,16 +22,25 @@ module mz_tmpl_stream
     output logic [RowAddrW-1:0] row_rd_addr,
     input logic [RowW-1:0] row_rdata,
 
+    // Rows as they return, for the TLS block capture, and flushed fires
+    output logic row_seen,
+    output logic [FireSlots-1:0] row_seen_slot,
+    output logic [RowSelW-1:0] row_seen_index,
+    output logic [FireSlots-1:0] dropping,
+
     // Payload
     output logic data_valid,
     input logic data_ready,
+    input logic data_flush,
     output logic [MacDataW-1:0] data,
     output logic [MacDataW/8-1:0] keep,
     output logic last
 );
   localparam int unsigned Lanes = MacDataW / 8;
   localparam int unsigned BeatsPerRow = RowBytes / Lanes;
-  localparam int unsigned RowFifoDepth = 2;
+  // Room for every row of both fires, so that the rows of a TLS fire's
+  // patched blocks are read at once, ahead of the checksum beat
+  localparam int unsigned RowFifoDepth = FireSlots * RowsPerTmpl;
   localparam int unsigned RowCountW = $clog2(RowFifoDepth + 1);
   // Field bytes padded to a power of two for the lane select
   localparam int unsigned FieldPad = 32;
@@ -51,6 +60,7 @@ module mz_tmpl_stream
 
   // Row fetch
   logic [FireSlots-1:0] fetch_slot;
+  logic fetch_skip;
   logic [RowSelW-1:0] fetch_row;
   logic fetch_idx;
   logic read_inflight;
@@ -85,15 +95,26 @@ module mz_tmpl_stream
   logic [MacDataW-1:0] b2_data;
   logic [Lanes-1:0] b2_keep;
   logic b2_last;
+  logic out_valid;
   logic [MaxPatches-1:0][9:0] b2_end_dist;
   logic [MaxPatches-1:0][Lanes-1:0] b2_hit;
   logic out_slot;
 
+  // Flushed payloads
+  logic [FireSlots-1:0] out_ptr;
+  logic [FireSlots-1:0] flush_target;
+  logic [FireSlots-1:0] drop_done;
+  logic [FireSlots-1:0] done_vec;
+  logic [FireSlots-1:0] row_busy;
+  logic head_drop;
+
   assign fetch_idx = fetch_slot[FireSlots-1];
   assign head_idx = fifo_head.slot[FireSlots-1];
 
-  // Read the rows of each fire in turn while the row FIFO has room
-  assign row_rd_en = |(fetch_pending & fetch_slot) &&
+  // Read the rows of each fire in turn while the row FIFO has room, and skip
+  // the rows of a flushed fire
+  assign fetch_skip = |(fetch_pending & fetch_slot & dropping);
+  assign row_rd_en = |(fetch_pending & fetch_slot & ~dropping) &&
       (fifo_count + RowCountW'(read_inflight) < RowCountW'(RowFifoDepth));
   assign row_rd_addr = RowAddrW'({slot_tmpl[fetch_idx][DescAddrW-1:0], fetch_row});
 
@@ -108,12 +129,17 @@ module mz_tmpl_stream
       for (int s = 0; s < FireSlots; s++) begin
         if (alloc_valid && alloc_slot[s]) begin
           fetch_pending[s] <= 1'b1;
+        end else if (fetch_skip && fetch_slot[s]) begin
+          fetch_pending[s] <= 1'b0;
         end else if (row_rd_en && fetch_slot[s] &&
                      ({1'b0, fetch_row} == slot_rows[s] - (RowSelW + 1)'(1))) begin
           fetch_pending[s] <= 1'b0;
         end
       end
-      if (row_rd_en) begin
+      if (fetch_skip) begin
+        fetch_row  <= '0;
+        fetch_slot <= {fetch_slot[FireSlots-2:0], fetch_slot[FireSlots-1]};
+      end else if (row_rd_en) begin
         if ({1'b0, fetch_row} == slot_rows[fetch_idx] - (RowSelW + 1)'(1)) begin
           fetch_row  <= '0;
           fetch_slot <= {fetch_slot[FireSlots-2:0], fetch_slot[FireSlots-1]};
@@ -142,6 +168,9 @@ module mz_tmpl_stream
   end
 
   assign fifo_push = read_inflight;
+  assign row_seen = read_inflight;
+  assign row_seen_slot = read_slot;
+  assign row_seen_index = read_row;
 
   // Room is checked before each read
   logic unused_full;
@@ -171,7 +200,7 @@ module mz_tmpl_stream
       for (int s = 0; s < FireSlots; s++) begin
         if (fill_valid && fill_slot[s]) begin
           slot_ready[s] <= 1'b1;
-        end else if (slot_done && (out_slot == 1'(s))) begin
+        end else if (done_vec[s]) begin
           slot_ready[s] <= 1'b0;
         end
       end
@@ -186,23 +215,61 @@ module mz_tmpl_stream
     end
   end
 
+  // Track the oldest fire and drop the rest of its payload on a flush. A
+  // fire still being dropped is passed over, so the flush takes the next one.
+  assign flush_target = |(out_ptr & dropping) ? {out_ptr[FireSlots-2:0], out_ptr[FireSlots-1]} :
+      out_ptr;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_ptr  <= FireSlots'(1);
+      dropping <= '0;
+    end else begin
+      if (slot_done) begin
+        out_ptr <= {out_ptr[FireSlots-2:0], out_ptr[FireSlots-1]};
+      end
+      dropping <= (dropping & ~drop_done) | (data_flush ? flush_target : '0);
+    end
+  end
+
+  // A flushed fire ends once its fields are in and none of its rows remain
+  always_comb begin
+    for (int s = 0; s < FireSlots; s++) begin
+      row_busy[s] = fetch_pending[s] || (read_inflight && read_slot[s]) ||
+          (!fifo_empty && fifo_head.slot[s]) || (b1_valid && (b1_slot == 1'(s))) ||
+          (b2_valid && (b2_slot == 1'(s))) || (out_valid && (out_slot == 1'(s)));
+      drop_done[s] = dropping[s] && out_ptr[s] && slot_ready[s] && !row_busy[s];
+    end
+  end
+
+  assign data_valid = out_valid && !dropping[out_slot];
+
   // Stage 0: pick the next beat of the head row
-  assign advance   = !data_valid || data_ready;
-  assign head_go   = !fifo_empty && slot_ready[head_idx];
-  assign head_pos  = {fifo_head.row, beat_idx, 3'b000};
-  assign head_len  = slot_data[head_idx].len;
+  assign head_drop = !fifo_empty && dropping[head_idx];
+  assign advance = !data_valid || data_ready;
+  assign head_go = !fifo_empty && slot_ready[head_idx] && !dropping[head_idx];
+  assign head_pos = {fifo_head.row, beat_idx, 3'b000};
+  assign head_len = slot_data[head_idx].len;
   assign head_last = ({1'b0, head_pos} + TmplLenW'(Lanes) >= head_len);
-  assign fifo_pop  = advance && head_go && (head_last || (beat_idx == 3'(BeatsPerRow - 1)));
+  assign fifo_pop  = head_drop || (advance && head_go &&
+      (head_last || (beat_idx == 3'(BeatsPerRow - 1))));
 
   always_ff @(posedge clk) begin
     if (rst) begin
       beat_idx <= '0;
       b1_valid <= 1'b0;
+    end else if (head_drop) begin
+      beat_idx <= '0;
+      if (advance || dropping[b1_slot]) begin
+        b1_valid <= 1'b0;
+      end
     end else if (advance) begin
       b1_valid <= head_go;
       if (head_go) begin
         beat_idx <= fifo_pop ? '0 : beat_idx + 3'd1;
       end
+    end else if (dropping[b1_slot]) begin
+      b1_valid <= 1'b0;
     end
   end
 
@@ -223,7 +290,9 @@ module mz_tmpl_stream
     if (rst) begin
       b2_valid <= 1'b0;
     end else if (advance) begin
-      b2_valid <= b1_valid;
+      b2_valid <= b1_valid && !dropping[b1_slot];
+    end else if (dropping[b2_slot]) begin
+      b2_valid <= 1'b0;
     end
   end
 
@@ -247,9 +316,11 @@ module mz_tmpl_stream
   // Stage 2: field bytes over the template bytes
   always_ff @(posedge clk) begin
     if (rst) begin
-      data_valid <= 1'b0;
+      out_valid <= 1'b0;
     end else if (advance) begin
-      data_valid <= b2_valid;
+      out_valid <= b2_valid && !dropping[b2_slot];
+    end else if (dropping[out_slot]) begin
+      out_valid <= 1'b0;
     end
   end
 
@@ -275,5 +346,11 @@ module mz_tmpl_stream
     end
   end
 
-  assign slot_done = data_valid && data_ready && last;
+  always_comb begin
+    for (int s = 0; s < FireSlots; s++) begin
+      done_vec[s] = (data_valid && data_ready && last && (out_slot == 1'(s))) || drop_done[s];
+    end
+  end
+
+  assign slot_done = |done_vec;
 endmodule

@@ -130,13 +130,13 @@ module mz_top
   mz_axi_if #(
       .AddrW(AxiAddrW),
       .DataW(AxiDataW),
-      .IdW(AxiIdW)
+      .IdW  (AxiIdW)
   ) axi ();
 
   mz_axi_if #(
       .AddrW(DdrAddrW),
       .DataW(DdrDataW),
-      .IdW(DdrIdW)
+      .IdW  (DdrIdW)
   ) ddr ();
 
   mz_axis_if #(
@@ -173,6 +173,8 @@ module mz_top
   mz_stat_if stat_rtx ();
   mz_stat_if stat_rx ();
   mz_stat_if stat_tmr ();
+  mz_stat_if stat_aes ();
+  mz_stat_if stat_ghash ();
 
   mz_cmd_if cmd_trig ();
   mz_cmd_if cmd_tmpl ();
@@ -202,6 +204,17 @@ module mz_top
   mz_ring_wr_if ring_wr ();
   mz_ring_stat_if ring_stat ();
 
+  mz_aes_key_if aes_key ();
+  mz_rec_if rec ();
+  mz_ks_rd_if ks_fire ();
+  mz_ks_rd_if ks_pre ();
+  mz_ks_job_if ks_job ();
+  mz_gh_tmpl_if gh_tmpl ();
+  mz_gh_fix_if gh_fix ();
+  mz_tag_if gh_tag ();
+  mz_gh_rdy_if gh_rdy ();
+  mz_hs_tag_if hs_tag ();
+
   logic host_init_done;
   logic trig_init_done;
   logic tmpl_init_done;
@@ -210,6 +223,8 @@ module mz_top
   logic rtx_init_done;
   logic rx_init_done;
   logic tmr_init_done;
+  logic aes_init_done;
+  logic ghash_init_done;
   logic units_init_done;
 
   // ---------------------------------------------------------------------------
@@ -323,12 +338,12 @@ module mz_top
 
   // Merge statistics and initialization status
   assign stat_all.inc = stat_host.inc | stat_trig.inc | stat_tmpl.inc | stat_sess.inc |
-      stat_txb.inc | stat_rtx.inc | stat_rx.inc | stat_tmr.inc;
+      stat_txb.inc | stat_rtx.inc | stat_rx.inc | stat_tmr.inc | stat_aes.inc | stat_ghash.inc;
   assign stat_all.ddr_error = stat_rtx.ddr_error;
   assign stat_all.rx_drop = stat_rx.rx_drop;
 
   assign units_init_done = trig_init_done & tmpl_init_done & sess_init_done & txb_init_done &
-      rtx_init_done & rx_init_done & tmr_init_done;
+      rtx_init_done & rx_init_done & tmr_init_done & aes_init_done & ghash_init_done;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -388,7 +403,9 @@ module mz_top
       .binding(bind_tmpl),
       .tpl_rd(tpl_rd),
       .ctr(ctr),
-      .install(install)
+      .install(install),
+      .gh_tmpl(gh_tmpl),
+      .gh_fix(gh_fix)
   );
 
   mz_sess u_sess (
@@ -412,7 +429,10 @@ module mz_top
       .ackupd(ackupd),
       .tmr_req(tmr_req),
       .resend(resend),
-      .ring_stat(ring_stat)
+      .ring_stat(ring_stat),
+      .key(aes_key),
+      .rec(rec),
+      .gh_rdy(gh_rdy)
   );
 
   mz_txb u_txb (
@@ -428,7 +448,12 @@ module mz_top
       .hbuf(hbuf_txb),
       .ring_wr(ring_wr),
       .resend(resend),
-      .mac_tx(mac_tx)
+      .mac_tx(mac_tx),
+      .ks_fire(ks_fire),
+      .ks_job(ks_job),
+      .rec(rec),
+      .tag(gh_tag),
+      .hs_tag(hs_tag)
   );
 
   mz_rtx u_rtx (
@@ -472,5 +497,36 @@ module mz_top
       .ackupd(ackupd),
       .tmr_req(tmr_req),
       .rtx_req(rtx_req)
+  );
+
+  mz_aes u_aes (
+      .clk(clk),
+      .rst(rst),
+      .init_done(aes_init_done),
+      .stat(stat_aes),
+      .cfg(cfg),
+      .key(aes_key),
+      .install(install),
+      .rec(rec),
+      .ks_fire(ks_fire),
+      .ks_pre(ks_pre),
+      .ks_job(ks_job)
+  );
+
+  mz_ghash u_ghash (
+      .clk(clk),
+      .rst(rst),
+      .init_done(ghash_init_done),
+      .stat(stat_ghash),
+      .cfg(cfg),
+      .install(install),
+      .key(aes_key),
+      .ks_pre(ks_pre),
+      .tmpl_busy(bind_tmpl.tmpl_busy),
+      .tmpl(gh_tmpl),
+      .fix(gh_fix),
+      .tag(gh_tag),
+      .rdy(gh_rdy),
+      .hs(hs_tag)
   );
 endmodule

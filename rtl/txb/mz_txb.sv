@@ -15,7 +15,12 @@ module mz_txb
     mz_hbuf_rd_if.reader hbuf,
     mz_ring_wr_if.src ring_wr,
     mz_resend_if.reader resend,
-    mz_axis_if.src mac_tx
+    mz_axis_if.src mac_tx,
+    mz_ks_rd_if.reader ks_fire,
+    mz_ks_job_if.src ks_job,
+    mz_rec_if.txb rec,
+    mz_tag_if.dst tag,
+    mz_hs_tag_if.src hs_tag
 );
   localparam int unsigned HdrBytes = 72;
   localparam int unsigned LenW = 12;
@@ -144,6 +149,17 @@ module mz_txb
   job_id_t out_id;
   logic mac_accept;
 
+  // TLS fire payload
+  logic tls_active;
+  sid_t tls_sid;
+  logic tls_rec_slot;
+  logic [TmplLenW-1:0] tls_body_len;
+  logic tls_tag_valid;
+  logic [127:0] tls_tag;
+  logic tls_pt_ready;
+  logic tls_pay_valid;
+  logic [MacDataW-1:0] tls_pay_data;
+
   assign mac_accept = mac_tx.tvalid && mac_tx.tready;
 
   mz_txb_ctl #(
@@ -160,6 +176,17 @@ module mz_txb
       .frame_done(frame_done),
       .cfg(cfg),
       .stat(stat),
+      .tag(tag),
+      .rec(rec),
+      .tls_active(tls_active),
+      .tls_sid(tls_sid),
+      .tls_rec_slot(tls_rec_slot),
+      .tls_body_len(tls_body_len),
+      .tls_tag_valid(tls_tag_valid),
+      .tls_tag(tls_tag),
+      .tls_pt_ready(tls_pt_ready),
+      .tls_pay_valid(tls_pay_valid),
+      .tls_pay_data(tls_pay_data),
       .slot_load(slot_load),
       .slot_sum_load(slot_sum_load),
       .slot_sum(slot_sum),
@@ -204,6 +231,44 @@ module mz_txb
       .out_pass(out_pass),
       .out_id(out_id)
   );
+
+  mz_txb_tls u_tls (
+      .clk(clk),
+      .rst(rst),
+      .active(tls_active),
+      .sid(tls_sid),
+      .rec_slot(tls_rec_slot),
+      .body_len(tls_body_len),
+      .tag_valid(tls_tag_valid),
+      .gcm_tag(tls_tag),
+      .frame_end(gen_end),
+      .pt_valid(tpl_rd.data_valid),
+      .pt_data(tpl_rd.data),
+      .pt_ready(tls_pt_ready),
+      .ks_fire(ks_fire),
+      .pay_valid(tls_pay_valid),
+      .pay_data(tls_pay_data),
+      .pay_pop(pay_pop)
+  );
+
+  // TLS host messages are not encrypted here yet, so no keystream job or
+  // host GHASH block is ever requested
+  assign ks_job.valid = 1'b0;
+  assign ks_job.sid = '0;
+  assign ks_job.rec = '0;
+  assign ks_job.ctr = '0;
+  assign ks_job.blocks = '0;
+  assign ks_job.data_ready = 1'b0;
+  assign hs_tag.valid = 1'b0;
+  assign hs_tag.sid = '0;
+  assign hs_tag.first = 1'b0;
+  assign hs_tag.last = 1'b0;
+  assign hs_tag.data = '0;
+  assign hs_tag.mask = '0;
+
+  logic unused_host_tls;
+  assign unused_host_tls = ^{ks_job.ready, ks_job.data_valid, ks_job.data, ks_job.data_last,
+                             hs_tag.ready, hs_tag.tag_valid, hs_tag.tag_sid, hs_tag.tag};
 
   // Beats of the head frame
   mz_txb_beat #(

@@ -17,6 +17,19 @@ module mz_txb_ctl
     mz_frame_done_if.src frame_done,
     mz_cfg_if.dst cfg,
     mz_stat_if.src stat,
+    mz_tag_if.dst tag,
+    mz_rec_if.txb rec,
+
+    // TLS fire payload of the head frame
+    output logic tls_active,
+    output sid_t tls_sid,
+    output logic tls_rec_slot,
+    output logic [TmplLenW-1:0] tls_body_len,
+    output logic tls_tag_valid,
+    output logic [127:0] tls_tag,
+    input logic tls_pt_ready,
+    input logic tls_pay_valid,
+    input logic [MacDataW-1:0] tls_pay_data,
 
     // Header slots
     output logic [1:0] slot_load,
@@ -73,7 +86,6 @@ module mz_txb_ctl
   localparam int unsigned RoomW = 17;
   localparam int unsigned CopyW = 1 + 1 + Lanes + MacDataW + SidW + SeqW + 16;
   localparam int unsigned DoneW = JobIdW + 3 + SidW + 1 + SeqW + 16 + 16 + AppCtrs + 48;
-  localparam int unsigned DrainW = LenW;
 
   // Slot state
   logic [Slots-1:0] occ;
@@ -94,6 +106,19 @@ module mz_txb_ctl
   logic [47:0] tod_q[Slots];
   logic [3:0] rtx_slot_q[Slots];
   logic tail;
+
+  // TLS fires: record, tag and the time its GHASH correction was taken
+  // Beat 0 may leave FixLatency - 5 cycles after the correction was taken:
+  // six beats to the checksum beat, two cycles from the sum to the header
+  localparam int unsigned TagLead = mz_ghash_pkg::FixLatency - 5;
+  logic [Slots-1:0] tls_q;
+  logic rec_slot_q[Slots];
+  logic [Slots-1:0] fix_seen;
+  logic [Slots-1:0] tag_got;
+  logic [Slots-1:0][2:0] fix_age;
+  logic [127:0] tag_q[Slots];
+  logic [Slots-1:0] tag_match;
+  logic pt_done;
 
   // Outcome of each job's frame, known at its checksum beat or its end
   logic [JobIds-1:0] lead_known;
@@ -124,6 +149,10 @@ module mz_txb_ctl
   assign tpl_rd.req_tick = job.tick;
   assign tpl_rd.req_ctr_ahead = use_alt ? job.alt_ctr_ahead : job.ctr_ahead;
   assign tpl_rd.req_time = ptp_time;
+  assign tpl_rd.req_tls = (job.mode != MODE_TCP);
+  assign tpl_rd.req_rec = use_alt ? job.alt_rec_seq : job.rec_seq;
+  assign tpl_rd.req_id = job.id;
+  assign tpl_rd.req_alt = use_alt;
 
   // Stage host segments and raw frames
   assign stage_req_valid = accept && job_staged;
@@ -170,9 +199,12 @@ module mz_txb_ctl
         slot_sum[i] = job.pay_sum;
       end else if (slot_load[i] && (job.kind == JOB_CTRL)) begin
         slot_sum_load[i] = 1'b1;
-      end else if (tpl_rd.info_valid && (info_slot == 1'(i))) begin
+      end else if (tpl_rd.info_valid && (info_slot == 1'(i)) && !tls_q[i]) begin
         slot_sum_load[i] = 1'b1;
         slot_sum[i] = tpl_rd.info_sum;
+      end else if (tag_match[i] && !tag.stale) begin
+        slot_sum_load[i] = 1'b1;
+        slot_sum[i] = tag.tcp_sum;
       end else if (stage_done_valid && (stage_done_slot == 1'(i)) && (kind_q[i] == JOB_HOST_SEG)) begin
         slot_sum_load[i] = 1'b1;
         slot_sum[i] = stage_done_sum;
@@ -259,28 +291,80 @@ module mz_txb_ctl
     end
   end
 
-  // Template data left over from aborted fires
-  logic [DrainW-1:0] drain;
-  logic drain_pop;
+  // Drop the template data of an aborted fire, unless a TLS record has
+  // already taken all of it
+  assign tpl_rd.data_flush = gen_end && gen_abort && frame_fire && !pt_done;
 
-  assign drain_pop = (drain != '0) && tpl_rd.data_valid;
+  always_ff @(posedge clk) begin
+    if (rst || gen_end) begin
+      pt_done <= 1'b0;
+    end else if (tpl_rd.data_valid && tpl_rd.data_ready && tpl_rd.last) begin
+      pt_done <= 1'b1;
+    end
+  end
+
+  // Tags return by job ID, once the corrections were taken
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      tag_match[i] = tag.valid && occ[i] && tls_q[i] && fix_seen[i] && !tag_got[i] &&
+          (tag.id == id_q[i]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      drain <= '0;
+      fix_seen <= '0;
+      tag_got  <= '0;
     end else begin
-      drain <= drain - DrainW'(drain_pop) +
-          ((gen_end && gen_abort && frame_fire) ? DrainW'((frame_pay_len + LenW'(Lanes - 1)) >> 3)
-                                                 : '0);
+      for (int i = 0; i < Slots; i++) begin
+        if (slot_load[i]) begin
+          fix_seen[i] <= 1'b0;
+          tag_got[i]  <= 1'b0;
+        end else begin
+          if (tpl_rd.fix_taken && occ[i] && tls_q[i] && (tpl_rd.fix_id == id_q[i])) begin
+            fix_seen[i] <= 1'b1;
+          end
+          if (tag_match[i]) begin
+            tag_got[i] <= 1'b1;
+          end
+        end
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (slot_load[i] || !fix_seen[i]) begin
+        fix_age[i] <= '0;
+      end else if (fix_age[i] != '1) begin
+        fix_age[i] <= fix_age[i] + 1'b1;
+      end
+      if (tag_match[i]) begin
+        tag_q[i] <= tag.gcm_tag;
+      end
+    end
+  end
+
+  assign tls_active = occ[head] && frame_fire && tls_q[head];
+  assign tls_sid = sid_q[head];
+  assign tls_rec_slot = rec_slot_q[head];
+  assign tls_body_len = TmplLenW'(pay_len_q[head] - 16'(TlsOverhead));
+  assign tls_tag_valid = tag_got[head];
+  assign tls_tag = tag_q[head];
+
+  // The record's keystream may be rebuilt once the frame has read it
+  assign rec.read_done = gen_end && !gen_abort && tls_active;
+  assign rec.read_done_sid = sid_q[head];
+
+  logic unused_tag;
+  assign unused_tag = tag.alt;
 
   // Payload source of the head frame
   always_comb begin
     unique case (head_kind)
       JOB_FIRE: begin
-        pay_valid = tpl_rd.data_valid && (drain == '0);
-        pay_data  = tpl_rd.data;
+        pay_valid = tls_q[head] ? tls_pay_valid : tpl_rd.data_valid;
+        pay_data  = tls_q[head] ? tls_pay_data : tpl_rd.data;
       end
       JOB_RESEND: begin
         pay_valid = resend.data_valid;
@@ -293,7 +377,7 @@ module mz_txb_ctl
     endcase
   end
 
-  assign tpl_rd.data_ready = (pay_pop && frame_fire) || drain_pop;
+  assign tpl_rd.data_ready = frame_fire && (tls_q[head] ? tls_pt_ready : pay_pop);
   assign resend.data_ready = pay_pop && frame_resend;
   assign stage_pay_pop = pay_pop && !frame_fire && !frame_resend;
 
@@ -390,7 +474,11 @@ module mz_txb_ctl
   always_comb begin
     startable = occ[head] && !gen_done[head];
     unique case (head_kind)
-      JOB_FIRE: startable = startable && (drain == '0) && ring_ok_q[head];
+      JOB_FIRE: begin
+        // A TLS fire starts once its tag and sum will be in by the checksum beat
+        startable = startable && ring_ok_q[head] &&
+            (!tls_q[head] || tag_got[head] || (fix_seen[head] && (fix_age[head] >= 3'(TagLead))));
+      end
       JOB_HOST_SEG: startable = startable && staged[head] && ring_ok_q[head];
       JOB_RAW: startable = startable && staged[head] && stage_pay_valid;
       JOB_RESEND: startable = startable && rd_started[head] && (resend.data_valid || resend.dry);
@@ -459,6 +547,8 @@ module mz_txb_ctl
         pay_len_q[i] <= job.pay_len;
         spec_q[i] <= job.spec;
         rtx_slot_q[i] <= job.rtx_slot;
+        tls_q[i] <= job_fire && (job.mode != MODE_TCP);
+        rec_slot_q[i] <= use_alt ? job.alt_rec_seq[0] : job.rec_seq[0];
         ctr_mask_q[i] <= '0;
         tod_q[i] <= '0;
       end else if (tpl_rd.info_valid && (info_slot == 1'(i))) begin

@@ -1,6 +1,7 @@
 rtl/pkg/mz_pkg.sv
 rtl/sess/mz_sess_pkg.sv
 rtl/if/mz_ackupd_if.sv
+rtl/if/mz_aes_key_if.sv
 rtl/if/mz_axi_if.sv
 rtl/if/mz_axil_if.sv
 rtl/if/mz_axis_if.sv
@@ -11,6 +12,7 @@ rtl/if/mz_ctr_if.sv
 rtl/if/mz_done_if.sv
 rtl/if/mz_evt_if.sv
 rtl/if/mz_fire_rpt_if.sv
+rtl/if/mz_gh_rdy_if.sv
 rtl/if/mz_frame_done_if.sv
 rtl/if/mz_gen_if.sv
 rtl/if/mz_hbuf_rd_if.sv
@@ -19,6 +21,7 @@ rtl/if/mz_install_if.sv
 rtl/if/mz_job_if.sv
 rtl/if/mz_resend_if.sv
 rtl/if/mz_ring_stat_if.sv
+rtl/if/mz_rec_if.sv
 rtl/if/mz_ring_wr_if.sv
 rtl/if/mz_rtx_req_if.sv
 rtl/if/mz_rxevt_if.sv

@@ -32,6 +32,20 @@ module tb_sess;
   mz_tmr_req_if tmr_req ();
   mz_resend_if resend ();
   mz_ring_stat_if ring_stat ();
+  mz_aes_key_if aes_key ();
+  mz_rec_if rec ();
+  mz_gh_rdy_if gh_rdy ();
+
+  // Only plain sessions are installed here, so no key is ever requested and
+  // every precompute slot reads as ready
+  assign aes_key.ready = 1'b1;
+  assign aes_key.done = 1'b0;
+  assign aes_key.done_sid = '0;
+  assign aes_key.h = '0;
+  assign rec.read_done = 1'b0;
+  assign rec.read_done_sid = '0;
+  assign gh_rdy.ready = 1'b1;
+  assign gh_rdy.ready_all = '1;
 
   mz_sess dut (
       .clk(clk),
@@ -54,7 +68,10 @@ module tb_sess;
       .ackupd(ackupd),
       .tmr_req(tmr_req),
       .resend(resend),
-      .ring_stat(ring_stat)
+      .ring_stat(ring_stat),
+      .key(aes_key),
+      .rec(rec),
+      .gh_rdy(gh_rdy)
   );
 
   // Fixed inputs

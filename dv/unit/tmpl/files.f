@@ -9,6 +9,8 @@ rtl/if/mz_hbuf_rd_if.sv
 rtl/if/mz_install_if.sv
 rtl/if/mz_stat_if.sv
 rtl/if/mz_tpl_rd_if.sv
+rtl/if/mz_gh_tmpl_if.sv
+rtl/if/mz_gh_fix_if.sv
 rtl/common/mz_fifo.sv
 rtl/common/mz_ram_sp.sv
 rtl/common/mz_ram_sp_macro.sv
@@ -29,6 +31,7 @@ rtl/tmpl/mz_tmpl_store.sv
 rtl/tmpl/mz_tmpl_load.sv
 rtl/tmpl/mz_tmpl_patch.sv
 rtl/tmpl/mz_tmpl_stream.sv
+rtl/tmpl/mz_tmpl_fix.sv
 rtl/tmpl/mz_tmpl.sv
 rtl/tmpl/mz_tmpl_chk.sv
 dv/unit/tmpl/tb_tmpl.sv

@@ -22,6 +22,18 @@ module tb_tmpl;
   mz_tpl_rd_if tpl_rd ();
   mz_ctr_if ctr ();
   mz_install_if install ();
+  mz_gh_tmpl_if gh_tmpl ();
+  mz_gh_fix_if gh_fix ();
+
+  // The TLS side stays idle here: no precompute row reads, plain requests only
+  assign gh_tmpl.row_req = 1'b0;
+  assign gh_tmpl.row_tmpl = '0;
+  assign gh_tmpl.row_index = '0;
+  assign gh_fix.ready = 1'b1;
+  assign tpl_rd.req_tls = 1'b0;
+  assign tpl_rd.req_rec = '0;
+  assign tpl_rd.req_id = '0;
+  assign tpl_rd.req_alt = 1'b0;
 
   mz_tmpl dut (
       .clk(clk),
@@ -36,7 +48,9 @@ module tb_tmpl;
       .binding(binding),
       .tpl_rd(tpl_rd),
       .ctr(ctr),
-      .install(install)
+      .install(install),
+      .gh_tmpl(gh_tmpl),
+      .gh_fix(gh_fix)
   );
 
   always #1 clk = ~clk;
@@ -116,15 +130,28 @@ module tb_tmpl;
 
   // Payload acceptance
   int data_ready_pct = 100;
-  always @(negedge clk) tpl_rd.data_ready <= ($urandom_range(1, 100) <= data_ready_pct);
+  int flush_pct = 0;
+  int flushes = 0;
+  tb_fire_t data_q[$];
+  int beat_idx = 0;
+
+  // Flush a request before any of its payload is taken, as an aborted fire does
+  always @(negedge clk) begin
+    if (!rst && flush_pct > 0 && data_q.size() > 0 && beat_idx == 0 &&
+        $urandom_range(1, 100) <= flush_pct) begin
+      tpl_rd.data_flush <= 1'b1;
+      tpl_rd.data_ready <= 1'b0;
+    end else begin
+      tpl_rd.data_flush <= 1'b0;
+      tpl_rd.data_ready <= ($urandom_range(1, 100) <= data_ready_pct);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------------
 
   tb_fire_t info_q[$];
-  tb_fire_t data_q[$];
-  int beat_idx = 0;
   bit in_frame = 0;
   int fires_checked = 0;
   int bubbles = 0;
@@ -217,6 +244,13 @@ module tb_tmpl;
             fail($sformatf("info_tod_bcd %012h, expected %012h", tpl_rd.info_tod_bcd, expected.tod
                  ));
         end
+      end
+
+      // A flushed request sends nothing more
+      if (tpl_rd.data_flush) begin
+        void'(data_q.pop_front());
+        void'(accept_cycle.pop_front());
+        flushes++;
       end
 
       // Payload beats, and no bubble inside a frame
@@ -816,6 +850,17 @@ module tb_tmpl;
     cycles(20);
     foreach (loaded_tmpls[k]) fire(loaded_tmpls[k]);
     drain_fires();
+
+    // Flushed payloads: the next fire follows with its own bytes
+    $display("tb_tmpl: flushed payloads");
+    data_ready_pct = 80;
+    flush_pct = 25;
+    for (int f = 0; f < 40; f++) fire(loaded_tmpls[$urandom_range(0, loaded_tmpls.size()-1)]);
+    drain_fires();
+    flush_pct = 0;
+    cycles(4);
+    if (flushes == 0) fail("no payload was flushed");
+    $display("tb_tmpl: %0d payloads flushed", flushes);
 
     // Back-to-back fires with the payload always accepted
     $display("tb_tmpl: back-to-back fires");

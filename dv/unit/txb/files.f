@@ -1,5 +1,7 @@
 +incdir+dv/unit/txb
 rtl/pkg/mz_pkg.sv
+rtl/aes/mz_aes_pkg.sv
+rtl/ghash/mz_ghash_pkg.sv
 rtl/if/mz_axis_if.sv
 rtl/if/mz_cfg_if.sv
 rtl/if/mz_stat_if.sv
@@ -9,6 +11,11 @@ rtl/if/mz_tpl_rd_if.sv
 rtl/if/mz_hbuf_rd_if.sv
 rtl/if/mz_ring_wr_if.sv
 rtl/if/mz_resend_if.sv
+rtl/if/mz_ks_rd_if.sv
+rtl/if/mz_ks_job_if.sv
+rtl/if/mz_rec_if.sv
+rtl/if/mz_tag_if.sv
+rtl/if/mz_hs_tag_if.sv
 rtl/common/mz_fifo.sv
 rtl/common/mz_skid.sv
 rtl/common/mz_ram_1r1w.sv
@@ -21,6 +28,7 @@ rtl/txb/mz_txb_hdr.sv
 rtl/txb/mz_txb_beat.sv
 rtl/txb/mz_txb_stage.sv
 rtl/txb/mz_txb_ctl.sv
+rtl/txb/mz_txb_tls.sv
 rtl/txb/mz_txb.sv
 rtl/txb/mz_txb_chk.sv
 dv/unit/txb/tb_txb.sv

@@ -32,6 +32,39 @@ module tb_txb;
   mz_hbuf_rd_if hbuf ();
   mz_ring_wr_if ring_wr ();
   mz_resend_if resend ();
+  mz_ks_rd_if ks_fire ();
+  mz_ks_job_if ks_job ();
+  mz_rec_if rec ();
+  mz_tag_if tag ();
+  mz_hs_tag_if hs_tag ();
+
+  // Jobs here are plain, so the cipher and GHASH ports stay idle
+  assign ks_fire.gnt = 1'b0;
+  assign ks_fire.rsp = 1'b0;
+  assign ks_fire.data = '0;
+  assign ks_fire.clear = 1'b0;
+  assign ks_fire.clear_sid = '0;
+  assign ks_fire.clear_slot = 1'b0;
+  assign ks_fire.built = 1'b0;
+  assign ks_fire.built_sid = '0;
+  assign ks_fire.built_slot = 1'b0;
+  assign ks_fire.built_rec = '0;
+  assign ks_job.ready = 1'b0;
+  assign ks_job.data_valid = 1'b0;
+  assign ks_job.data = '0;
+  assign ks_job.data_last = 1'b0;
+  assign tag.valid = 1'b0;
+  assign tag.id = '0;
+  assign tag.alt = 1'b0;
+  assign tag.gcm_tag = '0;
+  assign tag.tcp_sum = '0;
+  assign tag.stale = 1'b0;
+  assign hs_tag.ready = 1'b0;
+  assign hs_tag.tag_valid = 1'b0;
+  assign hs_tag.tag_sid = '0;
+  assign hs_tag.tag = '0;
+  assign tpl_rd.fix_taken = 1'b0;
+  assign tpl_rd.fix_id = '0;
   mz_axis_if #(
       .DataW(MacDataW),
       .UserW(1)
@@ -52,7 +85,12 @@ module tb_txb;
       .hbuf(hbuf),
       .ring_wr(ring_wr),
       .resend(resend),
-      .mac_tx(mac_tx)
+      .mac_tx(mac_tx),
+      .ks_fire(ks_fire),
+      .ks_job(ks_job),
+      .rec(rec),
+      .tag(tag),
+      .hs_tag(hs_tag)
   );
 
   // Bookkeeping
@@ -112,6 +150,7 @@ module tb_txb;
   txb_job tpl_active_q[$];
   int tpl_info_wait[$];
   bit tpl_info_sent[$];
+  bit tpl_flushed[$];
   int tpl_beat = 0;
 
   initial begin
@@ -137,6 +176,7 @@ module tb_txb;
         tpl_active_q.push_back(j);
         tpl_info_wait.push_back(j.info_delay);
         tpl_info_sent.push_back(1'b0);
+        tpl_flushed.push_back(1'b0);
       end
     end
     if (tpl_rd.info_valid) begin
@@ -153,8 +193,24 @@ module tb_txb;
         void'(tpl_active_q.pop_front());
         void'(tpl_info_wait.pop_front());
         void'(tpl_info_sent.pop_front());
+        void'(tpl_flushed.pop_front());
         tpl_beat = 0;
       end
+    end
+    // A flush drops the rest of the oldest request once its info is out
+    if (!rst && tpl_rd.data_flush) begin
+      if (tpl_active_q.size() == 0) begin
+        fail("template flush with no request outstanding");
+      end else begin
+        tpl_flushed[0] = 1'b1;
+        tpl_beat = 0;
+      end
+    end
+    while (tpl_active_q.size() > 0 && tpl_flushed[0] && tpl_info_sent[0]) begin
+      void'(tpl_active_q.pop_front());
+      void'(tpl_info_wait.pop_front());
+      void'(tpl_info_sent.pop_front());
+      void'(tpl_flushed.pop_front());
     end
   end
 
@@ -176,7 +232,7 @@ module tb_txb;
       end
     end
     tpl_rd.data_valid = 1'b0;
-    if (tpl_active_q.size() > 0 && tpl_info_sent[0]) begin
+    if (tpl_active_q.size() > 0 && tpl_info_sent[0] && !tpl_flushed[0]) begin
       automatic txb_job j = tpl_active_q[0];
       tpl_rd.data_valid = 1'b1;
       tpl_rd.data = '0;
@@ -827,12 +883,7 @@ module tb_txb;
         $display("[%0d] txb: %s behind a %s lead starts %0d cycles after its last beat", cyc,
                  j.kind.name(), lead_aborts ? "aborted" : "whole",
                  j.beat0_valid_cycle - lead.last_beat_cycle);
-        // A fire behind an aborted fire waits for the leftover template data,
-        // so that case is held to the limit only in its own test
-        if (lead_aborts && j.beat0_valid_cycle - lead.last_beat_cycle > 3 &&
-            (j.kind == JOB_CTRL || $test$plusargs(
-                "fire_after_abort"
-            ))) begin
+        if (lead_aborts && j.beat0_valid_cycle - lead.last_beat_cycle > 3) begin
           fail("second variant more than 3 cycles after the aborted lead");
         end
       end
