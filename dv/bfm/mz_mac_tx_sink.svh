@@ -1,5 +1,10 @@
 // MAC transmit model
 
+// Holds tready before chosen beats of a frame; beat counts from 0 in the frame
+virtual class mz_tx_hold;
+  pure virtual function bit hold(int beat);
+endclass
+
 class mz_mac_tx_sink;
   virtual mz_tb_axis_tx_if vif;
   mz_pcap_writer pcap;
@@ -18,6 +23,8 @@ class mz_mac_tx_sink;
 
   // Random backpressure, percent of cycles held
   int stall_percent;
+  // Backpressure on chosen beats, when set
+  mz_tx_hold hold_policy;
 
   int whole_frames;
   int aborted_frames;
@@ -114,6 +121,8 @@ class mz_mac_tx_sink;
       if (credit > 8 * ByteCost) credit = 8 * ByteCost;
       next_ready = pace_enable ? (credit > 0) : 1'b1;
       if (stall_percent > 0 && $urandom_range(99) < stall_percent) next_ready = 1'b0;
+      if (hold_policy != null && hold_policy.hold((current == null) ? 0 : current.size() / 8))
+        next_ready = 1'b0;
       vif.tready <= next_ready;
     end
   endtask

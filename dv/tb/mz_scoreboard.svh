@@ -176,6 +176,9 @@ class mz_scoreboard;
                         (model.frames[i].kind == mz_expect_frame::KIND_RAW)))
         index = i;
     end
+    // An abort may come before the addresses and ports (any beat up to the checksum
+    // beat), so take the oldest expected abort whose first bytes it carries
+    if (sid < 0 && frame.aborted) index = short_abort_of(frame);
     if (sid >= 0 && !frame.aborted && is_resend(frame, segment, sid, index)) return 1'b1;
     if (index < 0) return 1'b0;
     expected = model.frames[index];
@@ -238,6 +241,17 @@ class mz_scoreboard;
           "[%0d] scoreboard: frame %0d matches %s", mz_now(), frame.index, expected.context_text
       );
     return 1'b1;
+  endfunction
+
+  // Oldest expected abort whose MAC addresses match a frame cut before its tuple, or -1
+  function int short_abort_of(mz_frame frame);
+    int count = (frame.size() < 12) ? frame.size() : 12;
+    foreach (model.frames[i]) begin
+      bit same = model.frames[i].abort && model.frames[i].data.size() >= count;
+      for (int j = 0; same && j < count; j++) same = (model.frames[i].data[j] == frame.data[j]);
+      if (same) return i;
+    end
+    return -1;
   endfunction
 
   // A resend repeats a payload sent before, byte for byte, with fresh headers

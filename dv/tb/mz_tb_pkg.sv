@@ -42,6 +42,8 @@ package mz_tb_pkg;
   `include "tests/mz_test_dec2_moves.svh"
   `include "tests/mz_test_dec3_fire_wait.svh"
   `include "tests/mz_test_dec4_tls_fires.svh"
+  `include "tests/mz_test_tls_install.svh"
+  `include "tests/mz_test_tls_tick_to_wire.svh"
   `include "tests/mz_test_dec5_handback.svh"
   `include "tests/mz_test_dec6_resend.svh"
   `include "tests/mz_test_model_selfcheck.svh"
@@ -57,6 +59,16 @@ package mz_tb_pkg;
   `include "tests/mz_test_rst_fin.svh"
   `include "tests/mz_test_dr9_multiburst.svh"
   `include "tests/mz_test_host_send_line_rate.svh"
+  `include "tests/mz_race_test.svh"
+  `include "tests/mz_test_late_abort.svh"
+  `include "tests/mz_test_pm1_resend_acked.svh"
+  `include "tests/mz_test_pm2_abort_follower.svh"
+  `include "tests/mz_test_pm3_message_behind_abort.svh"
+  `include "tests/mz_test_pm4_rebuild_queue.svh"
+  `include "tests/mz_test_sr2_move_sweep.svh"
+  `include "tests/mz_test_sr3_slow_session.svh"
+  `include "tests/mz_test_sr5_handback_drain.svh"
+  `include "tests/mz_test_sr6_resend_1460.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -149,6 +161,14 @@ package mz_tb_pkg;
         mz_test_dec4_tls_fires test = new(env);
         return test;
       end
+      "tls_install": begin
+        mz_test_tls_install test = new(env);
+        return test;
+      end
+      "tls_tick_to_wire": begin
+        mz_test_tls_tick_to_wire test = new(env);
+        return test;
+      end
       "dec5_handback": begin
         mz_test_dec5_handback test = new(env);
         return test;
@@ -199,6 +219,42 @@ package mz_tb_pkg;
       end
       "host_send_line_rate": begin
         mz_test_host_send_line_rate test = new(env);
+        return test;
+      end
+      "pm1_resend_acked": begin
+        mz_test_pm1_resend_acked test = new(env);
+        return test;
+      end
+      "pm2_abort_follower": begin
+        mz_test_pm2_abort_follower test = new(env);
+        return test;
+      end
+      "pm3_message_behind_abort": begin
+        mz_test_pm3_message_behind_abort test = new(env);
+        return test;
+      end
+      "pm4_rebuild_queue": begin
+        mz_test_pm4_rebuild_queue test = new(env);
+        return test;
+      end
+      "sr2_move_sweep": begin
+        mz_test_sr2_move_sweep test = new(env);
+        return test;
+      end
+      "sr3_slow_session": begin
+        mz_test_sr3_slow_session test = new(env);
+        return test;
+      end
+      "sr5_handback_drain": begin
+        mz_test_sr5_handback_drain test = new(env);
+        return test;
+      end
+      "sr6_resend_1460": begin
+        mz_test_sr6_resend_1460 test = new(env);
+        return test;
+      end
+      "late_abort": begin
+        mz_test_late_abort test = new(env);
         return test;
       end
       "model_selfcheck": begin

@@ -170,6 +170,8 @@ module mz_rtx
   seq_t head_seq[Sessions];
   logic [15:0] head_len[Sessions];
   logic [15:0] head_sum[Sessions];
+  seq_t acked[Sessions];
+  logic [Sessions-1:0] head_settling;
   logic [Sessions-1:0] desc_avail;
   logic desc_push;
 
@@ -196,7 +198,9 @@ module mz_rtx
       .head_valid(head_valid),
       .head_seq(head_seq),
       .head_len(head_len),
-      .head_sum(head_sum)
+      .head_sum(head_sum),
+      .acked(acked),
+      .head_settling(head_settling)
   );
 
   always_comb begin
@@ -224,6 +228,8 @@ module mz_rtx
       .head_len(head_len),
       .head_sum(head_sum),
       .wt_seq(wt_seq),
+      .acked(acked),
+      .head_settling(head_settling),
       .ring_base(ring_base),
       .ring_mask(ring_mask),
       .arid(ddr.arid),

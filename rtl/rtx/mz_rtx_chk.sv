@@ -28,7 +28,14 @@ module mz_rtx_chk
     input logic rready,
     input logic rlast,
 
-    input seq_t wt_gap
+    input seq_t wt_gap,
+
+    // Ring write placement
+    input logic seg_take,
+    input seq_t seg_seq,
+    input logic [DdrAddrW-1:0] seg_base,
+    input logic [DdrAddrW-1:0] seg_mask,
+    input logic [15:0] burst_bytes
 );
   // Payload copies are never refused: the frame builder checked room first
   a_ring_wr_accepted :
@@ -78,6 +85,42 @@ module mz_rtx_chk
   assert property (@(posedge clk) disable iff (rst) arvalid |-> !wt_gap[SeqW-1])
   else $error("mz_rtx: resend read before its write response");
 
+  // Track where the segment being written should land
+  seq_t ring_seq;
+  logic [DdrAddrW-1:0] ring_base;
+  logic [DdrAddrW-1:0] ring_mask;
+  logic [DdrAddrW-1:0] ring_off;
+  logic [DdrAddrW-1:0] burst_span;
+
+  always_ff @(posedge clk) begin
+    if (seg_take) begin
+      ring_seq  <= seg_seq;
+      ring_base <= seg_base;
+      ring_mask <= seg_mask;
+    end else if (awvalid && awready) begin
+      ring_seq <= ring_seq + 32'(burst_bytes);
+    end
+  end
+
+  assign ring_off   = DdrAddrW'(ring_seq) & ring_mask;
+  assign burst_span = DdrAddrW'({awlen, 4'h0}) + DdrAddrW'(16);
+
+  // Byte seq of a segment goes to ring_base + (seq mod ring size)
+  a_ring_in_ring :
+  assert property (@(posedge clk) disable iff (rst)
+      awvalid && awready |-> (awaddr & ~ring_mask) == ring_base)
+  else $error("mz_rtx: write burst outside its ring");
+
+  a_ring_at_seq :
+  assert property (@(posedge clk) disable iff (rst)
+      awvalid && awready |-> ((awaddr & ring_mask) >> 4) == (ring_off >> 4))
+  else $error("mz_rtx: write burst away from its sequence number");
+
+  a_ring_end :
+  assert property (@(posedge clk) disable iff (rst)
+      awvalid && awready |-> (awaddr & ring_mask) + burst_span <= ring_mask + 1'b1)
+  else $error("mz_rtx: write burst runs past the ring end");
+
   // Count outstanding bursts in both directions
   logic [5:0] w_outstanding;
   logic [5:0] r_outstanding;
@@ -124,5 +167,10 @@ bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
     .rvalid(ddr.rvalid),
     .rready(ddr.rready),
     .rlast(ddr.rlast),
-    .wt_gap(u_rd.wt_gap)
+    .wt_gap(u_rd.wt_gap),
+    .seg_take(u_wr.hdr_valid && u_wr.hdr_ready),
+    .seg_seq(u_wr.hdr_seq),
+    .seg_base(u_wr.ring_base[u_wr.hdr_sid[SidIdxW-1:0]]),
+    .seg_mask(u_wr.ring_mask[u_wr.hdr_sid[SidIdxW-1:0]]),
+    .burst_bytes(u_wr.take_bytes)
 );

@@ -36,7 +36,10 @@ module mz_rtx_desc
     output logic [Sessions-1:0] head_valid,
     output seq_t head_seq[Sessions],
     output logic [15:0] head_len[Sessions],
-    output logic [15:0] head_sum[Sessions]
+    output logic [15:0] head_sum[Sessions],
+    output seq_t acked[Sessions],
+    // The head is about to be freed or loaded, so it may not name the oldest segment
+    output logic [Sessions-1:0] head_settling
 );
   localparam int unsigned SidIdxW = (Sessions > 1) ? $clog2(Sessions) : 1;
   localparam int unsigned IdxW = (PerSession > 1) ? $clog2(PerSession) : 1;
@@ -168,6 +171,12 @@ module mz_rtx_desc
         una[s] <= una_seq;
       end
     end
+  end
+
+  assign acked = una;
+
+  for (genvar s = 0; s < Sessions; s++) begin : g_settling
+    assign head_settling[s] = can_pop[s] || can_pop_q[s] || (count[s] != '0 && !head_valid[s]);
   end
 
   // Leave room for the frames already issued

@@ -26,6 +26,8 @@ module mz_rtx_rd
     input logic [15:0] head_len[Sessions],
     input logic [15:0] head_sum[Sessions],
     input seq_t wt_seq[Sessions],
+    input seq_t acked[Sessions],
+    input logic [Sessions-1:0] head_settling,
     input logic [Sessions-1:0][DdrAddrW-1:0] ring_base,
     input logic [Sessions-1:0][DdrAddrW-1:0] ring_mask,
 
@@ -109,7 +111,9 @@ module mz_rtx_rd
     end
   end
 
-  assign req_ready = free_found && !aq_full;
+  // Hold a request while an acknowledgment is still moving the head, so that
+  // the oldest unacknowledged segment is the one read
+  assign req_ready = free_found && !aq_full && !head_settling[req_sid];
   assign req_fire = req_valid && req_ready;
   assign req_alloc = req_fire && head_valid[req_sid];
   assign req_seq = head_seq[req_sid];
@@ -162,6 +166,8 @@ module mz_rtx_rd
   logic [LineAddrW-1:0] cur_line;
   seq_t cur_end;
   seq_t wt_gap;
+  seq_t ack_gap;
+  logic rd_drop;
   logic [12:0] to_page;
   logic [15:0] take_bytes;
   logic [8:0] burst_lines;
@@ -174,6 +180,10 @@ module mz_rtx_rd
   logic [LineAddrW-1:0] r_line;
 
   assign wt_gap = wt_seq[cur_sid] - cur_end;
+  assign ack_gap = acked[cur_sid] - cur_end;
+  // A segment acknowledged while its read waits is dropped, because its ring
+  // bytes may already hold newer data
+  assign rd_drop = (rd_state == RD_WAIT_WT) && !ack_gap[SeqW-1];
   assign to_page = 13'd4096 - {1'b0, cur_off[11:0]};
   assign take_bytes = ({3'b000, to_page} < cur_left) ? {3'b000, to_page} : cur_left;
   assign burst_lines = 9'((17'(cur_off[3:0]) + 17'(take_bytes) + 17'd15) >> 4);
@@ -193,7 +203,9 @@ module mz_rtx_rd
         end
         // Never read a segment before DDR has acknowledged its writes
         RD_WAIT_WT: begin
-          if (!wt_gap[SeqW-1]) begin
+          if (rd_drop) begin
+            rd_state <= RD_IDLE;
+          end else if (!wt_gap[SeqW-1]) begin
             rd_state <= RD_BURST;
           end
         end
@@ -517,6 +529,9 @@ module mz_rtx_rd
             end
           end
           if (slot_done[i] && !reading[i]) begin
+            busy[i] <= 1'b0;
+          end
+          if (rd_drop && cur_slot == SlotW'(i)) begin
             busy[i] <= 1'b0;
           end
         end

@@ -131,6 +131,8 @@ module mz_trig_chk
   // leave before its DONE, and are given back when the command fails.
   localparam int unsigned CountW = 12;
   localparam int unsigned PendDepth = 8;
+  localparam int unsigned PendCountW = $clog2(PendDepth + 1);
+  localparam int unsigned PendIdxW = $clog2(PendDepth);
 
   typedef struct packed {
     opcode_e opcode;
@@ -142,7 +144,8 @@ module mz_trig_chk
   cmd_arm_w0_t cmd_arm;
   /* verilator lint_on UNUSEDSIGNAL */
   pend_t pend_q[PendDepth];
-  logic [$clog2(PendDepth+1)-1:0] pend_count;
+  logic [PendCountW-1:0] pend_count;
+  logic [PendIdxW-1:0] pend_slot;
   pend_t pend_head;
   logic cmd_take;
   logic done_take;
@@ -160,6 +163,7 @@ module mz_trig_chk
   assign done_take = done_valid && done_ready;
   assign hit_take = hit_valid && hit_ready;
   assign pend_head = pend_q[0];
+  assign pend_slot = PendIdxW'((done_take && pend_count != '0) ? pend_count - 1'b1 : pend_count);
   assign arm_credit = cmd_take && (cmd_arm.opcode == OP_ARM || cmd_arm.opcode == OP_MODIFY) &&
       32'(cmd_arm.trg) < CfgTriggers;
   assign arm_debit = done_take && (pend_count != '0) &&
@@ -177,8 +181,7 @@ module mz_trig_chk
         after_fired[t] <= '0;
       end
     end else begin
-      pend_count <= pend_count + ($clog2(PendDepth+1))'(cmd_take) -
-          ($clog2(PendDepth+1))'(done_take && pend_count != '0);
+      pend_count <= pend_count + PendCountW'(cmd_take) - PendCountW'(done_take && pend_count != '0);
       if (done_take && pend_count != '0) begin
         if (pend_head.opcode == OP_DISARM && done_status == ST_OK &&
             32'(pend_head.trg) < CfgTriggers) begin
@@ -192,8 +195,7 @@ module mz_trig_chk
         end
       end
       if (cmd_take && 32'(pend_count) < PendDepth) begin
-        pend_q[(done_take && pend_count != '0) ? pend_count - 1'b1 : pend_count] <=
-            '{opcode: cmd_arm.opcode, trg: cmd_arm.trg, fires: cmd_arm.fires};
+        pend_q[pend_slot] <= '{opcode: cmd_arm.opcode, trg: cmd_arm.trg, fires: cmd_arm.fires};
       end
       if (arm_credit) begin
         disarm_closed[cmd_arm.trg] <= 1'b0;
@@ -222,8 +224,7 @@ module mz_trig_chk
 
   // A trigger fires no more than it was armed for
   a_fires_bound :
-  assert property (@(posedge clk) disable iff (rst)
-    hit_take |-> fired[hit_trg] < granted[hit_trg])
+  assert property (@(posedge clk) disable iff (rst) hit_take |-> fired[hit_trg] < granted[hit_trg])
   else $error("mz_trig: trigger %0d fired more often than armed", hit_trg);
 
   // After a DISARM completes only the fires it reported outstanding come

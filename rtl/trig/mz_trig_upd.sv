@@ -486,7 +486,11 @@ module mz_trig_upd
               end
             end
             K_MODIFY: begin
-              if (!rows_new) begin
+              if (!rows_new && current.fires == '0) begin
+                // A tick ahead reserved the last fire, so the trigger has left
+                done_status <= ST_NO_TRIGGER;
+                state <= E_DONE;
+              end else if (!rows_new) begin
                 old_tmpl <= current.tmpl;
                 old_sid <= current.sid;
                 old_gen <= current.gen;

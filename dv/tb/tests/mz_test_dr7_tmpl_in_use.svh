@@ -8,9 +8,7 @@ class mz_test_dr7_tmpl_in_use extends mz_top_test;
 
   task body();
     mz_session_cfg cfg = new(7);
-    mz_bytes_t message;
     mz_patch_cfg patches[$];
-    logic [15:0] send_tag;
     logic [15:0] tag;
     logic [7:0] status;
     logic [63:0] detail;
@@ -21,12 +19,11 @@ class mz_test_dr7_tmpl_in_use extends mz_top_test;
     arm_ok(700, 100, 32'h00d70000, 64'd0, 5, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
     write_reg(12'h048, 32'd100000);
 
-    // An 8,000-byte message keeps the session busy for about 1,500 cycles and fits the first cwnd
-    for (int i = 0; i < 8000; i++) message.push_back(8'(i * 7));
-    write_buffer(8192, message);
-    host_send(7, 8192, 8000, 1'b0, send_tag);
-    for (int i = 0; i < 5000 && env.mac_tx.whole_frames == 0; i++) env.wait_cycles(1);
-    progress("message started, tick");
+    // The MAC holds tready low, so the fire's frame cannot leave. A started host message
+    // cannot hold the fire here, because its HOST_SEND would hold the DISARM and TMPL_LOAD
+    // behind it in the command queue until the message completes.
+    progress("MAC held, tick");
+    env.mac_tx.stall_percent = 100;
     send_tick(make_tick(32'h00d70000, 64'd1));
     env.wait_cycles(20);
 
@@ -45,9 +42,10 @@ class mz_test_dr7_tmpl_in_use extends mz_top_test;
     check(status == 8'h0a, $sformatf("TMPL_LOAD refused with TMPL_IN_USE, saw 0x%02x", status));
     check(fires_of(700) == 0, "the fire still waits");
 
-    // The fire leaves with the old template after the message
+    // The fire leaves with the old template once the MAC takes beats again
+    progress("MAC released");
+    env.mac_tx.stall_percent = 0;
     wait_events(mz_pkg::EVT_FIRED, 1, 20000);
-    expect_ok(send_tag, "HOST_SEND");
     template_load(100, 7, order_body(200, 99), patches, 1024, tag);
     expect_ok(tag, "TMPL_LOAD after the fire was reported");
     drain();

@@ -29,6 +29,9 @@ class mz_test_mac_backpressure extends mz_top_test;
 
     progress("ticks and a 3000-byte host send under 50% backpressure");
     host_send(11, 32768, 3000, 1'b0, tag);
+    // A fire goes ahead of a message that has not started, and the HOST_SEND may still
+    // be in the command queue, so tick only once the message is on the wire
+    for (int i = 0; i < 2000 && !env.mac_tx.vif.tvalid; i++) env.wait_cycles(1);
     for (int i = 0; i < 12; i++) begin
       send_tick(make_tick(32'h00ab0000, 64'd1));
       env.wait_cycles($urandom_range(80, 10));

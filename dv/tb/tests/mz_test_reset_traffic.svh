@@ -20,6 +20,9 @@ class mz_test_reset_traffic extends mz_top_test;
     for (int i = 0; i < 9000; i++) message.push_back(8'(i));
     write_buffer(0, message);
     host_send(20, 0, 9000, 1'b0, tag);
+    // A fire goes ahead of a message that has not started, and the HOST_SEND may still
+    // be in the command queue, so tick only once the message is on the wire
+    for (int i = 0; i < 2000 && !env.mac_tx.vif.tvalid; i++) env.wait_cycles(1);
     for (int i = 0; i < 4; i++) begin
       send_tick(make_tick(32'h00ee0020, 64'd1));
       env.wait_cycles(30);

@@ -1,0 +1,213 @@
+// Fires behind a slow session do not hold other sessions
+
+class mz_test_sr3_slow_session extends mz_race_test;
+  localparam int Slow = 40;
+  localparam int Fast = 41;
+  localparam int Shut = 42;
+  localparam int WaitLimit = 300;
+  localparam int SlowTicks = 24;
+  localparam int HitsPerTick = 8;
+  localparam int Queue = 4;
+  localparam logic [31:0] FastInstr = 32'h00b10041;
+
+  function new(mz_tb_env env);
+    super.new(env, "sr3_slow_session");
+    watchdog_cycles = 800000;
+  endfunction
+
+  function logic [31:0] slow_instr(int index);
+    return 32'h00b20000 + 32'(index);
+  endfunction
+
+  function int slow_trg(int index, int hit);
+    return 2000 + HitsPerTick * index + hit;
+  endfunction
+
+  // Outcome of a trigger's only fire
+  function mz_event outcome_of(int trg);
+    foreach (env.host.event_log[i]) begin
+      mz_event item = env.host.event_log[i];
+      if ((item.etype == mz_pkg::EVT_FIRED || item.etype == mz_pkg::EVT_REFUSED) &&
+          int'(item.beats[0][35:24]) == trg)
+        return item;
+    end
+    return null;
+  endfunction
+
+  // Reserve a hit in the model and expect the refusal the engine reported
+  function void replay_refusal(int trg, int reason, mz_tick hit);
+    mz_model_trigger trigger = env.model.triggers[trg];
+    trigger.fires--;
+    trigger.outstanding++;
+    env.model.templates[trigger.tmpl].users++;
+    if (trigger.fires == 0) begin
+      trigger.armed = 1'b0;
+      env.model.templates[trigger.tmpl].users--;
+      env.model.unplace(trg);
+    end
+    env.model.expect_refused(trg, trigger.sid, trigger.tmpl, reason, $sformatf(
+                             "trigger %0d on %s", trg, hit.describe()));
+  endfunction
+
+  // A fire behind a message that the window holds is refused at once
+  task blocked_by_window();
+    logic [15:0] tag;
+    mz_tick hits[2];
+    progress("fires behind a message held by the peer window");
+    env.peer.suspend_acks(Shut, 1'b1);
+    send_message(Shut, 0, 5000, 1, tag);
+    env.wait_cycles(2000);
+    hits[0] = make_tick(32'h00b30042, 64'd1);
+    hits[1] = make_tick(32'h00b30142, 64'd1);
+    foreach (hits[i]) begin
+      mz_event outcome;
+      longint start = mz_now();
+      send_tick(hits[i]);
+      env.model.tick(hits[i]);
+      wait_outcome(4200 + i, start, outcome, 500);
+      if (outcome == null) continue;
+      progress($sformatf("spec=%s: %s %0d cycles after the tick", i ? "none" : "header",
+                         outcome.describe(), outcome.cycle - hits[i].last_beat_cycle));
+      check(outcome.etype == mz_pkg::EVT_REFUSED &&
+                outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW, "REFUSED with PEER_WINDOW");
+      check(outcome.cycle - hits[i].last_beat_cycle < 100, "refused at once, not after a wait");
+      settle_refused_frame(Shut, hits[i].last_beat_cycle);
+      env.scoreboard.flush();
+    end
+    env.peer.suspend_acks(Shut, 1'b0);
+    env.peer.send_ack(env.peer.by_sid(Shut));
+    expect_ok(tag, "HOST_SEND once the window opens");
+  endtask
+
+  task body();
+    mz_session_cfg slow = new(Slow);
+    mz_session_cfg fast = new(Fast);
+    mz_session_cfg shut = new(Shut);
+    mz_tick slow_hits[SlowTicks];
+    mz_tick fast_hits[SlowTicks];
+    logic [15:0] tag;
+    longint worst_accept = 0;
+    longint worst_fast = -1;
+    int stale = 0;
+    int full = 0;
+    open_session(slow);
+    open_session(fast);
+    shut.peer_wscale = 0;
+    shut.peer_wnd = 16'd3000;
+    shut.mss = 1000;
+    open_session(shut);
+    load_order(40, Slow, 100);
+    load_order(41, Fast, 100);
+    load_order(42, Shut, 100);
+    for (int index = 0; index < SlowTicks; index++)
+    for (int hit = 0; hit < HitsPerTick; hit++)
+    arm_ok(slow_trg(index, hit), 40, slow_instr(index), 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1,
+           mz_pkg::COND_ANY);
+    arm_ok(4100, 41, FastInstr, 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    arm_ok(4200, 42, 32'h00b30042, 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    arm_ok(4201, 42, 32'h00b30142, 64'd0, 1, mz_pkg::SPEC_NONE, 1'b1, mz_pkg::COND_ANY);
+    env.model_ticks = 1'b0;
+    blocked_by_window();
+
+    // A long message keeps the slow session's fires waiting; ticks alternate between sessions
+    progress($sformatf("%0d ticks of %0d hits each behind a 60,000-byte message, wait limit %0d",
+                       SlowTicks, HitsPerTick, WaitLimit));
+    write_reg(12'h048, WaitLimit);
+    send_message(Slow, 0, 60000, 2, tag);
+    for (int i = 0; i < 5000 && env.peer.by_sid(Slow).whole_segments == 0; i++) env.wait_cycles(1);
+    for (int index = 0; index < SlowTicks; index++) begin
+      longint offered;
+      slow_hits[index] = make_tick(slow_instr(index), 64'd1);
+      fast_hits[index] = make_tick(FastInstr, 64'd1);
+      offered = mz_now();
+      send_tick(slow_hits[index]);
+      if (slow_hits[index].last_beat_cycle - offered > worst_accept)
+        worst_accept = slow_hits[index].last_beat_cycle - offered;
+      env.wait_cycles(10);
+      offered = mz_now();
+      send_tick(fast_hits[index]);
+      env.model.tick(fast_hits[index]);
+      if (fast_hits[index].last_beat_cycle - offered > worst_accept)
+        worst_accept = fast_hits[index].last_beat_cycle - offered;
+      env.wait_cycles(40);
+    end
+    env.wait_cycles(2 * WaitLimit + 500);
+    progress($sformatf("longest tick acceptance %0d cycles", worst_accept));
+    check(worst_accept <= 40, $sformatf(
+          "no tick held behind the slow session, longest acceptance %0d cycles", worst_accept));
+
+    // Each slow hit is queued and goes stale, or finds the queue full and is refused at once
+    for (int index = 0; index < SlowTicks; index++) begin
+      longint at = slow_hits[index].last_beat_cycle;
+      for (int hit = 0; hit < HitsPerTick; hit++) begin
+        mz_event outcome = outcome_of(slow_trg(index, hit));
+        int waiting = 0;
+        bit unsure = 1'b0;
+        check(outcome != null && outcome.etype == mz_pkg::EVT_REFUSED, $sformatf(
+              "slow hit %0d.%0d refused", index, hit));
+        if (outcome == null || outcome.etype != mz_pkg::EVT_REFUSED) continue;
+
+        // Queued fires of the slow session when this hit arrived
+        for (int earlier = 0; earlier <= index; earlier++) begin
+          for (int other = 0; other < ((earlier == index) ? hit : HitsPerTick); other++) begin
+            mz_event seen = outcome_of(slow_trg(earlier, other));
+            if (seen == null || seen.beats[0][39:36] != mz_pkg::RSN_STALE) continue;
+            if (seen.cycle > at + 20) waiting++;
+            else if (seen.cycle > at - 20) unsure = 1'b1;
+          end
+        end
+        if (outcome.beats[0][39:36] == mz_pkg::RSN_STALE) begin
+          stale++;
+          check(outcome.cycle - at >= WaitLimit && outcome.cycle - at <= WaitLimit + 200, $sformatf(
+                "slow hit %0d.%0d STALE %0d cycles after its tick, limit %0d",
+                index,
+                hit,
+                outcome.cycle - at,
+                WaitLimit
+                ));
+          check(unsure || waiting < Queue, $sformatf(
+                "slow hit %0d.%0d queued behind %0d waiting fires", index, hit, waiting));
+        end else begin
+          full++;
+          check(outcome.beats[0][39:36] == mz_pkg::RSN_QUEUE_FULL, $sformatf(
+                "slow hit %0d.%0d refused with reason %0d", index, hit, outcome.beats[0][39:36]));
+          check(outcome.cycle - at < 100, $sformatf(
+                "slow hit %0d.%0d refused %0d cycles after its tick", index, hit, outcome.cycle - at
+                ));
+          check(unsure || waiting >= Queue, $sformatf(
+                "slow hit %0d.%0d QUEUE_FULL with %0d fires waiting", index, hit, waiting));
+        end
+        replay_refusal(slow_trg(index, hit), int'(outcome.beats[0][39:36]), slow_hits[index]);
+      end
+    end
+    env.scoreboard.flush();
+    progress($sformatf("slow session: %0d STALE, %0d QUEUE_FULL", stale, full));
+    check(stale > 0 && full > 0, "both STALE and QUEUE_FULL were seen");
+
+    // The fast session's fires go at the next frame boundary
+    foreach (fast_hits[index]) begin
+      mz_frame_q frames = frames_since(Fast, fast_hits[index].last_beat_cycle);
+      longint bound = fast_hits[index].last_beat_cycle + 12;
+      check(frames.size() > 0, $sformatf("fast hit %0d sent a frame", index));
+      if (frames.size() == 0) continue;
+      foreach (env.mac_tx.history[i]) begin
+        mz_frame other = env.mac_tx.history[i];
+        if (other.first_valid_cycle < frames[0].first_valid_cycle &&
+            other.last_beat_cycle + 3 > bound)
+          bound = other.last_beat_cycle + 3;
+      end
+      if (frames[0].first_valid_cycle - fast_hits[index].last_beat_cycle > worst_fast)
+        worst_fast = frames[0].first_valid_cycle - fast_hits[index].last_beat_cycle;
+      check(frames[0].first_valid_cycle <= bound, $sformatf(
+            "fast hit %0d: frame %0d cycles after the tick, bound %0d",
+            index,
+            frames[0].first_valid_cycle - fast_hits[index].last_beat_cycle,
+            bound - fast_hits[index].last_beat_cycle
+            ));
+    end
+    progress($sformatf("fast session: longest tick to frame %0d cycles", worst_fast));
+    expect_ok(tag, "60,000-byte HOST_SEND");
+    drain();
+    check_capture();
+  endtask
+endclass
