@@ -89,6 +89,22 @@ class mz_scoreboard;
     return -1;
   endfunction
 
+  // Session of an aborted frame cut before its addresses, by its destination MAC, or -1
+  function int session_by_mac(mz_frame frame);
+    logic [47:0] mac;
+    int found = -1;
+    if (frame.size() < 6) return -1;
+    mac = 48'(mz_get_be(frame.data, 0, 6));
+    foreach (model.sessions[i]) begin
+      if ((model.sessions[i].installed || model.sessions[i].handed_back) &&
+          model.sessions[i].dst_mac == mac) begin
+        if (found >= 0) return -1;
+        found = i;
+      end
+    end
+    return found;
+  endfunction
+
   function logic [31:0] ts_clock(longint cycle, logic [31:0] offset);
     logic [79:0] ptp = env.ptp_at(cycle);
     longint unsigned nanoseconds = longint'(ptp[79:32]) * 64'd1000000000 + longint'(ptp[31:0]);
@@ -167,6 +183,7 @@ class mz_scoreboard;
     int index = -1;
     // A frame cut by reset carries nothing to compare
     if (frame.aborted && frame.abort_cause == "reset") return 1'b1;
+    if (sid < 0 && frame.aborted && !segment.tuple_valid) sid = session_by_mac(frame);
     if (!frame.aborted && sid >= 0 && segment.payload.size() == 0) begin
       check_control(frame, segment, sid);
       return 1'b1;

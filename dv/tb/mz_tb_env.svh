@@ -53,8 +53,11 @@ class mz_tb_env;
                virtual mz_tb_axi_ddr_if ddr_vif, virtual mz_tb_ctl_if ctl);
     string base;
     string name;
+    string mode;
     this.ctl = ctl;
     if (!$value$plusargs("TEST=%s", name)) name = "fire_basic";
+    // A test's other form (+MODE) writes its own capture
+    if ($value$plusargs("MODE=%s", mode)) name = {name, "_", mode};
     if (!$value$plusargs("OUT=%s", base)) begin
       void'($system("mkdir -p build/test/tb_top"));
       base = {"build/test/tb_top/", name};

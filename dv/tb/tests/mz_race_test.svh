@@ -88,12 +88,15 @@ virtual class mz_race_test extends mz_tcp_test;
     check(outcome != null, $sformatf("trigger %0d reported within %0d cycles", trg, limit));
   endtask
 
-  // Give the model a tick the engine has answered, with the peer window it saw
+  // Give the model a tick the engine has answered, with the peer window it saw; an aborted
+  // frame cut before its addresses is matched first, or a later frame would take its place
   function void replay_tick(mz_tick hit, int sid, logic [15:0] peer_wnd);
     logic [15:0] current = env.model.sessions[sid].peer_wnd;
     env.model.sessions[sid].peer_wnd = peer_wnd;
     env.model.tick(hit);
     env.model.sessions[sid].peer_wnd = current;
+    settle_refused_frame(sid, hit.last_beat_cycle);
+    settle_short_aborts(sid);
     env.scoreboard.flush();
   endfunction
 
@@ -102,13 +105,13 @@ virtual class mz_race_test extends mz_tcp_test;
     mz_frame_q found;
     mz_model_session session = env.model.sessions[sid];
     foreach (env.mac_tx.history[i]) begin
-      mz_frame frame = env.mac_tx.history[i];
+      mz_frame   frame = env.mac_tx.history[i];
       mz_segment segment;
       if (frame.first_valid_cycle < after) continue;
       segment = mz_parse_frame(frame.data);
-      // A frame cut before its addresses carries the session's source MAC only
+      // A frame cut before its addresses carries the peer's MAC first
       if (frame.aborted && !segment.tuple_valid) begin
-        if (frame.size() >= 12 && mz_get_be(frame.data, 6, 6) == session.src_mac)
+        if (frame.size() >= 6 && mz_get_be(frame.data, 0, 6) == session.dst_mac)
           found.push_back(frame);
       end else if (segment.tuple_valid && segment.src_port == session.src_port &&
                    segment.src_ip == session.src_ip && segment.dst_port == session.dst_port)
@@ -140,8 +143,9 @@ virtual class mz_race_test extends mz_tcp_test;
       mz_frame frame = env.scoreboard.pending_frames[index];
       mz_segment segment = mz_parse_frame(frame.data);
       bit taken = 1'b0;
-      if (frame.aborted && !segment.tuple_valid && frame.size() >= 12 &&
-          mz_get_be(frame.data, 6, 6) == env.model.sessions[sid].src_mac) begin
+      if (frame.aborted && !segment.tuple_valid && frame.size() >= 6 && mz_get_be(
+              frame.data, 0, 6
+          ) == env.model.sessions[sid].dst_mac) begin
         foreach (env.model.frames[i]) begin
           if (!taken && env.model.frames[i].sid == sid && env.model.frames[i].abort) begin
             mz_expect_frame expected = env.model.frames[i];
@@ -149,10 +153,11 @@ virtual class mz_race_test extends mz_tcp_test;
             // Bytes before the IPv4 identification depend on nothing the test varies
             for (int b = 0; b < frame.size() && b < expected.ip_offset + 4; b++)
             if (frame.data[b] != expected.data[b]) same = 1'b0;
-            check(same, $sformatf("short aborted frame %0d of session %0d starts as expected",
-                                  frame.index, sid));
+            check(same, $sformatf(
+                  "short aborted frame %0d of session %0d starts as expected", frame.index, sid));
             check(frame.size() <= expected.abort_by_bytes, $sformatf(
-                  "short aborted frame %0d ends by byte %0d", frame.index, expected.abort_by_bytes));
+                  "short aborted frame %0d ends by byte %0d", frame.index, expected.abort_by_bytes
+                  ));
             env.model.frames.delete(i);
             env.scoreboard.frames_aborted_ok++;
             taken = 1'b1;

@@ -32,7 +32,13 @@ class mz_test_mac_backpressure extends mz_top_test;
     // A fire goes ahead of a message that has not started, and the HOST_SEND may still
     // be in the command queue, so tick only once the message is on the wire
     for (int i = 0; i < 2000 && !env.mac_tx.vif.tvalid; i++) env.wait_cycles(1);
+    // Pace the ticks so that no session queues more than two fires: the queue limit
+    // refuses hits by timing, which the model does not predict
     for (int i = 0; i < 12; i++) begin
+      for (int cycle = 0; cycle < 20000; cycle++) begin
+        if (fires_of(10) >= i - 1 && fires_of(11) >= i - 1 && fires_of(12) >= i - 1) break;
+        env.wait_cycles(1);
+      end
       send_tick(make_tick(32'h00ab0000, 64'd1));
       env.wait_cycles($urandom_range(80, 10));
     end

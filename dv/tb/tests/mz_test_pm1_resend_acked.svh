@@ -13,7 +13,7 @@ class mz_test_pm1_resend_acked extends mz_race_test;
   localparam int Body = 200;
   localparam int RingLog2 = 12;
   mz_ddr_request writes[$];
-  mz_ddr_request reads[$];
+  mz_ddr_request reads [$];
 
   function new(mz_tb_env env);
     super.new(env, "pm1_resend_acked");
@@ -29,7 +29,7 @@ class mz_test_pm1_resend_acked extends mz_race_test;
       if (vif.awvalid && vif.awready) begin
         mz_ddr_request item = new();
         item.cycle = mz_now();
-        item.addr = vif.awaddr;
+        item.addr  = vif.awaddr;
         item.beats = int'(vif.awlen) + 1;
         writes.push_back(item);
       end
@@ -100,8 +100,8 @@ class mz_test_pm1_resend_acked extends mz_race_test;
     // The timeout passes while the write is open
     env.wait_cycles(3000);
     for (int i = reads_before; i < reads.size(); i++)
-    check(!touches(reads[i], lo, hi), $sformatf(
-          "read at 0x%010x issued before the write response", reads[i].addr));
+      check(!touches(reads[i], lo, hi), $sformatf(
+            "read at 0x%010x issued before the write response", reads[i].addr));
     check(env.ddr.write_bursts_done == responses, "the write response is still held");
     env.peer.suspend_acks(sid, 1'b0);
     env.peer.send_ack(env.peer.by_sid(sid));
@@ -116,11 +116,11 @@ class mz_test_pm1_resend_acked extends mz_race_test;
       expect_ok(tag, $sformatf("HOST_SEND %0d over the acknowledged segment", i));
     end
     wait_acked(sid);
-    check(frames_at(sid, seq, acked).size() == 0, $sformatf(
-          "no resend of 0x%08x after its ACK", seq));
+    check(frames_at(sid, seq, acked).size() == 0, $sformatf("no resend of 0x%08x after its ACK", seq
+          ));
     for (int i = reads_before; i < reads.size(); i++)
-    check(reads[i].cycle < acked || !touches(reads[i], lo, hi), $sformatf(
-          "read at 0x%010x for an acknowledged segment", reads[i].addr));
+      check(reads[i].cycle < acked || !touches(reads[i], lo, hi), $sformatf(
+            "read at 0x%010x for an acknowledged segment", reads[i].addr));
   endtask
 
   // The ACK comes while the resend read is outstanding, and new sends follow at once
@@ -132,8 +132,8 @@ class mz_test_pm1_resend_acked extends mz_race_test;
     longint acked;
     logic [15:0] tags[4];
     int reads_before = reads.size();
-    progress($sformatf("segment acknowledged while its resend read is out, read latency %0d",
-                       latency));
+    progress($sformatf(
+             "segment acknowledged while its resend read is out, read latency %0d", latency));
     fire_unacked(sid, trg, instr, seq);
     segment_lines(sid, seq, wire_len(Body), lo, hi);
     env.ddr.read_latency_script = {latency};
@@ -151,8 +151,11 @@ class mz_test_pm1_resend_acked extends mz_race_test;
     foreach (tags[i]) expect_ok(tags[i], $sformatf("HOST_SEND %0d behind the resend read", i));
     wait_acked(sid);
     progress($sformatf(
-             "read issued at %0d, done at %0d, ACK at %0d", resend_read.cycle, resend_read.done_cycle,
-             acked));
+             "read issued at %0d, done at %0d, ACK at %0d",
+             resend_read.cycle,
+             resend_read.done_cycle,
+             acked
+             ));
 
     // The read's ring lines stay allocated until its data is back
     foreach (writes[i]) begin

@@ -28,8 +28,11 @@ class mz_test_pm2_abort_follower extends mz_race_test;
     send_tick(lead);
     env.wait_cycles(gap);
     send_tick(follow);
-    what = $sformatf("%s, ticks %0d cycles apart", lead_fits ? "both fit" : "leader too large",
-                     follow.last_beat_cycle - lead.last_beat_cycle);
+    what = $sformatf(
+        "%s, ticks %0d cycles apart",
+        lead_fits ? "both fit" : "leader too large",
+        follow.last_beat_cycle - lead.last_beat_cycle
+    );
     wait_outcome(LeadTrg, start, lead_outcome);
     wait_outcome(FollowTrg, start, follow_outcome);
     env.wait_cycles(300);
@@ -48,19 +51,22 @@ class mz_test_pm2_abort_follower extends mz_race_test;
 
     // Leader aborted: the follower takes the leader's numbers
     if (!lead_fits) begin
-      check(lead_outcome.etype == mz_pkg::EVT_REFUSED &&
-                lead_outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW, $sformatf(
-            "%s: leader REFUSED with PEER_WINDOW", what));
-      check(follow_outcome.etype == mz_pkg::EVT_FIRED &&
+      check(
+          lead_outcome.etype == mz_pkg::EVT_REFUSED &&
+                lead_outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW,
+          $sformatf("%s: leader REFUSED with PEER_WINDOW", what));
+      check(
+          follow_outcome.etype == mz_pkg::EVT_FIRED &&
                 follow_outcome.beats[1][111:80] == seq_before &&
-                follow_outcome.beats[0][127:64] == (tls_mode ? rec_before : 0), $sformatf(
-            "%s: follower FIRED at 0x%08x record %0d, expected 0x%08x record %0d",
-            what,
-            follow_outcome.beats[1][111:80],
-            follow_outcome.beats[0][127:64],
-            seq_before,
-            tls_mode ? rec_before : 0
-            ));
+                follow_outcome.beats[0][127:64] == (tls_mode ? rec_before : 0),
+          $sformatf(
+          "%s: follower FIRED at 0x%08x record %0d, expected 0x%08x record %0d",
+          what,
+          follow_outcome.beats[1][111:80],
+          follow_outcome.beats[0][127:64],
+          seq_before,
+          tls_mode ? rec_before : 0
+          ));
       check(frames.size() == 2 && frames[0].aborted && frames[0].size() <= 56 && !frames[1].aborted,
             $sformatf("%s: one aborted frame, then one whole", what));
     end else begin

@@ -37,12 +37,12 @@ class mz_test_pm3_message_behind_abort extends mz_race_test;
     send_message(Sid, 0, FirstLen, delay, first_tag);
     expect_ok(first_tag, "first HOST_SEND");
     write_buffer(4096, pattern(SecondLen, delay + 100));
-    word = send_word(Sid, 4096, SecondLen, second_tag);
+    word  = send_word(Sid, 4096, SecondLen, second_tag);
     start = mz_now();
     env.host.command({word});
     env.wait_cycles(200);
     check(session_frames(Sid, 1'b1, start).size() == 0, "the second message waits");
-    fire_seq   = env.model.snd_nxt_of(Sid);
+    fire_seq = env.model.snd_nxt_of(Sid);
     rec_before = env.model.sessions[Sid].rec_seq;
 
     // The ACK takes the first message and shuts the window below the fire
@@ -59,11 +59,11 @@ class mz_test_pm3_message_behind_abort extends mz_race_test;
       replay_tick(hit, Sid, 16'(OpenWindow));
     end else begin
       refused++;
-      check(outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW, $sformatf(
-            "ACK %0d cycles after the tick: REFUSED with reason %0d", offset, outcome.beats[0][39:36]));
+      check(
+          outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW, $sformatf(
+          "ACK %0d cycles after the tick: REFUSED with reason %0d", offset, outcome.beats[0][39:36]
+          ));
       replay_tick(hit, Sid, 16'(ShutWindow));
-      settle_refused_frame(Sid, hit.last_beat_cycle);
-      settle_short_aborts(Sid);
     end
     env.model.command({word});
     env.scoreboard.flush();
@@ -84,7 +84,8 @@ class mz_test_pm3_message_behind_abort extends mz_race_test;
              ));
     if (outcome.etype == mz_pkg::EVT_FIRED)
       check(message_seq == fire_seq + 32'(wire_len(FireBody)), $sformatf(
-            "ACK %0d cycles after the tick: message behind the fire at 0x%08x", offset, message_seq));
+            "ACK %0d cycles after the tick: message behind the fire at 0x%08x", offset, message_seq
+            ));
     else
       check(message_seq == fire_seq, $sformatf(
             "ACK %0d cycles after the tick: message at the refused fire's 0x%08x, seen 0x%08x",
@@ -93,8 +94,9 @@ class mz_test_pm3_message_behind_abort extends mz_race_test;
             message_seq
             ));
     if (tls_mode)
-      check(env.model.sessions[Sid].rec_seq == rec_before + 2 - (outcome.etype != mz_pkg::EVT_FIRED),
-            "records advance only for what left");
+      check(
+          env.model.sessions[Sid].rec_seq == rec_before + 2 - (outcome.etype != mz_pkg::EVT_FIRED),
+          "records advance only for what left");
 
     // Reopen the window, then check the stream has no hole
     env.peer.set_window(Sid, OpenWindow);

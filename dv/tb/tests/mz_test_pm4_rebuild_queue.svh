@@ -23,8 +23,13 @@ class mz_test_pm4_rebuild_queue extends mz_race_test;
     longint unsigned rec_first = env.model.sessions[Sid].rec_seq;
     int fired = count_events(mz_pkg::EVT_FIRED);
     longint started = -1;
-    progress($sformatf("round %0d: records %0d to %0d, third fire %0d cycles after the message starts",
-                       index, rec_first, rec_first + 3, next_delay));
+    progress($sformatf(
+             "round %0d: records %0d to %0d, third fire %0d cycles after the message starts",
+             index,
+             rec_first,
+             rec_first + 3,
+             next_delay
+             ));
     write_buffer(16384 + 2048 * (index % 4), pattern(MessageLen, index));
     send_tick(pair);
     host_send(Sid, 16384 + 2048 * (index % 4), MessageLen, 1'b0, tag);
@@ -55,12 +60,12 @@ class mz_test_pm4_rebuild_queue extends mz_race_test;
 
     // Sixteen armed templates keep the rebuild busy
     for (int tmpl = 0; tmpl < Templates; tmpl++) load_order(100 + tmpl, Sid, Body);
-    arm_ok(4800, 100, PairInstr, 64'd0, 100, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
-    arm_ok(4801, 101, PairInstr, 64'd0, 100, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
-    arm_ok(4802, 102, NextInstr, 64'd0, 100, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    arm_ok(1800, 100, PairInstr, 64'd0, 100, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    arm_ok(1801, 101, PairInstr, 64'd0, 100, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    arm_ok(1802, 102, NextInstr, 64'd0, 100, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
     for (int tmpl = 3; tmpl < Templates; tmpl++)
-    arm_ok(4800 + tmpl, 100 + tmpl, 32'h00a50000 + 32'(tmpl), 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1,
-           mz_pkg::COND_ANY);
+      arm_ok(1800 + tmpl, 100 + tmpl, 32'h00a50000 + 32'(tmpl), 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1,
+             mz_pkg::COND_ANY);
 
     // A wait limit far above the rebuild time, so the third fire must wait and go
     write_reg(12'h048, 20000);

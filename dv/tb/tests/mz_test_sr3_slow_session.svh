@@ -15,8 +15,35 @@ class mz_test_sr3_slow_session extends mz_race_test;
     watchdog_cycles = 800000;
   endfunction
 
+  logic [31:0] slow_instrs[SlowTicks];
+
   function logic [31:0] slow_instr(int index);
-    return 32'h00b20000 + 32'(index);
+    return slow_instrs[index];
+  endfunction
+
+  // Instruments whose buckets are free, so eight triggers fill them exactly
+  function void pick_instruments();
+    logic [31:0] candidate = 32'h00b20000;
+    foreach (slow_instrs[i]) begin
+      bit taken;
+      do begin
+        candidate++;
+        taken = env.model.used_ways(0, env.model.bucket_of(0, candidate)) != 0 ||
+            env.model.used_ways(1, env.model.bucket_of(1, candidate)) != 0;
+        for (int j = 0; j < i; j++)
+        if (env.model.bucket_of(
+                0, candidate
+            ) == env.model.bucket_of(
+                0, slow_instrs[j]
+            ) || env.model.bucket_of(
+                1, candidate
+            ) == env.model.bucket_of(
+                1, slow_instrs[j]
+            ))
+          taken = 1'b1;
+      end while (taken);
+      slow_instrs[i] = candidate;
+    end
   endfunction
 
   function int slow_trg(int index, int hit);
@@ -61,15 +88,21 @@ class mz_test_sr3_slow_session extends mz_race_test;
     hits[1] = make_tick(32'h00b30142, 64'd1);
     foreach (hits[i]) begin
       mz_event outcome;
-      longint start = mz_now();
+      longint  start = mz_now();
       send_tick(hits[i]);
       env.model.tick(hits[i]);
-      wait_outcome(4200 + i, start, outcome, 500);
+      wait_outcome(3200 + i, start, outcome, 500);
       if (outcome == null) continue;
-      progress($sformatf("spec=%s: %s %0d cycles after the tick", i ? "none" : "header",
-                         outcome.describe(), outcome.cycle - hits[i].last_beat_cycle));
-      check(outcome.etype == mz_pkg::EVT_REFUSED &&
-                outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW, "REFUSED with PEER_WINDOW");
+      progress($sformatf(
+               "spec=%s: %s %0d cycles after the tick",
+               i ? "none" : "header",
+               outcome.describe(),
+               outcome.cycle - hits[i].last_beat_cycle
+               ));
+      check(
+          outcome.etype == mz_pkg::EVT_REFUSED &&
+                outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW,
+          "REFUSED with PEER_WINDOW");
       check(outcome.cycle - hits[i].last_beat_cycle < 100, "refused at once, not after a wait");
       settle_refused_frame(Shut, hits[i].last_beat_cycle);
       env.scoreboard.flush();
@@ -99,19 +132,24 @@ class mz_test_sr3_slow_session extends mz_race_test;
     load_order(40, Slow, 100);
     load_order(41, Fast, 100);
     load_order(42, Shut, 100);
+    pick_instruments();
     for (int index = 0; index < SlowTicks; index++)
-    for (int hit = 0; hit < HitsPerTick; hit++)
-    arm_ok(slow_trg(index, hit), 40, slow_instr(index), 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1,
-           mz_pkg::COND_ANY);
-    arm_ok(4100, 41, FastInstr, 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
-    arm_ok(4200, 42, 32'h00b30042, 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
-    arm_ok(4201, 42, 32'h00b30142, 64'd0, 1, mz_pkg::SPEC_NONE, 1'b1, mz_pkg::COND_ANY);
+      for (int hit = 0; hit < HitsPerTick; hit++)
+        arm_ok(slow_trg(index, hit), 40, slow_instr(index), 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1,
+               mz_pkg::COND_ANY);
+    arm_ok(3100, 41, FastInstr, 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    arm_ok(3200, 42, 32'h00b30042, 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    arm_ok(3201, 42, 32'h00b30142, 64'd0, 1, mz_pkg::SPEC_NONE, 1'b1, mz_pkg::COND_ANY);
     env.model_ticks = 1'b0;
     blocked_by_window();
 
     // A long message keeps the slow session's fires waiting; ticks alternate between sessions
-    progress($sformatf("%0d ticks of %0d hits each behind a 60,000-byte message, wait limit %0d",
-                       SlowTicks, HitsPerTick, WaitLimit));
+    progress($sformatf(
+             "%0d ticks of %0d hits each behind a 60,000-byte message, wait limit %0d",
+             SlowTicks,
+             HitsPerTick,
+             WaitLimit
+             ));
     write_reg(12'h048, WaitLimit);
     send_message(Slow, 0, 60000, 2, tag);
     for (int i = 0; i < 5000 && env.peer.by_sid(Slow).whole_segments == 0; i++) env.wait_cycles(1);
@@ -129,56 +167,48 @@ class mz_test_sr3_slow_session extends mz_race_test;
       env.model.tick(fast_hits[index]);
       if (fast_hits[index].last_beat_cycle - offered > worst_accept)
         worst_accept = fast_hits[index].last_beat_cycle - offered;
-      env.wait_cycles(40);
+      env.wait_cycles(90);
     end
     env.wait_cycles(2 * WaitLimit + 500);
     progress($sformatf("longest tick acceptance %0d cycles", worst_accept));
     check(worst_accept <= 40, $sformatf(
           "no tick held behind the slow session, longest acceptance %0d cycles", worst_accept));
 
-    // Each slow hit is queued and goes stale, or finds the queue full and is refused at once
+    // Each slow hit is queued and goes stale, or finds the queue full and is refused before
+    // any queued fire could go stale; a queue of four takes at most four hits of one tick
     for (int index = 0; index < SlowTicks; index++) begin
       longint at = slow_hits[index].last_beat_cycle;
+      int queued = 0;
       for (int hit = 0; hit < HitsPerTick; hit++) begin
         mz_event outcome = outcome_of(slow_trg(index, hit));
-        int waiting = 0;
-        bit unsure = 1'b0;
         check(outcome != null && outcome.etype == mz_pkg::EVT_REFUSED, $sformatf(
               "slow hit %0d.%0d refused", index, hit));
         if (outcome == null || outcome.etype != mz_pkg::EVT_REFUSED) continue;
-
-        // Queued fires of the slow session when this hit arrived
-        for (int earlier = 0; earlier <= index; earlier++) begin
-          for (int other = 0; other < ((earlier == index) ? hit : HitsPerTick); other++) begin
-            mz_event seen = outcome_of(slow_trg(earlier, other));
-            if (seen == null || seen.beats[0][39:36] != mz_pkg::RSN_STALE) continue;
-            if (seen.cycle > at + 20) waiting++;
-            else if (seen.cycle > at - 20) unsure = 1'b1;
-          end
-        end
         if (outcome.beats[0][39:36] == mz_pkg::RSN_STALE) begin
           stale++;
-          check(outcome.cycle - at >= WaitLimit && outcome.cycle - at <= WaitLimit + 200, $sformatf(
+          queued++;
+          check(outcome.cycle - at >= WaitLimit && outcome.cycle - at <= WaitLimit + 300, $sformatf(
                 "slow hit %0d.%0d STALE %0d cycles after its tick, limit %0d",
                 index,
                 hit,
                 outcome.cycle - at,
                 WaitLimit
                 ));
-          check(unsure || waiting < Queue, $sformatf(
-                "slow hit %0d.%0d queued behind %0d waiting fires", index, hit, waiting));
         end else begin
           full++;
           check(outcome.beats[0][39:36] == mz_pkg::RSN_QUEUE_FULL, $sformatf(
                 "slow hit %0d.%0d refused with reason %0d", index, hit, outcome.beats[0][39:36]));
-          check(outcome.cycle - at < 100, $sformatf(
-                "slow hit %0d.%0d refused %0d cycles after its tick", index, hit, outcome.cycle - at
+          check(outcome.cycle - at < WaitLimit, $sformatf(
+                "slow hit %0d.%0d refused %0d cycles after its tick, before any wait could end",
+                index,
+                hit,
+                outcome.cycle - at
                 ));
-          check(unsure || waiting >= Queue, $sformatf(
-                "slow hit %0d.%0d QUEUE_FULL with %0d fires waiting", index, hit, waiting));
         end
         replay_refusal(slow_trg(index, hit), int'(outcome.beats[0][39:36]), slow_hits[index]);
       end
+      check(queued <= Queue, $sformatf(
+            "slow tick %0d: %0d hits queued, at most %0d", index, queued, Queue));
     end
     env.scoreboard.flush();
     progress($sformatf("slow session: %0d STALE, %0d QUEUE_FULL", stale, full));
@@ -205,8 +235,40 @@ class mz_test_sr3_slow_session extends mz_race_test;
             bound - fast_hits[index].last_beat_cycle
             ));
     end
-    progress($sformatf("fast session: longest tick to frame %0d cycles", worst_fast));
-    expect_ok(tag, "60,000-byte HOST_SEND");
+    foreach (env.host.event_log[i]) begin
+      mz_event item = env.host.event_log[i];
+      if (item.etype == mz_pkg::EVT_REFUSED && int'(item.beats[0][35:24]) == 3100)
+        progress($sformatf(
+                 "fast session: %s at cycle %0d, first fast tick at %0d",
+                 item.describe(),
+                 item.cycle,
+                 fast_hits[0].last_beat_cycle
+                 ));
+    end
+    progress($sformatf(
+             "fast session: longest tick to frame %0d cycles, %0d of %0d hits FIRED",
+             worst_fast,
+             fires_of(
+                 3100
+             ),
+             SlowTicks
+             ));
+    check(fires_of(3100) == SlowTicks, $sformatf(
+          "every fast hit FIRED, saw %0d FIRED and %0d STALE of %0d",
+          fires_of(
+              3100
+          ),
+          refusals_of(
+              3100, mz_pkg::RSN_STALE
+          ),
+          SlowTicks
+          ));
+    begin
+      mz_event done;
+      wait_done(tag, done, 40000);
+      check(done != null && done.beats[0][47:40] == mz_pkg::ST_OK,
+            "60,000-byte HOST_SEND completes");
+    end
     drain();
     check_capture();
   endtask

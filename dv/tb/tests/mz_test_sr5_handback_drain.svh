@@ -32,22 +32,27 @@ class mz_test_sr5_handback_drain extends mz_race_test;
     last_rx = env.mac_rx.history[$].last_beat_cycle;
   endtask
 
-  // The model learns that the engine cut the message after the bytes the peer holds
-  function void cut(int sid, int reason, logic [15:0] send_tag);
-    mz_peer_session peer = env.peer.by_sid(sid);
-    mz_model_session session = env.model.sessions[sid];
-    int partial = int'(peer.rcv_nxt - (session.snd_nxt - 32'(wire_len(Message))));
+  // Take back the model's HANDBACK of a session, which it predicts at the FIN
+  function void forget_handback(int sid);
     int index = 0;
-    progress($sformatf("session %0d: model cut after %0d bytes, reason %0d", sid, partial, reason));
     while (index < env.model.events.size()) begin
       if (env.model.events[index].etype == mz_pkg::EVT_HANDBACK &&
           env.model.events[index].key == sid)
         env.model.events.delete(index);
       else index++;
     end
+  endfunction
+
+  // The model learns that the engine cut the message after the bytes the peer holds
+  function void cut(int sid, int reason, logic [15:0] send_tag);
+    mz_peer_session peer = env.peer.by_sid(sid);
+    mz_model_session session = env.model.sessions[sid];
+    int partial = int'(peer.rcv_nxt - (session.snd_nxt - 32'(wire_len(Message))));
+    progress($sformatf("session %0d: model cut after %0d bytes, reason %0d", sid, partial, reason));
+    forget_handback(sid);
     env.model.forget_done(send_tag);
     env.model.drop_expected(sid);
-    session.snd_nxt = peer.rcv_nxt;
+    session.snd_nxt   = peer.rcv_nxt;
     session.installed = 1'b1;
     env.model.expect_handback(sid, reason, partial);
     env.scoreboard.flush();
@@ -74,10 +79,16 @@ class mz_test_sr5_handback_drain extends mz_race_test;
     mz_event item;
     wait_handback(sid, int'(latest - mz_now()) + Slack, item);
     if (item == null) return;
-    progress($sformatf("%s: %s at cycle %0d, expected %0d to %0d", what, item.describe(),
-                       item.cycle, earliest, latest));
-    check(item.beats[0][27:24] == reason, $sformatf("%s: reason %0d, expected %0d", what,
-                                                    item.beats[0][27:24], reason));
+    progress($sformatf(
+             "%s: %s at cycle %0d, expected %0d to %0d",
+             what,
+             item.describe(),
+             item.cycle,
+             earliest,
+             latest
+             ));
+    check(item.beats[0][27:24] == reason, $sformatf(
+          "%s: reason %0d, expected %0d", what, item.beats[0][27:24], reason));
     check(item.beats[1][111:96] == partial, $sformatf(
           "%s: partial_bytes %0d, expected %0d", what, item.beats[1][111:96], partial));
     check(item.cycle >= earliest - Slack && item.cycle <= latest + Slack, $sformatf(
@@ -103,21 +114,6 @@ class mz_test_sr5_handback_drain extends mz_race_test;
       session_mode(list[i], i);
       open_session(list[i]);
     end
-
-    // Keepalive failure stops at once, without waiting for the drain limit
-    progress("keepalive failure while the window holds a started message");
-    write_reg(12'h04c, 100000);
-    write_reg(12'h03c, Interval);
-    write_reg(12'h040, Probes);
-    stalled_message(44, tag, last_rx);
-    write_reg(12'h038, Idle);
-    cut(44, mz_pkg::HB_KEEPALIVE, tag);
-    expect_handback_at(44, mz_pkg::HB_KEEPALIVE, Mss, last_rx + (Idle + (Probes - 1) * Interval) *
-                       TickCycles, last_rx + (Idle + (Probes + 1) * Interval) * TickCycles,
-                       "keepalive");
-    cut_done(44, tag);
-    write_reg(12'h038, 0);
-    write_reg(12'h04c, DrainLimit);
 
     // FIN while the window stays shut: the drain limit ends the handback
     progress("FIN while the window holds a started message");
@@ -161,13 +157,37 @@ class mz_test_sr5_handback_drain extends mz_race_test;
     wait_rx_idle();
     env.wait_cycles(DrainLimit * TickCycles / 2);
     check(handback_event(47) == null, "no HANDBACK while the message drains");
+
+    // The session drains until the message ends; the peer stays silent, so snd_una holds
+    forget_handback(47);
+    env.model.sessions[47].installed = 1'b1;
+    env.peer.suspend_acks(47, 1'b1);
     env.peer.set_window(47, 4000);
+    wait_rx_idle();
+    env.model.expect_handback(47, mz_pkg::HB_FIN, 0);
+    env.scoreboard.flush();
     expect_ok(tag, "HOST_SEND finished after the FIN");
-    wait_events(mz_pkg::EVT_HANDBACK, 4, 5000);
+    wait_events(mz_pkg::EVT_HANDBACK, 3, 5000);
     check_stream(47, "message finished after the FIN");
+
+    // Keepalive failure stops at once, without waiting for the drain limit; every other
+    // session is handed back by now, since the keepalive timer covers them all
+    progress("keepalive failure while the window holds a started message");
+    write_reg(12'h04c, 100000);
+    write_reg(12'h03c, Interval);
+    write_reg(12'h040, Probes);
+    stalled_message(44, tag, last_rx);
+    write_reg(12'h038, Idle);
+    cut(44, mz_pkg::HB_KEEPALIVE, tag);
+    expect_handback_at(44, mz_pkg::HB_KEEPALIVE, Mss,
+                       last_rx + (Idle + (Probes - 1) * Interval) * TickCycles,
+                       last_rx + (Idle + (Probes + 1) * Interval) * TickCycles, "keepalive");
+    cut_done(44, tag);
+    write_reg(12'h038, 0);
     drain();
     check_capture();
     if (tls_mode)
-      run_checker("check_tls.py", {env.run_name, ".pcap ", env.run_name, ".keylog --allow-partial"});
+      run_checker("check_tls.py", {env.run_name, ".pcap ", env.run_name, ".keylog --allow-partial"
+                  });
   endtask
 endclass

@@ -27,7 +27,7 @@ class mz_test_sr6_resend_1460 extends mz_tcp_test;
     mz_session_cfg cases[7];
     longint worst = -1;
     foreach (cases[i]) begin
-      cases[i] = crossing(60 + i, ahead[i]);
+      cases[i] = crossing(56 + i, ahead[i]);
       log_plain(cases[i]);
       open_session(cases[i]);
     end
@@ -48,8 +48,8 @@ class mz_test_sr6_resend_1460 extends mz_tcp_test;
             "%s: resend %0d cycles after the third duplicate ACK, limit 220", what, delay));
       check(aborted_frames(cases[i].sid) == 0, $sformatf("%s: the resend never ran dry", what));
       check(env.ddr.read_latency_script.size() == 0 && env.ddr.reads_accepted - reads_before >= 2,
-            $sformatf("%s: the resend read took %0d bursts", what, env.ddr.reads_accepted -
-                                                                       reads_before));
+            $sformatf(
+            "%s: the resend read took %0d bursts", what, env.ddr.reads_accepted - reads_before));
       if (delay > worst) worst = delay;
     end
     if (worst >= 0) $display("FIGURE sr6_resend_1460_cycles %0d cycles limit 220", worst);
