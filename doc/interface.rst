@@ -227,7 +227,7 @@ A command is one to eight 128-bit words. Word 0 starts with a common head.
    0x09    CTR_SET        1      Template store
    ======  =============  =====  ===============
 
-Commands take effect in queue order. Commands for one unit may run back to back, but a command is only dispatched to a unit after every earlier command to another unit has completed, so every command sees the effect of all earlier ones. Every command produces exactly one DONE event. An unknown opcode completes with BAD_OPCODE and a wrong ``words`` with BAD_LENGTH; in both cases the decoder consumes ``words`` words (at least one) and continues. A command whose status is not OK changes nothing. Reserved fields must be written as zero and are not checked.
+Commands take effect in queue order. Commands for one unit may run back to back, but a command is only dispatched to a unit after every earlier command to another unit has completed, so every command sees the effect of all earlier ones. Because HOST_SEND and RAW_SEND complete only when their last byte has left, a later command to the trigger table or the template store waits for the whole message or frame. Every command produces exactly one DONE event. An unknown opcode completes with BAD_OPCODE and a wrong ``words`` with BAD_LENGTH; in both cases the decoder consumes ``words`` words (at least one) and continues. A command whose status is not OK changes nothing. Reserved fields must be written as zero and are not checked.
 
 .. table:: Completion statuses
 
@@ -399,7 +399,7 @@ Prices compare as signed 64-bit numbers. A tick matches a trigger when the instr
 
 The trigger sends on the session of its template. ARM is rejected with BAD_FIELD for a trigger or template ID beyond the build, ``fires`` of 0 or a condition above 5; NO_TEMPLATE if the template has never been loaded; NO_SESSION if the template's session is not installed; TRG_EXISTS if the ID is armed; and TABLE_FULL if no place is free under the placement rule. On success the DONE detail carries the place in bits [15:0] (bit 15 set for the CAM, then the CAM index in [4:0]; otherwise bank in bit 14, bucket in [13:2] and way in [1:0]) and the arming stamp in bits [47:24].
 
-MODIFY takes the same words for an armed ID and replaces its template, side, condition, spec, fires and price. It keeps the arming stamp, so the trigger keeps its place in arming order. If the instrument changes, the trigger is placed again as an ARM would place it. MODIFY is rejected with NO_TRIGGER for an ID that is not armed, and otherwise as ARM is. The new ``fires`` counts from the MODIFY on: fires reserved before it are not taken from it.
+MODIFY takes the same words for an armed ID and replaces its template, side, condition, spec, fires and price. It keeps the arming stamp, so the trigger keeps its place in arming order. If the instrument changes, the trigger is placed again as an ARM would place it. MODIFY is rejected with NO_TRIGGER for an ID that is not armed, including one whose last fire a tick ahead of the MODIFY has reserved, and otherwise as ARM is. The new ``fires`` counts from the MODIFY on: fires reserved before it are not taken from it.
 
 DISARM
 ~~~~~~
@@ -593,7 +593,7 @@ Refusals
    4      KILL         ``CTRL.kill_all`` or the session's kill bit was set
    5      SESSION      The trigger's session was handed back or reinstalled
    6      STALE        The fire waited in its session's queue longer than ``FIRE_WAIT_LIMIT``
-   7      QUEUE_FULL   The session's fire queue (4 fires) was full
+   7      QUEUE_FULL   The fire queue was full: 4 fires of the session, or 8 of all sessions
    8      DESC         The session has no free segment descriptor
    =====  ===========  =================================================================================
 
@@ -664,7 +664,7 @@ Host sends and raw frames
 
 HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window. The sequence and record numbers of a message are assigned when it starts.
 
-Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
+Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
 Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Raw frames queue up to 4 as well. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
 
@@ -675,7 +675,7 @@ Every committed payload, ciphertext and tag included, is written to its session'
 
 The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A resend changes no sequence state.
 
-A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una) or by the retransmission timeout. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer.
+A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una) or by the retransmission timeout. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
 
 Receive path
 ============
@@ -757,7 +757,7 @@ Limits
    Arming stamp                     24 bits
    Session generation               4 bits
    Segment descriptors per session  32
-   Fires queued per session         4
+   Fires queued                     4 per session, 8 in all
    Hits per tick                    40
    Command queue                    64 words
    Event FIFO                       512 beats

@@ -1286,7 +1286,10 @@ class mz_ref_model;
     frame.earliest_cycle = tick_item.last_beat_cycle;
 
     if (reason >= 0) begin
-      if (trigger.spec == mz_pkg::SPEC_HEADER) begin
+      // Behind a started message that the peer window holds, the fire is refused at
+      // once and never starts a frame (fires and messages meet only at boundaries)
+      if (trigger.spec == mz_pkg::SPEC_HEADER &&
+          !(reason == 0 && host_pending[sid].size() > 0)) begin
         frame.abort = 1'b1;
         frame.abort_by_bytes = 56;
         frames.push_back(frame);

@@ -60,6 +60,11 @@ interface mz_job_if;
   logic go_ok;
   refuse_reason_e go_reason;
 
+  // Ring write room, in bytes, left for a new payload copy once every job taken
+  // so far has written its own, and 0 while the next job would find no free slot;
+  // registered
+  logic [15:0] copy_room;
+
   modport src(
       output valid,
       output id,
@@ -104,7 +109,8 @@ interface mz_job_if;
       output go_id,
       output go_ok,
       output go_reason,
-      input ready
+      input ready,
+      input copy_room
   );
   modport dst(
       input valid,
@@ -150,6 +156,7 @@ interface mz_job_if;
       input go_id,
       input go_ok,
       input go_reason,
-      output ready
+      output ready,
+      output copy_room
   );
 endinterface

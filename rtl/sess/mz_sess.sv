@@ -116,6 +116,9 @@ module mz_sess
   logic res_valid;
   flight_idx_t res_idx;
   logic res_abort;
+  logic ctr_commit_valid;
+  sid_t ctr_commit_sid;
+  ctr_mask_t ctr_commit_mask;
   logic alloc_ok;
   flight_idx_t alloc_idx;
   logic alloc_valid;
@@ -334,6 +337,7 @@ module mz_sess
       .host_req(host_req),
       .host_order(host_order),
       .host_take(host_take),
+      .copy_room(job.copy_room),
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
       .raw_valid(raw_valid),
@@ -362,6 +366,9 @@ module mz_sess
       .res_valid(res_valid),
       .res_idx(res_idx),
       .res_abort(res_abort),
+      .ctr_commit_valid(ctr_commit_valid),
+      .ctr_commit_sid(ctr_commit_sid),
+      .ctr_commit_mask(ctr_commit_mask),
       .alloc_ok(alloc_ok),
       .alloc_idx(alloc_idx),
       .alloc_valid(alloc_valid),
@@ -422,6 +429,9 @@ module mz_sess
       .res_valid(res_valid),
       .res_idx(res_idx),
       .res_abort(res_abort),
+      .ctr_commit_valid(ctr_commit_valid),
+      .ctr_commit_sid(ctr_commit_sid),
+      .ctr_commit_mask(ctr_commit_mask),
       .report_push(report_push),
       .report(report),
       .fdone_push(fdone_push),
@@ -497,7 +507,6 @@ module mz_sess
   assign job.trg = out_job.trg;
   assign job.tmpl = out_job.tmpl;
   assign job.tick = out_job.tick;
-  assign job.ctr_ahead = out_job.ctr_ahead;
   assign job.rec_seq = out_job.rec_seq;
   assign job.hbuf_offset = out_job.hbuf_offset;
   assign job.rtx_slot = out_job.rtx_slot;
@@ -507,7 +516,17 @@ module mz_sess
   assign job.alt_seq = out_job.alt_seq;
   assign job.alt_ip_id = out_job.alt_ip_id;
   assign job.alt_rec_seq = out_job.alt_rec_seq;
-  assign job.alt_ctr_ahead = out_job.alt_ctr_ahead;
+
+  // The template unit sees a commit from the cycle after its counter pulse, while the
+  // job stopped counting it a cycle earlier, so count it once more in that cycle
+  always_comb begin
+    for (int c = 0; c < AppCtrs; c++) begin
+      logic unseen;
+      unseen = ctr.valid && ctr.sid == out_job.sid && ctr.inc_mask[c];
+      job.ctr_ahead[c] = out_job.ctr_ahead[c] + 2'(unseen);
+      job.alt_ctr_ahead[c] = out_job.alt_ctr_ahead[c] + 2'(unseen);
+    end
+  end
 
   // TLS sessions and the slot of the next record each one issues
   always_comb begin

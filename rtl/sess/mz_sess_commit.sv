@@ -51,6 +51,10 @@ module mz_sess_commit
     output logic res_valid,
     output flight_idx_t res_idx,
     output logic res_abort,
+    // Counters a committed fire hands to the template unit in this cycle
+    output logic ctr_commit_valid,
+    output sid_t ctr_commit_sid,
+    output ctr_mask_t ctr_commit_mask,
 
     // Frame results
     output logic report_push,
@@ -254,6 +258,10 @@ module mz_sess_commit
   assign done_data = (done_entry.kind == JOB_FIRE) || (done_entry.kind == JOB_HOST_SEG);
   assign done_end = frame_done.seq + 32'(frame_done.pay_len);
   assign done_rec = done_entry.alt_used ? done_entry.alt_rec_seq : done_entry.rec_seq;
+
+  assign ctr_commit_valid = done_commit && done_entry.kind == JOB_FIRE;
+  assign ctr_commit_sid = done_entry.sid;
+  assign ctr_commit_mask = done_entry.ctr_mask;
 
   // Apply this cycle's frame, abort and commit to one session's issued numbers
   task automatic write_numbers(input sid_t sid);

@@ -29,6 +29,7 @@ module mz_sess_sched
     input job_req_t host_req,
     input order_t host_order,
     output logic host_take,
+    input logic [15:0] copy_room,
     output logic host_res_valid,
     output logic host_res_ok,
     input logic raw_valid,
@@ -61,6 +62,9 @@ module mz_sess_sched
     input logic res_valid,
     input flight_idx_t res_idx,
     input logic res_abort,
+    input logic ctr_commit_valid,
+    input sid_t ctr_commit_sid,
+    input ctr_mask_t ctr_commit_mask,
 
     // Allocation of a frame and the verdict of a speculative one
     input logic alloc_ok,
@@ -147,6 +151,8 @@ module mz_sess_sched
   logic out_free;
   logic resend_live;
   logic host_first;
+  logic copy_quiet;
+  logic host_room;
 
   // Stale window facts of a session in the pipeline
   always_comb begin
@@ -194,6 +200,14 @@ module mz_sess_sched
   assign resend_live = live[resend.rdy_sid] && !hazard[resend.rdy_sid] && !crowded[resend.rdy_sid];
   assign host_first = !raw_valid || $signed(host_order - raw_order) < 0;
 
+  // Take a host segment only when the ring write FIFO has room for its copy behind every
+  // payload ahead of it, so that it never waits in the frame builder in front of a fire.
+  // The TLS overhead keeps the test independent of the session's mode.
+  assign copy_quiet = !(a_valid && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG)) &&
+      !(c_valid && !c_shadow && (c_chk.job.kind == JOB_FIRE || c_chk.job.kind == JOB_HOST_SEG)) &&
+      !(out_valid && (out_job.kind == JOB_FIRE || out_job.kind == JOB_HOST_SEG));
+  assign host_room = copy_quiet && (17'(copy_room) >= 17'(host_req.len) + 17'(TlsOverhead));
+
   always_comb begin
     issue = !a_valid || b_advance;
     sel_fire = 1'b0;
@@ -207,7 +221,8 @@ module mz_sess_sched
       sel_resend = 1'b1;
     end else if (ctrl_any) begin
       sel_ctrl = 1'b1;
-    end else if (host_valid && host_first && !hazard[host_req.sid] && !crowded[host_req.sid]) begin
+    end else if (host_valid && host_first && host_room && !hazard[host_req.sid] &&
+                 !crowded[host_req.sid]) begin
       sel_host = 1'b1;
     end else if (raw_valid) begin
       sel_raw = 1'b1;
@@ -500,6 +515,20 @@ module mz_sess_sched
     return result;
   endfunction
 
+  // A fire of the session that commits while the job waits hands its counters to the
+  // template unit, so the job no longer counts them as ahead
+  function automatic job_t settle(job_t pending);
+    job_t result;
+    result = pending;
+    if (ctr_commit_valid && pending.kind == JOB_FIRE && pending.sid == ctr_commit_sid) begin
+      for (int c = 0; c < AppCtrs; c++) begin
+        result.ctr_ahead[c] = pending.ctr_ahead[c] - 2'(ctr_commit_mask[c]);
+        result.alt_ctr_ahead[c] = pending.alt_ctr_ahead[c] - 2'(ctr_commit_mask[c]);
+      end
+    end
+    return result;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (rst) begin
       c_valid  <= 1'b0;
@@ -519,14 +548,14 @@ module mz_sess_sched
   always_ff @(posedge clk) begin
     if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
       c_chk <= b_chk;
-      c_chk.job <= resolve(b_job, res_valid, res_idx, res_abort);
+      c_chk.job <= settle(resolve(b_job, res_valid, res_idx, res_abort));
       c_idx <= alloc_idx;
       if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
         c_chk.end_seq <= b_chk.alt_end;
         c_chk.msg_end <= b_chk.alt_msg_end;
       end
     end else if (c_valid) begin
-      c_chk.job <= resolve(c_chk.job, res_valid, res_idx, res_abort);
+      c_chk.job <= settle(resolve(c_chk.job, res_valid, res_idx, res_abort));
       if (res_valid && res_abort && c_chk.job.has_lead && c_chk.job.lead == res_idx) begin
         c_chk.end_seq <= c_chk.alt_end;
         c_chk.msg_end <= c_chk.alt_msg_end;
@@ -558,8 +587,10 @@ module mz_sess_sched
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      out_job <= alloc_job;
+      out_job <= settle(alloc_job);
       out_idx <= alloc_idx;
+    end else if (out_valid) begin
+      out_job <= settle(out_job);
     end
   end
 endmodule

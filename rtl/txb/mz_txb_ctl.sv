@@ -453,6 +453,40 @@ module mz_txb_ctl
     end
   end
 
+  // Ring room left for the next job once the taken jobs have copied their payloads. The
+  // frame on the wire counts whole, although part of it already sits in the FIFO. No room
+  // is shown while the next job would find no free slot, so that a host segment is only
+  // taken when it can move on at once and never holds a fire back in the session unit.
+  logic [RoomW-1:0] queued_copy;
+  logic tail_free_next;
+
+  always_comb begin
+    logic [Slots-1:0] occ_next;
+    for (int i = 0; i < Slots; i++) begin
+      occ_next[i] = slot_load[i] || (occ[i] && !slot_free[i]);
+    end
+    tail_free_next = !occ_next[accept?!tail : tail];
+    queued_copy = pending;
+    for (int i = 0; i < Slots; i++) begin
+      if (occ[i] && slot_copy[i]) begin
+        queued_copy = queued_copy + RoomW'(pay_len_q[i]);
+      end
+    end
+    if (accept && (job_fire || (job.kind == JOB_HOST_SEG))) begin
+      queued_copy = queued_copy + RoomW'(job.pay_len);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      job.copy_room <= '0;
+    end else if (tail_free_next && (RoomW'(ring_wr.room_bulk) > queued_copy)) begin
+      job.copy_room <= 16'(RoomW'(ring_wr.room_bulk) - queued_copy);
+    end else begin
+      job.copy_room <= '0;
+    end
+  end
+
   // Ring room for a whole payload, judged on the previous cycle's room
   function automatic logic room_for(input logic [15:0] len, input logic fire, input logic copy);
     return !copy || (RoomW'(ring_wr.room_bulk) >= pending + RoomW'(len)) ||

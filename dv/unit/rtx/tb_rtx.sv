@@ -133,7 +133,8 @@ module tb_rtx;
     end
   end
 
-  // Write responses in order after a delay
+  // Write responses in order after a delay, none while held
+  bit hold_b = 1'b0;
   always @(posedge clk) begin
     if (rst) begin
       ddr.bvalid <= 1'b0;
@@ -145,7 +146,7 @@ module tb_rtx;
         end
         void'(b_addr_q.pop_front());
         void'(b_delay_q.pop_front());
-      end else if (!ddr.bvalid && b_delay_q.size() != 0 && cycle >= b_delay_q[0]) begin
+      end else if (!ddr.bvalid && !hold_b && b_delay_q.size() != 0 && cycle >= b_delay_q[0]) begin
         ddr.bvalid <= 1'b1;
       end
     end
@@ -158,6 +159,7 @@ module tb_rtx;
   } rd_t;
   rd_t rd_q[$];
   int r_beat = 0;
+  int reads_issued = 0;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -167,6 +169,7 @@ module tb_rtx;
       ddr.arready <= ($urandom_range(0, 3) != 0);
       if (ddr.arvalid && ddr.arready) begin
         rd_t r;
+        reads_issued++;
         r.b.addr = ddr.araddr;
         r.b.beats = int'(ddr.arlen) + 1;
         r.due = cycle + $urandom_range(100, 160);
@@ -308,6 +311,22 @@ module tb_rtx;
     ackupd.una_valid = 1'b0;
   endtask
 
+  // Ask for a resend of the oldest segment
+  task automatic request_resend(int sid);
+    bit taken;
+    rtx_req.valid = 1'b1;
+    rtx_req.sid = sid_t'(sid);
+    rtx_req.seq = snd_una[sid];
+    rtx_req.kind = RTX_FAST;
+    // Sample ready before the edge that takes the request
+    do begin
+      #0.1;
+      taken = rtx_req.ready;
+      tick();
+    end while (!taken);
+    rtx_req.valid = 1'b0;
+  endtask
+
   // Ask for a resend of the oldest segment and read it back like the frame builder
   task automatic resend_head(int sid);
     int slot;
@@ -321,12 +340,7 @@ module tb_rtx;
       off = longint'((seg_seq[sid][0] + seq_t'(i)) & seq_t'(ring_size[sid] - 1));
       resend_addrs[longint'(ring_base[sid]) + off] = 1'b1;
     end
-    rtx_req.valid = 1'b1;
-    rtx_req.sid = sid_t'(sid);
-    rtx_req.seq = snd_una[sid];
-    rtx_req.kind = RTX_FAST;
-    do tick(); while (!rtx_req.ready);
-    rtx_req.valid = 1'b0;
+    request_resend(sid);
     resend.rdy_ready = 1'b1;
     do tick(); while (!resend.rdy_valid);
     slot = int'(resend.rdy_slot);
@@ -432,6 +446,33 @@ module tb_rtx;
       head_end = seg_seq[1][0] + seq_t'(seg_len[1][0]);
       ack_to(1, head_end);
       repeat (3) tick();
+    end
+
+    // An ACK that covers the segment while its read waits for the write response
+    $display("tb_rtx: resend of a segment acknowledged before its read is issued");
+    ack_to(0, snd_nxt[0]);
+    repeat (200) tick();
+    begin
+      int reads_before;
+      hold_b = 1'b1;
+      send_segment(0, 300);
+      reads_before = reads_issued;
+      request_resend(0);
+      repeat (50) tick();
+      ack_to(0, snd_nxt[0]);
+      hold_b = 1'b0;
+      for (int i = 0; i < 600; i++) begin
+        if (resend.rdy_valid) begin
+          $error("tb_rtx: an acknowledged segment was offered for resend");
+          errors++;
+          break;
+        end
+        tick();
+      end
+      if (reads_issued != reads_before) begin
+        $error("tb_rtx: %0d reads issued for an acknowledged segment", reads_issued - reads_before);
+        errors++;
+      end
     end
 
     repeat (200) tick();

@@ -178,6 +178,8 @@ module tb_sess;
   int hit_seen_cycle;
 
   assign job.ready = !busy;
+  // The frame builder model copies no payload, so its ring write FIFO never fills
+  assign job.copy_room = 16'hffff;
 
   always @(posedge clk) begin
     if (hit.valid && hit.ready) begin
