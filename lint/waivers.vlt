@@ -151,3 +151,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_rec_if.sv" -match "Bits of signal 
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_ks_rd_if.sv" -match "Bits of signal are not used: 'sid'[5:*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_fire.sv" -match "Bits of function variable are not used: 'tmpl'[8:*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_fire.sv" -match "Bits of function variable are not used: 'sid'[5:*"
+
+// The tag queue of the template rows moves in step with the byte queue, so
+// its own status outputs are left open by name
+lint_off -rule PINCONNECTEMPTY -file "*rtl/tmpl/mz_tmpl_stream.sv" -match "Instance pin connected by name with empty reference: '*'"

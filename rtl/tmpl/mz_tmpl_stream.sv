@@ -177,20 +177,46 @@ module mz_tmpl_stream
   assign unused_full = fifo_full;
   assign fifo_wdata  = '{slot: read_slot, row: read_row, bytes: row_rdata};
 
+  // The row bytes and their tags queue apart, so each array stays within
+  // the size kept in flops
+  logic [RowW-1:0] fifo_bytes;
+  logic [$bits(row_entry_t)-RowW-1:0] fifo_tag;
+
   mz_fifo #(
-      .Width($bits(row_entry_t)),
+      .Width(RowW),
       .Depth(RowFifoDepth)
   ) u_rows (
       .clk  (clk),
       .rst  (rst),
       .push (fifo_push),
-      .wdata(fifo_wdata),
+      .wdata(fifo_wdata.bytes),
       .pop  (fifo_pop),
-      .rdata(fifo_head),
+      .rdata(fifo_bytes),
       .empty(fifo_empty),
       .full (fifo_full),
       .count(fifo_count)
   );
+
+  mz_fifo #(
+      .Width($bits(row_entry_t) - RowW),
+      .Depth(RowFifoDepth)
+  ) u_row_tags (
+      .clk  (clk),
+      .rst  (rst),
+      .push (fifo_push),
+      .wdata({fifo_wdata.slot, fifo_wdata.row}),
+      .pop  (fifo_pop),
+      .rdata(fifo_tag),
+      .empty(),
+      .full (),
+      .count()
+  );
+
+  assign fifo_head = '{
+          slot: fifo_tag[$bits(fifo_tag)-1-:FireSlots],
+          row: fifo_tag[RowSelW-1:0],
+          bytes: fifo_bytes
+      };
 
   // Slot contents arrive once the field values are final
   always_ff @(posedge clk) begin
