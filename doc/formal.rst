@@ -13,21 +13,19 @@ Jobs
 
 .. table:: Formal jobs
 
-   ==================  ========  ==========================================================  =============  ===================  ========
-   Job                 Unit      Property                                                    Engine         Mode                 Run time
-   ==================  ========  ==========================================================  =============  ===================  ========
-   ``trig_fires``      mz_trig   A trigger fires no more than its armed count; a DISARM      ``abc bmc3``   bounded, 24 cycles   TIME_TRIG
-                                 wins or loses cleanly
-   ``sess_seq``        mz_sess   snd_nxt and the record number move only with whole frames   ``abc bmc3``   bounded, 12 cycles   TIME_SEQ
-   ``sess_rec``        mz_sess   A record number is never used for two records               ``abc bmc3``   bounded, 12 cycles   TIME_REC
-   ``sess_ring``       mz_sess   A payload copied to the ring lies within one ring size of   ``abc bmc3``   bounded, 12 cycles   TIME_RING
-                                 snd_una
-   ``rtx_ring_addr``   mz_rtx    Byte seq of a session goes to ring_base + (seq mod ring     ``smtbmc``     k-induction, k = 4   TIME_ADDR
-                                 size), and no burst leaves the ring                         yices
-   ``txb_tvalid``      mz_txb    tvalid never drops inside a frame                           TXB_ENGINE     TXB_MODE             TIME_TXB
-   ==================  ========  ==========================================================  =============  ===================  ========
+   ===================  =======  ================================================================================  ================  ==================  =========
+   Job                  Unit     Property                                                                          Engine            Mode                Run time
+   ===================  =======  ================================================================================  ================  ==================  =========
+   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``      bounded, 28 cycles  264 s
+   ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                         ``abc bmc3``      bounded, 11 cycles  114 s
+   ``sess_rec``         mz_sess  A record number is never used for two records                                     ``abc bmc3``      bounded, 11 cycles  62 s
+   ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                 ``abc bmc3``      bounded, 10 cycles  71 s
+   ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring    ``smtbmc yices``  k-induction, k = 4  2 s
+   ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                 ``abc bmc3``      bounded, 22 cycles  133 s
+   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                   ``smtbmc yices``  k-induction, k = 3  4 s
+   ===================  =======  ================================================================================  ================  ==================  =========
 
-The run times were taken on the development machine, which was shared with other jobs at the time. A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
+Every job passed in the last run. The run times were taken on the development machine, which was shared with other jobs at the time, and the whole set took 11 minutes. A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
 
 Trigger fires and DISARM
 ========================
@@ -40,43 +38,45 @@ The harness ``mz_trig_fv`` watches one trigger ID, chosen freely by the solver a
 
 The granted count is cumulative, so a MODIFY adds its new count to what earlier armings granted. This matches the rule that fires reserved before a MODIFY are not taken from its new count, but it means that the bound is tight only for the fires of one arming. The fires are credited when the command is taken, because a hit of a new arming may leave the unit before the DONE of the ARM does.
 
-Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after about 10 cycles. Cover runs (``MZ_FV_COVER``) reach the first hit of the watched trigger after 18 cycles and a second hit after 20, so 24 cycles cover an ARM, two or three ticks, and a DISARM or MODIFY that meets them.
+Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 10 cycles to complete. Cover runs (``MZ_FV_COVER``) reach the first hit of the watched trigger after 18 cycles and a second hit after 20. A run with the condition asserted false finds the first DISARM that completes after a hit of the watched trigger (outcome LOST, one fire outstanding) after 27 cycles. The run of 28 cycles therefore covers one ARM, its first ticks and one DISARM or MODIFY that meets them, but not a second command on top. The same assertions in the trigger checker cover longer races in simulation (``top_disarm_race``, ``top_dr2_two_ticks``).
 
-Left out: ticks that arrive after 24 cycles, moves from the CAM into bucket ways that need more than a few ARMs first, and the rate limiter past its first timer tick.
+To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and the CAM and to make every price condition true or false.
+
+Left out: sequences longer than 28 cycles, and with them moves from the CAM into bucket ways after a DISARM, a second DISARM or MODIFY, and the rate limiter past its first timer tick.
 
 Sequence and record numbers
 ===========================
 
 The harness ``mz_sess_fv`` drives the session table with free commands (SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND), hits, acknowledgments, timer requests and resend offers, and puts a model of the frame builder on ``mz_job_if`` and ``mz_frame_done_if``. The model holds two frames, ends them in job order at any time, and passes the checksum beat of a fire only when the fire does not speculate or its verdict was OK. A fire commits only after it passed, a resend may end aborted, and every other frame commits. The second variant of a job is used when its lead frame aborted, and the model takes such a job only once the lead is decided, as the frame builder does.
 
-``sess_seq`` proves:
+``sess_seq`` checks:
 
 * ``a_seq_whole_frames`` and ``a_rec_whole_frames``: the committed snd_nxt and record number of a session change only in the cycle after a committed data frame of that session or its install.
 * ``a_seq_contiguous``: a committed fire or host segment starts exactly at the committed snd_nxt of its session, so the committed sequence space has neither gaps nor overlaps.
 
-``sess_rec`` proves ``a_rec_in_order``: a committed fire or host segment of a TLS session carries the record number that the session has committed next. The record number moves on by one with every fire and every last segment of a message, so two committed records of one session never share a number within one install. A frame that aborts ends at or before its checksum beat, before any ciphertext, so its record number may be used again. The record that the model gives the frame is the one the frame builder would choose: the second variant's when the lead aborted.
+``sess_rec`` checks ``a_rec_in_order``: a committed fire or host segment of a TLS session carries the record number that the session has committed next. The record number moves on by one with every fire and every last segment of a message, so two committed records of one session never share a number within one install. A frame that aborts ends at or before its checksum beat, before any ciphertext, so its record number may be used again. The record that the model gives the frame is the one the frame builder would choose: the second variant's when the lead aborted.
 
-Acknowledgments are assumed to move snd_una forward and never past the committed snd_nxt, as the receive path does. Cover runs reach the first committed fire, on a plain and on a TLS session, after 10 cycles, so 12 cycles cover an install, one or two fires and their commits or aborts. Host messages need longer, so their segments are covered by the bounded run only in part.
+Acknowledgments are assumed to move snd_una forward and never past the committed snd_nxt, as the receive path does. The key schedule, the GHASH precompute status and the ring copy room reported by the frame builder are free. Cover runs reach the first committed fire, on a plain and on a TLS session, after 10 cycles, so 11 cycles cover an install, the first fires and their commits or aborts. The first host segment commits only after 17 cycles, so the 11-cycle runs check fires alone, and host segments are checked only by the same assertions in simulation.
 
-Left out: the real frame builder (its timing is replaced by the model), sequences longer than 12 cycles, and handback with a message under way.
+Left out: the real frame builder (its timing is replaced by the model), sequences longer than 11 cycles, and handback with a message under way.
 
 Ring room
 =========
 
 Two jobs cover the rule that no ring byte is overwritten before it is acknowledged.
 
-``sess_ring`` uses the session harness and proves ``a_ring_room``: whenever payload is copied to the ring, ``seq + len - snd_una`` is at most the ring size of the session. For a fire the copy starts at its checksum beat, for a host segment when the frame builder takes its job, and the check uses snd_una of that cycle. snd_una only moves forward, so the bound holds for the whole copy.
+``sess_ring`` uses the session harness and checks ``a_ring_room``: whenever payload is copied to the ring, ``seq + len - snd_una`` is at most the ring size of the session. For a fire the copy starts at its checksum beat, for a host segment when the frame builder takes its job, and the check uses snd_una of that cycle. snd_una only moves forward, so the bound holds for the whole copy.
 
 ``rtx_ring_addr`` proves on the ring writer of the ring manager (``mz_rtx_wr``) that the burst for byte ``seq`` of a segment starts at ``ring_base + (seq mod ring size)`` rounded down to a DDR line, that the bursts of a segment cover exactly its bytes, and that no burst runs past the ring end or a 4 KiB page. Ring sizes are 4 KiB to 1 GiB with the base aligned to the size, and segment heads are 1 to 1,518 bytes. The proof closes by k-induction with depth 4, using cursor invariants that are asserted and proved with it.
 
 Together they give the property. The bytes in flight of a session lie in ``[snd_una, snd_una + ring size)``, and within one ring size ``seq mod ring size`` is one to one, so a new byte never lands on an unacknowledged one. The data path that packs beats into DDR lines (``mz_rtx_wpack``) is not part of the proofs.
 
-Left out: the session job depth of 12 cycles, and the pairing of the line data with its address.
+Left out: everything past the 10 cycles of the session job, which cover the first fires of a session but no host segment, and the pairing of the line data with its address.
 
 MAC tvalid
 ==========
 
-The harness ``mz_txb_fv`` drives the frame builder with free jobs of every kind and places models of its sources around it. The wrapper tracks the frame on ``m_axis_tx`` and proves:
+The harness ``mz_txb_fv`` drives the frame builder with free jobs of every kind and places models of its sources around it. The harness tracks the frame on ``m_axis_tx`` and checks:
 
 * ``a_tvalid_in_frame``: after a beat without ``tlast`` is accepted, tvalid is high until ``tlast`` is accepted.
 * ``a_tvalid_held``: a beat that was offered and not taken is offered again.
@@ -90,11 +90,15 @@ The sources keep their specified contracts:
 
 Job lengths are those the session table issues: fires of 1 to 256 bytes, host segments and resends of 1 to 1,460 bytes, raw frames of 14 to 1,518 bytes and control segments without payload.
 
-TXB_RESULT
+``txb_tvalid`` is bounded at 22 cycles. The ring writer leaves reset at any fill level, as earlier traffic may have left it, so that a short run also meets a nearly full ring and the room check of the frame builder. A third property, ``a_ring_never_refused``, shows that the room check keeps every payload copy acceptable to the ring writer. Runs with the condition asserted false show that the first whole fire leaves after 12 cycles and the first whole host segment after 20, so 22 cycles cover one or two frames of each kind with their staging, but not a frame longer than about 12 beats.
+
+``txb_tvalid_ctrl`` proves the same properties without a bound for jobs that are control segments or resends (define ``MZ_FV_CTRL_RESEND``). It closes by k-induction with depth 3, with invariants in the harness that are proved with it: the two job slots form a ring behind ``head``, the header pipeline of the head slot is at least as far on as the beat counter needs (IPv4 checksum by beat 3, TCP checksum by beat 6), the bytes left follow the beat count, and a beat held in the output register or its skid entry belongs to a frame still being generated. A resend whose data runs dry ends in an aborted last beat, so it never stalls the port. A bounded run of the same harness shows a whole resend leaving after 12 cycles, so the assumptions leave the frame builder room to work.
+
+For fires, host segments and raw frames no unbounded proof exists yet. In a trial run ``abc pdr`` proved ``a_tvalid_held`` at once but did not decide ``a_tvalid_in_frame`` within 10 minutes. k-induction would also need invariants that tie each fire slot to its entry in the template queue and its info pulse, the staging buffer to the beat formatter, and the bytes in the ring copy queue to the room reported by the ring writer.
 
 Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), and the contents of the frame.
 
 Running the proofs
 ==================
 
-``make formal`` runs every job in turn. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``; add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and an engine of ``smtbmc yices``, and the run shows how deep each one is reached.
+``make formal`` runs every job in turn. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``. Add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and the engine ``smtbmc yices``, and the run shows how deep each one is reached.

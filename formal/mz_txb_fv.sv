@@ -1,0 +1,554 @@
+// Frame builder proof harness
+
+module mz_txb_fv
+  import mz_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+    input ptp_t ptp_time,
+
+    // Session table side
+    input logic job_valid,
+    input job_id_t job_id,
+    input logic [2:0] job_kind,
+    input sid_t job_sid,
+    input logic job_vlan_en,
+    input logic job_ts_en,
+    input logic [15:0] job_pay_len,
+    input logic job_spec,
+    input logic [HbufAddrW-1:0] job_hbuf_offset,
+    input logic [3:0] job_rtx_slot,
+    input logic [15:0] job_pay_sum,
+    input logic job_alt_valid,
+    input job_id_t job_alt_lead_id,
+    input logic go_valid,
+    input job_id_t go_id,
+    input logic go_ok,
+    input logic kill_all,
+    input logic [CfgSessions-1:0] kill_sess,
+
+    // Template store
+    input logic tpl_req_ready,
+
+    // Host buffer
+    input logic hbuf_gnt,
+
+    // Ring manager
+    input logic resend_data_valid,
+    input logic resend_dry,
+    input logic ring_drain,
+    input logic ring_head_drain,
+    input logic [9:0] ring_start_level,
+    input logic [4:0] ring_start_heads,
+
+    // MAC
+    input logic mac_tready
+);
+  localparam int unsigned InfoLatency = 6;
+  localparam int unsigned TplDepth = 2;
+  localparam int unsigned RingBeats = 512;
+  localparam int unsigned RingHeads = 16;
+  localparam int unsigned FireReserveBeats = (MaxFirePayload + 7) / 8 + 1;
+  localparam int unsigned MarginBeats = 2;
+  localparam int unsigned LevelW = 10;
+  localparam int unsigned BeatsW = 6;
+
+  // Reset in the first cycle
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_cycle) begin
+      assume (rst);
+    end
+  end
+
+  mz_stat_if stat ();
+  mz_cfg_if cfg ();
+  mz_job_if job ();
+  mz_frame_done_if frame_done ();
+  mz_tpl_rd_if tpl_rd ();
+  mz_hbuf_rd_if hbuf ();
+  mz_ring_wr_if ring_wr ();
+  mz_resend_if resend ();
+  mz_axis_if #(
+      .DataW(MacDataW),
+      .UserW(1)
+  ) mac_tx ();
+  mz_ks_rd_if ks_fire ();
+  mz_ks_job_if ks_job ();
+  mz_rec_if rec ();
+  mz_tag_if tag ();
+  mz_hs_tag_if hs_tag ();
+
+  logic init_done;
+
+  mz_txb u_txb (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .stat(stat),
+      .cfg(cfg),
+      .ptp_time(ptp_time),
+      .job(job),
+      .frame_done(frame_done),
+      .tpl_rd(tpl_rd),
+      .hbuf(hbuf),
+      .ring_wr(ring_wr),
+      .resend(resend),
+      .mac_tx(mac_tx),
+      .ks_fire(ks_fire),
+      .ks_job(ks_job),
+      .rec(rec),
+      .tag(tag),
+      .hs_tag(hs_tag)
+  );
+
+  // Cipher and GHASH sources stay idle: every session is plain TCP here
+  always_comb begin
+    ks_fire.gnt = 1'b0;
+    ks_fire.rsp = 1'b0;
+    ks_fire.data = '0;
+    ks_fire.clear = 1'b0;
+    ks_fire.clear_sid = '0;
+    ks_fire.clear_slot = 1'b0;
+    ks_fire.built = 1'b0;
+    ks_fire.built_sid = '0;
+    ks_fire.built_slot = 1'b0;
+    ks_fire.built_rec = '0;
+    ks_job.ready = 1'b0;
+    ks_job.data_valid = 1'b0;
+    ks_job.data = '0;
+    ks_job.data_last = 1'b0;
+    tag.valid = 1'b0;
+    tag.id = '0;
+    tag.alt = 1'b0;
+    tag.gcm_tag = '0;
+    tag.tcp_sum = '0;
+    tag.stale = 1'b0;
+    hs_tag.ready = 1'b0;
+    hs_tag.tag_valid = 1'b0;
+    hs_tag.tag_sid = '0;
+    hs_tag.tag = '0;
+  end
+
+  // Registers
+  always_comb begin
+    cfg.ready = 1'b1;
+    cfg.enable = 1'b1;
+    cfg.kill_all = kill_all;
+    cfg.kill_sess = kill_sess;
+    cfg.tod_offset = '0;
+    cfg.timer_tick = 16'd575;
+    cfg.rto_init = '0;
+    cfg.rto_min = '0;
+    cfg.rto_max = '0;
+    cfg.retry_limit = '0;
+    cfg.delack = '0;
+    cfg.keepalive_idle = '0;
+    cfg.keepalive_intvl = '0;
+    cfg.keepalive_probes = '0;
+    cfg.persist = '0;
+    cfg.fire_wait_limit = '0;
+    cfg.handback_drain_limit = '0;
+    cfg.ts_shift = '0;
+  end
+
+  // Jobs: any kind, plain sessions, lengths as the session table issues them
+  always_comb begin
+    job.valid = job_valid;
+    job.id = job_id;
+    job.kind = job_kind_e'(job_kind);
+    job.sid = job_sid;
+    job.mode = MODE_TCP;
+    job.dst_mac = '0;
+    job.src_mac = '0;
+    job.vlan_en = job_vlan_en;
+    job.vlan_tci = '0;
+    job.src_ip = '0;
+    job.dst_ip = '0;
+    job.ip_ttl = '0;
+    job.ip_tos = '0;
+    job.ip_id = '0;
+    job.src_port = '0;
+    job.dst_port = '0;
+    job.seq = '0;
+    job.ack = '0;
+    job.tcp_flags = '0;
+    job.wnd = '0;
+    job.ts_en = job_ts_en;
+    job.tsval = '0;
+    job.tsecr = '0;
+    job.pay_len = job_pay_len;
+    job.spec = spec_e'(job_spec);
+    job.trg = '0;
+    job.tmpl = '0;
+    job.tick = '0;
+    job.ctr_ahead = '0;
+    job.rec_seq = '0;
+    job.hbuf_offset = job_hbuf_offset;
+    job.rtx_slot = job_rtx_slot;
+    job.pay_sum = job_pay_sum;
+    job.alt_valid = job_alt_valid;
+    job.alt_lead_id = job_alt_lead_id;
+    job.alt_seq = '0;
+    job.alt_ip_id = '0;
+    job.alt_rec_seq = '0;
+    job.alt_ctr_ahead = '0;
+    job.go_valid = go_valid;
+    job.go_id = go_id;
+    job.go_ok = go_ok;
+    job.go_reason = RSN_PEER_WINDOW;
+  end
+
+  always_comb begin
+    if (job_valid) begin
+      assume (job_kind <= 3'(JOB_RAW));
+`ifdef MZ_FV_CTRL_RESEND
+      assume (job_kind == 3'(JOB_CTRL) || job_kind == 3'(JOB_RESEND));
+`endif
+      unique case (job_kind)
+        3'(JOB_FIRE): assume (job_pay_len >= 16'd1 && job_pay_len <= 16'(MaxTmplBytes));
+        3'(JOB_RESEND): assume (job_pay_len >= 16'd1 && job_pay_len <= 16'd1460);
+        3'(JOB_CTRL): assume (job_pay_len == '0);
+        3'(JOB_HOST_SEG): assume (job_pay_len >= 16'd1 && job_pay_len <= 16'd1460);
+        default: assume (job_pay_len >= 16'd14 && job_pay_len <= 16'd1518);
+      endcase
+    end
+  end
+
+  // Template store: info a fixed time after each request, and payloads in
+  // request order, each valid from the cycle after its info and back to back
+  localparam int unsigned DataAge = InfoLatency + 1;
+
+  logic tpl_accept;
+  logic tpl_take;
+  logic tpl_take_last;
+  logic tpl_drop;
+  logic [InfoLatency-1:0] info_pipe;
+  logic [1:0] tpl_count;
+  logic [TplDepth-1:0][BeatsW-1:0] tpl_left;
+  logic [TplDepth-1:0][2:0] tpl_age;
+  logic [BeatsW-1:0] req_beats;
+
+  assign tpl_accept = tpl_rd.req_valid && tpl_rd.req_ready;
+  assign tpl_take = tpl_rd.data_valid && tpl_rd.data_ready;
+  assign tpl_take_last = tpl_take && tpl_rd.last;
+  assign tpl_drop = tpl_rd.data_flush && (tpl_count != '0);
+  assign req_beats = BeatsW'((job_pay_len + 16'd7) >> 3);
+
+  always_comb begin
+    tpl_rd.req_ready = tpl_req_ready && (tpl_count < 2'(TplDepth));
+    tpl_rd.info_valid = info_pipe[InfoLatency-1];
+    tpl_rd.info_len = '0;
+    tpl_rd.info_sum = '0;
+    tpl_rd.info_ctr_mask = '0;
+    tpl_rd.info_tod_bcd = '0;
+    tpl_rd.data_valid = (tpl_count != '0) && (tpl_age[0] == 3'(DataAge));
+    tpl_rd.data = '0;
+    tpl_rd.keep = '1;
+    tpl_rd.last = (tpl_left[0] == BeatsW'(1));
+    tpl_rd.fix_taken = 1'b0;
+    tpl_rd.fix_id = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    logic [1:0] count;
+    logic [TplDepth-1:0][BeatsW-1:0] left;
+    logic [TplDepth-1:0][2:0] age;
+    count = tpl_count;
+    left  = tpl_left;
+    age   = tpl_age;
+    for (int i = 0; i < TplDepth; i++) begin
+      if (age[i] != 3'(DataAge)) begin
+        age[i] = age[i] + 1'b1;
+      end
+    end
+    if (tpl_take) begin
+      left[0] = left[0] - 1'b1;
+    end
+    if (tpl_take_last || tpl_drop) begin
+      left[0] = left[1];
+      age[0]  = age[1];
+      count   = count - 1'b1;
+    end
+    if (tpl_accept) begin
+      left[count[0]] = req_beats;
+      age[count[0]] = 3'd1;
+      count = count + 1'b1;
+    end
+    if (rst) begin
+      info_pipe <= '0;
+      tpl_count <= '0;
+    end else begin
+      info_pipe <= {info_pipe[InfoLatency-2:0], tpl_accept};
+      tpl_count <= count;
+    end
+    tpl_left <= left;
+    tpl_age  <= age;
+  end
+
+  // The frame builder drops only a payload it requested
+  a_flush_owed :
+  assert property (@(posedge clk) rst || !tpl_rd.data_flush || tpl_count != '0);
+
+  // Host buffer: data a fixed latency after each grant
+  logic [HbufReadLatency-1:0] hbuf_pipe;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hbuf_pipe <= '0;
+    end else begin
+      hbuf_pipe <= {hbuf_pipe[HbufReadLatency-2:0], hbuf.req && hbuf.gnt};
+    end
+  end
+
+  always_comb begin
+    hbuf.gnt = hbuf_gnt;
+    hbuf.rvalid = hbuf_pipe[HbufReadLatency-1];
+    hbuf.rdata = '0;
+  end
+
+  // Resend data may stop at any beat, and the frame builder then aborts
+  always_comb begin
+    resend.rdy_valid = 1'b0;
+    resend.rdy_sid = '0;
+    resend.rdy_seq = '0;
+    resend.rdy_len = '0;
+    resend.rdy_sum = '0;
+    resend.rdy_slot = '0;
+    resend.data_valid = resend_data_valid;
+    resend.data = '0;
+    resend.keep = '1;
+    resend.last = 1'b0;
+    resend.dry = resend_dry;
+  end
+
+  // Ring writer: a beat FIFO and a segment head FIFO that drain at any pace,
+  // room reported one cycle late as the ring manager does. They leave reset
+  // at any fill, as earlier traffic may have left them, so that a short run
+  // also meets a nearly full ring.
+  logic [LevelW-1:0] ring_level;
+  logic [4:0] ring_heads;
+  logic ring_push;
+  logic ring_pop;
+  logic ring_head_pop;
+  logic [LevelW:0] free_beats;
+  logic [LevelW:0] bulk_beats;
+
+  assign ring_wr.ready = (ring_level < LevelW'(RingBeats)) &&
+      !(ring_wr.first && ring_heads == 5'(RingHeads));
+  assign ring_push = ring_wr.valid && ring_wr.ready;
+  assign ring_pop = ring_drain && ring_level != '0;
+  assign ring_head_pop = ring_head_drain && ring_heads != '0;
+  assign free_beats = (LevelW + 1)'(RingBeats) - (LevelW + 1)'(ring_level);
+  assign bulk_beats = (free_beats > (LevelW + 1)'(FireReserveBeats + MarginBeats)) ?
+      free_beats - (LevelW + 1)'(FireReserveBeats + MarginBeats) : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ring_level <= ring_start_level;
+      ring_heads <= ring_start_heads;
+      ring_wr.room_bulk <= '0;
+      ring_wr.room_fire <= 1'b0;
+    end else begin
+      ring_level <= ring_level + LevelW'(ring_push) - LevelW'(ring_pop);
+      ring_heads <= ring_heads + 5'(ring_push && ring_wr.first) - 5'(ring_head_pop);
+      ring_wr.room_bulk <= (ring_heads >= 5'(RingHeads - 3)) ? 16'd0 : 16'(bulk_beats) << 3;
+      ring_wr.room_fire <= (free_beats >= (LevelW + 1)'(FireReserveBeats + MarginBeats)) &&
+          (ring_heads < 5'(RingHeads - 1));
+    end
+  end
+
+  always_comb begin
+    if (rst) begin
+      assume (ring_start_level <= 10'(RingBeats) && ring_start_heads <= 5'(RingHeads));
+    end
+  end
+
+  assign mac_tx.tready = mac_tready;
+
+  // Frame on the wire: from an accepted beat without tlast to tlast, and any
+  // beat offered and not yet taken
+  logic in_frame;
+  logic offered;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_frame <= 1'b0;
+      offered  <= 1'b0;
+    end else begin
+      if (mac_tx.tvalid && mac_tx.tready) begin
+        in_frame <= !mac_tx.tlast;
+      end
+      offered <= mac_tx.tvalid && !mac_tx.tready;
+    end
+  end
+
+  a_tvalid_in_frame :
+  assert property (@(posedge clk) rst || !in_frame || mac_tx.tvalid);
+
+  a_tvalid_held :
+  assert property (@(posedge clk) rst || !offered || mac_tx.tvalid);
+
+  // The room check before a frame keeps every payload copy acceptable
+  a_ring_never_refused :
+  assert property (@(posedge clk) rst || !ring_wr.valid || ring_wr.ready);
+
+`ifdef MZ_FV_COVER
+  // Reach of the bounded runs
+  logic [1:0] in_frame_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_frame_count <= '0;
+    end else if (frame_done.valid && in_frame_count != 2'd3) begin
+      in_frame_count <= in_frame_count + 1'b1;
+    end
+  end
+
+  c_fire_whole :
+  cover property (@(posedge clk) !rst && frame_done.valid && frame_done.committed &&
+                  frame_done.kind == JOB_FIRE);
+
+  c_fire_late_info :
+  cover property (@(posedge clk) !rst && u_txb.gen_late_info);
+
+  c_segment_whole :
+  cover property (@(posedge clk) !rst && frame_done.valid && frame_done.committed &&
+                  frame_done.kind == JOB_HOST_SEG);
+
+  c_two_frames :
+  cover property (@(posedge clk) !rst && frame_done.valid && in_frame_count == 2'd2);
+`endif
+`ifdef MZ_FV_CTRL_RESEND
+  // Invariants that carry the induction for control segments and resends
+  logic [1:0] pending;
+  logic head_slot;
+  logic h_fields;
+  logic h_part;
+  logic h_sum;
+  logic h_hdr_sum;
+  logic h_tcp_ready;
+  logic beat_active;
+  logic [8:0] beat_idx;
+  logic skid_full;
+  logic skid_last;
+  logic [1:0] slot_pipe_ok;
+  logic [1:0] slot_pay_ok;
+
+  assign head_slot = u_txb.u_ctl.head;
+  assign beat_active = u_txb.u_beat.active;
+  assign beat_idx = u_txb.u_beat.beat_idx;
+  assign skid_full = u_txb.u_beat.u_out.skid_valid;
+  assign skid_last = u_txb.u_beat.u_out.skid_data[7];
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      pending[i] = u_txb.u_ctl.occ[i] && !u_txb.u_ctl.gen_done[i];
+    end
+    slot_pipe_ok[0] = u_txb.g_slot[0].u_hdr.fields_valid || u_txb.g_slot[0].u_hdr.part_valid ||
+        u_txb.g_slot[0].u_hdr.sum_valid || u_txb.g_slot[0].u_hdr.hdr_sum_valid;
+    slot_pipe_ok[1] = u_txb.g_slot[1].u_hdr.fields_valid || u_txb.g_slot[1].u_hdr.part_valid ||
+        u_txb.g_slot[1].u_hdr.sum_valid || u_txb.g_slot[1].u_hdr.hdr_sum_valid;
+    slot_pay_ok[0] = u_txb.g_slot[0].u_hdr.pay_sum_valid;
+    slot_pay_ok[1] = u_txb.g_slot[1].u_hdr.pay_sum_valid;
+    if (head_slot) begin
+      h_fields = u_txb.g_slot[1].u_hdr.fields_valid;
+      h_part = u_txb.g_slot[1].u_hdr.part_valid;
+      h_sum = u_txb.g_slot[1].u_hdr.sum_valid;
+      h_hdr_sum = u_txb.g_slot[1].u_hdr.hdr_sum_valid;
+      h_tcp_ready = u_txb.g_slot[1].u_hdr.tcp_ready;
+    end else begin
+      h_fields = u_txb.g_slot[0].u_hdr.fields_valid;
+      h_part = u_txb.g_slot[0].u_hdr.part_valid;
+      h_sum = u_txb.g_slot[0].u_hdr.sum_valid;
+      h_hdr_sum = u_txb.g_slot[0].u_hdr.hdr_sum_valid;
+      h_tcp_ready = u_txb.g_slot[0].u_hdr.tcp_ready;
+    end
+  end
+
+  a_inv_done_occ :
+  assert property (@(posedge clk) rst || ((u_txb.u_ctl.gen_done & ~u_txb.u_ctl.occ) == '0));
+
+  a_inv_ring :
+  assert property (@(posedge clk) rst || (
+      ((u_txb.u_ctl.head ^ u_txb.u_ctl.tail) == (pending[0] ^ pending[1])) &&
+      (!(pending[0] ^ pending[1]) || pending[head_slot])));
+
+  a_inv_active_slot :
+  assert property (@(posedge clk) rst || !beat_active || pending[head_slot]);
+
+  a_inv_slot_pipe :
+  assert property (@(posedge clk) rst || ((pending & ~slot_pipe_ok) == '0));
+
+  a_inv_slot_pay :
+  assert property (@(posedge clk) rst || ((pending & ~slot_pay_ok) == '0));
+
+  a_inv_age1 :
+  assert property (@(posedge clk) rst || !beat_active || beat_idx < 9'd1 ||
+                   h_part || h_sum || h_hdr_sum);
+
+  a_inv_age2 :
+  assert property (@(posedge clk) rst || !beat_active || beat_idx < 9'd2 || h_sum || h_hdr_sum);
+
+  a_inv_age3 :
+  assert property (@(posedge clk) rst || !beat_active || beat_idx < 9'd3 || h_hdr_sum);
+
+  a_inv_age4 :
+  assert property (@(posedge clk) rst || !beat_active || beat_idx < 9'd4 || h_tcp_ready);
+
+  a_inv_skid_out :
+  assert property (@(posedge clk) rst || !skid_full || mac_tx.tvalid);
+
+  a_inv_out_mid :
+  assert property (@(posedge clk) rst || !(mac_tx.tvalid && !mac_tx.tlast && !skid_full) ||
+                   beat_active);
+
+  a_inv_skid_mid :
+  assert property (@(posedge clk) rst || !(skid_full && !skid_last) || beat_active);
+
+  // Only control segments and resends: no template, staging or ring copy
+  job_kind_e slot_kind0;
+  job_kind_e slot_kind1;
+
+  assign slot_kind0 = u_txb.u_ctl.kind_q[0];
+  assign slot_kind1 = u_txb.u_ctl.kind_q[1];
+
+  a_inv_kinds :
+  assert property (@(posedge clk) rst || (
+      (!u_txb.u_ctl.occ[0] || slot_kind0 == JOB_CTRL || slot_kind0 == JOB_RESEND) &&
+      (!u_txb.u_ctl.occ[1] || slot_kind1 == JOB_CTRL || slot_kind1 == JOB_RESEND)));
+
+  logic [15:0] slot_len0;
+  logic [15:0] slot_len1;
+
+  assign slot_len0 = u_txb.u_ctl.pay_len_q[0];
+  assign slot_len1 = u_txb.u_ctl.pay_len_q[1];
+
+  a_inv_ctrl_len :
+  assert property (@(posedge clk) rst || (
+      (!u_txb.u_ctl.occ[0] || slot_kind0 != JOB_CTRL || slot_len0 == '0) &&
+      (!u_txb.u_ctl.occ[1] || slot_kind1 != JOB_CTRL || slot_len1 == '0)));
+
+  a_inv_ctrl_pay :
+  assert property (@(posedge clk) rst || !beat_active || u_txb.u_ctl.head_kind != JOB_CTRL ||
+                   u_txb.u_beat.pay_left == '0);
+
+  a_inv_no_copy :
+  assert property (@(posedge clk) rst || (u_txb.u_ctl.u_copy_fifo.count == '0 &&
+                                          u_txb.u_ctl.inflight == '0));
+
+  // Bytes left follow the beat count
+  a_inv_bytes :
+  assert property (@(posedge clk) rst || !beat_active ||
+                   (u_txb.u_beat.bytes_left == 12'(u_txb.u_beat.hdr_len) + u_txb.u_beat.pay_len -
+                    {beat_idx, 3'b000} && u_txb.u_beat.bytes_left != '0));
+
+  a_inv_frame_open :
+  assert property (@(posedge clk) rst || !in_frame || mac_tx.tvalid || beat_active);
+`endif
+endmodule

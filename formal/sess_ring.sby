@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 10
+timeout 600
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -f rtl/mz_formal.f -DMZ_FV_RING mz_sess_fv.sv --top mz_sess_fv
+prep -top mz_sess_fv
+memory_map
+opt -fast
+
+[files]
+rtl ../rtl
+mz_sess_fv.sv
