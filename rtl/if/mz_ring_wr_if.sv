@@ -14,7 +14,8 @@ interface mz_ring_wr_if;
   logic last;
   // Room counts every beat accepted before the current cycle. room_bulk is
   // the free space less one maximum fire payload, and room_fire is set while
-  // that reserve is whole. A writer with room keeps ready high.
+  // that reserve is whole. ready is low only while the beat FIFO is full, or
+  // on a first beat while the segment head FIFO is full.
   logic [15:0] room_bulk;
   logic room_fire;
 

@@ -3,7 +3,9 @@
 // A request is taken only while req_time lies within a microsecond of the
 // time-of-day clock, so req_ready depends on req_time in the same cycle. Info
 // is a one-cycle pulse exactly six cycles after the request was taken, and the
-// payload of up to two taken requests follows in order. A request with
+// payload of up to two taken requests follows in order: it is valid from the
+// cycle after its info pulse, or after the previous payload's last beat if
+// that is later, and its beats follow back to back while data_ready is high. A request with
 // req_tls also sends its patched blocks to the GHASH unit, and fix_taken
 // pulses with the request's ID when they are taken, so its tag and sum come
 // exactly mz_ghash_pkg::FixLatency cycles later.
