@@ -277,11 +277,28 @@ Lint findings
 
 slang passes on all four builds.
 
+Second run with the cipher units
+--------------------------------
+
+After the fixes of the first run's worst paths in the ring manager and the timestamp clock, and with ``mz_aes`` and ``mz_ghash`` connected, ``make synth`` was run again on the whole design as committed. It completes without the CAM change described above, which is now in the RTL.
+
+==============================================  ===================
+Figure (``make synth``, second run)             Value
+==============================================  ===================
+Cells                                           1,093,228
+Registers                                       208,072
+Area (um²)                                      363,546.2
+Worst setup slack, ideal clock (ps)             -5,127.6
+Estimate of the layout, clock missed by (ps)    297
+==============================================  ===================
+
+The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
+
 What was not run
 ----------------
 
-- The cipher units (``mz_aes``, ``mz_ghash``) are not yet connected at the top
-  level, so no figure here includes them.
+- The first run had the cipher units not yet connected; the second run
+  includes them.
 - Synthesis of the layout-size build, the layout itself (``make pnr``), hold
   timing, the fast corner and the equivalence check were not run.
 - The per-path estimate of the layout was not read. Only its summary (the
