@@ -2,57 +2,62 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who saw only the requirements and the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases SR-1 to SR-6. Every case below was accepted, and the plan was changed as the fix column says. The last column names the test or run that shows the fix, or says plainly that none exists yet.
+The microarchitecture was reviewed before design work by reviewers who saw only the requirements and the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of the plan against the requirements added the cases SR-1 to SR-6. Every case below was accepted, and the plan was changed as the fix column says. The last column names the tests or runs that cover the case, as run by ``make test`` or ``make synth``, and says plainly where one fails or none exists yet. Failing tests are also in the known-issues list of the README.
 
 .. table:: Review findings
 
-   =====  ======================================================================  ========  ======================================================================  ===========
-   ID     Failing case                                                            Severity  Fix                                                                     Test or run
-   =====  ======================================================================  ========  ======================================================================  ===========
-   DR-1   Two hits of one tick on one session: the second frame, built from       High      Issued and committed copies of snd_nxt, record, IP ID and counters. A   No test yet
-          committed state, repeats the first frame's sequence number and order              follower is prepared in both variants and the leader's checksum beat
-          ID, or leaves a hole if the first aborts.                                         picks one. Aborts rewind the issued copy.
-   DR-2   Two ticks two cycles apart on two fires=1 triggers: the second tick     High      Every hit of a tick reserves its fire at the select stage; registered   No test yet
-          fires a trigger that the first tick's queued hits fire again, and a               reservations mask the next tick.
-          DISARM between them reports a false outcome.
-   DR-3   DISARM, TMPL_LOAD and re-ARM of a template: a precompute slot matched   High      Slots tagged with record, session generation and template load count;   No test yet
-          on record number alone sends the old tag. A template armed on an idle             TMPL_LOAD invalidates; the first armed trigger builds both current
-          TLS session is never built.                                                       records.
-   DR-4   A second fire during a started 1,024-byte host message waits about 70   Medium    The rebuild starts when a record is given to a frame that can no        No test yet
-          cycles for the record rebuild.                                                    longer abort.
-   DR-5   A host message larger than cwnd or the peer window on an idle session   High      A message also starts when nothing is unacknowledged and its first      No test yet
-          never starts.                                                                     segment fits the peer window; segments then go as the window allows;
-                                                                                            persist probes when nothing is in flight.
-   DR-6   A trigger armed under generation g fires on a new connection after 2^w  High      Installs complete with BUSY while a live trigger holds the generation   No test yet
-          reinstalls wrap the generation back to g.                                         the install would reuse.
-   DR-7   A reserved fire waits behind a started message while DISARM (lost) and  High      Each template counts armed triggers plus unreported reserved fires;     No test yet
-          TMPL_LOAD rewrite its template.                                                   TMPL_LOAD is refused while that count is not zero.
-   DR-8   A peer FIN cuts a three-segment TLS record after its first segment;     High      On FIN and host request the started message is finished first; on RST,  No test yet
-          the peer holds a partial record.                                                  retries and DDR error the HANDBACK reports the bytes sent and counts
-                                                                                            the record consumed.
-   DR-9   A 1,448-byte resend read in two bursts starts on the first, runs dry    High      A segment read in several bursts starts at the first beat of its last   No test yet
-          and aborts; the retry misses 220 cycles.                                          burst (refined by SR-6).
-   DR-10  Churn at 75% fill fills the 32-entry CAM at about 59% fill, so ARM      High      One-step displacement into the other bucket, and a background CAM       No test yet
-          reports TABLE_FULL below the fill the tick-to-wire target assumes.                drain.
-   DR-11  A six-level minimum tree over 40 stamps needs about 3 ns a stage;       Medium    Two stages of all-pairs comparisons in groups of at most seven;         No run yet
-          reservation forwarding into the compare stage is a same-cycle path.               reservations registered and applied at the first select stage of the
-                                                                                            next tick.
-   DR-12  Received payload fills the event FIFO, or DDR write stalls fill the     Medium    A fire reserve in the event FIFO and one maximum fire payload reserved  No test yet
-          ring write FIFO, and a fire then has no bound.                                    in the ring write FIFO.
-   SR-1   The two variants of a second fire share one GHASH correction although   High      Each variant has its own patched fields, GHASH correction and TCP sum.  No test yet
-          their patched counters differ; when the first frame aborts the second
-          leaves with a wrong tag.
-   SR-2   A trigger moved by the CAM drain just after a tick hit it keeps its     High      Reservations are tracked by trigger ID and applied to moves and MODIFY  No test yet
-          old count and fires again.                                                        as well as to ticks.
-   SR-3   A fire behind a host message blocked by the window leaves on a price    High      Refuse such a fire at once (PEER_WINDOW); the wait limit applies to     No test yet
-          40 ms old, and queued hits fill the hit queue and hold ticks for every            every queued fire (STALE); a full session fire queue refuses hits
-          session.                                                                          (QUEUE_FULL).
-   SR-4   The early rebuild of record r+2 overwrites record r's keystream while   High      The rebuild may start early, but its writes to record r's keystream     No test yet
-          a 256-byte fire still reads it, so the end of the frame is encrypted              and slots wait until the frame has read its last payload byte.
-          with the wrong keystream.
-   SR-5   Keepalive fails while a started message waits for window from a dead    High      Keepalive failure stops the session at once; FIN and host request       No test yet
-          peer; the handback waits for the message forever.                                 finish a started message only within HANDBACK_DRAIN_LIMIT, then stop
-                                                                                            with reason DRAIN_LIMIT.
-   SR-6   A 1,460-byte resend crossing a 4 KiB boundary near its end waits for    Medium    Start at the first burst when it has at least 21 beats, otherwise at    No test yet
-          its last burst and takes 271 cycles against the 220-cycle limit.                  the last burst.
-   =====  ======================================================================  ========  ======================================================================  ===========
+   =====  ============================================================  ========  ============================================================  ========================================================
+   ID     Failing case                                                  Severity  Fix                                                           Test or run
+   =====  ============================================================  ========  ============================================================  ========================================================
+   DR-1   Two hits of one tick on one session: the second frame, built  High      Issued and committed copies of snd_nxt, record, IP ID and     top_dr1_second_fire (plain part passes; TLS part fails,
+          from committed state, repeats the first frame's sequence                counters. A follower is prepared in both variants and the     second fire 290 cycles), top_pm2_abort_follower and
+          number and order ID, or leaves a hole if the first aborts.              leader's checksum beat picks one. Aborts rewind the issued    _tls, top_pm3_message_behind_abort, unit_sess
+                                                                                  copy.
+   DR-2   Two ticks two cycles apart on two fires=1 triggers: the       High      Every hit of a tick reserves its fire at the select stage;    top_dr2_two_ticks, top_sr2_move_sweep, unit_trig
+          second tick fires a trigger that the first tick's queued                registered reservations mask the next tick.
+          hits fire again, and a DISARM between them reports a false
+          outcome.
+   DR-3   DISARM, TMPL_LOAD and re-ARM of a template: a precompute      High      Slots tagged with record, session generation and template     top_tls_tick_to_wire fires on an idle TLS session with
+          slot matched on record number alone sends the old tag. A                load count; TMPL_LOAD invalidates; the first armed trigger    no host send (records checked with Python's
+          template armed on an idle TLS session is never built.                   builds both current records.                                  cryptography); unit_ghash reloads and re-arms a
+                                                                                                                                                template. No top-level reload test yet
+   DR-4   A second fire during a started 1,024-byte host message waits  Medium    The rebuild starts when a record is given to a frame that     top_dec4_tls_fires and top_pm4_rebuild_queue, both
+          about 70 cycles for the record rebuild.                                 can no longer abort.                                          failing: TLS host sends are not built
+   DR-5   A host message larger than cwnd or the peer window on an      High      A message also starts when nothing is unacknowledged and its  top_zero_window
+          idle session never starts.                                              first segment fits the peer window; segments then go as the
+                                                                                  window allows; persist probes when nothing is in flight.
+   DR-6   A trigger armed under generation g fires on a new connection  High      Installs complete with BUSY while a live trigger holds the    top_dr6_generation, unit_trig
+          after 2^w reinstalls wrap the generation back to g.                     generation the install would reuse.
+   DR-7   A reserved fire waits behind a started message while DISARM   High      Each template counts armed triggers plus unreported reserved  top_dr7_tmpl_in_use
+          (lost) and TMPL_LOAD rewrite its template.                              fires; TMPL_LOAD is refused while that count is not zero.
+   DR-8   A peer FIN cuts a three-segment TLS record after its first    High      On FIN and host request the started message is finished       top_rst_fin (plain TCP); top_sr5_handback_drain fails on
+          segment; the peer holds a partial record.                               first; on RST, retries and DDR error the HANDBACK reports     partial_bytes; top_dec5_handback fails, TLS host sends
+                                                                                  the bytes sent and counts the record consumed.                not built
+   DR-9   A 1,448-byte resend read in two bursts starts on the first,   High      A segment read in several bursts starts at the first beat of  top_dr9_multiburst (193 cycles), top_sr6_resend_1460
+          runs dry and aborts; the retry misses 220 cycles.                       its last burst (refined by SR-6).                             (197 cycles)
+   DR-10  Churn at 75% fill fills the 32-entry CAM at about 59% fill,   High      One-step displacement into the other bucket, and a            top_dr10_churn, unit_trig (no TABLE_FULL in 4,000
+          so ARM reports TABLE_FULL below the fill the tick-to-wire               background CAM drain.                                         operations at 75% fill)
+          target assumes.
+   DR-11  A six-level minimum tree over 40 stamps needs about 3 ns a    Medium    Two stages of all-pairs comparisons in groups of at most      make synth: not met, see doc/synthesis.rst
+          stage; reservation forwarding into the compare stage is a               seven; reservations registered and applied at the first
+          same-cycle path.                                                        select stage of the next tick.
+   DR-12  Received payload fills the event FIFO, or DDR write stalls    Medium    A fire reserve in the event FIFO and one maximum fire         top_dr12_reserves
+          fill the ring write FIFO, and a fire then has no bound.                 payload reserved in the ring write FIFO.
+   SR-1   The two variants of a second fire share one GHASH correction  High      Each variant has its own patched fields, GHASH correction     top_pm2_abort_follower_tls, top_dr1_second_fire (TLS
+          although their patched counters differ; when the first frame            and TCP sum.                                                  part fails on its timing)
+          aborts the second leaves with a wrong tag.
+   SR-2   A trigger moved by the CAM drain just after a tick hit it     High      Reservations are tracked by trigger ID and applied to moves   top_sr2_move_sweep, top_dec2_moves
+          keeps its old count and fires again.                                    and MODIFY as well as to ticks.
+   SR-3   A fire behind a host message blocked by the window leaves on  High      Refuse such a fire at once (PEER_WINDOW); the wait limit      top_dec3_fire_wait; top_sr3_slow_session fails (fires of
+          a price 40 ms old, and queued hits fill the hit queue and               applies to every queued fire (STALE); a full session fire     an idle session go stale behind another session's host
+          hold ticks for every session.                                           queue refuses hits (QUEUE_FULL).                              segment)
+   SR-4   The early rebuild of record r+2 overwrites record r's         High      The rebuild may start early, but its writes to record r's     top_pm4_rebuild_queue and top_dec4_tls_fires, failing:
+          keystream while a 256-byte fire still reads it, so the end              keystream and slots wait until the frame has read its last    TLS host sends are not built
+          of the frame is encrypted with the wrong keystream.                     payload byte.
+   SR-5   Keepalive fails while a started message waits for window      High      Keepalive failure stops the session at once; FIN and host     top_keepalive; top_sr5_handback_drain fails on
+          from a dead peer; the handback waits for the message                    request finish a started message only within                  partial_bytes
+          forever.                                                                HANDBACK_DRAIN_LIMIT, then stop with reason DRAIN_LIMIT.
+   SR-6   A 1,460-byte resend crossing a 4 KiB boundary near its end    Medium    Start at the first burst when it has at least 21 beats,       top_sr6_resend_1460 (197 cycles), top_dr9_multiburst
+          waits for its last burst and takes 271 cycles against the               otherwise at the last burst.
+          220-cycle limit.
+   =====  ============================================================  ========  ============================================================  ========================================================
