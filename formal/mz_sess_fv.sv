@@ -347,6 +347,7 @@ module mz_sess_fv
     ring_stat.wt_valid = 1'b0;
     ring_stat.wt_sid = '0;
     ring_stat.wt_seq = '0;
+    ring_stat.rd_hold = '0;
   end
 
   always_comb begin

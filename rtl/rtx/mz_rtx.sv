@@ -214,6 +214,7 @@ module mz_rtx
 
   logic rd_err_valid;
   sid_t rd_err_sid;
+  logic [Sessions-1:0] rd_hold;
 
   mz_rtx_rd #(
       .Sessions(Sessions)
@@ -247,8 +248,14 @@ module mz_rtx
       .rready(ddr.rready),
       .resend(resend),
       .err_valid(rd_err_valid),
-      .err_sid(rd_err_sid)
+      .err_sid(rd_err_sid),
+      .rd_hold(rd_hold)
   );
+
+  always_comb begin
+    ring_stat.rd_hold = '0;
+    ring_stat.rd_hold[Sessions-1:0] = rd_hold;
+  end
 
   // ---------------------------------------------------------------------------
   // DDR errors to the timers

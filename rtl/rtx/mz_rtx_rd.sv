@@ -49,9 +49,13 @@ module mz_rtx_rd
     mz_resend_if.src resend,
 
     output logic err_valid,
-    output sid_t err_sid
+    output sid_t err_sid,
+
+    // Sessions whose ring lines a read still needs
+    output logic [Sessions-1:0] rd_hold
 );
   localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned SidIdxW = (Sessions > 1) ? $clog2(Sessions) : 1;
   localparam int unsigned LineIdxW = $clog2(SlotLines + 1);
   localparam int unsigned LineAddrW = $clog2(SlotLines);
   localparam int unsigned RamDepth = Slots * SlotLines;
@@ -535,6 +539,16 @@ module mz_rtx_rd
             busy[i] <= 1'b0;
           end
         end
+      end
+    end
+  end
+
+  // Hold a session's ring space from allocation until every line is back
+  always_comb begin
+    rd_hold = '0;
+    for (int i = 0; i < Slots; i++) begin
+      if (busy[i] && lines_rcvd[i] != lines_total[i]) begin
+        rd_hold[slot_sid[i][SidIdxW-1:0]] = 1'b1;
       end
     end
   end

@@ -187,6 +187,7 @@ module mz_sess
       .cwnd_valid(tmr_req.cwnd_valid),
       .cwnd_sid(tmr_req.cwnd_sid),
       .cwnd_value(tmr_req.cwnd),
+      .rd_hold(ring_stat.rd_hold),
       .mode(mode),
       .mss(mss),
       .peer_wscale(peer_wscale),

@@ -126,6 +126,8 @@ module mz_sess_ctl
 
   evt_handback_b0_t hb_b0;
   evt_handback_b1_t hb_b1;
+  logic [15:0] hb_partial;
+  logic hb_rec_used;
 
   assign head = cmd_head_t'(words[0]);
   assign w0 = cmd_install_w0_t'(words[0]);
@@ -397,9 +399,9 @@ module mz_sess_ctl
     hb_b0.snd_nxt = com_nxt[hb_sid];
     hb_b0.snd_una = snd_una[hb_sid];
     hb_b0.rcv_nxt = rcv_nxt[hb_sid];
-    hb_b1.rec_seq = com_rec[hb_sid] + rec_t'(msg_started[hb_sid] && mode[hb_sid] != MODE_TCP);
+    hb_b1.rec_seq = com_rec[hb_sid] + rec_t'(hb_rec_used);
     hb_b1.ts_recent = ts_recent[hb_sid];
-    hb_b1.partial_bytes = msg_started[hb_sid] ? msg_sent_bytes[hb_sid] : '0;
+    hb_b1.partial_bytes = hb_partial;
     hb_b1.peer_wnd = 16'(peer_wnd[hb_sid] >> peer_wscale[hb_sid]);
   end
 
@@ -427,6 +429,11 @@ module mz_sess_ctl
           end
         end
         HB_FLUSH: begin
+          // Take the started message before the flush drops it
+          if (flush_req) begin
+            hb_partial  <= msg_started[hb_sid] ? msg_sent_bytes[hb_sid] : '0;
+            hb_rec_used <= msg_started[hb_sid] && mode[hb_sid] != MODE_TCP;
+          end
           if (!flush_req && !flush_busy) begin
             hb_evt_valid <= 1'b1;
             hb_evt_beats <= {hb_b1, hb_b0};

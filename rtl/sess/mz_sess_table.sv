@@ -21,6 +21,9 @@ module mz_sess_table
     input sid_t cwnd_sid,
     input logic [31:0] cwnd_value,
 
+    // Sessions with a resend read outstanding
+    input logic [CfgSessions-1:0] rd_hold,
+
     output mode_e mode[CfgSessions],
     output logic [15:0] mss[CfgSessions],
     output logic [3:0] peer_wscale[CfgSessions],
@@ -52,6 +55,12 @@ module mz_sess_table
   sid_t edge_sid;
   logic [SessIdxW-1:0] dirty_first;
   logic dirty_any;
+  logic [CfgSessions-1:0] hold_seen;
+  logic [CfgSessions-1:0] ring_dirty;
+  logic ring_pending;
+  sid_t ring_sid;
+  logic [SessIdxW-1:0] ring_first;
+  logic ring_any;
 
   assign w0 = cmd_install_w0_t'(inst_words[0]);
   assign w1 = cmd_install_w1_t'(inst_words[1]);
@@ -106,6 +115,18 @@ module mz_sess_table
     end
   end
 
+  // Find the next session whose ring edge waits for a released hold
+  always_comb begin
+    ring_any   = 1'b0;
+    ring_first = '0;
+    for (int s = CfgSessions - 1; s >= 0; s--) begin
+      if (ring_dirty[s]) begin
+        ring_any   = 1'b1;
+        ring_first = SessIdxW'(s);
+      end
+    end
+  end
+
   // Install fields
   always_ff @(posedge clk) begin
     if (inst_valid) begin
@@ -119,6 +140,11 @@ module mz_sess_table
 
   // Receive-side mirror and window edges
   always_ff @(posedge clk) begin
+    // Catch up a ring edge that was held, unless a new hold has started
+    if (ring_pending && !rd_hold[ring_sid]) begin
+      ring_edge[ring_sid] <= snd_una[ring_sid] + (32'd1 << ring_log2[ring_sid][4:0]);
+    end
+
     if (inst_valid) begin
       snd_una[inst_sid]   <= w2.snd_nxt;
       peer_wnd[inst_sid]  <= 32'(w3.peer_wnd) << w0.peer_wscale;
@@ -133,7 +159,10 @@ module mz_sess_table
       snd_una[ackupd.sid]   <= ackupd.snd_una;
       peer_wnd[ackupd.sid]  <= ackupd.peer_wnd;
       wnd_edge[ackupd.sid]  <= ackupd.snd_una + ackupd.peer_wnd;
-      ring_edge[ackupd.sid] <= ackupd.snd_una + (32'd1 << ring_log2[ackupd.sid][4:0]);
+      // Keep the ring space of an outstanding resend read allocated
+      if (!rd_hold[ackupd.sid]) begin
+        ring_edge[ackupd.sid] <= ackupd.snd_una + (32'd1 << ring_log2[ackupd.sid][4:0]);
+      end
     end
   end
 
@@ -167,6 +196,31 @@ module mz_sess_table
         if ((inst_valid && inst_sid == sid_t'(s)) || (cwnd_valid && cwnd_sid == sid_t'(s)) ||
             (ackupd.valid && ackupd.una_valid && ackupd.sid == sid_t'(s))) begin
           cwnd_dirty[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Recompute one ring edge a cycle after its hold is released
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_seen <= '0;
+      ring_dirty <= '0;
+      ring_pending <= 1'b0;
+      ring_sid <= '0;
+    end else begin
+      hold_seen <= rd_hold;
+      ring_pending <= ring_any;
+      ring_sid <= sid_t'(ring_first);
+      for (int s = 0; s < CfgSessions; s++) begin
+        if (ring_any && ring_first == SessIdxW'(s)) begin
+          ring_dirty[s] <= 1'b0;
+        end
+        if (hold_seen[s] && !rd_hold[s]) begin
+          ring_dirty[s] <= 1'b1;
+        end
+        if (inst_valid && inst_sid == sid_t'(s)) begin
+          ring_dirty[s] <= 1'b0;
         end
       end
     end

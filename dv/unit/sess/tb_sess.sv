@@ -81,6 +81,7 @@ module tb_sess;
   assign cfg.ts_shift = 32'd10;
   assign gen.install_block = '0;
   assign ring_stat.desc_avail = '1;
+  assign ring_stat.rd_hold = '0;
   assign done.ready = 1'b1;
   assign evt.ready = 1'b1;
   assign tmr_req.valid = 1'b0;
