@@ -30,9 +30,9 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
           after 2^w reinstalls wrap the generation back to g.                     generation the install would reuse.
    DR-7   A reserved fire waits behind a started message while DISARM   High      Each template counts armed triggers plus unreported reserved  top_dr7_tmpl_in_use
           (lost) and TMPL_LOAD rewrite its template.                              fires; TMPL_LOAD is refused while that count is not zero.
-   DR-8   A peer FIN cuts a three-segment TLS record after its first    High      On FIN and host request the started message is finished       top_rst_fin (plain TCP); top_sr5_handback_drain fails on
-          segment; the peer holds a partial record.                               first; on RST, retries and DDR error the HANDBACK reports     partial_bytes; top_dec5_handback fails, TLS host sends
-                                                                                  the bytes sent and counts the record consumed.                not built
+   DR-8   A peer FIN cuts a three-segment TLS record after its first    High      On FIN and host request the started message is finished       top_rst_fin (plain TCP), top_sr5_handback_drain;
+          segment; the peer holds a partial record.                               first; on RST, retries and DDR error the HANDBACK reports     top_dec5_handback fails, TLS host sends not built
+                                                                                  the bytes sent and counts the record consumed.
    DR-9   A 1,448-byte resend read in two bursts starts on the first,   High      A segment read in several bursts starts at the first beat of  top_dr9_multiburst (193 cycles), top_sr6_resend_1460
           runs dry and aborts; the retry misses 220 cycles.                       its last burst (refined by SR-6).                             (197 cycles)
    DR-10  Churn at 75% fill fills the 32-entry CAM at about 59% fill,   High      One-step displacement into the other bucket, and a            top_dr10_churn, unit_trig (no TABLE_FULL in 4,000
@@ -54,8 +54,8 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
    SR-4   The early rebuild of record r+2 overwrites record r's         High      The rebuild may start early, but its writes to record r's     top_pm4_rebuild_queue and top_dec4_tls_fires, failing:
           keystream while a 256-byte fire still reads it, so the end              keystream and slots wait until the frame has read its last    TLS host sends are not built
           of the frame is encrypted with the wrong keystream.                     payload byte.
-   SR-5   Keepalive fails while a started message waits for window      High      Keepalive failure stops the session at once; FIN and host     top_keepalive; top_sr5_handback_drain fails on
-          from a dead peer; the handback waits for the message                    request finish a started message only within                  partial_bytes
+   SR-5   Keepalive fails while a started message waits for window      High      Keepalive failure stops the session at once; FIN and host     top_keepalive, top_sr5_handback_drain
+          from a dead peer; the handback waits for the message                    request finish a started message only within
           forever.                                                                HANDBACK_DRAIN_LIMIT, then stop with reason DRAIN_LIMIT.
    SR-6   A 1,460-byte resend crossing a 4 KiB boundary near its end    Medium    Start at the first burst when it has at least 21 beats,       top_sr6_resend_1460 (197 cycles), top_dr9_multiburst
           waits for its last burst and takes 271 cycles against the               otherwise at the last burst.

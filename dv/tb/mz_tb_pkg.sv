@@ -61,6 +61,9 @@ package mz_tb_pkg;
   `include "tests/mz_test_host_send_line_rate.svh"
   `include "tests/mz_race_test.svh"
   `include "tests/mz_test_late_abort.svh"
+  `include "tests/mz_test_stat_frames.svh"
+  `include "tests/mz_test_handback_queue.svh"
+  `include "tests/mz_test_tls_short_body.svh"
   `include "tests/mz_test_pm1_resend_acked.svh"
   `include "tests/mz_test_pm2_abort_follower.svh"
   `include "tests/mz_test_pm3_message_behind_abort.svh"
@@ -255,6 +258,18 @@ package mz_tb_pkg;
       end
       "late_abort": begin
         mz_test_late_abort test = new(env);
+        return test;
+      end
+      "stat_frames": begin
+        mz_test_stat_frames test = new(env);
+        return test;
+      end
+      "handback_queue": begin
+        mz_test_handback_queue test = new(env);
+        return test;
+      end
+      "tls_short_body": begin
+        mz_test_tls_short_body test = new(env);
         return test;
       end
       "model_selfcheck": begin

@@ -1153,6 +1153,62 @@ module tb_trig;
     check_counts();
   endtask
 
+  // Instrument whose two buckets are given, searched from a start value
+  function automatic logic [31:0] instr_in(int bucket0, int bucket1, ref logic [31:0] next);
+    while (bucket_of(0, next) != bucket0 || bucket_of(1, next) != bucket1) next++;
+    next++;
+    return next - 1;
+  endfunction
+
+  // MODIFY into two full buckets, with the old place in bank 0 at the number of the
+  // residents' bank 1 bucket; the move scan must not count that place as free in bank 1
+  task automatic test_move_scan(int rounds);
+    $display("[%0d] test move scan with the old place in the other bank, %0d rounds", cycle,
+             rounds);
+    for (int round = 0; round < rounds; round++) begin
+      logic [31:0] next = 32'h0071_0000 + 32'(round) * 32'h0100_0000;
+      logic [31:0] family[$];
+      logic [31:0] moved_from;
+      logic [31:0] moved_to;
+      int bucket0 = bucket_of(0, next);
+      int bucket1 = bucket_of(1, next);
+      int mover = 2 * Ways;
+
+      // Fill bank 0 bucket X and bank 1 bucket Y with one family
+      while (bucket0 == bucket1) begin
+        next++;
+        bucket0 = bucket_of(0, next);
+        bucket1 = bucket_of(1, next);
+      end
+      for (int k = 0; k < 2 * Ways; k++) family.push_back(instr_in(bucket0, bucket1, next));
+      moved_to = instr_in(bucket0, bucket1, next);
+      next = 32'h0072_0000 + 32'(round) * 32'h0100_0000;
+      moved_from = instr_in(bucket1, bucket1, next);
+      $display("[%0d]   round %0d: buckets %0d and %0d, mover 0x%08x to 0x%08x", cycle, round,
+               bucket0, bucket1, moved_from, moved_to);
+      foreach (family[k]) begin
+        arm(0, k, k % Templates, family[k], SIDE_BID, COND_ANY, 0, 1);
+      end
+
+      // Place the mover in bank 0 bucket Y, then move it into the full buckets
+      arm(0, mover, mover % Templates, moved_from, SIDE_BID, COND_ANY, 0, 1);
+      arm(1, mover, mover % Templates, moved_to, SIDE_BID, COND_ANY, 0, 1);
+
+      // Tick each instrument; every trigger must hit exactly once
+      for (int trg = 0; trg <= mover; trg++) begin
+        if (triggers[trg].armed) begin
+          send_tick(triggers[trg].instr, triggers[trg].side, 0, trg);
+          drain_hits();
+          release_reports();
+        end
+      end
+      for (int trg = 0; trg <= mover; trg++) begin
+        if (triggers[trg].armed) fail($sformatf("trigger %0d still armed after its hit", trg));
+      end
+      check_counts();
+    end
+  endtask
+
   // Rate limit and kill
   task automatic test_rate_kill();
     int sid = 2 % Sessions;
@@ -1238,6 +1294,13 @@ module tb_trig;
         Triggers, Buckets, Ways, CamEntries, $urandom_range(1000));
     apply_reset();
     setup_sessions();
+    if ($test$plusargs("move_scan")) begin
+      test_move_scan(4);
+      $display("tb_trig: %0d hits checked, %0d errors", hits_seen, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
     test_order();
     $display("FIGURE trig_tick_to_hit %0d cycles limit 3", max_tick_to_hit);
     if (max_tick_to_hit > 3)
