@@ -295,11 +295,11 @@ SESS_INSTALL hands a connection over to the engine after your handshakes. It tak
    7     79:64    ip_id         First IPv4 identification to use
    ====  =======  ============  ==================================================================
 
-Multi-byte fields are numbers, not byte strings: ``dst_mac`` 0x0a0b0c0d0e0f goes on the wire as 0a:0b:0c:0d:0e:0f, and ``src_ip`` 0x0a010007 is 10.1.0.7.
+Multi-byte fields are numbers, not byte strings: ``dst_mac`` 0x0a0b0c0d0e0f goes on the wire as 0a:0b:0c:0d:0e:0f, and ``src_ip`` 0x0a010007 is 10.1.0.7. The key and IV follow the same rule: the most significant byte of ``key[127:0]`` is the first byte of an AES-128 key, an AES-256 key is ``key[255:0]`` with its first 16 bytes in word 5, and the most significant byte of ``iv`` is the first IV byte.
 
 An install is rejected with BAD_FIELD for a session beyond the build, a mode of 3, an ``mss`` of 0 or above 1,460, a ``peer_wscale`` above 14, a ``ring_log2`` outside 12 to 30 or a ``ring_base`` not aligned to the ring size. It is rejected with SESS_ACTIVE if the session is installed and not handed back, and with BUSY if the new generation would be one still held by live triggers of the session (see `Generations`_).
 
-On success the session's generation advances by one, every per-session table is written, and for TLS the round keys and the GHASH key are computed before the command completes. The DONE detail carries the new generation in bits [3:0]. From then on the session's snd_una equals snd_nxt, its congestion window is ten segments of ``mss`` bytes, and nothing is in flight.
+On success the session's generation advances by one, starting from 0 after reset so that the first install reports 1, every per-session table is written, and for TLS the round keys and the GHASH key are computed before the command completes. The DONE detail carries the new generation in bits [3:0]. From then on the session's snd_una equals snd_nxt, its congestion window is ten segments of ``mss`` bytes, and nothing is in flight.
 
 SESS_HANDBACK
 ~~~~~~~~~~~~~
@@ -666,7 +666,7 @@ HOST_SEND waits in its session's queue. A message starts when all of it fits the
 
 Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
-Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Raw frames queue up to 4 as well. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
+Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Raw frames queue up to 4 as well. A fifth RAW_SEND completes with BUSY. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
 
 Retransmission
 ==============
@@ -694,11 +694,11 @@ An ACK for received data rides on the next segment the session sends, or goes as
 Timers and congestion control
 =============================
 
-The engine keeps the RFC 6298 retransmission timer. One segment per round trip is timed, never a retransmitted one, and its round trip in timer ticks updates SRTT and RTTVAR in fixed point with gains 1/8 and 1/4. The timeout is SRTT + max(1, 4 * RTTVAR), bounded by ``RTO_MIN`` and ``RTO_MAX``, and ``RTO_INIT`` until the first sample. Each timeout resends the segment at snd_una and doubles the interval up to ``RTO_MAX``; an ACK of new data restarts it. The ``RETRY_LIMIT``-th timeout in a row hands the session back (reason RETRIES).
+The engine keeps the RFC 6298 retransmission timer. One segment per round trip is timed, never a retransmitted one, and its round trip in timer ticks updates SRTT and RTTVAR in fixed point with gains 1/8 and 1/4. The timeout is SRTT + max(1, 4 * RTTVAR), bounded by ``RTO_MIN`` and ``RTO_MAX``, and ``RTO_INIT`` until the first sample. Each timeout resends the segment at snd_una and doubles the interval up to ``RTO_MAX``; an ACK of new data restarts it. The ``RETRY_LIMIT``-th timeout in a row hands the session back (reason RETRIES). Timeouts 1 to ``RETRY_LIMIT`` - 1 each resend the segment; the last one resends nothing.
 
 Congestion control is NewReno (RFC 6582) with slow start and congestion avoidance by byte counting (RFC 5681). The congestion window starts at ten segments, and the window used for the congestion check never falls below ``cwnd_floor * mss``. The third duplicate ACK outside recovery sets ssthresh to max(flight / 2, 2 * mss), resends the segment at snd_una and sets cwnd to ssthresh + 3 * mss. Each further duplicate ACK in recovery adds mss. A partial ACK resends the next segment and takes the newly acknowledged bytes off cwnd, adding mss back when at least mss was acknowledged. An ACK at or beyond the recovery point sets cwnd to ssthresh and ends recovery. A timeout sets ssthresh the same way and cwnd to one segment.
 
-A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. When the peer window is zero and nothing is in flight, persist probes go at ``PERSIST`` timer ticks, doubling up to ``RTO_MAX``, until the window opens. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Every interval is at most 2^31 - 1 timer ticks.
+A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. When the peer window is zero and nothing is in flight, persist probes go at ``PERSIST`` timer ticks, doubling up to ``RTO_MAX``, until the window opens. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Every interval is at most 2^31 - 1 timer ticks.
 
 Handback
 ========

@@ -4,12 +4,9 @@ The reference model and the top-level tests are written from the interface guide
 
 ## SESS_INSTALL
 
-1. Key and IV byte order. The guide says multi-byte fields are numbers. The model takes the AES-128 key as `key[127:0]` with its most significant byte as the first key byte, the AES-256 key as `key[255:0]` (word 5 holding the first 16 key bytes), and the IV as a 96-bit number whose most significant byte is the first IV byte. The nonce is `iv XOR rec_seq` on these numbers. Please confirm.
-2. Generation after reset. The model starts every session at generation 0 after reset, so the first install reports generation 1.
 
 ## TMPL_LOAD
 
-3. Order of statuses when a command breaks several rules. The model reports BAD_FIELD first, then BAD_LENGTH, PATCH_LIMIT, NO_SESSION and TMPL_IN_USE. The tests break one rule at a time.
 4. SUM8 range. The range `[arg, offset)` always ends at its own offset, so the rule "does not end at or before its own offset" can never fail. The model rejects only an empty range (`arg >= offset`). Is another limit meant, such as a range that covers another SUM8 field?
 
 ## Triggers
@@ -44,11 +41,8 @@ The reference model and the top-level tests are written from the interface guide
 
 ## Timers
 
-20. Last retry. "The RETRY_LIMIT-th timeout in a row hands the session back" is read as: timeouts 1 to RETRY_LIMIT - 1 each resend, and the RETRY_LIMIT-th hands back without a further resend. The test `rto_backoff` checks exactly RETRY_LIMIT - 1 resends.
-21. Last keepalive probe. "The KEEPALIVE_PROBES-th unanswered probe hands the session back" is read as: KEEPALIVE_PROBES probes go on the wire, and the handback comes one `KEEPALIVE_INTVL` after the last of them, when it is known to be unanswered. The test `keepalive` checks that timing.
 22. RTO_INIT bounds. Is `RTO_INIT` itself bounded by `RTO_MIN` and `RTO_MAX`? The tests keep it between them.
 23. Persist start. Does the first persist interval start when the window closes with nothing in flight, or when data is waiting for the window? The test `zero_window` checks only that the first probe comes within `PERSIST` of the send and that later intervals double up to `RTO_MAX`.
 
 ## Host sends and raw frames
 
-24. Raw frame queue. Raw frames queue up to 4. Does a fifth RAW_SEND complete with BUSY, or is it held until a place frees? The model predicts neither and the tests keep at most one raw frame queued.
