@@ -18,6 +18,8 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 SBY ?= sby
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_SOURCES = $(sort $(shell find rtl dv formal syn -name '*.sv' -o -name '*.svh'))
 
 include tools/tools.mk
 include syn/asap7.mk
@@ -38,7 +40,7 @@ SLANG_ARGS := lint/slang.f
 
 help:
 	@echo "Targets:"
-	@echo "  lint       Verilator -Wall and slang on the full, layout and formal builds"
+	@echo "  lint       formatter check, Verilator -Wall and slang on the full, layout and formal builds"
 	@echo "  test       every test of dv/tests.list on $(NPROC) jobs, results in build/test/"
 	@echo "  elab       design rule check of the full build (latches, loops, drivers)"
 	@echo "  model      protocol models (model/run.sh)"
@@ -51,10 +53,20 @@ help:
 	@echo "  clean      remove build/"
 	@echo "Tools and versions: tools/README.rst"
 
-# Lint every build, then the full build with its checkers
+# Lint every build, then the full build with its checkers, then formatting
 lint:
 	@mkdir -p build/lint
 	@failed=0; \
+	echo "lint: formatter check of $(words $(FORMAT_SOURCES)) files"; \
+	command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }; \
+	for file in $(FORMAT_SOURCES); do \
+	  if ! $(VERIBLE_FORMAT) --verify_convergence $$file > build/lint/format.sv 2> build/lint/format.log; then \
+	    cat build/lint/format.log; echo "lint: formatter could not read $$file"; failed=1; \
+	  elif ! cmp -s $$file build/lint/format.sv; then \
+	    diff -u $$file build/lint/format.sv | head -n 20; echo "lint: $$file is not formatted"; failed=1; \
+	  fi; \
+	done; \
+	test $$failed -eq 0 && echo "lint: formatter check passed"; \
 	for build in $(BUILDS) full_chk; do \
 	  case $$build in \
 	    full_chk) lists="$(MACRO_MODELS) -f $(FULL_F) -f $(CHECKER_F)" ;; \

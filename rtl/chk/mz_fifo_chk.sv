@@ -1,7 +1,7 @@
 // FIFO checker
 
 module mz_fifo_chk #(
-    parameter int unsigned Depth = 4,
+    parameter  int unsigned Depth  = 4,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk,
@@ -29,11 +29,11 @@ endmodule
 bind mz_fifo mz_fifo_chk #(
     .Depth(Depth)
 ) u_mz_fifo_chk (
-    .clk(clk),
-    .rst(rst),
-    .push(push),
-    .pop(pop),
+    .clk  (clk),
+    .rst  (rst),
+    .push (push),
+    .pop  (pop),
     .empty(empty),
-    .full(full),
+    .full (full),
     .count(count)
 );

@@ -206,10 +206,7 @@ module mz_host_regs
               REG_HANDBACK_DRAIN_LIMIT
           ):
           handback_drain_limit <= apply_strobes(handback_drain_limit, write_data, write_strobes);
-          index_of(
-              REG_TS_SHIFT
-          ):
-          ts_shift <= apply_strobes(ts_shift, write_data, write_strobes);
+          index_of(REG_TS_SHIFT): ts_shift <= apply_strobes(ts_shift, write_data, write_strobes);
           index_of(
               REG_IRQ_ENABLE
           ): begin

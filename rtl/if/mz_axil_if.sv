@@ -23,11 +23,41 @@ interface mz_axil_if #(
   logic rready;
 
   modport slv(
-      input awaddr, input awvalid, output awready, input wdata, input wstrb, input wvalid,
-      output wready, output bresp, output bvalid, input bready, input araddr, input arvalid,
-      output arready, output rdata, output rresp, output rvalid, input rready);
+      input awaddr,
+      input awvalid,
+      output awready,
+      input wdata,
+      input wstrb,
+      input wvalid,
+      output wready,
+      output bresp,
+      output bvalid,
+      input bready,
+      input araddr,
+      input arvalid,
+      output arready,
+      output rdata,
+      output rresp,
+      output rvalid,
+      input rready
+  );
   modport mst(
-      output awaddr, output awvalid, input awready, output wdata, output wstrb, output wvalid,
-      input wready, input bresp, input bvalid, output bready, output araddr, output arvalid,
-      input arready, input rdata, input rresp, input rvalid, output rready);
+      output awaddr,
+      output awvalid,
+      input awready,
+      output wdata,
+      output wstrb,
+      output wvalid,
+      input wready,
+      input bresp,
+      input bvalid,
+      output bready,
+      output araddr,
+      output arvalid,
+      input arready,
+      input rdata,
+      input rresp,
+      input rvalid,
+      output rready
+  );
 endinterface

@@ -3,8 +3,8 @@
 interface mz_fire_rpt_if;
   import mz_pkg::*;
 
-  logic valid;
-  trg_t trg;
+  logic  valid;
+  trg_t  trg;
   tmpl_t tmpl;
 
   modport src(output valid, output trg, output tmpl);

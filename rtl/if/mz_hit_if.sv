@@ -20,14 +20,51 @@ interface mz_hit_if;
   refuse_reason_e reason;
 
   modport src(
-      output valid, output trg, output tmpl, output sid, output gen, output spec, output ctr_mask,
-      output tmpl_len, output tick, output tick_first, output tick_last, output refuse, output reason, input ready);
+      output valid,
+      output trg,
+      output tmpl,
+      output sid,
+      output gen,
+      output spec,
+      output ctr_mask,
+      output tmpl_len,
+      output tick,
+      output tick_first,
+      output tick_last,
+      output refuse,
+      output reason,
+      input ready
+  );
   modport dst(
-      input valid, input trg, input tmpl, input sid, input gen, input spec, input ctr_mask,
-      input tmpl_len, input tick, input tick_first, input tick_last, input refuse, input reason,
-      output ready);
+      input valid,
+      input trg,
+      input tmpl,
+      input sid,
+      input gen,
+      input spec,
+      input ctr_mask,
+      input tmpl_len,
+      input tick,
+      input tick_first,
+      input tick_last,
+      input refuse,
+      input reason,
+      output ready
+  );
   modport mon(
-      input valid, input trg, input tmpl, input sid, input gen, input spec, input ctr_mask,
-      input tmpl_len, input tick, input tick_first, input tick_last, input refuse, input reason,
-      input ready);
+      input valid,
+      input trg,
+      input tmpl,
+      input sid,
+      input gen,
+      input spec,
+      input ctr_mask,
+      input tmpl_len,
+      input tick,
+      input tick_first,
+      input tick_last,
+      input refuse,
+      input reason,
+      input ready
+  );
 endinterface

@@ -24,13 +24,41 @@ interface mz_resend_if;
   logic rd_done;
 
   modport src(
-      output rdy_valid, output rdy_sid, output rdy_seq, output rdy_len, output rdy_sum,
-      output rdy_slot, input rdy_ready, input rd_start, input rd_slot, output data_valid,
-      output data, output keep, output last, output dry, input data_ready, input rd_done);
+      output rdy_valid,
+      output rdy_sid,
+      output rdy_seq,
+      output rdy_len,
+      output rdy_sum,
+      output rdy_slot,
+      input rdy_ready,
+      input rd_start,
+      input rd_slot,
+      output data_valid,
+      output data,
+      output keep,
+      output last,
+      output dry,
+      input data_ready,
+      input rd_done
+  );
   modport sched(
-      input rdy_valid, input rdy_sid, input rdy_seq, input rdy_len, input rdy_sum, input rdy_slot,
-      output rdy_ready);
+      input rdy_valid,
+      input rdy_sid,
+      input rdy_seq,
+      input rdy_len,
+      input rdy_sum,
+      input rdy_slot,
+      output rdy_ready
+  );
   modport reader(
-      output rd_start, output rd_slot, input data_valid, input data, input keep, input last,
-      input dry, output data_ready, output rd_done);
+      output rd_start,
+      output rd_slot,
+      input data_valid,
+      input data,
+      input keep,
+      input last,
+      input dry,
+      output data_ready,
+      output rd_done
+  );
 endinterface

@@ -12,6 +12,22 @@ interface mz_rtx_req_if;
   logic err_valid;
   sid_t err_sid;
 
-  modport src(output valid, output sid, output seq, output kind, input ready, input err_valid, input err_sid);
-  modport dst(input valid, input sid, input seq, input kind, output ready, output err_valid, output err_sid);
+  modport src(
+      output valid,
+      output sid,
+      output seq,
+      output kind,
+      input ready,
+      input err_valid,
+      input err_sid
+  );
+  modport dst(
+      input valid,
+      input sid,
+      input seq,
+      input kind,
+      output ready,
+      output err_valid,
+      output err_sid
+  );
 endinterface

@@ -11,7 +11,21 @@ interface mz_rxevt_if;
   // Free event FIFO beats outside the fire reserve
   logic [11:0] room_beats;
 
-  modport src(output tdata, output tkeep, output tlast, output tvalid, input tready, input room_beats);
-  modport dst(input tdata, input tkeep, input tlast, input tvalid, output tready, output room_beats);
+  modport src(
+      output tdata,
+      output tkeep,
+      output tlast,
+      output tvalid,
+      input tready,
+      input room_beats
+  );
+  modport dst(
+      input tdata,
+      input tkeep,
+      input tlast,
+      input tvalid,
+      output tready,
+      output room_beats
+  );
   modport mon(input tdata, input tkeep, input tlast, input tvalid, input tready, input room_beats);
 endinterface

@@ -15,9 +15,23 @@ interface mz_tmr_req_if;
   logic [31:0] cwnd;
 
   modport src(
-      output valid, output sid, output kind, output reason, output cwnd_valid, output cwnd_sid,
-      output cwnd, input ready);
+      output valid,
+      output sid,
+      output kind,
+      output reason,
+      output cwnd_valid,
+      output cwnd_sid,
+      output cwnd,
+      input ready
+  );
   modport dst(
-      input valid, input sid, input kind, input reason, input cwnd_valid, input cwnd_sid,
-      input cwnd, output ready);
+      input valid,
+      input sid,
+      input kind,
+      input reason,
+      input cwnd_valid,
+      input cwnd_sid,
+      input cwnd,
+      output ready
+  );
 endinterface

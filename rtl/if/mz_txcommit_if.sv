@@ -14,9 +14,25 @@ interface mz_txcommit_if;
   logic [31:0] tsval;
 
   modport src(
-      output valid, output sid, output kind, output seq, output pay_len, output pay_sum,
-      output tcp_flags, output snd_nxt, output tsval);
+      output valid,
+      output sid,
+      output kind,
+      output seq,
+      output pay_len,
+      output pay_sum,
+      output tcp_flags,
+      output snd_nxt,
+      output tsval
+  );
   modport dst(
-      input valid, input sid, input kind, input seq, input pay_len, input pay_sum,
-      input tcp_flags, input snd_nxt, input tsval);
+      input valid,
+      input sid,
+      input kind,
+      input seq,
+      input pay_len,
+      input pay_sum,
+      input tcp_flags,
+      input snd_nxt,
+      input tsval
+  );
 endinterface

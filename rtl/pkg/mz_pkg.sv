@@ -246,11 +246,11 @@ package mz_pkg;
   } tick_field_e;
 
   typedef struct packed {
-    logic [7:0] arg;
-    logic [6:0] reserved;
+    logic [7:0]  arg;
+    logic [6:0]  reserved;
     patch_kind_e kind;
-    logic [4:0] width;
-    logic [7:0] offset;
+    logic [4:0]  width;
+    logic [7:0]  offset;
   } patch_desc_t;
 
   typedef struct packed {
@@ -272,15 +272,15 @@ package mz_pkg;
   // ARM and MODIFY: two words
   typedef enum logic [2:0] {
     COND_ANY = 3'd0,
-    COND_LE = 3'd1,
-    COND_LT = 3'd2,
-    COND_GE = 3'd3,
-    COND_GT = 3'd4,
-    COND_EQ = 3'd5
+    COND_LE  = 3'd1,
+    COND_LT  = 3'd2,
+    COND_GE  = 3'd3,
+    COND_GT  = 3'd4,
+    COND_EQ  = 3'd5
   } cond_e;
 
   typedef enum logic {
-    SPEC_NONE = 1'b0,
+    SPEC_NONE   = 1'b0,
     SPEC_HEADER = 1'b1
   } spec_e;
 
@@ -514,15 +514,15 @@ package mz_pkg;
 
   // Timer requests to the session table
   typedef enum logic [2:0] {
-    TMR_ACK_NOW = 3'd0,
-    TMR_PERSIST = 3'd1,
+    TMR_ACK_NOW   = 3'd0,
+    TMR_PERSIST   = 3'd1,
     TMR_KEEPALIVE = 3'd2,
-    TMR_HANDBACK = 3'd3
+    TMR_HANDBACK  = 3'd3
   } tmr_req_e;
 
   typedef enum logic {
     RTX_FAST = 1'b0,
-    RTX_RTO = 1'b1
+    RTX_RTO  = 1'b1
   } rtx_kind_e;
 
   // ---------------------------------------------------------------------------

@@ -30,7 +30,7 @@ module mz_rx_cam
   assign install_idx = SessIdxW'(install.sid);
 
   // Entries
-  logic [CfgSessions-1:0] entry_valid;
+  logic   [CfgSessions-1:0] entry_valid;
   tuple_t [CfgSessions-1:0] entry_key;
 
   always_ff @(posedge clk) begin

@@ -14,13 +14,17 @@ class mz_test_tls_install extends mz_top_test;
     longint start = mz_now();
     install(cfg, tag);
     done_status(tag, status, detail);
-    check(status == 8'h00, $sformatf("SESS_INSTALL of session %0d (%s): status 0x%02h", cfg.sid,
-                                     cfg.mode.name(), status));
+    check(status == 8'h00, $sformatf(
+          "SESS_INSTALL of session %0d (%s): status 0x%02h", cfg.sid, cfg.mode.name(), status));
     check(detail[3:0] == 4'(generation), $sformatf(
-          "SESS_INSTALL of session %0d: generation %0d, expected %0d", cfg.sid, detail[3:0],
-          generation));
-    progress($sformatf("session %0d installed as %s in %0d cycles", cfg.sid, cfg.mode.name(),
-                       mz_now() - start));
+          "SESS_INSTALL of session %0d: generation %0d, expected %0d",
+          cfg.sid,
+          detail[3:0],
+          generation
+          ));
+    progress($sformatf(
+             "session %0d installed as %s in %0d cycles", cfg.sid, cfg.mode.name(), mz_now() - start
+             ));
   endtask
 
   // One fire of a fresh trigger, checked by the scoreboard and the record checkers
@@ -37,8 +41,8 @@ class mz_test_tls_install extends mz_top_test;
     int handbacks_before = count_events(mz_pkg::EVT_HANDBACK);
     handback(sid, tag);
     expect_ok(tag, $sformatf("SESS_HANDBACK of session %0d", sid));
-    check(count_events(mz_pkg::EVT_HANDBACK) == handbacks_before + 1,
-          $sformatf("HANDBACK event of session %0d", sid));
+    check(count_events(mz_pkg::EVT_HANDBACK) == handbacks_before + 1, $sformatf(
+          "HANDBACK event of session %0d", sid));
   endtask
 
   task body();
@@ -48,7 +52,7 @@ class mz_test_tls_install extends mz_top_test;
 
     // First connections: AES-128, AES-256 with 802.1Q, plain with timestamps
     aes128.rec_seq = 3;
-    aes128.ts_on = 1'b1;
+    aes128.ts_on   = 1'b1;
     tls_session(aes128, 0);
     install_gen(aes128, 1);
     aes256.rec_seq = 0;

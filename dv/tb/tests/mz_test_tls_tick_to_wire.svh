@@ -10,7 +10,7 @@ class mz_test_tls_tick_to_wire extends mz_top_test;
     longint worst = -1;
     mz_session_cfg aes128 = new(40);
     mz_session_cfg aes256 = new(41);
-    aes128.ts_on = 1'b1;
+    aes128.ts_on   = 1'b1;
     aes128.rec_seq = 0;
     tls_session(aes128, 6);
     open_session(aes128);

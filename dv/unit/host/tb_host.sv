@@ -1200,7 +1200,8 @@ module tb_host;
         units_init_done <= 1'b1;
       end
     join
-    if (early[StatusReady] !== 1'b0) fail($sformatf("STATUS reads 0x%08x during initialization", early));
+    if (early[StatusReady] !== 1'b0)
+      fail($sformatf("STATUS reads 0x%08x during initialization", early));
     wait_cycles(4);
     reg_read(REG_STATUS, value);
     if (value !== 32'h3) fail($sformatf("STATUS reads 0x%08x after initialization", value));

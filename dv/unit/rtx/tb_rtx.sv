@@ -16,7 +16,7 @@ module tb_rtx;
   mz_axi_if #(
       .AddrW(DdrAddrW),
       .DataW(DdrDataW),
-      .IdW(DdrIdW)
+      .IdW  (DdrIdW)
   ) ddr ();
   mz_ring_wr_if ring_wr ();
   mz_resend_if resend ();
@@ -95,13 +95,13 @@ module tb_rtx;
   always @(posedge clk) begin
     if (rst) begin
       ddr.awready <= 1'b0;
-      ddr.wready <= 1'b0;
+      ddr.wready  <= 1'b0;
     end else begin
       ddr.awready <= ($urandom_range(0, 3) != 0);
-      ddr.wready <= ($urandom_range(0, 4) != 0) && (aw_q.size() != 0);
+      ddr.wready  <= ($urandom_range(0, 4) != 0) && (aw_q.size() != 0);
       if (ddr.awvalid && ddr.awready) begin
         burst_t b;
-        b.addr = ddr.awaddr;
+        b.addr  = ddr.awaddr;
         b.beats = int'(ddr.awlen) + 1;
         aw_q.push_back(b);
       end
@@ -164,7 +164,7 @@ module tb_rtx;
   always @(posedge clk) begin
     if (rst) begin
       ddr.arready <= 1'b0;
-      ddr.rvalid <= 1'b0;
+      ddr.rvalid  <= 1'b0;
     end else begin
       ddr.arready <= ($urandom_range(0, 3) != 0);
       if (ddr.arvalid && ddr.arready) begin
@@ -195,17 +195,19 @@ module tb_rtx;
         end
       end
       if (!(ddr.rvalid && !ddr.rready) && rd_q.size() != 0 && cycle >= rd_q[0].due &&
-          $urandom_range(0, 5) != 0) begin
+          $urandom_range(
+              0, 5
+          ) != 0) begin
         logic [127:0] d;
         for (int i = 0; i < 16; i++) begin
           longint a;
           a = longint'(rd_q[0].b.addr) + 16 * r_beat + i;
           d[8*i+:8] = ddr_mem.exists(a) ? ddr_mem[a] : 8'hxx;
         end
-        ddr.rdata <= d;
-        ddr.rlast <= (r_beat == rd_q[0].b.beats - 1);
+        ddr.rdata  <= d;
+        ddr.rlast  <= (r_beat == rd_q[0].b.beats - 1);
         ddr.rvalid <= 1'b1;
-        ddr.rresp <= inject_read_error ? 2'b10 : 2'b00;
+        ddr.rresp  <= inject_read_error ? 2'b10 : 2'b00;
       end
     end
   end
@@ -258,7 +260,7 @@ module tb_rtx;
     sum = 0;
     foreach (pay[i]) begin
       pay[i] = 8'($urandom);
-      sent_bytes[sid][longint'(snd_nxt[sid] + seq_t'(i))] = pay[i];
+      sent_bytes[sid][longint'(snd_nxt[sid]+seq_t'(i))] = pay[i];
       sum += (i % 2 == 0) ? int'(pay[i]) << 8 : int'(pay[i]);
     end
     while (sum > 16'hffff) sum = (sum & 16'hffff) + (sum >> 16);
@@ -267,12 +269,12 @@ module tb_rtx;
     for (int b = 0; b < beats; b++) begin
       ring_wr.valid = 1'b1;
       ring_wr.first = (b == 0);
-      ring_wr.last = (b == beats - 1);
-      ring_wr.sid = sid_t'(sid);
-      ring_wr.seq = snd_nxt[sid];
-      ring_wr.len = 16'(len);
-      ring_wr.keep = '0;
-      ring_wr.data = '0;
+      ring_wr.last  = (b == beats - 1);
+      ring_wr.sid   = sid_t'(sid);
+      ring_wr.seq   = snd_nxt[sid];
+      ring_wr.len   = 16'(len);
+      ring_wr.keep  = '0;
+      ring_wr.data  = '0;
       for (int i = 0; i < 8; i++) begin
         if (8 * b + i < len) begin
           ring_wr.keep[i] = 1'b1;
@@ -315,9 +317,9 @@ module tb_rtx;
   task automatic request_resend(int sid);
     bit taken;
     rtx_req.valid = 1'b1;
-    rtx_req.sid = sid_t'(sid);
-    rtx_req.seq = snd_una[sid];
-    rtx_req.kind = RTX_FAST;
+    rtx_req.sid   = sid_t'(sid);
+    rtx_req.seq   = snd_una[sid];
+    rtx_req.kind  = RTX_FAST;
     // Sample ready before the edge that takes the request
     do begin
       #0.1;
@@ -329,31 +331,31 @@ module tb_rtx;
 
   // Ask for a resend of the oldest segment and read it back like the frame builder
   task automatic resend_head(int sid);
-    int slot;
+    int   slot;
     seq_t seq;
-    int len;
-    int got;
-    int beats_out;
+    int   len;
+    int   got;
+    int   beats_out;
     resend_addrs.delete();
     for (int i = 0; i < seg_len[sid][0]; i++) begin
       longint off;
       off = longint'((seg_seq[sid][0] + seq_t'(i)) & seq_t'(ring_size[sid] - 1));
-      resend_addrs[longint'(ring_base[sid]) + off] = 1'b1;
+      resend_addrs[longint'(ring_base[sid])+off] = 1'b1;
     end
     request_resend(sid);
     resend.rdy_ready = 1'b1;
     do tick(); while (!resend.rdy_valid);
     slot = int'(resend.rdy_slot);
-    seq = resend.rdy_seq;
-    len = int'(resend.rdy_len);
+    seq  = resend.rdy_seq;
+    len  = int'(resend.rdy_len);
     if (int'(resend.rdy_sid) != sid) begin
       $error("tb_rtx: resend for session %0d, asked %0d", resend.rdy_sid, sid);
       errors++;
     end
     tick();
     resend.rdy_ready = 1'b0;
-    resend.rd_start = 1'b1;
-    resend.rd_slot = 4'(slot);
+    resend.rd_start  = 1'b1;
+    resend.rd_slot   = 4'(slot);
     tick();
     resend.rd_start = 1'b0;
     repeat (8) tick();
@@ -371,10 +373,10 @@ module tb_rtx;
         for (int i = 0; i < 8; i++) begin
           if (resend.keep[i]) begin
             byte unsigned exp;
-            exp = sent_bytes[sid][longint'(seq + seq_t'(got))];
+            exp = sent_bytes[sid][longint'(seq+seq_t'(got))];
             if (resend.data[8*i+:8] !== exp) begin
-              $error("tb_rtx: session %0d seq 0x%0h byte %0d: expected %02h, seen %02h", sid,
-                     seq, got, exp, resend.data[8*i+:8]);
+              $error("tb_rtx: session %0d seq 0x%0h byte %0d: expected %02h, seen %02h", sid, seq,
+                     got, exp, resend.data[8*i+:8]);
               errors++;
             end
             got++;

@@ -137,8 +137,9 @@ module tb_tmpl;
 
   // Flush a request before any of its payload is taken, as an aborted fire does
   always @(negedge clk) begin
-    if (!rst && flush_pct > 0 && data_q.size() > 0 && beat_idx == 0 &&
-        $urandom_range(1, 100) <= flush_pct) begin
+    if (!rst && flush_pct > 0 && data_q.size() > 0 && beat_idx == 0 && $urandom_range(
+            1, 100
+        ) <= flush_pct) begin
       tpl_rd.data_flush <= 1'b1;
       tpl_rd.data_ready <= 1'b0;
     end else begin

@@ -123,9 +123,13 @@ module tb_tmr;
         automatic exp_tmr_t e = model.exp_tmr[idx];
         model.exp_tmr.delete(idx);
         if (e.kind != int'(tmr_req.kind) || (e.kind == TMR_HANDBACK && e.reason != int'(tmr_req.reason))
-            || !tick_ok(tb_now, e.tick)) begin
-          $error("tb_tmr: sid %0d timer request %s/%s at tick %0d, expected kind %0d reason %0d at tick %0d",
-                 tmr_req.sid, tmr_req.kind.name(), tmr_req.reason.name(), tb_now, e.kind, e.reason, e.tick);
+            || !tick_ok(
+                tb_now, e.tick
+            )) begin
+          $error(
+              "tb_tmr: sid %0d timer request %s/%s at tick %0d, expected kind %0d reason %0d at tick %0d",
+              tmr_req.sid, tmr_req.kind.name(), tmr_req.reason.name(), tb_now, e.kind, e.reason,
+              e.tick);
           errors++;
         end else begin
           $display("[%0t] tick %0d sid %0d %s%s", $time, tb_now, tmr_req.sid, tmr_req.kind.name(),
@@ -141,15 +145,16 @@ module tb_tmr;
       end
       seen_rtx[rtx_req.kind]++;
       if (idx < 0) begin
-        $error("tb_tmr: unexpected resend sid %0d seq %0d %s at tick %0d", rtx_req.sid, rtx_req.seq,
-               rtx_req.kind.name(), tb_now);
+        $error("tb_tmr: unexpected resend sid %0d seq %0d %s at tick %0d", rtx_req.sid,
+               rtx_req.seq, rtx_req.kind.name(), tb_now);
         errors++;
       end else begin
         automatic exp_rtx_t e = model.exp_rtx[idx];
         model.exp_rtx.delete(idx);
         if (e.seq != rtx_req.seq || e.kind != int'(rtx_req.kind) || !tick_ok(tb_now, e.tick)) begin
-          $error("tb_tmr: sid %0d resend %s seq %0d at tick %0d, expected kind %0d seq %0d at tick %0d",
-                 rtx_req.sid, rtx_req.kind.name(), rtx_req.seq, tb_now, e.kind, e.seq, e.tick);
+          $error(
+              "tb_tmr: sid %0d resend %s seq %0d at tick %0d, expected kind %0d seq %0d at tick %0d",
+              rtx_req.sid, rtx_req.kind.name(), rtx_req.seq, tb_now, e.kind, e.seq, e.tick);
           errors++;
         end else begin
           $display("[%0t] tick %0d sid %0d resend %s seq %0d", $time, tb_now, rtx_req.sid,
@@ -165,15 +170,15 @@ module tb_tmr;
       end
       seen_cwnd++;
       if (idx < 0) begin
-        $error("tb_tmr: unexpected cwnd %0d for sid %0d at tick %0d", tmr_req.cwnd, tmr_req.cwnd_sid,
-               tb_now);
+        $error("tb_tmr: unexpected cwnd %0d for sid %0d at tick %0d", tmr_req.cwnd,
+               tmr_req.cwnd_sid, tb_now);
         errors++;
       end else begin
         automatic exp_cwnd_t e = model.exp_cwnd[idx];
         model.exp_cwnd.delete(idx);
         if (e.cwnd != tmr_req.cwnd || !tick_ok(tb_now, e.tick)) begin
-          $error("tb_tmr: sid %0d cwnd %0d at tick %0d, expected %0d at tick %0d", tmr_req.cwnd_sid,
-                 tmr_req.cwnd, tb_now, e.cwnd, e.tick);
+          $error("tb_tmr: sid %0d cwnd %0d at tick %0d, expected %0d at tick %0d",
+                 tmr_req.cwnd_sid, tmr_req.cwnd, tb_now, e.cwnd, e.tick);
           errors++;
         end
       end
@@ -186,7 +191,8 @@ module tb_tmr;
       foreach (model.exp_tmr[i]) begin
         if (tb_now > model.exp_tmr[i].tick + tick_slack + 1) begin
           $error("tb_tmr: missing timer request sid %0d kind %0d reason %0d of tick %0d",
-                 model.exp_tmr[i].sid, model.exp_tmr[i].kind, model.exp_tmr[i].reason, model.exp_tmr[i].tick);
+                 model.exp_tmr[i].sid, model.exp_tmr[i].kind, model.exp_tmr[i].reason,
+                 model.exp_tmr[i].tick);
           errors++;
           model.exp_tmr.delete(i);
           break;
@@ -286,7 +292,8 @@ module tb_tmr;
     gap();
   endtask
 
-  task automatic drive_commit(int sid, job_kind_e kind, bit [31:0] seq, int len, bit [31:0] snd_nxt);
+  task automatic drive_commit(int sid, job_kind_e kind, bit [31:0] seq, int len,
+                              bit [31:0] snd_nxt);
     txcommit.valid = 1'b1;
     txcommit.sid = sid_t'(sid);
     txcommit.kind = kind;
@@ -365,7 +372,7 @@ module tb_tmr;
   task automatic do_ddr_error(int sid);
     slot();
     rtx_req.err_valid = 1'b1;
-    rtx_req.err_sid = sid_t'(sid);
+    rtx_req.err_sid   = sid_t'(sid);
     model.ddr_error(sid);
     @(negedge clk);
     rtx_req.err_valid = 1'b0;
@@ -386,7 +393,8 @@ module tb_tmr;
       @(negedge clk);
       if (rtx_req.valid && rtx_req.ready && int'(rtx_req.sid) == sid && rtx_req.kind == RTX_RTO) begin
         if (tb_now != deadline) begin
-          $error("tb_tmr: sid %0d timeout after %0d ticks, expected %0d", sid, tb_now - start, interval);
+          $error("tb_tmr: sid %0d timeout after %0d ticks, expected %0d", sid, tb_now - start,
+                 interval);
           errors++;
         end else begin
           $display("tb_tmr: sid %0d timeout after %0d ticks as computed", sid, interval);
@@ -536,7 +544,7 @@ module tb_tmr;
     // Two error responses for one ring, back to back
     slot();
     rtx_req.err_valid = 1'b1;
-    rtx_req.err_sid = sid_t'(sid_of(8));
+    rtx_req.err_sid   = sid_t'(sid_of(8));
     model.ddr_error(sid_of(8));
     @(negedge clk);
     model.ddr_error(sid_of(8));
@@ -608,7 +616,9 @@ module tb_tmr;
         txcommit.valid = 1'b0;
         gap();
       end else if (pick < 85) begin
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: do_segment(sid, 1'b0, s.una, 32'd65535, 1'b0, 1'b0, 1'b1, 1'b0);
           1: do_segment(sid, 1'b0, s.una, 32'd65535, 1'b0, 1'b0, 1'b0, 1'b1);
           2: do_ddr_error(sid);
@@ -621,7 +631,7 @@ module tb_tmr;
         drive_segment(sid, 1'b0, s.una, 32'd65535, 1'b0, 1'b1, 1'b0, 1'b0);
         drive_commit(sid, JOB_CTRL, s.nxt, 0, s.nxt);
         @(negedge clk);
-        ackupd.valid = 1'b0;
+        ackupd.valid   = 1'b0;
         txcommit.valid = 1'b0;
         gap();
       end else if (pick < 91) begin
@@ -632,7 +642,7 @@ module tb_tmr;
           drive_segment(sid, 1'b0, s.una, 32'd65535, 1'b0, 1'b1, 1'b0, 1'b0);
           drive_commit(other, JOB_CTRL, model.sess[other].nxt, 0, model.sess[other].nxt);
           @(negedge clk);
-          ackupd.valid = 1'b0;
+          ackupd.valid   = 1'b0;
           txcommit.valid = 1'b0;
           gap();
         end
@@ -709,9 +719,10 @@ module tb_tmr;
     phase_random(random_events);
 
     // Every kind of request must have been seen
-    $display("tb_tmr: seen ACK_NOW %0d PERSIST %0d KEEPALIVE %0d HANDBACK %0d FAST %0d RTO %0d cwnd %0d",
-             seen_tmr[TMR_ACK_NOW], seen_tmr[TMR_PERSIST], seen_tmr[TMR_KEEPALIVE],
-             seen_tmr[TMR_HANDBACK], seen_rtx[RTX_FAST], seen_rtx[RTX_RTO], seen_cwnd);
+    $display(
+        "tb_tmr: seen ACK_NOW %0d PERSIST %0d KEEPALIVE %0d HANDBACK %0d FAST %0d RTO %0d cwnd %0d",
+        seen_tmr[TMR_ACK_NOW], seen_tmr[TMR_PERSIST], seen_tmr[TMR_KEEPALIVE],
+        seen_tmr[TMR_HANDBACK], seen_rtx[RTX_FAST], seen_rtx[RTX_RTO], seen_cwnd);
     if (seen_tmr[TMR_ACK_NOW] == 0 || seen_tmr[TMR_PERSIST] == 0 || seen_tmr[TMR_KEEPALIVE] == 0 ||
         seen_rtx[RTX_FAST] == 0 || seen_rtx[RTX_RTO] == 0 || seen_cwnd == 0) begin
       $error("tb_tmr: a request kind was never exercised");

@@ -125,8 +125,8 @@ class tmr_model;
 
   function void push_rtx(int sid, bit [31:0] seq, int kind);
     exp_rtx_t e;
-    e.sid = sid;
-    e.seq = seq;
+    e.sid  = sid;
+    e.seq  = seq;
     e.kind = kind;
     e.tick = now;
     exp_rtx.push_back(e);
@@ -146,7 +146,7 @@ class tmr_model;
     if (value < 0) value = 0;
     s.cwnd = max2(value, s.floor);
     if (s.cwnd != old) begin
-      e.sid = sid;
+      e.sid  = sid;
       e.cwnd = s.cwnd[31:0];
       e.tick = now;
       exp_cwnd.push_back(e);
@@ -159,13 +159,13 @@ class tmr_model;
     longint rto;
     if (r > MaxAge) r = MaxAge;
     if (!s.rtt_seen) begin
-      s.srtt8 = r * 8;
+      s.srtt8   = r * 8;
       s.rttvar4 = r * 2;
     end else begin
       longint delta = s.srtt8 / 8 - r;
       if (delta < 0) delta = -delta;
       s.rttvar4 = s.rttvar4 - s.rttvar4 / 4 + delta;
-      s.srtt8 = s.srtt8 - s.srtt8 / 8 + r;
+      s.srtt8   = s.srtt8 - s.srtt8 / 8 + r;
     end
     s.rtt_seen = 1;
     rto = s.srtt8 / 8 + max2(1, s.rttvar4);
