@@ -23,7 +23,7 @@ def secret(index, label, size):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--count", type=int, default=8)
+    parser.add_argument("--count", type=int, default=64)
     parser.add_argument("--out", default=str(Path(__file__).resolve().parents[1] / "tests/cases/tls_sessions.txt"))
     args = parser.parse_args()
     lines = [HEADER]
