@@ -73,6 +73,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_sr5_handback_drain.svh"
   `include "tests/mz_test_sr6_resend_1460.svh"
   `include "tests/mz_test_tls_tick_to_wire_variants.svh"
+  `include "tests/mz_test_tls_second_fire_abort.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -279,6 +280,10 @@ package mz_tb_pkg;
       end
       "tls_tick_to_wire_variants": begin
         mz_test_tls_tick_to_wire_variants test = new(env);
+        return test;
+      end
+      "tls_second_fire_abort": begin
+        mz_test_tls_second_fire_abort test = new(env);
         return test;
       end
       default: return null;
