@@ -74,6 +74,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_sr6_resend_1460.svh"
   `include "tests/mz_test_tls_tick_to_wire_variants.svh"
   `include "tests/mz_test_tls_second_fire_abort.svh"
+  `include "tests/mz_test_tls_arm_to_fireable.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -284,6 +285,10 @@ package mz_tb_pkg;
       end
       "tls_second_fire_abort": begin
         mz_test_tls_second_fire_abort test = new(env);
+        return test;
+      end
+      "tls_arm_to_fireable": begin
+        mz_test_tls_arm_to_fireable test = new(env);
         return test;
       end
       default: return null;
