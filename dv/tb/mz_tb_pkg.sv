@@ -75,6 +75,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tls_tick_to_wire_variants.svh"
   `include "tests/mz_test_tls_second_fire_abort.svh"
   `include "tests/mz_test_tls_arm_to_fireable.svh"
+  `include "tests/mz_test_rearm_after_host_send.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -289,6 +290,10 @@ package mz_tb_pkg;
       end
       "tls_arm_to_fireable": begin
         mz_test_tls_arm_to_fireable test = new(env);
+        return test;
+      end
+      "rearm_after_host_send": begin
+        mz_test_rearm_after_host_send test = new(env);
         return test;
       end
       default: return null;
