@@ -76,6 +76,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tls_second_fire_abort.svh"
   `include "tests/mz_test_tls_arm_to_fireable.svh"
   `include "tests/mz_test_rearm_after_host_send.svh"
+  `include "tests/mz_test_tls_precompute_load.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -294,6 +295,10 @@ package mz_tb_pkg;
       end
       "rearm_after_host_send": begin
         mz_test_rearm_after_host_send test = new(env);
+        return test;
+      end
+      "tls_precompute_load": begin
+        mz_test_tls_precompute_load test = new(env);
         return test;
       end
       default: return null;
