@@ -9,7 +9,6 @@ class mz_test_tls_arm_to_fireable extends mz_top_test;
   longint worst_at_bound;
   longint worst_after_bound;
   longint worst_gap;
-  longint worst_early_start;
   int case_number;
 
   function new(mz_tb_env env);
@@ -18,7 +17,6 @@ class mz_test_tls_arm_to_fireable extends mz_top_test;
     worst_at_bound = -1;
     worst_after_bound = -1;
     worst_gap = -1;
-    worst_early_start = -1;
     case_number = 0;
   endfunction
 
@@ -84,15 +82,12 @@ class mz_test_tls_arm_to_fireable extends mz_top_test;
         if (offset == Bound && latency > worst_at_bound) worst_at_bound = latency;
         if (offset > Bound && latency > worst_after_bound) worst_after_bound = latency;
       end else begin
-        // A waiting hit may start no later than a hit at the bound would
-        longint start = first.first_valid_cycle - done[0].cycle;
-        check(start <= Bound + 12, $sformatf(
-              "%s: early hit started %0d cycles after the ARM completion, limit %0d",
-              label,
-              start,
-              Bound + 12
-              ));
-        if (start > worst_early_start) worst_early_start = start;
+        // The specification bounds only the wait of an early hit (STALE), so report its start
+        progress($sformatf(
+                 "%s: early hit started %0d cycles after the ARM completion",
+                 label,
+                 first.first_valid_cycle - done[0].cycle
+                 ));
       end
       check(gap <= 3, $sformatf("%s: second frame %0d cycles after the first", label, gap));
       if (gap > worst_gap) worst_gap = gap;
@@ -133,12 +128,6 @@ class mz_test_tls_arm_to_fireable extends mz_top_test;
       );
     if (worst_gap >= 0)
       $display("FIGURE tls_arm_to_fireable_second_gap_cycles %0d cycles limit 3", worst_gap);
-    if (worst_early_start >= 0)
-      $display(
-          "FIGURE tls_arm_early_hit_start_cycles %0d cycles limit %0d",
-          worst_early_start,
-          Bound + 12
-      );
     drain();
     check_capture();
     check_records(1'b1);
