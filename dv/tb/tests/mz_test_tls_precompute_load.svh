@@ -21,6 +21,10 @@ class mz_test_tls_precompute_load extends mz_top_test;
     return null;
   endfunction
 
+  function int fire_outcomes();
+    return count_events(mz_pkg::EVT_FIRED) + count_events(mz_pkg::EVT_REFUSED);
+  endfunction
+
   // Arm triggers in one burst of commands and wait for every completion
   task arm_burst(int ids[$], int tmpls[$], logic [31:0] instrs[$]);
     logic [127:0] burst[$];
@@ -127,18 +131,14 @@ class mz_test_tls_precompute_load extends mz_top_test;
     progress("waiting for the first builds of every template");
     env.wait_cycles(15000);
 
-    // One tick a group, sent once the group ahead has its last frame on the wire
+    // One tick a group, sent once five fires of the group ahead are reported, so at most seven
+    // fires wait in the queue of eight
     progress("back-to-back fires on every session");
     for (int group = 0; group < Groups; group++) begin
       mz_tick hit = make_tick(32'h00e10000 + 32'(group), 64'd1);
-      int frames_before = env.mac_tx.whole_frames + env.mac_tx.aborted_frames;
+      int reported = FiresPerGroup * group + FiresPerGroup - 1;
       send_tick(hit);
-      for (
-          int i = 0;
-          i < 5000 && env.mac_tx.whole_frames + env.mac_tx.aborted_frames < frames_before + FiresPerGroup - 1;
-          i++
-      )
-      env.wait_cycles(1);
+      for (int i = 0; i < 5000 && fire_outcomes() < reported; i++) env.wait_cycles(1);
     end
     wait_events(mz_pkg::EVT_FIRED, Groups * FiresPerGroup, 20000);
     env.wait_cycles(200);
