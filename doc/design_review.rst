@@ -12,7 +12,8 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
    DR-1   Two hits of one tick on one session: the second frame, built  High      Issued and committed copies of snd_nxt, record, IP ID and     top_dr1_second_fire (plain part passes; TLS part fails,
           from committed state, repeats the first frame's sequence                counters. A follower is prepared in both variants and the     second fire 290 cycles), top_pm2_abort_follower and
           number and order ID, or leaves a hole if the first aborts.              leader's checksum beat picks one. Aborts rewind the issued    _tls, top_pm3_message_behind_abort, unit_sess
-                                                                                  copy.
+                                                                                  copy.                                                         and top_tls_second_fire_abort, failing with the second
+                                                                                                                                                frame 11 cycles after the aborted one
    DR-2   Two ticks two cycles apart on two fires=1 triggers: the       High      Every hit of a tick reserves its fire at the select stage;    top_dr2_two_ticks, top_sr2_move_sweep, unit_trig
           second tick fires a trigger that the first tick's queued                registered reservations mask the next tick.
           hits fire again, and a DISARM between them reports a false
@@ -20,7 +21,9 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
    DR-3   DISARM, TMPL_LOAD and re-ARM of a template: a precompute      High      Slots tagged with record, session generation and template     top_tls_tick_to_wire fires on an idle TLS session with
           slot matched on record number alone sends the old tag. A                load count; TMPL_LOAD invalidates; the first armed trigger    no host send (records checked with Python's
           template armed on an idle TLS session is never built.                   builds both current records.                                  cryptography); unit_ghash reloads and re-arms a
-                                                                                                                                                template. No top-level reload test yet
+                                                                                                                                                template. No top-level reload test yet.
+                                                                                                                                                top_tls_arm_to_fireable fails, because a hit 130 cycles
+                                                                                                                                                after an ARM takes 191 cycles to the wire.
    DR-4   A second fire during a started 1,024-byte host message waits  Medium    The rebuild starts when a record is given to a frame that     top_dec4_tls_fires and top_pm4_rebuild_queue, both
           about 70 cycles for the record rebuild.                                 can no longer abort.                                          failing: TLS host sends are not built
    DR-5   A host message larger than cwnd or the peer window on an      High      A message also starts when nothing is unacknowledged and its  top_zero_window
