@@ -72,6 +72,11 @@ package mz_tb_pkg;
   `include "tests/mz_test_sr3_slow_session.svh"
   `include "tests/mz_test_sr5_handback_drain.svh"
   `include "tests/mz_test_sr6_resend_1460.svh"
+  `include "tests/mz_test_tls_tick_to_wire_variants.svh"
+  `include "tests/mz_test_tls_second_fire_abort.svh"
+  `include "tests/mz_test_tls_arm_to_fireable.svh"
+  `include "tests/mz_test_rearm_after_host_send.svh"
+  `include "tests/mz_test_tls_precompute_load.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -274,6 +279,26 @@ package mz_tb_pkg;
       end
       "model_selfcheck": begin
         mz_test_model_selfcheck test = new(env);
+        return test;
+      end
+      "tls_tick_to_wire_variants": begin
+        mz_test_tls_tick_to_wire_variants test = new(env);
+        return test;
+      end
+      "tls_second_fire_abort": begin
+        mz_test_tls_second_fire_abort test = new(env);
+        return test;
+      end
+      "tls_arm_to_fireable": begin
+        mz_test_tls_arm_to_fireable test = new(env);
+        return test;
+      end
+      "rearm_after_host_send": begin
+        mz_test_rearm_after_host_send test = new(env);
+        return test;
+      end
+      "tls_precompute_load": begin
+        mz_test_tls_precompute_load test = new(env);
         return test;
       end
       default: return null;
