@@ -62,6 +62,7 @@ rtl/trig/mz_trig_rate.sv
 rtl/trig/mz_trig_table.sv
 rtl/trig/mz_trig_upd.sv
 rtl/trig/mz_trig_use.sv
+rtl/trig/mz_trig_count.sv
 rtl/tmpl/mz_tmpl.sv
 rtl/tmpl/mz_tmpl_ctr.sv
 rtl/tmpl/mz_tmpl_fix.sv

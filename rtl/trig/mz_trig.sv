@@ -34,9 +34,9 @@ module mz_trig
   logic beat1_held;
   logic ahead_pending;
   logic select_fire;
-  logic hold;
-  logic ticks_idle;
   logic slot_room;
+  logic read_slot;
+  logic enter_slot;
 
   // Table
   logic table_rd_en;
@@ -53,6 +53,21 @@ module mz_trig
   entry_t [1:0] place_entry;
   logic vacate_en;
   loc_t vacate_loc;
+
+  // Update in flight and reservations shown to it
+  logic fwd_bank;
+  logic fwd_cam;
+  logic fwd_after;
+  logic [1:0] fwd_place;
+  logic fwd_vacate;
+  entry_t [BankCands-1:0] cmp_entry;
+  logic [BankCands-1:0] cmp_valid;
+  entry_t [CfgCamEntries-1:0] cmp_cam_entry;
+  logic [CfgCamEntries-1:0] cmp_cam_valid;
+  logic select_q1;
+  logic select_q2;
+  reserve_t rsv_now;
+  reserve_t rsv_recent;
 
   // Select stage and write-back
   logic [BankCands-1:0] ahead_hit;
@@ -101,8 +116,7 @@ module mz_trig
   logic [HitSlots*Cands:0] wait_match;
   logic [OutFires-1:0] out_match_q;
   logic [HitSlots*Cands:0] wait_match_q;
-  logic [7:0] query_out;
-  logic [7:0] query_waiting;
+  logic [7:0] query_count;
   logic query_pending;
   logic info_rd;
   logic [TmplIdxW-1:0] info_tmpl;
@@ -127,11 +141,15 @@ module mz_trig
 
   assign beat0_in = tick_beat0_t'(tick.tdata);
   assign slot_room = (32'(slots_used) + 32'(compare_valid) + 32'(compare_pending)) < HitSlots;
-  assign tick.tready = beat1_expected || (init_sweep_done && !hold && slot_room);
+  assign tick.tready = beat1_expected || (init_sweep_done && slot_room);
   assign beat0_take = tick.tvalid && tick.tready && !beat1_expected;
   assign beat1_take = tick.tvalid && tick.tready && beat1_expected;
-  assign ticks_idle = !beat1_expected && !compare_pending && !compare_valid && !wb_valid;
   assign init_done = init_sweep_done;
+
+  // Updates read in any cycle without a beat 0, and enter the tick order
+  // only where the tick ahead also has its beat 1
+  assign read_slot = !beat0_take;
+  assign enter_slot = !beat0_take && (!beat1_expected || beat1_take);
 
   // Hash beat 0 and read both rows
   always_comb begin
@@ -139,7 +157,7 @@ module mz_trig
       read_bucket[b] = bucket_of(1'(b), beat0_in.instr);
     end
     // Read on every offered beat 0, so that the RAM enables wait for no ready logic
-    table_rd_en = (tick.tvalid && !beat1_expected && !hold) || upd_rd_en;
+    table_rd_en = (tick.tvalid && !beat1_expected) || upd_rd_en;
     table_rd_bucket = upd_rd_en ? upd_rd_bucket : read_bucket;
   end
 
@@ -211,11 +229,71 @@ module mz_trig
       .vacate_loc(vacate_loc)
   );
 
-  // Mask fires the tick ahead reserved on the same rows
+  // Mask fires the tick ahead reserved on the same rows, and show the
+  // update in flight. An update entered after the tick ahead already holds
+  // its reservations, so the mask applies only to ticks after the update.
   always_comb begin
     for (int i = 0; i < BankCands; i++) begin
+      loc_t here;
+      here = '0;
+      here.bank = 1'(i / CfgWays);
+      here.bucket = tick_bucket[i/CfgWays];
+      here.way = WayW'(i % CfgWays);
+      cmp_entry[i] = rd_entry[i];
+      cmp_valid[i] = rd_valid[i];
       ahead_reserved[i] = ahead_pending && ahead_hit[i] &&
           (ahead_bucket[i/CfgWays] == tick_bucket[i/CfgWays]);
+      if (fwd_bank && fwd_vacate && same_place(vacate_loc, here)) begin
+        cmp_valid[i] = 1'b0;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (fwd_bank && fwd_place[p] && same_place(place_loc[p], here)) begin
+          cmp_entry[i] = place_entry[p];
+          cmp_valid[i] = 1'b1;
+          ahead_reserved[i] = ahead_reserved[i] && fwd_after;
+        end
+      end
+    end
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      loc_t here;
+      here = '0;
+      here.cam = 1'b1;
+      here.cam_index = CamW'(c);
+      cmp_cam_entry[c] = cam_entry[c];
+      cmp_cam_valid[c] = cam_valid[c];
+      if (fwd_cam && fwd_vacate && same_place(vacate_loc, here)) begin
+        cmp_cam_valid[c] = 1'b0;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (fwd_cam && fwd_place[p] && same_place(place_loc[p], here)) begin
+          cmp_cam_entry[c] = place_entry[p];
+          cmp_cam_valid[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reservations for the update's copies of table entries
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      select_q1 <= 1'b0;
+      select_q2 <= 1'b0;
+    end else begin
+      select_q1 <= select_fire;
+      select_q2 <= select_q1;
+    end
+  end
+
+  always_comb begin
+    rsv_now.valid = select_fire;
+    rsv_now.hit = hit_vec;
+    rsv_now.bucket = tick_bucket;
+    rsv_now.fires = fires_left;
+    rsv_recent.valid = select_q1 || select_q2;
+    rsv_recent.hit = {{CfgCamEntries{1'b0}}, ahead_hit};
+    rsv_recent.bucket = ahead_bucket;
+    for (int i = 0; i < Cands; i++) begin
+      rsv_recent.fires[i] = (i < BankCands) ? wb_entry[i%BankCands].fires : '0;
     end
   end
 
@@ -225,10 +303,10 @@ module mz_trig
       .tick_instr(tick_instr),
       .tick_side(tick_side),
       .tick_price(tick_price),
-      .rd_entry(rd_entry),
-      .rd_valid(rd_valid),
-      .cam_entry(cam_entry),
-      .cam_valid(cam_valid),
+      .rd_entry(cmp_entry),
+      .rd_valid(cmp_valid),
+      .cam_entry(cmp_cam_entry),
+      .cam_valid(cmp_cam_valid),
       .ahead_reserved(ahead_reserved),
       .hit(hit_vec),
       .last_fire(last_fire),
@@ -397,22 +475,22 @@ module mz_trig
       .install_block(gen.install_block)
   );
 
-  // Register the wide compare against one trigger, then count
+  // Register the wide compare against one trigger, then count it in a tree
   always_ff @(posedge clk) begin
     out_match_q  <= out_match;
     wait_match_q <= wait_match;
   end
 
-  always_comb begin
-    query_out = '0;
-    for (int e = 0; e < OutFires; e++) begin
-      query_out = query_out + 8'(out_match_q[e]);
-    end
-    query_waiting = '0;
-    for (int e = 0; e <= HitSlots * Cands; e++) begin
-      query_waiting = query_waiting + 8'(wait_match_q[e]);
-    end
-    query_pending = wait_match_q != '0;
+  mz_trig_count #(
+      .Width(OutFires + HitSlots * Cands + 1)
+  ) u_count (
+      .clk  (clk),
+      .bits ({wait_match_q, out_match_q}),
+      .count(query_count)
+  );
+
+  always_ff @(posedge clk) begin
+    query_pending <= wait_match_q != '0;
   end
 
   mz_trig_upd u_upd (
@@ -432,8 +510,10 @@ module mz_trig
       .retire_valid(!retire_empty),
       .retire_trg(retire_trg),
       .retire_pop(retire_pop),
-      .hold(hold),
-      .ticks_idle(ticks_idle),
+      .read_slot(read_slot),
+      .enter_slot(enter_slot),
+      .rsv_now(rsv_now),
+      .rsv_recent(rsv_recent),
       .free_ways(free_ways),
       .cam_entry(cam_entry),
       .cam_valid(cam_valid),
@@ -445,6 +525,11 @@ module mz_trig
       .place_entry(place_entry),
       .vacate_en(vacate_en),
       .vacate_loc(vacate_loc),
+      .fwd_bank(fwd_bank),
+      .fwd_cam(fwd_cam),
+      .fwd_after(fwd_after),
+      .fwd_place(fwd_place),
+      .fwd_vacate(fwd_vacate),
       .info_rd(info_rd),
       .info_tmpl(info_tmpl),
       .info(info),
@@ -454,8 +539,7 @@ module mz_trig
       .free_dec(free_dec),
       .free_tmpl(free_tmpl),
       .query_trg(query_trg),
-      .query_out(query_out),
-      .query_waiting(query_waiting),
+      .query_count(query_count),
       .query_pending(query_pending),
       .active(active),
       .cur_gen(cur_gen),

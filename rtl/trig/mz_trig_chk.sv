@@ -10,9 +10,8 @@ module mz_trig_chk
     input logic tick_valid,
     input logic tick_ready,
     input logic beat0_take,
-    input logic hold,
-    input logic ticks_idle,
     input logic upd_rd_en,
+    input logic fwd_bank,
     input logic [1:0] place_en,
     input logic vacate_en,
     input logic wb_valid,
@@ -92,17 +91,13 @@ module mz_trig_chk
   assert property (@(posedge clk) disable iff (rst) !$isunknown(tick_ready))
   else $error("mz_trig: tready unknown");
 
-  // Table updates never overlap a tick in flight
-  a_hold_blocks_ticks :
-  assert property (@(posedge clk) disable iff (rst) hold |-> !beat0_take)
-  else $error("mz_trig: tick taken while an update holds the table");
-
-  a_update_read_idle :
-  assert property (@(posedge clk) disable iff (rst) upd_rd_en |-> ticks_idle && !beat0_take)
-  else $error("mz_trig: update read with a tick in flight");
+  // Updates take the cycles between ticks and share no write cycle
+  a_update_read_alone :
+  assert property (@(posedge clk) disable iff (rst) upd_rd_en |-> !beat0_take)
+  else $error("mz_trig: update read in the cycle of a beat 0");
 
   a_update_write_alone :
-  assert property (@(posedge clk) disable iff (rst) (place_en != '0 || vacate_en) |-> !wb_valid && hold)
+  assert property (@(posedge clk) disable iff (rst) (place_en != '0 || vacate_en) |-> !wb_valid)
   else $error("mz_trig: update write beside a reservation write-back");
 
   // Slots and fires out stay in bounds
@@ -247,6 +242,8 @@ module mz_trig_chk
   cover property (@(posedge clk) disable iff (rst) tick_valid && !tick_ready);
   c_update_after_tick :
   cover property (@(posedge clk) disable iff (rst) beat0_take ##3 upd_rd_en);
+  c_tick_sees_update :
+  cover property (@(posedge clk) disable iff (rst) beat0_take && fwd_bank);
 endmodule
 
 bind mz_trig mz_trig_chk u_mz_trig_chk (
@@ -256,9 +253,8 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .tick_valid(tick.tvalid),
     .tick_ready(tick.tready),
     .beat0_take(beat0_take),
-    .hold(hold),
-    .ticks_idle(ticks_idle),
     .upd_rd_en(upd_rd_en),
+    .fwd_bank(fwd_bank),
     .place_en(place_en),
     .vacate_en(vacate_en),
     .wb_valid(wb_valid),

@@ -75,6 +75,14 @@ package mz_trig_pkg;
     logic last_fire;
   } hit_rec_t;
 
+  // Reservations of one select stage, as the fires each hit leaves
+  typedef struct packed {
+    logic valid;
+    logic [Cands-1:0] hit;
+    logic [Banks-1:0][BucketW-1:0] bucket;
+    logic [Cands-1:0][FiresW-1:0] fires;
+  } reserve_t;
+
   // Template binding kept per template
   typedef struct packed {
     sid_t sid;
@@ -106,6 +114,34 @@ package mz_trig_pkg;
     end
     detail[24+:StampW] = stamp;
     return detail;
+  endfunction
+
+  // Candidate index of a place
+  function automatic int unsigned cand_of(input loc_t loc);
+    if (loc.cam) begin
+      return BankCands + int'(loc.cam_index);
+    end
+    return int'(loc.bank) * CfgWays + int'(loc.way);
+  endfunction
+
+  // Apply a reservation to a copy of the entry at one place
+  function automatic entry_t reserved(input entry_t entry, input loc_t loc, input reserve_t rsv);
+    entry_t result;
+    int unsigned index;
+    result = entry;
+    index  = cand_of(loc);
+    if (rsv.valid && rsv.hit[index] && (loc.cam || rsv.bucket[loc.bank] == loc.bucket)) begin
+      result.fires = rsv.fires[index];
+    end
+    return result;
+  endfunction
+
+  // Same place, CAM index or bank, bucket and way
+  function automatic logic same_place(input loc_t a, input loc_t b);
+    if (a.cam || b.cam) begin
+      return a.cam && b.cam && a.cam_index == b.cam_index;
+    end
+    return a.bank == b.bank && a.bucket == b.bucket && a.way == b.way;
   endfunction
 
   // Lowest set way of a row

@@ -137,15 +137,17 @@ module mz_trig_table
     end
   end
 
+  // A tick after an update saw the placed entry, so its reservation of
+  // the same cycle lands on top of the place
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CfgCamEntries; c++) begin
-      if (cam_fires_en[c]) begin
-        cam_entry[c].fires <= cam_fires[c];
-      end
-    end
     for (int p = 0; p < 2; p++) begin
       if (place_en[p] && place_loc[p].cam) begin
         cam_entry[place_loc[p].cam_index] <= place_entry[p];
+      end
+    end
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      if (cam_fires_en[c]) begin
+        cam_entry[c].fires <= cam_fires[c];
       end
     end
   end

@@ -25,9 +25,14 @@ module mz_trig_upd
     input  trg_t retire_trg,
     output logic retire_pop,
 
-    // Tick interlock
-    output logic hold,
-    input  logic ticks_idle,
+    // Cycles free for an update: a read, and an entry into the tick order
+    input logic read_slot,
+    input logic enter_slot,
+
+    // Reservations of the select stage now, and of the last select whose
+    // write-back the row read cannot see yet
+    input reserve_t rsv_now,
+    input reserve_t rsv_recent,
 
     // Table
     input logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways,
@@ -42,6 +47,13 @@ module mz_trig_upd
     output logic vacate_en,
     output loc_t vacate_loc,
 
+    // Update in flight, shown to the compare stage
+    output logic fwd_bank,
+    output logic fwd_cam,
+    output logic fwd_after,
+    output logic [1:0] fwd_place,
+    output logic fwd_vacate,
+
     // Templates and fires out
     output logic info_rd,
     output logic [TmplIdxW-1:0] info_tmpl,
@@ -52,8 +64,7 @@ module mz_trig_upd
     output logic free_dec,
     output tmpl_t free_tmpl,
     output trg_t query_trg,
-    input logic [7:0] query_out,
-    input logic [7:0] query_waiting,
+    input logic [7:0] query_count,
     input logic query_pending,
 
     // Sessions
@@ -73,12 +84,15 @@ module mz_trig_upd
     E_INIT,
     E_IDLE,
     E_LOOKUP,
+    E_COUNT,
     E_CHECK,
-    E_HOLD,
     E_READ,
     E_FETCH,
     E_DECIDE,
     E_SCAN,
+    E_ENTER,
+    E_SNOOP,
+    E_SHOW,
     E_COMMIT,
     E_MAP2,
     E_WAIT,
@@ -112,7 +126,10 @@ module mz_trig_upd
   loc_t pick_loc;
   logic [CandW-1:0] scan;
   logic scan_valid;
+  entry_t [BankCands-1:0] row;
+  logic [Banks-1:0][BucketW-1:0] row_bucket;
   entry_t scan_resident;
+  loc_t scan_loc;
   logic scan_bank;
   logic [WayW-1:0] scan_way;
   logic [BucketW-1:0] scan_bucket;
@@ -122,7 +139,11 @@ module mz_trig_upd
   logic [1:0] commit_place;
   loc_t [1:0] commit_loc;
   entry_t [1:0] commit_entry;
+  logic commit_snoop;
+  loc_t commit_source;
   logic commit_vacate;
+  logic commit_ok;
+  logic snoop_on;
   logic committed;
   logic map2_en;
   logic [TrgIdxW-1:0] map2_trg;
@@ -156,6 +177,29 @@ module mz_trig_upd
   assign unused_fields = ^{head, cmd_price.reserved, cmd_disarm.reserved, cmd_disarm.tag, cmd_disarm.opcode};
   assign query_trg = trg;
   assign init_done = state != E_INIT;
+
+  // Copies of table entries follow the reservations of ticks ahead of the
+  // update until it enters the tick order, then stay as they are
+  assign snoop_on = !(state inside {E_SHOW, E_COMMIT, E_MAP2});
+
+  // Show the update to the compare stage from the cycle after its entry
+  // until its writes can be read back
+  assign fwd_bank = commit_ok && state inside {E_SHOW, E_COMMIT, E_MAP2};
+  assign fwd_cam = commit_ok && state inside {E_SHOW, E_COMMIT};
+  assign fwd_after = state == E_MAP2;
+  assign fwd_place = commit_place;
+  assign fwd_vacate = commit_vacate;
+
+  // Place of one way of the rows read
+  function automatic loc_t row_loc(input int unsigned index,
+                                   input logic [Banks-1:0][BucketW-1:0] buckets);
+    loc_t loc;
+    loc = '0;
+    loc.bank = 1'(index / CfgWays);
+    loc.bucket = buckets[index/CfgWays];
+    loc.way = WayW'(index % CfgWays);
+    return loc;
+  endfunction
 
   // Place for an ARM, a MODIFY that moves or a drain move
   mz_trig_place u_place (
@@ -203,7 +247,6 @@ module mz_trig_upd
   always_comb begin
     cmd_ready = 1'b0;
     retire_pop = 1'b0;
-    hold = state inside {E_HOLD, E_READ, E_FETCH, E_DECIDE, E_SCAN, E_COMMIT};
     rd_en = 1'b0;
     rd_bucket[0] = old_loc.bucket;
     rd_bucket[1] = old_loc.bucket;
@@ -257,21 +300,23 @@ module mz_trig_upd
         end
       end
       E_READ: begin
-        rd_en = 1'b1;
+        rd_en = read_slot;
       end
       E_COMMIT: begin
-        place_en = commit_place;
-        vacate_en = commit_vacate;
-        map_we = kind != K_DRAIN || commit_place[0];
-        if (kind == K_DRAIN) begin
-          map_waddr = TrgIdxW'(commit_entry[0].trg);
+        if (commit_ok) begin
+          place_en = commit_place;
+          vacate_en = commit_vacate;
+          map_we = kind != K_DRAIN || commit_place[0];
+          if (kind == K_DRAIN) begin
+            map_waddr = TrgIdxW'(commit_entry[0].trg);
+          end
+          arm_inc  = kind inside {K_ARM, K_MODIFY};
+          alloc_en = kind inside {K_ARM, K_MODIFY};
+          free_en  = kind inside {K_MODIFY, K_DISARM, K_RETIRE};
         end
-        arm_inc  = kind inside {K_ARM, K_MODIFY};
-        alloc_en = kind inside {K_ARM, K_MODIFY};
-        free_en  = kind inside {K_MODIFY, K_DISARM, K_RETIRE};
       end
       E_MAP2: begin
-        map_we = map2_en;
+        map_we = map2_en && commit_ok;
         map_waddr = map2_trg;
         map_wdata = map2_data;
       end
@@ -292,7 +337,20 @@ module mz_trig_upd
       done_valid <= 1'b0;
       stamp_next <= '0;
       rows_new <= 1'b0;
+      commit_snoop <= 1'b0;
+      commit_ok <= 1'b0;
     end else begin
+      if (snoop_on) begin
+        current <= reserved(current, old_loc, rsv_now);
+        scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
+        for (int i = 0; i < BankCands; i++) begin
+          row[i] <= reserved(row[i], row_loc(i, row_bucket), rsv_now);
+        end
+        if (commit_snoop) begin
+          commit_entry[0] <= reserved(commit_entry[0], commit_source, rsv_now);
+        end
+      end
+
       unique case (state)
         E_INIT: begin
           sweep <= sweep + 1'b1;
@@ -306,6 +364,7 @@ module mz_trig_upd
           moving <= 1'b0;
           commit_place <= '0;
           commit_vacate <= 1'b0;
+          commit_snoop <= 1'b0;
           committed <= 1'b0;
           map2_en <= 1'b0;
           if (retire_valid) begin
@@ -358,12 +417,16 @@ module mz_trig_upd
             old_loc <= '0;
             old_loc.cam <= 1'b1;
             old_loc.cam_index <= drain_ptr;
-            state <= E_HOLD;
+            state <= E_READ;
           end
         end
 
         // Wait for the registered fire counts of this trigger
         E_LOOKUP: begin
+          state <= E_COUNT;
+        end
+
+        E_COUNT: begin
           state <= E_CHECK;
         end
 
@@ -382,7 +445,7 @@ module mz_trig_upd
           new_entry.spec <= head.spec;
           new_entry.trg <= head.trg;
           new_entry.stamp <= stamp_next;
-          state <= E_HOLD;
+          state <= E_READ;
           unique case (kind)
             K_RETIRE: begin
               if (!map_rd.valid) begin
@@ -392,9 +455,9 @@ module mz_trig_upd
             K_DISARM: begin
               if (!map_rd.valid) begin
                 // Gone from the table with its last fire still out
-                if (query_out + query_waiting != '0) begin
+                if (query_count != '0) begin
                   done_detail[1:0]  <= DISARM_EXHAUSTED;
-                  done_detail[15:8] <= query_out + query_waiting;
+                  done_detail[15:8] <= query_count;
                 end else begin
                   done_status <= ST_NO_TRIGGER;
                 end
@@ -425,25 +488,46 @@ module mz_trig_upd
           endcase
         end
 
-        E_HOLD: begin
-          if (ticks_idle) begin
-            state <= E_READ;
+        // Read the rows in a cycle that no tick reads
+        E_READ: begin
+          if (read_slot) begin
+            row_bucket <= rd_bucket;
+            state <= E_FETCH;
           end
         end
 
-        E_READ: begin
-          state <= E_FETCH;
-        end
-
-        // Register the entry at the old place before deciding on it
+        // Keep copies of the rows and of the entry at the old place, with the
+        // reservations that the read missed
         E_FETCH: begin
-          current <= old_loc.cam ? cam_entry[old_loc.cam_index] :
-              rd_entry[CandW'(old_loc.bank)*CandW'(CfgWays)+CandW'(old_loc.way)];
+          for (int i = 0; i < BankCands; i++) begin
+            row[i] <= reserved(
+                reserved(
+                    rd_entry[i], row_loc(i, row_bucket), rsv_recent
+                ),
+                row_loc(
+                    i, row_bucket
+                ),
+                rsv_now
+            );
+          end
+          if (!rows_new) begin
+            current <= reserved(
+                reserved(
+                    old_loc.cam ? cam_entry[old_loc.cam_index] : rd_entry[cand_of(
+                        old_loc
+                    )],
+                    old_loc,
+                    rsv_recent
+                ),
+                old_loc,
+                rsv_now
+            );
+          end
           state <= E_DECIDE;
         end
 
         E_DECIDE: begin
-          state <= E_COMMIT;
+          state <= E_ENTER;
           unique case (kind)
             K_RETIRE: begin
               old_tmpl <= current.tmpl;
@@ -462,24 +546,14 @@ module mz_trig_upd
               old_gen <= current.gen;
               commit_vacate <= 1'b1;
               map1_data <= '0;
-              done_detail[15:8] <= query_out + query_waiting;
-              if (current.fires == '0) begin
-                if (query_out + query_waiting != '0) begin
-                  done_detail[1:0] <= DISARM_EXHAUSTED;
-                end else begin
-                  done_status <= ST_NO_TRIGGER;
-                end
-              end else if (query_out + query_waiting != '0) begin
-                done_detail[1:0] <= DISARM_LOST;
-              end else begin
-                done_detail[1:0] <= DISARM_WON;
-              end
             end
             K_DRAIN: begin
               commit_place[0] <= pick_found;
               commit_vacate <= pick_found;
               commit_loc[0] <= pick_loc;
-              commit_entry[0] <= current;
+              commit_entry[0] <= reserved(current, old_loc, rsv_now);
+              commit_snoop <= 1'b1;
+              commit_source <= old_loc;
               map1_data <= {1'b1, pick_loc};
               if (!pick_found) begin
                 state <= E_IDLE;
@@ -512,7 +586,7 @@ module mz_trig_upd
                 end else begin
                   moving <= 1'b1;
                   rows_new <= 1'b1;
-                  state <= E_HOLD;
+                  state <= E_READ;
                 end
               end else begin
                 scan <= '0;
@@ -543,10 +617,11 @@ module mz_trig_upd
           logic [CfgCamEntries-1:0] cam_free;
           scan_valid <= 1'b0;
           if (scan < CandW'(BankCands)) begin
-            scan_resident <= rd_entry[scan];
+            scan_resident <= reserved(row[scan], row_loc(int'(scan), row_bucket), rsv_now);
+            scan_loc <= row_loc(int'(scan), row_bucket);
             scan_bank <= scan >= CandW'(CfgWays);
             scan_way <= WayW'((scan >= CandW'(CfgWays)) ? scan - CandW'(CfgWays) : scan);
-            scan_bucket <= bucket_of(scan < CandW'(CfgWays), rd_entry[scan].instr);
+            scan_bucket <= bucket_of(scan < CandW'(CfgWays), row[scan].instr);
             scan_last <= scan == CandW'(BankCands - 1);
             scan_valid <= 1'b1;
             scan <= scan + 1'b1;
@@ -571,7 +646,9 @@ module mz_trig_upd
           if (scan_valid && other_free != '0) begin
             commit_place <= 2'b11;
             commit_loc[0] <= dest;
-            commit_entry[0] <= scan_resident;
+            commit_entry[0] <= reserved(scan_resident, scan_loc, rsv_now);
+            commit_snoop <= 1'b1;
+            commit_source <= scan_loc;
             commit_loc[1] <= own;
             commit_entry[1] <= new_entry;
             commit_vacate <= moving;
@@ -579,7 +656,7 @@ module mz_trig_upd
             map2_en <= 1'b1;
             map2_trg <= TrgIdxW'(scan_resident.trg);
             map2_data <= {1'b1, dest};
-            state <= E_COMMIT;
+            state <= E_ENTER;
           end else if (scan_valid && scan_last) begin
             if (cam_free != '0) begin
               loc_t cam_loc;
@@ -595,7 +672,7 @@ module mz_trig_upd
               commit_entry[0] <= new_entry;
               commit_vacate <= moving;
               map1_data <= {1'b1, cam_loc};
-              state <= E_COMMIT;
+              state <= E_ENTER;
             end else begin
               done_status <= ST_TABLE_FULL;
               state <= E_DONE;
@@ -603,19 +680,57 @@ module mz_trig_upd
           end
         end
 
-        E_COMMIT: begin
-          if (kind == K_ARM) begin
-            stamp_next <= stamp_next + 1'b1;
+        // Enter the tick order in a cycle that takes no beat 0 and leaves no
+        // beat 1 missing, so every tick ahead reserves by the next cycle
+        E_ENTER: begin
+          if (enter_slot) begin
+            state <= E_SNOOP;
           end
-          if (kind inside {K_ARM, K_MODIFY}) begin
-            done_detail <= place_detail(map1_data.loc, commit_entry[commit_place[1]?1 : 0].stamp);
+        end
+
+        // Take the reservations of the last tick ahead. A MODIFY whose
+        // trigger has lost its last fire to them changes nothing.
+        E_SNOOP: begin
+          commit_ok <= !(kind == K_MODIFY && reserved(current, old_loc, rsv_now).fires == '0);
+          state <= E_SHOW;
+        end
+
+        E_SHOW: begin
+          state <= E_COMMIT;
+        end
+
+        E_COMMIT: begin
+          if (commit_ok) begin
+            if (kind == K_ARM) begin
+              stamp_next <= stamp_next + 1'b1;
+            end
+            if (kind inside {K_ARM, K_MODIFY}) begin
+              done_detail <= place_detail(map1_data.loc, commit_entry[commit_place[1]?1 : 0].stamp);
+            end
+          end else begin
+            done_status <= ST_NO_TRIGGER;
           end
           free_tmpl_q <= old_tmpl;
-          committed <= 1'b1;
+          committed <= commit_ok;
           state <= E_MAP2;
         end
 
+        // The fires still out count every tick ahead of the update
         E_MAP2: begin
+          if (kind == K_DISARM) begin
+            done_detail[15:8] <= query_count;
+            if (current.fires == '0) begin
+              if (query_count != '0) begin
+                done_detail[1:0] <= DISARM_EXHAUSTED;
+              end else begin
+                done_status <= ST_NO_TRIGGER;
+              end
+            end else if (query_count != '0) begin
+              done_detail[1:0] <= DISARM_LOST;
+            end else begin
+              done_detail[1:0] <= DISARM_WON;
+            end
+          end
           unique case (kind)
             K_DRAIN:  state <= E_IDLE;
             K_RETIRE: state <= E_WAIT;

@@ -37,6 +37,7 @@ module mz_trig_use
     output logic out_room
 );
   localparam int unsigned InfoW = $bits(tmpl_info_t);
+  localparam int unsigned FreeW = $clog2(OutFires + 1);
 
   logic [CfgTemplates-1:0] bound;
   logic [CfgTemplates-1:0][UseW-1:0] use_count;
@@ -51,6 +52,8 @@ module mz_trig_use
   trg_t [OutFires-1:0] out_trg;
   logic [OutFires-1:0] insert_onehot;
   logic [OutFires-1:0] remove_onehot;
+  logic [FreeW-1:0] free_count;
+  logic [FreeW-1:0] free_next;
 
   // Bindings
   mz_ram_1r1w #(
@@ -160,8 +163,19 @@ module mz_trig_use
     remove_onehot = first_set(report_match);
   end
 
-  // Keep one entry spare for the hit already on the output
-  assign out_room = (~out_valid & ~insert_onehot) != '0;
+  // Keep one entry spare for the hit already on the output. The free count
+  // is a register, and a report frees its entry a cycle late.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_count <= FreeW'(OutFires);
+      out_room   <= 1'b1;
+    end else begin
+      free_count <= free_next;
+      out_room   <= free_next >= FreeW'(2);
+    end
+  end
+
+  assign free_next = free_count - FreeW'(hit_take) + FreeW'(report_q && remove_onehot != '0);
 
   always_ff @(posedge clk) begin
     if (rst) begin

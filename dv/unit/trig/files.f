@@ -21,6 +21,7 @@ rtl/trig/mz_trig_cmp.sv
 rtl/trig/mz_trig_order.sv
 rtl/trig/mz_trig_rate.sv
 rtl/trig/mz_trig_use.sv
+rtl/trig/mz_trig_count.sv
 rtl/trig/mz_trig_place.sv
 rtl/trig/mz_trig_upd.sv
 rtl/trig/mz_trig.sv

@@ -1209,6 +1209,91 @@ module tb_trig;
     end
   endtask
 
+  // Ticks back to back while commands arrive as fast as they are taken.
+  // Commands work on other instruments that share the ticked rows, so the
+  // hits do not depend on where a command falls between two ticks.
+  int update_holds;
+  bit update_window;
+  bit ticks_done;
+
+  always @(negedge clk) begin
+    if (!rst && update_window && tick.tvalid && !tick.tready) update_holds++;
+  end
+
+  task automatic test_update_rate(int ticks);
+    logic [31:0] next = 32'h00c0_0000;
+    logic [31:0] instr;
+    logic [31:0] family[$];
+    int hot = 0;
+    int hot_fires = ticks / 2;
+    int pool[$];
+    int commands = 0;
+    int start_cycle;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test %0d ticks back to back with commands at full rate", cycle, ticks);
+    instr = next;
+    next++;
+    for (int k = 0; k < 6; k++) begin
+      family.push_back(instr_in(bucket_of(0, instr), bucket_of(1, instr), next));
+    end
+    for (int i = 0; i < Triggers; i++) begin
+      if (i != hot && !triggers[i].armed) pool.push_back(i);
+    end
+    // One hit a tick at most, which the hit path drains as fast as ticks come
+    arm(0, hot, 0, instr, SIDE_BID, COND_ANY, 0, hot_fires);
+    sink_ready_percent = 100;
+    update_holds = 0;
+    ticks_done = 0;
+    update_window = 1;
+    start_cycle = cycle;
+    fork
+      begin
+        send_ticks(ticks, instr, SIDE_BID, 0, 1000);
+        ticks_done = 1;
+      end
+      begin
+        while (!ticks_done) begin
+          int trg = pool[$urandom_range(pool.size()-1)];
+          logic [31:0] target = family[$urandom_range(family.size()-1)];
+          int choice = $urandom_range(2);
+          if (choice == 0 || !triggers[trg].armed) begin
+            if (triggers[trg].armed) disarm(trg, outcome, count);
+            else
+              arm(0, trg, $urandom_range(Templates - 1), target, side_e'($urandom_range(1)),
+                  COND_ANY, 0, $urandom_range(1, 4), SPEC_HEADER, 1);
+          end else if (choice == 1) begin
+            arm(1, trg, $urandom_range(Templates - 1), target, side_e'($urandom_range(1)),
+                cond_e'($urandom_range(5)), 5, $urandom_range(1, 4), SPEC_NONE, 1);
+          end else begin
+            disarm(trg, outcome, count);
+          end
+          commands++;
+        end
+      end
+      begin
+        while (!ticks_done) begin
+          wait_cycles(16);
+          release_reports();
+        end
+      end
+    join
+    update_window = 0;
+    $display("[%0d]   %0d ticks and %0d commands in %0d cycles", cycle, ticks, commands,
+             cycle - start_cycle);
+    $display("FIGURE trig_update_tick_holds %0d cycles limit 0", update_holds);
+    if (update_holds != 0) fail($sformatf("ticks held %0d cycles beside updates", update_holds));
+    drain_hits();
+    release_reports();
+    if (fires_total[hot] != hot_fires) begin
+      fail($sformatf("trigger %0d fired %0d times, armed for %0d", hot, fires_total[hot], hot_fires
+           ));
+    end
+    sink_ready_percent = 70;
+    foreach (pool[i]) if (triggers[pool[i]].armed) disarm(pool[i], outcome, count);
+    check_counts();
+  endtask
+
   // Rate limit and kill
   task automatic test_rate_kill();
     int sid = 2 % Sessions;
@@ -1317,6 +1402,7 @@ module tb_trig;
     test_template_busy();
     test_generation_wrap();
     test_hold();
+    test_update_rate(400);
     test_rate_kill();
     test_random(random_operations);
     test_churn(churn_operations);
