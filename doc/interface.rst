@@ -572,7 +572,9 @@ Every install of a session advances its 4-bit generation. A trigger records the 
 Ticks, table updates and reservations
 -------------------------------------
 
-ARM, DISARM and MODIFY enter the same pipeline as ticks. A tick takes at most every other cycle, and table updates take the cycles between. A tick sees exactly the table updates that entered before it. When a tick and an update are ready in the same cycle, the tick enters first.
+ARM, DISARM and MODIFY enter the same pipeline as ticks. A tick takes at most every other cycle, and table updates take the cycles between. A tick sees exactly the table updates that entered before it. When a tick and an update are ready in the same cycle, the tick enters first. An update enters only in a cycle in which the tick ahead of it, if any, has delivered its beat 1.
+
+While ticks arrive at most one every two cycles, table updates never hold a tick; the only tick holds are the hit-queue rule and reset/initialization.
 
 All candidates of a tick (8 bucket ways and 32 CAM entries) are compared at once. Every hit reserves one fire of its trigger at once, and the reservation applies to every later tick and every later table update, including moves and MODIFY. A trigger therefore never fires more often than its ``fires`` count, whatever the spacing of ticks and commands. A trigger whose last fire is reserved leaves the table at once and its ID may be armed again; DISARM reports it as EXHAUSTED until that fire is reported.
 
