@@ -23,6 +23,8 @@ module mz_trig
   logic beat0_take;
   logic beat1_take;
   tick_beat0_t beat0_in;
+  tick_beat0_t beat0_q;
+  logic read_tick;
   logic [InstrW-1:0] tick_instr;
   side_e tick_side;
   logic signed [PriceW-1:0] tick_price;
@@ -132,6 +134,7 @@ module mz_trig
   gen_t [CfgSessions-1:0] cur_gen;
   logic alloc_en;
   sid_t alloc_sid;
+  gen_t alloc_gen;
   logic free_en;
   sid_t free_sid;
   gen_t free_gen;
@@ -140,30 +143,31 @@ module mz_trig
   logic init_sweep_done;
 
   assign beat0_in = tick_beat0_t'(tick.tdata);
-  assign slot_room = (32'(slots_used) + 32'(compare_valid) + 32'(compare_pending)) < HitSlots;
+  assign slot_room = (32'(slots_used) + 32'(compare_valid) + 32'(compare_pending) + 32'(read_tick)) <
+      HitSlots;
   assign tick.tready = beat1_expected || (init_sweep_done && slot_room);
   assign beat0_take = tick.tvalid && tick.tready && !beat1_expected;
   assign beat1_take = tick.tvalid && tick.tready && beat1_expected;
   assign init_done = init_sweep_done;
 
-  // Updates read in any cycle without a beat 0, and enter the tick order
-  // only where the tick ahead also has its beat 1
-  assign read_slot = !beat0_take;
-  assign enter_slot = !beat0_take && (!beat1_expected || beat1_take);
+  // Updates read in any cycle in which no tick reads, and enter the tick
+  // order only where the tick ahead also has its beat 1
+  assign read_slot = !read_tick;
+  assign enter_slot = !read_tick && (!beat1_expected || beat1_take);
 
-  // Hash beat 0 and read both rows
+  // Hash the registered beat 0 and read both rows
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      read_bucket[b] = bucket_of(1'(b), beat0_in.instr);
+      read_bucket[b] = bucket_of(1'(b), beat0_q.instr);
     end
-    // Read on every offered beat 0, so that the RAM enables wait for no ready logic
-    table_rd_en = (tick.tvalid && !beat1_expected) || upd_rd_en;
-    table_rd_bucket = upd_rd_en ? upd_rd_bucket : read_bucket;
+    table_rd_en = read_tick || upd_rd_en;
+    table_rd_bucket = read_tick ? read_bucket : upd_rd_bucket;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       beat1_expected <= 1'b0;
+      read_tick <= 1'b0;
       compare_pending <= 1'b0;
       compare_valid <= 1'b0;
       beat1_held <= 1'b0;
@@ -174,7 +178,8 @@ module mz_trig
       end else if (beat1_take) begin
         beat1_expected <= 1'b0;
       end
-      compare_pending <= beat0_take;
+      read_tick <= beat0_take;
+      compare_pending <= read_tick;
       if (compare_pending) begin
         compare_valid <= 1'b1;
       end else if (select_fire) begin
@@ -186,7 +191,7 @@ module mz_trig
         beat1_held <= 1'b0;
       end
       // The tick ahead has not written its reservations back yet
-      if (beat0_take) begin
+      if (read_tick) begin
         ahead_pending <= compare_valid || wb_valid;
       end
     end
@@ -194,9 +199,12 @@ module mz_trig
 
   always_ff @(posedge clk) begin
     if (beat0_take) begin
-      tick_instr  <= beat0_in.instr;
-      tick_side   <= beat0_in.side;
-      tick_price  <= beat0_in.price;
+      beat0_q <= beat0_in;
+    end
+    if (read_tick) begin
+      tick_instr  <= beat0_q.instr;
+      tick_side   <= beat0_q.side;
+      tick_price  <= beat0_q.price;
       tick_bucket <= read_bucket;
     end
     if (beat1_take) begin
@@ -384,7 +392,7 @@ module mz_trig
   assign out_room = use_room && (32'(retire_count) + 2 <= RetireDepth);
 
   // Fields this unit has no use for
-  assign unused_fields = ^{out_rec.stamp, beat0_in.reserved, beat0_in.reserved_b, install_head[95:0]};
+  assign unused_fields = ^{out_rec.stamp, beat0_q.reserved, beat0_q.reserved_b, install_head[95:0]};
 
   assign hit.valid = out_valid;
   assign hit.trg = out_rec.trg;
@@ -461,6 +469,7 @@ module mz_trig
       .timer_tick(cfg.timer_tick),
       .alloc_en(alloc_en),
       .alloc_sid(alloc_sid),
+      .alloc_gen(alloc_gen),
       .free_en(free_en),
       .free_sid(free_sid),
       .free_gen(free_gen),
@@ -545,6 +554,7 @@ module mz_trig
       .cur_gen(cur_gen),
       .alloc_en(alloc_en),
       .alloc_sid(alloc_sid),
+      .alloc_gen(alloc_gen),
       .free_en(free_en),
       .free_sid(free_sid),
       .free_gen(free_gen),

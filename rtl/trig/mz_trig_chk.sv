@@ -10,6 +10,7 @@ module mz_trig_chk
     input logic tick_valid,
     input logic tick_ready,
     input logic beat0_take,
+    input logic read_tick,
     input logic upd_rd_en,
     input logic fwd_bank,
     input logic [1:0] place_en,
@@ -93,8 +94,8 @@ module mz_trig_chk
 
   // Updates take the cycles between ticks and share no write cycle
   a_update_read_alone :
-  assert property (@(posedge clk) disable iff (rst) upd_rd_en |-> !beat0_take)
-  else $error("mz_trig: update read in the cycle of a beat 0");
+  assert property (@(posedge clk) disable iff (rst) upd_rd_en |-> !read_tick)
+  else $error("mz_trig: update read in the cycle of a tick read");
 
   a_update_write_alone :
   assert property (@(posedge clk) disable iff (rst) (place_en != '0 || vacate_en) |-> !wb_valid)
@@ -243,7 +244,7 @@ module mz_trig_chk
   c_update_after_tick :
   cover property (@(posedge clk) disable iff (rst) beat0_take ##3 upd_rd_en);
   c_tick_sees_update :
-  cover property (@(posedge clk) disable iff (rst) beat0_take && fwd_bank);
+  cover property (@(posedge clk) disable iff (rst) read_tick && fwd_bank);
 endmodule
 
 bind mz_trig mz_trig_chk u_mz_trig_chk (
@@ -253,6 +254,7 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .tick_valid(tick.tvalid),
     .tick_ready(tick.tready),
     .beat0_take(beat0_take),
+    .read_tick(read_tick),
     .upd_rd_en(upd_rd_en),
     .fwd_bank(fwd_bank),
     .place_en(place_en),

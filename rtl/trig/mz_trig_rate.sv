@@ -23,6 +23,7 @@ module mz_trig_rate
     // Entries made and freed
     input logic alloc_en,
     input sid_t alloc_sid,
+    input gen_t alloc_gen,
     input logic free_en,
     input sid_t free_sid,
     input gen_t free_gen,
@@ -51,6 +52,32 @@ module mz_trig_rate
   logic [15:0] prescale;
   logic timer_pulse;
 
+  logic alloc_q;
+  sid_t alloc_sid_q;
+  gen_t alloc_gen_q;
+  logic free_q;
+  sid_t free_sid_q;
+  gen_t free_gen_q;
+
+  // Register entries made and freed, which are decided deep in the update
+  // unit. Each counts by its own generation, so an install between does no harm.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      alloc_q <= 1'b0;
+      free_q  <= 1'b0;
+    end else begin
+      alloc_q <= alloc_en;
+      free_q  <= free_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_sid_q <= alloc_sid;
+    alloc_gen_q <= alloc_gen;
+    free_sid_q  <= free_sid;
+    free_gen_q  <= free_gen;
+  end
+
   // Count live entries by generation
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -67,15 +94,22 @@ module mz_trig_rate
         cur = cur_count[s];
         old = old_count[s];
         oldest = old_gen[s];
-        if (free_en && free_sid == sid_t'(s)) begin
-          if (free_gen == cur_gen[s]) begin
+        if (free_q && free_sid_q == sid_t'(s)) begin
+          if (free_gen_q == cur_gen[s]) begin
             cur = cur - 1'b1;
           end else begin
             old = old - 1'b1;
           end
         end
-        if (alloc_en && alloc_sid == sid_t'(s)) begin
-          cur = cur + 1'b1;
+        if (alloc_q && alloc_sid_q == sid_t'(s)) begin
+          if (alloc_gen_q == cur_gen[s]) begin
+            cur = cur + 1'b1;
+          end else begin
+            if (old == '0) begin
+              oldest = alloc_gen_q;
+            end
+            old = old + 1'b1;
+          end
         end
         if (install_valid && install_sid == sid_t'(s)) begin
           active[s] <= install_active;

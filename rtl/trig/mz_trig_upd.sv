@@ -72,6 +72,7 @@ module mz_trig_upd
     input gen_t [CfgSessions-1:0] cur_gen,
     output logic alloc_en,
     output sid_t alloc_sid,
+    output gen_t alloc_gen,
     output logic free_en,
     output sid_t free_sid,
     output gen_t free_gen,
@@ -154,6 +155,9 @@ module mz_trig_upd
   logic map_we;
   logic [TrgIdxW-1:0] map_waddr;
   locmap_t map_wdata;
+  logic map_we_q;
+  logic [TrgIdxW-1:0] map_waddr_q;
+  locmap_t map_wdata_q;
   logic map_re;
   logic [TrgIdxW-1:0] map_raddr;
   logic [MapW-1:0] map_raw;
@@ -219,13 +223,28 @@ module mz_trig_upd
       .Width(MapW)
   ) u_map (
       .clk(clk),
-      .we(map_we),
-      .waddr(map_waddr),
-      .wdata(map_wdata),
+      .we(map_we_q),
+      .waddr(map_waddr_q),
+      .wdata(map_wdata_q),
       .re(map_re),
       .raddr(map_raddr),
       .rdata(map_raw)
   );
+
+  // Register map writes, because the address fans out to every macro. A
+  // lookup comes at least two cycles after the last write, so it sees it.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      map_we_q <= 1'b0;
+    end else begin
+      map_we_q <= map_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    map_waddr_q <= map_waddr;
+    map_wdata_q <= map_wdata;
+  end
 
   // Look for a CAM entry that fits a bucket again
   always_comb begin
@@ -272,6 +291,7 @@ module mz_trig_upd
     free_tmpl = free_tmpl_q;
     alloc_en = 1'b0;
     alloc_sid = new_entry.sid;
+    alloc_gen = new_entry.gen;
     free_en = 1'b0;
     free_sid = old_sid;
     free_gen = old_gen;
@@ -285,19 +305,13 @@ module mz_trig_upd
       E_IDLE: begin
         if (retire_valid) begin
           retire_pop = 1'b1;
-          map_re = 1'b1;
-          map_raddr = TrgIdxW'(retire_trg);
-        end else if (held) begin
-          map_re = 1'b1;
-          map_raddr = TrgIdxW'(head.trg);
-          info_rd = 1'b1;
-        end else if (cmd_valid) begin
-          cmd_ready = 1'b1;
-          map_re = 1'b1;
-          map_raddr = TrgIdxW'(cmd_head.trg);
-          info_rd = 1'b1;
-          info_tmpl = TmplIdxW'(cmd_head.tmpl);
+        end else if (!held) begin
+          cmd_ready = cmd_valid;
         end
+      end
+      E_LOOKUP: begin
+        map_re  = 1'b1;
+        info_rd = 1'b1;
       end
       E_READ: begin
         rd_en = read_slot;

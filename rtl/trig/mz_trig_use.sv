@@ -47,6 +47,8 @@ module mz_trig_use
   logic report_q;
   trg_t report_trg_q;
   tmpl_t report_tmpl_q;
+  logic hit_q;
+  tmpl_t hit_tmpl_q;
 
   logic [OutFires-1:0] out_valid;
   trg_t [OutFires-1:0] out_trg;
@@ -99,11 +101,26 @@ module mz_trig_use
     report_tmpl_q <= report_tmpl;
   end
 
+  // Count a hit taken a cycle late, which keeps the ready of the session
+  // unit off the counters. The entry of its trigger keeps the template busy
+  // until then.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hit_q <= 1'b0;
+    end else begin
+      hit_q <= hit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hit_tmpl_q <= hit_tmpl;
+  end
+
   // Count armed entries and fires not yet reported
   always_comb begin
     for (int t = 0; t < CfgTemplates; t++) begin
       use_next[t] = use_count[t];
-      if (hit_take && hit_tmpl == tmpl_t'(t)) begin
+      if (hit_q && hit_tmpl_q == tmpl_t'(t)) begin
         use_next[t] = use_next[t] + 1'b1;
       end
       if (arm_inc && arm_tmpl == tmpl_t'(t)) begin

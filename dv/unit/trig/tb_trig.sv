@@ -11,6 +11,10 @@ module tb_trig;
   localparam int CamEntries = CfgCamEntries;
   localparam int WatchdogCycles = 4_000_000;
 
+  // First hit after the last beat of a tick: beat 0 is registered at the
+  // port, hashed and read, then compared, reserved and ordered
+  localparam int HitLatency = 4;
+
   logic clk;
   logic rst;
   logic init_done;
@@ -1007,10 +1011,10 @@ module tb_trig;
         $display("[%0d]   churn %0d operations, %0d armed", cycle, n, armed_ids.size());
     end
     $display("FIGURE trig_churn_table_full %0d count limit 0", table_full_count);
-    $display("FIGURE trig_tick_to_hit_churn %0d cycles limit 3", max_tick_to_hit);
+    $display("FIGURE trig_tick_to_hit_churn %0d cycles limit %0d", max_tick_to_hit, HitLatency);
     if (table_full_count != 0)
       fail($sformatf("churn: %0d table_full at 75%% fill", table_full_count));
-    if (max_tick_to_hit > 3)
+    if (max_tick_to_hit > HitLatency)
       fail($sformatf("churn: first hit %0d cycles after the last beat", max_tick_to_hit));
     foreach (armed_ids[i]) disarm(armed_ids[i], outcome, count);
     check_counts();
@@ -1387,8 +1391,8 @@ module tb_trig;
       $finish;
     end
     test_order();
-    $display("FIGURE trig_tick_to_hit %0d cycles limit 3", max_tick_to_hit);
-    if (max_tick_to_hit > 3)
+    $display("FIGURE trig_tick_to_hit %0d cycles limit %0d", max_tick_to_hit, HitLatency);
+    if (max_tick_to_hit > HitLatency)
       fail($sformatf("first hit %0d cycles after the last beat", max_tick_to_hit));
     for (int gap = 0; gap < 3; gap++) test_back_to_back(0, gap);
     test_back_to_back(1, 0);
