@@ -340,6 +340,9 @@ module tb_trig;
   // Shared with forked branches, which Verilator gives copies of automatic variables
   int holds;
   bit sent;
+  bit stream_watch;
+  int stream_trg;
+  int stream_hits;
   status_e race_status;
   logic [63:0] race_detail;
 
@@ -524,7 +527,10 @@ module tb_trig;
     if (!rst && hit.valid && hit.ready) begin
       expected_hit_t want;
       hits_seen++;
-      if (expected.size() == 0) begin
+      if (stream_watch) begin
+        if (hit.trg == trg_t'(stream_trg)) stream_hits++;
+        reports.push_back('{trg: int'(hit.trg), tmpl: int'(hit.tmpl)});
+      end else if (expected.size() == 0) begin
         fail($sformatf("unexpected hit of trigger %0d", hit.trg));
       end else begin
         want = expected.pop_front();
@@ -1244,6 +1250,12 @@ module tb_trig;
     for (int i = 0; i < Triggers; i++) begin
       if (i != hot && !triggers[i].armed) pool.push_back(i);
     end
+    // Fill both rows first, so that the ticked trigger starts in the CAM and
+    // drain moves take it back into the rows while ticks hit it
+    for (int k = 0; k < 2 * Ways && k < pool.size(); k++) begin
+      arm(0, pool[k], k % Templates, family[k%family.size()], SIDE_ASK, COND_ANY, 0, 1);
+    end
+
     // One hit a tick at most, which the hit path drains as fast as ticks come
     arm(0, hot, 0, instr, SIDE_BID, COND_ANY, 0, hot_fires);
     sink_ready_percent = 100;
@@ -1273,6 +1285,8 @@ module tb_trig;
             disarm(trg, outcome, count);
           end
           commands++;
+          // Leave the update unit idle now and then, which is when drain moves run
+          if ($urandom_range(3) == 0) wait_cycles(12);
         end
       end
       begin
@@ -1295,6 +1309,55 @@ module tb_trig;
     end
     sink_ready_percent = 70;
     foreach (pool[i]) if (triggers[pool[i]].armed) disarm(pool[i], outcome, count);
+    check_counts();
+  endtask
+
+  // DISARM of a trigger that back-to-back ticks keep hitting: the count it
+  // reports is every hit that ever comes, and none comes after
+  task automatic test_disarm_stream(int shift);
+    logic [31:0] instr = 32'h00d0_0000 + 32'(shift);
+    cmd_disarm_t word;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test DISARM into back-to-back ticks, shift %0d", cycle, shift);
+    stream_trg = 2 % Triggers;
+    arm(0, stream_trg, 0, instr, SIDE_ASK, COND_ANY, 0, 200);
+    sink_ready_percent = 100;
+    stream_hits = 0;
+    stream_watch = 1;
+    fork
+      send_ticks(40, instr, SIDE_ASK, 0, 1);
+      begin
+        wait_cycles(20 + shift);
+        word = '0;
+        word.opcode = OP_DISARM;
+        word.words = 8'd1;
+        word.tag = 16'hd15a;
+        word.trg = trg_t'(stream_trg);
+        do_command(128'(word), '0, 1, race_status, race_detail);
+      end
+    join
+    outcome = disarm_outcome_e'(race_detail[1:0]);
+    count   = int'(race_detail[15:8]);
+    if (race_status != ST_OK) fail("DISARM into ticks failed");
+    wait_cycles(60);
+    stream_watch = 0;
+    expected.delete();
+    $display("[%0d]   %0d hits, DISARM %s with %0d outstanding", cycle, stream_hits,
+             outcome.name(), count);
+    if (outcome != DISARM_LOST || count != stream_hits) begin
+      fail($sformatf(
+           "DISARM into ticks: %s with %0d outstanding, %0d hits came",
+           outcome.name(),
+           count,
+           stream_hits
+           ));
+    end
+    triggers[stream_trg].armed = 0;
+    triggers[stream_trg].outstanding = stream_hits;
+    fires_total[stream_trg] = stream_hits;
+    sink_ready_percent = 70;
+    release_reports();
     check_counts();
   endtask
 
@@ -1376,6 +1439,7 @@ module tb_trig;
     measure_latency = 0;
     max_tick_to_hit = 0;
     place_check = 0;
+    stream_watch = 0;
     if (!$value$plusargs("churn=%d", churn_operations)) churn_operations = 4000;
     if (!$value$plusargs("random=%d", random_operations)) random_operations = 2000;
     $display(
@@ -1407,6 +1471,7 @@ module tb_trig;
     test_generation_wrap();
     test_hold();
     test_update_rate(400);
+    for (int shift = 0; shift < 4; shift++) test_disarm_stream(shift);
     test_rate_kill();
     test_random(random_operations);
     test_churn(churn_operations);
