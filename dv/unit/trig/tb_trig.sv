@@ -1361,6 +1361,65 @@ module tb_trig;
     check_counts();
   endtask
 
+  // Raw DISARM that leaves the model alone
+  task automatic disarm_raw(int trg);
+    cmd_disarm_t word;
+    word = '0;
+    word.opcode = OP_DISARM;
+    word.words = 8'd1;
+    word.tag = 16'hd15b;
+    word.trg = trg_t'(trg);
+    do_command(128'(word), '0, 1, race_status, race_detail);
+  endtask
+
+  // An ARM into two full buckets moves a fires=2 trigger to its other
+  // bucket while a tick hits it; the trigger must fire exactly twice
+  task automatic test_displace_race(int spacing);
+    logic [31:0] next = 32'h0e00_0000 + 32'(spacing) * 32'h0001_0000;
+    logic [31:0] own;
+    logic [31:0] newcomer;
+    logic [31:0] filler;
+    int base = Triggers / 2;
+    int mover = base;
+    $display("[%0d] test ARM displacement with a tick %0d cycles after it", cycle, spacing);
+    own = next;
+    newcomer = instr_in(bucket_of(0, own), (bucket_of(1, own) + 1) % Buckets, next);
+    filler = instr_in((bucket_of(0, own) + 1) % Buckets, bucket_of(1, newcomer), next);
+    arm(0, mover, 0, own, SIDE_BID, COND_ANY, 0, 2);
+    for (int i = 1; i <= 6; i++) arm(0, base + i, 0, own, SIDE_ASK, COND_ANY, 0, 1);
+    for (int i = 7; i <= 14; i++) arm(0, base + i, 0, filler, SIDE_ASK, COND_ANY, 0, 1);
+    sink_ready_percent = 100;
+    stream_trg = mover;
+    stream_hits = 0;
+    stream_watch = 1;
+    fork
+      arm(0, base + 15, 1, newcomer, SIDE_ASK, COND_ANY, 0, 1);
+      begin
+        wait_cycles(spacing);
+        send_tick(own, SIDE_BID, 0, 1);
+      end
+    join
+    for (int k = 0; k < 2; k++) begin
+      wait_cycles(30);
+      send_tick(own, SIDE_BID, 0, 2 + k);
+    end
+    wait_cycles(40);
+    if (stream_hits != 2)
+      fail($sformatf("moved trigger fired %0d times, armed for 2", stream_hits));
+    for (int i = 0; i <= 15; i++) begin
+      if (i > 0) disarm_raw(base + i);
+      triggers[base+i].armed = 0;
+      fires_total[base+i] = 0;
+    end
+    wait_cycles(20);
+    stream_watch = 0;
+    expected.delete();
+    sink_ready_percent = 70;
+    release_reports();
+    foreach (triggers[i]) triggers[i].outstanding = 0;
+    check_counts();
+  endtask
+
   // Rate limit and kill
   task automatic test_rate_kill();
     int sid = 2 % Sessions;
@@ -1472,6 +1531,7 @@ module tb_trig;
     test_hold();
     test_update_rate(400);
     for (int shift = 0; shift < 4; shift++) test_disarm_stream(shift);
+    if (Buckets >= 4) for (int spacing = 0; spacing < 24; spacing++) test_displace_race(spacing);
     test_rate_kill();
     test_random(random_operations);
     test_churn(churn_operations);
