@@ -48,7 +48,8 @@ module mz_trig
   entry_t [CfgCamEntries-1:0] cam_entry;
   logic [CfgCamEntries-1:0] cam_valid;
   logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways;
-  logic upd_rd_en;
+  logic upd_rd_req;
+  logic read_upd;
   logic [Banks-1:0][BucketW-1:0] upd_rd_bucket;
   logic [1:0] place_en;
   loc_t [1:0] place_loc;
@@ -152,17 +153,31 @@ module mz_trig
 
   // Updates read in any cycle in which no tick reads, and enter the tick
   // order only where the tick ahead also has its beat 1
-  assign read_slot = !read_tick;
+  assign read_slot = !beat0_take;
   assign enter_slot = !read_tick && (!beat1_expected || beat1_take);
 
-  // Hash the registered beat 0 and read both rows
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      read_bucket[b] = bucket_of(1'(b), beat0_q.instr);
+  // Register the rows to read next, a beat 0 ahead of an update. The address
+  // comes straight from flops because it fans out to every bank macro.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_upd <= 1'b0;
+    end else begin
+      read_upd <= upd_rd_req && read_slot;
     end
-    table_rd_en = read_tick || upd_rd_en;
-    table_rd_bucket = read_tick ? read_bucket : upd_rd_bucket;
   end
+
+  always_ff @(posedge clk) begin
+    if (beat0_take) begin
+      for (int b = 0; b < Banks; b++) begin
+        read_bucket[b] <= bucket_of(1'(b), beat0_in.instr);
+      end
+    end else if (upd_rd_req) begin
+      read_bucket <= upd_rd_bucket;
+    end
+  end
+
+  assign table_rd_en = read_tick || read_upd;
+  assign table_rd_bucket = read_bucket;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -526,7 +541,7 @@ module mz_trig
       .free_ways(free_ways),
       .cam_entry(cam_entry),
       .cam_valid(cam_valid),
-      .rd_en(upd_rd_en),
+      .rd_req(upd_rd_req),
       .rd_bucket(upd_rd_bucket),
       .rd_entry(rd_entry),
       .place_en(place_en),

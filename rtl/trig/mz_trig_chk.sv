@@ -11,7 +11,7 @@ module mz_trig_chk
     input logic tick_ready,
     input logic beat0_take,
     input logic read_tick,
-    input logic upd_rd_en,
+    input logic read_upd,
     input logic fwd_bank,
     input logic [1:0] place_en,
     input logic vacate_en,
@@ -94,7 +94,7 @@ module mz_trig_chk
 
   // Updates take the cycles between ticks and share no write cycle
   a_update_read_alone :
-  assert property (@(posedge clk) disable iff (rst) upd_rd_en |-> !read_tick)
+  assert property (@(posedge clk) disable iff (rst) read_upd |-> !read_tick)
   else $error("mz_trig: update read in the cycle of a tick read");
 
   a_update_write_alone :
@@ -242,7 +242,7 @@ module mz_trig_chk
   c_tick_held :
   cover property (@(posedge clk) disable iff (rst) tick_valid && !tick_ready);
   c_update_after_tick :
-  cover property (@(posedge clk) disable iff (rst) beat0_take ##3 upd_rd_en);
+  cover property (@(posedge clk) disable iff (rst) beat0_take ##2 read_upd);
   c_tick_sees_update :
   cover property (@(posedge clk) disable iff (rst) read_tick && fwd_bank);
 endmodule
@@ -255,7 +255,7 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .tick_ready(tick.tready),
     .beat0_take(beat0_take),
     .read_tick(read_tick),
-    .upd_rd_en(upd_rd_en),
+    .read_upd(read_upd),
     .fwd_bank(fwd_bank),
     .place_en(place_en),
     .vacate_en(vacate_en),

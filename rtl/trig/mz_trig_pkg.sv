@@ -117,11 +117,12 @@ package mz_trig_pkg;
   endfunction
 
   // Candidate index of a place
-  function automatic int unsigned cand_of(input loc_t loc);
-    if (loc.cam) begin
-      return BankCands + int'(loc.cam_index);
+  function automatic int unsigned cand_of(input logic cam, input logic [CamW-1:0] cam_index,
+                                          input logic bank, input logic [WayW-1:0] way);
+    if (cam) begin
+      return BankCands + int'(cam_index);
     end
-    return int'(loc.bank) * CfgWays + int'(loc.way);
+    return int'(bank) * CfgWays + int'(way);
   endfunction
 
   // Apply a reservation to a copy of the entry at one place
@@ -129,7 +130,7 @@ package mz_trig_pkg;
     entry_t result;
     int unsigned index;
     result = entry;
-    index  = cand_of(loc);
+    index  = cand_of(loc.cam, loc.cam_index, loc.bank, loc.way);
     if (rsv.valid && rsv.hit[index] && (loc.cam || rsv.bucket[loc.bank] == loc.bucket)) begin
       result.fires = rsv.fires[index];
     end

@@ -78,56 +78,58 @@ module mz_trig_rate
     free_gen_q  <= free_gen;
   end
 
-  // Count live entries by generation
+  // Count live entries by generation. Both counts take their changes as one
+  // small signed step, and an install adds the stepped current count to the
+  // stepped older one, so no two adders are chained.
   always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      logic alloc_here;
+      logic free_here;
+      logic [1:0] cur_step;
+      logic [1:0] old_step;
+      logic [UseW-1:0] cur;
+      logic [UseW-1:0] old;
+      gen_t oldest;
+      alloc_here = alloc_q && alloc_sid_q == sid_t'(s);
+      free_here  = free_q && free_sid_q == sid_t'(s);
+      cur_step   = {1'b0, alloc_here && alloc_gen_q == cur_gen[s]};
+      old_step   = {1'b0, alloc_here && alloc_gen_q != cur_gen[s]};
+      if (free_here && free_gen_q == cur_gen[s]) begin
+        cur_step = cur_step - 1'b1;
+      end
+      if (free_here && free_gen_q != cur_gen[s]) begin
+        old_step = old_step - 1'b1;
+      end
+      cur = cur_count[s] + {{(UseW - 2) {cur_step[1]}}, cur_step};
+      old = old_count[s] + {{(UseW - 2) {old_step[1]}}, old_step};
+      oldest = old_gen[s];
+      if (old_count[s] == '0 && alloc_here && alloc_gen_q != cur_gen[s]) begin
+        oldest = alloc_gen_q;
+      end
+      if (install_valid && install_sid == sid_t'(s)) begin
+        active[s] <= install_active;
+        if (install_gen != cur_gen[s]) begin
+          if (cur != '0) begin
+            if (old == '0) begin
+              oldest = cur_gen[s];
+            end
+            old = old + cur;
+            cur = '0;
+          end
+          cur_gen[s] <= install_gen;
+        end
+      end
+      cur_count[s] <= cur;
+      old_count[s] <= old;
+      old_gen[s]   <= oldest;
+    end
+
     if (rst) begin
       active <= '0;
       cur_gen <= '0;
       cur_count <= '0;
       old_count <= '0;
       old_gen <= '0;
-    end else begin
-      for (int s = 0; s < CfgSessions; s++) begin
-        logic [UseW-1:0] cur;
-        logic [UseW-1:0] old;
-        gen_t oldest;
-        cur = cur_count[s];
-        old = old_count[s];
-        oldest = old_gen[s];
-        if (free_q && free_sid_q == sid_t'(s)) begin
-          if (free_gen_q == cur_gen[s]) begin
-            cur = cur - 1'b1;
-          end else begin
-            old = old - 1'b1;
-          end
-        end
-        if (alloc_q && alloc_sid_q == sid_t'(s)) begin
-          if (alloc_gen_q == cur_gen[s]) begin
-            cur = cur + 1'b1;
-          end else begin
-            if (old == '0) begin
-              oldest = alloc_gen_q;
-            end
-            old = old + 1'b1;
-          end
-        end
-        if (install_valid && install_sid == sid_t'(s)) begin
-          active[s] <= install_active;
-          if (install_gen != cur_gen[s]) begin
-            if (cur != '0) begin
-              if (old == '0) begin
-                oldest = cur_gen[s];
-              end
-              old = old + cur;
-              cur = '0;
-            end
-            cur_gen[s] <= install_gen;
-          end
-        end
-        cur_count[s] <= cur;
-        old_count[s] <= old;
-        old_gen[s]   <= oldest;
-      end
     end
   end
 
@@ -156,39 +158,39 @@ module mz_trig_rate
 
   // Count timer ticks to the next token, then add it a cycle later
   always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      logic [15:0] level;
+      refill[s] <= 1'b0;
+      if (timer_pulse && burst[s] != '0) begin
+        if (elapsed[s] + 1'b1 >= period[s]) begin
+          elapsed[s] <= '0;
+          refill[s]  <= 1'b1;
+        end else begin
+          elapsed[s] <= elapsed[s] + 1'b1;
+        end
+      end
+      level = tokens[s];
+      if (refill[s] && tokens[s] != burst[s]) begin
+        level = tokens[s] + 1'b1;
+      end
+      if (consume_en && consume_sid == sid_t'(s) && tokens[s] != '0) begin
+        level = level - 1'b1;
+      end
+      tokens[s] <= level;
+      if (install_valid && install_active && install_sid == sid_t'(s)) begin
+        burst[s]   <= install_rate_burst;
+        period[s]  <= install_rate_period;
+        tokens[s]  <= install_rate_burst;
+        elapsed[s] <= '0;
+      end
+    end
+
     if (rst) begin
       burst   <= '0;
       period  <= '0;
       tokens  <= '0;
       elapsed <= '0;
       refill  <= '0;
-    end else begin
-      for (int s = 0; s < CfgSessions; s++) begin
-        logic [15:0] level;
-        refill[s] <= 1'b0;
-        if (timer_pulse && burst[s] != '0) begin
-          if (elapsed[s] + 1'b1 >= period[s]) begin
-            elapsed[s] <= '0;
-            refill[s]  <= 1'b1;
-          end else begin
-            elapsed[s] <= elapsed[s] + 1'b1;
-          end
-        end
-        level = tokens[s];
-        if (refill[s] && tokens[s] != burst[s]) begin
-          level = tokens[s] + 1'b1;
-        end
-        if (consume_en && consume_sid == sid_t'(s) && tokens[s] != '0) begin
-          level = level - 1'b1;
-        end
-        tokens[s] <= level;
-        if (install_valid && install_active && install_sid == sid_t'(s)) begin
-          burst[s]   <= install_rate_burst;
-          period[s]  <= install_rate_period;
-          tokens[s]  <= install_rate_burst;
-          elapsed[s] <= '0;
-        end
-      end
     end
   end
 

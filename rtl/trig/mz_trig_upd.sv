@@ -38,7 +38,7 @@ module mz_trig_upd
     input logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways,
     input entry_t [CfgCamEntries-1:0] cam_entry,
     input logic [CfgCamEntries-1:0] cam_valid,
-    output logic rd_en,
+    output logic rd_req,
     output logic [Banks-1:0][BucketW-1:0] rd_bucket,
     input entry_t [BankCands-1:0] rd_entry,
     output logic [1:0] place_en,
@@ -81,13 +81,14 @@ module mz_trig_upd
 );
   localparam int unsigned MapW = $bits(locmap_t);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     E_INIT,
     E_IDLE,
     E_LOOKUP,
     E_COUNT,
     E_CHECK,
     E_READ,
+    E_RAM,
     E_FETCH,
     E_DECIDE,
     E_SCAN,
@@ -123,6 +124,8 @@ module mz_trig_upd
   entry_t new_entry;
   logic rows_new;
   entry_t current;
+  entry_t fetched;
+  entry_t [BankCands-1:0] fresh_row;
   logic pick_found;
   loc_t pick_loc;
   logic [CandW-1:0] scan;
@@ -194,16 +197,29 @@ module mz_trig_upd
   assign fwd_place = commit_place;
   assign fwd_vacate = commit_vacate;
 
+  // Entry at the old place as the read returns it
+  assign fetched = old_loc.cam ? cam_entry[old_loc.cam_index] :
+      rd_entry[CandW'(old_loc.bank)*CandW'(CfgWays)+CandW'(old_loc.way)];
+
   // Place of one way of the rows read
   function automatic loc_t row_loc(input int unsigned index,
                                    input logic [Banks-1:0][BucketW-1:0] buckets);
     loc_t loc;
     loc = '0;
     loc.bank = 1'(index / CfgWays);
-    loc.bucket = buckets[index/CfgWays];
+    loc.bucket = buckets[loc.bank];
     loc.way = WayW'(index % CfgWays);
     return loc;
   endfunction
+
+  // Rows as the read returns them, with the reservations it missed
+  always_comb begin
+    for (int i = 0; i < BankCands; i++) begin
+      loc_t here;
+      here = row_loc(i, row_bucket);
+      fresh_row[i] = reserved(reserved(rd_entry[i], here, rsv_recent), here, rsv_now);
+    end
+  end
 
   // Place for an ARM, a MODIFY that moves or a drain move
   mz_trig_place u_place (
@@ -266,7 +282,7 @@ module mz_trig_upd
   always_comb begin
     cmd_ready = 1'b0;
     retire_pop = 1'b0;
-    rd_en = 1'b0;
+    rd_req = 1'b0;
     rd_bucket[0] = old_loc.bucket;
     rd_bucket[1] = old_loc.bucket;
     if (rows_new) begin
@@ -314,7 +330,7 @@ module mz_trig_upd
         info_rd = 1'b1;
       end
       E_READ: begin
-        rd_en = read_slot;
+        rd_req = 1'b1;
       end
       E_COMMIT: begin
         if (commit_ok) begin
@@ -342,8 +358,410 @@ module mz_trig_upd
     endcase
   end
 
-  // Sequence one update
+  // Sequence one update. The reset comes last and takes the control state
+  // alone, so that it gates no data register.
   always_ff @(posedge clk) begin
+    if (snoop_on) begin
+      current <= reserved(current, old_loc, rsv_now);
+      scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
+      for (int i = 0; i < BankCands; i++) begin
+        row[i] <= reserved(row[i], row_loc(i, row_bucket), rsv_now);
+      end
+      if (commit_snoop) begin
+        commit_entry[0] <= reserved(commit_entry[0], commit_source, rsv_now);
+      end
+    end
+
+    unique case (state)
+      E_INIT: begin
+        sweep <= sweep + 1'b1;
+        if (sweep == TrgIdxW'(CfgTriggers - 1)) begin
+          state <= E_IDLE;
+        end
+      end
+
+      E_IDLE: begin
+        rows_new <= 1'b0;
+        moving <= 1'b0;
+        commit_place <= '0;
+        commit_vacate <= 1'b0;
+        commit_snoop <= 1'b0;
+        committed <= 1'b0;
+        map2_en <= 1'b0;
+        if (retire_valid) begin
+          kind  <= K_RETIRE;
+          trg   <= retire_trg;
+          state <= E_LOOKUP;
+        end else if (held) begin
+          held  <= 1'b0;
+          trg   <= head.trg;
+          kind  <= (head.opcode == OP_ARM) ? K_ARM : K_MODIFY;
+          state <= E_LOOKUP;
+        end else if (cmd_valid) begin
+          head <= cmd_head;
+          price <= cmd_price.price;
+          trg <= cmd_head.trg;
+          done_tag <= cmd_head.tag;
+          done_opcode <= cmd_head.opcode;
+          done_status <= ST_OK;
+          done_detail <= '0;
+          state <= E_LOOKUP;
+          unique case (cmd_head.opcode)
+            OP_ARM, OP_MODIFY: begin
+              kind <= (cmd_head.opcode == OP_ARM) ? K_ARM : K_MODIFY;
+              if (cmd_nwords != 4'd2 || cmd_head.words != 8'd2) begin
+                done_status <= ST_BAD_LENGTH;
+                state <= E_DONE;
+              end else if (32'(cmd_head.trg) >= CfgTriggers || 32'(cmd_head.tmpl) >= CfgTemplates ||
+                             cmd_head.fires == '0 || cmd_head.cond > COND_EQ) begin
+                done_status <= ST_BAD_FIELD;
+                state <= E_DONE;
+              end
+            end
+            OP_DISARM: begin
+              kind <= K_DISARM;
+              if (cmd_nwords != 4'd1 || cmd_disarm.words != 8'd1) begin
+                done_status <= ST_BAD_LENGTH;
+                state <= E_DONE;
+              end else if (32'(cmd_disarm.trg) >= CfgTriggers) begin
+                done_status <= ST_BAD_FIELD;
+                state <= E_DONE;
+              end
+            end
+            default: begin
+              done_status <= ST_BAD_OPCODE;
+              state <= E_DONE;
+            end
+          endcase
+        end else if (drain_go) begin
+          kind <= K_DRAIN;
+          old_loc <= '0;
+          old_loc.cam <= 1'b1;
+          old_loc.cam_index <= drain_ptr;
+          state <= E_READ;
+        end
+      end
+
+      // Wait for the registered fire counts of this trigger
+      E_LOOKUP: begin
+        state <= E_COUNT;
+      end
+
+      E_COUNT: begin
+        state <= E_CHECK;
+      end
+
+      E_CHECK: begin
+        old_loc <= map_rd.loc;
+        new_entry.instr <= head.instr;
+        new_entry.side <= head.side;
+        new_entry.cond <= head.cond;
+        new_entry.price <= price;
+        new_entry.tmpl <= head.tmpl;
+        new_entry.sid <= info.sid;
+        new_entry.gen <= cur_gen[SessIdxW'(info.sid)];
+        new_entry.ctr_mask <= info.ctr_mask;
+        new_entry.len <= info.len;
+        new_entry.fires <= head.fires;
+        new_entry.spec <= head.spec;
+        new_entry.trg <= head.trg;
+        new_entry.stamp <= stamp_next;
+        state <= E_READ;
+        unique case (kind)
+          K_RETIRE: begin
+            if (!map_rd.valid) begin
+              state <= E_IDLE;
+            end
+          end
+          K_DISARM: begin
+            if (!map_rd.valid) begin
+              // Gone from the table with its last fire still out
+              if (query_count != '0) begin
+                done_detail[1:0]  <= DISARM_EXHAUSTED;
+                done_detail[15:8] <= query_count;
+              end else begin
+                done_status <= ST_NO_TRIGGER;
+              end
+              state <= E_DONE;
+            end
+          end
+          default: begin
+            if (map_rd.valid && (query_pending || retire_valid)) begin
+              // Let a pending retirement of this ID go first
+              held  <= 1'b1;
+              state <= E_IDLE;
+            end else if (kind == K_MODIFY && !map_rd.valid) begin
+              done_status <= ST_NO_TRIGGER;
+              state <= E_DONE;
+            end else if (!info_bound) begin
+              done_status <= ST_NO_TEMPLATE;
+              state <= E_DONE;
+            end else if (!active[SessIdxW'(info.sid)]) begin
+              done_status <= ST_NO_SESSION;
+              state <= E_DONE;
+            end else if (kind == K_ARM && map_rd.valid) begin
+              done_status <= ST_TRG_EXISTS;
+              state <= E_DONE;
+            end else begin
+              rows_new <= kind == K_ARM;
+            end
+          end
+        endcase
+      end
+
+      // Read the rows in a cycle that no tick reads
+      E_READ: begin
+        if (read_slot) begin
+          row_bucket <= rd_bucket;
+          state <= E_RAM;
+        end
+      end
+
+      E_RAM: begin
+        state <= E_FETCH;
+      end
+
+      // Keep copies of the rows and of the entry at the old place, with the
+      // reservations that the read missed
+      E_FETCH: begin
+        row <= fresh_row;
+        if (!rows_new) begin
+          current <= reserved(reserved(fetched, old_loc, rsv_recent), old_loc, rsv_now);
+        end
+        state <= E_DECIDE;
+      end
+
+      E_DECIDE: begin
+        state <= E_ENTER;
+        unique case (kind)
+          K_RETIRE: begin
+            old_tmpl <= current.tmpl;
+            old_sid  <= current.sid;
+            old_gen  <= current.gen;
+            if (current.fires == '0 || !active[SessIdxW'(current.sid)] || current.gen != cur_gen[SessIdxW'(current.sid)]) begin
+              commit_vacate <= 1'b1;
+              map1_data <= '0;
+            end else begin
+              state <= E_IDLE;
+            end
+          end
+          K_DISARM: begin
+            old_tmpl <= current.tmpl;
+            old_sid <= current.sid;
+            old_gen <= current.gen;
+            commit_vacate <= 1'b1;
+            map1_data <= '0;
+          end
+          K_DRAIN: begin
+            commit_place[0] <= pick_found;
+            commit_vacate <= pick_found;
+            commit_loc[0] <= pick_loc;
+            commit_entry[0] <= reserved(current, old_loc, rsv_now);
+            commit_snoop <= 1'b1;
+            commit_source <= old_loc;
+            map1_data <= {1'b1, pick_loc};
+            if (!pick_found) begin
+              state <= E_IDLE;
+            end
+          end
+          K_MODIFY: begin
+            if (!rows_new && current.fires == '0) begin
+              // A tick ahead reserved the last fire, so the trigger has left
+              done_status <= ST_NO_TRIGGER;
+              state <= E_DONE;
+            end else if (!rows_new) begin
+              old_tmpl <= current.tmpl;
+              old_sid <= current.sid;
+              old_gen <= current.gen;
+              new_entry.stamp <= current.stamp;
+              if (current.instr == new_entry.instr) begin
+                commit_place[0] <= 1'b1;
+                commit_loc[0] <= old_loc;
+                commit_entry[0] <= new_entry;
+                commit_entry[0].stamp <= current.stamp;
+                map1_data <= {1'b1, old_loc};
+              end else if (pick_found) begin
+                moving <= 1'b1;
+                commit_place[0] <= 1'b1;
+                commit_loc[0] <= pick_loc;
+                commit_entry[0] <= new_entry;
+                commit_entry[0].stamp <= current.stamp;
+                commit_vacate <= 1'b1;
+                map1_data <= {1'b1, pick_loc};
+              end else begin
+                moving <= 1'b1;
+                rows_new <= 1'b1;
+                state <= E_READ;
+              end
+            end else begin
+              scan <= '0;
+              scan_valid <= 1'b0;
+              state <= E_SCAN;
+            end
+          end
+          default: begin
+            if (pick_found) begin
+              commit_place[0] <= 1'b1;
+              commit_loc[0] <= pick_loc;
+              commit_entry[0] <= new_entry;
+              map1_data <= {1'b1, pick_loc};
+            end else begin
+              scan <= '0;
+              scan_valid <= 1'b0;
+              state <= E_SCAN;
+            end
+          end
+        endcase
+      end
+
+      // Two-stage scan: fetch a resident and hash it, then look at its other bucket
+      E_SCAN: begin
+        logic [CfgWays-1:0] other_free;
+        loc_t own;
+        loc_t dest;
+        logic [CfgCamEntries-1:0] cam_free;
+        scan_valid <= 1'b0;
+        if (scan < CandW'(BankCands)) begin
+          scan_resident <= reserved(row[scan], row_loc(int'(scan), row_bucket), rsv_now);
+          scan_loc <= row_loc(int'(scan), row_bucket);
+          scan_bank <= scan >= CandW'(CfgWays);
+          scan_way <= WayW'((scan >= CandW'(CfgWays)) ? scan - CandW'(CfgWays) : scan);
+          scan_bucket <= bucket_of(scan < CandW'(CfgWays), row[scan].instr);
+          scan_last <= scan == CandW'(BankCands - 1);
+          scan_valid <= 1'b1;
+          scan <= scan + 1'b1;
+        end
+
+        other_free = free_ways[!scan_bank][scan_bucket];
+        if (moving && !old_loc.cam && old_loc.bank == !scan_bank && old_loc.bucket == scan_bucket) begin
+          other_free[old_loc.way] = 1'b1;
+        end
+        own = '0;
+        own.bank = scan_bank;
+        own.bucket = bucket_of(scan_bank, new_entry.instr);
+        own.way = scan_way;
+        dest = '0;
+        dest.bank = !scan_bank;
+        dest.bucket = scan_bucket;
+        dest.way = lowest_way(other_free);
+        cam_free = ~cam_valid;
+        if (moving && old_loc.cam) begin
+          cam_free[old_loc.cam_index] = 1'b1;
+        end
+        if (scan_valid && other_free != '0) begin
+          commit_place <= 2'b11;
+          commit_loc[0] <= dest;
+          commit_entry[0] <= reserved(scan_resident, scan_loc, rsv_now);
+          commit_snoop <= 1'b1;
+          commit_source <= scan_loc;
+          commit_loc[1] <= own;
+          commit_entry[1] <= new_entry;
+          commit_vacate <= moving;
+          map1_data <= {1'b1, own};
+          map2_en <= 1'b1;
+          map2_trg <= TrgIdxW'(scan_resident.trg);
+          map2_data <= {1'b1, dest};
+          state <= E_ENTER;
+        end else if (scan_valid && scan_last) begin
+          if (cam_free != '0) begin
+            loc_t cam_loc;
+            cam_loc = '0;
+            cam_loc.cam = 1'b1;
+            for (int c = CfgCamEntries - 1; c >= 0; c--) begin
+              if (cam_free[c]) begin
+                cam_loc.cam_index = CamW'(c);
+              end
+            end
+            commit_place[0] <= 1'b1;
+            commit_loc[0] <= cam_loc;
+            commit_entry[0] <= new_entry;
+            commit_vacate <= moving;
+            map1_data <= {1'b1, cam_loc};
+            state <= E_ENTER;
+          end else begin
+            done_status <= ST_TABLE_FULL;
+            state <= E_DONE;
+          end
+        end
+      end
+
+      // Enter the tick order in a cycle that takes no beat 0 and leaves no
+      // beat 1 missing, so every tick ahead reserves by the next cycle
+      E_ENTER: begin
+        if (enter_slot) begin
+          state <= E_SNOOP;
+        end
+      end
+
+      // Take the reservations of the last tick ahead. A MODIFY whose
+      // trigger has lost its last fire to them changes nothing.
+      E_SNOOP: begin
+        commit_ok <= !(kind == K_MODIFY && reserved(current, old_loc, rsv_now).fires == '0);
+        state <= E_SHOW;
+      end
+
+      E_SHOW: begin
+        state <= E_COMMIT;
+      end
+
+      E_COMMIT: begin
+        if (commit_ok) begin
+          if (kind == K_ARM) begin
+            stamp_next <= stamp_next + 1'b1;
+          end
+          if (kind inside {K_ARM, K_MODIFY}) begin
+            done_detail <= place_detail(map1_data.loc, commit_entry[commit_place[1]?1 : 0].stamp);
+          end
+        end else begin
+          done_status <= ST_NO_TRIGGER;
+        end
+        free_tmpl_q <= old_tmpl;
+        committed <= commit_ok;
+        state <= E_MAP2;
+      end
+
+      // The fires still out count every tick ahead of the update
+      E_MAP2: begin
+        if (kind == K_DISARM) begin
+          done_detail[15:8] <= query_count;
+          if (current.fires == '0) begin
+            if (query_count != '0) begin
+              done_detail[1:0] <= DISARM_EXHAUSTED;
+            end else begin
+              done_status <= ST_NO_TRIGGER;
+            end
+          end else if (query_count != '0) begin
+            done_detail[1:0] <= DISARM_LOST;
+          end else begin
+            done_detail[1:0] <= DISARM_WON;
+          end
+        end
+        unique case (kind)
+          K_DRAIN:  state <= E_IDLE;
+          K_RETIRE: state <= E_WAIT;
+          default:  state <= E_DONE;
+        endcase
+      end
+
+      // Hold the old template until the last hit taken before the update leaves
+      E_WAIT: begin
+        if (!query_pending) begin
+          state <= E_IDLE;
+        end
+      end
+
+      E_DONE: begin
+        if (!done_valid) begin
+          done_valid <= 1'b1;
+        end else if (done_ready) begin
+          done_valid <= 1'b0;
+          state <= (kind inside {K_MODIFY, K_DISARM} && committed) ? E_WAIT : E_IDLE;
+        end
+      end
+
+      default: state <= E_IDLE;
+    endcase
+
     if (rst) begin
       state <= E_INIT;
       sweep <= '0;
@@ -353,423 +771,6 @@ module mz_trig_upd
       rows_new <= 1'b0;
       commit_snoop <= 1'b0;
       commit_ok <= 1'b0;
-    end else begin
-      if (snoop_on) begin
-        current <= reserved(current, old_loc, rsv_now);
-        scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
-        for (int i = 0; i < BankCands; i++) begin
-          row[i] <= reserved(row[i], row_loc(i, row_bucket), rsv_now);
-        end
-        if (commit_snoop) begin
-          commit_entry[0] <= reserved(commit_entry[0], commit_source, rsv_now);
-        end
-      end
-
-      unique case (state)
-        E_INIT: begin
-          sweep <= sweep + 1'b1;
-          if (sweep == TrgIdxW'(CfgTriggers - 1)) begin
-            state <= E_IDLE;
-          end
-        end
-
-        E_IDLE: begin
-          rows_new <= 1'b0;
-          moving <= 1'b0;
-          commit_place <= '0;
-          commit_vacate <= 1'b0;
-          commit_snoop <= 1'b0;
-          committed <= 1'b0;
-          map2_en <= 1'b0;
-          if (retire_valid) begin
-            kind  <= K_RETIRE;
-            trg   <= retire_trg;
-            state <= E_LOOKUP;
-          end else if (held) begin
-            held  <= 1'b0;
-            trg   <= head.trg;
-            kind  <= (head.opcode == OP_ARM) ? K_ARM : K_MODIFY;
-            state <= E_LOOKUP;
-          end else if (cmd_valid) begin
-            head <= cmd_head;
-            price <= cmd_price.price;
-            trg <= cmd_head.trg;
-            done_tag <= cmd_head.tag;
-            done_opcode <= cmd_head.opcode;
-            done_status <= ST_OK;
-            done_detail <= '0;
-            state <= E_LOOKUP;
-            unique case (cmd_head.opcode)
-              OP_ARM, OP_MODIFY: begin
-                kind <= (cmd_head.opcode == OP_ARM) ? K_ARM : K_MODIFY;
-                if (cmd_nwords != 4'd2 || cmd_head.words != 8'd2) begin
-                  done_status <= ST_BAD_LENGTH;
-                  state <= E_DONE;
-                end else if (32'(cmd_head.trg) >= CfgTriggers || 32'(cmd_head.tmpl) >= CfgTemplates ||
-                             cmd_head.fires == '0 || cmd_head.cond > COND_EQ) begin
-                  done_status <= ST_BAD_FIELD;
-                  state <= E_DONE;
-                end
-              end
-              OP_DISARM: begin
-                kind <= K_DISARM;
-                if (cmd_nwords != 4'd1 || cmd_disarm.words != 8'd1) begin
-                  done_status <= ST_BAD_LENGTH;
-                  state <= E_DONE;
-                end else if (32'(cmd_disarm.trg) >= CfgTriggers) begin
-                  done_status <= ST_BAD_FIELD;
-                  state <= E_DONE;
-                end
-              end
-              default: begin
-                done_status <= ST_BAD_OPCODE;
-                state <= E_DONE;
-              end
-            endcase
-          end else if (drain_go) begin
-            kind <= K_DRAIN;
-            old_loc <= '0;
-            old_loc.cam <= 1'b1;
-            old_loc.cam_index <= drain_ptr;
-            state <= E_READ;
-          end
-        end
-
-        // Wait for the registered fire counts of this trigger
-        E_LOOKUP: begin
-          state <= E_COUNT;
-        end
-
-        E_COUNT: begin
-          state <= E_CHECK;
-        end
-
-        E_CHECK: begin
-          old_loc <= map_rd.loc;
-          new_entry.instr <= head.instr;
-          new_entry.side <= head.side;
-          new_entry.cond <= head.cond;
-          new_entry.price <= price;
-          new_entry.tmpl <= head.tmpl;
-          new_entry.sid <= info.sid;
-          new_entry.gen <= cur_gen[SessIdxW'(info.sid)];
-          new_entry.ctr_mask <= info.ctr_mask;
-          new_entry.len <= info.len;
-          new_entry.fires <= head.fires;
-          new_entry.spec <= head.spec;
-          new_entry.trg <= head.trg;
-          new_entry.stamp <= stamp_next;
-          state <= E_READ;
-          unique case (kind)
-            K_RETIRE: begin
-              if (!map_rd.valid) begin
-                state <= E_IDLE;
-              end
-            end
-            K_DISARM: begin
-              if (!map_rd.valid) begin
-                // Gone from the table with its last fire still out
-                if (query_count != '0) begin
-                  done_detail[1:0]  <= DISARM_EXHAUSTED;
-                  done_detail[15:8] <= query_count;
-                end else begin
-                  done_status <= ST_NO_TRIGGER;
-                end
-                state <= E_DONE;
-              end
-            end
-            default: begin
-              if (map_rd.valid && (query_pending || retire_valid)) begin
-                // Let a pending retirement of this ID go first
-                held  <= 1'b1;
-                state <= E_IDLE;
-              end else if (kind == K_MODIFY && !map_rd.valid) begin
-                done_status <= ST_NO_TRIGGER;
-                state <= E_DONE;
-              end else if (!info_bound) begin
-                done_status <= ST_NO_TEMPLATE;
-                state <= E_DONE;
-              end else if (!active[SessIdxW'(info.sid)]) begin
-                done_status <= ST_NO_SESSION;
-                state <= E_DONE;
-              end else if (kind == K_ARM && map_rd.valid) begin
-                done_status <= ST_TRG_EXISTS;
-                state <= E_DONE;
-              end else begin
-                rows_new <= kind == K_ARM;
-              end
-            end
-          endcase
-        end
-
-        // Read the rows in a cycle that no tick reads
-        E_READ: begin
-          if (read_slot) begin
-            row_bucket <= rd_bucket;
-            state <= E_FETCH;
-          end
-        end
-
-        // Keep copies of the rows and of the entry at the old place, with the
-        // reservations that the read missed
-        E_FETCH: begin
-          for (int i = 0; i < BankCands; i++) begin
-            row[i] <= reserved(
-                reserved(
-                    rd_entry[i], row_loc(i, row_bucket), rsv_recent
-                ),
-                row_loc(
-                    i, row_bucket
-                ),
-                rsv_now
-            );
-          end
-          if (!rows_new) begin
-            current <= reserved(
-                reserved(
-                    old_loc.cam ? cam_entry[old_loc.cam_index] : rd_entry[cand_of(
-                        old_loc
-                    )],
-                    old_loc,
-                    rsv_recent
-                ),
-                old_loc,
-                rsv_now
-            );
-          end
-          state <= E_DECIDE;
-        end
-
-        E_DECIDE: begin
-          state <= E_ENTER;
-          unique case (kind)
-            K_RETIRE: begin
-              old_tmpl <= current.tmpl;
-              old_sid  <= current.sid;
-              old_gen  <= current.gen;
-              if (current.fires == '0 || !active[SessIdxW'(current.sid)] || current.gen != cur_gen[SessIdxW'(current.sid)]) begin
-                commit_vacate <= 1'b1;
-                map1_data <= '0;
-              end else begin
-                state <= E_IDLE;
-              end
-            end
-            K_DISARM: begin
-              old_tmpl <= current.tmpl;
-              old_sid <= current.sid;
-              old_gen <= current.gen;
-              commit_vacate <= 1'b1;
-              map1_data <= '0;
-            end
-            K_DRAIN: begin
-              commit_place[0] <= pick_found;
-              commit_vacate <= pick_found;
-              commit_loc[0] <= pick_loc;
-              commit_entry[0] <= reserved(current, old_loc, rsv_now);
-              commit_snoop <= 1'b1;
-              commit_source <= old_loc;
-              map1_data <= {1'b1, pick_loc};
-              if (!pick_found) begin
-                state <= E_IDLE;
-              end
-            end
-            K_MODIFY: begin
-              if (!rows_new && current.fires == '0) begin
-                // A tick ahead reserved the last fire, so the trigger has left
-                done_status <= ST_NO_TRIGGER;
-                state <= E_DONE;
-              end else if (!rows_new) begin
-                old_tmpl <= current.tmpl;
-                old_sid <= current.sid;
-                old_gen <= current.gen;
-                new_entry.stamp <= current.stamp;
-                if (current.instr == new_entry.instr) begin
-                  commit_place[0] <= 1'b1;
-                  commit_loc[0] <= old_loc;
-                  commit_entry[0] <= new_entry;
-                  commit_entry[0].stamp <= current.stamp;
-                  map1_data <= {1'b1, old_loc};
-                end else if (pick_found) begin
-                  moving <= 1'b1;
-                  commit_place[0] <= 1'b1;
-                  commit_loc[0] <= pick_loc;
-                  commit_entry[0] <= new_entry;
-                  commit_entry[0].stamp <= current.stamp;
-                  commit_vacate <= 1'b1;
-                  map1_data <= {1'b1, pick_loc};
-                end else begin
-                  moving <= 1'b1;
-                  rows_new <= 1'b1;
-                  state <= E_READ;
-                end
-              end else begin
-                scan <= '0;
-                scan_valid <= 1'b0;
-                state <= E_SCAN;
-              end
-            end
-            default: begin
-              if (pick_found) begin
-                commit_place[0] <= 1'b1;
-                commit_loc[0] <= pick_loc;
-                commit_entry[0] <= new_entry;
-                map1_data <= {1'b1, pick_loc};
-              end else begin
-                scan <= '0;
-                scan_valid <= 1'b0;
-                state <= E_SCAN;
-              end
-            end
-          endcase
-        end
-
-        // Two-stage scan: fetch a resident and hash it, then look at its other bucket
-        E_SCAN: begin
-          logic [CfgWays-1:0] other_free;
-          loc_t own;
-          loc_t dest;
-          logic [CfgCamEntries-1:0] cam_free;
-          scan_valid <= 1'b0;
-          if (scan < CandW'(BankCands)) begin
-            scan_resident <= reserved(row[scan], row_loc(int'(scan), row_bucket), rsv_now);
-            scan_loc <= row_loc(int'(scan), row_bucket);
-            scan_bank <= scan >= CandW'(CfgWays);
-            scan_way <= WayW'((scan >= CandW'(CfgWays)) ? scan - CandW'(CfgWays) : scan);
-            scan_bucket <= bucket_of(scan < CandW'(CfgWays), row[scan].instr);
-            scan_last <= scan == CandW'(BankCands - 1);
-            scan_valid <= 1'b1;
-            scan <= scan + 1'b1;
-          end
-
-          other_free = free_ways[!scan_bank][scan_bucket];
-          if (moving && !old_loc.cam && old_loc.bank == !scan_bank && old_loc.bucket == scan_bucket) begin
-            other_free[old_loc.way] = 1'b1;
-          end
-          own = '0;
-          own.bank = scan_bank;
-          own.bucket = bucket_of(scan_bank, new_entry.instr);
-          own.way = scan_way;
-          dest = '0;
-          dest.bank = !scan_bank;
-          dest.bucket = scan_bucket;
-          dest.way = lowest_way(other_free);
-          cam_free = ~cam_valid;
-          if (moving && old_loc.cam) begin
-            cam_free[old_loc.cam_index] = 1'b1;
-          end
-          if (scan_valid && other_free != '0) begin
-            commit_place <= 2'b11;
-            commit_loc[0] <= dest;
-            commit_entry[0] <= reserved(scan_resident, scan_loc, rsv_now);
-            commit_snoop <= 1'b1;
-            commit_source <= scan_loc;
-            commit_loc[1] <= own;
-            commit_entry[1] <= new_entry;
-            commit_vacate <= moving;
-            map1_data <= {1'b1, own};
-            map2_en <= 1'b1;
-            map2_trg <= TrgIdxW'(scan_resident.trg);
-            map2_data <= {1'b1, dest};
-            state <= E_ENTER;
-          end else if (scan_valid && scan_last) begin
-            if (cam_free != '0) begin
-              loc_t cam_loc;
-              cam_loc = '0;
-              cam_loc.cam = 1'b1;
-              for (int c = CfgCamEntries - 1; c >= 0; c--) begin
-                if (cam_free[c]) begin
-                  cam_loc.cam_index = CamW'(c);
-                end
-              end
-              commit_place[0] <= 1'b1;
-              commit_loc[0] <= cam_loc;
-              commit_entry[0] <= new_entry;
-              commit_vacate <= moving;
-              map1_data <= {1'b1, cam_loc};
-              state <= E_ENTER;
-            end else begin
-              done_status <= ST_TABLE_FULL;
-              state <= E_DONE;
-            end
-          end
-        end
-
-        // Enter the tick order in a cycle that takes no beat 0 and leaves no
-        // beat 1 missing, so every tick ahead reserves by the next cycle
-        E_ENTER: begin
-          if (enter_slot) begin
-            state <= E_SNOOP;
-          end
-        end
-
-        // Take the reservations of the last tick ahead. A MODIFY whose
-        // trigger has lost its last fire to them changes nothing.
-        E_SNOOP: begin
-          commit_ok <= !(kind == K_MODIFY && reserved(current, old_loc, rsv_now).fires == '0);
-          state <= E_SHOW;
-        end
-
-        E_SHOW: begin
-          state <= E_COMMIT;
-        end
-
-        E_COMMIT: begin
-          if (commit_ok) begin
-            if (kind == K_ARM) begin
-              stamp_next <= stamp_next + 1'b1;
-            end
-            if (kind inside {K_ARM, K_MODIFY}) begin
-              done_detail <= place_detail(map1_data.loc, commit_entry[commit_place[1]?1 : 0].stamp);
-            end
-          end else begin
-            done_status <= ST_NO_TRIGGER;
-          end
-          free_tmpl_q <= old_tmpl;
-          committed <= commit_ok;
-          state <= E_MAP2;
-        end
-
-        // The fires still out count every tick ahead of the update
-        E_MAP2: begin
-          if (kind == K_DISARM) begin
-            done_detail[15:8] <= query_count;
-            if (current.fires == '0) begin
-              if (query_count != '0) begin
-                done_detail[1:0] <= DISARM_EXHAUSTED;
-              end else begin
-                done_status <= ST_NO_TRIGGER;
-              end
-            end else if (query_count != '0) begin
-              done_detail[1:0] <= DISARM_LOST;
-            end else begin
-              done_detail[1:0] <= DISARM_WON;
-            end
-          end
-          unique case (kind)
-            K_DRAIN:  state <= E_IDLE;
-            K_RETIRE: state <= E_WAIT;
-            default:  state <= E_DONE;
-          endcase
-        end
-
-        // Hold the old template until the last hit taken before the update leaves
-        E_WAIT: begin
-          if (!query_pending) begin
-            state <= E_IDLE;
-          end
-        end
-
-        E_DONE: begin
-          if (!done_valid) begin
-            done_valid <= 1'b1;
-          end else if (done_ready) begin
-            done_valid <= 1'b0;
-            state <= (kind inside {K_MODIFY, K_DISARM} && committed) ? E_WAIT : E_IDLE;
-          end
-        end
-
-        default: state <= E_IDLE;
-      endcase
     end
   end
 

@@ -56,6 +56,7 @@ module mz_trig_use
   logic [OutFires-1:0] remove_onehot;
   logic [FreeW-1:0] free_count;
   logic [FreeW-1:0] free_next;
+  logic removed;
 
   // Bindings
   mz_ram_1r1w #(
@@ -181,18 +182,20 @@ module mz_trig_use
   end
 
   // Keep one entry spare for the hit already on the output. The free count
-  // is a register, and a report frees its entry a cycle late.
+  // is a register, and it counts an entry freed by a report a cycle late.
   always_ff @(posedge clk) begin
     if (rst) begin
       free_count <= FreeW'(OutFires);
-      out_room   <= 1'b1;
+      out_room <= 1'b1;
+      removed <= 1'b0;
     end else begin
       free_count <= free_next;
-      out_room   <= free_next >= FreeW'(2);
+      out_room <= free_next >= FreeW'(2);
+      removed <= report_q && remove_onehot != '0;
     end
   end
 
-  assign free_next = free_count - FreeW'(hit_take) + FreeW'(report_q && remove_onehot != '0);
+  assign free_next = free_count - FreeW'(hit_take) + FreeW'(removed);
 
   always_ff @(posedge clk) begin
     if (rst) begin

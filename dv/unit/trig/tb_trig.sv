@@ -1530,7 +1530,9 @@ module tb_trig;
     test_generation_wrap();
     test_hold();
     test_update_rate(400);
-    for (int shift = 0; shift < 4; shift++) test_disarm_stream(shift);
+    // The stream keeps every hit unreported, which needs room for 20 fires out
+    if (2 * Ways + CamEntries >= 20)
+      for (int shift = 0; shift < 4; shift++) test_disarm_stream(shift);
     if (Buckets >= 4) for (int spacing = 0; spacing < 24; spacing++) test_displace_race(spacing);
     test_rate_kill();
     test_random(random_operations);
