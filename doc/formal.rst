@@ -16,7 +16,7 @@ Jobs
    ===================  =======  ================================================================================  ================  ==================  =========
    Job                  Unit     Property                                                                          Engine            Mode                Run time
    ===================  =======  ================================================================================  ================  ==================  =========
-   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``      bounded, 28 cycles  264 s
+   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``      bounded, 28 cycles  800 s
    ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                         ``abc bmc3``      bounded, 11 cycles  114 s
    ``sess_rec``         mz_sess  A record number is never used for two records                                     ``abc bmc3``      bounded, 11 cycles  62 s
    ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                 ``abc bmc3``      bounded, 10 cycles  71 s
@@ -38,11 +38,13 @@ The harness ``mz_trig_fv`` watches one trigger ID, chosen freely by the solver a
 
 The granted count is cumulative, so a MODIFY adds its new count to what earlier armings granted. This matches the rule that fires reserved before a MODIFY are not taken from its new count, but it means that the bound is tight only for the fires of one arming. The fires are credited when the command is taken, because a hit of a new arming may leave the unit before the DONE of the ARM does.
 
-Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 10 cycles to complete. Cover runs (``MZ_FV_COVER``) reach the first hit of the watched trigger after 18 cycles and a second hit after 20. A run with the condition asserted false finds the first DISARM that completes after a hit of the watched trigger (outcome LOST, one fire outstanding) after 27 cycles. The run of 28 cycles therefore covers one ARM, its first ticks and one DISARM or MODIFY that meets them, but not a second command on top. The same assertions in the trigger checker cover longer races in simulation (``top_disarm_race``, ``top_dr2_two_ticks``).
+Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 14 cycles to complete, because it reads the rows in a cycle that no tick uses and enters the tick order between two ticks. A cover run (``MZ_FV_COVER``) reaches the first hit of the watched trigger after 19 cycles. The cover runs for a second hit and for a DISARM that completes after a hit were not finished on the current RTL. Before the update path was rebuilt they were reached after 20 and 27 cycles, and the DISARM path is now about 4 cycles longer. The run of 28 cycles therefore covers one ARM and its first ticks, but most likely no DISARM or MODIFY that meets them. The same assertions in the trigger checker cover those races in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``).
+
+The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run took 800 s on a shared machine, 494 s of it in the solver, and the job's time limit is 1,800 s.
 
 To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and the CAM and to make every price condition true or false.
 
-Left out: sequences longer than 28 cycles, and with them moves from the CAM into bucket ways after a DISARM, a second DISARM or MODIFY, and the rate limiter past its first timer tick.
+Left out: sequences longer than 28 cycles, and with them most DISARM and MODIFY races, moves from the CAM into bucket ways after a DISARM, and the rate limiter past its first timer tick.
 
 Sequence and record numbers
 ===========================

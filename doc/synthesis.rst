@@ -294,6 +294,93 @@ Estimate of the layout, clock missed by (ps)    297
 
 The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
 
+Trigger unit alone
+------------------
+
+The trigger unit was synthesized on its own with ``make synth TOP=mz_trig
+NPROC=2``, on the RTL before and after the changes below. The SDC fits the
+unit's ports as it is. The worst slack and the failing endpoints come from
+``report_checks`` on the written netlist, with an ideal clock and wires by
+fan-out. Synthesis leaves the buffer trees of nets that fan out to many
+macro and register pins to the layout flow, so such a net is timed there
+behind a single small cell. The estimate of the layout includes those trees.
+
+==============================================  ===============  ===============
+Figure (``make synth TOP=mz_trig``)             Before           After
+==============================================  ===============  ===============
+Cells                                           215,744          227,813
+Registers                                       43,683           45,267
+Area (um²)                                      67,105.8         68,764.2
+Worst setup slack, ideal clock (ps)             -809.2           -1,328.5
+Total negative slack (ps)                       -576,701         -221,510
+Endpoints with negative slack                   1,546            1,823
+Estimate of the layout                          met, 15 ps       met, 20 ps
+==============================================  ===============  ===============
+
+Before the changes, 672 of the failing endpoints were bank macro address
+pins reached from ``tick.tdata`` through the bucket hash (-809 ps). The rest
+were the location map address (-169 ps), the entry counts of the rate unit
+(-165 ps), the template use counts reached from ``hit.ready`` (-81 ps) and
+registers whose enable held the reset (-83 ps). The serial count of
+``query_count`` and the free count of ``out_room`` did not fail in this run,
+but both were changed as the flat run of the whole design asked.
+
+These changes were made:
+
+- Beat 0 is registered at the port, and the bank row address is a register
+  loaded from the beat 0 or from the update unit. The first hit of a tick
+  therefore comes four cycles after its last beat instead of three, and tick
+  to wire is 8 cycles.
+- The fire query registers its match vector and counts it in a tree a cycle
+  later (``mz_trig_count``). The free count of fires out is a register.
+- Map writes are registered before the macros, and the map is read from the
+  registered trigger ID.
+- Entry counts per session take their changes a cycle late, each step as one
+  signed increment. Template use counts take a taken hit a cycle late.
+- The update sequence and the rate unit apply the reset last, to control
+  state only, so the reset gates no data register.
+
+After the changes the failing endpoints fall into three groups:
+
+- The registered row address ``read_bucket`` drives the free-way
+  multiplexers, its own hold path, ``tick_bucket`` and 624 macro address
+  pins behind a single small inverter (-1,329 ps at ``u_table.g_valid``,
+  -316 ps at the macros). This is a net that the layout buffers.
+- The rate unit (-252 ps from ``install.valid`` to ``tokens``, -236 ps from
+  the reset to ``elapsed``, -194 ps from the registered entry changes to
+  ``old_gen``). These paths failed by up to 165 ps before, and the changes
+  above did not make them shorter in this report.
+- The placement decision of the update unit (-34 ps to ``commit_loc``).
+
+Synthesis sizes the netlist against its estimate of the layout. Where that
+estimate meets the clock, as in both runs here, the time to spare is spent on
+area, so the slack of ``report_checks`` moves between runs for paths that did
+not change. The target of no negative slack at the full size is therefore
+not reached in this report, while the estimate meets the clock.
+
+Arrays in flops
+~~~~~~~~~~~~~~~
+
+The bank ways (2 x 4 RAMs of 512 x 177 bits), the location map (4,096
+entries) and the template bindings (512 entries) are in macros behind
+``mz_ram_1r1w``. The arrays below stay in flops. None of them is a large
+table read one entry at a time, so none was moved.
+
+==========================  =======  =================================================================
+Array                       Bits     Reason
+==========================  =======  =================================================================
+Overflow CAM                5,696    All 32 entries are compared with every tick
+Free-way bits               4,096    Read at several buckets in one cycle (tick, placement, drain)
+Hit slots                   13,436   A whole slot is read at once, every trigger ID of every slot is
+                                     matched by the fire query, and four entries would use 4 of the
+                                     128 rows of each macro
+Template use counts         6,656    Up to four counts change in one cycle, and every busy bit is an
+                                     output
+Rate and generation state   6,400    Every session's refill counter moves on each timer tick
+Compare and select stages   6,000    Pipeline registers of 40 candidates
+Update copies               2,300    Rows and entries held by an update, each following reservations
+==========================  =======  =================================================================
+
 What was not run
 ----------------
 
