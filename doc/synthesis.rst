@@ -317,6 +317,9 @@ Endpoints with negative slack                   1,546            1,823
 Estimate of the layout                          met, 15 ps       met, 20 ps
 ==============================================  ===============  ===============
 
+The 41,156 registers of the per-unit table above come from the whole-design
+run with the units kept, on older RTL.
+
 Before the changes, 672 of the failing endpoints were bank macro address
 pins reached from ``tick.tdata`` through the bucket hash (-809 ps). The rest
 were the location map address (-169 ps), the entry counts of the rate unit
@@ -327,8 +330,9 @@ but both were changed as the flat run of the whole design asked.
 
 These changes were made:
 
-- Beat 0 is registered at the port, and the bank row address is a register
-  loaded from the beat 0 or from the update unit. The first hit of a tick
+- Beat 0 is registered at the port, and the bank row address is a register,
+  loaded with the hash of beat 0 as it is taken or with the rows of an
+  update read. The first hit of a tick
   therefore comes four cycles after its last beat instead of three, and tick
   to wire is 8 cycles.
 - The fire query registers its match vector and counts it in a tree a cycle
