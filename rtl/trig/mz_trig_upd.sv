@@ -685,8 +685,8 @@ module mz_trig_upd
         end
       end
 
-      // Enter the tick order in a cycle that takes no beat 0 and leaves no
-      // beat 1 missing, so every tick ahead reserves by the next cycle
+      // Enter the tick order in a cycle in which no tick reads and no beat 1
+      // is missing, so every tick ahead reserves by the next cycle
       E_ENTER: begin
         if (enter_slot) begin
           state <= E_SNOOP;
