@@ -16,7 +16,7 @@ Jobs
    ===================  =======  ================================================================================  ================  ==================  =========
    Job                  Unit     Property                                                                          Engine            Mode                Run time
    ===================  =======  ================================================================================  ================  ==================  =========
-   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``      bounded, 28 cycles  800 s
+   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``      bounded, 28 cycles  828 s
    ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                         ``abc bmc3``      bounded, 11 cycles  114 s
    ``sess_rec``         mz_sess  A record number is never used for two records                                     ``abc bmc3``      bounded, 11 cycles  62 s
    ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                 ``abc bmc3``      bounded, 10 cycles  71 s
@@ -40,7 +40,7 @@ The granted count is cumulative, so a MODIFY adds its new count to what earlier 
 
 Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 14 cycles to complete, because it reads the rows in a cycle that no tick uses and enters the tick order between two ticks. A cover run (``MZ_FV_COVER``) reaches the first hit of the watched trigger after 19 cycles. The cover runs for a second hit and for a DISARM that completes after a hit were not finished on the current RTL. Before the update path was rebuilt they were reached after 20 and 27 cycles, and the DISARM path is now about 4 cycles longer. The run of 28 cycles therefore covers one ARM and its first ticks, but most likely no DISARM or MODIFY that meets them. The same assertions in the trigger checker cover those races in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``).
 
-The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run took 800 s on a shared machine, 494 s of it in the solver, and the job's time limit is 1,800 s.
+The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run, on the RTL as committed, passed after 828 s on a shared machine, 439 s of it in the solver, and the job's time limit is 1,800 s.
 
 To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and the CAM and to make every price condition true or false.
 
