@@ -10,9 +10,9 @@ module mz_trig_chk
     input logic tick_valid,
     input logic tick_ready,
     input logic beat0_take,
-    input logic hold,
-    input logic ticks_idle,
-    input logic upd_rd_en,
+    input logic read_tick,
+    input logic read_upd,
+    input logic fwd_bank,
     input logic [1:0] place_en,
     input logic vacate_en,
     input logic wb_valid,
@@ -92,17 +92,13 @@ module mz_trig_chk
   assert property (@(posedge clk) disable iff (rst) !$isunknown(tick_ready))
   else $error("mz_trig: tready unknown");
 
-  // Table updates never overlap a tick in flight
-  a_hold_blocks_ticks :
-  assert property (@(posedge clk) disable iff (rst) hold |-> !beat0_take)
-  else $error("mz_trig: tick taken while an update holds the table");
-
-  a_update_read_idle :
-  assert property (@(posedge clk) disable iff (rst) upd_rd_en |-> ticks_idle && !beat0_take)
-  else $error("mz_trig: update read with a tick in flight");
+  // Updates take the cycles between ticks and share no write cycle
+  a_update_read_alone :
+  assert property (@(posedge clk) disable iff (rst) read_upd |-> !read_tick)
+  else $error("mz_trig: update read in the cycle of a tick read");
 
   a_update_write_alone :
-  assert property (@(posedge clk) disable iff (rst) (place_en != '0 || vacate_en) |-> !wb_valid && hold)
+  assert property (@(posedge clk) disable iff (rst) (place_en != '0 || vacate_en) |-> !wb_valid)
   else $error("mz_trig: update write beside a reservation write-back");
 
   // Slots and fires out stay in bounds
@@ -246,7 +242,9 @@ module mz_trig_chk
   c_tick_held :
   cover property (@(posedge clk) disable iff (rst) tick_valid && !tick_ready);
   c_update_after_tick :
-  cover property (@(posedge clk) disable iff (rst) beat0_take ##3 upd_rd_en);
+  cover property (@(posedge clk) disable iff (rst) beat0_take ##2 read_upd);
+  c_tick_sees_update :
+  cover property (@(posedge clk) disable iff (rst) read_tick && fwd_bank);
 endmodule
 
 bind mz_trig mz_trig_chk u_mz_trig_chk (
@@ -256,9 +254,9 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .tick_valid(tick.tvalid),
     .tick_ready(tick.tready),
     .beat0_take(beat0_take),
-    .hold(hold),
-    .ticks_idle(ticks_idle),
-    .upd_rd_en(upd_rd_en),
+    .read_tick(read_tick),
+    .read_upd(read_upd),
+    .fwd_bank(fwd_bank),
     .place_en(place_en),
     .vacate_en(vacate_en),
     .wb_valid(wb_valid),

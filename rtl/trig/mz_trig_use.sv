@@ -37,6 +37,7 @@ module mz_trig_use
     output logic out_room
 );
   localparam int unsigned InfoW = $bits(tmpl_info_t);
+  localparam int unsigned FreeW = $clog2(OutFires + 1);
 
   logic [CfgTemplates-1:0] bound;
   logic [CfgTemplates-1:0][UseW-1:0] use_count;
@@ -46,11 +47,16 @@ module mz_trig_use
   logic report_q;
   trg_t report_trg_q;
   tmpl_t report_tmpl_q;
+  logic hit_q;
+  tmpl_t hit_tmpl_q;
 
   logic [OutFires-1:0] out_valid;
   trg_t [OutFires-1:0] out_trg;
   logic [OutFires-1:0] insert_onehot;
   logic [OutFires-1:0] remove_onehot;
+  logic [FreeW-1:0] free_count;
+  logic [FreeW-1:0] free_next;
+  logic removed;
 
   // Bindings
   mz_ram_1r1w #(
@@ -96,11 +102,26 @@ module mz_trig_use
     report_tmpl_q <= report_tmpl;
   end
 
+  // Count a hit taken a cycle late, which keeps the ready of the session
+  // unit off the counters. The entry of its trigger keeps the template busy
+  // until then.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hit_q <= 1'b0;
+    end else begin
+      hit_q <= hit_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hit_tmpl_q <= hit_tmpl;
+  end
+
   // Count armed entries and fires not yet reported
   always_comb begin
     for (int t = 0; t < CfgTemplates; t++) begin
       use_next[t] = use_count[t];
-      if (hit_take && hit_tmpl == tmpl_t'(t)) begin
+      if (hit_q && hit_tmpl_q == tmpl_t'(t)) begin
         use_next[t] = use_next[t] + 1'b1;
       end
       if (arm_inc && arm_tmpl == tmpl_t'(t)) begin
@@ -160,8 +181,21 @@ module mz_trig_use
     remove_onehot = first_set(report_match);
   end
 
-  // Keep one entry spare for the hit already on the output
-  assign out_room = (~out_valid & ~insert_onehot) != '0;
+  // Keep one entry spare for the hit already on the output. The free count
+  // is a register, and it counts an entry freed by a report a cycle late.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      free_count <= FreeW'(OutFires);
+      out_room <= 1'b1;
+      removed <= 1'b0;
+    end else begin
+      free_count <= free_next;
+      out_room <= free_next >= FreeW'(2);
+      removed <= report_q && remove_onehot != '0;
+    end
+  end
+
+  assign free_next = free_count - FreeW'(hit_take) + FreeW'(removed);
 
   always_ff @(posedge clk) begin
     if (rst) begin

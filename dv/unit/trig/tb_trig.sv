@@ -11,6 +11,10 @@ module tb_trig;
   localparam int CamEntries = CfgCamEntries;
   localparam int WatchdogCycles = 4_000_000;
 
+  // First hit after the last beat of a tick: beat 0 is registered at the
+  // port, hashed and read, then compared, reserved and ordered
+  localparam int HitLatency = 4;
+
   logic clk;
   logic rst;
   logic init_done;
@@ -336,6 +340,9 @@ module tb_trig;
   // Shared with forked branches, which Verilator gives copies of automatic variables
   int holds;
   bit sent;
+  bit stream_watch;
+  int stream_trg;
+  int stream_hits;
   status_e race_status;
   logic [63:0] race_detail;
 
@@ -520,7 +527,10 @@ module tb_trig;
     if (!rst && hit.valid && hit.ready) begin
       expected_hit_t want;
       hits_seen++;
-      if (expected.size() == 0) begin
+      if (stream_watch) begin
+        if (hit.trg == trg_t'(stream_trg)) stream_hits++;
+        reports.push_back('{trg: int'(hit.trg), tmpl: int'(hit.tmpl)});
+      end else if (expected.size() == 0) begin
         fail($sformatf("unexpected hit of trigger %0d", hit.trg));
       end else begin
         want = expected.pop_front();
@@ -1007,10 +1017,10 @@ module tb_trig;
         $display("[%0d]   churn %0d operations, %0d armed", cycle, n, armed_ids.size());
     end
     $display("FIGURE trig_churn_table_full %0d count limit 0", table_full_count);
-    $display("FIGURE trig_tick_to_hit_churn %0d cycles limit 3", max_tick_to_hit);
+    $display("FIGURE trig_tick_to_hit_churn %0d cycles limit %0d", max_tick_to_hit, HitLatency);
     if (table_full_count != 0)
       fail($sformatf("churn: %0d table_full at 75%% fill", table_full_count));
-    if (max_tick_to_hit > 3)
+    if (max_tick_to_hit > HitLatency)
       fail($sformatf("churn: first hit %0d cycles after the last beat", max_tick_to_hit));
     foreach (armed_ids[i]) disarm(armed_ids[i], outcome, count);
     check_counts();
@@ -1209,6 +1219,207 @@ module tb_trig;
     end
   endtask
 
+  // Ticks back to back while commands arrive as fast as they are taken.
+  // Commands work on other instruments that share the ticked rows, so the
+  // hits do not depend on where a command falls between two ticks.
+  int update_holds;
+  bit update_window;
+  bit ticks_done;
+
+  always @(negedge clk) begin
+    if (!rst && update_window && tick.tvalid && !tick.tready) update_holds++;
+  end
+
+  task automatic test_update_rate(int ticks);
+    logic [31:0] next = 32'h00c0_0000;
+    logic [31:0] instr;
+    logic [31:0] family[$];
+    int hot = 0;
+    int hot_fires = ticks / 2;
+    int pool[$];
+    int commands = 0;
+    int start_cycle;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test %0d ticks back to back with commands at full rate", cycle, ticks);
+    instr = next;
+    next++;
+    for (int k = 0; k < 6; k++) begin
+      family.push_back(instr_in(bucket_of(0, instr), bucket_of(1, instr), next));
+    end
+    for (int i = 0; i < Triggers; i++) begin
+      if (i != hot && !triggers[i].armed) pool.push_back(i);
+    end
+    // Fill both rows first, so that the ticked trigger starts in the CAM and
+    // drain moves take it back into the rows while ticks hit it
+    for (int k = 0; k < 2 * Ways && k < pool.size(); k++) begin
+      arm(0, pool[k], k % Templates, family[k%family.size()], SIDE_ASK, COND_ANY, 0, 1);
+    end
+
+    // One hit a tick at most, which the hit path drains as fast as ticks come
+    arm(0, hot, 0, instr, SIDE_BID, COND_ANY, 0, hot_fires);
+    sink_ready_percent = 100;
+    update_holds = 0;
+    ticks_done = 0;
+    update_window = 1;
+    start_cycle = cycle;
+    fork
+      begin
+        send_ticks(ticks, instr, SIDE_BID, 0, 1000);
+        ticks_done = 1;
+      end
+      begin
+        while (!ticks_done) begin
+          int trg = pool[$urandom_range(pool.size()-1)];
+          logic [31:0] target = family[$urandom_range(family.size()-1)];
+          int choice = $urandom_range(2);
+          if (choice == 0 || !triggers[trg].armed) begin
+            if (triggers[trg].armed) disarm(trg, outcome, count);
+            else
+              arm(0, trg, $urandom_range(Templates - 1), target, side_e'($urandom_range(1)),
+                  COND_ANY, 0, $urandom_range(1, 4), SPEC_HEADER, 1);
+          end else if (choice == 1) begin
+            arm(1, trg, $urandom_range(Templates - 1), target, side_e'($urandom_range(1)),
+                cond_e'($urandom_range(5)), 5, $urandom_range(1, 4), SPEC_NONE, 1);
+          end else begin
+            disarm(trg, outcome, count);
+          end
+          commands++;
+          // Leave the update unit idle now and then, which is when drain moves run
+          if ($urandom_range(3) == 0) wait_cycles(12);
+        end
+      end
+      begin
+        while (!ticks_done) begin
+          wait_cycles(16);
+          release_reports();
+        end
+      end
+    join
+    update_window = 0;
+    $display("[%0d]   %0d ticks and %0d commands in %0d cycles", cycle, ticks, commands,
+             cycle - start_cycle);
+    $display("FIGURE trig_update_tick_holds %0d cycles limit 0", update_holds);
+    if (update_holds != 0) fail($sformatf("ticks held %0d cycles beside updates", update_holds));
+    drain_hits();
+    release_reports();
+    if (fires_total[hot] != hot_fires) begin
+      fail($sformatf("trigger %0d fired %0d times, armed for %0d", hot, fires_total[hot], hot_fires
+           ));
+    end
+    sink_ready_percent = 70;
+    foreach (pool[i]) if (triggers[pool[i]].armed) disarm(pool[i], outcome, count);
+    check_counts();
+  endtask
+
+  // DISARM of a trigger that back-to-back ticks keep hitting: the count it
+  // reports is every hit that ever comes, and none comes after
+  task automatic test_disarm_stream(int shift);
+    logic [31:0] instr = 32'h00d0_0000 + 32'(shift);
+    cmd_disarm_t word;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test DISARM into back-to-back ticks, shift %0d", cycle, shift);
+    stream_trg = 2 % Triggers;
+    arm(0, stream_trg, 0, instr, SIDE_ASK, COND_ANY, 0, 200);
+    sink_ready_percent = 100;
+    stream_hits = 0;
+    stream_watch = 1;
+    fork
+      send_ticks(40, instr, SIDE_ASK, 0, 1);
+      begin
+        wait_cycles(20 + shift);
+        word = '0;
+        word.opcode = OP_DISARM;
+        word.words = 8'd1;
+        word.tag = 16'hd15a;
+        word.trg = trg_t'(stream_trg);
+        do_command(128'(word), '0, 1, race_status, race_detail);
+      end
+    join
+    outcome = disarm_outcome_e'(race_detail[1:0]);
+    count   = int'(race_detail[15:8]);
+    if (race_status != ST_OK) fail("DISARM into ticks failed");
+    wait_cycles(60);
+    stream_watch = 0;
+    expected.delete();
+    $display("[%0d]   %0d hits, DISARM %s with %0d outstanding", cycle, stream_hits,
+             outcome.name(), count);
+    if (outcome != DISARM_LOST || count != stream_hits) begin
+      fail($sformatf(
+           "DISARM into ticks: %s with %0d outstanding, %0d hits came",
+           outcome.name(),
+           count,
+           stream_hits
+           ));
+    end
+    triggers[stream_trg].armed = 0;
+    triggers[stream_trg].outstanding = stream_hits;
+    fires_total[stream_trg] = stream_hits;
+    sink_ready_percent = 70;
+    release_reports();
+    check_counts();
+  endtask
+
+  // Raw DISARM that leaves the model alone
+  task automatic disarm_raw(int trg);
+    cmd_disarm_t word;
+    word = '0;
+    word.opcode = OP_DISARM;
+    word.words = 8'd1;
+    word.tag = 16'hd15b;
+    word.trg = trg_t'(trg);
+    do_command(128'(word), '0, 1, race_status, race_detail);
+  endtask
+
+  // An ARM into two full buckets moves a fires=2 trigger to its other
+  // bucket while a tick hits it; the trigger must fire exactly twice
+  task automatic test_displace_race(int spacing);
+    logic [31:0] next = 32'h0e00_0000 + 32'(spacing) * 32'h0001_0000;
+    logic [31:0] own;
+    logic [31:0] newcomer;
+    logic [31:0] filler;
+    int base = Triggers / 2;
+    int mover = base;
+    $display("[%0d] test ARM displacement with a tick %0d cycles after it", cycle, spacing);
+    own = next;
+    newcomer = instr_in(bucket_of(0, own), (bucket_of(1, own) + 1) % Buckets, next);
+    filler = instr_in((bucket_of(0, own) + 1) % Buckets, bucket_of(1, newcomer), next);
+    arm(0, mover, 0, own, SIDE_BID, COND_ANY, 0, 2);
+    for (int i = 1; i <= 6; i++) arm(0, base + i, 0, own, SIDE_ASK, COND_ANY, 0, 1);
+    for (int i = 7; i <= 14; i++) arm(0, base + i, 0, filler, SIDE_ASK, COND_ANY, 0, 1);
+    sink_ready_percent = 100;
+    stream_trg = mover;
+    stream_hits = 0;
+    stream_watch = 1;
+    fork
+      arm(0, base + 15, 1, newcomer, SIDE_ASK, COND_ANY, 0, 1);
+      begin
+        wait_cycles(spacing);
+        send_tick(own, SIDE_BID, 0, 1);
+      end
+    join
+    for (int k = 0; k < 2; k++) begin
+      wait_cycles(30);
+      send_tick(own, SIDE_BID, 0, 2 + k);
+    end
+    wait_cycles(40);
+    if (stream_hits != 2)
+      fail($sformatf("moved trigger fired %0d times, armed for 2", stream_hits));
+    for (int i = 0; i <= 15; i++) begin
+      if (i > 0) disarm_raw(base + i);
+      triggers[base+i].armed = 0;
+      fires_total[base+i] = 0;
+    end
+    wait_cycles(20);
+    stream_watch = 0;
+    expected.delete();
+    sink_ready_percent = 70;
+    release_reports();
+    foreach (triggers[i]) triggers[i].outstanding = 0;
+    check_counts();
+  endtask
+
   // Rate limit and kill
   task automatic test_rate_kill();
     int sid = 2 % Sessions;
@@ -1287,6 +1498,7 @@ module tb_trig;
     measure_latency = 0;
     max_tick_to_hit = 0;
     place_check = 0;
+    stream_watch = 0;
     if (!$value$plusargs("churn=%d", churn_operations)) churn_operations = 4000;
     if (!$value$plusargs("random=%d", random_operations)) random_operations = 2000;
     $display(
@@ -1302,8 +1514,8 @@ module tb_trig;
       $finish;
     end
     test_order();
-    $display("FIGURE trig_tick_to_hit %0d cycles limit 3", max_tick_to_hit);
-    if (max_tick_to_hit > 3)
+    $display("FIGURE trig_tick_to_hit %0d cycles limit %0d", max_tick_to_hit, HitLatency);
+    if (max_tick_to_hit > HitLatency)
       fail($sformatf("first hit %0d cycles after the last beat", max_tick_to_hit));
     for (int gap = 0; gap < 3; gap++) test_back_to_back(0, gap);
     test_back_to_back(1, 0);
@@ -1317,6 +1529,11 @@ module tb_trig;
     test_template_busy();
     test_generation_wrap();
     test_hold();
+    test_update_rate(400);
+    // The stream keeps every hit unreported, which needs room for 20 fires out
+    if (2 * Ways + CamEntries >= 20)
+      for (int shift = 0; shift < 4; shift++) test_disarm_stream(shift);
+    if (Buckets >= 4) for (int spacing = 0; spacing < 24; spacing++) test_displace_race(spacing);
     test_rate_kill();
     test_random(random_operations);
     test_churn(churn_operations);
