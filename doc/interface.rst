@@ -110,9 +110,9 @@ Time
 
 ``ptp_time`` is the box's PTP time. It must advance monotonically, by the clock period rounded to whole nanoseconds, and it may jump when the PTP servo steps it. Three things are taken from it.
 
-* The FIRED event reports the PTP time of the cycle in which a frame's first beat was accepted on ``m_axis_tx``.
+* The FIRED event reports the value that ``ptp_time`` had at the clock edge before the edge that accepts the frame's first beat on ``m_axis_tx``. The top level registers ``ptp_time`` once, and the event takes that register at the accepting edge.
 * A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles.
-* The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 70 cycles and then moves to the new time.
+* The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``, read in some cycle from the one in which the frame's job was taken (for a fire, the cycle of the tick's last beat) up to the one of its first beat. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 70 cycles and then moves to the new time.
 
 The timers count timer ticks of ``TIMER_TICK`` cycles (1 µs with the reset value 575).
 
@@ -166,7 +166,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x10c    REFUSALS     REFUSED events
    0x110    HOST_SEGS    Host-send segments that left whole
    0x114    RESENDS      Resent segments that left whole
-   0x118    RX_FRAMES    Frames received
+   0x118    RX_FRAMES    Frames received, those dropped for an error included
    0x11c    RX_BAD_CSUM  Frames dropped for an IPv4 or TCP checksum error or ``tuser``
    0x120    RX_NO_ROOM   Session payloads and raw frames dropped for lack of event FIFO or receive buffer room
    0x124    RX_OOO       Out-of-order segments dropped
@@ -352,7 +352,7 @@ SUM8 is computed after every other field has been written, over the body bytes a
 
 TMPL_LOAD is rejected, changing nothing, with:
 
-* BAD_FIELD for a template or session beyond the build, a ``hbuf_offset`` not 16-byte aligned or a body that runs past the buffer, a field that runs past ``len``, two fields that overlap, a width that does not fit its kind, a counter index of 2 or more, a tick field above 5, an unknown kind, or a SUM8 whose range is empty or does not end at or before its own offset;
+* BAD_FIELD for a template or session beyond the build, a ``hbuf_offset`` not 16-byte aligned or a body that runs past the buffer, a field that runs past ``len``, two fields that overlap, a width that does not fit its kind, a counter index of 2 or more, a tick field above 5, an unknown kind, or a SUM8 whose range ``[arg, offset)`` is empty (``arg`` not below ``offset``);
 * BAD_LENGTH for ``len`` of 0 or above 256, or ``words`` that does not match ``npatch``;
 * PATCH_LIMIT for more than 8 fields, more than 32 patched bytes, or patched bytes in more than 4 distinct 16-byte blocks of the body (blocks start at body offsets 0, 16, 32 and so on);
 * NO_SESSION if the session is not installed;
@@ -415,6 +415,8 @@ DISARM (``trg`` in bits [43:32] of word 0) removes an armed trigger. Its DONE de
    1      LOST       The trigger was removed, and fires that ticks ahead of the DISARM reserved are still outstanding; each ends in FIRED or REFUSED
    2      EXHAUSTED  The trigger had no fire left; its last reserved fire is still outstanding; nothing was removed
    =====  =========  ===============================================================================================================================
+
+The outcome and the count are taken when the DISARM runs in the trigger pipeline, so they cover exactly the ticks that entered before it. An ID whose last fire is reserved may be armed again before that fire is reported. A DISARM then removes the armed trigger, and its outcome and count cover every reserved fire of the ID not yet reported, whichever ARM it came from. A count of *n* means that *n* FIRED or REFUSED events of the ID follow the DISARM in the pipeline. Because the order between event sources is free, some of them can reach you before the DISARM's DONE. After a WON, no FIRED or REFUSED event of the ID follows the DONE until the ID is armed again.
 
 DISARM of an ID that is neither armed nor exhausted with a fire outstanding completes with NO_TRIGGER.
 
@@ -491,7 +493,7 @@ Events from one source keep their order: the DONE events follow command order, t
    0     35:24    trg              Trigger
    0     48:40    tmpl             Template sent
    0     127:64   rec              TLS record sequence number used; 0 on a plain session
-   1     79:0     time_first_beat  PTP time at which the first beat was accepted
+   1     79:0     time_first_beat  PTP time of the first beat, as described under `Time`_
    1     111:80   seq              Sequence number of the first payload byte
    1     127:112  len              TCP payload bytes
    ====  =======  ===============  =====================================================
@@ -555,7 +557,7 @@ The trigger table has two banks of buckets with four ways each (two at formal si
    bucket in bank 0 = h0 mod buckets per bank
    bucket in bank 1 = h1 mod buckets per bank
 
-An ARM takes a free way in the bucket with fewer used ways, bank 0 on a tie, the lowest free way first. When both buckets are full, it looks, in order of bank 0 ways 0 to 3 and then bank 1 ways 0 to 3, for a resident whose other bucket has a free way. It moves the first one it finds there (to the lowest free way) and takes its place. This is one move, never a chain. Otherwise the ARM takes the lowest free CAM entry, and if the CAM is full it fails with TABLE_FULL. A background drain moves CAM entries back into bucket ways when a way frees, in free update slots. Each move writes both places at once, and ticks see the trigger either in its old place or in its new one, never in both or neither.
+An ARM takes a free way in the bucket with fewer used ways, bank 0 on a tie, the lowest free way first. When both buckets are full, it looks, in order of bank 0 ways 0 to 3 and then bank 1 ways 0 to 3, for a resident whose other bucket has a free way. It moves the first one it finds there (to the lowest free way) and takes its place. This is one move, never a chain. Otherwise the ARM takes the lowest free CAM entry, and if the CAM is full it fails with TABLE_FULL. A background drain moves CAM entries back into bucket ways when a way frees. It takes the lowest CAM entry that has a free way in either of its buckets and places it as an ARM would (the bucket with fewer used ways, bank 0 on a tie, the lowest free way), one entry at a time. The drain uses update slots that no command takes, so the order between a move and a table command that follows the freeing command at once is free. Each move writes both places at once, and ticks see the trigger either in its old place or in its new one, never in both or neither.
 
 Up to 8 bucket triggers and all 32 CAM triggers can share one instrument, so one tick can hit at most 40 triggers.
 
@@ -599,10 +601,11 @@ Refusals
 
 The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the fire reaches the head of its session, PEER_WINDOW, CWND, RING, DESC and, until the frame's checksum beat, KILL again. The first that fails gives the reason.
 
-* Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
+* Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one and every byte of a message that has started, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
-* Ring: ``snd_nxt + len - snd_una`` must not exceed the ring size.
-* Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
+* Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. ``ring_tail`` is the start of the oldest segment that is not wholly acknowledged, or snd_una when none is in flight, because a partly acknowledged segment keeps its whole ring space until its last byte is acknowledged.
+* Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
+* Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places or all 8.
 
 A refused fire consumes its reservation and changes no sequence, record or counter state.
 
@@ -671,11 +674,11 @@ Each session queues up to 4 messages that have not completed; a further HOST_SEN
 Retransmission
 ==============
 
-Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before it is acknowledged, because a segment is only sent when the ring has room for it (the RING check). A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
+Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind the oldest segment not wholly acknowledged (the RING check). Host messages wait for the same room. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
-The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A resend changes no sequence state.
+The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
 
-A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una) or by the retransmission timeout. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
+A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una), by a partial ACK in recovery, or by the retransmission timeout. After a timeout the engine goes back N from snd_una. The timeout resends the segment that holds snd_una, and every later ACK that moves snd_una but stays below the recovery point (snd_nxt at the timeout) starts the resend of the next segment not wholly acknowledged, as cwnd allows. Each such resend follows its ACK's last beat by at most the 220 cycles of a fast retransmit. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
 
 Receive path
 ============
@@ -684,9 +687,9 @@ Every received frame is parsed at line rate and held until both checksums are kn
 
 A session segment is processed in this order:
 
-* RST with a sequence number in the receive window, ``rcv_nxt`` up to but not including ``rcv_nxt + (rcv_wnd << own_wscale)``, hands the session back (reason RST). Any other RST is ignored.
+* RST with a sequence number in the receive window, ``rcv_nxt`` up to but not including ``rcv_nxt + (rcv_wnd << own_wscale)``, hands the session back (reason RST). Nothing else of that segment is taken, so HANDBACK reports snd_una and the peer window as they were before it. Any other RST is ignored.
 * The acknowledgment number: if it lies after snd_una and not after the committed snd_nxt, snd_una moves to it, descriptors of fully acknowledged segments are freed, and RTT and congestion state are updated. If it equals snd_una, carries no payload, does not change the window and data is outstanding, it counts as a duplicate ACK. The window field, scaled by ``peer_wscale``, becomes the peer window. TSval becomes ``ts_recent`` when the segment is in order.
-* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once. If the event FIFO has no room for the payload outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
+* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once, as a control segment. On an idle port its first beat follows the segment's last beat within 200 cycles. If the event FIFO has no room for the payload outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
 * FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
 
 An ACK for received data rides on the next segment the session sends, or goes as a pure ACK, as described under `Timers and congestion control`_.
@@ -694,11 +697,11 @@ An ACK for received data rides on the next segment the session sends, or goes as
 Timers and congestion control
 =============================
 
-The engine keeps the RFC 6298 retransmission timer. One segment per round trip is timed, never a retransmitted one, and its round trip in timer ticks updates SRTT and RTTVAR in fixed point with gains 1/8 and 1/4. The timeout is SRTT + max(1, 4 * RTTVAR), bounded by ``RTO_MIN`` and ``RTO_MAX``, and ``RTO_INIT`` until the first sample. Each timeout resends the segment at snd_una and doubles the interval up to ``RTO_MAX``; an ACK of new data restarts it. The ``RETRY_LIMIT``-th timeout in a row hands the session back (reason RETRIES). Timeouts 1 to ``RETRY_LIMIT`` - 1 each resend the segment; the last one resends nothing.
+The engine keeps the RFC 6298 retransmission timer. One segment per round trip is timed, never a retransmitted one, and its round trip in timer ticks updates SRTT and RTTVAR in fixed point with gains 1/8 and 1/4. The timeout is SRTT + max(1, 4 * RTTVAR), bounded by ``RTO_MIN`` and ``RTO_MAX``, and ``RTO_INIT`` until the first sample. ``RTO_INIT`` is used as written, not bounded by ``RTO_MIN`` and ``RTO_MAX``. Each timeout resends the segment at snd_una and doubles the interval up to ``RTO_MAX``; an ACK of new data restarts it. The ``RETRY_LIMIT``-th timeout in a row hands the session back (reason RETRIES). Timeouts 1 to ``RETRY_LIMIT`` - 1 each resend the segment; the last one resends nothing.
 
 Congestion control is NewReno (RFC 6582) with slow start and congestion avoidance by byte counting (RFC 5681). The congestion window starts at ten segments, and the window used for the congestion check never falls below ``cwnd_floor * mss``. The third duplicate ACK outside recovery sets ssthresh to max(flight / 2, 2 * mss), resends the segment at snd_una and sets cwnd to ssthresh + 3 * mss. Each further duplicate ACK in recovery adds mss. A partial ACK resends the next segment and takes the newly acknowledged bytes off cwnd, adding mss back when at least mss was acknowledged. An ACK at or beyond the recovery point sets cwnd to ssthresh and ends recovery. A timeout sets ssthresh the same way and cwnd to one segment.
 
-A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. When the peer window is zero and nothing is in flight, persist probes go at ``PERSIST`` timer ticks, doubling up to ``RTO_MAX``, until the window opens. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Every interval is at most 2^31 - 1 timer ticks.
+A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. The persist timer runs while a segment waits that does not fit the peer window and nothing is in flight. Its first interval starts when the last of these holds (the window shrinks, the last byte in flight is acknowledged, or the message is queued), and it is ``PERSIST`` timer ticks, doubling after every probe or persist send up to ``RTO_MAX``. When the window is zero, each interval ends with a probe, until the window opens. When the window is not zero but smaller than the next segment of a started message, the interval ends with a persist send of the part of that segment that fits the window, at least one byte and never past the window. The rest of the segment is then the next segment. The interval goes back to ``PERSIST`` when a segment fits the window again. A message that has not started waits for the start rule of `Host sends and raw frames`_ and sends no persist segment. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Retransmission and the persist timer keep running while a handback drains a started message. Every interval is at most 2^31 - 1 timer ticks.
 
 Handback
 ========
@@ -717,7 +720,7 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes``. The ``snd_nxt`` of the HANDBACK event is then the message's first sequence number plus ``partial_bytes``. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
 
 Where requests meet
 ===================
@@ -758,6 +761,7 @@ Limits
    Session generation               4 bits
    Segment descriptors per session  32
    Fires queued                     4 per session, 8 in all
+   Fire payload                     278 bytes, one segment whatever ``mss`` is
    Hits per tick                    40
    Command queue                    64 words
    Event FIFO                       512 beats

@@ -134,6 +134,8 @@ class mz_model_session;
   longint                  cwnd;
   // Ends of unacknowledged segments, oldest first
   logic            [ 31:0] segment_ends[              $];
+  // Start of the oldest segment not wholly acknowledged, where ring space ends
+  logic            [ 31:0] ring_tail;
   int                      rate_tokens;
   longint                  rate_cycle;
 endclass
@@ -213,6 +215,9 @@ class mz_ref_model;
   bit manual_handback[Sessions];
   // The test has filled the event FIFO, so in-order payload of the session is dropped
   bit rx_no_room[Sessions];
+  // The peer holds its window at this many bytes below one segment once a message has
+  // started, acknowledging every piece, so later segments go in persist pieces; 0 when not
+  int piece_limit[Sessions];
   // HOST_SEND tags of each session that have not completed
   int host_pending[Sessions][$];
   int predicted_fires;
@@ -247,6 +252,7 @@ class mz_ref_model;
       fire_queue_room[i] = -1;
       manual_handback[i] = 1'b0;
       rx_no_room[i] = 1'b0;
+      piece_limit[i] = 0;
       host_pending[i].delete();
     end
     foreach (rcv_nxt_history[i]) begin
@@ -525,6 +531,7 @@ class mz_ref_model;
     session.dst_port = words[2][95:80];
     session.snd_nxt = words[2][127:96];
     session.snd_una = words[2][127:96];
+    session.ring_tail = words[2][127:96];
     session.rcv_nxt = words[3][31:0];
     rcv_nxt_history[sid] = new();
     ts_recent_history[sid] = new();
@@ -631,6 +638,24 @@ class mz_ref_model;
         blocks[j/16] = 1'b1;
       end
       patched_bytes += patch.width;
+    end
+
+    // A SUM8 range must hold no other SUM8 field, and no two SUM8 ranges start in one field
+    foreach (patches[i]) begin
+      if (patches[i].kind != mz_pkg::PATCH_SUM8) continue;
+      foreach (patches[j]) begin
+        if (j == i || patches[j].kind != mz_pkg::PATCH_SUM8) continue;
+        if (patches[j].offset < patches[i].offset &&
+            patches[j].offset + patches[j].width > patches[i].arg)
+          bad_field = 1'b1;
+        foreach (patches[k]) begin
+          if (patches[i].arg >= patches[k].offset &&
+              patches[i].arg < patches[k].offset + patches[k].width &&
+              patches[j].arg >= patches[k].offset &&
+              patches[j].arg < patches[k].offset + patches[k].width)
+            bad_field = 1'b1;
+        end
+      end
     end
     if (bad_field) begin
       expect_done(words[0], 8'h03, '0, '0, "TMPL_LOAD");
@@ -975,15 +1000,24 @@ class mz_ref_model;
     expect_done(words[0], 8'h00, 64'(len), '1, "HOST_SEND");
   endfunction
 
-  // Message cut into segments of at most mss bytes, PSH on the last
+  // Message cut into segments of at most mss bytes, PSH on the last. Under a held small
+  // window every segment after the first goes as persist pieces of the window and a rest.
   function void host_segments(int sid, mz_bytes_t message, string text);
     mz_model_session session = sessions[sid];
     int position = 0;
+    int segment_left = 0;
     while (position < message.size()) begin
       mz_bytes_t payload;
       mz_expect_frame frame;
-      int count = message.size() - position;
-      if (count > session.mss) count = session.mss;
+      int count;
+      if (segment_left == 0) begin
+        segment_left = message.size() - position;
+        if (segment_left > session.mss) segment_left = session.mss;
+      end
+      count = segment_left;
+      if (position > 0 && piece_limit[sid] > 0 && count > piece_limit[sid])
+        count = piece_limit[sid];
+      segment_left -= count;
       for (int i = 0; i < count; i++) payload.push_back(message[position+i]);
       position += count;
       frame = data_frame(
@@ -1057,7 +1091,8 @@ class mz_ref_model;
     while (session.segment_ends.size() > 0 && $signed(
         session.segment_ends[0] - session.snd_una
     ) <= 0)
-    void'(session.segment_ends.pop_front());
+    session.ring_tail = session.segment_ends.pop_front();
+    if (session.segment_ends.size() == 0) session.ring_tail = session.snd_una;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1266,7 +1301,8 @@ class mz_ref_model;
     else if (in_flight > ((session.cwnd > longint'(session.cwnd_floor) * session.mss) ?
                           session.cwnd : longint'(session.cwnd_floor) * session.mss))
       reason = 1;
-    else if (in_flight > (longint'(1) << session.ring_log2)) reason = 2;
+    else if (longint'(session.snd_nxt - session.ring_tail) + len > (longint'(1) << session.ring_log2))
+      reason = 2;
     else if (session.segment_ends.size() >= mz_pkg::CfgDescPerSession) reason = 8;
 
     recipe = new();
