@@ -72,6 +72,12 @@ package mz_tb_pkg;
   `include "tests/mz_test_sr3_slow_session.svh"
   `include "tests/mz_test_sr5_handback_drain.svh"
   `include "tests/mz_test_sr6_resend_1460.svh"
+  `include "tests/mz_recovery_test.svh"
+  `include "tests/mz_test_resend_partial_ack.svh"
+  `include "tests/mz_test_gbn_three_drops.svh"
+  `include "tests/mz_test_persist_small_window.svh"
+  `include "tests/mz_test_drain_drop.svh"
+  `include "tests/mz_test_tick_update_rate.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -254,6 +260,26 @@ package mz_tb_pkg;
       end
       "sr6_resend_1460": begin
         mz_test_sr6_resend_1460 test = new(env);
+        return test;
+      end
+      "resend_partial_ack": begin
+        mz_test_resend_partial_ack test = new(env);
+        return test;
+      end
+      "gbn_three_drops": begin
+        mz_test_gbn_three_drops test = new(env);
+        return test;
+      end
+      "persist_small_window": begin
+        mz_test_persist_small_window test = new(env);
+        return test;
+      end
+      "drain_drop": begin
+        mz_test_drain_drop test = new(env);
+        return test;
+      end
+      "tick_update_rate": begin
+        mz_test_tick_update_rate test = new(env);
         return test;
       end
       "late_abort": begin
