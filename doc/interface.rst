@@ -471,6 +471,8 @@ The event stream carries one event per transfer, with ``tlast`` on its last beat
    0x06   HANDBACK  2      The engine returned a session to you
    =====  ========  =====  ================================================
 
+The event FIFO holds 512 beats, of which the fire reserve keeps 96, two beats for each of the 40 hits and 8 queued fires that can be in flight. Received payload and RX_RAW frames use only the other 416 beats, so with the event stream stopped four RX events of 1,400 bytes (89 beats each) fit and the fifth payload is dropped.
+
 Events from one source keep their order: the DONE events follow command order, the FIRED and REFUSED events of the hits of one tick follow arming order, and the RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
 
 .. table:: DONE
@@ -689,7 +691,7 @@ A session segment is processed in this order:
 
 * RST with a sequence number in the receive window, ``rcv_nxt`` up to but not including ``rcv_nxt + (rcv_wnd << own_wscale)``, hands the session back (reason RST). Nothing else of that segment is taken, so HANDBACK reports snd_una and the peer window as they were before it. Any other RST is ignored.
 * The acknowledgment number: if it lies after snd_una and not after the committed snd_nxt, snd_una moves to it, descriptors of fully acknowledged segments are freed, and RTT and congestion state are updated. If it equals snd_una, carries no payload, does not change the window and data is outstanding, it counts as a duplicate ACK. The window field, scaled by ``peer_wscale``, becomes the peer window. TSval becomes ``ts_recent`` when the segment is in order.
-* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once, as a control segment. On an idle port its first beat follows the segment's last beat within 200 cycles. If the event FIFO has no room for the payload outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
+* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once, as a control segment. On an idle port its first beat follows the segment's last beat within 200 cycles. If the event FIFO has no room for the payload's whole event outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
 * FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
 
 An ACK for received data rides on the next segment the session sends, or goes as a pure ACK, as described under `Timers and congestion control`_.
@@ -701,7 +703,7 @@ The engine keeps the RFC 6298 retransmission timer. One segment per round trip i
 
 Congestion control is NewReno (RFC 6582) with slow start and congestion avoidance by byte counting (RFC 5681). The congestion window starts at ten segments, and the window used for the congestion check never falls below ``cwnd_floor * mss``. The third duplicate ACK outside recovery sets ssthresh to max(flight / 2, 2 * mss), resends the segment at snd_una and sets cwnd to ssthresh + 3 * mss. Each further duplicate ACK in recovery adds mss. A partial ACK resends the next segment and takes the newly acknowledged bytes off cwnd, adding mss back when at least mss was acknowledged. An ACK at or beyond the recovery point sets cwnd to ssthresh and ends recovery. A timeout sets ssthresh the same way and cwnd to one segment.
 
-A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. The persist timer runs while a segment waits that does not fit the peer window and nothing is in flight. Its first interval starts when the last of these holds (the window shrinks, the last byte in flight is acknowledged, or the message is queued), and it is ``PERSIST`` timer ticks, doubling after every probe or persist send up to ``RTO_MAX``. When the window is zero, each interval ends with a probe, until the window opens. When the window is not zero but smaller than the next segment of a started message, the interval ends with a persist send of the part of that segment that fits the window, at least one byte and never past the window. The rest of the segment is then the next segment. The interval goes back to ``PERSIST`` when a segment fits the window again. A message that has not started waits for the start rule of `Host sends and raw frames`_ and sends no persist segment. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Retransmission and the persist timer keep running while a handback drains a started message. Every interval is at most 2^31 - 1 timer ticks.
+A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. The persist timer starts when the peer window closes, or becomes smaller than the next segment, while nothing is in flight, and otherwise when the last byte in flight is acknowledged with the window still too small. It starts at the window change even when no segment waits yet. Its first interval is ``PERSIST`` timer ticks, and the interval doubles after every probe or persist send up to ``RTO_MAX``. When the window is zero, each interval ends with a probe while a segment waits, until the window opens. When the window is not zero but smaller than the next segment of a started message, the interval ends with a persist send of the part of that segment that fits the window, at least one byte and never past the window. The rest of the segment is then the next segment. The interval goes back to ``PERSIST`` when a segment fits the window again. A message that has not started waits for the start rule of `Host sends and raw frames`_ and sends no persist segment. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Retransmission and the persist timer keep running while a handback drains a started message. Every interval is at most 2^31 - 1 timer ticks.
 
 Handback
 ========

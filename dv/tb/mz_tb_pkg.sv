@@ -78,6 +78,8 @@ package mz_tb_pkg;
   `include "tests/mz_test_persist_small_window.svh"
   `include "tests/mz_test_drain_drop.svh"
   `include "tests/mz_test_tick_update_rate.svh"
+  `include "tests/mz_test_template_rules.svh"
+  `include "tests/mz_test_rto_init.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -280,6 +282,14 @@ package mz_tb_pkg;
       end
       "tick_update_rate": begin
         mz_test_tick_update_rate test = new(env);
+        return test;
+      end
+      "template_rules": begin
+        mz_test_template_rules test = new(env);
+        return test;
+      end
+      "rto_init": begin
+        mz_test_rto_init test = new(env);
         return test;
       end
       "late_abort": begin

@@ -35,7 +35,7 @@ class mz_test_dec5_handback extends mz_top_test;
     word.opcode = mz_pkg::OP_HOST_SEND;
     word.words = 8'd1;
     word.tag = send_tag;
-    env.model.expect_done(word, status, '0, '0, "cut HOST_SEND");
+    env.model.expect_done(word, mz_pkg::ST_HANDED_BACK, 64'(partial), '1, "cut HOST_SEND");
     env.scoreboard.flush();
   endtask
 

@@ -40,13 +40,25 @@ class mz_test_rst_fin extends mz_tcp_test;
     closing.ts_on = 1'b1;
     open_session(closing);
 
-    // RST inside the window, away from rcv_nxt
+    // RST inside the window, away from rcv_nxt; its ACK of the message and its new window
+    // are not taken, so HANDBACK shows the message unacknowledged
     progress("RST inside the receive window");
-    send_message(47, 0, 300, 1, tag);
-    expect_ok(tag, "HOST_SEND before the RST");
     env.peer.send_data(47, pattern(120, 2));
     wait_rx_idle();
-    reset_at(47, 1000, 1'b1);
+    env.peer.suspend_acks(47, 1'b1);
+    send_message(47, 0, 300, 1, tag);
+    expect_ok(tag, "HOST_SEND before the RST");
+    wait_segments(47, 1, 3000);
+    begin
+      mz_peer_session peer = env.peer.by_sid(47);
+      mz_event handed_early;
+      peer.window_bytes = 4096;
+      reset_at(47, 1000, 1'b1);
+      handed_early = handback_event(47);
+      if (handed_early != null)
+        check(handed_early.beats[0][95:64] == early.snd_nxt,
+              "HANDBACK snd_una leaves out the RST's acknowledgment");
+    end
 
     // RST just outside both ends is ignored, then the last byte of the window counts
     progress("RST outside the receive window");

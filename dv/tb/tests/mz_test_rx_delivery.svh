@@ -2,6 +2,9 @@
 
 class mz_test_rx_delivery extends mz_tcp_test;
   localparam int Sid = 40;
+  localparam int EventFifoBeats = 512;
+  // Two beats for each of the 40 hits and 8 queued fires that can be in flight
+  localparam int FireReserveBeats = 96;
 
   function new(mz_tb_env env);
     super.new(env, "rx_delivery");
@@ -112,7 +115,7 @@ class mz_test_rx_delivery extends mz_tcp_test;
     check(value == 4, $sformatf("RX_BAD_CSUM reads %0d, expected 4", value));
     read_stat(12'h118, value);
     progress($sformatf("RX_FRAMES reads %0d", value));
-    check(value >= 11 && value <= 15, $sformatf("RX_FRAMES reads %0d, expected 11 to 15", value));
+    check(value == 15, $sformatf("RX_FRAMES reads %0d, expected 15 with the 4 dropped", value));
 
     // Fill the event FIFO until the engine drops in-order payload
     progress("payload without event room");
@@ -126,6 +129,7 @@ class mz_test_rx_delivery extends mz_tcp_test;
       logic [31:0] dropped_ts;
       logic [15:0] tag;
       bit dropped = 1'b0;
+      int dropped_index = -1;
       for (int i = 0; i < 12 && !dropped; i++) begin
         read_stat(12'h120, room_before);
         seq = peer.snd_nxt;
@@ -135,11 +139,15 @@ class mz_test_rx_delivery extends mz_tcp_test;
         if (room_after == room_before + 1) begin
           dropped = 1'b1;
           env.model.rx_retract(Sid, seq);
-          peer.snd_nxt = seq;
+          peer.snd_nxt  = seq;
+          dropped_index = i;
           progress($sformatf("segment %0d dropped for room", i));
         end
       end
       check(dropped, "an in-order payload was dropped while the event FIFO was full");
+      check(dropped_index == (EventFifoBeats - FireReserveBeats) / (1 + (1400 + 15) / 16),
+            $sformatf(
+            "segment %0d dropped, expected the first that passes the fire reserve", dropped_index));
 
       // The engine sends 20 bytes, then a dropped segment acknowledges them
       send_message(Sid, 4096, 20, 7, tag);

@@ -59,7 +59,7 @@ class mz_test_sr5_handback_drain extends mz_race_test;
   endfunction
 
   // The cut HOST_SEND completes with HANDED_BACK
-  task cut_done(int sid, logic [15:0] send_tag);
+  task cut_done(int sid, logic [15:0] send_tag, int partial);
     logic [7:0] status;
     logic [63:0] detail;
     mz_pkg::cmd_send_t word = '0;
@@ -69,7 +69,7 @@ class mz_test_sr5_handback_drain extends mz_race_test;
     word.opcode = mz_pkg::OP_HOST_SEND;
     word.words = 8'd1;
     word.tag = send_tag;
-    env.model.expect_done(word, status, '0, '0, "cut HOST_SEND");
+    env.model.expect_done(word, mz_pkg::ST_HANDED_BACK, 64'(partial), '1, "cut HOST_SEND");
     env.scoreboard.flush();
   endtask
 
@@ -124,7 +124,7 @@ class mz_test_sr5_handback_drain extends mz_race_test;
     cut(45, mz_pkg::HB_DRAIN_LIMIT, tag);
     expect_handback_at(45, mz_pkg::HB_DRAIN_LIMIT, Mss, sent + DrainLimit * TickCycles,
                        sent + DrainLimit * TickCycles, "FIN with the window shut");
-    cut_done(45, tag);
+    cut_done(45, tag, Mss);
 
     // Host handback while the window stays shut
     progress("SESS_HANDBACK while the window holds a started message");
@@ -144,7 +144,7 @@ class mz_test_sr5_handback_drain extends mz_race_test;
       env.model.expect_done(word, mz_pkg::ST_OK, '0, '0, "SESS_HANDBACK");
       expect_handback_at(46, mz_pkg::HB_DRAIN_LIMIT, Mss, sent + DrainLimit * TickCycles,
                          sent + DrainLimit * TickCycles, "SESS_HANDBACK with the window shut");
-      cut_done(46, tag);
+      cut_done(46, tag, Mss);
       wait_done(back, done);
       check(done != null && done.cycle >= handback_event(46).cycle,
             "SESS_HANDBACK completes after the HANDBACK event");
@@ -182,7 +182,7 @@ class mz_test_sr5_handback_drain extends mz_race_test;
     expect_handback_at(44, mz_pkg::HB_KEEPALIVE, Mss,
                        last_rx + (Idle + (Probes - 1) * Interval) * TickCycles,
                        last_rx + (Idle + (Probes + 1) * Interval) * TickCycles, "keepalive");
-    cut_done(44, tag);
+    cut_done(44, tag, Mss);
     write_reg(12'h038, 0);
     drain();
     check_capture();

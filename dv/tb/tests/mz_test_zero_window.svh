@@ -17,6 +17,7 @@ class mz_test_zero_window extends mz_tcp_test;
     mz_session_cfg shrunk = new(52);
     logic [15:0] tag;
     mz_event done;
+    longint closed;
     write_reg(12'h020, TickCycles);
     write_reg(12'h044, Persist);
     write_reg(12'h02c, RtoMax);
@@ -38,6 +39,7 @@ class mz_test_zero_window extends mz_tcp_test;
     wait_rx_idle();
     env.peer.set_window(50, 0);
     wait_rx_idle();
+    closed = env.mac_rx.history[$].last_beat_cycle;
     send_message(50, 1024, 800, 2, tag);
     begin
       longint start = mz_now();
@@ -66,10 +68,10 @@ class mz_test_zero_window extends mz_tcp_test;
                 interval * TickCycles
                 ));
         end else begin
-          progress($sformatf(
-                   "first probe %0d cycles after the send", probes[0].first_valid_cycle - start));
-          check(probes[0].first_valid_cycle - start <= Persist * TickCycles + Slack,
-                "first probe within the persist interval");
+          longint first = probes[0].first_valid_cycle - closed;
+          progress($sformatf("first probe %0d cycles after the window closed", first));
+          check(first >= Persist * TickCycles - Slack && first <= Persist * TickCycles + Slack,
+                "first probe one persist interval after the window closed");
         end
       end
     end
