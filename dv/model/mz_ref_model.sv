@@ -218,6 +218,9 @@ class mz_ref_model;
   // The peer holds its window at this many bytes below one segment once a message has
   // started, acknowledging every piece, so later segments go in persist pieces; 0 when not
   int piece_limit[Sessions];
+  // The test lets every drain move finish before each table command, so ARM places are
+  // compared with CAM entries present too
+  bit place_settled;
   // HOST_SEND tags of each session that have not completed
   int host_pending[Sessions][$];
   int predicted_fires;
@@ -290,6 +293,7 @@ class mz_ref_model;
     events.delete();
     predicted_fires = 0;
     predicted_refusals = 0;
+    place_settled = 1'b0;
   endfunction
 
   function void note(string text);
@@ -895,7 +899,8 @@ class mz_ref_model;
          ),
          trigger.stamp
          ));
-    expect_done(words[0], 8'h00, detail, cam_was_empty ? 64'hffffff00ffff : 64'hffffff000000, name);
+    expect_done(words[0], 8'h00, detail,
+                (cam_was_empty || place_settled) ? 64'hffffff00ffff : 64'hffffff000000, name);
   endfunction
 
   function void disarm(logic [127:0] words[$]);

@@ -80,6 +80,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tick_update_rate.svh"
   `include "tests/mz_test_template_rules.svh"
   `include "tests/mz_test_rto_init.svh"
+  `include "tests/mz_test_drain_order.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -290,6 +291,10 @@ package mz_tb_pkg;
       end
       "rto_init": begin
         mz_test_rto_init test = new(env);
+        return test;
+      end
+      "drain_order": begin
+        mz_test_drain_order test = new(env);
         return test;
       end
       "late_abort": begin
