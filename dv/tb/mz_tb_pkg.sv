@@ -81,6 +81,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_template_rules.svh"
   `include "tests/mz_test_rto_init.svh"
   `include "tests/mz_test_drain_order.svh"
+  `include "tests/mz_test_full_tick.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -295,6 +296,10 @@ package mz_tb_pkg;
       end
       "drain_order": begin
         mz_test_drain_order test = new(env);
+        return test;
+      end
+      "full_tick": begin
+        mz_test_full_tick test = new(env);
         return test;
       end
       "late_abort": begin
