@@ -82,6 +82,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_rto_init.svh"
   `include "tests/mz_test_drain_order.svh"
   `include "tests/mz_test_full_tick.svh"
+  `include "tests/mz_test_drain_persist.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -300,6 +301,10 @@ package mz_tb_pkg;
       end
       "full_tick": begin
         mz_test_full_tick test = new(env);
+        return test;
+      end
+      "drain_persist": begin
+        mz_test_drain_persist test = new(env);
         return test;
       end
       "late_abort": begin
