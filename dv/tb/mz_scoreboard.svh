@@ -421,7 +421,8 @@ class mz_scoreboard;
     return 1'b1;
   endfunction
 
-  // FIRED time against the first beat of the frame it reports
+  // FIRED time against the first beat of the frame it reports. The engine registers
+  // ptp_time once, so the event carries the value of the edge before the accepting one.
   function void check_fire_times();
     foreach (env.host.event_log[i]) begin
       mz_event item = env.host.event_log[i];
