@@ -77,6 +77,17 @@ package mz_tb_pkg;
   `include "tests/mz_test_tls_arm_to_fireable.svh"
   `include "tests/mz_test_rearm_after_host_send.svh"
   `include "tests/mz_test_tls_precompute_load.svh"
+  `include "tests/mz_recovery_test.svh"
+  `include "tests/mz_test_resend_partial_ack.svh"
+  `include "tests/mz_test_gbn_three_drops.svh"
+  `include "tests/mz_test_persist_small_window.svh"
+  `include "tests/mz_test_drain_drop.svh"
+  `include "tests/mz_test_tick_update_rate.svh"
+  `include "tests/mz_test_template_rules.svh"
+  `include "tests/mz_test_rto_init.svh"
+  `include "tests/mz_test_drain_order.svh"
+  `include "tests/mz_test_full_tick.svh"
+  `include "tests/mz_test_drain_persist.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -259,6 +270,46 @@ package mz_tb_pkg;
       end
       "sr6_resend_1460": begin
         mz_test_sr6_resend_1460 test = new(env);
+        return test;
+      end
+      "resend_partial_ack": begin
+        mz_test_resend_partial_ack test = new(env);
+        return test;
+      end
+      "gbn_three_drops": begin
+        mz_test_gbn_three_drops test = new(env);
+        return test;
+      end
+      "persist_small_window": begin
+        mz_test_persist_small_window test = new(env);
+        return test;
+      end
+      "drain_drop": begin
+        mz_test_drain_drop test = new(env);
+        return test;
+      end
+      "tick_update_rate": begin
+        mz_test_tick_update_rate test = new(env);
+        return test;
+      end
+      "template_rules": begin
+        mz_test_template_rules test = new(env);
+        return test;
+      end
+      "rto_init": begin
+        mz_test_rto_init test = new(env);
+        return test;
+      end
+      "drain_order": begin
+        mz_test_drain_order test = new(env);
+        return test;
+      end
+      "full_tick": begin
+        mz_test_full_tick test = new(env);
+        return test;
+      end
+      "drain_persist": begin
+        mz_test_drain_persist test = new(env);
         return test;
       end
       "late_abort": begin
