@@ -80,6 +80,7 @@ module mz_aes_ksbuf
   sid_t built_sid_q;
   logic built_slot_q;
   rec_t built_rec_q;
+  ks_block_t fill_block_q;
   logic clear_q;
   sid_t clear_sid_q;
   logic clear_slot_q;
@@ -252,6 +253,7 @@ module mz_aes_ksbuf
     built_sid_q <= wr_tag.sid;
     built_slot_q <= wr_tag.slot;
     built_rec_q <= wr_rec;
+    fill_block_q <= wr_tag.block;
   end
 
   assign ks_fire.built = built_q;
@@ -262,6 +264,18 @@ module mz_aes_ksbuf
   assign ks_pre.built_sid = built_sid_q;
   assign ks_pre.built_slot = built_slot_q;
   assign ks_pre.built_rec = built_rec_q;
+
+  // Announce every block written
+  assign ks_fire.fill = write_q;
+  assign ks_fire.fill_sid = built_sid_q;
+  assign ks_fire.fill_slot = built_slot_q;
+  assign ks_fire.fill_block = fill_block_q;
+  assign ks_fire.fill_data = wdata_q;
+  assign ks_pre.fill = write_q;
+  assign ks_pre.fill_sid = built_sid_q;
+  assign ks_pre.fill_slot = built_slot_q;
+  assign ks_pre.fill_block = fill_block_q;
+  assign ks_pre.fill_data = wdata_q;
 
   // Read port, fire first
   assign rd_fire = ks_fire.req;

@@ -5,7 +5,8 @@
 // in slot r[0]. Block 0 is E_K(J0) and block k (1 to 17) the keystream of
 // counter k + 1. Keystream bytes are in payload order, byte 0 in data[7:0].
 // clear pulses when a slot starts to be rewritten, built when all its blocks
-// hold record built_rec.
+// hold record built_rec. fill pulses with every block written into the
+// buffer, so that a reader can take a record as it is built.
 interface mz_ks_rd_if;
   import mz_pkg::*;
   import mz_aes_pkg::*;
@@ -28,6 +29,12 @@ interface mz_ks_rd_if;
   logic built_slot;
   rec_t built_rec;
 
+  logic fill;
+  sid_t fill_sid;
+  logic fill_slot;
+  ks_block_t fill_block;
+  block_t fill_data;
+
   modport src(
       input req,
       input sid,
@@ -42,7 +49,12 @@ interface mz_ks_rd_if;
       output built,
       output built_sid,
       output built_slot,
-      output built_rec
+      output built_rec,
+      output fill,
+      output fill_sid,
+      output fill_slot,
+      output fill_block,
+      output fill_data
   );
   modport reader(
       output req,
@@ -58,6 +70,11 @@ interface mz_ks_rd_if;
       input built,
       input built_sid,
       input built_slot,
-      input built_rec
+      input built_rec,
+      input fill,
+      input fill_sid,
+      input fill_slot,
+      input fill_block,
+      input fill_data
   );
 endinterface
