@@ -1,8 +1,5 @@
-// Ciphertext pass and slot finish of the template precompute
+// Ciphertext sums and slot finishes of the record builds
 
-// Each armed template of the record is read row by row, XORed with the
-// keystream and summed. The finish step multiplies the record part of its
-// length by H^2, adds the template part and E_K(J0), and writes the slot.
 module mz_ghash_pass
   import mz_pkg::*;
   import mz_ghash_pkg::*;
@@ -10,28 +7,37 @@ module mz_ghash_pass
     localparam int unsigned TmplIdxW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1,
     localparam int unsigned SlotAddrW = TmplIdxW + 1,
     localparam int unsigned RowW = 3,
-    localparam int unsigned FinDepth = 8,
+    localparam int unsigned FinDepth = 32,
     localparam int unsigned FinCountW = $clog2(FinDepth + 1),
     localparam int unsigned InflightW = 4
 ) (
     input logic clk,
     input logic rst,
 
-    // Record under build
-    input logic job_slot,
-    input rec_t job_rec,
-    input gblock_t [KsBlocksPerRecord-1:0] stream,
-    input gblock_t [RecBlocks-1:0] chain,
-    input logic [RecBlocks-1:0] chain_valid,
-    input gblock_t h2,
+    // Records under build
+    input logic [BuildContexts-1:0] killed,
+    input logic [BuildContexts-1:0] stream_full,
+    input logic [BuildContexts-1:0][KsBlocksPerRecord-1:0] stream_have,
+    input logic [BuildContexts-1:0] ctx_slot,
+    input rec_t [BuildContexts-1:0] ctx_rec,
+    input gblock_t [BuildContexts-1:0][KsBlocksPerRecord-1:0] stream,
+    input gblock_t [BuildContexts-1:0][ChainSteps:0] chain,
+    input logic [BuildContexts-1:0][ChainSteps:0] chain_valid,
+    input gblock_t [BuildContexts-1:0] h2,
+
+    // Template state that voids a finish
+    input logic [CfgTemplates-1:0] tmpl_busy,
+    input logic [CfgTemplates-1:0] part_valid,
+    input logic [CfgTemplates-1:0][1:0] load_count,
 
     // Templates to pass
     input logic tmpl_valid,
     output logic tmpl_ready,
+    input logic [CtxW-1:0] tmpl_ctx,
     input logic [TmplIdxW-1:0] tmpl_index,
+    input logic [1:0] tmpl_load,
     input blk_desc_t tmpl_desc,
     input logic [BodyBlocks-1:0] tmpl_blocks,
-    output logic busy,
 
     output logic row_req,
     input logic row_gnt,
@@ -54,10 +60,15 @@ module mz_ghash_pass
     output logic slot_we,
     output logic [SlotAddrW-1:0] slot_waddr,
     output slot_t slot_wdata,
-    output logic [TmplIdxW-1:0] slot_tmpl
+    output logic [TmplIdxW-1:0] slot_tmpl,
+    output logic [CtxW-1:0] slot_ctx,
+    output logic [1:0] slot_load,
+    output logic slot_drop
 );
   typedef struct packed {
+    logic [CtxW-1:0] ctx;
     logic [TmplIdxW-1:0] tmpl;
+    logic [1:0] load;
     blk_desc_t desc;
     logic [BodyBlocks-1:0] blocks;
     logic [RowW-1:0] row;
@@ -66,19 +77,31 @@ module mz_ghash_pass
   } row_t;
 
   typedef struct packed {
+    logic [CtxW-1:0] ctx;
     logic [TmplIdxW-1:0] tmpl;
+    logic [1:0] load;
     blk_desc_t desc;
     logic [SumW-1:0] sum;
   } fin_t;
 
+  typedef struct packed {
+    fin_t fin;
+    logic drop;
+  } fp_t;
+
   // Issue
+  logic accept;
   logic cur_valid;
+  logic [CtxW-1:0] cur_ctx;
+  logic [1:0] cur_load;
   logic [TmplIdxW-1:0] cur_tmpl;
   blk_desc_t cur_desc;
   logic [BodyBlocks-1:0] cur_blocks;
   logic [RowW-1:0] cur_row;
   logic [RowW-1:0] cur_last_row;
   logic cur_real;
+  logic [SumW-1:0] c1_type;
+  logic row_stream_ok;
   logic credit_ok;
   logic issue;
   logic [InflightW-1:0] inflight;
@@ -105,23 +128,33 @@ module mz_ghash_pass
   logic [FinCountW-1:0] fin_count;
   logic unused_fin_full;
   logic fin_go;
+  logic fin_drop;
+  logic fin_ready;
   logic [BlkIdxW-1:0] fin_n;
 
   logic [MulLatency:1] fp_valid;
-  fin_t [MulLatency:1] fp_info;
+  fp_t [MulLatency:1] fp_info;
   gblock_t [MulLatency:2] fp_t0;
   gblock_t [MaxPatchedBlocks-1:0] fp_stream_next;
   gblock_t [MulLatency:3][MaxPatchedBlocks-1:0] fp_stream;
   gblock_t res_product;
 
+  // A body of whole 64-byte rows would need a row for its content type
+  // alone. Its content type is summed with the last stored row instead, so
+  // that every 256-byte template takes four row cycles.
+  function automatic logic whole_rows(input logic [TmplLenW-1:0] len);
+    return len != '0 && len[5:0] == '0;
+  endfunction
+
   // Take a template once the previous one has issued its last row
   assign tmpl_ready = !cur_valid || (issue && cur_row == cur_last_row);
+  assign accept = tmpl_valid && tmpl_ready;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       cur_valid <= 1'b0;
       cur_row   <= '0;
-    end else if (tmpl_valid && tmpl_ready) begin
+    end else if (accept) begin
       cur_valid <= 1'b1;
       cur_row   <= '0;
     end else if (issue) begin
@@ -133,11 +166,13 @@ module mz_ghash_pass
   end
 
   always_ff @(posedge clk) begin
-    if (tmpl_valid && tmpl_ready) begin
+    if (accept) begin
+      cur_ctx <= tmpl_ctx;
+      cur_load <= tmpl_load;
       cur_tmpl <= tmpl_index;
       cur_desc <= tmpl_desc;
       cur_blocks <= tmpl_blocks;
-      cur_last_row <= RowW'(tmpl_desc.len >> 6);
+      cur_last_row <= RowW'(tmpl_desc.len >> 6) - RowW'(whole_rows(tmpl_desc.len));
     end
   end
 
@@ -147,10 +182,21 @@ module mz_ghash_pass
   // Keep room in the finish queue for every row in flight
   assign credit_ok = (FinCountW + 1)'(fin_count) + (FinCountW + 1)'(inflight)
       < (FinCountW + 1)'(FinDepth);
-  assign row_req = cur_valid && cur_real && credit_ok;
+  // A row waits for the keystream of its four blocks and the content type
+  always_comb begin
+    row_stream_ok = killed[cur_ctx];
+    if (stream_have[cur_ctx][KsBlocksPerRecord-1:1] == '1) begin
+      row_stream_ok = 1'b1;
+    end else if (cur_row < RowW'(StoredRows) && cur_row != cur_last_row) begin
+      row_stream_ok = row_stream_ok
+          || stream_have[cur_ctx][RowBlocks*cur_row[1:0]+1+:RowBlocks] == '1;
+    end
+  end
+
+  assign row_req = cur_valid && cur_real && credit_ok && row_stream_ok;
   assign row_tmpl = cur_tmpl;
   assign row_index = cur_row[1:0];
-  assign issue = cur_valid && credit_ok && (!cur_real || row_gnt);
+  assign issue = cur_valid && credit_ok && row_stream_ok && (!cur_real || row_gnt);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -173,7 +219,9 @@ module mz_ghash_pass
       row_info[RowLatency-1:1],
       row_t
 '{
+          ctx: cur_ctx,
           tmpl: cur_tmpl,
+          load: cur_load,
           desc: cur_desc,
           blocks: cur_blocks,
           row: cur_row,
@@ -198,10 +246,16 @@ module mz_ghash_pass
         c1_cipher[i] <= '0;
       end else begin
         c1_cipher[i] <= record_bytes(plain, BlkIdxW'(b), info.desc.len, 1'b1) ^
-            stream_bytes(stream[b+1], BlkIdxW'(b), info.desc.len);
+            stream_bytes(stream[info.ctx][b+1], BlkIdxW'(b), info.desc.len);
       end
     end
     c1_info <= info;
+
+    // Add the content type of a body of whole rows with its last row
+    c1_type <= '0;
+    if (info.last && whole_rows(info.desc.len)) begin
+      c1_type <= SumW'(8'h17 ^ stream[info.ctx][info.desc.len[TmplLenW-1:4]+1][7:0]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -216,7 +270,7 @@ module mz_ghash_pass
 
   always_ff @(posedge clk) begin
     logic [SumW-1:0] row_sum;
-    row_sum = '0;
+    row_sum = c1_type;
     for (int i = 0; i < RowBlocks; i++) begin
       row_sum = row_sum + block_sum(c1_cipher[i], 1'b1);
     end
@@ -233,7 +287,9 @@ module mz_ghash_pass
 
   assign fin_push = c2_valid && c2_info.last;
   assign fin_wdata = '{
+          ctx: c2_info.ctx,
           tmpl: c2_info.tmpl,
+          load: c2_info.load,
           desc: c2_info.desc,
           sum: ((c2_info.row == '0) ? c2_sum : total + c2_sum) + header_sum(c2_info.desc.len)
       };
@@ -253,12 +309,20 @@ module mz_ghash_pass
       .count(fin_count)
   );
 
-  // Finish: (Y_(n-1) + last keystream block) * H^2, once the chain has it
+  // Finish: (Y_(n-1) + last keystream block) * H^2, once the chain and the
+  // template part have it. A finish that would write a dead slot skips the
+  // multiplier and keeps its place in the pipe.
   assign fin_n = record_blocks(fin_head.desc.len);
-  assign mul_req = !fin_empty && chain_valid[fin_n-1];
-  assign mul_a = chain[fin_n-1] ^ stream_bytes(stream[fin_n], fin_n - 1'b1, fin_head.desc.len);
-  assign mul_b = h2;
-  assign fin_go = mul_req && mul_gnt;
+  assign fin_drop = killed[fin_head.ctx] || load_count[fin_head.tmpl] != fin_head.load
+      || !tmpl_busy[fin_head.tmpl];
+  assign fin_ready = chain_valid[fin_head.ctx][fin_n-1] && part_valid[fin_head.tmpl]
+      && stream_full[fin_head.ctx];
+  assign mul_req = !fin_empty && !fin_drop && fin_ready;
+  assign mul_a = chain[fin_head.ctx][fin_n-1] ^ stream_bytes(
+      stream[fin_head.ctx][fin_n], fin_n - 1'b1, fin_head.desc.len
+  );
+  assign mul_b = h2[fin_head.ctx];
+  assign fin_go = (!fin_empty && fin_drop) || (mul_req && mul_gnt);
 
   assign t0_re = fin_go;
   assign t0_raddr = fin_head.tmpl;
@@ -272,13 +336,13 @@ module mz_ghash_pass
   end
 
   always_ff @(posedge clk) begin
-    fp_info <= {fp_info[MulLatency-1:1], fin_head};
+    fp_info <= {fp_info[MulLatency-1:1], fp_t'{fin: fin_head, drop: fin_drop}};
   end
 
   // Template part and the keystream of the patched blocks, ready before the product
   always_comb begin
     for (int k = 0; k < MaxPatchedBlocks; k++) begin
-      fp_stream_next[k] = stream[fp_info[2].desc.index[k]+1];
+      fp_stream_next[k] = stream[fp_info[2].fin.ctx][fp_info[2].fin.desc.index[k]+1];
     end
   end
 
@@ -297,14 +361,15 @@ module mz_ghash_pass
   end
 
   assign slot_we = fp_valid[MulLatency];
-  assign slot_tmpl = fp_info[MulLatency].tmpl;
-  assign slot_waddr = {fp_info[MulLatency].tmpl, job_slot};
+  assign slot_tmpl = fp_info[MulLatency].fin.tmpl;
+  assign slot_ctx = fp_info[MulLatency].fin.ctx;
+  assign slot_load = fp_info[MulLatency].fin.load;
+  assign slot_drop = fp_info[MulLatency].drop;
+  assign slot_waddr = {fp_info[MulLatency].fin.tmpl, ctx_slot[slot_ctx]};
   assign slot_wdata = '{
-          rec: job_rec,
-          tag_base: res_product ^ fp_t0[MulLatency] ^ stream[0],
-          sum: fold_sum(fp_info[MulLatency].sum),
+          rec: ctx_rec[slot_ctx],
+          tag_base: res_product ^ fp_t0[MulLatency] ^ stream[slot_ctx][0],
+          sum: fold_sum(fp_info[MulLatency].fin.sum),
           stream: fp_stream[MulLatency]
       };
-
-  assign busy = cur_valid || inflight != '0 || !fin_empty || fp_valid != '0;
 endmodule

@@ -22,9 +22,16 @@ package mz_ghash_pkg;
   localparam int unsigned BlkIdxW = $clog2(RecBlocks + 1);
   localparam int unsigned BlkCountW = $clog2(MaxPatchedBlocks + 1);
 
-  // Session hash key powers H^1 to H^18
-  localparam int unsigned Powers = RecBlocks + 1;
+  // Session hash key powers H^1 to H^19, the top one for the AAD block of a
+  // 256-byte template part
+  localparam int unsigned Powers = RecBlocks + 2;
   localparam int unsigned PowW = $clog2(Powers + 1);
+
+  // Record builds in flight and the chain values each one keeps
+  localparam int unsigned BuildContexts = 4;
+  localparam int unsigned CtxW = $clog2(BuildContexts);
+  localparam int unsigned ChainSteps = RecBlocks - 1;
+  localparam int unsigned StepW = $clog2(ChainSteps + 2);
 
   // Host-send chains, spaced so a chain's product is written back before
   // its next block reads it

@@ -1,11 +1,5 @@
 // Template precompute engine
 
-// Jobs run one at a time. A powers job makes H^2 to H^18 of a new session
-// key. A record job reads one keystream slot of a session, runs the Horner
-// chain Y_j = (Y_(j-1) + KS_j) * H over it, and passes every armed template
-// of the session (or one newly armed template) through mz_ghash_pass. A
-// template whose template part is not known gets it first: the GHASH of its
-// AAD, its body with patched blocks as zeros, and its length block.
 module mz_ghash_pre
   import mz_pkg::*;
   import mz_ghash_pkg::*;
@@ -18,7 +12,12 @@ module mz_ghash_pre
     localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
     localparam int unsigned MemberW = (GroupW > 1) ? $clog2(GroupW) : 1,
     localparam int unsigned PowAddrW = $clog2(CfgSessions * Powers),
-    localparam int unsigned HsPowAddrW = SessW + HsChainW
+    localparam int unsigned HsPowAddrW = SessW + HsChainW,
+    localparam int unsigned RecSlots = 2 * CfgSessions,
+    localparam int unsigned RecSlotW = SessW + 1,
+    localparam int unsigned ListDepth = 8,
+    localparam int unsigned ListCountW = $clog2(ListDepth + 1),
+    localparam int unsigned OwedW = 5
 ) (
     input logic clk,
     input logic rst,
@@ -29,7 +28,7 @@ module mz_ghash_pre
     input logic [CfgTemplates-1:0] tmpl_busy,
     mz_gh_tmpl_if.ghash tmpl,
 
-    // Lane requests: 0 for the powers, chain and template part, 1 for finishes
+    // Request 0 for powers and chain steps, 1 for finishes and template parts
     output logic [1:0] mul_req,
     input logic [1:0] mul_gnt,
     output gblock_t [1:0] mul_a,
@@ -51,31 +50,22 @@ module mz_ghash_pre
     output logic [HsPowAddrW-1:0] hs_pow_waddr,
     output gblock_t hs_pow_wdata
 );
-  localparam logic [MulCtxW-1:0] CtxPowers = MulCtxW'(1);
-  localparam logic [MulCtxW-1:0] CtxChain = MulCtxW'(2);
-  localparam logic [MulCtxW-1:0] CtxPart = MulCtxW'(3);
-  localparam logic [MulCtxW-1:0] CtxFinish = '1;
+  localparam logic [MulCtxW-1:0] CtxPowers = MulCtxW'(BuildContexts);
 
-  typedef enum logic [4:0] {
-    J_IDLE,
-    J_POW_LOAD,
-    J_POW_MUL,
-    J_POW_WAIT,
-    J_REC_START,
-    J_REC_KEY,
-    J_REC_STREAM,
-    J_SCAN,
-    J_DESC,
-    J_FEED,
-    J_PART_WAIT,
-    J_PART_ROWS,
-    J_PART_DATA,
-    J_PART_MUL,
-    J_PART_PROD,
-    J_PART_POW,
-    J_PART_WRITE,
-    J_DRAIN
-  } job_state_e;
+  typedef enum logic [1:0] {
+    P_IDLE,
+    P_LOAD,
+    P_MUL,
+    P_WAIT
+  } pow_state_e;
+
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [TmplIdxW-1:0] tmpl;
+    logic [1:0] load;
+    blk_desc_t desc;
+    logic [BodyBlocks-1:0] blocks;
+  } entry_t;
 
   // Registered events
   logic ev_inst;
@@ -101,31 +91,24 @@ module mz_ghash_pre
   logic [CfgSessions-1:0] pow_valid;
   logic [CfgSessions-1:0][1:0] key_count;
   logic [CfgSessions-1:0][1:0] ks_ready;
-  logic [CfgSessions-1:0][1:0] rec_pend;
   logic [CfgSessions-1:0] sess_ok;
 
   // Template state
   logic [CfgTemplates-1:0] tmpl_loaded;
   logic [CfgTemplates-1:0][SessW-1:0] tmpl_sid;
+  logic [CfgTemplates-1:0][1:0] load_count;
   logic [CfgTemplates-1:0] part_valid;
-  logic [CfgTemplates-1:0] dirty;
-  logic [CfgTemplates-1:0] tmpl_pend;
   logic [CfgTemplates-1:0] busy_q;
-  logic [CfgTemplates-1:0] inst_match;
-  logic [CfgTemplates-1:0] clear_match;
+  logic [CfgTemplates-1:0] arm_pend;
+  logic [CfgTemplates-1:0] clear_mask;
+  logic [CfgTemplates-1:0] clear_both;
+  logic clear_apply;
+  logic clear_apply_slot;
+  logic [CfgTemplates-1:0] inst_mask;
+  logic inst_apply;
 
-  // Jobs
-  job_state_e state;
-  logic job_kill;
-  logic [SessW-1:0] job_sid;
-  logic job_slot;
-  logic job_single;
-  logic [TmplIdxW-1:0] job_tmpl;
-  logic job_other;
-  rec_t job_rec;
-  gblock_t h1;
-  gblock_t h2;
-
+  // Powers of a new key
+  pow_state_e pow_state;
   logic key_pop;
   logic key_empty;
   logic unused_key_full;
@@ -133,83 +116,123 @@ module mz_ghash_pre
   logic [SessW+127:0] key_head;
   logic [PowW-1:0] pow_k;
   gblock_t pow_prev;
+  gblock_t pow_h1;
   logic [SessW-1:0] pow_sid;
-  logic pow_finish;
-  logic rec_job;
-
-  logic [2*CfgSessions-1:0] rec_cand;
-  logic [2*CfgSessions-1:0] rec_pick;
-  logic rec_any;
-  logic [SessW:0] rec_index;
-  logic [GroupIdxW-1:0] idle_group;
-  logic [GroupW-1:0] pend_group;
-  logic [MemberW-1:0] pend_member;
-  logic [TmplIdxW-1:0] pend_tmpl;
-
-  // Keystream and chain of the record
-  gblock_t [KsBlocksPerRecord-1:0] stream;
-  logic [KsBlocksPerRecord-1:0] stream_have;
-  logic [$clog2(KsBlocksPerRecord+1)-1:0] stream_next;
-  logic [mz_aes_pkg::KsReadLatency:1][mz_aes_pkg::KsBlockW-1:0] ks_pipe_block;
-  gblock_t [RecBlocks-1:0] chain;
-  logic [RecBlocks-1:0] chain_valid;
-  logic [BlkIdxW-1:0] chain_step;
-  logic chain_wait;
-  logic chain_req;
-  logic chain_done;
-
-  // Template scan
-  logic [GroupIdxW-1:0] scan_group;
-  logic [GroupW-1:0] scan_taken;
-  logic [GroupW-1:0] scan_match;
-  logic [MemberW-1:0] scan_member;
-  logic [TmplIdxW-1:0] cur_tmpl;
-  blk_desc_t cur_desc;
-  logic [BodyBlocks-1:0] cur_blocks;
-  logic desc_re;
-  logic [TmplIdxW-1:0] desc_raddr;
-  logic [$bits(blk_desc_t)+BodyBlocks-1:0] desc_rdata;
-
-  // Template part
-  logic [StoredRows-1:0][511:0] part_rows;
-  logic [2:0] part_row;
-  logic [RowLatency:1] part_pipe;
-  logic [RowLatency:1][1:0] part_pipe_row;
-  logic [BlkIdxW:0] part_step;
-  gblock_t part_acc;
-  gblock_t part_x;
-  logic [BlkCountW:0] part_pow;
-  gblock_t [MaxPatchedBlocks-2:0] part_power;
-  logic part_row_req;
-
+  logic pow_done;
+  gblock_t pow_product;
+  logic pow_seen;
+  logic pow_we;
+  logic [PowAddrW-1:0] pow_waddr;
+  gblock_t pow_wdata;
   logic pow_re;
   logic [PowAddrW-1:0] pow_raddr;
   gblock_t pow_rdata;
-  logic pow_we;
-  logic [PowAddrW-1:0] pow_waddr;
-  logic part_we;
 
-  logic lane_a_go;
-  gblock_t lane_a_product;
-  logic lane_a_done;
-  logic [MulCtxW-1:0] lane_a_ctx;
+  // Build requests and contexts
+  logic [RecSlots-1:0] build_req;
+  logic [RecSlots-1:0] build_cand;
+  logic [RecSlots-1:0] build_lowest;
+  logic [RecSlotW-1:0] build_pick;
+  logic build_pick_any;
+  logic [RecSlotW-1:0] build_pick_q;
+  logic build_pick_valid_q;
+  logic [GroupIdxW-1:0] arm_group;
+  logic [GroupW-1:0] arm_match;
+  logic [MemberW-1:0] arm_member;
+  logic arm_take;
+  logic [TmplIdxW-1:0] arm_tmpl;
+  logic arm_q;
+  logic [SessW-1:0] arm_sid_q;
 
-  logic pass_valid;
-  logic pass_ready;
-  logic pass_busy;
+  logic [BuildContexts-1:0] ctx_busy;
+  logic [BuildContexts-1:0] ctx_killed;
+  logic [BuildContexts-1:0] ctx_quiet;
+  logic [BuildContexts-1:0] ctx_stream_full;
+  logic [BuildContexts-1:0][KsBlocksPerRecord-1:0] ctx_have;
+  logic [BuildContexts-1:0] ctx_chain_done;
+  logic [BuildContexts-1:0][SessW-1:0] ctx_sid;
+  logic [BuildContexts-1:0] ctx_slot;
+  rec_t [BuildContexts-1:0] ctx_rec;
+  gblock_t [BuildContexts-1:0][KsBlocksPerRecord-1:0] ctx_stream;
+  gblock_t [BuildContexts-1:0][ChainSteps:0] ctx_chain;
+  logic [BuildContexts-1:0][ChainSteps:0] ctx_chain_valid;
+  gblock_t [BuildContexts-1:0] ctx_h2;
+  logic [BuildContexts-1:0] ctx_kill;
+  logic [BuildContexts-1:0] ctx_release;
+  logic [BuildContexts-1:0] scan_pend;
+  logic [BuildContexts-1:0][OwedW-1:0] owed;
+  logic free_any;
+  logic [CtxW-1:0] free_ctx;
+  logic start_valid;
+  logic start_capture;
+  logic [SessW-1:0] start_sid;
+  logic start_slot;
+  logic start_read_q;
+  logic [CtxW-1:0] start_ctx_q;
+  rec_t rec_rdata;
+  logic [SessW-1:0] ks_pre_sid;
+  logic [$clog2(KsBlocksPerRecord)-1:0] ks_pre_block;
+
+  // Template list
+  logic scan_out;
+  logic [CtxW-1:0] scan_ctx;
+  logic [TmplIdxW-1:0] scan_tmpl;
+  logic scan_done;
+  logic [CtxW-1:0] scan_done_ctx;
+  logic scan_room;
+  logic list_push;
+  entry_t list_wdata;
+  logic list_pop;
+  entry_t list_head;
+  logic list_empty;
+  logic list_pop_ready;
+  logic unused_list_full;
+  logic [ListCountW-1:0] list_count;
+  logic desc_q;
+  logic [CtxW-1:0] desc_ctx_q;
+  logic [TmplIdxW-1:0] desc_tmpl_q;
+  logic [$bits(blk_desc_t)+BodyBlocks-1:0] desc_rdata;
+
+  // Pass, parts and slots
   logic pass_row_req;
+  logic pass_row_gnt;
   logic [TmplIdxW-1:0] pass_row_tmpl;
   logic [1:0] pass_row_index;
-  logic pass_slot_we;
-  logic [TmplIdxW-1:0] pass_slot_tmpl;
+  logic part_row_req;
+  logic part_row_gnt;
+  logic [TmplIdxW-1:0] part_row_tmpl;
+  logic [1:0] part_row_index;
   logic t0_re;
   logic [TmplIdxW-1:0] t0_raddr;
   gblock_t t0_rdata;
+  logic pass_slot_we;
+  logic [TmplIdxW-1:0] pass_slot_tmpl;
+  logic [CtxW-1:0] pass_slot_ctx;
+  logic [1:0] pass_slot_load;
+  logic pass_slot_drop;
+  logic slot_keep;
 
-  function automatic logic [PowAddrW-1:0] pow_addr(input logic [SessW-1:0] sid,
-                                                   input logic [PowW-1:0] k);
-    return PowAddrW'(sid) * PowAddrW'(Powers) + PowAddrW'(k) - PowAddrW'(1);
-  endfunction
+  logic fin_req;
+  logic fin_gnt;
+  gblock_t fin_a;
+  gblock_t fin_b;
+  logic part_req;
+  logic part_gnt;
+  gblock_t part_a;
+  gblock_t part_b;
+  logic chain_req;
+  logic chain_gnt;
+  gblock_t chain_a;
+  gblock_t chain_b;
+  logic [MulCtxW-1:0] chain_ctx;
+
+  logic part_we;
+  logic [TmplIdxW-1:0] part_tmpl;
+  logic [1:0] part_load;
+  logic part_dead;
+  gblock_t part_value;
+  tpow_t part_tpow;
+  logic part_keep;
 
   // Register the events
   always_ff @(posedge clk) begin
@@ -263,14 +286,6 @@ module mz_ghash_pre
     return desc;
   endfunction
 
-  // Templates of the session of an install or a cleared keystream slot
-  always_comb begin
-    for (int t = 0; t < CfgTemplates; t++) begin
-      inst_match[t]  = tmpl_sid[t] == ev_inst_sid;
-      clear_match[t] = tmpl_sid[t] == ev_clear_sid;
-    end
-  end
-
   // Session state
   assign sess_ok = sess_active & sess_tls & pow_valid;
 
@@ -281,14 +296,13 @@ module mz_ghash_pre
       pow_valid <= '0;
       key_count <= '0;
       ks_ready <= '0;
-      rec_pend <= '0;
     end else begin
       // Powers count only when made from the newest key of the session
       for (int s = 0; s < CfgSessions; s++) begin
         logic add;
         logic done;
         add  = key.done && SessW'(key.done_sid) == SessW'(s);
-        done = pow_finish && pow_sid == SessW'(s);
+        done = pow_done && pow_sid == SessW'(s);
         key_count[s] <= key_count[s] + 2'(add) - 2'(done);
         if (add) begin
           pow_valid[s] <= 1'b0;
@@ -296,69 +310,17 @@ module mz_ghash_pre
           pow_valid[s] <= 1'b1;
         end
       end
-      if (state == J_REC_START && !job_single) begin
-        rec_pend[job_sid][job_slot] <= 1'b0;
-      end
       if (ev_built) begin
         ks_ready[ev_built_sid][ev_built_slot] <= 1'b1;
-        rec_pend[ev_built_sid][ev_built_slot] <= 1'b1;
       end
       if (ev_clear) begin
         ks_ready[ev_clear_sid][ev_clear_slot] <= 1'b0;
-        rec_pend[ev_clear_sid][ev_clear_slot] <= 1'b0;
       end
       if (ev_inst) begin
         sess_active[ev_inst_sid] <= ev_inst_active;
         sess_tls[ev_inst_sid] <= ev_inst_active && ev_inst_tls;
         if (!ev_inst_active) begin
           ks_ready[ev_inst_sid] <= '0;
-          rec_pend[ev_inst_sid] <= '0;
-        end
-      end
-    end
-  end
-
-  // Template state
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tmpl_loaded <= '0;
-      tmpl_sid <= '0;
-      part_valid <= '0;
-      dirty <= '0;
-      tmpl_pend <= '0;
-      busy_q <= '0;
-      slot_valid <= '0;
-    end else begin
-      busy_q <= tmpl_busy;
-      tmpl_pend <= tmpl_pend | (tmpl_busy & ~busy_q);
-      if (state == J_IDLE && key_empty && !rec_any && pend_group != '0) begin
-        tmpl_pend[pend_tmpl] <= 1'b0;
-      end
-      if (state == J_REC_START) begin
-        dirty <= '0;
-      end
-      if (state == J_PART_WRITE && !dirty[cur_tmpl] && !job_kill) begin
-        part_valid[cur_tmpl] <= 1'b1;
-      end
-      if (pass_slot_we && !dirty[pass_slot_tmpl] && !job_kill) begin
-        slot_valid[{pass_slot_tmpl, job_slot}] <= 1'b1;
-      end
-      if (ev_load) begin
-        tmpl_loaded[ev_load_tmpl] <= 1'b1;
-        tmpl_sid[ev_load_tmpl] <= ev_load_sid;
-        part_valid[ev_load_tmpl] <= 1'b0;
-        dirty[ev_load_tmpl] <= 1'b1;
-        slot_valid[{ev_load_tmpl, 1'b0}] <= 1'b0;
-        slot_valid[{ev_load_tmpl, 1'b1}] <= 1'b0;
-      end
-      for (int t = 0; t < CfgTemplates; t++) begin
-        if (ev_clear && clear_match[t]) begin
-          slot_valid[{TmplIdxW'(t), ev_clear_slot}] <= 1'b0;
-        end
-        if (ev_inst && inst_match[t]) begin
-          slot_valid[{TmplIdxW'(t), 1'b0}] <= 1'b0;
-          slot_valid[{TmplIdxW'(t), 1'b1}] <= 1'b0;
-          part_valid[t] <= 1'b0;
         end
       end
     end
@@ -389,177 +351,72 @@ module mz_ghash_pre
     return result;
   endfunction
 
-  assign key_pop = (state == J_IDLE) && !key_empty;
-
-  // Pick a pending record of a ready session, lowest first
-  always_comb begin
-    for (int s = 0; s < CfgSessions; s++) begin
-      rec_cand[2*s+:2] = rec_pend[s] & ks_ready[s] & {2{sess_ok[s]}};
-    end
-  end
-
-  assign rec_any  = rec_cand != '0;
-  assign rec_pick = rec_cand & (~rec_cand + 1'b1);
+  // Powers H^2 to H^19, one step after the other at install
+  assign key_pop = pow_state == P_IDLE && !key_empty;
 
   always_comb begin
-    rec_index = '0;
-    for (int i = 0; i < 2 * CfgSessions; i++) begin
-      if (rec_pick[i]) begin
-        rec_index = rec_index | (SessW + 1)'(i);
-      end
-    end
-  end
-
-  // Newly armed templates, one group of the pending flags a cycle
-  assign pend_group = tmpl_pend[GroupW*idle_group+:GroupW];
-
-  always_comb begin
-    pend_member = '0;
-    for (int i = GroupW - 1; i >= 0; i--) begin
-      if (pend_group[i]) begin
-        pend_member = MemberW'(i);
-      end
-    end
-  end
-
-  assign pend_tmpl = TmplIdxW'(idle_group) * TmplIdxW'(GroupW) + TmplIdxW'(pend_member);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      idle_group <= '0;
-    end else if (state == J_IDLE && key_empty && !rec_any && pend_group == '0) begin
-      idle_group <= (Groups > 1) ? idle_group + 1'b1 : '0;
-    end
-  end
-
-  // Lane A: one product at a time for the powers, the chain and the template part
-  always_comb begin
-    lane_a_product = '0;
-    lane_a_done = 1'b0;
+    pow_product = '0;
+    pow_seen = 1'b0;
     for (int l = 0; l < MulLanes; l++) begin
-      if (res_valid[l] && res_tag[l].client == CLIENT_PRE && res_tag[l].ctx != CtxFinish) begin
-        lane_a_product = res_p[l];
-        lane_a_done = 1'b1;
+      if (res_valid[l] && res_tag[l].client == CLIENT_PRE && res_tag[l].ctx == CtxPowers) begin
+        pow_product = res_p[l];
+        pow_seen = 1'b1;
       end
     end
   end
 
-  assign pow_finish = (state == J_POW_WAIT) && lane_a_done && pow_k == PowW'(Powers);
-  assign rec_job = !(state inside {J_IDLE, J_POW_LOAD, J_POW_MUL, J_POW_WAIT});
-  assign chain_req = rec_job && !chain_done && !chain_wait
-      && stream_have[chain_step] && chain_valid[chain_step-1];
-
-  always_comb begin
-    mul_req[0] = 1'b0;
-    mul_a[0]   = '0;
-    mul_b[0]   = h1;
-    lane_a_ctx = CtxChain;
-    if (state == J_POW_MUL) begin
-      mul_req[0] = 1'b1;
-      mul_a[0]   = pow_prev;
-      lane_a_ctx = CtxPowers;
-    end else if (state == J_PART_MUL) begin
-      mul_req[0] = 1'b1;
-      mul_a[0]   = part_acc ^ part_x;
-      lane_a_ctx = CtxPart;
-    end else if (chain_req) begin
-      mul_req[0] = 1'b1;
-      mul_a[0]   = chain[chain_step-1] ^ stream[chain_step];
-    end
-  end
-
-  assign mul_ctx[0] = lane_a_ctx;
-  assign mul_ctx[1] = CtxFinish;
-  assign lane_a_go  = mul_req[0] && mul_gnt[0];
-
-  // Chain over the keystream, Y_0 = 0
-  assign chain_done = chain_valid[RecBlocks-1];
+  assign pow_done = pow_state == P_WAIT && pow_seen && pow_k == PowW'(Powers);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      chain_valid <= '0;
-      chain_step  <= '0;
-      chain_wait  <= 1'b0;
-    end else if (state == J_REC_START) begin
-      chain_valid <= RecBlocks'(1);
-      chain_step  <= BlkIdxW'(1);
-      chain_wait  <= 1'b0;
+      pow_state <= P_IDLE;
+      pow_k <= '0;
+      pow_sid <= '0;
     end else begin
-      if (chain_req && mul_gnt[0] && state != J_POW_MUL && state != J_PART_MUL) begin
-        chain_wait <= 1'b1;
-      end
-      if (chain_wait && lane_a_done) begin
-        chain_wait <= 1'b0;
-        chain_valid[chain_step] <= 1'b1;
-        chain_step <= chain_step + 1'b1;
-      end
+      unique case (pow_state)
+        P_IDLE: begin
+          if (!key_empty) begin
+            pow_state <= P_LOAD;
+            pow_sid <= key_head[SessW+127:128];
+            pow_k <= PowW'(1);
+          end
+        end
+        P_LOAD: begin
+          pow_state <= P_MUL;
+          pow_k <= PowW'(2);
+        end
+        P_MUL: begin
+          if (mul_gnt[0]) begin
+            pow_state <= P_WAIT;
+          end
+        end
+        P_WAIT: begin
+          if (pow_seen) begin
+            if (pow_k == PowW'(Powers)) begin
+              pow_state <= P_IDLE;
+            end else begin
+              pow_k <= pow_k + 1'b1;
+              pow_state <= P_MUL;
+            end
+          end
+        end
+        default: pow_state <= P_IDLE;
+      endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == J_REC_START) begin
-      chain[0] <= '0;
-    end else if (chain_wait && lane_a_done) begin
-      chain[chain_step] <= lane_a_product;
+    if (pow_state == P_IDLE) begin
+      pow_prev <= key_head[127:0];
+      pow_h1   <= key_head[127:0];
+    end else if (pow_state == P_WAIT && pow_seen) begin
+      pow_prev <= pow_product;
     end
   end
 
-  // Keystream reads, one block a cycle
-  assign ks_pre.req = (state == J_REC_STREAM) && stream_next < $bits(
-      stream_next
-  )'(KsBlocksPerRecord);
-  assign ks_pre.sid = sid_t'(job_sid);
-  assign ks_pre.slot = job_slot;
-  assign ks_pre.block = mz_aes_pkg::KsBlockW'(stream_next);
-
-  always_ff @(posedge clk) begin
-    ks_pipe_block <= {ks_pipe_block[mz_aes_pkg::KsReadLatency-1:1], ks_pre.block};
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      stream_have <= '0;
-      stream_next <= '0;
-    end else if (state == J_REC_START) begin
-      stream_have <= '0;
-      stream_next <= '0;
-    end else begin
-      if (ks_pre.req && ks_pre.gnt) begin
-        stream_next <= stream_next + 1'b1;
-      end
-      if (ks_pre.rsp) begin
-        stream_have[ks_pipe_block[mz_aes_pkg::KsReadLatency]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ks_pre.rsp) begin
-      stream[ks_pipe_block[mz_aes_pkg::KsReadLatency]] <= ks_pre.data;
-    end
-  end
-
-  // Session powers: H^1 to H^18 for the precompute, H^1 to H^8 for host sends
-  always_comb begin
-    pow_re = 1'b0;
-    pow_raddr = pow_addr(job_sid, PowW'(1));
-    if (state == J_REC_START) begin
-      pow_re = 1'b1;
-    end else if (state == J_REC_KEY) begin
-      pow_re = 1'b1;
-      pow_raddr = pow_addr(job_sid, PowW'(2));
-    end else if (state == J_PART_POW) begin
-      pow_re = 1'b1;
-      pow_raddr = pow_addr(
-        job_sid,
-        PowW'(record_blocks(
-          cur_desc.len)) + PowW'(1) - PowW'(cur_desc.index[part_pow[BlkCountW-2:0]])
-      );
-    end
-  end
-
-  assign pow_we = (state == J_POW_LOAD) || (state == J_POW_WAIT && lane_a_done);
-  assign pow_waddr = pow_addr(pow_sid, pow_k);
+  assign pow_we = pow_state == P_LOAD || (pow_state == P_WAIT && pow_seen);
+  assign pow_waddr = PowAddrW'(pow_sid) * PowAddrW'(Powers) + PowAddrW'(pow_k) - PowAddrW'(1);
+  assign pow_wdata = (pow_state == P_LOAD) ? pow_prev : pow_product;
 
   mz_ram_1r1w #(
       .Depth(CfgSessions * Powers),
@@ -568,7 +425,7 @@ module mz_ghash_pre
       .clk(clk),
       .we(pow_we),
       .waddr(pow_waddr),
-      .wdata((state == J_POW_LOAD) ? pow_prev : lane_a_product),
+      .wdata(pow_wdata),
       .re(pow_re),
       .raddr(pow_raddr),
       .rdata(pow_rdata)
@@ -576,9 +433,357 @@ module mz_ghash_pre
 
   assign hs_pow_we = pow_we && pow_k <= PowW'(HsChains);
   assign hs_pow_waddr = {pow_sid, HsChainW'(pow_k - 1'b1)};
-  assign hs_pow_wdata = (state == J_POW_LOAD) ? pow_prev : lane_a_product;
+  assign hs_pow_wdata = pow_wdata;
 
-  // Template descriptors and template parts
+  // Template state
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tmpl_loaded <= '0;
+      tmpl_sid <= '0;
+      load_count <= '0;
+      part_valid <= '0;
+      busy_q <= '0;
+    end else begin
+      busy_q <= tmpl_busy;
+      if (part_keep) begin
+        part_valid[part_tmpl] <= 1'b1;
+      end
+      if (ev_load) begin
+        tmpl_loaded[ev_load_tmpl] <= 1'b1;
+        tmpl_sid[ev_load_tmpl] <= ev_load_sid;
+        load_count[ev_load_tmpl] <= load_count[ev_load_tmpl] + 1'b1;
+        part_valid[ev_load_tmpl] <= 1'b0;
+      end
+      if (inst_apply) begin
+        part_valid <= part_valid & ~inst_mask;
+      end
+    end
+  end
+
+  // Session compares against every template get a cycle of their own
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      clear_apply <= 1'b0;
+      inst_apply  <= 1'b0;
+    end else begin
+      clear_apply <= ev_clear;
+      inst_apply  <= ev_inst;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clear_apply_slot <= ev_clear_slot;
+    for (int t = 0; t < CfgTemplates; t++) begin
+      clear_mask[t] <= tmpl_sid[t] == ev_clear_sid;
+      inst_mask[t]  <= tmpl_sid[t] == ev_inst_sid;
+    end
+  end
+
+  always_comb begin
+    clear_both = busy_q & ~tmpl_busy;
+    if (inst_apply) begin
+      clear_both = clear_both | inst_mask;
+    end
+  end
+
+  // Slot table: a finish sets one bit, loads, disarms, clears and installs
+  // clear theirs, and a clear wins over a set in the same cycle
+  assign slot_keep = pass_slot_we && !pass_slot_drop && !ctx_killed[pass_slot_ctx]
+      && load_count[pass_slot_tmpl] == pass_slot_load;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_valid <= '0;
+    end else begin
+      for (int t = 0; t < CfgTemplates; t++) begin
+        logic [1:0] bits;
+        bits = slot_valid[2*t+:2];
+        if (slot_keep && pass_slot_tmpl == TmplIdxW'(t)) begin
+          bits[ctx_slot[pass_slot_ctx]] = 1'b1;
+        end
+        if (clear_apply && clear_mask[t]) begin
+          bits[clear_apply_slot] = 1'b0;
+        end
+        if (clear_both[t] || (ev_load && ev_load_tmpl == TmplIdxW'(t))) begin
+          bits = '0;
+        end
+        slot_valid[2*t+:2] <= bits;
+      end
+    end
+  end
+
+  assign slot_we = slot_keep;
+
+  // Newly armed templates ask for builds of both records of their session
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      arm_pend <= '0;
+    end else begin
+      arm_pend <= (arm_pend | (tmpl_busy & ~busy_q)) & tmpl_busy;
+      if (arm_take) begin
+        arm_pend[arm_tmpl] <= 1'b0;
+      end
+    end
+  end
+
+  assign arm_match = arm_pend[GroupW*arm_group+:GroupW];
+
+  always_comb begin
+    arm_member = '0;
+    for (int i = GroupW - 1; i >= 0; i--) begin
+      if (arm_match[i]) begin
+        arm_member = MemberW'(i);
+      end
+    end
+  end
+
+  assign arm_take = arm_match != '0;
+  assign arm_tmpl = TmplIdxW'(arm_group) * TmplIdxW'(GroupW) + TmplIdxW'(arm_member);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      arm_group <= '0;
+      arm_q <= 1'b0;
+    end else begin
+      arm_q <= arm_take && tmpl_loaded[arm_tmpl];
+      if (!arm_take) begin
+        arm_group <= (Groups > 1) ? arm_group + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arm_sid_q <= tmpl_sid[arm_tmpl];
+  end
+
+  // Build requests wait here until a context is free
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      build_req <= '0;
+    end else begin
+      if (start_read_q) begin
+        build_req[build_pick_q] <= 1'b0;
+      end
+      if (arm_q) begin
+        build_req[{arm_sid_q, 1'b0}] <= 1'b1;
+        build_req[{arm_sid_q, 1'b1}] <= 1'b1;
+      end
+      if (ev_clear) begin
+        build_req[{ev_clear_sid, ev_clear_slot}] <= !free_any;
+      end
+      if (ev_inst && !ev_inst_active) begin
+        build_req[{ev_inst_sid, 1'b0}] <= 1'b0;
+        build_req[{ev_inst_sid, 1'b1}] <= 1'b0;
+      end
+    end
+  end
+
+  // Pick a waiting build whose record is in the buffer, a cycle ahead
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      build_cand[2*s+:2] = build_req[2*s+:2] & ks_ready[s] & {2{sess_ok[s]}};
+    end
+  end
+
+  assign build_lowest   = build_cand & (~build_cand + 1'b1);
+  assign build_pick_any = build_cand != '0;
+
+  always_comb begin
+    build_pick = '0;
+    for (int i = 0; i < RecSlots; i++) begin
+      if (build_lowest[i]) begin
+        build_pick = build_pick | RecSlotW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      build_pick_valid_q <= 1'b0;
+    end else begin
+      build_pick_valid_q <= build_pick_any && !start_read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    build_pick_q <= build_pick;
+  end
+
+  // A clear starts a capture build at once, otherwise a waiting build starts
+  always_comb begin
+    free_any = 1'b0;
+    free_ctx = '0;
+    for (int c = BuildContexts - 1; c >= 0; c--) begin
+      if (!ctx_busy[c]) begin
+        free_any = 1'b1;
+        free_ctx = CtxW'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    start_capture = ev_clear && free_any;
+    start_valid = start_capture;
+    start_sid = ev_clear_sid;
+    start_slot = ev_clear_slot;
+    if (!start_capture && !start_read_q && build_pick_valid_q && free_any
+        && build_cand[build_pick_q]
+        && !(ev_clear && ev_clear_sid == build_pick_q[RecSlotW-1:1])
+        && !(ev_inst && ev_inst_sid == build_pick_q[RecSlotW-1:1])) begin
+      start_valid = 1'b1;
+      start_sid   = build_pick_q[RecSlotW-1:1];
+      start_slot  = build_pick_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_read_q <= 1'b0;
+    end else begin
+      start_read_q <= start_valid && !start_capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    start_ctx_q <= free_ctx;
+  end
+
+  // Record numbers of the built slots, for builds that read the buffer
+  mz_ram_1r1w #(
+      .Depth(RecSlots),
+      .Width(RecW)
+  ) u_rec (
+      .clk(clk),
+      .we(ev_built),
+      .waddr({ev_built_sid, ev_built_slot}),
+      .wdata(ev_built_rec),
+      .re(start_valid && !start_capture),
+      .raddr({start_sid, start_slot}),
+      .rdata(rec_rdata)
+  );
+
+  // Clears and installs void the builds of their record or session
+  always_comb begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      ctx_kill[c] = (ev_clear && ctx_sid[c] == ev_clear_sid && ctx_slot[c] == ev_clear_slot)
+          || (ev_inst && ctx_sid[c] == ev_inst_sid);
+      ctx_release[c] = ctx_busy[c] && (ctx_chain_done[c] || ctx_killed[c]) && ctx_quiet[c]
+          && !scan_pend[c] && owed[c] == '0 && !(scan_out && scan_ctx == CtxW'(c))
+          && !(desc_q && desc_ctx_q == CtxW'(c));
+    end
+  end
+
+  mz_ghash_chain u_chain (
+      .clk(clk),
+      .rst(rst),
+      .start_valid(start_valid),
+      .start_ctx(free_ctx),
+      .start_sid(start_sid),
+      .start_slot(start_slot),
+      .start_capture(start_capture),
+      .rec_valid(start_read_q),
+      .rec_ctx(start_ctx_q),
+      .rec_value(rec_rdata),
+      .kill(ctx_kill),
+      .pow_valid(pow_valid),
+      .hkey_we(pow_state == P_WAIT && pow_seen && pow_k == PowW'(2)),
+      .hkey_waddr(pow_sid),
+      .hkey_wdata({pow_product, pow_h1}),
+      .ks_req(ks_pre.req),
+      .ks_gnt(ks_pre.gnt),
+      .ks_sid(ks_pre_sid),
+      .ks_slot(ks_pre.slot),
+      .ks_block(ks_pre_block),
+      .ks_rsp(ks_pre.rsp),
+      .ks_data(ks_pre.data),
+      .fill(ks_pre.fill),
+      .fill_sid(SessW'(ks_pre.fill_sid)),
+      .fill_slot(ks_pre.fill_slot),
+      .fill_block(ks_pre.fill_block),
+      .fill_data(ks_pre.fill_data),
+      .built(ks_pre.built),
+      .built_sid(SessW'(ks_pre.built_sid)),
+      .built_slot(ks_pre.built_slot),
+      .built_rec(ks_pre.built_rec),
+      .mul_req(chain_req),
+      .mul_gnt(chain_gnt),
+      .mul_a(chain_a),
+      .mul_b(chain_b),
+      .mul_ctx(chain_ctx),
+      .res_valid(res_valid),
+      .res_p(res_p),
+      .res_tag(res_tag),
+      .busy(ctx_busy),
+      .killed(ctx_killed),
+      .quiet(ctx_quiet),
+      .stream_full(ctx_stream_full),
+      .have(ctx_have),
+      .chain_done(ctx_chain_done),
+      .ctx_sid(ctx_sid),
+      .ctx_slot(ctx_slot),
+      .ctx_rec(ctx_rec),
+      .stream(ctx_stream),
+      .chain(ctx_chain),
+      .chain_valid(ctx_chain_valid),
+      .h2(ctx_h2),
+      .release_ctx(ctx_release)
+  );
+
+  assign ks_pre.sid   = sid_t'(ks_pre_sid);
+  assign ks_pre.block = mz_aes_pkg::KsBlockW'(ks_pre_block);
+
+  // Scan the session's templates for each started context
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      scan_pend <= '0;
+    end else begin
+      for (int c = 0; c < BuildContexts; c++) begin
+        if (start_valid && free_ctx == CtxW'(c)) begin
+          scan_pend[c] <= 1'b1;
+        end else if (scan_done && scan_done_ctx == CtxW'(c)) begin
+          scan_pend[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign scan_room = (ListCountW + 1)'(list_count) + (ListCountW + 1)'(desc_q)
+      < (ListCountW + 1)'(ListDepth);
+
+  mz_ghash_scan u_scan (
+      .clk(clk),
+      .rst(rst),
+      .start_valid(start_valid),
+      .start_ctx(free_ctx),
+      .start_sid(start_sid),
+      .start_slot(start_slot),
+      .start_all(start_capture),
+      .killed(ctx_killed),
+      .tmpl_busy(tmpl_busy),
+      .tmpl_loaded(tmpl_loaded),
+      .tmpl_sid(tmpl_sid),
+      .slot_valid(slot_valid),
+      .room(scan_room),
+      .out_valid(scan_out),
+      .out_ctx(scan_ctx),
+      .out_tmpl(scan_tmpl),
+      .done_valid(scan_done),
+      .done_ctx(scan_done_ctx)
+  );
+
+  // Entries owed a slot write, per context
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owed <= '0;
+    end else begin
+      for (int c = 0; c < BuildContexts; c++) begin
+        owed[c] <= owed[c] + OwedW'(desc_q && desc_ctx_q == CtxW'(c))
+            - OwedW'(pass_slot_we && pass_slot_ctx == CtxW'(c));
+      end
+    end
+  end
+
+  // Descriptor of each listed template, then into the list
   mz_ram_1r1w #(
       .Depth(CfgTemplates),
       .Width($bits(blk_desc_t) + BodyBlocks)
@@ -587,338 +792,79 @@ module mz_ghash_pre
       .we(ev_load),
       .waddr(ev_load_tmpl),
       .wdata({ev_load_desc, ev_load_blocks}),
-      .re(desc_re),
-      .raddr(desc_raddr),
+      .re(scan_out),
+      .raddr(scan_tmpl),
       .rdata(desc_rdata)
   );
 
-  assign part_we = (state == J_PART_WRITE);
-
-  mz_ram_1r1w #(
-      .Depth(CfgTemplates),
-      .Width(128)
-  ) u_part (
-      .clk(clk),
-      .we(part_we),
-      .waddr(cur_tmpl),
-      .wdata(part_acc),
-      .re(t0_re),
-      .raddr(t0_raddr),
-      .rdata(t0_rdata)
-  );
-
-  assign tpow_we = part_we;
-  assign tpow_waddr = cur_tmpl;
-  assign tpow_wdata = '{desc: cur_desc, power: {pow_rdata, part_power[2:0]}};
-
-  // Templates of the job's session in the scanned group
-  always_comb begin
-    for (int i = 0; i < GroupW; i++) begin
-      logic [TmplIdxW-1:0] t;
-      t = TmplIdxW'(scan_group) * TmplIdxW'(GroupW) + TmplIdxW'(i);
-      scan_match[i] = tmpl_busy[t] && tmpl_loaded[t] && tmpl_sid[t] == job_sid && !scan_taken[i]
-          && (!job_single || t == job_tmpl);
-    end
-    scan_member = '0;
-    for (int i = GroupW - 1; i >= 0; i--) begin
-      if (scan_match[i]) begin
-        scan_member = MemberW'(i);
-      end
-    end
-  end
-
-  assign desc_re = (state == J_SCAN) && scan_match != '0;
-  assign desc_raddr = TmplIdxW'(scan_group) * TmplIdxW'(GroupW) + TmplIdxW'(scan_member);
-
-  // Template-part rows
-  assign part_row_req = (state == J_PART_ROWS)
-      && ((TmplLenW + 1)'(part_row) << 6) < (TmplLenW + 1)'(cur_desc.len);
-
-  always_comb begin
-    tmpl.row_req   = pass_row_req;
-    tmpl.row_tmpl  = tmpl_t'(pass_row_tmpl);
-    tmpl.row_index = pass_row_index;
-    if (state == J_PART_ROWS) begin
-      tmpl.row_req   = part_row_req;
-      tmpl.row_tmpl  = tmpl_t'(cur_tmpl);
-      tmpl.row_index = part_row[1:0];
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (rst) begin
-      part_pipe <= '0;
+      desc_q <= 1'b0;
     end else begin
-      part_pipe <= {part_pipe[RowLatency-1:1], part_row_req && tmpl.row_gnt};
+      desc_q <= scan_out;
     end
   end
 
   always_ff @(posedge clk) begin
-    part_pipe_row <= {part_pipe_row[RowLatency-1:1], part_row[1:0]};
-    if (part_pipe[RowLatency]) begin
-      part_rows[part_pipe_row[RowLatency]] <= tmpl.row_data;
-    end
+    desc_ctx_q  <= scan_ctx;
+    desc_tmpl_q <= scan_tmpl;
   end
 
-  // Horner input: AAD, body blocks with patched ones as zeros, length
-  always_comb begin
-    logic [BlkIdxW-1:0] n;
-    logic [BlkIdxW-1:0] b;
-    gblock_t data;
-    n = record_blocks(cur_desc.len);
-    b = BlkIdxW'(part_step - 1'b1);
-    data = '0;
-    if (b < BlkIdxW'(BodyBlocks)) begin
-      data = part_rows[b[BlkIdxW-2:2]][128*b[1:0]+:128];
-    end
-    if (part_step == '0) begin
-      part_x = aad_block(cur_desc.len);
-    end else if (part_step > (BlkIdxW + 1)'(n)) begin
-      part_x = length_block(cur_desc.len);
-    end else if (b < BlkIdxW'(BodyBlocks) && cur_blocks[b[BlkIdxW-2:0]]) begin
-      part_x = '0;
-    end else begin
-      part_x = record_bytes(data, b, cur_desc.len, 1'b1);
-    end
-  end
+  assign list_push = desc_q;
+  assign list_wdata = '{
+          ctx: desc_ctx_q,
+          tmpl: desc_tmpl_q,
+          load: load_count[desc_tmpl_q],
+          desc: desc_rdata[$bits(desc_rdata)-1:BodyBlocks],
+          blocks: desc_rdata[BodyBlocks-1:0]
+      };
 
-  // Job control
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      state <= J_IDLE;
-      job_kill <= 1'b0;
-      job_sid <= '0;
-      job_slot <= 1'b0;
-      job_single <= 1'b0;
-      job_tmpl <= '0;
-      job_other <= 1'b0;
-      pow_sid <= '0;
-      pow_k <= '0;
-      scan_group <= '0;
-      scan_taken <= '0;
-      part_row <= '0;
-      part_step <= '0;
-      part_pow <= '0;
-    end else begin
-      unique case (state)
-        J_IDLE: begin
-          job_kill <= 1'b0;
-          if (!key_empty) begin
-            state   <= J_POW_LOAD;
-            pow_sid <= key_head[SessW+127:128];
-            pow_k   <= PowW'(1);
-          end else if (rec_any) begin
-            state <= J_REC_START;
-            job_sid <= rec_index[SessW:1];
-            job_slot <= rec_index[0];
-            job_single <= 1'b0;
-            job_other <= 1'b0;
-          end else if (pend_group != '0) begin
-            // A newly armed template gets both slots of its session
-            if (sess_ok[tmpl_sid[pend_tmpl]] && tmpl_loaded[pend_tmpl]
-                && ks_ready[tmpl_sid[pend_tmpl]] != '0) begin
-              state <= J_REC_START;
-              job_sid <= tmpl_sid[pend_tmpl];
-              job_slot <= !ks_ready[tmpl_sid[pend_tmpl]][0];
-              job_single <= 1'b1;
-              job_tmpl <= pend_tmpl;
-              job_other <= ks_ready[tmpl_sid[pend_tmpl]] == 2'b11;
-            end
-          end
-        end
-        J_POW_LOAD: begin
-          pow_k <= PowW'(2);
-          state <= J_POW_MUL;
-        end
-        J_POW_MUL: begin
-          if (lane_a_go) begin
-            state <= J_POW_WAIT;
-          end
-        end
-        J_POW_WAIT: begin
-          if (lane_a_done) begin
-            if (pow_k == PowW'(Powers)) begin
-              state <= J_IDLE;
-            end else begin
-              pow_k <= pow_k + 1'b1;
-              state <= J_POW_MUL;
-            end
-          end
-        end
-        J_REC_START: begin
-          state <= J_REC_KEY;
-          scan_group <= '0;
-          scan_taken <= '0;
-        end
-        J_REC_KEY: begin
-          state <= J_REC_STREAM;
-        end
-        J_REC_STREAM: begin
-          if (stream_have == '1) begin
-            state <= J_SCAN;
-          end
-        end
-        J_SCAN: begin
-          if (job_kill) begin
-            state <= J_DRAIN;
-          end else if (scan_match != '0) begin
-            scan_taken[scan_member] <= 1'b1;
-            cur_tmpl <= desc_raddr;
-            state <= J_DESC;
-          end else if (scan_group == GroupIdxW'(Groups - 1)) begin
-            state <= J_DRAIN;
-          end else begin
-            scan_group <= scan_group + 1'b1;
-            scan_taken <= '0;
-          end
-        end
-        J_DESC: begin
-          state <= part_valid[cur_tmpl] ? J_FEED : J_PART_WAIT;
-          part_row <= '0;
-        end
-        J_FEED: begin
-          if (pass_ready) begin
-            state <= J_SCAN;
-          end
-        end
-        J_PART_WAIT: begin
-          if (!pass_busy && chain_done) begin
-            state <= J_PART_ROWS;
-          end
-        end
-        J_PART_ROWS: begin
-          if (!part_row_req || tmpl.row_gnt) begin
-            part_row <= part_row + 1'b1;
-            if (part_row == 3'(StoredRows - 1)) begin
-              state <= J_PART_DATA;
-            end
-          end
-        end
-        J_PART_DATA: begin
-          if (part_pipe == '0 && !chain_wait) begin
-            state <= J_PART_MUL;
-            part_step <= '0;
-          end
-        end
-        J_PART_MUL: begin
-          if (lane_a_go) begin
-            state <= J_PART_PROD;
-          end
-        end
-        J_PART_PROD: begin
-          if (lane_a_done) begin
-            if (part_step == (BlkIdxW + 1)'(record_blocks(cur_desc.len)) + 1'b1) begin
-              state <= J_PART_POW;
-              part_pow <= '0;
-            end else begin
-              part_step <= part_step + 1'b1;
-              state <= J_PART_MUL;
-            end
-          end
-        end
-        J_PART_POW: begin
-          part_pow <= part_pow + 1'b1;
-          if (part_pow == (BlkCountW + 1)'(MaxPatchedBlocks - 1)) begin
-            state <= J_PART_WRITE;
-          end
-        end
-        J_PART_WRITE: begin
-          state <= J_FEED;
-        end
-        J_DRAIN: begin
-          if (!pass_busy && chain_done && !chain_wait) begin
-            if (job_other && !job_kill) begin
-              state <= J_REC_START;
-              job_slot <= 1'b1;
-              job_other <= 1'b0;
-            end else begin
-              state <= J_IDLE;
-            end
-          end
-        end
-        default: state <= J_IDLE;
-      endcase
-
-      // Stop the job when its session or keystream slot changes under it
-      if (rec_job && (
-          (ev_inst && ev_inst_sid == job_sid)
-          || (ev_clear && ev_clear_sid == job_sid && ev_clear_slot == job_slot))) begin
-        job_kill <= 1'b1;
-      end
-    end
-  end
-
-  // Job data captured along the way
-  always_ff @(posedge clk) begin
-    if (state == J_IDLE) begin
-      pow_prev <= key_head[127:0];
-    end else if (state == J_POW_WAIT && lane_a_done) begin
-      pow_prev <= lane_a_product;
-    end
-    if (state == J_IDLE) begin
-      h1 <= key_head[127:0];
-    end else if (state == J_REC_KEY) begin
-      h1 <= pow_rdata;
-    end else if (state == J_POW_LOAD) begin
-      h1 <= pow_prev;
-    end
-    if (state == J_REC_STREAM && stream_next == '0) begin
-      h2 <= pow_rdata;
-    end
-    if (state == J_DESC) begin
-      {cur_desc, cur_blocks} <= desc_rdata;
-    end
-    if (state == J_PART_DATA) begin
-      part_acc <= '0;
-    end
-    if (state == J_PART_PROD && lane_a_done) begin
-      part_acc <= lane_a_product;
-    end
-    if (state == J_PART_POW && part_pow != '0) begin
-      part_power[part_pow[BlkCountW-2:0]-1'b1] <= pow_rdata;
-    end
-  end
-
-  // The record number of the slot comes with the first keystream read
-  mz_ram_1r1w #(
-      .Depth(2 * CfgSessions),
-      .Width(RecW)
-  ) u_rec (
-      .clk(clk),
-      .we(ev_built),
-      .waddr({ev_built_sid, ev_built_slot}),
-      .wdata(ev_built_rec),
-      .re(state == J_REC_START),
-      .raddr({job_sid, job_slot}),
-      .rdata(job_rec)
+  mz_fifo #(
+      .Width($bits(entry_t)),
+      .Depth(ListDepth)
+  ) u_list (
+      .clk  (clk),
+      .rst  (rst),
+      .push (list_push),
+      .wdata(list_wdata),
+      .pop  (list_pop),
+      .rdata(list_head),
+      .empty(list_empty),
+      .full (unused_list_full),
+      .count(list_count)
   );
-
-  assign pass_valid = (state == J_FEED);
 
   mz_ghash_pass u_pass (
       .clk(clk),
       .rst(rst),
-      .job_slot(job_slot),
-      .job_rec(job_rec),
-      .stream(stream),
-      .chain(chain),
-      .chain_valid(chain_valid),
-      .h2(h2),
-      .tmpl_valid(pass_valid),
-      .tmpl_ready(pass_ready),
-      .tmpl_index(cur_tmpl),
-      .tmpl_desc(cur_desc),
-      .tmpl_blocks(cur_blocks),
-      .busy(pass_busy),
+      .killed(ctx_killed),
+      .stream_full(ctx_stream_full),
+      .stream_have(ctx_have),
+      .ctx_slot(ctx_slot),
+      .ctx_rec(ctx_rec),
+      .stream(ctx_stream),
+      .chain(ctx_chain),
+      .chain_valid(ctx_chain_valid),
+      .h2(ctx_h2),
+      .tmpl_busy(tmpl_busy),
+      .part_valid(part_valid),
+      .load_count(load_count),
+      .tmpl_valid(!list_empty),
+      .tmpl_ready(list_pop_ready),
+      .tmpl_ctx(list_head.ctx),
+      .tmpl_index(list_head.tmpl),
+      .tmpl_load(list_head.load),
+      .tmpl_desc(list_head.desc),
+      .tmpl_blocks(list_head.blocks),
       .row_req(pass_row_req),
-      .row_gnt(tmpl.row_gnt && state != J_PART_ROWS),
+      .row_gnt(pass_row_gnt),
       .row_tmpl(pass_row_tmpl),
       .row_index(pass_row_index),
       .row_data(tmpl.row_data),
-      .mul_req(mul_req[1]),
-      .mul_gnt(mul_gnt[1]),
-      .mul_a(mul_a[1]),
-      .mul_b(mul_b[1]),
+      .mul_req(fin_req),
+      .mul_gnt(fin_gnt),
+      .mul_a(fin_a),
+      .mul_b(fin_b),
       .res_valid(res_valid),
       .res_p(res_p),
       .res_tag(res_tag),
@@ -928,8 +874,90 @@ module mz_ghash_pre
       .slot_we(pass_slot_we),
       .slot_waddr(slot_waddr),
       .slot_wdata(slot_wdata),
-      .slot_tmpl(pass_slot_tmpl)
+      .slot_tmpl(pass_slot_tmpl),
+      .slot_ctx(pass_slot_ctx),
+      .slot_load(pass_slot_load),
+      .slot_drop(pass_slot_drop)
   );
 
-  assign slot_we = pass_slot_we;
+  assign list_pop = !list_empty && list_pop_ready;
+
+  // Template parts and the powers of their patched blocks
+  mz_ghash_part u_part (
+      .clk(clk),
+      .rst(rst),
+      .tmpl_busy(tmpl_busy),
+      .tmpl_loaded(tmpl_loaded),
+      .tmpl_sid(tmpl_sid),
+      .load_count(load_count),
+      .part_valid(part_valid),
+      .sess_ok(sess_ok),
+      .inst(ev_inst),
+      .inst_sid(ev_inst_sid),
+      .desc_we(ev_load),
+      .desc_waddr(ev_load_tmpl),
+      .desc_wdata({ev_load_desc, ev_load_blocks}),
+      .pow_re(pow_re),
+      .pow_raddr(pow_raddr),
+      .pow_rdata(pow_rdata),
+      .row_req(part_row_req),
+      .row_gnt(part_row_gnt),
+      .row_tmpl(part_row_tmpl),
+      .row_index(part_row_index),
+      .row_data(tmpl.row_data),
+      .mul_req(part_req),
+      .mul_gnt(part_gnt),
+      .mul_a(part_a),
+      .mul_b(part_b),
+      .res_valid(res_valid),
+      .res_p(res_p),
+      .res_tag(res_tag),
+      .part_we(part_we),
+      .part_tmpl(part_tmpl),
+      .part_load(part_load),
+      .part_dead(part_dead),
+      .part_value(part_value),
+      .part_tpow(part_tpow)
+  );
+
+  assign part_keep = part_we && !part_dead && load_count[part_tmpl] == part_load
+      && !(ev_load && ev_load_tmpl == part_tmpl);
+
+  mz_ram_1r1w #(
+      .Depth(CfgTemplates),
+      .Width(128)
+  ) u_part_ram (
+      .clk(clk),
+      .we(part_keep),
+      .waddr(part_tmpl),
+      .wdata(part_value),
+      .re(t0_re),
+      .raddr(t0_raddr),
+      .rdata(t0_rdata)
+  );
+
+  assign tpow_we = part_keep;
+  assign tpow_waddr = part_tmpl;
+  assign tpow_wdata = part_tpow;
+
+  // Template rows: the part engine first
+  assign tmpl.row_req = part_row_req || pass_row_req;
+  assign tmpl.row_tmpl = tmpl_t'(part_row_req ? part_row_tmpl : pass_row_tmpl);
+  assign tmpl.row_index = part_row_req ? part_row_index : pass_row_index;
+  assign part_row_gnt = part_row_req && tmpl.row_gnt;
+  assign pass_row_gnt = !part_row_req && tmpl.row_gnt;
+
+  // Multiplier requests: powers before chains, finishes before parts
+  assign mul_req[0] = (pow_state == P_MUL) || chain_req;
+  assign mul_a[0] = (pow_state == P_MUL) ? pow_prev : chain_a;
+  assign mul_b[0] = (pow_state == P_MUL) ? pow_h1 : chain_b;
+  assign mul_ctx[0] = (pow_state == P_MUL) ? CtxPowers : chain_ctx;
+  assign chain_gnt = (pow_state != P_MUL) && mul_gnt[0];
+
+  assign mul_req[1] = fin_req || part_req;
+  assign mul_a[1] = fin_req ? fin_a : part_a;
+  assign mul_b[1] = fin_req ? fin_b : part_b;
+  assign mul_ctx[1] = fin_req ? '1 : MulCtxW'(BuildContexts + 1);
+  assign fin_gnt = fin_req && mul_gnt[1];
+  assign part_gnt = !fin_req && mul_gnt[1];
 endmodule

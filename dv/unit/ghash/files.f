@@ -17,6 +17,9 @@ rtl/common/mz_ram_1r1w_macro.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/ghash/mz_ghash_mul.sv
 rtl/ghash/mz_ghash_arb.sv
+rtl/ghash/mz_ghash_chain.sv
+rtl/ghash/mz_ghash_scan.sv
+rtl/ghash/mz_ghash_part.sv
 rtl/ghash/mz_ghash_pass.sv
 rtl/ghash/mz_ghash_pre.sv
 rtl/ghash/mz_ghash_fix.sv

@@ -1,0 +1,368 @@
+// Record build contexts and their Horner chains
+
+module mz_ghash_chain
+  import mz_pkg::*;
+  import mz_ghash_pkg::*;
+#(
+    localparam int unsigned SessW  = (CfgSessions > 1) ? $clog2(CfgSessions) : 1,
+    localparam int unsigned BlockW = $clog2(KsBlocksPerRecord)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Context given to a record, and the record number of a read-mode start
+    input logic start_valid,
+    input logic [CtxW-1:0] start_ctx,
+    input logic [SessW-1:0] start_sid,
+    input logic start_slot,
+    input logic start_capture,
+    input logic rec_valid,
+    input logic [CtxW-1:0] rec_ctx,
+    input rec_t rec_value,
+    input logic [BuildContexts-1:0] kill,
+
+    // Session keys H and H^2
+    input logic [CfgSessions-1:0] pow_valid,
+    input logic hkey_we,
+    input logic [SessW-1:0] hkey_waddr,
+    input gblock_t [1:0] hkey_wdata,
+
+    // Keystream buffer
+    output logic ks_req,
+    input logic ks_gnt,
+    output logic [SessW-1:0] ks_sid,
+    output logic ks_slot,
+    output logic [BlockW-1:0] ks_block,
+    input logic ks_rsp,
+    input gblock_t ks_data,
+    input logic fill,
+    input logic [SessW-1:0] fill_sid,
+    input logic fill_slot,
+    input logic [BlockW-1:0] fill_block,
+    input gblock_t fill_data,
+    input logic built,
+    input logic [SessW-1:0] built_sid,
+    input logic built_slot,
+    input rec_t built_rec,
+
+    // Chain steps on one multiplier request
+    output logic mul_req,
+    input logic mul_gnt,
+    output gblock_t mul_a,
+    output gblock_t mul_b,
+    output logic [MulCtxW-1:0] mul_ctx,
+    input logic [MulLanes-1:0] res_valid,
+    input gblock_t [MulLanes-1:0] res_p,
+    input mul_tag_t [MulLanes-1:0] res_tag,
+
+    // Context state for the pass and the slot table
+    output logic [BuildContexts-1:0] busy,
+    output logic [BuildContexts-1:0] killed,
+    output logic [BuildContexts-1:0] quiet,
+    output logic [BuildContexts-1:0] stream_full,
+    output logic [BuildContexts-1:0][KsBlocksPerRecord-1:0] have,
+    output logic [BuildContexts-1:0] chain_done,
+    output logic [BuildContexts-1:0][SessW-1:0] ctx_sid,
+    output logic [BuildContexts-1:0] ctx_slot,
+    output rec_t [BuildContexts-1:0] ctx_rec,
+    output gblock_t [BuildContexts-1:0][KsBlocksPerRecord-1:0] stream,
+    output gblock_t [BuildContexts-1:0][ChainSteps:0] chain,
+    output logic [BuildContexts-1:0][ChainSteps:0] chain_valid,
+    output gblock_t [BuildContexts-1:0] h2,
+    input logic [BuildContexts-1:0] release_ctx
+);
+  logic [BuildContexts-1:0] capture;
+  logic [BuildContexts-1:0] inflight;
+  logic [BuildContexts-1:0] key_ok;
+  logic [BuildContexts-1:0] key_wait;
+  logic [BuildContexts-1:0][StepW-1:0] next;
+  gblock_t [BuildContexts-1:0] h1;
+
+  logic [BuildContexts-1:0][BlockW:0] read_next;
+  logic [BuildContexts-1:0] read_want;
+  logic read_any;
+  logic [CtxW-1:0] read_ctx;
+  logic [mz_aes_pkg::KsReadLatency:1] read_pipe;
+  logic [mz_aes_pkg::KsReadLatency:1][CtxW-1:0] read_pipe_ctx;
+  logic [mz_aes_pkg::KsReadLatency:1][BlockW-1:0] read_pipe_block;
+
+  logic key_any;
+  logic [CtxW-1:0] key_ctx;
+  logic key_rd_q;
+  logic [CtxW-1:0] key_ctx_q;
+  logic [255:0] hkey_rdata;
+
+  logic [BuildContexts-1:0] returned;
+  gblock_t returned_p;
+  logic [BuildContexts-1:0] want;
+  logic [CtxW-1:0] turn;
+  logic pick_any;
+  logic [CtxW-1:0] pick;
+  gblock_t [BuildContexts-1:0] operand;
+
+  // Context lifetime
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      busy <= '0;
+      killed <= '0;
+      capture <= '0;
+    end else begin
+      for (int c = 0; c < BuildContexts; c++) begin
+        if (start_valid && start_ctx == CtxW'(c)) begin
+          busy[c] <= 1'b1;
+          killed[c] <= 1'b0;
+          capture[c] <= start_capture;
+        end else if (release_ctx[c]) begin
+          busy[c]   <= 1'b0;
+          killed[c] <= 1'b0;
+        end else if (kill[c] && busy[c]) begin
+          killed[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      if (start_valid && start_ctx == CtxW'(c)) begin
+        ctx_sid[c]  <= start_sid;
+        ctx_slot[c] <= start_slot;
+      end
+      if (rec_valid && rec_ctx == CtxW'(c)) begin
+        ctx_rec[c] <= rec_value;
+      end else if (built && busy[c] && capture[c] && ctx_sid[c] == built_sid
+                   && ctx_slot[c] == built_slot) begin
+        ctx_rec[c] <= built_rec;
+      end
+    end
+  end
+
+  // Keystream blocks, captured as written or read back
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      have <= '0;
+    end else begin
+      for (int c = 0; c < BuildContexts; c++) begin
+        if (start_valid && start_ctx == CtxW'(c)) begin
+          have[c] <= '0;
+        end else begin
+          if (fill && busy[c] && capture[c] && ctx_sid[c] == fill_sid && ctx_slot[c] == fill_slot)
+          begin
+            have[c][fill_block] <= 1'b1;
+          end
+          if (ks_rsp && read_pipe[mz_aes_pkg::KsReadLatency]
+              && read_pipe_ctx[mz_aes_pkg::KsReadLatency] == CtxW'(c)) begin
+            have[c][read_pipe_block[mz_aes_pkg::KsReadLatency]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      if (fill && busy[c] && capture[c] && ctx_sid[c] == fill_sid && ctx_slot[c] == fill_slot) begin
+        stream[c][fill_block] <= fill_data;
+      end
+      if (ks_rsp && read_pipe[mz_aes_pkg::KsReadLatency]
+          && read_pipe_ctx[mz_aes_pkg::KsReadLatency] == CtxW'(c)) begin
+        stream[c][read_pipe_block[mz_aes_pkg::KsReadLatency]] <= ks_data;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      stream_full[c] = have[c] == '1;
+    end
+  end
+
+  // Read-mode contexts share the read port, lowest context first
+  always_comb begin
+    read_any = 1'b0;
+    read_ctx = '0;
+    for (int c = BuildContexts - 1; c >= 0; c--) begin
+      read_want[c] = busy[c] && !capture[c] && !killed[c]
+          && read_next[c] < (BlockW + 1)'(KsBlocksPerRecord);
+      if (read_want[c]) begin
+        read_any = 1'b1;
+        read_ctx = CtxW'(c);
+      end
+    end
+  end
+
+  assign ks_req   = read_any;
+  assign ks_sid   = ctx_sid[read_ctx];
+  assign ks_slot  = ctx_slot[read_ctx];
+  assign ks_block = BlockW'(read_next[read_ctx]);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_next <= '0;
+      read_pipe <= '0;
+    end else begin
+      read_pipe <= {read_pipe[mz_aes_pkg::KsReadLatency-1:1], ks_req && ks_gnt};
+      for (int c = 0; c < BuildContexts; c++) begin
+        if (start_valid && start_ctx == CtxW'(c)) begin
+          read_next[c] <= '0;
+        end else if (ks_req && ks_gnt && read_ctx == CtxW'(c)) begin
+          read_next[c] <= read_next[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_pipe_ctx   <= {read_pipe_ctx[mz_aes_pkg::KsReadLatency-1:1], read_ctx};
+    read_pipe_block <= {read_pipe_block[mz_aes_pkg::KsReadLatency-1:1], ks_block};
+  end
+
+  // Load H and H^2 once the session's powers are made
+  always_comb begin
+    key_any = 1'b0;
+    key_ctx = '0;
+    for (int c = BuildContexts - 1; c >= 0; c--) begin
+      key_wait[c] = busy[c] && !key_ok[c] && !killed[c] && pow_valid[ctx_sid[c]]
+          && !(key_rd_q && key_ctx_q == CtxW'(c));
+      if (key_wait[c]) begin
+        key_any = 1'b1;
+        key_ctx = CtxW'(c);
+      end
+    end
+  end
+
+  mz_ram_1r1w #(
+      .Depth(CfgSessions),
+      .Width(256)
+  ) u_hkey (
+      .clk(clk),
+      .we(hkey_we),
+      .waddr(hkey_waddr),
+      .wdata(hkey_wdata),
+      .re(key_any),
+      .raddr(ctx_sid[key_ctx]),
+      .rdata(hkey_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      key_rd_q <= 1'b0;
+      key_ok   <= '0;
+    end else begin
+      key_rd_q <= key_any;
+      for (int c = 0; c < BuildContexts; c++) begin
+        if (start_valid && start_ctx == CtxW'(c)) begin
+          key_ok[c] <= 1'b0;
+        end else if (key_rd_q && key_ctx_q == CtxW'(c)) begin
+          key_ok[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    key_ctx_q <= key_ctx;
+    for (int c = 0; c < BuildContexts; c++) begin
+      if (key_rd_q && key_ctx_q == CtxW'(c)) begin
+        {h2[c], h1[c]} <= hkey_rdata;
+      end
+    end
+  end
+
+  // Products of the chain come back tagged with their context
+  always_comb begin
+    returned   = '0;
+    returned_p = '0;
+    for (int l = 0; l < MulLanes; l++) begin
+      if (res_valid[l] && res_tag[l].client == CLIENT_PRE
+          && res_tag[l].ctx < MulCtxW'(BuildContexts)) begin
+        returned[res_tag[l].ctx[CtxW-1:0]] = 1'b1;
+        returned_p = res_p[l];
+      end
+    end
+  end
+
+  // A step goes as soon as its block is there and the previous product is
+  // back. The returning product is used directly, so a chain that wins the
+  // lane at once steps every MulLatency cycles.
+  always_comb begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      logic [BlockW-1:0] step;
+      step = BlockW'(next[c]);
+      want[c] = busy[c] && key_ok[c] && !killed[c] && next[c] <= StepW'(ChainSteps)
+          && have[c][step] && (!inflight[c] || returned[c]);
+      operand[c] = (returned[c] ? returned_p : chain[c][step-1]) ^ stream[c][step];
+    end
+  end
+
+  // Round-robin pick from the context after the last one served
+  always_comb begin
+    pick_any = 1'b0;
+    pick = '0;
+    for (int k = BuildContexts - 1; k >= 0; k--) begin
+      logic [CtxW-1:0] c;
+      c = turn + CtxW'(k);
+      if (want[c]) begin
+        pick_any = 1'b1;
+        pick = c;
+      end
+    end
+  end
+
+  assign mul_req = pick_any;
+  assign mul_a   = operand[pick];
+  assign mul_b   = h1[pick];
+  assign mul_ctx = MulCtxW'(pick);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      turn <= '0;
+      next <= '0;
+      inflight <= '0;
+      chain_valid <= '0;
+    end else begin
+      if (mul_req && mul_gnt) begin
+        turn <= pick + 1'b1;
+      end
+      for (int c = 0; c < BuildContexts; c++) begin
+        if (start_valid && start_ctx == CtxW'(c)) begin
+          next[c] <= StepW'(1);
+          inflight[c] <= 1'b0;
+          chain_valid[c] <= (ChainSteps + 1)'(1);
+        end else begin
+          if (returned[c]) begin
+            chain_valid[c][next[c]-1'b1] <= 1'b1;
+          end
+          if (mul_req && mul_gnt && pick == CtxW'(c)) begin
+            next[c] <= next[c] + 1'b1;
+            inflight[c] <= 1'b1;
+          end else if (returned[c]) begin
+            inflight[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      chain[c][0] <= '0;
+      if (returned[c]) begin
+        chain[c][next[c]-1'b1] <= returned_p;
+      end
+    end
+  end
+
+  // A context is reused only when nothing of its old record can still land
+  always_comb begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      chain_done[c] = next[c] == StepW'(ChainSteps + 1) && !inflight[c];
+      quiet[c] = !inflight[c] && !(key_rd_q && key_ctx_q == CtxW'(c));
+      for (int k = 1; k <= mz_aes_pkg::KsReadLatency; k++) begin
+        if (read_pipe[k] && read_pipe_ctx[k] == CtxW'(c)) begin
+          quiet[c] = 1'b0;
+        end
+      end
+    end
+  end
+endmodule
