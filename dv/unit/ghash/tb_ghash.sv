@@ -117,8 +117,11 @@ module tb_ghash;
   logic [511:0] row_mem[CfgTemplates][StoredRows];
   logic [RowLatency-1:0][511:0] row_stage;
 
+  // The fire path takes the row port in row_deny percent of the cycles
+  int row_deny;
+
   always @(negedge clk) begin
-    tmpl.row_gnt <= ($urandom_range(0, 3) != 0);
+    tmpl.row_gnt <= ($urandom_range(0, 99) >= row_deny);
   end
 
   always @(posedge clk) begin
@@ -142,7 +145,72 @@ module tb_ghash;
   } fire_exp_t;
 
   fire_exp_t fire_queue[$];
-  job_id_t   next_id;
+  job_id_t next_id;
+
+  // Template binding and arming as the stimulus set them
+  int tmpl_session[CfgTemplates];
+  bit tmpl_armed[CfgTemplates];
+
+  // Rebuild timing: cycles from the release, 3 cycles ahead of the clear
+  localparam int unsigned ReleaseToClear = 3;
+  localparam int unsigned ClearToFill = 31;
+  int rebuilds_open;
+  int rebuild_worst;
+  int rebuild_count;
+
+  function automatic bit session_built(int sid, int slot);
+    for (int t = 0; t < CfgTemplates; t++) begin
+      if (tmpl_armed[t] && tmpl_session[t] == sid && !rdy.ready_all[2*t+slot]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit all_built();
+    for (int t = 0; t < CfgTemplates; t++) begin
+      if (tmpl_armed[t] && rdy.ready_all[2*t+:2] != 2'b11) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Release a rebuild as the keystream buffer would, then time it
+  task automatic rebuild(int sid, int slot, rec_t r, gblock_t blocks[KsBlocksPerRecord]);
+    longint unsigned start;
+    int took;
+    @(negedge clk);
+    start = cycle;
+    ks_pre.clear = 1'b1;
+    ks_pre.clear_sid = sid_t'(sid);
+    ks_pre.clear_slot = slot[0];
+    @(negedge clk);
+    ks_pre.clear = 1'b0;
+    repeat (ClearToFill - 1) @(negedge clk);
+    for (int k = 0; k < KsBlocksPerRecord; k++) begin
+      ks_mem[2*sid+slot][k] = blocks[k];
+      ks_pre.fill = 1'b1;
+      ks_pre.fill_sid = sid_t'(sid);
+      ks_pre.fill_slot = slot[0];
+      ks_pre.fill_block = mz_aes_pkg::KsBlockW'(k);
+      ks_pre.fill_data = blocks[k];
+      @(negedge clk);
+      ks_pre.fill = 1'b0;
+    end
+    ks_pre.built = 1'b1;
+    ks_pre.built_sid = sid_t'(sid);
+    ks_pre.built_slot = slot[0];
+    ks_pre.built_rec = r;
+    @(negedge clk);
+    ks_pre.built = 1'b0;
+    while (!session_built(sid, slot) && cycle - start < ReadyTimeout) @(negedge clk);
+    took = int'(cycle - start) + ReleaseToClear;
+    if (!session_built(sid, slot)) begin
+      $display("tb_ghash: ERROR rebuild of session %0d slot %0d not done after %0d cycles", sid,
+               slot, took);
+      errors++;
+    end
+    if (took > rebuild_worst) rebuild_worst = took;
+    rebuild_count++;
+    rebuilds_open--;
+  endtask
 
   always @(posedge clk) begin
     if (!rst && tag.valid) begin
@@ -369,7 +437,15 @@ module tb_ghash;
     fires = 0;
     hs_done = 0;
     hs_total = 0;
+    rebuilds_open = 0;
+    rebuild_worst = 0;
+    rebuild_count = 0;
+    foreach (tmpl_armed[t]) begin
+      tmpl_armed[t]   = 1'b0;
+      tmpl_session[t] = -1;
+    end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("row_deny=%d", row_deny)) row_deny = 25;
     void'($urandom(seed));
 
     rst = 1'b1;
@@ -397,6 +473,11 @@ module tb_ghash;
     ks_pre.built_sid = '0;
     ks_pre.built_slot = 1'b0;
     ks_pre.built_rec = '0;
+    ks_pre.fill = 1'b0;
+    ks_pre.fill_sid = '0;
+    ks_pre.fill_slot = 1'b0;
+    ks_pre.fill_block = '0;
+    ks_pre.fill_data = '0;
     tmpl.load_valid = 1'b0;
     tmpl.load_tmpl = '0;
     tmpl.load_sid = '0;
@@ -482,6 +563,7 @@ module tb_ghash;
         code = $fscanf(file, "%d %d %d %h %h %h %h %h", t, sid, len, blocks, row[0], row[1], row[2],
                        row[3]);
         for (int r = 0; r < 4; r++) row_mem[t][r] = row[r];
+        tmpl_session[t] = sid;
         tmpl.load_valid = 1'b1;
         tmpl.load_tmpl = tmpl_t'(t);
         tmpl.load_sid = sid_t'(sid);
@@ -498,6 +580,17 @@ module tb_ghash;
         code = $fscanf(file, "%d %d %d", sid, slot, r);
         for (int k = 0; k < KsBlocksPerRecord; k++) begin
           code = $fscanf(file, "%h", ks_mem[2*sid+slot][k]);
+        end
+        // Announce each block as the buffer writes it, with random gaps
+        for (int k = 0; k < KsBlocksPerRecord; k++) begin
+          while ($urandom_range(0, 3) == 0) tick();
+          ks_pre.fill = 1'b1;
+          ks_pre.fill_sid = sid_t'(sid);
+          ks_pre.fill_slot = slot[0];
+          ks_pre.fill_block = mz_aes_pkg::KsBlockW'(k);
+          ks_pre.fill_data = ks_mem[2*sid+slot][k];
+          tick();
+          ks_pre.fill = 1'b0;
         end
         ks_pre.built = 1'b1;
         ks_pre.built_sid = sid_t'(sid);
@@ -521,6 +614,7 @@ module tb_ghash;
         int value;
         code = $fscanf(file, "%d %d", t, value);
         tmpl_busy[t] = value[0];
+        tmpl_armed[t] = value[0];
         tick();
       end else if (kind == "F" || kind == "X") begin
         int t;
@@ -558,6 +652,44 @@ module tb_ghash;
         end
         hs_jobs.push_back(job);
         hs_total++;
+      end else if (kind == "R") begin
+        int sid;
+        int slot;
+        rec_t r;
+        gblock_t blocks[KsBlocksPerRecord];
+        code = $fscanf(file, "%d %d %d", sid, slot, r);
+        for (int k = 0; k < KsBlocksPerRecord; k++) code = $fscanf(file, "%h", blocks[k]);
+        rebuilds_open++;
+        fork
+          rebuild(sid, slot, r, blocks);
+        join_none
+        tick();
+      end else if (kind == "W") begin
+        int n;
+        code = $fscanf(file, "%d", n);
+        tick(n);
+      end else if (kind == "Y") begin
+        int waited;
+        waited = 0;
+        while (!all_built() && waited < 200000) begin
+          tick();
+          waited++;
+        end
+        if (!all_built()) begin
+          $display("tb_ghash: ERROR armed templates not built after %0d cycles", waited);
+          errors++;
+        end else begin
+          $display("tb_ghash: every armed template built after %0d cycles", waited);
+        end
+      end else if (kind == "Q") begin
+        string name;
+        int limit;
+        code = $fscanf(file, "%s %d", name, limit);
+        while (rebuilds_open > 0) tick();
+        $display("tb_ghash: %0d rebuilds timed", rebuild_count);
+        $display("FIGURE %s %0d cycles limit %0d", name, rebuild_worst, limit);
+        rebuild_worst = 0;
+        rebuild_count = 0;
       end else if (kind == "E") begin
         break;
       end else begin
