@@ -97,6 +97,7 @@ rtl/ghash/mz_ghash_arb.sv
 rtl/ghash/mz_ghash_fix.sv
 rtl/ghash/mz_ghash_hs.sv
 rtl/ghash/mz_ghash_mul.sv
+rtl/ghash/mz_ghash_pow.sv
 rtl/ghash/mz_ghash_chain.sv
 rtl/ghash/mz_ghash_scan.sv
 rtl/ghash/mz_ghash_part.sv

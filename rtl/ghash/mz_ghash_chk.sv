@@ -134,7 +134,7 @@ bind mz_ghash mz_ghash_chk u_chk (
     .res_valid(res_valid),
     .res_tag(res_tag),
     .key_push(key.done),
-    .key_full(u_pre.u_keys.full),
+    .key_full(u_pre.u_pow.u_keys.full),
     .fin_push(u_pre.u_pass.fin_push),
     .fin_full(u_pre.u_pass.u_fin.full),
     .slot_we(slot_we),

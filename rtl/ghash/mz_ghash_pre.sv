@@ -50,15 +50,6 @@ module mz_ghash_pre
     output logic [HsPowAddrW-1:0] hs_pow_waddr,
     output gblock_t hs_pow_wdata
 );
-  localparam logic [MulCtxW-1:0] CtxPowers = MulCtxW'(BuildContexts);
-
-  typedef enum logic [1:0] {
-    P_IDLE,
-    P_LOAD,
-    P_MUL,
-    P_WAIT
-  } pow_state_e;
-
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic [TmplIdxW-1:0] tmpl;
@@ -89,7 +80,6 @@ module mz_ghash_pre
   logic [CfgSessions-1:0] sess_active;
   logic [CfgSessions-1:0] sess_tls;
   logic [CfgSessions-1:0] pow_valid;
-  logic [CfgSessions-1:0][1:0] key_count;
   logic [CfgSessions-1:0][1:0] ks_ready;
   logic [CfgSessions-1:0] sess_ok;
 
@@ -106,27 +96,6 @@ module mz_ghash_pre
   logic clear_apply_slot;
   logic [CfgTemplates-1:0] inst_mask;
   logic inst_apply;
-
-  // Powers of a new key
-  pow_state_e pow_state;
-  logic key_pop;
-  logic key_empty;
-  logic unused_key_full;
-  logic [$clog2(4+1)-1:0] unused_key_count;
-  logic [SessW+127:0] key_head;
-  logic [PowW-1:0] pow_k;
-  gblock_t pow_prev;
-  gblock_t pow_h1;
-  logic [SessW-1:0] pow_sid;
-  logic pow_done;
-  gblock_t pow_product;
-  logic pow_seen;
-  logic pow_we;
-  logic [PowAddrW-1:0] pow_waddr;
-  gblock_t pow_wdata;
-  logic pow_re;
-  logic [PowAddrW-1:0] pow_raddr;
-  gblock_t pow_rdata;
 
   // Build requests and contexts
   logic [RecSlots-1:0] build_req;
@@ -234,6 +203,18 @@ module mz_ghash_pre
   tpow_t part_tpow;
   logic part_keep;
 
+  logic pow_req;
+  logic pow_gnt;
+  gblock_t pow_a;
+  gblock_t pow_b;
+  logic [MulCtxW-1:0] pow_ctx;
+  logic pow_re;
+  logic [PowAddrW-1:0] pow_raddr;
+  gblock_t pow_rdata;
+  logic hkey_we;
+  logic [SessW-1:0] hkey_waddr;
+  gblock_t [1:0] hkey_wdata;
+
   // Register the events
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -293,23 +274,8 @@ module mz_ghash_pre
     if (rst) begin
       sess_active <= '0;
       sess_tls <= '0;
-      pow_valid <= '0;
-      key_count <= '0;
       ks_ready <= '0;
     end else begin
-      // Powers count only when made from the newest key of the session
-      for (int s = 0; s < CfgSessions; s++) begin
-        logic add;
-        logic done;
-        add  = key.done && SessW'(key.done_sid) == SessW'(s);
-        done = pow_done && pow_sid == SessW'(s);
-        key_count[s] <= key_count[s] + 2'(add) - 2'(done);
-        if (add) begin
-          pow_valid[s] <= 1'b0;
-        end else if (done && key_count[s] == 2'd1) begin
-          pow_valid[s] <= 1'b1;
-        end
-      end
       if (ev_built) begin
         ks_ready[ev_built_sid][ev_built_slot] <= 1'b1;
       end
@@ -326,114 +292,30 @@ module mz_ghash_pre
     end
   end
 
-  // Key queue: one entry for every install whose powers are not made yet
-  mz_fifo #(
-      .Width(SessW + 128),
-      .Depth(4)
-  ) u_keys (
-      .clk  (clk),
-      .rst  (rst),
-      .push (key.done),
-      .wdata({SessW'(key.done_sid), byte_order(key.h)}),
-      .pop  (key_pop),
-      .rdata(key_head),
-      .empty(key_empty),
-      .full (unused_key_full),
-      .count(unused_key_count)
-  );
-
-  // The key interface carries byte 0 in the top bits
-  function automatic gblock_t byte_order(input logic [127:0] value);
-    gblock_t result;
-    for (int k = 0; k < 16; k++) begin
-      result[8*k+:8] = value[8*(15-k)+:8];
-    end
-    return result;
-  endfunction
-
-  // Powers H^2 to H^19, one step after the other at install
-  assign key_pop = pow_state == P_IDLE && !key_empty;
-
-  always_comb begin
-    pow_product = '0;
-    pow_seen = 1'b0;
-    for (int l = 0; l < MulLanes; l++) begin
-      if (res_valid[l] && res_tag[l].client == CLIENT_PRE && res_tag[l].ctx == CtxPowers) begin
-        pow_product = res_p[l];
-        pow_seen = 1'b1;
-      end
-    end
-  end
-
-  assign pow_done = pow_state == P_WAIT && pow_seen && pow_k == PowW'(Powers);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      pow_state <= P_IDLE;
-      pow_k <= '0;
-      pow_sid <= '0;
-    end else begin
-      unique case (pow_state)
-        P_IDLE: begin
-          if (!key_empty) begin
-            pow_state <= P_LOAD;
-            pow_sid <= key_head[SessW+127:128];
-            pow_k <= PowW'(1);
-          end
-        end
-        P_LOAD: begin
-          pow_state <= P_MUL;
-          pow_k <= PowW'(2);
-        end
-        P_MUL: begin
-          if (mul_gnt[0]) begin
-            pow_state <= P_WAIT;
-          end
-        end
-        P_WAIT: begin
-          if (pow_seen) begin
-            if (pow_k == PowW'(Powers)) begin
-              pow_state <= P_IDLE;
-            end else begin
-              pow_k <= pow_k + 1'b1;
-              pow_state <= P_MUL;
-            end
-          end
-        end
-        default: pow_state <= P_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pow_state == P_IDLE) begin
-      pow_prev <= key_head[127:0];
-      pow_h1   <= key_head[127:0];
-    end else if (pow_state == P_WAIT && pow_seen) begin
-      pow_prev <= pow_product;
-    end
-  end
-
-  assign pow_we = pow_state == P_LOAD || (pow_state == P_WAIT && pow_seen);
-  assign pow_waddr = PowAddrW'(pow_sid) * PowAddrW'(Powers) + PowAddrW'(pow_k) - PowAddrW'(1);
-  assign pow_wdata = (pow_state == P_LOAD) ? pow_prev : pow_product;
-
-  mz_ram_1r1w #(
-      .Depth(CfgSessions * Powers),
-      .Width(128)
-  ) u_pow (
+  // Session keys and their powers
+  mz_ghash_pow u_pow (
       .clk(clk),
-      .we(pow_we),
-      .waddr(pow_waddr),
-      .wdata(pow_wdata),
-      .re(pow_re),
-      .raddr(pow_raddr),
-      .rdata(pow_rdata)
+      .rst(rst),
+      .key(key),
+      .pow_valid(pow_valid),
+      .mul_req(pow_req),
+      .mul_gnt(pow_gnt),
+      .mul_a(pow_a),
+      .mul_b(pow_b),
+      .mul_ctx(pow_ctx),
+      .res_valid(res_valid),
+      .res_p(res_p),
+      .res_tag(res_tag),
+      .pow_re(pow_re),
+      .pow_raddr(pow_raddr),
+      .pow_rdata(pow_rdata),
+      .hkey_we(hkey_we),
+      .hkey_waddr(hkey_waddr),
+      .hkey_wdata(hkey_wdata),
+      .hs_pow_we(hs_pow_we),
+      .hs_pow_waddr(hs_pow_waddr),
+      .hs_pow_wdata(hs_pow_wdata)
   );
-
-  assign hs_pow_we = pow_we && pow_k <= PowW'(HsChains);
-  assign hs_pow_waddr = {pow_sid, HsChainW'(pow_k - 1'b1)};
-  assign hs_pow_wdata = pow_wdata;
 
   // Template state
   always_ff @(posedge clk) begin
@@ -686,9 +568,9 @@ module mz_ghash_pre
       .rec_value(rec_rdata),
       .kill(ctx_kill),
       .pow_valid(pow_valid),
-      .hkey_we(pow_state == P_WAIT && pow_seen && pow_k == PowW'(2)),
-      .hkey_waddr(pow_sid),
-      .hkey_wdata({pow_product, pow_h1}),
+      .hkey_we(hkey_we),
+      .hkey_waddr(hkey_waddr),
+      .hkey_wdata(hkey_wdata),
       .ks_req(ks_pre.req),
       .ks_gnt(ks_pre.gnt),
       .ks_sid(ks_pre_sid),
@@ -948,11 +830,12 @@ module mz_ghash_pre
   assign pass_row_gnt = !part_row_req && tmpl.row_gnt;
 
   // Multiplier requests: powers before chains, finishes before parts
-  assign mul_req[0] = (pow_state == P_MUL) || chain_req;
-  assign mul_a[0] = (pow_state == P_MUL) ? pow_prev : chain_a;
-  assign mul_b[0] = (pow_state == P_MUL) ? pow_h1 : chain_b;
-  assign mul_ctx[0] = (pow_state == P_MUL) ? CtxPowers : chain_ctx;
-  assign chain_gnt = (pow_state != P_MUL) && mul_gnt[0];
+  assign mul_req[0] = pow_req || chain_req;
+  assign mul_a[0] = pow_req ? pow_a : chain_a;
+  assign mul_b[0] = pow_req ? pow_b : chain_b;
+  assign mul_ctx[0] = pow_req ? pow_ctx : chain_ctx;
+  assign pow_gnt = pow_req && mul_gnt[0];
+  assign chain_gnt = !pow_req && mul_gnt[0];
 
   assign mul_req[1] = fin_req || part_req;
   assign mul_a[1] = fin_req ? fin_a : part_a;

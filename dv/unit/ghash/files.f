@@ -17,6 +17,7 @@ rtl/common/mz_ram_1r1w_macro.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/ghash/mz_ghash_mul.sv
 rtl/ghash/mz_ghash_arb.sv
+rtl/ghash/mz_ghash_pow.sv
 rtl/ghash/mz_ghash_chain.sv
 rtl/ghash/mz_ghash_scan.sv
 rtl/ghash/mz_ghash_part.sv
