@@ -232,6 +232,8 @@ module mz_aes_ksbuf
   assign ks_pre.clear = clear_q;
   assign ks_pre.clear_sid = clear_sid_q;
   assign ks_pre.clear_slot = clear_slot_q;
+  assign ks_fire.clear_rec = rb_rec;
+  assign ks_pre.clear_rec = rb_rec;
 
   // Check the session generation, then write a cycle later
   assign write_ok = wr_valid && sess_active[SessW'(wr_tag.sid)]
@@ -271,11 +273,13 @@ module mz_aes_ksbuf
   assign ks_fire.fill_slot = built_slot_q;
   assign ks_fire.fill_block = fill_block_q;
   assign ks_fire.fill_data = wdata_q;
+  assign ks_fire.fill_rec = built_rec_q;
   assign ks_pre.fill = write_q;
   assign ks_pre.fill_sid = built_sid_q;
   assign ks_pre.fill_slot = built_slot_q;
   assign ks_pre.fill_block = fill_block_q;
   assign ks_pre.fill_data = wdata_q;
+  assign ks_pre.fill_rec = built_rec_q;
 
   // Read port, fire first
   assign rd_fire = ks_fire.req;

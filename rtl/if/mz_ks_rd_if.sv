@@ -5,8 +5,9 @@
 // in slot r[0]. Block 0 is E_K(J0) and block k (1 to 17) the keystream of
 // counter k + 1. Keystream bytes are in payload order, byte 0 in data[7:0].
 // clear pulses when a slot starts to be rewritten, built when all its blocks
-// hold record built_rec. fill pulses with every block written into the
-// buffer, so that a reader can take a record as it is built.
+// hold record built_rec. clear_rec is the record that the slot is being
+// rewritten with. fill pulses with every block written into the buffer, with
+// the record it belongs to, so that a reader can take a record as it is built.
 interface mz_ks_rd_if;
   import mz_pkg::*;
   import mz_aes_pkg::*;
@@ -23,6 +24,7 @@ interface mz_ks_rd_if;
   logic clear;
   sid_t clear_sid;
   logic clear_slot;
+  rec_t clear_rec;
 
   logic built;
   sid_t built_sid;
@@ -34,6 +36,7 @@ interface mz_ks_rd_if;
   logic fill_slot;
   ks_block_t fill_block;
   block_t fill_data;
+  rec_t fill_rec;
 
   modport src(
       input req,
@@ -46,6 +49,7 @@ interface mz_ks_rd_if;
       output clear,
       output clear_sid,
       output clear_slot,
+      output clear_rec,
       output built,
       output built_sid,
       output built_slot,
@@ -54,7 +58,8 @@ interface mz_ks_rd_if;
       output fill_sid,
       output fill_slot,
       output fill_block,
-      output fill_data
+      output fill_data,
+      output fill_rec
   );
   modport reader(
       output req,
@@ -67,6 +72,7 @@ interface mz_ks_rd_if;
       input clear,
       input clear_sid,
       input clear_slot,
+      input clear_rec,
       input built,
       input built_sid,
       input built_slot,
@@ -75,6 +81,7 @@ interface mz_ks_rd_if;
       input fill_sid,
       input fill_slot,
       input fill_block,
-      input fill_data
+      input fill_data,
+      input fill_rec
   );
 endinterface
