@@ -16,6 +16,7 @@ module mz_ghash_chain
     input logic [SessW-1:0] start_sid,
     input logic start_slot,
     input logic start_capture,
+    input rec_t start_rec,
     input logic rec_valid,
     input logic [CtxW-1:0] rec_ctx,
     input rec_t rec_value,
@@ -40,10 +41,7 @@ module mz_ghash_chain
     input logic fill_slot,
     input logic [BlockW-1:0] fill_block,
     input gblock_t fill_data,
-    input logic built,
-    input logic [SessW-1:0] built_sid,
-    input logic built_slot,
-    input rec_t built_rec,
+    input rec_t fill_rec,
 
     // Chain steps on one multiplier request
     output logic mul_req,
@@ -59,9 +57,7 @@ module mz_ghash_chain
     output logic [BuildContexts-1:0] busy,
     output logic [BuildContexts-1:0] killed,
     output logic [BuildContexts-1:0] quiet,
-    output logic [BuildContexts-1:0] stream_full,
     output logic [BuildContexts-1:0][KsBlocksPerRecord-1:0] have,
-    output logic [BuildContexts-1:0] chain_done,
     output logic [BuildContexts-1:0][SessW-1:0] ctx_sid,
     output logic [BuildContexts-1:0] ctx_slot,
     output rec_t [BuildContexts-1:0] ctx_rec,
@@ -72,6 +68,7 @@ module mz_ghash_chain
     input logic [BuildContexts-1:0] release_ctx
 );
   logic [BuildContexts-1:0] capture;
+  logic [BuildContexts-1:0] fill_match;
   logic [BuildContexts-1:0] inflight;
   logic [BuildContexts-1:0] key_ok;
   logic [BuildContexts-1:0] key_wait;
@@ -127,17 +124,23 @@ module mz_ghash_chain
       if (start_valid && start_ctx == CtxW'(c)) begin
         ctx_sid[c]  <= start_sid;
         ctx_slot[c] <= start_slot;
-      end
-      if (rec_valid && rec_ctx == CtxW'(c)) begin
+        ctx_rec[c]  <= start_rec;
+      end else if (rec_valid && rec_ctx == CtxW'(c)) begin
         ctx_rec[c] <= rec_value;
-      end else if (built && busy[c] && capture[c] && ctx_sid[c] == built_sid
-                   && ctx_slot[c] == built_slot) begin
-        ctx_rec[c] <= built_rec;
       end
     end
   end
 
-  // Keystream blocks, captured as written or read back
+  // Keystream blocks, captured as written or read back. A capture takes only
+  // blocks of its own record, because a slot can be taken again while the
+  // blocks of its previous rebuild are still in the cipher.
+  always_comb begin
+    for (int c = 0; c < BuildContexts; c++) begin
+      fill_match[c] = fill && busy[c] && capture[c] && ctx_sid[c] == fill_sid
+          && ctx_slot[c] == fill_slot && ctx_rec[c] == fill_rec;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       have <= '0;
@@ -146,8 +149,7 @@ module mz_ghash_chain
         if (start_valid && start_ctx == CtxW'(c)) begin
           have[c] <= '0;
         end else begin
-          if (fill && busy[c] && capture[c] && ctx_sid[c] == fill_sid && ctx_slot[c] == fill_slot)
-          begin
+          if (fill_match[c]) begin
             have[c][fill_block] <= 1'b1;
           end
           if (ks_rsp && read_pipe[mz_aes_pkg::KsReadLatency]
@@ -161,7 +163,7 @@ module mz_ghash_chain
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < BuildContexts; c++) begin
-      if (fill && busy[c] && capture[c] && ctx_sid[c] == fill_sid && ctx_slot[c] == fill_slot) begin
+      if (fill_match[c]) begin
         stream[c][fill_block] <= fill_data;
       end
       if (ks_rsp && read_pipe[mz_aes_pkg::KsReadLatency]
@@ -171,11 +173,6 @@ module mz_ghash_chain
     end
   end
 
-  always_comb begin
-    for (int c = 0; c < BuildContexts; c++) begin
-      stream_full[c] = have[c] == '1;
-    end
-  end
 
   // Read-mode contexts share the read port, lowest context first
   always_comb begin
@@ -356,7 +353,6 @@ module mz_ghash_chain
   // A context is reused only when nothing of its old record can still land
   always_comb begin
     for (int c = 0; c < BuildContexts; c++) begin
-      chain_done[c] = next[c] == StepW'(ChainSteps + 1) && !inflight[c];
       quiet[c] = !inflight[c] && !(key_rd_q && key_ctx_q == CtxW'(c));
       for (int k = 1; k <= mz_aes_pkg::KsReadLatency; k++) begin
         if (read_pipe[k] && read_pipe_ctx[k] == CtxW'(c)) begin

@@ -20,7 +20,7 @@ module mz_ghash_part
     input logic [CfgTemplates-1:0] tmpl_busy,
     input logic [CfgTemplates-1:0] tmpl_loaded,
     input logic [CfgTemplates-1:0][SessW-1:0] tmpl_sid,
-    input logic [CfgTemplates-1:0][1:0] load_count,
+    input logic [CfgTemplates-1:0][LoadW-1:0] load_count,
     input logic [CfgTemplates-1:0] part_valid,
     input logic [CfgSessions-1:0] sess_ok,
     input logic inst,
@@ -55,7 +55,7 @@ module mz_ghash_part
     // Finished parts
     output logic part_we,
     output logic [TmplIdxW-1:0] part_tmpl,
-    output logic [1:0] part_load,
+    output logic [LoadW-1:0] part_load,
     output logic part_dead,
     output gblock_t part_value,
     output tpow_t part_tpow
@@ -73,7 +73,7 @@ module mz_ghash_part
   typedef struct packed {
     logic [TmplIdxW-1:0] tmpl;
     logic [SessW-1:0] sid;
-    logic [1:0] load;
+    logic [LoadW-1:0] load;
     blk_desc_t desc;
     logic [BodyBlocks-1:0] blocks;
   } job_t;

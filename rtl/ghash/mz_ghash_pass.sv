@@ -16,7 +16,6 @@ module mz_ghash_pass
 
     // Records under build
     input logic [BuildContexts-1:0] killed,
-    input logic [BuildContexts-1:0] stream_full,
     input logic [BuildContexts-1:0][KsBlocksPerRecord-1:0] stream_have,
     input logic [BuildContexts-1:0] ctx_slot,
     input rec_t [BuildContexts-1:0] ctx_rec,
@@ -28,14 +27,14 @@ module mz_ghash_pass
     // Template state that voids a finish
     input logic [CfgTemplates-1:0] tmpl_busy,
     input logic [CfgTemplates-1:0] part_valid,
-    input logic [CfgTemplates-1:0][1:0] load_count,
+    input logic [CfgTemplates-1:0][LoadW-1:0] load_count,
 
     // Templates to pass
     input logic tmpl_valid,
     output logic tmpl_ready,
     input logic [CtxW-1:0] tmpl_ctx,
     input logic [TmplIdxW-1:0] tmpl_index,
-    input logic [1:0] tmpl_load,
+    input logic [LoadW-1:0] tmpl_load,
     input blk_desc_t tmpl_desc,
     input logic [BodyBlocks-1:0] tmpl_blocks,
 
@@ -62,13 +61,13 @@ module mz_ghash_pass
     output slot_t slot_wdata,
     output logic [TmplIdxW-1:0] slot_tmpl,
     output logic [CtxW-1:0] slot_ctx,
-    output logic [1:0] slot_load,
+    output logic [LoadW-1:0] slot_load,
     output logic slot_drop
 );
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic [TmplIdxW-1:0] tmpl;
-    logic [1:0] load;
+    logic [LoadW-1:0] load;
     blk_desc_t desc;
     logic [BodyBlocks-1:0] blocks;
     logic [RowW-1:0] row;
@@ -79,7 +78,7 @@ module mz_ghash_pass
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic [TmplIdxW-1:0] tmpl;
-    logic [1:0] load;
+    logic [LoadW-1:0] load;
     blk_desc_t desc;
     logic [SumW-1:0] sum;
   } fin_t;
@@ -93,7 +92,7 @@ module mz_ghash_pass
   logic accept;
   logic cur_valid;
   logic [CtxW-1:0] cur_ctx;
-  logic [1:0] cur_load;
+  logic [LoadW-1:0] cur_load;
   logic [TmplIdxW-1:0] cur_tmpl;
   blk_desc_t cur_desc;
   logic [BodyBlocks-1:0] cur_blocks;
@@ -131,6 +130,7 @@ module mz_ghash_pass
   logic fin_drop;
   logic fin_ready;
   logic [BlkIdxW-1:0] fin_n;
+  logic [KsBlocksPerRecord-1:0] fin_need;
 
   logic [MulLatency:1] fp_valid;
   fp_t [MulLatency:1] fp_info;
@@ -144,6 +144,15 @@ module mz_ghash_pass
   // that every 256-byte template takes four row cycles.
   function automatic logic whole_rows(input logic [TmplLenW-1:0] len);
     return len != '0 && len[5:0] == '0;
+  endfunction
+
+  // Keystream blocks of a record: E_K(J0) and the body up to the content type
+  function automatic logic [KsBlocksPerRecord-1:0] record_mask(input logic [TmplLenW-1:0] len);
+    logic [KsBlocksPerRecord-1:0] mask;
+    for (int k = 0; k < KsBlocksPerRecord; k++) begin
+      mask[k] = BlkIdxW'(k) <= record_blocks(len);
+    end
+    return mask;
   endfunction
 
   // Take a template once the previous one has issued its last row
@@ -182,12 +191,13 @@ module mz_ghash_pass
   // Keep room in the finish queue for every row in flight
   assign credit_ok = (FinCountW + 1)'(fin_count) + (FinCountW + 1)'(inflight)
       < (FinCountW + 1)'(FinDepth);
-  // A row waits for the keystream of its four blocks and the content type
+  // A row waits for the keystream of its four blocks, the last row for
+  // every block up to the content type
   always_comb begin
-    row_stream_ok = killed[cur_ctx];
-    if (stream_have[cur_ctx][KsBlocksPerRecord-1:1] == '1) begin
-      row_stream_ok = 1'b1;
-    end else if (cur_row < RowW'(StoredRows) && cur_row != cur_last_row) begin
+    logic [KsBlocksPerRecord-1:0] need;
+    need = record_mask(cur_desc.len);
+    row_stream_ok = killed[cur_ctx] || (stream_have[cur_ctx] & need) == need;
+    if (cur_row < RowW'(StoredRows) && cur_row != cur_last_row) begin
       row_stream_ok = row_stream_ok
           || stream_have[cur_ctx][RowBlocks*cur_row[1:0]+1+:RowBlocks] == '1;
     end
@@ -315,8 +325,9 @@ module mz_ghash_pass
   assign fin_n = record_blocks(fin_head.desc.len);
   assign fin_drop = killed[fin_head.ctx] || load_count[fin_head.tmpl] != fin_head.load
       || !tmpl_busy[fin_head.tmpl];
+  assign fin_need = record_mask(fin_head.desc.len);
   assign fin_ready = chain_valid[fin_head.ctx][fin_n-1] && part_valid[fin_head.tmpl]
-      && stream_full[fin_head.ctx];
+      && (stream_have[fin_head.ctx] & fin_need) == fin_need;
   assign mul_req = !fin_empty && !fin_drop && fin_ready;
   assign mul_a = chain[fin_head.ctx][fin_n-1] ^ stream_bytes(
       stream[fin_head.ctx][fin_n], fin_n - 1'b1, fin_head.desc.len

@@ -33,6 +33,10 @@ package mz_ghash_pkg;
   localparam int unsigned ChainSteps = RecBlocks - 1;
   localparam int unsigned StepW = $clog2(ChainSteps + 2);
 
+  // Template load count, wide enough that it cannot wrap while a build of
+  // the template is in flight
+  localparam int unsigned LoadW = 4;
+
   // Host-send chains, spaced so a chain's product is written back before
   // its next block reads it
   localparam int unsigned HsChains = 8;

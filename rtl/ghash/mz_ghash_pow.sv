@@ -12,6 +12,8 @@ module mz_ghash_pow
     input logic rst,
 
     mz_aes_key_if.mon key,
+    input logic inst,
+    input logic [SessW-1:0] inst_sid,
     output logic [CfgSessions-1:0] pow_valid,
 
     output logic mul_req,
@@ -63,7 +65,8 @@ module mz_ghash_pow
   logic [PowAddrW-1:0] pow_waddr;
   gblock_t pow_wdata;
 
-  // Powers count only when made from the newest key of the session
+  // Powers count only when made from the newest key of the session. An
+  // install voids them at once, because its new key arrives later.
   always_ff @(posedge clk) begin
     if (rst) begin
       pow_valid <= '0;
@@ -75,7 +78,7 @@ module mz_ghash_pow
         add  = key.done && SessW'(key.done_sid) == SessW'(s);
         done = pow_done && pow_sid == SessW'(s);
         key_count[s] <= key_count[s] + 2'(add) - 2'(done);
-        if (add) begin
+        if (add || (inst && inst_sid == SessW'(s))) begin
           pow_valid[s] <= 1'b0;
         end else if (done && key_count[s] == 2'd1) begin
           pow_valid[s] <= 1'b1;

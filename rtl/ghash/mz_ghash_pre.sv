@@ -17,7 +17,8 @@ module mz_ghash_pre
     localparam int unsigned RecSlotW = SessW + 1,
     localparam int unsigned ListDepth = 8,
     localparam int unsigned ListCountW = $clog2(ListDepth + 1),
-    localparam int unsigned OwedW = 5
+    localparam int unsigned OwedW = 5,
+    localparam int unsigned WantW = 4
 ) (
     input logic clk,
     input logic rst,
@@ -53,7 +54,7 @@ module mz_ghash_pre
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic [TmplIdxW-1:0] tmpl;
-    logic [1:0] load;
+    logic [LoadW-1:0] load;
     blk_desc_t desc;
     logic [BodyBlocks-1:0] blocks;
   } entry_t;
@@ -66,6 +67,13 @@ module mz_ghash_pre
   logic ev_clear;
   logic [SessW-1:0] ev_clear_sid;
   logic ev_clear_slot;
+  rec_t ev_clear_rec;
+  logic ev_fill;
+  logic [SessW-1:0] ev_fill_sid;
+  logic ev_fill_slot;
+  logic [$clog2(KsBlocksPerRecord)-1:0] ev_fill_block;
+  gblock_t ev_fill_data;
+  rec_t ev_fill_rec;
   logic ev_built;
   logic [SessW-1:0] ev_built_sid;
   logic ev_built_slot;
@@ -81,12 +89,14 @@ module mz_ghash_pre
   logic [CfgSessions-1:0] sess_tls;
   logic [CfgSessions-1:0] pow_valid;
   logic [CfgSessions-1:0][1:0] ks_ready;
+  logic [CfgSessions-1:0][1:0][WantW-1:0] ks_want;
+  logic built_current;
   logic [CfgSessions-1:0] sess_ok;
 
   // Template state
   logic [CfgTemplates-1:0] tmpl_loaded;
   logic [CfgTemplates-1:0][SessW-1:0] tmpl_sid;
-  logic [CfgTemplates-1:0][1:0] load_count;
+  logic [CfgTemplates-1:0][LoadW-1:0] load_count;
   logic [CfgTemplates-1:0] part_valid;
   logic [CfgTemplates-1:0] busy_q;
   logic [CfgTemplates-1:0] arm_pend;
@@ -116,9 +126,7 @@ module mz_ghash_pre
   logic [BuildContexts-1:0] ctx_busy;
   logic [BuildContexts-1:0] ctx_killed;
   logic [BuildContexts-1:0] ctx_quiet;
-  logic [BuildContexts-1:0] ctx_stream_full;
   logic [BuildContexts-1:0][KsBlocksPerRecord-1:0] ctx_have;
-  logic [BuildContexts-1:0] ctx_chain_done;
   logic [BuildContexts-1:0][SessW-1:0] ctx_sid;
   logic [BuildContexts-1:0] ctx_slot;
   rec_t [BuildContexts-1:0] ctx_rec;
@@ -177,7 +185,7 @@ module mz_ghash_pre
   logic pass_slot_we;
   logic [TmplIdxW-1:0] pass_slot_tmpl;
   logic [CtxW-1:0] pass_slot_ctx;
-  logic [1:0] pass_slot_load;
+  logic [LoadW-1:0] pass_slot_load;
   logic pass_slot_drop;
   logic slot_keep;
 
@@ -197,7 +205,7 @@ module mz_ghash_pre
 
   logic part_we;
   logic [TmplIdxW-1:0] part_tmpl;
-  logic [1:0] part_load;
+  logic [LoadW-1:0] part_load;
   logic part_dead;
   gblock_t part_value;
   tpow_t part_tpow;
@@ -222,7 +230,9 @@ module mz_ghash_pre
       ev_clear <= 1'b0;
       ev_built <= 1'b0;
       ev_load  <= 1'b0;
+      ev_fill  <= 1'b0;
     end else begin
+      ev_fill  <= ks_pre.fill;
       ev_inst  <= install.valid;
       ev_clear <= ks_pre.clear;
       ev_built <= ks_pre.built;
@@ -242,6 +252,12 @@ module mz_ghash_pre
     ev_inst_tls <= install_w0.mode != MODE_TCP;
     ev_clear_sid <= SessW'(ks_pre.clear_sid);
     ev_clear_slot <= ks_pre.clear_slot;
+    ev_clear_rec <= ks_pre.clear_rec;
+    ev_fill_sid <= SessW'(ks_pre.fill_sid);
+    ev_fill_slot <= ks_pre.fill_slot;
+    ev_fill_block <= $clog2(KsBlocksPerRecord)'(ks_pre.fill_block);
+    ev_fill_data <= ks_pre.fill_data;
+    ev_fill_rec <= ks_pre.fill_rec;
     ev_built_sid <= SessW'(ks_pre.built_sid);
     ev_built_slot <= ks_pre.built_slot;
     ev_built_rec <= ks_pre.built_rec;
@@ -267,6 +283,11 @@ module mz_ghash_pre
     return desc;
   endfunction
 
+  // A slot is ready for reads only when its newest rebuild is written. The
+  // records of one slot in flight differ by multiples of 2, so a few bits of
+  // the record tell them apart.
+  assign built_current = ev_built && ev_built_rec[WantW:1] == ks_want[ev_built_sid][ev_built_slot];
+
   // Session state
   assign sess_ok = sess_active & sess_tls & pow_valid;
 
@@ -275,12 +296,14 @@ module mz_ghash_pre
       sess_active <= '0;
       sess_tls <= '0;
       ks_ready <= '0;
+      ks_want <= '0;
     end else begin
-      if (ev_built) begin
+      if (built_current) begin
         ks_ready[ev_built_sid][ev_built_slot] <= 1'b1;
       end
       if (ev_clear) begin
         ks_ready[ev_clear_sid][ev_clear_slot] <= 1'b0;
+        ks_want[ev_clear_sid][ev_clear_slot]  <= ev_clear_rec[WantW:1];
       end
       if (ev_inst) begin
         sess_active[ev_inst_sid] <= ev_inst_active;
@@ -297,6 +320,8 @@ module mz_ghash_pre
       .clk(clk),
       .rst(rst),
       .key(key),
+      .inst(ev_inst),
+      .inst_sid(ev_inst_sid),
       .pow_valid(pow_valid),
       .mul_req(pow_req),
       .mul_gnt(pow_gnt),
@@ -396,7 +421,8 @@ module mz_ghash_pre
 
   assign slot_we = slot_keep;
 
-  // Newly armed templates ask for builds of both records of their session
+  // Newly armed templates ask for builds of both records of their session,
+  // or their template part does when it is written
   always_ff @(posedge clk) begin
     if (rst) begin
       arm_pend <= '0;
@@ -427,7 +453,7 @@ module mz_ghash_pre
       arm_group <= '0;
       arm_q <= 1'b0;
     end else begin
-      arm_q <= arm_take && tmpl_loaded[arm_tmpl];
+      arm_q <= arm_take && tmpl_loaded[arm_tmpl] && part_valid[arm_tmpl];
       if (!arm_take) begin
         arm_group <= (Groups > 1) ? arm_group + 1'b1 : '0;
       end
@@ -449,6 +475,10 @@ module mz_ghash_pre
       if (arm_q) begin
         build_req[{arm_sid_q, 1'b0}] <= 1'b1;
         build_req[{arm_sid_q, 1'b1}] <= 1'b1;
+      end
+      if (part_keep) begin
+        build_req[{tmpl_sid[part_tmpl], 1'b0}] <= 1'b1;
+        build_req[{tmpl_sid[part_tmpl], 1'b1}] <= 1'b1;
       end
       if (ev_clear) begin
         build_req[{ev_clear_sid, ev_clear_slot}] <= !free_any;
@@ -536,7 +566,7 @@ module mz_ghash_pre
       .Width(RecW)
   ) u_rec (
       .clk(clk),
-      .we(ev_built),
+      .we(built_current),
       .waddr({ev_built_sid, ev_built_slot}),
       .wdata(ev_built_rec),
       .re(start_valid && !start_capture),
@@ -544,14 +574,17 @@ module mz_ghash_pre
       .rdata(rec_rdata)
   );
 
-  // Clears and installs void the builds of their record or session
+  // Clears and installs void the builds of their record or session. A
+  // context is freed once its scan has ended and every listed template is
+  // written, even when its chain is not complete, so that builds of short
+  // templates hold it only as long as their own chain steps.
   always_comb begin
     for (int c = 0; c < BuildContexts; c++) begin
       ctx_kill[c] = (ev_clear && ctx_sid[c] == ev_clear_sid && ctx_slot[c] == ev_clear_slot)
           || (ev_inst && ctx_sid[c] == ev_inst_sid);
-      ctx_release[c] = ctx_busy[c] && (ctx_chain_done[c] || ctx_killed[c]) && ctx_quiet[c]
-          && !scan_pend[c] && owed[c] == '0 && !(scan_out && scan_ctx == CtxW'(c))
-          && !(desc_q && desc_ctx_q == CtxW'(c));
+      ctx_release[c] = ctx_busy[c] && ctx_quiet[c] && !scan_pend[c] && owed[c] == '0
+          && !(scan_out && scan_ctx == CtxW'(c)) && !(desc_q && desc_ctx_q == CtxW'(c))
+          && !(start_valid && free_ctx == CtxW'(c));
     end
   end
 
@@ -563,6 +596,7 @@ module mz_ghash_pre
       .start_sid(start_sid),
       .start_slot(start_slot),
       .start_capture(start_capture),
+      .start_rec(ev_clear_rec),
       .rec_valid(start_read_q),
       .rec_ctx(start_ctx_q),
       .rec_value(rec_rdata),
@@ -578,15 +612,12 @@ module mz_ghash_pre
       .ks_block(ks_pre_block),
       .ks_rsp(ks_pre.rsp),
       .ks_data(ks_pre.data),
-      .fill(ks_pre.fill),
-      .fill_sid(SessW'(ks_pre.fill_sid)),
-      .fill_slot(ks_pre.fill_slot),
-      .fill_block(ks_pre.fill_block),
-      .fill_data(ks_pre.fill_data),
-      .built(ks_pre.built),
-      .built_sid(SessW'(ks_pre.built_sid)),
-      .built_slot(ks_pre.built_slot),
-      .built_rec(ks_pre.built_rec),
+      .fill(ev_fill),
+      .fill_sid(ev_fill_sid),
+      .fill_slot(ev_fill_slot),
+      .fill_block(ev_fill_block),
+      .fill_data(ev_fill_data),
+      .fill_rec(ev_fill_rec),
       .mul_req(chain_req),
       .mul_gnt(chain_gnt),
       .mul_a(chain_a),
@@ -598,9 +629,7 @@ module mz_ghash_pre
       .busy(ctx_busy),
       .killed(ctx_killed),
       .quiet(ctx_quiet),
-      .stream_full(ctx_stream_full),
       .have(ctx_have),
-      .chain_done(ctx_chain_done),
       .ctx_sid(ctx_sid),
       .ctx_slot(ctx_slot),
       .ctx_rec(ctx_rec),
@@ -644,6 +673,7 @@ module mz_ghash_pre
       .tmpl_busy(tmpl_busy),
       .tmpl_loaded(tmpl_loaded),
       .tmpl_sid(tmpl_sid),
+      .part_valid(part_valid),
       .slot_valid(slot_valid),
       .room(scan_room),
       .out_valid(scan_out),
@@ -720,7 +750,6 @@ module mz_ghash_pre
       .clk(clk),
       .rst(rst),
       .killed(ctx_killed),
-      .stream_full(ctx_stream_full),
       .stream_have(ctx_have),
       .ctx_slot(ctx_slot),
       .ctx_rec(ctx_rec),

@@ -26,6 +26,7 @@ module mz_ghash_scan
     input logic [CfgTemplates-1:0] tmpl_busy,
     input logic [CfgTemplates-1:0] tmpl_loaded,
     input logic [CfgTemplates-1:0][SessW-1:0] tmpl_sid,
+    input logic [CfgTemplates-1:0] part_valid,
     input logic [2*CfgTemplates-1:0] slot_valid,
 
     // Listed templates, one a cycle
@@ -84,7 +85,8 @@ module mz_ghash_scan
   assign queue_wdata = '{ctx: start_ctx, sid: start_sid, slot: start_slot, all: start_all};
   assign queue_pop = !active && !queue_empty;
 
-  // Armed templates of the session without a valid slot for the record. A
+  // Armed templates of the session with a template part and without a valid
+  // slot for the record, so that no finish waits for a part. A
   // build after a clear takes every armed template, because the slot bits
   // of the clear are still being cleared when its scan starts.
   assign advance = active && !killed[job.ctx] && (match == '0 || (take && last_pick));
@@ -95,7 +97,7 @@ module mz_ghash_scan
     for (int i = 0; i < GroupW; i++) begin
       logic [TmplIdxW-1:0] t;
       t = TmplIdxW'(group_next) * TmplIdxW'(GroupW) + TmplIdxW'(i);
-      match_next[i] = tmpl_busy[t] && tmpl_loaded[t] && tmpl_sid[t] == job_next.sid
+      match_next[i] = tmpl_busy[t] && tmpl_loaded[t] && part_valid[t] && tmpl_sid[t] == job_next.sid
           && (job_next.all || !slot_valid[{t, job_next.slot}]);
     end
   end
