@@ -14,7 +14,7 @@ The --load scenario measures the rebuild of 16 armed 256-byte templates on
 one session, then 64 sessions of 8 templates under fires at the rate of
 back-to-back 256-byte frames. R lines start a rebuild as the keystream buffer
 would, Y waits until every armed template is built, and Q reports the slowest
-rebuild since the last Q as a FIGURE line.
+rebuild since the last Q as a FIGURE line (a limit of 0 reports it only).
 
 Usage: gen_vectors.py [--seed N] [--load] [--out FILE]
 """
@@ -188,6 +188,14 @@ def load_scenario(rng, seed):
     lines.append("Q rearm_16_templates_cycles 160")
     for t in templates:
         lines.append(fire_line(rng, t, sess.rec + 2, 0))
+
+    # A template loaded and armed on an idle session, part included
+    lines.append("B 0 0")
+    templates[0] = Template(rng, 0, sess, 256)
+    lines.append(template_line(templates[0]))
+    lines.append("A 0 arm_to_fireable_cycles 160")
+    lines.append(fire_line(rng, templates[0], sess.rec + 1, 0))
+    lines.append(fire_line(rng, templates[0], sess.rec + 2, 0))
     lines.extend("B %d 0" % t.tmpl for t in templates)
 
     # Load: 64 sessions of 8 templates, one record consumed every 45 cycles
@@ -210,6 +218,22 @@ def load_scenario(rng, seed):
             sess.rec += 1
             lines.append("W 45")
     lines.append("Q load_64_sessions_slowest_rebuild_cycles 160")
+
+    # The same with 16-byte templates, one record consumed every 15 cycles
+    lines.extend("B %d 0" % t.tmpl for t in templates)
+    templates = [Template(rng, 8 * s.sid + k, s, 16) for s in sessions for k in range(8)]
+    lines.extend(template_line(t) for t in templates)
+    lines.extend("B %d 1" % t.tmpl for t in templates)
+    lines.append("Y")
+    for _ in range(3):
+        for sess in sessions:
+            tmpl = templates[8 * sess.sid + rng.randrange(8)]
+            lines.append(fire_line(rng, tmpl, sess.rec, 0))
+            lines.append("R %d %d %d %s" % (sess.sid, sess.rec & 1, sess.rec + 2,
+                                            stream_words(sess, sess.rec + 2)))
+            sess.rec += 1
+            lines.append("W 15")
+    lines.append("Q load_64_sessions_16_byte_slowest_rebuild_cycles 0")
     lines.append("E")
     return lines
 

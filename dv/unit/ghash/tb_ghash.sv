@@ -154,6 +154,7 @@ module tb_ghash;
   // Rebuild timing: cycles from the release, 3 cycles ahead of the clear
   localparam int unsigned ReleaseToClear = 3;
   localparam int unsigned ClearToFill = 31;
+  longint unsigned cipher_free;
   int rebuilds_open;
   int rebuild_worst;
   int rebuild_count;
@@ -175,15 +176,22 @@ module tb_ghash;
   // Release a rebuild as the keystream buffer would, then time it
   task automatic rebuild(int sid, int slot, rec_t r, gblock_t blocks[KsBlocksPerRecord]);
     longint unsigned start;
+    longint unsigned fill_at;
     int took;
     @(negedge clk);
     start = cycle;
     ks_pre.clear = 1'b1;
     ks_pre.clear_sid = sid_t'(sid);
     ks_pre.clear_slot = slot[0];
+    ks_pre.clear_rec = r;
     @(negedge clk);
     ks_pre.clear = 1'b0;
-    repeat (ClearToFill - 1) @(negedge clk);
+
+    // The cipher takes one block a cycle, so a rebuild waits for the one ahead
+    fill_at = start + ClearToFill;
+    if (fill_at < cipher_free) fill_at = cipher_free;
+    cipher_free = fill_at + KsBlocksPerRecord;
+    while (cycle < fill_at) @(negedge clk);
     for (int k = 0; k < KsBlocksPerRecord; k++) begin
       ks_mem[2*sid+slot][k] = blocks[k];
       ks_pre.fill = 1'b1;
@@ -191,6 +199,7 @@ module tb_ghash;
       ks_pre.fill_slot = slot[0];
       ks_pre.fill_block = mz_aes_pkg::KsBlockW'(k);
       ks_pre.fill_data = blocks[k];
+      ks_pre.fill_rec = r;
       @(negedge clk);
       ks_pre.fill = 1'b0;
     end
@@ -203,8 +212,9 @@ module tb_ghash;
     while (!session_built(sid, slot) && cycle - start < ReadyTimeout) @(negedge clk);
     took = int'(cycle - start) + ReleaseToClear;
     if (!session_built(sid, slot)) begin
-      $display("tb_ghash: ERROR rebuild of session %0d slot %0d not done after %0d cycles", sid,
-               slot, took);
+      $display(
+          "tb_ghash: ERROR rebuild of session %0d slot %0d not done after %0d cycles (cycle %0d)",
+          sid, slot, took, cycle);
       errors++;
     end
     if (took > rebuild_worst) rebuild_worst = took;
@@ -438,6 +448,7 @@ module tb_ghash;
     hs_done = 0;
     hs_total = 0;
     rebuilds_open = 0;
+    cipher_free = 0;
     rebuild_worst = 0;
     rebuild_count = 0;
     foreach (tmpl_armed[t]) begin
@@ -478,6 +489,8 @@ module tb_ghash;
     ks_pre.fill_slot = 1'b0;
     ks_pre.fill_block = '0;
     ks_pre.fill_data = '0;
+    ks_pre.fill_rec = '0;
+    ks_pre.clear_rec = '0;
     tmpl.load_valid = 1'b0;
     tmpl.load_tmpl = '0;
     tmpl.load_sid = '0;
@@ -581,7 +594,13 @@ module tb_ghash;
         for (int k = 0; k < KsBlocksPerRecord; k++) begin
           code = $fscanf(file, "%h", ks_mem[2*sid+slot][k]);
         end
-        // Announce each block as the buffer writes it, with random gaps
+        // Clear the slot and announce each block as the buffer writes it
+        ks_pre.clear = 1'b1;
+        ks_pre.clear_sid = sid_t'(sid);
+        ks_pre.clear_slot = slot[0];
+        ks_pre.clear_rec = r;
+        tick();
+        ks_pre.clear = 1'b0;
         for (int k = 0; k < KsBlocksPerRecord; k++) begin
           while ($urandom_range(0, 3) == 0) tick();
           ks_pre.fill = 1'b1;
@@ -589,6 +608,7 @@ module tb_ghash;
           ks_pre.fill_slot = slot[0];
           ks_pre.fill_block = mz_aes_pkg::KsBlockW'(k);
           ks_pre.fill_data = ks_mem[2*sid+slot][k];
+          ks_pre.fill_rec = r;
           tick();
           ks_pre.fill = 1'b0;
         end
@@ -606,6 +626,7 @@ module tb_ghash;
         ks_pre.clear = 1'b1;
         ks_pre.clear_sid = sid_t'(sid);
         ks_pre.clear_slot = slot[0];
+        ks_pre.clear_rec = '1;
         tick();
         ks_pre.clear = 1'b0;
         tick(2);
@@ -664,6 +685,26 @@ module tb_ghash;
           rebuild(sid, slot, r, blocks);
         join_none
         tick();
+      end else if (kind == "A") begin
+        int t;
+        string name;
+        int limit;
+        int waited;
+        code = $fscanf(file, "%d %s %d", t, name, limit);
+        tmpl_busy[t] = 1'b1;
+        tmpl_armed[t] = 1'b1;
+        waited = 0;
+        while (rdy.ready_all[2*t+:2] != 2'b11 && waited < ReadyTimeout) begin
+          tick();
+          waited++;
+        end
+        $display("tb_ghash: template %0d armed and fireable on both records after %0d cycles", t,
+                 waited);
+        $display("FIGURE %s %0d cycles limit %0d", name, waited, limit);
+        if (waited > limit) begin
+          $display("tb_ghash: ERROR %s %0d cycles, limit %0d", name, waited, limit);
+          errors++;
+        end
       end else if (kind == "W") begin
         int n;
         code = $fscanf(file, "%d", n);
@@ -687,7 +728,15 @@ module tb_ghash;
         code = $fscanf(file, "%s %d", name, limit);
         while (rebuilds_open > 0) tick();
         $display("tb_ghash: %0d rebuilds timed", rebuild_count);
-        $display("FIGURE %s %0d cycles limit %0d", name, rebuild_worst, limit);
+        if (limit > 0) begin
+          $display("FIGURE %s %0d cycles limit %0d", name, rebuild_worst, limit);
+          if (rebuild_worst > limit) begin
+            $display("tb_ghash: ERROR %s %0d cycles, limit %0d", name, rebuild_worst, limit);
+            errors++;
+          end
+        end else begin
+          $display("tb_ghash: %s %0d cycles", name, rebuild_worst);
+        end
         rebuild_worst = 0;
         rebuild_count = 0;
       end else if (kind == "E") begin
