@@ -55,10 +55,16 @@ module mz_ghash_part
     // Finished parts
     output logic part_we,
     output logic [TmplIdxW-1:0] part_tmpl,
+    output logic [SessW-1:0] part_sid,
     output logic [LoadW-1:0] part_load,
     output logic part_dead,
     output gblock_t part_value,
-    output tpow_t part_tpow
+    output tpow_t part_tpow,
+
+    // Part writes that have left the engine, predecoded
+    input logic done_valid,
+    input logic [Groups-1:0] done_group,
+    input logic [2*GroupW-1:0] done_member
 );
   localparam logic [MulCtxW-1:0] CtxPart = MulCtxW'(BuildContexts + 1);
 
@@ -96,6 +102,9 @@ module mz_ghash_part
   logic [TmplIdxW-1:0] pick_tmpl;
   logic pick;
   logic [CfgTemplates-1:0] started;
+  logic [GroupW-1:0] pick_member;
+  logic [MulLatency+1:0] inst_recent;
+  logic [SessW-1:0] inst_recent_sid;
 
   // Fetch
   fetch_e fetch;
@@ -114,7 +123,9 @@ module mz_ghash_part
   job_t issue_job;
   logic issue_dead;
   logic issue_buf;
-  logic issue_primed;
+  logic power_ok;
+  logic [StepW:0] power_step;
+  logic [PowAddrW-1:0] power_base;
   logic [StepW:0] issue_step;
   logic [StepW:0] issue_steps;
   logic [StepW:0] step_read;
@@ -165,6 +176,8 @@ module mz_ghash_part
       end
     end
   end
+
+  assign pick_member = need & (~need + 1'b1);
 
   assign pick_tmpl = TmplIdxW'(group) * TmplIdxW'(GroupW) + TmplIdxW'(member);
   assign pick = fetch == F_IDLE && need != '0;
@@ -263,20 +276,19 @@ module mz_ghash_part
   // Issue AAD, body and length block, one product a cycle
   assign take = fetch == F_FULL && (!issue_valid || (issue_go && issue_last));
   assign issue_last = issue_step == issue_steps;
-  assign issue_go = issue_valid && issue_primed && mul_gnt;
+  assign issue_go = mul_req && mul_gnt;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      issue_valid  <= 1'b0;
-      issue_primed <= 1'b0;
-      issue_step   <= '0;
-    end else if (take) begin
-      issue_valid  <= 1'b1;
-      issue_primed <= 1'b0;
-      issue_step   <= '0;
-    end else if (issue_valid) begin
-      issue_primed <= 1'b1;
-      if (issue_go) begin
+      issue_valid <= 1'b0;
+      issue_step  <= '0;
+      power_ok    <= 1'b0;
+    end else begin
+      power_ok <= issue_valid && !take;
+      if (take) begin
+        issue_valid <= 1'b1;
+        issue_step  <= '0;
+      end else if (issue_go) begin
         issue_step <= issue_step + 1'b1;
         if (issue_last) begin
           issue_valid <= 1'b0;
@@ -287,17 +299,23 @@ module mz_ghash_part
 
   always_ff @(posedge clk) begin
     if (take) begin
-      issue_job   <= fetch_job;
-      issue_buf   <= fetch_buf;
+      issue_job <= fetch_job;
+      issue_buf <= fetch_buf;
       issue_steps <= (StepW + 1)'(record_blocks(fetch_job.desc.len)) + 1'b1;
+      power_base <= PowAddrW'(fetch_job.sid) * PowAddrW'(Powers) + PowAddrW'(record_blocks(
+          fetch_job.desc.len
+      )) + PowAddrW'(1);
     end
+    power_step <= step_read;
   end
 
-  // Power of step s is H^(n + 2 - s), read a cycle ahead of the product
-  assign step_read = issue_go ? issue_step + 1'b1 : issue_step;
+  // Power of step s is H^(n + 2 - s). The power of the next step is read
+  // while a step is offered, on the guess that it is granted, and a refused
+  // step waits one cycle for its own power again. The address so comes from
+  // registers only.
+  assign step_read = mul_req ? issue_step + 1'b1 : issue_step;
   assign pow_re = issue_valid;
-  assign pow_raddr = PowAddrW'(issue_job.sid) * PowAddrW'(Powers)
-      + PowAddrW'(issue_steps) - PowAddrW'(step_read);
+  assign pow_raddr = power_base - PowAddrW'(step_read);
 
   always_comb begin
     logic [BlkIdxW-1:0] b;
@@ -318,7 +336,7 @@ module mz_ghash_part
     end
   end
 
-  assign mul_req = issue_valid && issue_primed;
+  assign mul_req = issue_valid && power_ok && power_step == issue_step;
   assign mul_a   = issue_x;
   assign mul_b   = pow_rdata;
 
@@ -390,21 +408,42 @@ module mz_ghash_part
 
   assign part_we = ret_valid[MulLatency] && ret_step[MulLatency].last;
   assign part_tmpl = done_head.job.tmpl;
+  assign part_sid = done_head.job.sid;
   assign part_load = done_head.job.load;
-  assign part_dead = done_head.dead;
+  assign part_dead = done_head.dead || (inst_recent != '0 && inst_recent_sid == done_head.job.sid);
   assign part_value = acc ^ ret_p;
   assign part_tpow = '{desc: done_head.job.desc, power: done_head.power};
 
-  // A template stays taken until its part is written or voided
+  // An install voids the parts whose products are still in the multiplier
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      inst_recent <= '0;
+    end else if (inst) begin
+      inst_recent <= '1;
+    end else begin
+      inst_recent <= inst_recent >> 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inst) begin
+      inst_recent_sid <= inst_sid;
+    end
+  end
+
+  // A template stays taken until its part is written or voided. Both updates
+  // go by group and member, so that no index is decoded 512 ways.
   always_ff @(posedge clk) begin
     if (rst) begin
       started <= '0;
     end else begin
-      if (pick) begin
-        started[pick_tmpl] <= 1'b1;
-      end
-      if (part_we) begin
-        started[done_head.job.tmpl] <= 1'b0;
+      for (int t = 0; t < CfgTemplates; t++) begin
+        if (pick && group == GroupIdxW'(t / GroupW) && pick_member[t%GroupW]) begin
+          started[t] <= 1'b1;
+        end
+        if (done_valid && done_group[t/GroupW] && done_member[2*(t%GroupW)]) begin
+          started[t] <= 1'b0;
+        end
       end
     end
   end

@@ -24,11 +24,6 @@ module mz_ghash_pass
     input logic [BuildContexts-1:0][ChainSteps:0] chain_valid,
     input gblock_t [BuildContexts-1:0] h2,
 
-    // Template state that voids a finish
-    input logic [CfgTemplates-1:0] tmpl_busy,
-    input logic [CfgTemplates-1:0] part_valid,
-    input logic [CfgTemplates-1:0][LoadW-1:0] load_count,
-
     // Templates to pass
     input logic tmpl_valid,
     output logic tmpl_ready,
@@ -319,14 +314,13 @@ module mz_ghash_pass
       .count(fin_count)
   );
 
-  // Finish: (Y_(n-1) + last keystream block) * H^2, once the chain and the
-  // template part have it. A finish that would write a dead slot skips the
-  // multiplier and keeps its place in the pipe.
+  // Finish: (Y_(n-1) + last keystream block) * H^2, once the chain has it. A
+  // finish of a voided build skips the multiplier and keeps its place in the
+  // pipe. Loads and disarms are checked at the slot write.
   assign fin_n = record_blocks(fin_head.desc.len);
-  assign fin_drop = killed[fin_head.ctx] || load_count[fin_head.tmpl] != fin_head.load
-      || !tmpl_busy[fin_head.tmpl];
+  assign fin_drop = killed[fin_head.ctx];
   assign fin_need = record_mask(fin_head.desc.len);
-  assign fin_ready = chain_valid[fin_head.ctx][fin_n-1] && part_valid[fin_head.tmpl]
+  assign fin_ready = chain_valid[fin_head.ctx][fin_n-1]
       && (stream_have[fin_head.ctx] & fin_need) == fin_need;
   assign mul_req = !fin_empty && !fin_drop && fin_ready;
   assign mul_a = chain[fin_head.ctx][fin_n-1] ^ stream_bytes(

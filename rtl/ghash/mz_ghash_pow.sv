@@ -64,6 +64,9 @@ module mz_ghash_pow
   logic pow_we;
   logic [PowAddrW-1:0] pow_waddr;
   gblock_t pow_wdata;
+  logic pow_we_q;
+  logic [PowAddrW-1:0] pow_waddr_q;
+  gblock_t pow_wdata_q;
 
   // Powers count only when made from the newest key of the session. An
   // install voids them at once, because its new key arrives later.
@@ -179,14 +182,28 @@ module mz_ghash_pow
   assign pow_waddr = PowAddrW'(pow_sid) * PowAddrW'(Powers) + PowAddrW'(pow_k) - PowAddrW'(1);
   assign pow_wdata = (pow_state == P_LOAD) ? pow_prev : pow_product;
 
+  // Register the write, because the address is a product of the session
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pow_we_q <= 1'b0;
+    end else begin
+      pow_we_q <= pow_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pow_waddr_q <= pow_waddr;
+    pow_wdata_q <= pow_wdata;
+  end
+
   mz_ram_1r1w #(
       .Depth(CfgSessions * Powers),
       .Width(128)
   ) u_pow (
       .clk(clk),
-      .we(pow_we),
-      .waddr(pow_waddr),
-      .wdata(pow_wdata),
+      .we(pow_we_q),
+      .waddr(pow_waddr_q),
+      .wdata(pow_wdata_q),
       .re(pow_re),
       .raddr(pow_raddr),
       .rdata(pow_rdata)

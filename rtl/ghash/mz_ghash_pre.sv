@@ -187,7 +187,26 @@ module mz_ghash_pre
   logic [CtxW-1:0] pass_slot_ctx;
   logic [LoadW-1:0] pass_slot_load;
   logic pass_slot_drop;
-  logic slot_keep;
+  logic [SlotAddrW-1:0] slot_waddr_pass;
+  slot_t slot_wdata_pass;
+  logic w1_any;
+  logic w1_keep;
+  logic [TmplIdxW-1:0] w1_tmpl;
+  logic [CtxW-1:0] w1_ctx;
+  logic [LoadW-1:0] w1_load;
+  logic w1_slot;
+  logic [SlotAddrW-1:0] w1_addr;
+  slot_t w1_data;
+  logic w2_any;
+  logic w2_keep;
+  logic [CtxW-1:0] w2_ctx;
+  logic [SlotAddrW-1:0] w2_addr;
+  slot_t w2_data;
+  logic [Groups-1:0] w2_group;
+  logic [2*GroupW-1:0] w2_member;
+  logic load_apply;
+  logic [Groups-1:0] load_group;
+  logic [2*GroupW-1:0] load_member;
 
   logic fin_req;
   logic fin_gnt;
@@ -209,7 +228,22 @@ module mz_ghash_pre
   logic part_dead;
   gblock_t part_value;
   tpow_t part_tpow;
-  logic part_keep;
+  logic [SessW-1:0] part_sid;
+  logic p1_we;
+  logic [TmplIdxW-1:0] p1_tmpl;
+  logic [SessW-1:0] p1_sid;
+  logic [LoadW-1:0] p1_load;
+  logic p1_dead;
+  gblock_t p1_value;
+  tpow_t p1_tpow;
+  logic p2_any;
+  logic p2_keep;
+  logic [TmplIdxW-1:0] p2_tmpl;
+  logic [SessW-1:0] p2_sid;
+  gblock_t p2_value;
+  tpow_t p2_tpow;
+  logic [Groups-1:0] p2_group;
+  logic [2*GroupW-1:0] p2_member;
 
   logic pow_req;
   logic pow_gnt;
@@ -266,6 +300,17 @@ module mz_ghash_pre
     ev_load_blocks <= tmpl.load_blocks;
     ev_load_desc <= patched_desc(tmpl.load_len, tmpl.load_blocks);
   end
+
+  // Predecoded template index: its group, and its member in the group on the
+  // given slot
+  function automatic logic [Groups-1:0] group_onehot(input logic [TmplIdxW-1:0] tmpl_index);
+    return Groups'(1) << (tmpl_index / TmplIdxW'(GroupW));
+  endfunction
+
+  function automatic logic [2*GroupW-1:0] member_onehot(input logic [TmplIdxW-1:0] tmpl_index,
+                                                        input logic slot);
+    return (2 * GroupW)'(1) << {tmpl_index % TmplIdxW'(GroupW), slot};
+  endfunction
 
   // Ascending indices of the patched blocks
   function automatic blk_desc_t patched_desc(input logic [TmplLenW-1:0] len,
@@ -352,14 +397,20 @@ module mz_ghash_pre
       busy_q <= '0;
     end else begin
       busy_q <= tmpl_busy;
-      if (part_keep) begin
-        part_valid[part_tmpl] <= 1'b1;
+      for (int t = 0; t < CfgTemplates; t++) begin
+        if (p2_keep && p2_group[t/GroupW] && p2_member[2*(t%GroupW)]) begin
+          part_valid[t] <= 1'b1;
+        end
       end
       if (ev_load) begin
         tmpl_loaded[ev_load_tmpl] <= 1'b1;
         tmpl_sid[ev_load_tmpl] <= ev_load_sid;
         load_count[ev_load_tmpl] <= load_count[ev_load_tmpl] + 1'b1;
-        part_valid[ev_load_tmpl] <= 1'b0;
+      end
+      for (int t = 0; t < CfgTemplates; t++) begin
+        if (load_apply && load_group[t/GroupW] && load_member[2*(t%GroupW)]) begin
+          part_valid[t] <= 1'b0;
+        end
       end
       if (inst_apply) begin
         part_valid <= part_valid & ~inst_mask;
@@ -393,11 +444,59 @@ module mz_ghash_pre
     end
   end
 
+  // Slot writes take three stages, so that no stage both selects one of 512
+  // templates and fans out to all of them: the finish registered, then its
+  // checks against the template state and the predecoded index, then the
+  // write and the set
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      w1_any  <= 1'b0;
+      w1_keep <= 1'b0;
+      w2_any  <= 1'b0;
+      w2_keep <= 1'b0;
+    end else begin
+      w1_any <= pass_slot_we;
+      w1_keep <= pass_slot_we && !pass_slot_drop && !ctx_killed[pass_slot_ctx];
+      w2_any <= w1_any;
+      w2_keep <= w1_keep && !ctx_killed[w1_ctx] && load_count[w1_tmpl] == w1_load
+          && tmpl_busy[w1_tmpl] && !(ev_load && ev_load_tmpl == w1_tmpl);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    w1_tmpl <= pass_slot_tmpl;
+    w1_ctx <= pass_slot_ctx;
+    w1_load <= pass_slot_load;
+    w1_slot <= ctx_slot[pass_slot_ctx];
+    w1_addr <= slot_waddr_pass;
+    w1_data <= slot_wdata_pass;
+    w2_ctx <= w1_ctx;
+    w2_addr <= w1_addr;
+    w2_data <= w1_data;
+    w2_group <= group_onehot(w1_tmpl);
+    w2_member <= member_onehot(w1_tmpl, w1_slot);
+  end
+
+  assign slot_we = w2_keep;
+  assign slot_waddr = w2_addr;
+  assign slot_wdata = w2_data;
+
+  // Predecoded template and session events
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      load_apply <= 1'b0;
+    end else begin
+      load_apply <= ev_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_group  <= group_onehot(ev_load_tmpl);
+    load_member <= member_onehot(ev_load_tmpl, 1'b0);
+  end
+
   // Slot table: a finish sets one bit, loads, disarms, clears and installs
   // clear theirs, and a clear wins over a set in the same cycle
-  assign slot_keep = pass_slot_we && !pass_slot_drop && !ctx_killed[pass_slot_ctx]
-      && load_count[pass_slot_tmpl] == pass_slot_load;
-
   always_ff @(posedge clk) begin
     if (rst) begin
       slot_valid <= '0;
@@ -405,21 +504,19 @@ module mz_ghash_pre
       for (int t = 0; t < CfgTemplates; t++) begin
         logic [1:0] bits;
         bits = slot_valid[2*t+:2];
-        if (slot_keep && pass_slot_tmpl == TmplIdxW'(t)) begin
-          bits[ctx_slot[pass_slot_ctx]] = 1'b1;
+        if (w2_keep && w2_group[t/GroupW]) begin
+          bits = bits | w2_member[2*(t%GroupW)+:2];
         end
         if (clear_apply && clear_mask[t]) begin
           bits[clear_apply_slot] = 1'b0;
         end
-        if (clear_both[t] || (ev_load && ev_load_tmpl == TmplIdxW'(t))) begin
+        if (clear_both[t] || (load_apply && load_group[t/GroupW] && load_member[2*(t%GroupW)])) begin
           bits = '0;
         end
         slot_valid[2*t+:2] <= bits;
       end
     end
   end
-
-  assign slot_we = slot_keep;
 
   // Newly armed templates ask for builds of both records of their session,
   // or their template part does when it is written
@@ -476,9 +573,9 @@ module mz_ghash_pre
         build_req[{arm_sid_q, 1'b0}] <= 1'b1;
         build_req[{arm_sid_q, 1'b1}] <= 1'b1;
       end
-      if (part_keep) begin
-        build_req[{tmpl_sid[part_tmpl], 1'b0}] <= 1'b1;
-        build_req[{tmpl_sid[part_tmpl], 1'b1}] <= 1'b1;
+      if (p2_keep) begin
+        build_req[{p2_sid, 1'b0}] <= 1'b1;
+        build_req[{p2_sid, 1'b1}] <= 1'b1;
       end
       if (ev_clear) begin
         build_req[{ev_clear_sid, ev_clear_slot}] <= !free_any;
@@ -690,7 +787,7 @@ module mz_ghash_pre
     end else begin
       for (int c = 0; c < BuildContexts; c++) begin
         owed[c] <= owed[c] + OwedW'(desc_q && desc_ctx_q == CtxW'(c))
-            - OwedW'(pass_slot_we && pass_slot_ctx == CtxW'(c));
+            - OwedW'(w2_any && w2_ctx == CtxW'(c));
       end
     end
   end
@@ -757,9 +854,6 @@ module mz_ghash_pre
       .chain(ctx_chain),
       .chain_valid(ctx_chain_valid),
       .h2(ctx_h2),
-      .tmpl_busy(tmpl_busy),
-      .part_valid(part_valid),
-      .load_count(load_count),
       .tmpl_valid(!list_empty),
       .tmpl_ready(list_pop_ready),
       .tmpl_ctx(list_head.ctx),
@@ -783,8 +877,8 @@ module mz_ghash_pre
       .t0_raddr(t0_raddr),
       .t0_rdata(t0_rdata),
       .slot_we(pass_slot_we),
-      .slot_waddr(slot_waddr),
-      .slot_wdata(slot_wdata),
+      .slot_waddr(slot_waddr_pass),
+      .slot_wdata(slot_wdata_pass),
       .slot_tmpl(pass_slot_tmpl),
       .slot_ctx(pass_slot_ctx),
       .slot_load(pass_slot_load),
@@ -825,31 +919,61 @@ module mz_ghash_pre
       .res_tag(res_tag),
       .part_we(part_we),
       .part_tmpl(part_tmpl),
+      .part_sid(part_sid),
       .part_load(part_load),
       .part_dead(part_dead),
       .part_value(part_value),
-      .part_tpow(part_tpow)
+      .part_tpow(part_tpow),
+      .done_valid(p2_any),
+      .done_group(p2_group),
+      .done_member(p2_member)
   );
 
-  assign part_keep = part_we && !part_dead && load_count[part_tmpl] == part_load
-      && !(ev_load && ev_load_tmpl == part_tmpl);
+  // Part writes take three stages like the slot writes
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      p1_we   <= 1'b0;
+      p2_keep <= 1'b0;
+      p2_any  <= 1'b0;
+    end else begin
+      p1_we <= part_we;
+      p2_any <= p1_we;
+      p2_keep <= p1_we && !p1_dead && load_count[p1_tmpl] == p1_load
+          && !(ev_load && ev_load_tmpl == p1_tmpl) && !(ev_inst && ev_inst_sid == p1_sid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_tmpl <= part_tmpl;
+    p1_sid <= part_sid;
+    p1_load <= part_load;
+    p1_dead <= part_dead || (ev_inst && ev_inst_sid == part_sid);
+    p1_value <= part_value;
+    p1_tpow <= part_tpow;
+    p2_tmpl <= p1_tmpl;
+    p2_sid <= p1_sid;
+    p2_value <= p1_value;
+    p2_tpow <= p1_tpow;
+    p2_group <= group_onehot(p1_tmpl);
+    p2_member <= member_onehot(p1_tmpl, 1'b0);
+  end
 
   mz_ram_1r1w #(
       .Depth(CfgTemplates),
       .Width(128)
   ) u_part_ram (
       .clk(clk),
-      .we(part_keep),
-      .waddr(part_tmpl),
-      .wdata(part_value),
+      .we(p2_keep),
+      .waddr(p2_tmpl),
+      .wdata(p2_value),
       .re(t0_re),
       .raddr(t0_raddr),
       .rdata(t0_rdata)
   );
 
-  assign tpow_we = part_keep;
-  assign tpow_waddr = part_tmpl;
-  assign tpow_wdata = part_tpow;
+  assign tpow_we = p2_keep;
+  assign tpow_waddr = p2_tmpl;
+  assign tpow_wdata = p2_tpow;
 
   // Template rows: the part engine first
   assign tmpl.row_req = part_row_req || pass_row_req;
