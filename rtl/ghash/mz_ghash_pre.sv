@@ -101,6 +101,8 @@ module mz_ghash_pre
   logic [CfgTemplates-1:0] busy_q;
   logic [CfgTemplates-1:0] arm_pend;
   logic [CfgTemplates-1:0] clear_mask;
+  logic [2*CfgTemplates-1:0] slot_built;
+  logic [CfgTemplates-1:0] paired;
   logic [CfgTemplates-1:0] clear_both;
   logic clear_apply;
   logic clear_apply_slot;
@@ -499,11 +501,11 @@ module mz_ghash_pre
   // clear theirs, and a clear wins over a set in the same cycle
   always_ff @(posedge clk) begin
     if (rst) begin
-      slot_valid <= '0;
+      slot_built <= '0;
     end else begin
       for (int t = 0; t < CfgTemplates; t++) begin
         logic [1:0] bits;
-        bits = slot_valid[2*t+:2];
+        bits = slot_built[2*t+:2];
         if (w2_keep && w2_group[t/GroupW]) begin
           bits = bits | w2_member[2*(t%GroupW)+:2];
         end
@@ -513,8 +515,33 @@ module mz_ghash_pre
         if (clear_both[t] || (load_apply && load_group[t/GroupW] && load_member[2*(t%GroupW)])) begin
           bits = '0;
         end
-        slot_valid[2*t+:2] <= bits;
+        slot_built[2*t+:2] <= bits;
       end
+    end
+  end
+
+  // A newly armed or loaded template turns fireable on both records at once,
+  // because a second fire is prepared on both and the session table checks
+  // only the record it issues. Once paired, a slot being rebuilt leaves the
+  // other one fireable.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      paired <= '0;
+    end else begin
+      for (int t = 0; t < CfgTemplates; t++) begin
+        if (clear_both[t] || (load_apply && load_group[t/GroupW] && load_member[2*(t%GroupW)])) begin
+          paired[t] <= 1'b0;
+        end else if (slot_built[2*t+:2] == 2'b11) begin
+          paired[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < CfgTemplates; t++) begin
+      slot_valid[2*t]   = slot_built[2*t] && (paired[t] || slot_built[2*t+1]);
+      slot_valid[2*t+1] = slot_built[2*t+1] && (paired[t] || slot_built[2*t]);
     end
   end
 
@@ -771,7 +798,7 @@ module mz_ghash_pre
       .tmpl_loaded(tmpl_loaded),
       .tmpl_sid(tmpl_sid),
       .part_valid(part_valid),
-      .slot_valid(slot_valid),
+      .slot_valid(slot_built),
       .room(scan_room),
       .out_valid(scan_out),
       .out_ctx(scan_ctx),
