@@ -2,7 +2,7 @@
 GHASH precompute engine of mz_ghash
 ===================================
 
-The precompute engine keeps, for every armed template of a TLS session, a slot for each of the session's two current records. A slot holds the tag base, the TCP sum of the unpatched ciphertext with the TLS header, and the keystream under the patched blocks, so that a fire only has to add its patched blocks (see the interface guide, section The fire path). This guide describes how the engine fills those slots. It is written for you if you change the engine, its tests or the units that feed it.
+The precompute engine keeps, for every armed template of a TLS session, a slot for each of the session's two current records. A slot holds the tag base, the TCP sum of the unpatched ciphertext with the TLS header, the record number and the keystream under the patched blocks, so that a fire only has to add its patched blocks (see the interface guide, section The fire path). This guide describes how the engine fills those slots. It is written for you if you change the engine, its tests or the units that feed it.
 
 GHASH is linear, so the tag of template t under record r splits into three parts:
 
@@ -23,51 +23,53 @@ The chain ``Y[0] = 0``, ``Y[j] = (Y[j-1] xor KS[j]) * H`` is run once per record
 Stages
 ======
 
-A build passes these stages. Several builds are in different stages at once, and no stage waits for a build ahead of it to finish.
+A build passes these stages. Several builds are in different stages at once.
 
 .. table:: Stages of a build
 
    =====  =====================  ========================================================================
    Stage  Module                 Work
    =====  =====================  ========================================================================
-   1      ``mz_ghash_pre``       A record build is queued on a keystream clear, an install or a newly
-                                 armed template, and a free build context is given to it.
-   2      ``mz_ghash_ctx``       The context takes the 18 keystream blocks of its record, either as the
+   1      ``mz_ghash_pre``       A record build is queued on a keystream clear or when a template of the
+                                 session gets its template part or is armed again, and a free build
+                                 context is given to it.
+   2      ``mz_ghash_chain``     The context takes the 18 keystream blocks of its record, either as the
                                  cipher writes them or by reading the keystream buffer.
-   3      ``mz_ghash_ctx``       The context runs the record's Horner chain through the multipliers,
+   3      ``mz_ghash_chain``     The context runs the record's Horner chain through the multipliers,
                                  one step as soon as the block and the previous product are there.
-   4      ``mz_ghash_scan``      The session's armed templates that lack a valid slot for the record are
-                                 listed, one group of 32 templates a cycle.
+   4      ``mz_ghash_scan``      The session's armed templates with a valid template part are listed,
+                                 one group of 32 templates a cycle.
    5      ``mz_ghash_pass``      Each listed template is read in 64-byte rows, one row a cycle, XORed
                                  with the keystream and summed.
-   6      ``mz_ghash_pass``      Each template is finished by one multiply once the chain holds Y[n-1]
-                                 and its template part is valid, and its slot is written.
+   6      ``mz_ghash_pass``      Each template is finished by one multiply once the chain holds Y[n-1],
+                                 and its slot is written three cycles later.
    =====  =====================  ========================================================================
 
-Template parts (``mz_ghash_part``) run beside these stages and are described below.
+Template parts (``mz_ghash_part``) and the session key powers (``mz_ghash_pow``) run beside these stages and are described below.
 
 Queues and contexts
 ===================
 
-The engine has no job state machine. Work waits in three places, each served every cycle.
+The engine has no job state machine. Work waits in these places, each served every cycle.
 
 .. table:: Queues
 
-   ==========================  ===================================  =============================================
-   Queue                       Entry                                Served
-   ==========================  ===================================  =============================================
-   Build requests              One bit per session and slot         Lowest requesting slot first, one a cycle,
-                               (``build_req``, 128 bits)            whenever a context is free
-   Template list               (context, template, load count)      The pass takes one row a cycle from its head
-                               from the scanner, 8 deep
-   Finish queue                (context, template, sum)             One finish a cycle when the head's chain value
-                                                                    and template part are valid
-   Template-part requests      One bit per template (``part_req``)  The part engine scans 32 templates a cycle
-   ==========================  ===================================  =============================================
+   ==========================  ====================================  ============================================
+   Queue                       Entry                                 Served
+   ==========================  ====================================  ============================================
+   Build requests              One bit per session and slot          Lowest requesting slot first, when a context
+                               (``build_req``, 128 bits)             is free and no clear takes it
+   Scan queue                  Context started, 4 deep               One context scanned at a time
+   Template list               (context, template, load count,       The pass takes one row a cycle from its head
+                               descriptor), 8 deep
+   Finish queue                (context, template, load count,       One finish a cycle when the head's chain
+                               sum), 32 deep                         value is there
+   Template-part requests      Armed templates without a part        The part engine scans 32 templates a cycle
+   ==========================  ====================================  ============================================
 
-A build context (``BuildContexts`` = 4) holds one (session, slot) record: its 18 keystream blocks, its chain values Y[0] to Y[16] with their valid bits, the record number, H and H^2 of the session, and a kill bit. The template list of a context is the queue of (template, record) builds of that session. A session that has records in two contexts at once has two such lists in flight, so both of its records are built together.
+A build context (``BuildContexts`` = 4) holds one (session, slot) record: its 18 keystream blocks, its chain values Y[0] to Y[16] with their valid bits, the record number, H and H^2 of the session, and a kill bit. The template list is the queue of (template, record) builds. A session that has records in two contexts at once has both built together.
 
-A context is freed when its chain is complete, its scan has ended and the last of its finishes has written its slot. A build request that finds no free context keeps its bit and is taken later in read mode.
+A context is freed once its scan has ended and every template it listed has reached its slot write, even when its chain has not run all 16 steps. A build of short templates therefore holds its context only for the steps it needs.
 
 The multiplier schedule
 =======================
@@ -79,63 +81,79 @@ The two multipliers take a request in any cycle and return the product exactly 4
    ========  ==============================  ========================================================
    Priority  Requester                       Requests per cycle
    ========  ==============================  ========================================================
-   1         Fire corrections                Two, in two cycles out of every two a fire is taken
+   1         Fire corrections                Two, on two cycles for every correction
    2         Host-send chains                One
-   3         Chain steps of the contexts     One, from the context next in round-robin order
-   4         Finishes and template parts     One, finishes before template parts
+   3         Powers, then chain steps        One, the chains in round-robin order of the contexts
+   4         Finishes, then template parts   One
    ========  ==============================  ========================================================
 
 Priorities 3 and 4 take turns when only one lane is left. Fire corrections are never refused a lane.
 
-A chain step of a context is requested when the context holds KS[j] and Y[j-1] and has no product in flight. When the product returns it is written to Y[j], and in the same cycle it is XORed with KS[j+1] and offered as the next step, so a chain that wins its lane at once advances one step every 4 cycles. A chain that loses the lane is offered again from the stored Y[j] in every later cycle. One chain can therefore fill one lane slot in four, and the engine interleaves the chains of up to four contexts (both records of two sessions, or one record of four sessions) on the chain request. The finishes and template parts fill the other lane. Both lanes are busy every cycle only while four chains and enough finishes or template parts are waiting. With a single record to build the chain is bound by the multiplier latency and not by the lanes, which is why the figures below count 4 cycles a step.
+A chain step of a context is requested when the context holds KS[j] and Y[j-1] and has no product in flight. When the product returns it is written to Y[j], and in the same cycle it is XORed with KS[j+1] and offered as the next step, so a chain that wins its lane at once advances one step every 4 cycles. A chain that loses the lane is offered again from the stored Y[j]. One chain fills one lane slot in four, and the chains of up to four contexts (both records of two sessions, or one record of four sessions) are interleaved on the chain request. The finishes and template parts fill the other lane. Both lanes are busy every cycle only while four chains and enough finishes or template parts wait. With one record to build, the chain is bound by the multiplier latency and not by the lanes.
+
+A fire correction takes both lanes on two cycles and so delays a waiting chain step by at most two cycles. Corrections come from jobs, and the session table prepares at most one job and its second variant ahead of the frame on the wire, so at most two corrections fall in one frame time. With the shortest TLS frames (12 beats and the gap) on the wire throughout, a 16-step chain loses at most about 22 cycles.
 
 Keystream capture
 =================
 
-The keystream buffer in ``mz_aes`` announces each block that it writes on the precompute read port (``fill``, with session, slot, block index and data). A context that was given its slot when the slot's ``clear`` pulsed takes the blocks as they are written (capture mode), so its chain starts with the first block out of the cipher. A context that starts after its record is already built reads the 18 blocks through the read port (read mode), one block a cycle when no fire is reading, with data 2 cycles later. A fire read always wins the port.
+The keystream buffer in ``mz_aes`` announces each slot it starts to rewrite (``clear``, with the record number) and each block it writes (``fill``, with session, slot, block index, record number and data). Both are registered on entry to the engine. A context that was given its slot at the clear takes the blocks of that record as they are written (capture mode), so its chain starts with the first block out of the cipher. It ignores blocks of any other record, because a slot can be taken again while blocks of its previous rebuild are still in the cipher.
 
-Template parts
-==============
+A context given to a record that is already in the buffer reads the 18 blocks through the read port (read mode), one block a cycle when no fire is reading, with data 2 cycles later. A fire read always wins the port. Read mode starts only when the newest rebuild of that slot has been written, which the engine tracks by the low record bits of the last clear (``ks_want``). A clear takes a free context ahead of every waiting build request.
 
-T0 of a template is the XOR of n + 2 independent products: the AAD block times H^(n+2), body block j (patched blocks as zeros, content type appended) times H^(n+2-j), and the length block times H. The session's powers H^1 to H^19 are kept in a RAM (``u_pow``), which is why the power table has 19 entries. The part engine reads the template's rows, then issues one product a cycle and XORs the products as they return. The rows of the next template are read while the products of the current one are issued, so template parts follow each other with no gap. On the last product T0 is written to ``u_part``, and the template's descriptor and the powers of its patched blocks to ``u_tpow`` for the fire-time correction. A template part is requested when a template becomes armed and its part is not valid, and again for every armed template of a session after that session's powers are remade at install.
+Template parts and powers
+=========================
+
+T0 of a template is the XOR of n + 2 independent products: the AAD block times H^(n+2), body block j (patched blocks as zeros, content type appended) times H^(n+2-j), and the length block times H. ``mz_ghash_pow`` makes H^2 to H^19 of every new key, one step after the other on the chain request ahead of the contexts, and keeps them in ``u_pow``. An install voids the session's powers at once, so that no part or context uses the old key while the new one is made.
+
+The part engine reads the template's rows, then issues one product a cycle and XORs the products as they return. The rows of the next template are read while the products of the current one are issued. The power of the next step is read while a step is offered, so the read address comes from registers only, and a step that is refused a lane costs one extra cycle. T0 is written to ``u_part``, and the descriptor and the powers of the patched blocks to ``u_tpow``, unless the template was loaded again or its session installed while the part was made. A template part is requested for every armed template without one whose session has its powers. When it is written, both records of the session are requested for build.
 
 Ciphertext TCP sums and finishes
 ================================
 
-The pass takes the head of the template list when its context holds all keystream blocks up to the template's content type. It reads the template in 64-byte rows, one row a cycle whenever the template store grants the row port (a fire's payload reads win it), XORs the row with the keystream, leaves the patched blocks out, and adds the 64 bytes as TCP payload at odd offsets. A template's sum reaches the finish queue 4 cycles after its last row. The finish multiplies ``Y[n-1] xor KS'[n]`` by H^2, and 4 cycles later the slot is written with the tag base (product, T0 and E_K(J0)), the sum folded to 16 bits plus the TLS header, the record number and the keystream under the patched blocks.
+The pass takes the head of the template list and reads the template in 64-byte rows, one row a cycle whenever the template store grants the row port (a fire's payload reads win it). A row waits for the keystream of its four blocks, the last row for every block up to the content type. The pass XORs the row with the keystream, leaves the patched blocks out, and adds the 64 bytes as TCP payload at odd offsets. A body of whole rows (64, 128, 192 or 256 bytes) has its content type byte summed with its last row, so a 256-byte template takes four row cycles. A template's sum reaches the finish queue 4 cycles after its last row.
+
+The finish multiplies ``Y[n-1] xor KS'[n]`` by H^2. Four cycles later the result is registered, then checked against the template's load count, its armed state and the context's kill bit while its index is predecoded, and in the third cycle the slot is written with the tag base (product, T0 and E_K(J0)), the sum folded to 16 bits plus the TLS header, the record number and the keystream under the patched blocks. Only the templates listed by the scan reach the finish queue, and the scan lists only templates whose part is valid, so a finish never waits for a part.
 
 The slot table
 ==============
 
-Slots are kept in ``u_slots``, a RAM of 2 x 512 entries addressed by template and record bit, ``{tmpl, rec[0]}``. A fire therefore finds its slot by its template number and record number alone, with no compare against other templates. The fire-time correction reads the entry and compares the stored record number with the fire's own, so that a slot that is being rebuilt is never used as current.
+Slots are kept in ``u_slots``, a RAM of 2 x 512 entries addressed by template and record bit, ``{tmpl, rec[0]}``. A fire therefore finds its slot by its template number and record number alone, with no compare against other templates. The fire-time correction reads the entry and compares the stored record number with the fire's own.
 
 .. table:: Slot table state
 
    ================  ============================  ================================================================
    Register          Size                          Meaning
    ================  ============================  ================================================================
-   ``slot_valid``    2 x 512 bits, flops           The slot holds the record that the keystream buffer holds in that
-                                                   slot. Given to the session table as ``ready_all``.
+   ``slot_built``    2 x 512 bits, flops           The slot holds the record that the keystream buffer holds in that
+                                                   slot
+   ``paired``        512 bits, flops               Both slots of the template have been built since it was armed or
+                                                   loaded
+   ``slot_valid``    2 x 512 bits, logic           ``slot_built`` of the slot, and the other slot built or the
+                                                   template paired. Given to the session table as ``ready_all``.
    ``clear_mask``    512 bits, flops               Templates of the session of the last clear or install, registered
                                                    one cycle before it is applied
-   ``load_count``    2 bits per template, flops    Bumped at TMPL_LOAD. A finish writes only if its entry carries
-                                                   the current count.
+   ``load_count``    4 bits per template, flops    Bumped at TMPL_LOAD. A slot or part is written only if its entry
+                                                   carries the current count.
    ``part_valid``    1 bit per template, flops     T0 of the template is in ``u_part``
    ================  ============================  ================================================================
 
-A finish sets one ``slot_valid`` bit from a registered template index. A TMPL_LOAD or a disarm clears the two bits of that template. A keystream clear clears one bit of every template of the session, and an install both bits. Those two compare the session of every template with one session number, which is done into ``clear_mask`` in one cycle and applied in the next, so no cycle both compares and updates. The compare is the only all-template logic of the engine, and it has a full cycle to itself.
+A slot write sets one ``slot_built`` bit from a predecoded index (group and member one-hot). A TMPL_LOAD or a disarm clears both bits of that template and its ``paired`` bit. A keystream clear clears one bit of every template of the session, and an install both bits. Those two compare the session of every template with one session number, which is done into ``clear_mask`` in one cycle and applied in the next. A clear always wins over a set in the same cycle.
+
+The ``paired`` rule exists because a second fire is prepared on both records while the session table checks only the slot of the record it issues. A newly armed template therefore turns fireable on both records in the same cycle. Once paired, a slot that is being rebuilt leaves the other slot fireable.
 
 Bounds
 ======
 
-A newly armed template on an idle TLS session, whose two records are already in the keystream buffer and whose session powers are made, is fireable on both records at most 130 cycles after the ARM's completion event, when no other build or template part is waiting. The ARM's template part (at most 19 products, about 30 cycles) runs beside the two record builds (18 reads and 16 chain steps, about 85 cycles), and the finish follows the later of the two.
+A newly armed template on an idle TLS session, whose two records are in the keystream buffer and whose session powers are made, is fireable on both records at most 160 cycles after the ARM's completion event, when no other build or template part is waiting. Its template part (at most 19 products, about 45 cycles with the row reads) comes first, and the two record builds (18 reads and 16 chain steps, about 95 cycles) follow it.
 
 A hit before then waits in its session's fire queue until its slot is valid, as any TLS fire whose slot is being built does, and is refused with STALE if it waits longer than ``FIRE_WAIT_LIMIT``. No frame is started on a slot that is not valid.
+
+A second fire of one tick starts within 3 cycles of the first frame's last beat when both records of its template were fireable at the tick. A rebuild released shortly before the tick (a record of the session consumed less than about 130 cycles earlier) can leave the second record's slot not yet valid, and the second fire then waits for it.
 
 Cycle tables
 ============
 
-Every table counts from cycle 0 as stated, at the full size, with the AES pipeline of 28 stages and no other traffic unless the case says so.
+Every table counts from cycle 0 as stated, at the full size, with the AES pipeline of 28 stages.
 
 Second fire on one TLS session
 ------------------------------
@@ -147,89 +165,74 @@ Two triggers of one TLS session on templates A and B hit one tick. Both template
    ==================  =======================================================================================
    Cycle               Step
    ==================  =======================================================================================
-   4                   Both hits read ``ready_all`` bits of their slots: A on r, B on r and r + 1. All valid.
+   4                   Both hits read ``ready_all`` bits of their slots. All valid.
    5 to 12             A's correction on slot (A, r), then B's two variants on (B, r) and (B, r + 1), one
-                       every other cycle. Each tag is ready 8 cycles after its request.
+                       every other cycle.
    at most 11          First frame starts.
    first beat 6        A passes its checksum beat. Record r is given, and its rebuild is queued but held.
    last beat L         First frame ends. Its last payload byte was read a few cycles earlier, which releases
-                       the rebuild of r + 2 in slot r[0]. The clear of that slot reaches the slot table 2 cycles
-                       after the release and the slot bits 1 cycle later.
+                       the rebuild of r + 2 in slot r[0]. The slot bits of that slot are cleared 5 cycles after
+                       the release.
    L + 1 to L + 3      Second frame starts on the variant that the first frame's checksum beat picked. Its tag
-                       and sum were ready at about cycle 20, so it never waits for the precompute.
+                       and sum were ready long before, so it never waits for the precompute.
    ==================  =======================================================================================
 
-If the first frame aborts, its checksum beat picks B's variant on record r, and no record is given. Nothing is rebuilt, and B leaves on r within 3 cycles of the aborted frame's last beat. The precompute is on this path only through the ``ready_all`` bits read at cycle 4, which is why both templates' slots must be valid before the tick. With templates armed only a short time before the tick, the Bounds section applies.
+If the first frame aborts, its checksum beat picks B's variant on record r, no record is given, and B leaves on r within 3 cycles of the aborted frame's last beat. A job on record r + 2 is prepared only after the frame on r + 1 has passed its checksum beat, which is at least 8 cycles after the release, so it never reads the slot bits of r + 2 before they are cleared.
 
 Re-arm of 16 armed 256-byte templates
 -------------------------------------
 
-One TLS session has 16 armed 256-byte templates (n = 17) with valid slots and valid template parts. Cycle 0 is the release of the rebuild of record r + 2 (a fire's last payload byte read, or a host message's start), which is at or before the consumption of record r.
+One TLS session has 16 armed 256-byte templates (n = 17) with valid slots and parts. Cycle 0 is the release of the rebuild of record r + 2 (a fire's last payload byte read, or a host message's start), which is at or before the consumption of record r. The template store grants the row port in 89% of the cycles.
 
 .. table:: Re-arm after a record is consumed
 
    ============  ============================================================================================
    Cycle         Step
    ============  ============================================================================================
-   1             The keystream buffer registers the pending slot.
-   2             The cipher scheduler takes the rebuild.
-   3             ``clear`` of (session, slot r[0]). A free context is given to it in capture mode.
-   4             The clear mask of the session's templates is registered. The scanner starts.
-   5             The 16 templates lose their slot bit for slot r[0].
-   5 to 37       The scanner lists the 16 templates (16 groups and 16 picks).
-   34 to 51      Keystream blocks 0 to 17 written by the cipher and captured (about 31 cycles of pipeline
-                 and scheduling after the take).
-   36            Chain step 1 granted (KS[1] captured at 35).
-   36 to 100     Chain steps 1 to 16, 4 cycles each. Y[16] is written at 100.
-   52 to 116     64 rows of the 16 templates, one a cycle. Sums reach the finish queue from 60 to 120.
-   101 to 116    16 finishes, one a cycle (the first needs Y[16]).
-   105 to 120    16 slots written.
-   106 to 121    The 16 ``slot_valid`` bits set. All 16 templates fireable on record r + 2 at 121.
+   3             ``clear`` of (session, slot r[0]) with record r + 2.
+   4             The clear is registered, a free context is given to it in capture mode, and the scan starts.
+   5             The clear mask of the session's templates is registered. The slot bits are cleared at 6.
+   6 to 40       The scanner lists the 16 templates. The 8-deep list is full from 14 until the pass takes its
+                 head.
+   34 to 51      Keystream blocks 0 to 17 written by the cipher, captured a cycle later.
+   37 to 101     Chain steps 1 to 16, 4 cycles each.
+   39 to 115     64 rows of the 16 templates. The first template's rows follow the keystream, the others go
+                 one a cycle with the row port's refusals.
+   105 to 125    16 finishes, paced by the rows and the last sums.
+   129 to 133    The last slots written and set. All 16 templates fireable on record r + 2.
    ============  ============================================================================================
 
-The result, 121 cycles, is within the 160 of the requirements with 39 cycles to spare. A fire on the wire during this time takes about 5 row cycles of the template store, and each fire correction delays a chain step by at most one cycle, which adds at most 21 cycles for a fire taken every other cycle of the chain.
+The testbench measures 133 cycles for this case (``make test``, unit_ghash_load, figure rearm_16_templates_cycles), within the 160 of the requirements. The row port is the critical path. Each fire correction during the chain can delay it by up to two cycles, as described above.
 
 64 TLS sessions under back-to-back fires
 ----------------------------------------
 
-Each of 64 TLS sessions has 8 armed 256-byte templates (512 in all). Fires of 256-byte templates leave back to back, one every 45 cycles (43 beats and the gap), each on a different session, so one record is consumed and one rebuild released every 45 cycles. Cycle 0 is one release, and the next comes at 45.
-
-.. table:: One rebuild under load
-
-   ============  ============================================================================================
-   Cycle         Step
-   ============  ============================================================================================
-   0 to 3        Release, take and clear. A context is given at 3.
-   5 to 29       Scan of the session's 8 templates (16 groups and 8 picks).
-   34 to 51      Keystream captured.
-   36 to 100     16 chain steps. Two other contexts are in their own chains, so the chain request serves
-                 three contexts and each still steps every 4 cycles.
-   52 to 88      32 rows, plus 5 rows of the fire on the wire.
-   101 to 108    8 finishes. Slots written by 113, fireable at 114.
-   ============  ============================================================================================
+Each of 64 TLS sessions has 8 armed 256-byte templates (512 in all). Fires of 256-byte templates leave back to back, one every 45 cycles (43 beats and the gap), each on a different session, so one record is consumed and one rebuild released every 45 cycles.
 
 .. table:: Load against capacity, per 45 cycles
 
    =======================  ================  =================  =================================
    Resource                 Capacity          Used               Note
    =======================  ================  =================  =================================
-   Build contexts           4                 about 2.5          Each held 114 cycles
+   Build contexts           4                 about 2.6          Each held about 115 cycles
    Chain request            45 steps          16                 One step a cycle at most
    Both multiplier lanes    90 products       16 + 8 + 4         Chain, finishes, one fire correction
    Template row port        45 rows           32 + 5             Rebuild and the fire's payload
-   Cipher pipeline          45 blocks         18 + 18            Rebuild and the fire's keystream read
+   Cipher pipeline          45 blocks         18                 The rebuild
    =======================  ================  =================  =================================
 
-Every resource stays below capacity, so rebuilds do not queue, and the slowest rebuild is the one above, 114 cycles from its release. The unit testbench measures this case and reports the slowest rebuild.
+Every resource stays below capacity, so rebuilds do not queue. The testbench measures the slowest of 192 rebuilds at 116 cycles from its release (``make test``, unit_ghash_load, figure load_64_sessions_slowest_rebuild_cycles).
+
+With 16-byte templates a TLS frame takes about 15 cycles, and a rebuild needs 18 cipher blocks whatever the template length, so records are consumed faster than the cipher can rebuild them. The engine itself keeps up: with a record consumed every 20 cycles the slowest rebuild of 8 armed 16-byte templates takes 60 cycles. At one every 15 cycles the cipher's backlog grows, and unit_ghash_load reports the slowest rebuild as a plain line, without a limit.
 
 Special cases
 =============
 
-An install of a session kills every context of that session, clears both slot bits of its templates through the clear mask and clears their template parts. The engine then remakes H^2 to H^19 (18 chain steps on the chain request, ahead of every context) and requests the parts of the session's armed templates. The two records built at install are captured by contexts as usual, and their chains wait for the powers.
+An install of a session kills every context of that session, voids its powers, clears both slot bits of its templates through the clear mask and clears their template parts. The parts of the armed templates are then made again once the new powers are ready, and each part written requests builds of both records.
 
-A clear of a slot that a context is still building kills that context. Its remaining finishes are dropped at the slot write, and the new clear gets a context of its own.
+A clear of a slot that a context is still building kills that context. Its listed templates pass through the pass and the finish queue without a multiply and are dropped at the slot write. The new clear gets a context of its own.
 
-A TMPL_LOAD bumps the template's load count and clears its slot bits and part. An entry of the old template still in the pass or the finish queue then carries the old count and does not write.
+A TMPL_LOAD bumps the template's load count and clears its slot bits, ``paired`` bit and part. A part, a listed template or a finish of the old body then carries the old count and does not write. The 4-bit count cannot come round to the same value while an entry waits. TMPL_LOAD of an armed template is refused by the command decoder, so a template is never loaded while its builds matter.
 
 A disarm that leaves a template unarmed clears its slot bits, so a later ARM builds it again on both records.
 
@@ -241,11 +244,12 @@ Modules
    =====================  ==================================================================
    Module                 Contents
    =====================  ==================================================================
-   ``mz_ghash_pre``       Events, session state, powers, build requests and contexts given,
-                          slot table, RAMs of powers, descriptors and template parts
-   ``mz_ghash_ctx``       One build context: keystream capture and reads, chain values
-   ``mz_ghash_chain``     The contexts, the chain request and its round-robin pick
-   ``mz_ghash_scan``      Group scanner that lists matching templates, one a cycle
+   ``mz_ghash_pre``       Events, session and template state, build requests and contexts
+                          given, slot and part write stages, slot table, descriptor RAM
+   ``mz_ghash_pow``       Key queue, powers H^2 to H^19 of every new key, ``u_pow``
+   ``mz_ghash_chain``     The build contexts: keystream capture and reads, H and H^2, chain
+                          values, the chain request and its round-robin pick
+   ``mz_ghash_scan``      Group scanner that lists the templates of a context, one a cycle
    ``mz_ghash_part``      Template parts, rows double-buffered, one product a cycle
-   ``mz_ghash_pass``      Rows, ciphertext sums, finish queue, finishes and slot writes
+   ``mz_ghash_pass``      Rows, ciphertext sums, finish queue and finishes
    =====================  ==================================================================
