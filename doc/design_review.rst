@@ -61,3 +61,52 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
           waits for its last burst and takes 271 cycles against the               otherwise at the last burst.
           220-cycle limit.
    =====  ============================================================  ========  ============================================================  ========================================================
+
+GHASH precompute engine
+=======================
+
+The rebuilt precompute engine of ``mz_ghash`` (doc/ghash_precompute.rst) was reviewed before its RTL by a reviewer who saw only the requirements and the plan, and who worked the targets' cases through it cycle by cycle. Each case below was checked against the plan. The fix column says what changed, or why nothing did.
+
+.. table:: Review findings, GHASH precompute engine
+
+   =====  ============================================================  ========  ============================================================  ========================================================
+   ID     Failing case                                                  Severity  Fix                                                           Test or run
+   =====  ============================================================  ========  ============================================================  ========================================================
+   GP-1   An ARM during a capture build starts a read-mode context      High      Read mode starts only when the newest rebuild of the slot is  unit_ghash_load (ARM on a built session, rebuilds under
+          that reads the old record's keystream from the slot being               written, tracked by the low record bits of the last clear.    fires); no directed test of an ARM during a capture
+          rebuilt, and writes it as the new record.                               A clear takes a free context ahead of waiting requests.       build
+   GP-2   A slot taken again while its previous rebuild is still in     High      Clears and fills carry the record number, and a context       unit_ghash (clear followed by a rebuild of the same slot);
+          the cipher: the new capture context takes the old record's              takes only blocks of its own record.                          no test with two rebuilds of one slot in the cipher,
+          blocks.                                                                                                                               which needs TLS host sends
+   GP-3   TMPL_LOAD of an armed template is never rebuilt, and its      High      None needed: the specification refuses TMPL_LOAD while the    top_dr7_tmpl_in_use
+          finish blocks the finish queue.                                         template is armed or has reserved fires. The blocking
+                                                                                  finish is removed by GP-5.
+   GP-4   A template part in flight is not fenced against TMPL_LOAD,    High      Parts carry the load count and are voided by an install of    unit_ghash (reload and re-arm of a template)
+          DISARM and ARM, or an install, and writes an old T0.                    their session up to their write. An install voids the
+                                                                                  session's powers at once.
+   GP-5   One finish queue: a session waiting for its template parts    Medium    The scanner lists only templates with a valid part, so a      unit_ghash_load (16 templates, 64 sessions)
+          holds up every other session's finishes.                                finish waits only for its own chain. A written part
+                                                                                  requests builds of both records.
+   GP-6   Fire corrections starve the chains beyond the planned         Medium    None in the lane order: corrections keep priority. The        unit_ghash_load (one fire a rebuild); no test with
+          allowance.                                                              bound was recomputed from the jobs the session table          frames of the shortest TLS templates throughout
+                                                                                  prepares (at most two corrections a frame, about 22 cycles
+                                                                                  over a chain).
+   GP-7   More than 4 patched blocks exceed the lanes and the slot      Medium    None needed: the specification limits a template to 4         unit_tmpl (TMPL_LOAD limits)
+          widths.                                                                 distinct patched blocks and refuses TMPL_LOAD beyond.
+   GP-8   Back-to-back fires of 16-byte templates free contexts too     Medium    A context is freed once its listed templates are written,     unit_ghash_load reports the 16-byte case; the cipher
+          slowly and overload the chain request.                                  so a short build holds it only for its own steps. The         limit is listed in the README's known issues
+                                                                                  cipher still rebuilds 18 blocks a record and cannot keep up
+                                                                                  with a record every 15 cycles.
+   GP-9   A second fire whose record was released less than about 130   Medium    Stated as a limit of the specification (a rebuild released    top_dr1_second_fire, top_dec4_tls_fires (records built
+          cycles before the tick waits for its rebuild.                           shortly before the tick can delay the second fire). Not       before the tick); the limit is listed in the README's
+                                                                                  fixed.                                                        known issues
+   GP-10  The re-arm table finishes templates before their sums         Low       Table corrected from the measured run.                        unit_ghash_load (133 cycles)
+          exist.
+   GP-11  The 2-bit load count wraps, and a set and a clear of one      Low       Load count widened to 4 bits. A clear wins over a set in the  unit_ghash (reload and re-arm)
+          slot bit in one cycle have no stated order.                             same cycle, and a write is checked against a load in its own
+                                                                                  cycle.
+   GP-12  ``ready_all`` is stale for up to 5 cycles after a release.    Low       None needed: a job on record r + 2 is prepared only after     top_pm2_abort_follower_tls, top_dr1_second_fire
+                                                                                  the frame on r + 1 passes its checksum beat, at least 8
+                                                                                  cycles after the release. The record compare at the
+                                                                                  correction stays as a second guard.
+   =====  ============================================================  ========  ============================================================  ========================================================

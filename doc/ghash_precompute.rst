@@ -11,7 +11,7 @@ GHASH is linear, so the tag of template t under record r splits into three parts
    ==================  ==========================================================  ===============================
    Part                Value                                                       Computed
    ==================  ==========================================================  ===============================
-   Template part T0    GHASH of the AAD, the body with patched blocks as zeros,   Once per template and key
+   Template part T0    GHASH of the AAD, the body with patched blocks as zeros,    Once per template and key
                        the content type byte and the length block
    Record part         ``(Y[n-1] xor KS'[n]) * H^2``, with Y the Horner chain      Once per template and record
                        over the keystream and n the number of body blocks
