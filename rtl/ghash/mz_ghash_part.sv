@@ -11,7 +11,8 @@ module mz_ghash_part
     localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
     localparam int unsigned MemberW = (GroupW > 1) ? $clog2(GroupW) : 1,
     localparam int unsigned PowAddrW = $clog2(CfgSessions * Powers),
-    localparam int unsigned RowW = $clog2(StoredRows + 1)
+    localparam int unsigned RowW = $clog2(StoredRows + 1),
+    localparam int unsigned PowerCountW = $clog2(4 + 1)
 ) (
     input logic clk,
     input logic rst,
@@ -123,12 +124,15 @@ module mz_ghash_part
   job_t issue_job;
   logic issue_dead;
   logic issue_buf;
-  logic power_ok;
-  logic [StepW:0] power_step;
-  logic [PowAddrW-1:0] power_base;
+  logic [StepW:0] power_left;
+  logic power_read_q;
+  logic [PowAddrW-1:0] power_addr;
+  gblock_t power_head;
+  logic power_empty;
+  logic unused_power_full;
+  logic [PowerCountW-1:0] power_count;
   logic [StepW:0] issue_step;
   logic [StepW:0] issue_steps;
-  logic [StepW:0] step_read;
   gblock_t issue_x;
   gblock_t [MaxPatchedBlocks-1:0] issue_power;
   logic issue_go;
@@ -282,40 +286,68 @@ module mz_ghash_part
     if (rst) begin
       issue_valid <= 1'b0;
       issue_step  <= '0;
-      power_ok    <= 1'b0;
-    end else begin
-      power_ok <= issue_valid && !take;
-      if (take) begin
-        issue_valid <= 1'b1;
-        issue_step  <= '0;
-      end else if (issue_go) begin
-        issue_step <= issue_step + 1'b1;
-        if (issue_last) begin
-          issue_valid <= 1'b0;
-        end
+    end else if (take) begin
+      issue_valid <= 1'b1;
+      issue_step  <= '0;
+    end else if (issue_go) begin
+      issue_step <= issue_step + 1'b1;
+      if (issue_last) begin
+        issue_valid <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      issue_job <= fetch_job;
-      issue_buf <= fetch_buf;
+      issue_job   <= fetch_job;
+      issue_buf   <= fetch_buf;
       issue_steps <= (StepW + 1)'(record_blocks(fetch_job.desc.len)) + 1'b1;
-      power_base <= PowAddrW'(fetch_job.sid) * PowAddrW'(Powers) + PowAddrW'(record_blocks(
-          fetch_job.desc.len
-      )) + PowAddrW'(1);
     end
-    power_step <= step_read;
   end
 
-  // Power of step s is H^(n + 2 - s). The power of the next step is read
-  // while a step is offered, on the guess that it is granted, and a refused
-  // step waits one cycle for its own power again. The address so comes from
-  // registers only.
-  assign step_read = mul_req ? issue_step + 1'b1 : issue_step;
-  assign pow_re = issue_valid;
-  assign pow_raddr = power_base - PowAddrW'(step_read);
+  // Powers H^(n + 2) down to H^1 are read in order, a few steps ahead of the
+  // products, so that the RAM address is a plain counter
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      power_left   <= '0;
+      power_read_q <= 1'b0;
+    end else begin
+      power_read_q <= pow_re;
+      if (take) begin
+        power_left <= (StepW + 1)'(record_blocks(fetch_job.desc.len)) + (StepW + 1)'(2);
+      end else if (pow_re) begin
+        power_left <= power_left - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      power_addr <= PowAddrW'(fetch_job.sid) * PowAddrW'(Powers) +
+          PowAddrW'(record_blocks(fetch_job.desc.len)) + PowAddrW'(1);
+    end else if (pow_re) begin
+      power_addr <= power_addr - 1'b1;
+    end
+  end
+
+  assign pow_re = issue_valid && power_left != '0
+      && (PowerCountW + 1)'(power_count) + (PowerCountW + 1)'(power_read_q) < (PowerCountW + 1)'(3);
+  assign pow_raddr = power_addr;
+
+  mz_fifo #(
+      .Width(128),
+      .Depth(4)
+  ) u_powers (
+      .clk  (clk),
+      .rst  (rst),
+      .push (power_read_q),
+      .wdata(pow_rdata),
+      .pop  (issue_go),
+      .rdata(power_head),
+      .empty(power_empty),
+      .full (unused_power_full),
+      .count(power_count)
+  );
 
   always_comb begin
     logic [BlkIdxW-1:0] b;
@@ -336,9 +368,9 @@ module mz_ghash_part
     end
   end
 
-  assign mul_req = issue_valid && power_ok && power_step == issue_step;
+  assign mul_req = issue_valid && !power_empty;
   assign mul_a   = issue_x;
-  assign mul_b   = pow_rdata;
+  assign mul_b   = power_head;
 
   // Keep the powers of the patched blocks for the fire-time correction
   always_ff @(posedge clk) begin
@@ -348,7 +380,7 @@ module mz_ghash_part
       for (int k = 0; k < MaxPatchedBlocks; k++) begin
         if (BlkCountW'(k) < issue_job.desc.count
             && issue_step == (StepW + 1)'(issue_job.desc.index[k]) + 1'b1) begin
-          issue_power[k] <= pow_rdata;
+          issue_power[k] <= power_head;
         end
       end
     end

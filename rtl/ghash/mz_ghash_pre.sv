@@ -593,8 +593,8 @@ module mz_ghash_pre
     if (rst) begin
       build_req <= '0;
     end else begin
-      if (start_read_q) begin
-        build_req[build_pick_q] <= 1'b0;
+      if (start_valid && !start_capture) begin
+        build_req[{start_sid, start_slot}] <= 1'b0;
       end
       if (arm_q) begin
         build_req[{arm_sid_q, 1'b0}] <= 1'b1;
