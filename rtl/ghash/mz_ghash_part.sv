@@ -239,10 +239,10 @@ module mz_ghash_part
   always_ff @(posedge clk) begin
     if (pick) begin
       fetch_job.tmpl <= pick_tmpl;
-      fetch_job.sid  <= tmpl_sid[pick_tmpl];
-      fetch_job.load <= load_count[pick_tmpl];
     end
     if (fetch == F_DESC) begin
+      fetch_job.sid <= tmpl_sid[fetch_job.tmpl];
+      fetch_job.load <= load_count[fetch_job.tmpl];
       {fetch_job.desc, fetch_job.blocks} <= desc_rdata;
       fetch_rows <= RowW'((TmplLenW'(desc_rdata[$bits(
           desc_rdata
@@ -266,7 +266,8 @@ module mz_ghash_part
     end else begin
       if (pick) begin
         fetch_dead <= 1'b0;
-      end else if (inst && inst_sid == fetch_job.sid) begin
+      end else if (inst && inst_sid == (fetch == F_DESC ? tmpl_sid[fetch_job.tmpl] : fetch_job.sid))
+      begin
         fetch_dead <= 1'b1;
       end
       if (take) begin

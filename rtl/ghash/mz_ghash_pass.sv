@@ -122,6 +122,12 @@ module mz_ghash_pass
   logic [FinCountW-1:0] fin_count;
   logic unused_fin_full;
   logic fin_go;
+  logic fin_pop;
+  logic op_valid;
+  logic op_go;
+  fp_t op_info;
+  gblock_t op_a;
+  gblock_t op_b;
   logic fin_drop;
   logic fin_ready;
   logic [BlkIdxW-1:0] fin_n;
@@ -307,7 +313,7 @@ module mz_ghash_pass
       .rst  (rst),
       .push (fin_push),
       .wdata(fin_wdata),
-      .pop  (fin_go),
+      .pop  (fin_pop),
       .rdata(fin_head),
       .empty(fin_empty),
       .full (unused_fin_full),
@@ -322,15 +328,39 @@ module mz_ghash_pass
   assign fin_need = record_mask(fin_head.desc.len);
   assign fin_ready = chain_valid[fin_head.ctx][fin_n-1]
       && (stream_have[fin_head.ctx] & fin_need) == fin_need;
-  assign mul_req = !fin_empty && !fin_drop && fin_ready;
-  assign mul_a = chain[fin_head.ctx][fin_n-1] ^ stream_bytes(
-      stream[fin_head.ctx][fin_n], fin_n - 1'b1, fin_head.desc.len
-  );
-  assign mul_b = h2[fin_head.ctx];
-  assign fin_go = (!fin_empty && fin_drop) || (mul_req && mul_gnt);
+
+  // Form the operand a cycle ahead of the request, so that the lane request
+  // starts from registers
+  assign op_go = op_valid && (op_info.drop || mul_gnt);
+  assign fin_pop = !fin_empty && (fin_drop || fin_ready) && (!op_valid || op_go);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      op_valid <= 1'b0;
+    end else if (fin_pop) begin
+      op_valid <= 1'b1;
+    end else if (op_go) begin
+      op_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fin_pop) begin
+      op_info <= '{fin: fin_head, drop: fin_drop};
+      op_a <= chain[fin_head.ctx][fin_n-1] ^ stream_bytes(
+          stream[fin_head.ctx][fin_n], fin_n - 1'b1, fin_head.desc.len
+      );
+      op_b <= h2[fin_head.ctx];
+    end
+  end
+
+  assign mul_req = op_valid && !op_info.drop;
+  assign mul_a = op_a;
+  assign mul_b = op_b;
+  assign fin_go = op_go;
 
   assign t0_re = fin_go;
-  assign t0_raddr = fin_head.tmpl;
+  assign t0_raddr = op_info.fin.tmpl;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -341,7 +371,7 @@ module mz_ghash_pass
   end
 
   always_ff @(posedge clk) begin
-    fp_info <= {fp_info[MulLatency-1:1], fp_t'{fin: fin_head, drop: fin_drop}};
+    fp_info <= {fp_info[MulLatency-1:1], op_info};
   end
 
   // Template part and the keystream of the patched blocks, ready before the product

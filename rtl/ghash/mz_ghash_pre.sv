@@ -82,6 +82,8 @@ module mz_ghash_pre
   logic [TmplIdxW-1:0] ev_load_tmpl;
   logic [SessW-1:0] ev_load_sid;
   blk_desc_t ev_load_desc;
+  logic [TmplLenW-1:0] ev_load_len;
+  logic [TmplIdxW-1:0] ev_load_tmpl_q;
   logic [BodyBlocks-1:0] ev_load_blocks;
 
   // Session state
@@ -300,8 +302,11 @@ module mz_ghash_pre
     ev_load_tmpl <= TmplIdxW'(tmpl.load_tmpl);
     ev_load_sid <= SessW'(tmpl.load_sid);
     ev_load_blocks <= tmpl.load_blocks;
-    ev_load_desc <= patched_desc(tmpl.load_len, tmpl.load_blocks);
+    ev_load_len <= tmpl.load_len;
+    ev_load_tmpl_q <= ev_load_tmpl;
   end
+
+  assign ev_load_desc = patched_desc(ev_load_len, ev_load_blocks);
 
   // Predecoded template index: its group, and its member in the group on the
   // given slot
@@ -407,11 +412,11 @@ module mz_ghash_pre
       if (ev_load) begin
         tmpl_loaded[ev_load_tmpl] <= 1'b1;
         tmpl_sid[ev_load_tmpl] <= ev_load_sid;
-        load_count[ev_load_tmpl] <= load_count[ev_load_tmpl] + 1'b1;
       end
       for (int t = 0; t < CfgTemplates; t++) begin
         if (load_apply && load_group[t/GroupW] && load_member[2*(t%GroupW)]) begin
           part_valid[t] <= 1'b0;
+          load_count[t] <= load_count[t] + 1'b1;
         end
       end
       if (inst_apply) begin
@@ -461,7 +466,8 @@ module mz_ghash_pre
       w1_keep <= pass_slot_we && !pass_slot_drop && !ctx_killed[pass_slot_ctx];
       w2_any <= w1_any;
       w2_keep <= w1_keep && !ctx_killed[w1_ctx] && load_count[w1_tmpl] == w1_load
-          && tmpl_busy[w1_tmpl] && !(ev_load && ev_load_tmpl == w1_tmpl);
+          && tmpl_busy[w1_tmpl] && !(ev_load && ev_load_tmpl == w1_tmpl)
+          && !(load_apply && ev_load_tmpl_q == w1_tmpl);
     end
   end
 
@@ -966,7 +972,8 @@ module mz_ghash_pre
       p1_we <= part_we;
       p2_any <= p1_we;
       p2_keep <= p1_we && !p1_dead && load_count[p1_tmpl] == p1_load
-          && !(ev_load && ev_load_tmpl == p1_tmpl) && !(ev_inst && ev_inst_sid == p1_sid);
+          && !(ev_load && ev_load_tmpl == p1_tmpl) && !(load_apply && ev_load_tmpl_q == p1_tmpl)
+          && !(ev_inst && ev_inst_sid == p1_sid);
     end
   end
 
