@@ -100,7 +100,7 @@ The rebuilt precompute engine of ``mz_ghash`` (doc/ghash_precompute.rst) was rev
    GP-9   A second fire whose record was released less than about 130   Medium    Stated as a limit of the specification (a rebuild released    top_dr1_second_fire, top_dec4_tls_fires (records built
           cycles before the tick waits for its rebuild.                           shortly before the tick can delay the second fire). Not       before the tick); the limit is listed in the README's
                                                                                   fixed.                                                        known issues
-   GP-10  The re-arm table finishes templates before their sums         Low       Table corrected from the measured run.                        unit_ghash_load (133 cycles)
+   GP-10  The re-arm table finishes templates before their sums         Low       Table corrected from the measured run.                        unit_ghash_load (131 cycles)
           exist.
    GP-11  The 2-bit load count wraps, and a set and a clear of one      Low       Load count widened to 4 bits. A clear wins over a set in the  unit_ghash (reload and re-arm)
           slot bit in one cycle have no stated order.                             same cycle, and a write is checked against a load in its own

@@ -199,10 +199,10 @@ One TLS session has 16 armed 256-byte templates (n = 17) with valid slots and pa
    39 to 115     64 rows of the 16 templates. The first template's rows follow the keystream, the others go
                  one a cycle with the row port's refusals.
    105 to 125    16 finishes, paced by the rows and the last sums.
-   129 to 133    The last slots written and set. All 16 templates fireable on record r + 2.
+   127 to 131    The last slots written and set. All 16 templates fireable on record r + 2.
    ============  ============================================================================================
 
-The testbench measures 133 cycles for this case (``make test``, unit_ghash_load, figure rearm_16_templates_cycles), within the 160 of the requirements. The row port is the critical path. Each fire correction during the chain can delay it by up to two cycles, as described above.
+The testbench measures 131 cycles for this case (``make test``, unit_ghash_load, figure rearm_16_templates_cycles), within the 160 of the requirements. The row port is the critical path. Each fire correction during the chain can delay it by up to two cycles, as described above.
 
 64 TLS sessions under back-to-back fires
 ----------------------------------------
@@ -221,7 +221,7 @@ Each of 64 TLS sessions has 8 armed 256-byte templates (512 in all). Fires of 25
    Cipher pipeline          45 blocks         18                 The rebuild
    =======================  ================  =================  =================================
 
-Every resource stays below capacity, so rebuilds do not queue. The testbench measures the slowest of 192 rebuilds at 116 cycles from its release (``make test``, unit_ghash_load, figure load_64_sessions_slowest_rebuild_cycles).
+Every resource stays below capacity, so rebuilds do not queue. The testbench measures the slowest of 192 rebuilds at 117 cycles from its release (``make test``, unit_ghash_load, figure load_64_sessions_slowest_rebuild_cycles).
 
 With 16-byte templates a TLS frame takes about 15 cycles, and a rebuild needs 18 cipher blocks whatever the template length, so records are consumed faster than the cipher can rebuild them. The engine itself keeps up: with a record consumed every 20 cycles the slowest rebuild of 8 armed 16-byte templates takes 60 cycles. At one every 15 cycles the cipher's backlog grows, and unit_ghash_load reports the slowest rebuild as a plain line, without a limit.
 
