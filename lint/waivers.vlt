@@ -149,6 +149,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_hs_tag_if.sv" -match "Bits of sign
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_gh_fix_if.sv" -match "Bits of signal are not used: 'tmpl'[8:*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_rec_if.sv" -match "Bits of signal are not used: 'read_done_sid'[5:*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_ks_rd_if.sv" -match "Bits of signal are not used: 'sid'[5:*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_ks_rd_if.sv" -match "Bits of signal are not used: 'fill_sid'[5:*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_fire.sv" -match "Bits of function variable are not used: 'tmpl'[8:*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sess/mz_sess_fire.sv" -match "Bits of function variable are not used: 'sid'[5:*"
 

@@ -1011,7 +1011,7 @@ module mz_ghash_pre
 
   // Template rows: the part engine first
   assign tmpl.row_req = part_row_req || pass_row_req;
-  assign tmpl.row_tmpl = tmpl_t'(part_row_req ? part_row_tmpl : pass_row_tmpl);
+  assign tmpl.row_tmpl = part_row_req ? tmpl_t'(part_row_tmpl) : tmpl_t'(pass_row_tmpl);
   assign tmpl.row_index = part_row_req ? part_row_index : pass_row_index;
   assign part_row_gnt = part_row_req && tmpl.row_gnt;
   assign pass_row_gnt = !part_row_req && tmpl.row_gnt;
