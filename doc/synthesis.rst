@@ -294,6 +294,27 @@ Estimate of the layout, clock missed by (ps)    297
 
 The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
 
+GHASH unit after the precompute rebuild
+---------------------------------------
+
+``make synth TOP=mz_ghash NPROC=2`` was run on the GHASH unit alone at the full size, before and after the precompute engine was rebuilt (doc/ghash_precompute.rst). Failing endpoints are those with negative setup slack at the slow corner with an ideal clock.
+
+==============================================  ==============  ==============
+Figure (``make synth TOP=mz_ghash``)            Before          After
+==============================================  ==============  ==============
+Cells                                           177,348         314,191
+Registers                                       26,617          55,548
+Area (um²)                                      73,513.4        95,931.4
+Worst setup slack, ideal clock (ps)             -3,994.4        -4,269.2
+Total negative slack (ps)                       -7,704,506      -2,107,590
+Failing endpoints                               4,800           1,981
+Estimate of the layout, clock met by (ps)       29              69
+==============================================  ==============  ==============
+
+The precompute's own slot-table paths are gone: the slot, part and power writes now pass registered stages with predecoded template indices, and no stage both selects one of 512 templates and fans out to all of them. The worst path is now the fire correction's stale check (``u_fix.s1_stale`` from ``fix.tmpl``, -4,269 ps), which is fixed by registering the slot address first, as the fire-time correction is being changed to do. The engine's remaining failing paths are the slot RAM write address, one register driving 672 macro pins (-1,760 ps, to be split per macro column in the RAM wrapper or left to buffering in the layout), the descriptor RAM writes behind the patched-block compaction (-949 ps, to be registered once more), the scanner's first group after a queue pop (-404 ps), the finish queue count (-205 ps) and the ARM pick (-146 ps). The clock is therefore still missed for this unit.
+
+Every table of the engine that is read one entry at a time sits behind ``mz_ram_1r1w``: the slots (2 x 512 entries), the template parts and fire-time powers, the session powers (64 x 19), the two descriptor copies, the session keys H and H^2, and the record numbers of the keystream slots. The rest stays in flops because it is read whole or many entries at once: the slot, part, pairing and armed bits and the load counts of all 512 templates (scanned 32 a cycle and updated for a whole session in one cycle), and the 4 build contexts' keystream blocks and chain values (about 18,000 flops), of which the row pass reads four blocks a cycle and the finish any chain value. These contexts and the 32-entry finish queue account for most of the added registers.
+
 What was not run
 ----------------
 
