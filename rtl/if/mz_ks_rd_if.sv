@@ -5,7 +5,9 @@
 // in slot r[0]. Block 0 is E_K(J0) and block k (1 to 17) the keystream of
 // counter k + 1. Keystream bytes are in payload order, byte 0 in data[7:0].
 // clear pulses when a slot starts to be rewritten, built when all its blocks
-// hold record built_rec.
+// hold record built_rec. clear_rec is the record that the slot is being
+// rewritten with. fill pulses with every block written into the buffer, with
+// the record it belongs to, so that a reader can take a record as it is built.
 interface mz_ks_rd_if;
   import mz_pkg::*;
   import mz_aes_pkg::*;
@@ -22,11 +24,19 @@ interface mz_ks_rd_if;
   logic clear;
   sid_t clear_sid;
   logic clear_slot;
+  rec_t clear_rec;
 
   logic built;
   sid_t built_sid;
   logic built_slot;
   rec_t built_rec;
+
+  logic fill;
+  sid_t fill_sid;
+  logic fill_slot;
+  ks_block_t fill_block;
+  block_t fill_data;
+  rec_t fill_rec;
 
   modport src(
       input req,
@@ -39,10 +49,17 @@ interface mz_ks_rd_if;
       output clear,
       output clear_sid,
       output clear_slot,
+      output clear_rec,
       output built,
       output built_sid,
       output built_slot,
-      output built_rec
+      output built_rec,
+      output fill,
+      output fill_sid,
+      output fill_slot,
+      output fill_block,
+      output fill_data,
+      output fill_rec
   );
   modport reader(
       output req,
@@ -55,9 +72,16 @@ interface mz_ks_rd_if;
       input clear,
       input clear_sid,
       input clear_slot,
+      input clear_rec,
       input built,
       input built_sid,
       input built_slot,
-      input built_rec
+      input built_rec,
+      input fill,
+      input fill_sid,
+      input fill_slot,
+      input fill_block,
+      input fill_data,
+      input fill_rec
   );
 endinterface
