@@ -35,7 +35,7 @@ Clock, reset and initialization
 
 The whole engine runs on one clock, ``clk``, at 575 MHz (1.739 ns). All ports are synchronous to it. There is one clock domain and one reset.
 
-``rst`` is synchronous and active high. While ``rst`` is high the engine accepts no transfer on any port and every valid output stays low. The register port accepts transfers from the second cycle after ``rst`` falls, so that you can read ``STATUS``. Every other port waits until initialization ends: every ``s_axi_*ready``, ``s_axis_tick_tready`` and ``m_axi_ddr_*ready`` output stays low, every other valid output stays low, and frames arriving on ``s_axis_rx`` are dropped.
+``rst`` is synchronous and active high. The engine registers it once before it reaches the units, so the engine is in reset one cycle later than ``rst``: at every clock edge that follows an edge at which ``rst`` is sampled high. While the engine is in reset it accepts no transfer on any port and every valid output stays low. A transfer that completes at the first edge at which ``rst`` is sampled high is still taken, and is then lost with the rest of the engine's state. The register port accepts transfers from the second edge after the first edge at which ``rst`` is sampled low, so that you can read ``STATUS``. Every other port waits until initialization ends: every ``s_axi_*ready``, ``s_axis_tick_tready`` and ``m_axi_ddr_*ready`` output stays low, every other valid output stays low, and frames arriving on ``s_axis_rx`` are dropped.
 
 Reset clears all control state. Tables held in RAM are cleared by an initialization sweep of their valid bits, which takes one cycle per trigger ID plus a few, at most 4,200 cycles at full size. ``STATUS.ready`` reads 0 until the sweep ends. The first transfer on any other port may be offered in the cycle in which ``STATUS.ready`` first reads 1, and it is accepted normally. Commands wait in the queue until ``CTRL.enable`` is set.
 
@@ -110,7 +110,7 @@ Time
 
 ``ptp_time`` is the box's PTP time. It must advance monotonically, by the clock period rounded to whole nanoseconds, and it may jump when the PTP servo steps it. Three things are taken from it.
 
-* The FIRED event reports the PTP time of the cycle in which a frame's first beat was accepted on ``m_axis_tx``.
+* The FIRED event reports the value that ``ptp_time`` had at the clock edge before the edge that accepts the frame's first beat on ``m_axis_tx``.
 * A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles.
 * The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 70 cycles and then moves to the new time.
 
@@ -491,7 +491,7 @@ Events from one source keep their order: the DONE events follow command order, t
    0     35:24    trg              Trigger
    0     48:40    tmpl             Template sent
    0     127:64   rec              TLS record sequence number used; 0 on a plain session
-   1     79:0     time_first_beat  PTP time at which the first beat was accepted
+   1     79:0     time_first_beat  PTP time of the first beat, as described under Time
    1     111:80   seq              Sequence number of the first payload byte
    1     127:112  len              TCP payload bytes
    ====  =======  ===============  =====================================================

@@ -435,14 +435,15 @@ class mz_scoreboard;
         mz_segment segment = mz_parse_frame(fire_frames[j].data);
         if (!found && fire_triggers[j] == int'(head.trg) && segment.seq == tail.seq) begin
           found = 1'b1;
-          if (tail.time_first_beat != env.ptp_at(fire_frames[j].first_beat_cycle))
+          // The time is the one sampled at the edge before the accepting edge
+          if (tail.time_first_beat != env.ptp_at(fire_frames[j].first_beat_cycle - 1))
             fail($sformatf(
-                 "FIRED time 0x%020x of trigger %0d, first beat at cycle %0d has 0x%020x",
+                 "FIRED time 0x%020x of trigger %0d, first beat at cycle %0d, expected 0x%020x",
                  tail.time_first_beat,
                  head.trg,
                  fire_frames[j].first_beat_cycle,
                  env.ptp_at(
-                     fire_frames[j].first_beat_cycle
+                     fire_frames[j].first_beat_cycle - 1
                  )
                  ));
         end

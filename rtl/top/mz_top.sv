@@ -227,26 +227,36 @@ module mz_top
   logic ghash_init_done;
   logic units_init_done;
 
+  logic unit_rst;
+  ptp_t ptp_q;
+
+  // Register the reset and the PTP time once for every unit. The units enter reset one
+  // cycle after rst, so every port is closed in that cycle as well.
+  always_ff @(posedge clk) begin
+    unit_rst <= rst;
+    ptp_q <= ptp_time;
+  end
+
   // ---------------------------------------------------------------------------
   // Flat ports to channels
   // ---------------------------------------------------------------------------
 
   assign axil.awaddr = s_axil_awaddr;
   assign axil.awvalid = s_axil_awvalid;
-  assign s_axil_awready = axil.awready;
+  assign s_axil_awready = axil.awready && !unit_rst;
   assign axil.wdata = s_axil_wdata;
   assign axil.wstrb = s_axil_wstrb;
   assign axil.wvalid = s_axil_wvalid;
-  assign s_axil_wready = axil.wready;
+  assign s_axil_wready = axil.wready && !unit_rst;
   assign s_axil_bresp = axil.bresp;
-  assign s_axil_bvalid = axil.bvalid;
+  assign s_axil_bvalid = axil.bvalid && !unit_rst;
   assign axil.bready = s_axil_bready;
   assign axil.araddr = s_axil_araddr;
   assign axil.arvalid = s_axil_arvalid;
-  assign s_axil_arready = axil.arready;
+  assign s_axil_arready = axil.arready && !unit_rst;
   assign s_axil_rdata = axil.rdata;
   assign s_axil_rresp = axil.rresp;
-  assign s_axil_rvalid = axil.rvalid;
+  assign s_axil_rvalid = axil.rvalid && !unit_rst;
   assign axil.rready = s_axil_rready;
 
   assign axi.awid = s_axi_awid;
@@ -255,15 +265,15 @@ module mz_top
   assign axi.awsize = s_axi_awsize;
   assign axi.awburst = s_axi_awburst;
   assign axi.awvalid = s_axi_awvalid;
-  assign s_axi_awready = axi.awready;
+  assign s_axi_awready = axi.awready && !unit_rst;
   assign axi.wdata = s_axi_wdata;
   assign axi.wstrb = s_axi_wstrb;
   assign axi.wlast = s_axi_wlast;
   assign axi.wvalid = s_axi_wvalid;
-  assign s_axi_wready = axi.wready;
+  assign s_axi_wready = axi.wready && !unit_rst;
   assign s_axi_bid = axi.bid;
   assign s_axi_bresp = axi.bresp;
-  assign s_axi_bvalid = axi.bvalid;
+  assign s_axi_bvalid = axi.bvalid && !unit_rst;
   assign axi.bready = s_axi_bready;
   assign axi.arid = s_axi_arid;
   assign axi.araddr = s_axi_araddr;
@@ -271,18 +281,18 @@ module mz_top
   assign axi.arsize = s_axi_arsize;
   assign axi.arburst = s_axi_arburst;
   assign axi.arvalid = s_axi_arvalid;
-  assign s_axi_arready = axi.arready;
+  assign s_axi_arready = axi.arready && !unit_rst;
   assign s_axi_rid = axi.rid;
   assign s_axi_rdata = axi.rdata;
   assign s_axi_rresp = axi.rresp;
   assign s_axi_rlast = axi.rlast;
-  assign s_axi_rvalid = axi.rvalid;
+  assign s_axi_rvalid = axi.rvalid && !unit_rst;
   assign axi.rready = s_axi_rready;
 
   assign m_axis_evt_tdata = evt_out.tdata;
   assign m_axis_evt_tkeep = evt_out.tkeep;
   assign m_axis_evt_tlast = evt_out.tlast;
-  assign m_axis_evt_tvalid = evt_out.tvalid;
+  assign m_axis_evt_tvalid = evt_out.tvalid && !unit_rst;
   assign evt_out.tready = m_axis_evt_tready;
 
   assign tick.tdata = s_axis_tick_tdata;
@@ -290,13 +300,13 @@ module mz_top
   assign tick.tlast = s_axis_tick_tlast;
   assign tick.tuser = '0;
   assign tick.tvalid = s_axis_tick_tvalid;
-  assign s_axis_tick_tready = tick.tready;
+  assign s_axis_tick_tready = tick.tready && !unit_rst;
 
   assign m_axis_tx_tdata = mac_tx.tdata;
   assign m_axis_tx_tkeep = mac_tx.tkeep;
   assign m_axis_tx_tlast = mac_tx.tlast;
   assign m_axis_tx_tuser = mac_tx.tuser[0];
-  assign m_axis_tx_tvalid = mac_tx.tvalid;
+  assign m_axis_tx_tvalid = mac_tx.tvalid && !unit_rst;
   assign mac_tx.tready = m_axis_tx_tready;
 
   // The receive port has no backpressure, so the unit's tready is left open
@@ -311,30 +321,30 @@ module mz_top
   assign m_axi_ddr_awlen = ddr.awlen;
   assign m_axi_ddr_awsize = ddr.awsize;
   assign m_axi_ddr_awburst = ddr.awburst;
-  assign m_axi_ddr_awvalid = ddr.awvalid;
+  assign m_axi_ddr_awvalid = ddr.awvalid && !unit_rst;
   assign ddr.awready = m_axi_ddr_awready;
   assign m_axi_ddr_wdata = ddr.wdata;
   assign m_axi_ddr_wstrb = ddr.wstrb;
   assign m_axi_ddr_wlast = ddr.wlast;
-  assign m_axi_ddr_wvalid = ddr.wvalid;
+  assign m_axi_ddr_wvalid = ddr.wvalid && !unit_rst;
   assign ddr.wready = m_axi_ddr_wready;
   assign ddr.bid = m_axi_ddr_bid;
   assign ddr.bresp = m_axi_ddr_bresp;
   assign ddr.bvalid = m_axi_ddr_bvalid;
-  assign m_axi_ddr_bready = ddr.bready;
+  assign m_axi_ddr_bready = ddr.bready && !unit_rst;
   assign m_axi_ddr_arid = ddr.arid;
   assign m_axi_ddr_araddr = ddr.araddr;
   assign m_axi_ddr_arlen = ddr.arlen;
   assign m_axi_ddr_arsize = ddr.arsize;
   assign m_axi_ddr_arburst = ddr.arburst;
-  assign m_axi_ddr_arvalid = ddr.arvalid;
+  assign m_axi_ddr_arvalid = ddr.arvalid && !unit_rst;
   assign ddr.arready = m_axi_ddr_arready;
   assign ddr.rid = m_axi_ddr_rid;
   assign ddr.rdata = m_axi_ddr_rdata;
   assign ddr.rresp = m_axi_ddr_rresp;
   assign ddr.rlast = m_axi_ddr_rlast;
   assign ddr.rvalid = m_axi_ddr_rvalid;
-  assign m_axi_ddr_rready = ddr.rready;
+  assign m_axi_ddr_rready = ddr.rready && !unit_rst;
 
   // Merge statistics and initialization status
   assign stat_all.inc = stat_host.inc | stat_trig.inc | stat_tmpl.inc | stat_sess.inc |
@@ -351,7 +361,7 @@ module mz_top
 
   mz_host u_host (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(host_init_done),
       .stat(stat_host),
       .cfg(cfg),
@@ -376,7 +386,7 @@ module mz_top
 
   mz_trig u_trig (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(trig_init_done),
       .stat(stat_trig),
       .cfg(cfg),
@@ -392,11 +402,11 @@ module mz_top
 
   mz_tmpl u_tmpl (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(tmpl_init_done),
       .stat(stat_tmpl),
       .cfg(cfg),
-      .ptp_time(ptp_time),
+      .ptp_time(ptp_q),
       .cmd(cmd_tmpl),
       .done(done_tmpl),
       .hbuf(hbuf_tmpl),
@@ -410,11 +420,11 @@ module mz_top
 
   mz_sess u_sess (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(sess_init_done),
       .stat(stat_sess),
       .cfg(cfg),
-      .ptp_time(ptp_time),
+      .ptp_time(ptp_q),
       .cmd(cmd_sess),
       .done(done_sess),
       .evt(evt_sess),
@@ -437,11 +447,11 @@ module mz_top
 
   mz_txb u_txb (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(txb_init_done),
       .stat(stat_txb),
       .cfg(cfg),
-      .ptp_time(ptp_time),
+      .ptp_time(ptp_q),
       .job(job),
       .frame_done(frame_done),
       .tpl_rd(tpl_rd),
@@ -458,7 +468,7 @@ module mz_top
 
   mz_rtx u_rtx (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(rtx_init_done),
       .stat(stat_rtx),
       .cfg(cfg),
@@ -474,11 +484,11 @@ module mz_top
 
   mz_rx u_rx (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(rx_init_done),
       .stat(stat_rx),
       .cfg(cfg),
-      .ptp_time(ptp_time),
+      .ptp_time(ptp_q),
       .mac_rx(mac_rx),
       .install(install),
       .txcommit(txcommit),
@@ -488,7 +498,7 @@ module mz_top
 
   mz_tmr u_tmr (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(tmr_init_done),
       .stat(stat_tmr),
       .cfg(cfg),
@@ -501,7 +511,7 @@ module mz_top
 
   mz_aes u_aes (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(aes_init_done),
       .stat(stat_aes),
       .cfg(cfg),
@@ -515,7 +525,7 @@ module mz_top
 
   mz_ghash u_ghash (
       .clk(clk),
-      .rst(rst),
+      .rst(unit_rst),
       .init_done(ghash_init_done),
       .stat(stat_ghash),
       .cfg(cfg),
