@@ -112,7 +112,7 @@ Time
 
 * The FIRED event reports the value that ``ptp_time`` had at the clock edge before the edge that accepts the frame's first beat on ``m_axis_tx``.
 * A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles.
-* The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 70 cycles and then moves to the new time.
+* The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``. The clock runs six cycles behind ``ptp_time`` and follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 45 cycles and then moves to the new time.
 
 The timers count timer ticks of ``TIMER_TICK`` cycles (1 µs with the reset value 575).
 

@@ -1,10 +1,5 @@
-// TCP timestamp clock from the PTP time
+// TCP timestamp clock
 
-// The clock is the PTP time in nanoseconds shifted right by TS_SHIFT. It
-// follows ptp_time by small increments, two cycles behind it. A step of the
-// PTP time, a shift change or reset starts a resynchronisation that computes
-// seconds * 10^9 + nanoseconds by shift and add in about 70 cycles; the clock
-// holds its value meanwhile.
 module mz_sess_tsclk
   import mz_pkg::*;
 (
@@ -15,44 +10,61 @@ module mz_sess_tsclk
     output logic [31:0] ts_clock
 );
   localparam logic [29:0] NsPerSecond = 30'd1_000_000_000;
+  localparam int unsigned NsBits = 30;
   localparam int unsigned MinShift = 12;
   localparam int unsigned MaxShift = 40;
   localparam int unsigned TotalW = 80;
-  localparam int unsigned HalfW = TotalW / 2;
-  localparam logic [31:0] StepLimit = 32'd4095;
+  localparam int unsigned ChunkW = 20;
+  localparam int unsigned Chunks = TotalW / ChunkW;
+  localparam int unsigned StepW = 13;
+  localparam int unsigned SecW = 48;
+  localparam int unsigned NsW = 32;
 
-  typedef enum logic [1:0] {
-    TS_RESYNC_START,
-    TS_RESYNC_LOW,
-    TS_RESYNC_HIGH,
+  typedef enum logic [2:0] {
+    TS_SAMPLE,
+    TS_MULTIPLY,
+    TS_RESOLVE,
+    TS_LOAD,
     TS_TRACK
   } ts_state_e;
 
   ts_state_e state;
-  logic [5:0] shift;
   logic [5:0] shift_in;
   logic [5:0] shift_q;
   ptp_t ptp_q;
-  logic [47:0] sec_prev;
-  logic [31:0] ns_prev;
-  logic [MaxShift-1:0] rem;
-  logic [MaxShift:0] unit;
 
-  logic [47:0] sample_sec;
-  logic [31:0] sample_ns;
-  logic [TotalW-1:0] acc;
-  logic [TotalW-1:0] addend;
+  // Resynchronisation
+  logic [SecW-1:0] sample_sec;
+  logic [SecW-1:0] sample_sec_next;
+  logic [NsW-1:0] sample_ns;
+  logic [NsW-1:0] sample_ns_wrap;
   logic [TotalW-1:0] sec_shifted;
-  logic carry;
-  logic [4:0] step;
-  logic loaded;
-  logic fresh;
+  logic [NsBits-1:0] ns_bits;
+  logic [TotalW-1:0] acc_sum;
+  logic [TotalW-1:0] acc_carry;
+  logic [TotalW-1:0] addend;
+  logic [TotalW-1:0] acc;
+  logic [$clog2(NsBits)-1:0] step;
+  logic [$clog2(Chunks)-1:0] chunk;
+  logic chunk_carry;
+  logic [MaxShift:0] mask;
 
-  logic [31:0] delta;
+  // Tracking
+  logic [SecW-1:0] sec_prev;
+  logic [SecW-1:0] sec_prev_next;
+  logic [NsW-1:0] ns_prev;
+  logic [NsW-1:0] ns_prev_wrap;
+  logic same_sec_q;
+  logic next_sec_q;
+  logic [NsW:0] diff_q;
+  logic [NsW-1:0] wrap_q;
+  logic step_valid;
   logic step_ok;
-  logic [31:0] delta_q;
-  logic step_ok_q;
+  logic [StepW-1:0] delta;
+  logic [MaxShift:0] rem;
   logic [MaxShift:0] rem_sum;
+  logic carry_q;
+  logic carry_valid;
 
   // Register the inputs on entry
   always_ff @(posedge clk) begin
@@ -61,92 +73,130 @@ module mz_sess_tsclk
         (ts_shift < 32'(MinShift)) ? 6'(MinShift) : ts_shift[5:0];
   end
 
-  assign shift = shift_in;
-  assign unit  = (MaxShift + 1)'(1) << shift_q;
+  // Control
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state <= TS_SAMPLE;
+      step_valid <= 1'b0;
+      carry_valid <= 1'b0;
+    end else begin
+      step_valid  <= state == TS_TRACK;
+      carry_valid <= step_valid && step_ok;
+      case (state)
+        TS_SAMPLE: state <= TS_MULTIPLY;
+        TS_MULTIPLY: begin
+          if (step == 5'(NsBits - 1)) begin
+            state <= TS_RESOLVE;
+          end
+        end
+        TS_RESOLVE: begin
+          if (chunk == 2'(Chunks - 1)) begin
+            state <= TS_LOAD;
+          end
+        end
+        TS_LOAD:   state <= TS_TRACK;
+        default: begin
+          if ((step_valid && !step_ok) || shift_in != shift_q) begin
+            state <= TS_SAMPLE;
+            step_valid <= 1'b0;
+            carry_valid <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
 
-  // Nanoseconds since the last cycle, within the same or the next second
+  // Multiply the sampled seconds by 10^9 with one carry-save step per bit
+  assign addend = ns_bits[0] ? sec_shifted : '0;
+
+  always_ff @(posedge clk) begin
+    case (state)
+      TS_SAMPLE: begin
+        shift_q <= shift_in;
+        mask <= (41'd1 << shift_in) - 1'b1;
+        sample_sec <= ptp_q[TotalW-1:NsW];
+        sample_sec_next <= ptp_q[TotalW-1:NsW] + 1'b1;
+        sample_ns <= ptp_q[NsW-1:0];
+        sample_ns_wrap <= 32'(NsPerSecond) - ptp_q[NsW-1:0];
+        sec_shifted <= TotalW'(ptp_q[TotalW-1:NsW]);
+        ns_bits <= NsPerSecond;
+        acc_sum <= TotalW'(ptp_q[NsW-1:0]);
+        acc_carry <= '0;
+        step <= '0;
+        chunk <= '0;
+        chunk_carry <= 1'b0;
+      end
+      TS_MULTIPLY: begin
+        acc_sum <= acc_sum ^ acc_carry ^ addend;
+        acc_carry <= ((acc_sum & acc_carry) | (acc_sum & addend) | (acc_carry & addend)) << 1;
+        sec_shifted <= sec_shifted << 1;
+        ns_bits <= ns_bits >> 1;
+        step <= step + 1'b1;
+      end
+      TS_RESOLVE: begin
+        // Resolve the carry-save sum one chunk a cycle
+        {chunk_carry, acc[chunk*ChunkW+:ChunkW]} <= {1'b0, acc_sum[chunk*ChunkW+:ChunkW]} +
+            {1'b0, acc_carry[chunk*ChunkW+:ChunkW]} + (ChunkW + 1)'(chunk_carry);
+        chunk <= chunk + 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Nanoseconds since the last cycle, in the same or in the next second
+  always_ff @(posedge clk) begin
+    if (state == TS_LOAD) begin
+      sec_prev <= sample_sec;
+      sec_prev_next <= sample_sec_next;
+      ns_prev <= sample_ns;
+      ns_prev_wrap <= sample_ns_wrap;
+    end else begin
+      sec_prev <= ptp_q[TotalW-1:NsW];
+      sec_prev_next <= ptp_q[TotalW-1:NsW] + 1'b1;
+      ns_prev <= ptp_q[NsW-1:0];
+      ns_prev_wrap <= 32'(NsPerSecond) - ptp_q[NsW-1:0];
+    end
+    same_sec_q <= ptp_q[TotalW-1:NsW] == sec_prev;
+    next_sec_q <= ptp_q[TotalW-1:NsW] == sec_prev_next;
+    diff_q <= {1'b0, ptp_q[NsW-1:0]} - {1'b0, ns_prev};
+    wrap_q <= ptp_q[NsW-1:0] + ns_prev_wrap;
+  end
+
+  // Check the step against the limit of the tracker
   always_comb begin
-    delta   = '0;
     step_ok = 1'b0;
-    if (ptp_q[79:32] == sec_prev && ptp_q[31:0] >= ns_prev) begin
-      delta   = ptp_q[31:0] - ns_prev;
-      step_ok = (delta <= StepLimit);
-    end else if (ptp_q[79:32] == sec_prev + 1'b1 && ptp_q[31:0] < ns_prev) begin
-      delta   = ptp_q[31:0] + 32'(NsPerSecond) - ns_prev;
-      step_ok = (delta <= StepLimit);
+    delta   = '0;
+    if (same_sec_q && !diff_q[NsW]) begin
+      step_ok = (diff_q[NsW-1:StepW-1] == '0);
+      delta   = StepW'(diff_q);
+    end else if (next_sec_q && diff_q[NsW]) begin
+      step_ok = (wrap_q[NsW-1:StepW-1] == '0);
+      delta   = StepW'(wrap_q);
+    end
+  end
+
+  // Count the remainder up to the next tick of the clock. A step is below one
+  // tick, so at most one tick is carried per cycle.
+  assign rem_sum = rem + (MaxShift + 1)'(delta);
+
+  always_ff @(posedge clk) begin
+    if (state == TS_LOAD) begin
+      rem <= acc[MaxShift:0] & mask;
+      carry_q <= 1'b0;
+    end else if (step_valid && step_ok) begin
+      rem <= rem_sum & mask;
+      carry_q <= (rem_sum & ~mask) != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    delta_q   <= delta;
-    step_ok_q <= step_ok;
-  end
-
-  assign rem_sum = {1'b0, rem} + (MaxShift + 1)'(delta_q);
-  assign addend  = NsPerSecond[step] ? sec_shifted : '0;
-
-  always_ff @(posedge clk) begin
     if (rst) begin
-      state <= TS_RESYNC_START;
       ts_clock <= '0;
-      shift_q <= 6'(MinShift);
-      step <= '0;
-      carry <= 1'b0;
-      loaded <= 1'b0;
-      fresh <= 1'b0;
-    end else begin
-      fresh <= 1'b0;
-      sec_prev <= ptp_q[79:32];
-      ns_prev <= ptp_q[31:0];
-      case (state)
-        // Take a sample and start the sum
-        TS_RESYNC_START: begin
-          shift_q <= shift;
-          sample_sec <= ptp_q[79:32];
-          sample_ns <= ptp_q[31:0];
-          sec_shifted <= TotalW'(ptp_q[79:32]);
-          acc <= TotalW'(ptp_q[31:0]);
-          step <= '0;
-          loaded <= 1'b0;
-          state <= TS_RESYNC_LOW;
-        end
-        // Add one shifted copy of the seconds per bit of 10^9, in two halves
-        TS_RESYNC_LOW: begin
-          {carry, acc[HalfW-1:0]} <= {1'b0, acc[HalfW-1:0]} + {1'b0, addend[HalfW-1:0]};
-          state <= TS_RESYNC_HIGH;
-        end
-        TS_RESYNC_HIGH: begin
-          acc[TotalW-1:HalfW] <= acc[TotalW-1:HalfW] + addend[TotalW-1:HalfW] + HalfW'(carry);
-          sec_shifted <= sec_shifted << 1;
-          if (step == 5'd29) begin
-            state <= TS_TRACK;
-          end else begin
-            step  <= step + 1'b1;
-            state <= TS_RESYNC_LOW;
-          end
-        end
-        default: begin
-          if (!loaded) begin
-            // First cycle after the sum: load the clock and remainder, and
-            // count the time since the sample from there
-            loaded <= 1'b1;
-            fresh <= 1'b1;
-            ts_clock <= 32'(acc >> shift_q);
-            rem <= acc[MaxShift-1:0] & MaxShift'(unit - 1'b1);
-            sec_prev <= sample_sec;
-            ns_prev <= sample_ns;
-          end else if (fresh) begin
-            // The step registered in this cycle is from before the load
-          end else if (!step_ok_q || shift != shift_q) begin
-            state <= TS_RESYNC_START;
-          end else if (rem_sum >= unit) begin
-            ts_clock <= ts_clock + 1'b1;
-            rem <= MaxShift'(rem_sum - unit);
-          end else begin
-            rem <= MaxShift'(rem_sum);
-          end
-        end
-      endcase
+    end else if (state == TS_LOAD) begin
+      ts_clock <= 32'(acc >> shift_q);
+    end else if (carry_valid && carry_q) begin
+      ts_clock <= ts_clock + 1'b1;
     end
   end
 endmodule
