@@ -84,6 +84,7 @@ module mz_sess_ctl
   typedef enum logic [2:0] {
     HB_IDLE,
     HB_FLUSH,
+    HB_FORM,
     HB_EVENT,
     HB_BCAST,
     HB_DONE
@@ -128,6 +129,20 @@ module mz_sess_ctl
   evt_handback_b1_t hb_b1;
   logic [15:0] hb_partial;
   logic hb_rec_used;
+  logic [31:0] limit;
+
+  // State of the session being handed back, sampled every cycle
+  logic flush_seen;
+  logic sel_started;
+  logic sel_tls;
+  logic [15:0] sel_sent;
+  handback_reason_e sel_reason;
+  seq_t sel_com_nxt;
+  seq_t sel_una;
+  seq_t sel_rcv_nxt;
+  rec_t sel_com_rec;
+  logic [31:0] sel_ts_recent;
+  logic [15:0] sel_peer_wnd;
 
   assign head = cmd_head_t'(words[0]);
   assign w0 = cmd_install_w0_t'(words[0]);
@@ -299,6 +314,10 @@ module mz_sess_ctl
 
   // Count timer ticks for the drain limit
   always_ff @(posedge clk) begin
+    limit <= drain_limit;
+  end
+
+  always_ff @(posedge clk) begin
     if (rst) begin
       tick_cycles <= '0;
       tick_count <= '0;
@@ -352,7 +371,7 @@ module mz_sess_ctl
         if (state[hb_word.sid] == SESS_ACTIVE) begin
           state[hb_word.sid] <= SESS_DRAIN;
           hb_reason[hb_word.sid] <= HB_HOST;
-          deadline[hb_word.sid] <= tick_count + drain_limit;
+          deadline[hb_word.sid] <= tick_count + limit;
         end
       end
 
@@ -362,7 +381,7 @@ module mz_sess_ctl
           if (state[tmr_hb_sid] == SESS_ACTIVE) begin
             state[tmr_hb_sid] <= SESS_DRAIN;
             hb_reason[tmr_hb_sid] <= HB_FIN;
-            deadline[tmr_hb_sid] <= tick_count + drain_limit;
+            deadline[tmr_hb_sid] <= tick_count + limit;
           end
         end else if (state[tmr_hb_sid] != SESS_STOP) begin
           state[tmr_hb_sid] <= SESS_STOP;
@@ -388,6 +407,19 @@ module mz_sess_ctl
     end
   end
 
+  always_ff @(posedge clk) begin
+    sel_started <= msg_started[hb_sid];
+    sel_tls <= mode[hb_sid] != MODE_TCP;
+    sel_sent <= msg_sent_bytes[hb_sid];
+    sel_reason <= hb_reason[hb_sid];
+    sel_com_nxt <= com_nxt[hb_sid];
+    sel_una <= snd_una[hb_sid];
+    sel_rcv_nxt <= rcv_nxt[hb_sid];
+    sel_com_rec <= com_rec[hb_sid];
+    sel_ts_recent <= ts_recent[hb_sid];
+    sel_peer_wnd <= 16'(peer_wnd[hb_sid] >> peer_wscale[hb_sid]);
+  end
+
   // Build the HANDBACK event from the committed state
   always_comb begin
     hb_b0 = '0;
@@ -395,14 +427,14 @@ module mz_sess_ctl
     hb_b0.etype = EVT_HANDBACK;
     hb_b0.beats = 8'd2;
     hb_b0.sid = hb_sid;
-    hb_b0.reason = hb_reason[hb_sid];
-    hb_b0.snd_nxt = com_nxt[hb_sid];
-    hb_b0.snd_una = snd_una[hb_sid];
-    hb_b0.rcv_nxt = rcv_nxt[hb_sid];
-    hb_b1.rec_seq = com_rec[hb_sid] + rec_t'(hb_rec_used);
-    hb_b1.ts_recent = ts_recent[hb_sid];
+    hb_b0.reason = sel_reason;
+    hb_b0.snd_nxt = sel_com_nxt;
+    hb_b0.snd_una = sel_una;
+    hb_b0.rcv_nxt = sel_rcv_nxt;
+    hb_b1.rec_seq = sel_com_rec + rec_t'(hb_rec_used);
+    hb_b1.ts_recent = sel_ts_recent;
     hb_b1.partial_bytes = hb_partial;
-    hb_b1.peer_wnd = 16'(peer_wnd[hb_sid] >> peer_wscale[hb_sid]);
+    hb_b1.peer_wnd = sel_peer_wnd;
   end
 
   assign bcast_cmd = (cmd_state == CMD_WRITE);
@@ -413,10 +445,12 @@ module mz_sess_ctl
       hb_state <= HB_IDLE;
       hb_sid <= '0;
       flush_req <= 1'b0;
+      flush_seen <= 1'b0;
       hb_evt_valid <= 1'b0;
       hb_done_valid <= 1'b0;
     end else begin
-      flush_req <= 1'b0;
+      flush_req  <= 1'b0;
+      flush_seen <= flush_req;
       if (hb_done_valid && hb_done_ready) begin
         hb_done_valid <= 1'b0;
       end
@@ -429,16 +463,19 @@ module mz_sess_ctl
           end
         end
         HB_FLUSH: begin
-          // Take the started message before the flush drops it
-          if (flush_req) begin
-            hb_partial  <= msg_started[hb_sid] ? msg_sent_bytes[hb_sid] : '0;
-            hb_rec_used <= msg_started[hb_sid] && mode[hb_sid] != MODE_TCP;
+          // Take the started message as sampled before the flush dropped it
+          if (flush_seen) begin
+            hb_partial  <= sel_started ? sel_sent : '0;
+            hb_rec_used <= sel_started && sel_tls;
           end
           if (!flush_req && !flush_busy) begin
-            hb_evt_valid <= 1'b1;
-            hb_evt_beats <= {hb_b1, hb_b0};
-            hb_state <= HB_EVENT;
+            hb_state <= HB_FORM;
           end
+        end
+        HB_FORM: begin
+          hb_evt_valid <= 1'b1;
+          hb_evt_beats <= {hb_b1, hb_b0};
+          hb_state <= HB_EVENT;
         end
         HB_EVENT: begin
           if (hb_evt_ready) begin
