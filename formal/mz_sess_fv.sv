@@ -583,9 +583,23 @@ module mz_sess_fv
   rec_t commit_rec;
   mode_e commit_mode;
 
-  assign data_commit = finish && commit && (head.kind == JOB_FIRE || head.kind == JOB_HOST_SEG);
-  assign commit_sid  = head.sid;
-  assign commit_idx  = head.sid[1:0];
+  // The session registers the frame end on entry, so look at each commit a cycle
+  // after the frame builder reports it
+  logic data_commit_q;
+  frame_t commit_head;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      data_commit_q <= 1'b0;
+    end else begin
+      data_commit_q <= finish && commit && (head.kind == JOB_FIRE || head.kind == JOB_HOST_SEG);
+    end
+    commit_head <= head;
+  end
+
+  assign data_commit = data_commit_q;
+  assign commit_sid  = commit_head.sid;
+  assign commit_idx  = commit_head.sid[1:0];
   assign commit_nxt  = u_sess.com_nxt[commit_idx];
   assign commit_rec  = u_sess.com_rec[commit_idx];
   assign commit_mode = u_sess.mode[commit_idx];
@@ -638,7 +652,7 @@ module mz_sess_fv
 
   // A committed frame starts where the committed sequence space ends
   a_seq_contiguous :
-  assert property (@(posedge clk) rst || !data_commit || head.seq == commit_nxt);
+  assert property (@(posedge clk) rst || !data_commit || commit_head.seq == commit_nxt);
 `endif
 
 `ifdef MZ_FV_REC
@@ -647,7 +661,7 @@ module mz_sess_fv
   // close their record
   a_rec_in_order :
   assert property (@(posedge clk) rst || !data_commit || commit_mode == MODE_TCP ||
-                   head.rec == commit_rec);
+                   commit_head.rec == commit_rec);
 
 `endif
 
@@ -683,10 +697,10 @@ module mz_sess_fv
 `ifdef MZ_FV_COVER
   // Reach of the bounded runs
   c_fire_commit :
-  cover property (@(posedge clk) !rst && data_commit && head.kind == JOB_FIRE);
+  cover property (@(posedge clk) !rst && data_commit && commit_head.kind == JOB_FIRE);
 
   c_segment_commit :
-  cover property (@(posedge clk) !rst && data_commit && head.kind == JOB_HOST_SEG);
+  cover property (@(posedge clk) !rst && data_commit && commit_head.kind == JOB_HOST_SEG);
 
   c_tls_commit :
   cover property (@(posedge clk) !rst && data_commit && commit_mode != MODE_TCP);

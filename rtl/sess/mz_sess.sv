@@ -112,6 +112,7 @@ module mz_sess
   flight_idx_t lead_idx[CfgSessions];
   logic [CfgSessions-1:0] flight_busy;
   logic [CfgSessions-1:0] pipe_busy;
+  logic [CfgSessions-1:0] pend;
   flight_t flight[FlightDepth];
   logic res_valid;
   flight_idx_t res_idx;
@@ -158,6 +159,30 @@ module mz_sess
   logic tmr_hb_valid;
   logic tmr_ack_valid;
   logic tmr_probe_valid;
+
+  // Frame progress, registered on entry
+  mz_frame_done_if frame_q ();
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frame_q.pass_valid <= 1'b0;
+      frame_q.valid <= 1'b0;
+    end else begin
+      frame_q.pass_valid <= frame_done.pass_valid;
+      frame_q.valid <= frame_done.valid;
+    end
+    frame_q.pass_id <= frame_done.pass_id;
+    frame_q.id <= frame_done.id;
+    frame_q.kind <= frame_done.kind;
+    frame_q.sid <= frame_done.sid;
+    frame_q.committed <= frame_done.committed;
+    frame_q.seq <= frame_done.seq;
+    frame_q.pay_len <= frame_done.pay_len;
+    frame_q.pay_sum <= frame_done.pay_sum;
+    frame_q.ctr_mask <= frame_done.ctr_mask;
+    frame_q.time_first_beat <= frame_done.time_first_beat;
+    frame_q.tod_bcd <= frame_done.tod_bcd;
+  end
 
   // No table needs a sweep, so the unit is ready one cycle after reset
   always_ff @(posedge clk) begin
@@ -302,6 +327,7 @@ module mz_sess
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
       .fire_go(fire_go),
+      .pend(pend),
       .sess_tls(sess_tls),
       .rec_slot(rec_slot),
       .slot_ready(gh_rdy.ready_all),
@@ -363,6 +389,7 @@ module mz_sess
       .fires_ahead(fires_ahead),
       .lead_valid(lead_valid),
       .lead_idx(lead_idx),
+      .pend(pend),
       .flight(flight),
       .res_valid(res_valid),
       .res_idx(res_idx),
@@ -410,7 +437,7 @@ module mz_sess
       .chk_ok_alt(chk_ok_alt),
       .chk_reason(chk_reason),
       .chk_reason_alt(chk_reason_alt),
-      .frame_done(frame_done),
+      .frame_done(frame_q),
       .go_valid(job.go_valid),
       .go_id(job.go_id),
       .go_ok(job.go_ok),
@@ -426,6 +453,7 @@ module mz_sess
       .lead_valid(lead_valid),
       .lead_idx(lead_idx),
       .flight_busy(flight_busy),
+      .pend(pend),
       .flight(flight),
       .res_valid(res_valid),
       .res_idx(res_idx),
@@ -547,13 +575,13 @@ module mz_sess
   // The rebuild in its slot is held until the frame has read its payload.
   flight_idx_t pass_idx;
 
-  assign pass_idx = flight_idx_t'(frame_done.pass_id);
+  assign pass_idx = flight_idx_t'(frame_q.pass_id);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       rec.give <= 1'b0;
     end else begin
-      rec.give <= frame_done.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
+      rec.give <= frame_q.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
           flight[pass_idx].takes_rec;
     end
   end

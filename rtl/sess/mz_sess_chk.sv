@@ -35,7 +35,7 @@ module mz_sess_chk
     input rec_t commit_rec,
     input mode_e mode[CfgSessions],
     input seq_t snd_una[CfgSessions],
-    input logic [7:0] ring_log2[CfgSessions],
+    input logic [31:0] ring_size[CfgSessions],
     input logic pass_valid,
     input job_kind_e pass_kind,
     input sid_t pass_sid,
@@ -114,13 +114,13 @@ module mz_sess_chk
   assert property (@(posedge clk) disable iff (rst)
     pass_valid && pass_kind == JOB_FIRE |->
       33'(pass_seq + 32'(pass_pay_len) - snd_una[pass_sid[SessIdxW-1:0]]) <=
-      (33'd1 << ring_log2[pass_sid[SessIdxW-1:0]][4:0]))
+      33'(ring_size[pass_sid[SessIdxW-1:0]]))
   else $error("mz_sess: fire payload passes the ring of session %0d", pass_sid);
 
   a_ring_room_segment :
   assert property (@(posedge clk) disable iff (rst)
     job_seg |-> 33'(seg_seq + 32'(job_pay_len) - snd_una[job_sid[SessIdxW-1:0]]) <=
-      (33'd1 << ring_log2[job_sid[SessIdxW-1:0]][4:0]))
+      33'(ring_size[job_sid[SessIdxW-1:0]]))
   else $error("mz_sess: host segment passes the ring of session %0d", job_sid);
 
   mz_hs_chk #(
@@ -166,8 +166,8 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .com_rec(com_rec),
     .inst_valid(inst_valid),
     .inst_sid(inst_sid),
-    .fd_valid(frame_done.valid),
-    .fd_committed(frame_done.committed),
+    .fd_valid(frame_q.valid),
+    .fd_committed(frame_q.committed),
     .hit_valid(hit.valid),
     .hit_ready(hit.ready),
     .rpt_valid(fire_rpt.valid),
@@ -201,20 +201,20 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .commit_valid(u_commit.done_commit),
     .commit_data(u_commit.done_data),
     .commit_sid(u_commit.done_entry.sid),
-    .commit_seq(frame_done.seq),
+    .commit_seq(frame_q.seq),
     .commit_rec(u_commit.done_rec),
     .mode(mode),
     .snd_una(snd_una),
-    .ring_log2(u_table.ring_log2),
-    .pass_valid(frame_done.pass_valid && !frame_done.valid &&
-                u_commit.used[flight_idx_t'(frame_done.pass_id)] &&
-                flight[flight_idx_t'(frame_done.pass_id)].undecided),
-    .pass_kind(flight[flight_idx_t'(frame_done.pass_id)].kind),
-    .pass_sid(flight[flight_idx_t'(frame_done.pass_id)].sid),
-    .pass_seq(flight[flight_idx_t'(frame_done.pass_id)].alt_used ?
-              flight[flight_idx_t'(frame_done.pass_id)].alt_seq :
-              flight[flight_idx_t'(frame_done.pass_id)].seq),
-    .pass_pay_len(flight[flight_idx_t'(frame_done.pass_id)].pay_len),
+    .ring_size(u_table.ring_size),
+    .pass_valid(frame_q.pass_valid && !frame_q.valid &&
+                u_commit.used[flight_idx_t'(frame_q.pass_id)] &&
+                flight[flight_idx_t'(frame_q.pass_id)].undecided),
+    .pass_kind(flight[flight_idx_t'(frame_q.pass_id)].kind),
+    .pass_sid(flight[flight_idx_t'(frame_q.pass_id)].sid),
+    .pass_seq(flight[flight_idx_t'(frame_q.pass_id)].alt_used ?
+              flight[flight_idx_t'(frame_q.pass_id)].alt_seq :
+              flight[flight_idx_t'(frame_q.pass_id)].seq),
+    .pass_pay_len(flight[flight_idx_t'(frame_q.pass_id)].pay_len),
     .job_seg(job.valid && job.ready && job.kind == JOB_HOST_SEG),
     .job_sid(job.sid),
     .job_seq(job.seq),

@@ -47,6 +47,8 @@ module mz_sess_commit
     output logic [CfgSessions-1:0] lead_valid,
     output flight_idx_t lead_idx[CfgSessions],
     output logic [CfgSessions-1:0] flight_busy,
+    // Sessions whose issued numbers and views above lag this cycle
+    output logic [CfgSessions-1:0] pend,
     output flight_t flight[FlightDepth],
     output logic res_valid,
     output flight_idx_t res_idx,
@@ -85,6 +87,32 @@ module mz_sess_commit
   flight_t aborted;
   flight_t new_entry;
 
+  logic [CfgSessions-1:0] touched;
+  logic [CfgSessions-1:0] busy_q;
+  logic [CfgSessions-1:0] busy_now;
+  logic [1:0] undecided_now[CfgSessions];
+  logic [1:0] fires_now[CfgSessions];
+  logic [CfgSessions-1:0] lead_now;
+  flight_idx_t lead_idx_now[CfgSessions];
+
+  // Changes to the issued numbers, applied one cycle after their event, with the
+  // sessions they name decoded and the amounts of a shared session already combined
+  logic [CfgSessions-1:0] take_hit;
+  logic [CfgSessions-1:0] back_hit;
+  logic [CfgSessions-1:0] hand_hit;
+  logic [16:0] take_len;
+  logic [16:0] back_len;
+  logic [16:0] both_len;
+  logic take_ip_id;
+  logic take_rec;
+  ctr_mask_t take_ctr;
+  logic back_ip_id;
+  logic back_rec;
+  ctr_mask_t back_ctr;
+  ctr_mask_t hand_ctr;
+  logic [15:0] alloc_len;
+  logic [15:0] abort_len;
+
   cmd_install_w2_t w2;
   cmd_install_w3_t w3;
   cmd_install_w7_t w7;
@@ -112,32 +140,65 @@ module mz_sess_commit
   assign alloc_idx = free_pick;
   assign alloc_ok  = free_any && (report_free > used_count) && (fdone_free > used_count);
 
-  // Per-session view of the frames in flight
+  // Per-session view of the frames in flight, registered
   always_comb begin
     for (int s = 0; s < CfgSessions; s++) begin
-      undecided[s] = '0;
-      fires_ahead[s] = '0;
-      lead_valid[s] = 1'b0;
-      lead_idx[s] = '0;
-      flight_busy[s] = 1'b0;
+      undecided_now[s] = '0;
+      fires_now[s] = '0;
+      lead_now[s] = 1'b0;
+      lead_idx_now[s] = '0;
+      busy_now[s] = 1'b0;
       for (int i = 0; i < FlightDepth; i++) begin
         if (used[i] && flight[i].sid == sid_t'(s) && flight[i].kind != JOB_RAW) begin
-          flight_busy[s] = 1'b1;
+          busy_now[s] = 1'b1;
           if (flight[i].kind == JOB_FIRE) begin
-            fires_ahead[s] = fires_ahead[s] + 1'b1;
+            fires_now[s] = fires_now[s] + 1'b1;
           end
           if (flight[i].undecided) begin
-            undecided[s]  = undecided[s] + 1'b1;
-            lead_valid[s] = 1'b1;
-            lead_idx[s]   = flight_idx_t'(i);
+            undecided_now[s] = undecided_now[s] + 1'b1;
+            lead_now[s] = 1'b1;
+            lead_idx_now[s] = flight_idx_t'(i);
           end
         end
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    undecided <= undecided_now;
+    fires_ahead <= fires_now;
+    lead_valid <= lead_now;
+    lead_idx <= lead_idx_now;
+  end
+
+  // Sessions touched by a frame event in this cycle
+  always_comb begin
+    touched = '0;
+    if (alloc_valid && alloc_job.kind != JOB_RAW) begin
+      touched[alloc_job.sid] = 1'b1;
+    end
+    if (res_valid) begin
+      touched[aborted.sid] = 1'b1;
+    end
+    if (frame_done.valid && used[done_idx]) begin
+      touched[done_entry.sid] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pend   <= '0;
+      busy_q <= '0;
+    end else begin
+      pend   <= touched;
+      busy_q <= busy_now;
+    end
+  end
+
+  assign flight_busy = busy_q | pend;
+
   // Resolution of an open fire: its end, or its checksum beat
-  assign done_idx   = flight_idx_t'(frame_done.id);
+  assign done_idx = flight_idx_t'(frame_done.id);
   assign done_entry = flight[done_idx];
   always_comb begin
     res_valid = 1'b0;
@@ -263,79 +324,87 @@ module mz_sess_commit
   assign ctr_commit_sid = done_entry.sid;
   assign ctr_commit_mask = done_entry.ctr_mask;
 
-  // Apply this cycle's frame, abort and commit to one session's issued numbers
-  task automatic write_numbers(input sid_t sid);
-    seq_t nxt;
-    logic [15:0] ip_id;
-    rec_t rec;
-    ctr_ahead_t ahead;
-    nxt   = iss_nxt[sid];
-    ip_id = iss_ip_id[sid];
-    rec   = iss_rec[sid];
-    ahead = iss_ahead[sid];
+  // Register the changes of this cycle's frame, abort and commit
+  assign alloc_len = (alloc_job.kind == JOB_FIRE || alloc_job.kind == JOB_HOST_SEG) ?
+      alloc_job.pay_len : '0;
+  assign abort_len = (aborted.kind == JOB_FIRE) ? aborted.pay_len : '0;
 
-    // Take the numbers of a new frame
-    if (alloc_valid && alloc_job.sid == sid && alloc_job.kind != JOB_RAW) begin
-      if (alloc_job.kind == JOB_FIRE || alloc_job.kind == JOB_HOST_SEG) begin
-        nxt = nxt + 32'(alloc_job.pay_len);
-      end
-      ip_id = ip_id + 16'(alloc_job.takes_ip_id);
-      rec   = rec + rec_t'(alloc_job.takes_rec);
-      for (int c = 0; c < AppCtrs; c++) begin
-        ahead[c] = ahead[c] + 2'(alloc_job.kind == JOB_FIRE && alloc_job.ctr_mask[c]);
-      end
-    end
-
-    // Give back the numbers of an aborted frame
-    if (res_valid && res_abort && aborted.sid == sid) begin
-      if (aborted.kind == JOB_FIRE) begin
-        nxt = nxt - 32'(aborted.pay_len);
-      end
-      ip_id = ip_id - 16'(aborted.takes_ip_id);
-      rec   = rec - rec_t'(aborted.takes_rec);
-      for (int c = 0; c < AppCtrs; c++) begin
-        ahead[c] = ahead[c] - 2'(aborted.ctr_mask[c]);
-      end
-    end
-
-    // A committed fire hands its counters to the template unit
-    if (done_commit && done_entry.sid == sid && done_entry.kind == JOB_FIRE) begin
-      for (int c = 0; c < AppCtrs; c++) begin
-        ahead[c] = ahead[c] - 2'(done_entry.ctr_mask[c]);
-      end
-    end
-
-    iss_nxt[sid]   <= nxt;
-    iss_ip_id[sid] <= ip_id;
-    iss_rec[sid]   <= rec;
-    iss_ahead[sid] <= ahead;
-  endtask
-
-  // Issued and committed copies
   always_ff @(posedge clk) begin
-    if (inst_valid) begin
-      iss_nxt[inst_sid]   <= w2.snd_nxt;
-      com_nxt[inst_sid]   <= w2.snd_nxt;
-      iss_ip_id[inst_sid] <= w7.ip_id;
-      iss_rec[inst_sid]   <= w3.rec_seq;
-      com_rec[inst_sid]   <= w3.rec_seq;
-      iss_ahead[inst_sid] <= '0;
-    end else begin
-      // Only the sessions named by this cycle's events change, so update those three
-      if (alloc_valid && alloc_job.kind != JOB_RAW) begin
-        write_numbers(alloc_job.sid);
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (rst) begin
+        take_hit[s] <= 1'b0;
+        back_hit[s] <= 1'b0;
+        hand_hit[s] <= 1'b0;
+      end else begin
+        take_hit[s] <= alloc_valid && alloc_job.kind != JOB_RAW && alloc_job.sid == sid_t'(s);
+        back_hit[s] <= res_valid && res_abort && aborted.sid == sid_t'(s);
+        hand_hit[s] <= done_commit && done_entry.kind == JOB_FIRE && done_entry.sid == sid_t'(s);
       end
-      if (res_valid && res_abort) begin
-        write_numbers(aborted.sid);
-      end
-      if (done_commit && done_entry.kind == JOB_FIRE) begin
-        write_numbers(done_entry.sid);
-      end
-      if (done_commit && done_data) begin
-        com_nxt[done_entry.sid] <= done_end;
-        if ((done_entry.kind == JOB_FIRE && done_entry.takes_rec) ||
-            (done_entry.kind == JOB_HOST_SEG && done_entry.msg_last && done_entry.takes_rec)) begin
-          com_rec[done_entry.sid] <= done_rec + 1'b1;
+    end
+    take_len   <= 17'(alloc_len);
+    back_len   <= -17'(abort_len);
+    both_len   <= 17'(alloc_len) - 17'(abort_len);
+    take_ip_id <= alloc_job.takes_ip_id;
+    take_rec   <= alloc_job.takes_rec;
+    take_ctr   <= (alloc_job.kind == JOB_FIRE) ? alloc_job.ctr_mask : '0;
+    back_ip_id <= aborted.takes_ip_id;
+    back_rec   <= aborted.takes_rec;
+    back_ctr   <= aborted.ctr_mask;
+    hand_ctr   <= done_entry.ctr_mask;
+  end
+
+  // Apply them to every session they name
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      logic take;
+      logic back;
+      logic hand;
+      logic [16:0] len;
+      logic rec_up;
+      logic rec_down;
+      logic id_up;
+      logic id_down;
+      take = take_hit[s];
+      back = back_hit[s];
+      hand = hand_hit[s];
+      len = (take && back) ? both_len : take ? take_len : back_len;
+      rec_up = take && take_rec && !(back && back_rec);
+      rec_down = back && back_rec && !(take && take_rec);
+      id_up = take && take_ip_id && !(back && back_ip_id);
+      id_down = back && back_ip_id && !(take && take_ip_id);
+      if (inst_valid && inst_sid == sid_t'(s)) begin
+        iss_nxt[s]   <= w2.snd_nxt;
+        com_nxt[s]   <= w2.snd_nxt;
+        iss_ip_id[s] <= w7.ip_id;
+        iss_rec[s]   <= w3.rec_seq;
+        com_rec[s]   <= w3.rec_seq;
+        iss_ahead[s] <= '0;
+      end else begin
+        if (take || back) begin
+          iss_nxt[s] <= iss_nxt[s] + {{15{len[16]}}, len};
+        end
+        if (id_up) begin
+          iss_ip_id[s] <= iss_ip_id[s] + 1'b1;
+        end else if (id_down) begin
+          iss_ip_id[s] <= iss_ip_id[s] - 1'b1;
+        end
+        if (rec_up) begin
+          iss_rec[s] <= iss_rec[s] + 1'b1;
+        end else if (rec_down) begin
+          iss_rec[s] <= iss_rec[s] - 1'b1;
+        end
+        if (take || back || hand) begin
+          for (int c = 0; c < AppCtrs; c++) begin
+            iss_ahead[s][c] <= iss_ahead[s][c] + 2'(take && take_ctr[c]) -
+                2'(back && back_ctr[c]) - 2'(hand && hand_ctr[c]);
+          end
+        end
+        if (done_commit && done_data && done_entry.sid == sid_t'(s)) begin
+          com_nxt[s] <= done_end;
+          if ((done_entry.kind == JOB_FIRE && done_entry.takes_rec) ||
+              (done_entry.kind == JOB_HOST_SEG && done_entry.msg_last && done_entry.takes_rec)) begin
+            com_rec[s] <= done_rec + 1'b1;
+          end
         end
       end
     end

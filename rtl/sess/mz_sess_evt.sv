@@ -115,9 +115,10 @@ module mz_sess_evt
   assign fdone_free = CountW'(FlightDepth) - fd_count - CountW'(fdone_push);
   assign rep_head = report_t'(rep_word);
 
-  // Refusal queue with two write ports
+  // Refusal queue with two write ports. Keep a third entry free for the hit that the
+  // fire admission has taken but classifies only in the next cycle.
   assign ref_count = ref_wr - ref_rd;
-  assign ref_room = (ref_count <= (RefPtrW + 1)'(RefDepth - 2));
+  assign ref_room = (ref_count <= (RefPtrW + 1)'(RefDepth - 3));
   assign ref_head = ref_mem[ref_rd[RefPtrW-1:0]];
 
   always_ff @(posedge clk) begin

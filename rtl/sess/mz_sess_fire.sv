@@ -16,6 +16,8 @@ module mz_sess_fire
     input logic [CfgSessions-1:0] msg_blocked,
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
+    // Sessions whose issued record lags this cycle
+    input logic [CfgSessions-1:0] pend,
 
     // TLS sessions and the precompute slot of their next record
     input logic [CfgSessions-1:0] sess_tls,
@@ -50,6 +52,11 @@ module mz_sess_fire
 
   pool_entry_t entry[FirePoolDepth];
   pool_entry_t hit_entry;
+  logic hit_valid;
+  logic hit_refuse;
+  refuse_reason_e hit_reason;
+  logic [15:0] limit;
+  logic [FirePoolDepth-1:0] late;
   logic [FirePoolDepth-1:0] valid;
   logic [AgeW-1:0] age[FirePoolDepth];
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
@@ -77,16 +84,27 @@ module mz_sess_fire
   logic pool_pop;
   logic doom_pop;
 
-  assign hit_entry = '{
-          trg: hit.trg,
-          tmpl: hit.tmpl,
-          sid: hit.sid,
-          gen: hit.gen,
-          spec: hit.spec,
-          ctr_mask: hit.ctr_mask,
-          tmpl_len: hit.tmpl_len,
-          tick: hit.tick
-      };
+  // Register the hit on entry. The refusal queue keeps room for it.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hit_valid <= 1'b0;
+    end else begin
+      hit_valid <= hit.valid && hit.ready;
+    end
+    hit_entry <= '{
+        trg: hit.trg,
+        tmpl: hit.tmpl,
+        sid: hit.sid,
+        gen: hit.gen,
+        spec: hit.spec,
+        ctr_mask: hit.ctr_mask,
+        tmpl_len: hit.tmpl_len,
+        tick: hit.tick
+    };
+    hit_refuse <= hit.refuse;
+    hit_reason <= hit.reason;
+    limit <= wait_limit;
+  end
 
   // A TLS fire waits until the precompute of its template holds the record
   function automatic logic slot_built(input tmpl_t tmpl, input sid_t sid);
@@ -95,13 +113,16 @@ module mz_sess_fire
     return !sess_tls[sid] || slot_ready[index];
   endfunction
 
-  assign hit_built = slot_built(hit.tmpl, hit.sid);
+  // Look the slot of the hit up on entry, unless its session's record is about to move
+  always_ff @(posedge clk) begin
+    hit_built <= slot_built(hit.tmpl, hit.sid) && !pend[hit.sid];
+  end
 
   // Entry readiness and the oldest ready entry
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       built[i] = slot_built(entry[i].tmpl, entry[i].sid);
-      expired[i] = valid[i] && (age[i] >= wait_limit);
+      expired[i] = valid[i] && late[i];
       blocked[i] = valid[i] && msg_started[entry[i].sid] && msg_blocked[entry[i].sid];
       doomed[i] = valid[i] && (state[entry[i].sid] != SESS_ACTIVE ||
                                gen[entry[i].sid] != entry[i].gen || expired[i] || blocked[i]);
@@ -138,25 +159,30 @@ module mz_sess_fire
       end
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
-      same_sid = same_sid + (FirePoolW + 1)'(valid[i] && entry[i].sid == hit.sid);
+      same_sid = same_sid + (FirePoolW + 1)'(valid[i] && entry[i].sid == hit_entry.sid);
     end
   end
 
-  // Classify the hit in the cycle it arrives
+  // Classify the hit in the cycle after it arrives
   assign hit.ready = refuse_room;
-  assign hit_accept = hit.valid && hit.ready;
-  assign hit_stale = state[hit.sid] != SESS_ACTIVE || gen[hit.sid] != hit.gen;
-  assign hit_window = msg_started[hit.sid] && msg_blocked[hit.sid];
-  assign hit_direct = hit_accept && !hit.refuse && !hit_stale && !hit_window && !pool_any &&
-      fire_go[hit.sid] && hit_built && (same_sid == '0);
+  assign hit_accept = hit_valid;
+  assign hit_stale = state[hit_entry.sid] != SESS_ACTIVE || gen[hit_entry.sid] != hit_entry.gen;
+  assign hit_window = msg_started[hit_entry.sid] && msg_blocked[hit_entry.sid];
+  assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
+      fire_go[hit_entry.sid] && hit_built && (same_sid == '0);
   assign hit_full = !free_any || (32'(same_sid) >= FirePerSession);
 
   always_comb begin
     hit_ref_valid = 1'b0;
-    hit_ref = '{trg: hit.trg, tmpl: hit.tmpl, sid: hit.sid, reason: hit.reason};
+    hit_ref = '{
+        trg: hit_entry.trg,
+        tmpl: hit_entry.tmpl,
+        sid: hit_entry.sid,
+        reason: hit_reason
+    };
     hit_push = 1'b0;
     if (hit_accept) begin
-      if (hit.refuse) begin
+      if (hit_refuse) begin
         hit_ref_valid = 1'b1;
       end else if (hit_stale) begin
         hit_ref_valid  = 1'b1;
@@ -189,13 +215,13 @@ module mz_sess_fire
       fire_req.tick = entry[pool_pick].tick;
       fire_req.len = 16'(entry[pool_pick].tmpl_len);
     end else begin
-      fire_req.sid = hit.sid;
-      fire_req.trg = hit.trg;
-      fire_req.tmpl = hit.tmpl;
-      fire_req.spec = hit.spec;
-      fire_req.ctr_mask = hit.ctr_mask;
-      fire_req.tick = hit.tick;
-      fire_req.len = 16'(hit.tmpl_len);
+      fire_req.sid = hit_entry.sid;
+      fire_req.trg = hit_entry.trg;
+      fire_req.tmpl = hit_entry.tmpl;
+      fire_req.spec = hit_entry.spec;
+      fire_req.ctr_mask = hit_entry.ctr_mask;
+      fire_req.tick = hit_entry.tick;
+      fire_req.len = 16'(hit_entry.tmpl_len);
     end
   end
 
@@ -224,7 +250,8 @@ module mz_sess_fire
     end else begin
       for (int i = 0; i < FirePoolDepth; i++) begin
         if (valid[i]) begin
-          age[i] <= (age[i] == '1) ? age[i] : age[i] + 1'b1;
+          age[i]  <= (age[i] == '1) ? age[i] : age[i] + 1'b1;
+          late[i] <= ((age[i] == '1) ? 17'(age[i]) : 17'(age[i]) + 1'b1) >= 17'(limit);
         end
       end
       if (pool_pop) begin
@@ -237,6 +264,7 @@ module mz_sess_fire
         valid[free_pick] <= 1'b1;
         entry[free_pick] <= hit_entry;
         age[free_pick]   <= '0;
+        late[free_pick]  <= (limit == '0);
         for (int j = 0; j < FirePoolDepth; j++) begin
           older[free_pick][j] <= 1'b0;
           older[j][free_pick] <= valid[j] && !(pool_pop && pool_pick == FirePoolW'(j)) &&

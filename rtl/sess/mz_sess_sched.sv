@@ -58,6 +58,7 @@ module mz_sess_sched
     input logic [1:0] fires_ahead[CfgSessions],
     input logic [CfgSessions-1:0] lead_valid,
     input flight_idx_t lead_idx[CfgSessions],
+    input logic [CfgSessions-1:0] pend,
     input flight_t flight[FlightDepth],
     input logic res_valid,
     input flight_idx_t res_idx,
@@ -119,6 +120,26 @@ module mz_sess_sched
   // Stages
   logic a_valid;
   job_req_t a_req;
+  logic a_fresh;
+  logic b_ready;
+
+  // Session state of the job in stage A, sampled a cycle before use
+  sess_hdr_t hdr_q;
+  logic [31:0] take_tsval;
+  seq_t take_nxt;
+  logic [15:0] take_ip_id;
+  rec_t take_rec;
+  ctr_ahead_t take_ahead;
+  seq_t take_una;
+  seq_t take_rcv_nxt;
+  logic [31:0] take_ts_recent;
+  seq_t take_wnd_edge;
+  seq_t take_cwnd_edge;
+  seq_t take_ring_edge;
+  logic take_desc;
+  logic take_lead_valid;
+  flight_idx_t take_lead_idx;
+  flight_t take_lead;
   logic b_to_c;
   logic b_to_out;
   logic b_advance;
@@ -149,6 +170,10 @@ module mz_sess_sched
   logic [CfgSessions-1:0] crowded;
   logic [CfgSessions-1:0] live;
   logic out_free;
+  logic out_pop;
+  logic spare_valid;
+  job_t spare_job;
+  flight_idx_t spare_idx;
   logic resend_live;
   logic host_first;
   logic copy_quiet;
@@ -175,11 +200,13 @@ module mz_sess_sched
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
       fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
-          (ahead < 3'(MaxAhead));
-      ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s];
+          !pend[s] && (ahead < 3'(MaxAhead));
+      ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
+          !pend[s];
       pipe_busy[s] = (a_valid && a_req.sid == sid_t'(s) && a_req.kind != JOB_RAW) ||
           (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s)) ||
-          (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW);
+          (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW) ||
+          (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
     end
   end
 
@@ -196,8 +223,12 @@ module mz_sess_sched
   end
 
   // Select the request of highest priority
-  assign out_free = !out_valid || out_ready;
-  assign resend_live = live[resend.rdy_sid] && !hazard[resend.rdy_sid] && !crowded[resend.rdy_sid];
+  // A job waits in the spare entry while the frame builder holds the one ahead, so a
+  // new job never needs the builder's ready in its own cycle
+  assign out_free = !spare_valid;
+  assign out_pop = out_valid && out_ready;
+  assign resend_live = live[resend.rdy_sid] && !hazard[resend.rdy_sid] &&
+      !crowded[resend.rdy_sid] && !pend[resend.rdy_sid];
   assign host_first = !raw_valid || $signed(host_order - raw_order) < 0;
 
   // Take a host segment only when the ring write FIFO has room for its copy behind every
@@ -205,7 +236,8 @@ module mz_sess_sched
   // The TLS overhead keeps the test independent of the session's mode.
   assign copy_quiet = !(a_valid && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG)) &&
       !(c_valid && !c_shadow && (c_chk.job.kind == JOB_FIRE || c_chk.job.kind == JOB_HOST_SEG)) &&
-      !(out_valid && (out_job.kind == JOB_FIRE || out_job.kind == JOB_HOST_SEG));
+      !(out_valid && (out_job.kind == JOB_FIRE || out_job.kind == JOB_HOST_SEG)) &&
+      !(spare_valid && (spare_job.kind == JOB_FIRE || spare_job.kind == JOB_HOST_SEG));
   assign host_room = copy_quiet && (17'(copy_room) >= 17'(host_req.len) + 17'(TlsOverhead));
 
   always_comb begin
@@ -222,7 +254,7 @@ module mz_sess_sched
     end else if (ctrl_any) begin
       sel_ctrl = 1'b1;
     end else if (host_valid && host_first && host_room && !hazard[host_req.sid] &&
-                 !crowded[host_req.sid]) begin
+                 !crowded[host_req.sid] && !pend[host_req.sid]) begin
       sel_host = 1'b1;
     end else if (raw_valid) begin
       sel_raw = 1'b1;
@@ -305,28 +337,60 @@ module mz_sess_sched
     end
   end
 
+  // Sample the session state of the job in stage A. The sample is used in the next
+  // cycle only if no frame event touched the session in either cycle, because the
+  // issued numbers and the views of the frames in flight lag such an event by a cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      a_fresh <= 1'b0;
+    end else begin
+      a_fresh <= a_valid && !b_advance && (a_req.kind == JOB_RAW || !pend[a_req.sid]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hdr_q <= hdr_rdata;
+    take_tsval <= ts_clock + hdr_rdata.ts_offset;
+    take_nxt <= iss_nxt[a_req.sid];
+    take_ip_id <= iss_ip_id[a_req.sid];
+    take_rec <= iss_rec[a_req.sid];
+    take_ahead <= iss_ahead[a_req.sid];
+    take_una <= snd_una[a_req.sid];
+    take_rcv_nxt <= rcv_nxt[a_req.sid];
+    take_ts_recent <= ts_recent[a_req.sid];
+    take_wnd_edge <= wnd_edge[a_req.sid];
+    take_cwnd_edge <= cwnd_edge[a_req.sid];
+    take_ring_edge <= ring_edge[a_req.sid];
+    take_desc <= desc_avail[a_req.sid];
+    take_lead_valid <= lead_valid[a_req.sid];
+    take_lead_idx <= lead_idx[a_req.sid];
+    take_lead <= flight[lead_idx[a_req.sid]];
+  end
+
+  assign b_ready = a_fresh && (a_req.kind == JOB_RAW || !pend[a_req.sid]);
+
   // Stage B: build the job from the table
   always_comb begin
     flight_t lead;
     logic [15:0] pay;
     sid_t sid;
     sid  = a_req.sid;
-    lead = flight[lead_idx[sid]];
+    lead = take_lead;
     pay  = a_req.len;
-    if (a_req.kind == JOB_FIRE && hdr_rdata.mode != MODE_TCP) begin
+    if (a_req.kind == JOB_FIRE && hdr_q.mode != MODE_TCP) begin
       pay = a_req.len + 16'(TlsOverhead);
     end
 
     b_job = '0;
     b_job.kind = a_req.kind;
     b_job.sid = (a_req.kind == JOB_RAW) ? '0 : sid;
-    b_job.hdr = hdr_rdata;
-    b_job.ack = rcv_nxt[sid];
-    b_job.tsval = ts_clock + hdr_rdata.ts_offset;
-    b_job.tsecr = ts_recent[sid];
-    b_job.ip_id = iss_ip_id[sid];
-    b_job.rec_seq = iss_rec[sid];
-    b_job.ctr_ahead = iss_ahead[sid];
+    b_job.hdr = hdr_q;
+    b_job.ack = take_rcv_nxt;
+    b_job.tsval = take_tsval;
+    b_job.tsecr = take_ts_recent;
+    b_job.ip_id = take_ip_id;
+    b_job.rec_seq = take_rec;
+    b_job.ctr_ahead = take_ahead;
     b_job.spec = a_req.spec;
     b_job.trg = a_req.trg;
     b_job.tmpl = a_req.tmpl;
@@ -342,24 +406,24 @@ module mz_sess_sched
     b_job.msg_total = a_req.msg_total;
     b_job.tag = a_req.tag;
     b_job.tcp_flags = 8'(1 << TcpAck);
-    b_job.seq = iss_nxt[sid];
+    b_job.seq = take_nxt;
     case (a_req.kind)
       JOB_FIRE: begin
         b_job.tcp_flags   = 8'((1 << TcpAck) | (1 << TcpPsh));
         b_job.takes_ip_id = 1'b1;
-        b_job.takes_rec   = (hdr_rdata.mode != MODE_TCP);
+        b_job.takes_rec   = (hdr_q.mode != MODE_TCP);
       end
       JOB_HOST_SEG: begin
         if (a_req.msg_last) begin
           b_job.tcp_flags = 8'((1 << TcpAck) | (1 << TcpPsh));
         end
         b_job.takes_ip_id = 1'b1;
-        b_job.takes_rec   = (hdr_rdata.mode != MODE_TCP) && a_req.msg_start;
+        b_job.takes_rec   = (hdr_q.mode != MODE_TCP) && a_req.msg_start;
       end
       JOB_CTRL: begin
         b_job.takes_ip_id = 1'b1;
         if (a_req.keepalive) begin
-          b_job.seq = snd_una[sid] - 1'b1;
+          b_job.seq = take_una - 1'b1;
         end
       end
       JOB_RESEND: begin
@@ -373,8 +437,8 @@ module mz_sess_sched
     endcase
 
     // Second variant: the open frame ahead (a fire or a resend) aborts
-    b_job.has_lead = lead_valid[sid] && a_req.kind != JOB_RAW;
-    b_job.lead = lead_idx[sid];
+    b_job.has_lead = take_lead_valid && a_req.kind != JOB_RAW;
+    b_job.lead = take_lead_idx;
     b_job.alt_seq = b_job.seq;
     if (lead.kind == JOB_FIRE && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG ||
                                   (a_req.kind == JOB_CTRL && !a_req.keepalive))) begin
@@ -386,7 +450,7 @@ module mz_sess_sched
       b_job.alt_rec_seq = lead.alt_used ? lead.alt_rec_seq : lead.rec_seq;
     end
     for (int c = 0; c < AppCtrs; c++) begin
-      b_job.alt_ctr_ahead[c] = iss_ahead[sid][c] - 2'(lead.ctr_mask[c]);
+      b_job.alt_ctr_ahead[c] = take_ahead[c] - 2'(lead.ctr_mask[c]);
     end
 
     b_chk.job = b_job;
@@ -394,19 +458,19 @@ module mz_sess_sched
     b_chk.alt_end = b_job.alt_seq + 32'(pay);
     b_chk.msg_end = b_job.seq + 32'(a_req.msg_len);
     b_chk.alt_msg_end = b_job.alt_seq + 32'(a_req.msg_len);
-    b_chk.una = snd_una[sid];
-    b_chk.wnd_edge = wnd_edge[sid];
-    b_chk.cwnd_edge = cwnd_edge[sid];
-    b_chk.ring_edge = ring_edge[sid];
-    b_chk.desc = desc_avail[sid];
+    b_chk.una = take_una;
+    b_chk.wnd_edge = take_wnd_edge;
+    b_chk.cwnd_edge = take_cwnd_edge;
+    b_chk.ring_edge = take_ring_edge;
+    b_chk.desc = take_desc;
   end
 
   // Route B: checked jobs through C, the rest straight out
   always_comb begin
     logic checked_first;
     checked_first = (a_req.kind == JOB_HOST_SEG) || (a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE);
-    b_to_c = a_valid && checked_first;
-    b_to_out = a_valid && !checked_first;
+    b_to_c = a_valid && b_ready && checked_first;
+    b_to_out = a_valid && b_ready && !checked_first;
     b_advance = 1'b0;
     if (b_to_c) begin
       b_advance = !c_valid || c_advance;
@@ -574,23 +638,38 @@ module mz_sess_sched
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      out_valid <= 1'b0;
+      out_valid   <= 1'b0;
+      spare_valid <= 1'b0;
     end else begin
-      if (out_valid && out_ready) begin
-        out_valid <= 1'b0;
+      if (out_pop) begin
+        out_valid   <= spare_valid;
+        spare_valid <= 1'b0;
       end
       if (alloc_valid) begin
-        out_valid <= 1'b1;
+        if (!out_valid || out_pop) begin
+          out_valid <= 1'b1;
+        end else begin
+          spare_valid <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_valid) begin
+    if (out_pop && spare_valid) begin
+      out_job <= settle(spare_job);
+      out_idx <= spare_idx;
+    end else if (alloc_valid && (!out_valid || out_pop)) begin
       out_job <= settle(alloc_job);
       out_idx <= alloc_idx;
     end else if (out_valid) begin
       out_job <= settle(out_job);
+    end
+    if (alloc_valid && out_valid && !out_pop) begin
+      spare_job <= settle(alloc_job);
+      spare_idx <= alloc_idx;
+    end else if (spare_valid) begin
+      spare_job <= settle(spare_job);
     end
   end
 endmodule

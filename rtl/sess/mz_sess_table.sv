@@ -47,20 +47,49 @@ module mz_sess_table
   sess_hdr_t hdr_wdata;
   logic [HdrW-1:0] hdr_rword;
 
-  logic [7:0] ring_log2[CfgSessions];
+  logic [31:0] ring_size[CfgSessions];
   logic [31:0] floor_bytes[CfgSessions];
   logic [31:0] cwnd[CfgSessions];
   logic [CfgSessions-1:0] cwnd_dirty;
-  logic edge_pending;
-  sid_t edge_sid;
   logic [SessIdxW-1:0] dirty_first;
   logic dirty_any;
   logic [CfgSessions-1:0] hold_seen;
   logic [CfgSessions-1:0] ring_dirty;
-  logic ring_pending;
-  sid_t ring_sid;
   logic [SessIdxW-1:0] ring_first;
   logic ring_any;
+
+  // Install values that need arithmetic, written a cycle after the install
+  logic setup_valid;
+  sid_t setup_sid;
+  seq_t setup_nxt;
+  logic [31:0] setup_wnd;
+  logic [31:0] setup_ring;
+  logic [31:0] setup_floor;
+
+  // Receive facts, registered on entry
+  logic ack_valid;
+  sid_t ack_sid;
+  logic ack_una_valid;
+  seq_t ack_una;
+  logic [31:0] ack_wnd;
+  seq_t ack_rcv_nxt;
+  logic [31:0] ack_ts_recent;
+
+  // cwnd edge: the session picked, then its operands, then the sum
+  logic edge_pick_valid;
+  sid_t edge_pick_sid;
+  logic edge_sum_valid;
+  sid_t edge_sum_sid;
+  seq_t edge_una;
+  logic [31:0] edge_window;
+
+  // Ring edge after a released hold: the session picked, then its operands, then the sum
+  logic ring_pick_valid;
+  sid_t ring_pick_sid;
+  logic ring_sum_valid;
+  sid_t ring_sum_sid;
+  seq_t ring_una;
+  logic [31:0] ring_span;
 
   assign w0 = cmd_install_w0_t'(inst_words[0]);
   assign w1 = cmd_install_w1_t'(inst_words[1]);
@@ -133,35 +162,69 @@ module mz_sess_table
       mode[inst_sid] <= w0.mode;
       mss[inst_sid] <= w0.mss;
       peer_wscale[inst_sid] <= w0.peer_wscale;
-      ring_log2[inst_sid] <= w7.ring_log2;
-      floor_bytes[inst_sid] <= 32'(w0.cwnd_floor) * 32'(w0.mss);
     end
+  end
+
+  // Register the install values that need a shift or a product
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      setup_valid <= 1'b0;
+    end else begin
+      setup_valid <= inst_valid;
+    end
+    setup_sid   <= inst_sid;
+    setup_nxt   <= w2.snd_nxt;
+    setup_wnd   <= 32'(w3.peer_wnd) << w0.peer_wscale;
+    setup_ring  <= 32'd1 << w7.ring_log2[4:0];
+    setup_floor <= 32'(w0.cwnd_floor) * 32'(w0.mss);
+  end
+
+  // Register the receive facts
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ack_valid <= 1'b0;
+    end else begin
+      ack_valid <= ackupd.valid && !ackupd.rst;
+    end
+    ack_sid <= ackupd.sid;
+    ack_una_valid <= ackupd.una_valid;
+    ack_una <= ackupd.snd_una;
+    ack_wnd <= ackupd.peer_wnd;
+    ack_rcv_nxt <= ackupd.rcv_nxt;
+    ack_ts_recent <= ackupd.ts_recent;
   end
 
   // Receive-side mirror and window edges
   always_ff @(posedge clk) begin
-    // Catch up a ring edge that was held, unless a new hold has started
-    if (ring_pending && !rd_hold[ring_sid]) begin
-      ring_edge[ring_sid] <= snd_una[ring_sid] + (32'd1 << ring_log2[ring_sid][4:0]);
-    end
-
     if (inst_valid) begin
       snd_una[inst_sid]   <= w2.snd_nxt;
       peer_wnd[inst_sid]  <= 32'(w3.peer_wnd) << w0.peer_wscale;
       rcv_nxt[inst_sid]   <= w3.rcv_nxt;
       ts_recent[inst_sid] <= w1.ts_recent;
-      wnd_edge[inst_sid]  <= w2.snd_nxt + (32'(w3.peer_wnd) << w0.peer_wscale);
-      ring_edge[inst_sid] <= w2.snd_nxt + (32'd1 << w7.ring_log2[4:0]);
-    end else if (ackupd.valid && !ackupd.rst) begin
+    end else if (ack_valid) begin
       // A window update can come without new data acknowledged
-      rcv_nxt[ackupd.sid]   <= ackupd.rcv_nxt;
-      ts_recent[ackupd.sid] <= ackupd.ts_recent;
-      snd_una[ackupd.sid]   <= ackupd.snd_una;
-      peer_wnd[ackupd.sid]  <= ackupd.peer_wnd;
-      wnd_edge[ackupd.sid]  <= ackupd.snd_una + ackupd.peer_wnd;
+      rcv_nxt[ack_sid]   <= ack_rcv_nxt;
+      ts_recent[ack_sid] <= ack_ts_recent;
+      snd_una[ack_sid]   <= ack_una;
+      peer_wnd[ack_sid]  <= ack_wnd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // Catch up a ring edge that was held, unless a new hold has started
+    if (ring_sum_valid && !rd_hold[ring_sum_sid]) begin
+      ring_edge[ring_sum_sid] <= ring_una + ring_span;
+    end
+    if (setup_valid) begin
+      wnd_edge[setup_sid]    <= setup_nxt + setup_wnd;
+      ring_edge[setup_sid]   <= setup_nxt + setup_ring;
+      ring_size[setup_sid]   <= setup_ring;
+      floor_bytes[setup_sid] <= setup_floor;
+    end else if (ack_valid) begin
+      wnd_edge[ack_sid] <= ack_una + ack_wnd;
       // Keep the ring space of an outstanding resend read allocated
-      if (!rd_hold[ackupd.sid]) begin
-        ring_edge[ackupd.sid] <= ackupd.snd_una + (32'd1 << ring_log2[ackupd.sid][4:0]);
+      if (!rd_hold[ack_sid]) begin
+        ring_edge[ack_sid] <= ack_una + ring_size[ack_sid];
       end
     end
   end
@@ -174,44 +237,60 @@ module mz_sess_table
     if (cwnd_valid) begin
       cwnd[cwnd_sid] <= cwnd_value;
     end
-    if (edge_pending) begin
-      cwnd_edge[edge_sid] <= snd_una[edge_sid] +
-          ((cwnd[edge_sid] > floor_bytes[edge_sid]) ? cwnd[edge_sid] : floor_bytes[edge_sid]);
+    if (edge_sum_valid) begin
+      cwnd_edge[edge_sum_sid] <= edge_una + edge_window;
     end
   end
 
-  // Recompute one cwnd edge a cycle, after its inputs have settled
+  // Take the operands of the picked session
+  always_ff @(posedge clk) begin
+    edge_sum_sid <= edge_pick_sid;
+    edge_una <= snd_una[edge_pick_sid];
+    edge_window <= (cwnd[edge_pick_sid] > floor_bytes[edge_pick_sid]) ? cwnd[edge_pick_sid] :
+        floor_bytes[edge_pick_sid];
+    ring_sum_sid <= ring_pick_sid;
+    ring_una <= snd_una[ring_pick_sid];
+    ring_span <= ring_size[ring_pick_sid];
+  end
+
+  // Recompute one cwnd edge a cycle, after its inputs have settled. A change of the
+  // inputs while a sum is on its way marks the session again, so the last sum wins.
   always_ff @(posedge clk) begin
     if (rst) begin
       cwnd_dirty <= '0;
-      edge_pending <= 1'b0;
-      edge_sid <= '0;
+      edge_pick_valid <= 1'b0;
+      edge_pick_sid <= '0;
+      edge_sum_valid <= 1'b0;
     end else begin
-      edge_pending <= dirty_any;
-      edge_sid <= sid_t'(dirty_first);
+      edge_pick_valid <= dirty_any;
+      edge_pick_sid   <= sid_t'(dirty_first);
+      edge_sum_valid  <= edge_pick_valid;
       for (int s = 0; s < CfgSessions; s++) begin
         if (dirty_any && dirty_first == SessIdxW'(s)) begin
           cwnd_dirty[s] <= 1'b0;
         end
-        if ((inst_valid && inst_sid == sid_t'(s)) || (cwnd_valid && cwnd_sid == sid_t'(s)) ||
-            (ackupd.valid && ackupd.una_valid && ackupd.sid == sid_t'(s))) begin
+        if ((setup_valid && setup_sid == sid_t'(s)) || (cwnd_valid && cwnd_sid == sid_t'(s)) ||
+            (ack_valid && ack_una_valid && ack_sid == sid_t'(s))) begin
           cwnd_dirty[s] <= 1'b1;
         end
       end
     end
   end
 
-  // Recompute one ring edge a cycle after its hold is released
+  // Recompute one ring edge a cycle after its hold is released. An acknowledgment of
+  // the session on the way writes the edge itself, so the catch-up is dropped then.
   always_ff @(posedge clk) begin
     if (rst) begin
       hold_seen <= '0;
       ring_dirty <= '0;
-      ring_pending <= 1'b0;
-      ring_sid <= '0;
+      ring_pick_valid <= 1'b0;
+      ring_pick_sid <= '0;
+      ring_sum_valid <= 1'b0;
     end else begin
       hold_seen <= rd_hold;
-      ring_pending <= ring_any;
-      ring_sid <= sid_t'(ring_first);
+      ring_pick_valid <= ring_any;
+      ring_pick_sid <= sid_t'(ring_first);
+      ring_sum_valid <= ring_pick_valid && !(ack_valid && ack_sid == ring_pick_sid);
       for (int s = 0; s < CfgSessions; s++) begin
         if (ring_any && ring_first == SessIdxW'(s)) begin
           ring_dirty[s] <= 1'b0;

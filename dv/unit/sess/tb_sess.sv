@@ -178,6 +178,10 @@ module tb_sess;
   logic busy;
   int hit_seen_cycle;
 
+  // The hit is registered on entry and the job builder samples the session a cycle
+  // before it builds the job
+  localparam int HitToJobLimit = 4;
+
   assign job.ready = !busy;
   // The frame builder model copies no payload, so its ring write FIFO never fills
   assign job.copy_room = 16'hffff;
@@ -415,8 +419,10 @@ module tb_sess;
     else begin
       if (seen_jobs[0].seq != 32'h1000 || seen_jobs[0].ip_id != 16'h0100 || seen_jobs[0].pay_len != 16'd100)
         fail("first fire job fields");
-      $display("FIGURE sess_hit_to_job_cycles %0d cycles limit 2", job_cycle[0] - hit_seen_cycle);
-      if (job_cycle[0] - hit_seen_cycle > 2) fail("hit to job over 2 cycles");
+      $display("FIGURE sess_hit_to_job_cycles %0d cycles limit %0d", job_cycle[0] - hit_seen_cycle,
+               HitToJobLimit);
+      if (job_cycle[0] - hit_seen_cycle > HitToJobLimit)
+        fail($sformatf("hit to job over %0d cycles", HitToJobLimit));
     end
     expect_fired(12'd1, 32'h1000, 100);
 
