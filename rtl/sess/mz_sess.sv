@@ -572,16 +572,17 @@ module mz_sess
   assign unused_rdy  = gh_rdy.ready;
 
   // Give a fire's record to the cipher once the frame can no longer abort.
-  // The rebuild in its slot is held until the frame has read its payload.
+  // The rebuild in its slot is held until the frame has read its payload, which
+  // can follow the pass at once, so the pass is taken here before its register.
   flight_idx_t pass_idx;
 
-  assign pass_idx = flight_idx_t'(frame_q.pass_id);
+  assign pass_idx = flight_idx_t'(frame_done.pass_id);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       rec.give <= 1'b0;
     end else begin
-      rec.give <= frame_q.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
+      rec.give <= frame_done.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
           flight[pass_idx].takes_rec;
     end
   end

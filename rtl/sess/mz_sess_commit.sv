@@ -96,13 +96,12 @@ module mz_sess_commit
   flight_idx_t lead_idx_now[CfgSessions];
 
   // Changes to the issued numbers, applied one cycle after their event, with the
-  // sessions they name decoded and the amounts of a shared session already combined
+  // sessions they name decoded
   logic [CfgSessions-1:0] take_hit;
   logic [CfgSessions-1:0] back_hit;
   logic [CfgSessions-1:0] hand_hit;
-  logic [16:0] take_len;
-  logic [16:0] back_len;
-  logic [16:0] both_len;
+  logic [15:0] take_len;
+  logic [15:0] back_len;
   logic take_ip_id;
   logic take_rec;
   ctr_mask_t take_ctr;
@@ -341,9 +340,8 @@ module mz_sess_commit
         hand_hit[s] <= done_commit && done_entry.kind == JOB_FIRE && done_entry.sid == sid_t'(s);
       end
     end
-    take_len   <= 17'(alloc_len);
-    back_len   <= -17'(abort_len);
-    both_len   <= 17'(alloc_len) - 17'(abort_len);
+    take_len   <= alloc_len;
+    back_len   <= abort_len;
     take_ip_id <= alloc_job.takes_ip_id;
     take_rec   <= alloc_job.takes_rec;
     take_ctr   <= (alloc_job.kind == JOB_FIRE) ? alloc_job.ctr_mask : '0;
@@ -353,13 +351,45 @@ module mz_sess_commit
     hand_ctr   <= done_entry.ctr_mask;
   end
 
+  // Add a frame's bytes and take an aborted frame's bytes back. The low half is summed
+  // with the carry-save form of both amounts, and its carry or borrow picks the high
+  // half from copies moved by one, because one 32-bit add per session is too slow.
+  function automatic seq_t move_nxt(seq_t value, logic [15:0] add, logic [15:0] sub);
+    logic [17:0] low_sum;
+    logic [17:0] low_carry;
+    logic [17:0] low;
+    logic [15:0] high;
+    low_sum = {2'b00, value[15:0]} ^ {2'b00, add} ^ ~{2'b00, sub};
+    low_carry = (({2'b00, value[15:0]} & {2'b00, add}) | ({2'b00, value[15:0]} & ~{2'b00, sub}) |
+                 ({2'b00, add} & ~{2'b00, sub})) << 1;
+    low = low_sum + low_carry + 18'd1;
+    case (low[17:16])
+      2'b01:   high = value[31:16] + 1'b1;
+      2'b11:   high = value[31:16] - 1'b1;
+      default: high = value[31:16];
+    endcase
+    return {high, low[15:0]};
+  endfunction
+
+  // Step a record number by one in 16-bit pieces, each carried from the pieces below
+  function automatic rec_t step_rec(rec_t value, logic down);
+    rec_t result;
+    logic carry;
+    carry = 1'b1;
+    for (int piece = 0; piece < RecW / 16; piece++) begin
+      result[piece*16+:16] = down ? value[piece*16+:16] - 16'(carry) :
+          value[piece*16+:16] + 16'(carry);
+      carry = carry && (value[piece*16+:16] == (down ? 16'h0000 : 16'hffff));
+    end
+    return result;
+  endfunction
+
   // Apply them to every session they name
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
       logic take;
       logic back;
       logic hand;
-      logic [16:0] len;
       logic rec_up;
       logic rec_down;
       logic id_up;
@@ -367,7 +397,6 @@ module mz_sess_commit
       take = take_hit[s];
       back = back_hit[s];
       hand = hand_hit[s];
-      len = (take && back) ? both_len : take ? take_len : back_len;
       rec_up = take && take_rec && !(back && back_rec);
       rec_down = back && back_rec && !(take && take_rec);
       id_up = take && take_ip_id && !(back && back_ip_id);
@@ -381,17 +410,15 @@ module mz_sess_commit
         iss_ahead[s] <= '0;
       end else begin
         if (take || back) begin
-          iss_nxt[s] <= iss_nxt[s] + {{15{len[16]}}, len};
+          iss_nxt[s] <= move_nxt(iss_nxt[s], take ? take_len : '0, back ? back_len : '0);
         end
         if (id_up) begin
           iss_ip_id[s] <= iss_ip_id[s] + 1'b1;
         end else if (id_down) begin
           iss_ip_id[s] <= iss_ip_id[s] - 1'b1;
         end
-        if (rec_up) begin
-          iss_rec[s] <= iss_rec[s] + 1'b1;
-        end else if (rec_down) begin
-          iss_rec[s] <= iss_rec[s] - 1'b1;
+        if (rec_up || rec_down) begin
+          iss_rec[s] <= step_rec(iss_rec[s], rec_down);
         end
         if (take || back || hand) begin
           for (int c = 0; c < AppCtrs; c++) begin
