@@ -53,6 +53,8 @@ module mz_sess_fire
   pool_entry_t entry[FirePoolDepth];
   pool_entry_t hit_entry;
   logic hit_valid;
+  logic [CfgSessions-1:0] hit_session;
+  logic [CfgSessions-1:0] session_live;
   logic hit_refuse;
   refuse_reason_e hit_reason;
   logic [15:0] limit;
@@ -63,7 +65,12 @@ module mz_sess_fire
 
   logic [FirePoolDepth-1:0] ready;
   logic [FirePoolDepth-1:0] doomed;
-  logic [FirePoolDepth-1:0] expired;
+  logic [FirePoolDepth-1:0] doomed_now;
+  logic [FirePoolDepth-1:0] doomed_q;
+  logic [FirePoolDepth-1:0] doom_stale;
+  logic [FirePoolDepth-1:0] doom_gone;
+  logic [FirePoolDepth-1:0] doom_session;
+  logic [CfgSessions-1:0] entry_session[FirePoolDepth];
   logic [FirePoolDepth-1:0] blocked;
   logic pool_any;
   logic [FirePoolW-1:0] pool_pick;
@@ -74,6 +81,7 @@ module mz_sess_fire
   logic [FirePoolW:0] same_sid;
 
   logic [FirePoolDepth-1:0] built;
+  logic [FirePoolDepth-1:0] built_now;
   logic hit_built;
   logic hit_accept;
   logic hit_stale;
@@ -101,6 +109,7 @@ module mz_sess_fire
         tmpl_len: hit.tmpl_len,
         tick: hit.tick
     };
+    hit_session <= CfgSessions'(1) << hit.sid;
     hit_refuse <= hit.refuse;
     hit_reason <= hit.reason;
     limit <= wait_limit;
@@ -118,15 +127,45 @@ module mz_sess_fire
     hit_built <= slot_built(hit.tmpl, hit.sid) && !pend[hit.sid];
   end
 
+  // Look the slots of the waiting fires up a cycle ahead. A fire entering the pool
+  // counts as not built until its own lookup is in.
+  always_comb begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      built_now[i] = slot_built(entry[i].tmpl, entry[i].sid) && !pend[entry[i].sid];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      built[i] <= built_now[i] && !(hit_push && free_pick == FirePoolW'(i));
+    end
+  end
+
+  // Find the entries to refuse a cycle ahead. Readiness needs no doom flag in time,
+  // because the session state and messages it covers also stop fire_go.
+  always_comb begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      blocked[i] = msg_started[entry[i].sid] && msg_blocked[entry[i].sid];
+      doom_session[i] = state[entry[i].sid] != SESS_ACTIVE || gen[entry[i].sid] != entry[i].gen;
+      doomed_now[i] = doom_session[i] || late[i] || blocked[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      doomed_q[i] <= doomed_now[i] && !(hit_push && free_pick == FirePoolW'(i)) &&
+          !(pool_pop && pool_pick == FirePoolW'(i)) && !(doom_pop && doom_pick == FirePoolW'(i));
+      doom_gone[i] <= doom_session[i];
+      doom_stale[i] <= !doom_session[i] && late[i];
+    end
+  end
+
   // Entry readiness and the oldest ready entry
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      built[i] = slot_built(entry[i].tmpl, entry[i].sid);
-      expired[i] = valid[i] && late[i];
-      blocked[i] = valid[i] && msg_started[entry[i].sid] && msg_blocked[entry[i].sid];
-      doomed[i] = valid[i] && (state[entry[i].sid] != SESS_ACTIVE ||
-                               gen[entry[i].sid] != entry[i].gen || expired[i] || blocked[i]);
-      ready[i] = valid[i] && !doomed[i] && fire_go[entry[i].sid] && built[i];
+      doomed[i] = valid[i] && doomed_q[i];
+      ready[i] = valid[i] && !late[i] && !doomed_q[i] && ((entry_session[i] & fire_go) != '0) &&
+          built[i];
     end
     pool_any  = 1'b0;
     pool_pick = '0;
@@ -164,12 +203,19 @@ module mz_sess_fire
   end
 
   // Classify the hit in the cycle after it arrives
-  assign hit.ready = refuse_room;
+  assign hit.ready  = refuse_room;
   assign hit_accept = hit_valid;
-  assign hit_stale = state[hit_entry.sid] != SESS_ACTIVE || gen[hit_entry.sid] != hit_entry.gen;
-  assign hit_window = msg_started[hit_entry.sid] && msg_blocked[hit_entry.sid];
+  // Select the hit's session with its decoded bit, which is quicker than an index
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      session_live[s] = state[s] == SESS_ACTIVE && gen[s] == hit_entry.gen;
+    end
+  end
+
+  assign hit_stale = (hit_session & session_live) == '0;
+  assign hit_window = (hit_session & msg_started & msg_blocked) != '0;
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
-      fire_go[hit_entry.sid] && hit_built && (same_sid == '0);
+      ((hit_session & fire_go) != '0) && hit_built && (same_sid == '0);
   assign hit_full = !free_any || (32'(same_sid) >= FirePerSession);
 
   always_comb begin
@@ -234,8 +280,8 @@ module mz_sess_fire
         sid: entry[doom_pick].sid,
         reason: RSN_SESSION
     };
-    if (state[entry[doom_pick].sid] == SESS_ACTIVE && gen[entry[doom_pick].sid] == entry[doom_pick].gen) begin
-      pool_ref.reason = expired[doom_pick] ? RSN_STALE : RSN_PEER_WINDOW;
+    if (!doom_gone[doom_pick]) begin
+      pool_ref.reason = doom_stale[doom_pick] ? RSN_STALE : RSN_PEER_WINDOW;
     end
   end
 
@@ -263,8 +309,9 @@ module mz_sess_fire
       if (hit_push) begin
         valid[free_pick] <= 1'b1;
         entry[free_pick] <= hit_entry;
-        age[free_pick]   <= '0;
-        late[free_pick]  <= (limit == '0);
+        entry_session[free_pick] <= hit_session;
+        age[free_pick] <= '0;
+        late[free_pick] <= (limit == '0);
         for (int j = 0; j < FirePoolDepth; j++) begin
           older[free_pick][j] <= 1'b0;
           older[j][free_pick] <= valid[j] && !(pool_pop && pool_pick == FirePoolW'(j)) &&
