@@ -130,6 +130,10 @@ module mz_sess_ctl
   logic [15:0] hb_partial;
   logic hb_rec_used;
   logic [31:0] limit;
+  logic [31:0] drain_end;
+  logic host_hb_valid;
+  sid_t host_hb_sid;
+  tag_t host_hb_tag;
 
   // State of the session being handed back, sampled every cycle
   logic flush_seen;
@@ -315,6 +319,17 @@ module mz_sess_ctl
   // Count timer ticks for the drain limit
   always_ff @(posedge clk) begin
     limit <= drain_limit;
+    drain_end <= tick_count + limit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      host_hb_valid <= 1'b0;
+    end else begin
+      host_hb_valid <= cmd_state == CMD_EVAL && host_hb;
+    end
+    host_hb_sid <= hb_word.sid;
+    host_hb_tag <= hb_word.tag;
   end
 
   always_ff @(posedge clk) begin
@@ -364,14 +379,14 @@ module mz_sess_ctl
         installed_once[inst_sid] <= 1'b1;
       end
 
-      // Host request: finish a started message first
-      if (cmd_state == CMD_EVAL && host_hb) begin
-        hb_cmd[hb_word.sid] <= 1'b1;
-        hb_tag[hb_word.sid] <= hb_word.tag;
-        if (state[hb_word.sid] == SESS_ACTIVE) begin
-          state[hb_word.sid] <= SESS_DRAIN;
-          hb_reason[hb_word.sid] <= HB_HOST;
-          deadline[hb_word.sid] <= tick_count + limit;
+      // Host request, a cycle after its decode: finish a started message first
+      if (host_hb_valid) begin
+        hb_cmd[host_hb_sid] <= 1'b1;
+        hb_tag[host_hb_sid] <= host_hb_tag;
+        if (state[host_hb_sid] == SESS_ACTIVE) begin
+          state[host_hb_sid] <= SESS_DRAIN;
+          hb_reason[host_hb_sid] <= HB_HOST;
+          deadline[host_hb_sid] <= drain_end;
         end
       end
 
@@ -381,7 +396,7 @@ module mz_sess_ctl
           if (state[tmr_hb_sid] == SESS_ACTIVE) begin
             state[tmr_hb_sid] <= SESS_DRAIN;
             hb_reason[tmr_hb_sid] <= HB_FIN;
-            deadline[tmr_hb_sid] <= tick_count + limit;
+            deadline[tmr_hb_sid] <= drain_end;
           end
         end else if (state[tmr_hb_sid] != SESS_STOP) begin
           state[tmr_hb_sid] <= SESS_STOP;
