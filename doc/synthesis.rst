@@ -226,13 +226,12 @@ the path.
      - The ending flight entry is selected and its session's issued copy rewritten in one cycle. Register the selected entry first
 
 Paths that start at ``ptp_time`` end at 10,739 endpoints of the flat run.
-Registering the time once at the top level, and letting each unit use the
-registered copy, removes the 350 ps input delay from all of them.
+The top level now registers the time once and every unit uses the registered
+copy, which removes the 350 ps input delay from all of them.
 
 The 681 paths that start at ``rst`` run through logic because a synchronous
-reset shares the data path of its registers. A registered copy of the reset
-at the top level, fanned out by the layout flow, would start these paths at
-a register.
+reset shares the data path of its registers. The top level now registers the
+reset once as well, so inside the block these paths start at a register.
 
 Design rule check
 -----------------
@@ -294,6 +293,139 @@ Estimate of the layout, clock missed by (ps)    297
 
 The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
 
+Session unit and top level
+--------------------------
+
+The top level registers ``rst`` and ``ptp_time`` once (``unit_rst`` and
+``ptp_q`` in ``mz_top``), and every unit takes the registered copies. The
+ports are held closed while ``unit_rst`` is high, so no port accepts a
+transfer while the logic behind it is in reset. The top level was not
+synthesized after this change.
+
+The session unit was synthesized alone with ``make synth TOP=mz_sess NPROC=2``
+on the RTL before and after the changes below. The slack is the ideal-clock
+slack of ``timing.txt``, and the endpoints were counted by timing the netlist
+with one path per endpoint.
+
+================================================  ===================  ===================
+Figure (``make synth TOP=mz_sess NPROC=2``)       Before               After
+================================================  ===================  ===================
+Worst setup slack, ideal clock (ps)               -924.0               -220.5
+Total negative slack (ps)                         -4,482,547           -155,701
+Endpoints with negative slack                     21,296               2,435
+Registers                                         57,619               64,124
+Area (um²)                                        40,491.1             44,304.3
+Estimate of the layout                            missed by 241 ps     met, 13 ps to spare
+================================================  ===================  ===================
+
+The worst path before started at the ``rst`` port and ended in the timestamp
+clock's sum. The paths left after the changes start at the job builder's
+request register (``u_sched.a_req``), run through the hazard checks into fire
+admission, and end in the writes of the fire pool (``u_fire.late``, ``age``
+and ``entry``, -220.5 ps) and of the refusal queue (-148.7 ps). Admission
+takes the scheduler's take of a direct fire in the cycle in which it writes
+the pool, and it needs that take from a register. The issued-number adders of
+``u_commit`` miss by up to 118.2 ps. Two endpoints of ``u_ctl`` miss on paths
+from the ``rst`` port (-66.2 ps), which carry the port's 350 ps input delay;
+inside the block the reset now comes from a register.
+
+The changes follow the worst paths of the flat run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Change
+   * - ``u_sched.u_tsclk``
+     - The clock resynchronises by carry-save steps over a shifted copy of the
+       seconds and a shifted copy of 10^9, and resolves the sum in four 20-bit
+       pieces. While tracking, the step, its check with the remainder, and the
+       clock increment take successive cycles. The clock runs six cycles behind
+       ``ptp_time``.
+   * - ``u_commit``
+     - Frame progress from the frame builder is registered on entry. The issued
+       numbers change one cycle after their event, each session with its own
+       adder whose high half is picked by the carry of the low half. The
+       per-session views of the frames in flight are registered. A session
+       touched by a frame event in the last cycle is marked in ``pend``.
+   * - ``u_sched``
+     - The job builder samples the session a cycle before it builds the job,
+       and builds it only when no frame event touched the session in either
+       cycle. Jobs leave through a two-entry output, so a new job never waits
+       on the frame builder's ready in its own cycle.
+   * - ``u_fire``
+     - The hit is registered on entry, with its session decoded. Slot lookups,
+       the wait limit and the refusal of waiting fires are taken from
+       registers. The refusal queue keeps a third entry free for the hit.
+   * - ``u_table``
+     - The receive facts are registered on entry. The install sums, the cwnd
+       edge and the ring edge after a released hold each take a pick, an
+       operand and a sum cycle.
+   * - ``u_ctl``
+     - The drain limit and a host handback request are registered before use,
+       and the HANDBACK event is built from sampled session state a cycle
+       after the flush.
+
+Tick to wire on a plain session rose from 7 to 9 cycles (``make test``,
+top_tick_to_wire, top_dr10_churn and top_dr12_reserves). The second fire
+stays at 1 cycle (top_second_fire), and host sends keep the line with 0 idle
+cycles (top_host_send_line_rate).
+
+Arrays in flops
+~~~~~~~~~~~~~~~
+
+The unit holds 64,124 registers. The session header written at install is
+the one table in a RAM wrapper (``u_table.u_hdr_ram``), because it is read
+for one session per job. The other arrays stay in flops for the reasons
+below. An array of at most 4,096 bits would stay in flops inside the wrapper
+as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Array
+     - Bits
+     - Why in flops
+   * - ``iss_rec``
+     - 4,096
+     - Bit 0 of every session's issued record picks the precompute slot that
+       fire admission checks for all sessions at once, and up to three
+       sessions change in one cycle.
+   * - ``iss_nxt``, ``iss_ip_id``, ``iss_ahead``
+     - 2,048, 1,024, 256
+     - Up to three sessions change in one cycle (a new frame, an abort and a
+       commit), each with its own adder.
+   * - ``com_rec``, ``com_nxt``
+     - 4,096, 2,048
+     - ``com_rec`` is read only by the handback, but it is within 4,096 bits.
+       Joined with ``com_nxt`` it would pass that size, but ``com_nxt`` is
+       also read by the commit report in the same cycle. The session checker
+       compares both copies of every session in every cycle.
+   * - ``snd_una``
+     - 2,048
+     - Read by the job builder, the cwnd edge, the ring edge and the handback
+       in the same cycle.
+   * - ``wnd_edge``, ``cwnd_edge``, ``ring_edge``
+     - 2,048 each
+     - Written by the receive facts, the cwnd edge and the ring catch-up for
+       different sessions in one cycle. Each is also within 4,096 bits.
+   * - ``rcv_nxt``, ``ts_recent``, ``peer_wnd``
+     - 2,048 each
+     - Read by the job builder and the handback in the same cycle, or (for
+       ``peer_wnd``) within 4,096 bits.
+   * - ``cwnd``, ``floor_bytes``, ``ring_size``, ``mss``
+     - 2,048, 2,048, 2,048, 1,024
+     - ``mss`` is read by the host-send queues of several sessions at once.
+       The others are each within 4,096 bits.
+   * - Flight table, fire pool
+     - 2,840, 2,656
+     - Searched across all entries in every cycle.
+
+No table qualified for a move to RAM: every array above 4,096 bits is read
+for several sessions at once or by two readers in one cycle.
+
 What was not run
 ----------------
 
@@ -303,5 +435,8 @@ What was not run
   timing, the fast corner and the equivalence check were not run.
 - The per-path estimate of the layout was not read. Only its summary (the
   clock missed by) is quoted.
-- No path was fixed, so every slack above is of the RTL as it stands, with the
-  CAM declaration changed.
+- The slacks of the first two runs are of the RTL before the session unit
+  and the top level were changed, with the CAM declaration changed in the
+  first run.
+- The whole design was not synthesized again after the session unit and the
+  top level were changed.
