@@ -35,7 +35,7 @@ Clock, reset and initialization
 
 The whole engine runs on one clock, ``clk``, at 575 MHz (1.739 ns). All ports are synchronous to it. There is one clock domain and one reset.
 
-``rst`` is synchronous and active high. While ``rst`` is high the engine accepts no transfer on any port and every valid output stays low. The register port accepts transfers from the second cycle after ``rst`` falls, so that you can read ``STATUS``. Every other port waits until initialization ends: every ``s_axi_*ready``, ``s_axis_tick_tready`` and ``m_axi_ddr_*ready`` output stays low, every other valid output stays low, and frames arriving on ``s_axis_rx`` are dropped.
+``rst`` is synchronous and active high. The engine registers it once before it reaches the units, so the engine is in reset one cycle later than ``rst``: at every clock edge that follows an edge at which ``rst`` is sampled high. While the engine is in reset it accepts no transfer on any port and every valid output stays low. A transfer that completes at the first edge at which ``rst`` is sampled high is still taken, and is then lost with the rest of the engine's state. The register port accepts transfers from the second edge after the first edge at which ``rst`` is sampled low, so that you can read ``STATUS``. Every other port waits until initialization ends: every ``s_axi_*ready``, ``s_axis_tick_tready`` and ``m_axi_ddr_*ready`` output stays low, every other valid output stays low, and frames arriving on ``s_axis_rx`` are dropped.
 
 Reset clears all control state. Tables held in RAM are cleared by an initialization sweep of their valid bits, which takes one cycle per trigger ID plus a few, at most 4,200 cycles at full size. ``STATUS.ready`` reads 0 until the sweep ends. The first transfer on any other port may be offered in the cycle in which ``STATUS.ready`` first reads 1, and it is accepted normally. Commands wait in the queue until ``CTRL.enable`` is set.
 
@@ -112,7 +112,7 @@ Time
 
 * The FIRED event reports the value that ``ptp_time`` had at the clock edge before the edge that accepts the frame's first beat on ``m_axis_tx``. The top level registers ``ptp_time`` once, and the event takes that register at the accepting edge.
 * A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles.
-* The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``, read in some cycle from the one in which the frame's job was taken (for a fire, the cycle of the tick's last beat) up to the one of its first beat. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 70 cycles and then moves to the new time.
+* The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, taken six cycles late, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``, read in some cycle from the one in which the frame's job was taken (for a fire, the cycle of the tick's last beat) up to the one of its first beat, so it lies between the values for the PTP time six cycles before each of those two cycles. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 45 cycles and then moves to the new time.
 
 The timers count timer ticks of ``TIMER_TICK`` cycles (1 µs with the reset value 575).
 
@@ -740,7 +740,7 @@ Where requests meet
    Two ticks on triggers with fires left                   Each fire is reserved by the first tick that hits it; no trigger fires more than its count.
    A tick and a drain move or an ARM displacement          The moved trigger is seen in exactly one place, with every earlier reservation applied.
    Fire and host send on one session                       Message-boundary ordering, under `Host sends and raw frames`_.
-   ACK and a fire's window check in the same cycle         The check uses the state before the ACK.
+   ACK and a fire's window check                           The check uses the window state of four cycles earlier, so an ACK that reaches the session table in those cycles is not seen.
    Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
    TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
    CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.

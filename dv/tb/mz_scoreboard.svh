@@ -105,6 +105,9 @@ class mz_scoreboard;
     return found;
   endfunction
 
+  // The timestamp clock runs this many cycles behind ptp_time
+  localparam int TsClockLag = 6;
+
   function logic [31:0] ts_clock(longint cycle, logic [31:0] offset);
     logic [79:0] ptp = env.ptp_at(cycle);
     longint unsigned nanoseconds = longint'(ptp[79:32]) * 64'd1000000000 + longint'(ptp[31:0]);
@@ -150,8 +153,8 @@ class mz_scoreboard;
               session.rcv_nxt
               ));
     if (expected.ts_on) begin
-      logic [31:0] low = ts_clock(expected.earliest_cycle, expected.ts_offset);
-      logic [31:0] high = ts_clock(frame.first_beat_cycle, expected.ts_offset);
+      logic [31:0] low = ts_clock(expected.earliest_cycle - TsClockLag, expected.ts_offset);
+      logic [31:0] high = ts_clock(frame.first_beat_cycle - TsClockLag, expected.ts_offset);
       logic [31:0] value = high;
       if (segment.valid && segment.ts_present && (segment.ts_val - low) <= (high - low))
         value = segment.ts_val;
@@ -436,9 +439,10 @@ class mz_scoreboard;
         mz_segment segment = mz_parse_frame(fire_frames[j].data);
         if (!found && fire_triggers[j] == int'(head.trg) && segment.seq == tail.seq) begin
           found = 1'b1;
+          // The time is the one sampled at the edge before the accepting edge
           if (tail.time_first_beat != env.ptp_at(fire_frames[j].first_beat_cycle - 1))
             fail($sformatf(
-                 "FIRED time 0x%020x of trigger %0d, first beat at cycle %0d has 0x%020x",
+                 "FIRED time 0x%020x of trigger %0d, first beat at cycle %0d, expected 0x%020x",
                  tail.time_first_beat,
                  head.trg,
                  fire_frames[j].first_beat_cycle,
