@@ -601,7 +601,7 @@ The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the
 
 * Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
-* Ring: ``snd_nxt + len - snd_una`` must not exceed the ring size.
+* Ring: ``snd_nxt + len`` must not pass the ring edge, described under `Retransmission`_.
 * Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
 
 A refused fire consumes its reservation and changes no sequence, record or counter state.
@@ -671,7 +671,7 @@ Each session queues up to 4 messages that have not completed; a further HOST_SEN
 Retransmission
 ==============
 
-Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before it is acknowledged, because a segment is only sent when the ring has room for it (the RING check). A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
+Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A segment is only sent when it ends at or before the session's ring edge (the RING check). The ring edge lies one ring size past the first byte of the oldest segment that is not wholly acknowledged, or past snd_una when every segment is. A segment that the peer has partly acknowledged therefore keeps all its bytes until it is wholly acknowledged, so that its resend is byte-identical. The edge follows an acknowledgment once the descriptors it frees are released, about 4 cycles per segment, and until then the RING check uses the older edge. While any resend read of a session is outstanding, from the request until the last line of the read has arrived from DDR, the ring edge stays at one ring size past the first byte of the segment being read, even if that segment is acknowledged in the meantime. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
 The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A resend changes no sequence state.
 
@@ -735,7 +735,7 @@ Where requests meet
    Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
    TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
    CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.
-   Resend and a new segment on one session                 A resend whose segment is acknowledged before its read is issued is dropped. While a resend read is outstanding, the ring space it reads stays allocated.
+   Resend and a new segment on one session                 A resend whose segment is acknowledged before its read is issued is dropped. While a resend read is outstanding, the ring edge stays put.
    Host buffer write and a send that reads the same bytes  Order free: the frame carries old or new bytes. Write only after the send's DONE.
    Second install while installed                          SESS_ACTIVE.
    Event FIFO full                                         The source waits; fire events use their reserve; received data is dropped unacknowledged.

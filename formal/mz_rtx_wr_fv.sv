@@ -155,9 +155,9 @@ module mz_rtx_wr_fv
       ref_base <= ring_base[hdr_sid[1:0]];
       ref_mask <= ring_mask[hdr_sid[1:0]];
     end else if (aw_fire) begin
-      ref_seq  <= ref_seq + 32'(u_wr.take_bytes);
-      ref_left <= ref_left - u_wr.take_bytes;
-      seg_open <= (ref_left != u_wr.take_bytes);
+      ref_seq  <= ref_seq + 32'(u_wr.take_q);
+      ref_left <= ref_left - u_wr.take_q;
+      seg_open <= (ref_left != u_wr.take_q);
     end
   end
 
@@ -172,8 +172,8 @@ module mz_rtx_wr_fv
   // A burst covers its bytes and never runs past the ring end or a 4 KiB page
   a_burst_covers :
   assert property (@(posedge clk) rst || !aw_fire ||
-                   (DdrAddrW'(seq_off[3:0]) + DdrAddrW'(u_wr.take_bytes) <= burst_bytes &&
-                    burst_bytes < DdrAddrW'(u_wr.take_bytes) + DdrAddrW'(seq_off[3:0]) + 16));
+                   (DdrAddrW'(seq_off[3:0]) + DdrAddrW'(u_wr.take_q) <= burst_bytes &&
+                    burst_bytes < DdrAddrW'(u_wr.take_q) + DdrAddrW'(seq_off[3:0]) + 16));
 
   a_burst_ring_end :
   assert property (@(posedge clk) rst || !aw_fire || burst_off + burst_bytes <= ref_mask + 1'b1);
@@ -184,8 +184,8 @@ module mz_rtx_wr_fv
 
   // A segment's bursts cover exactly its length
   a_burst_in_segment :
-  assert property (@(posedge clk) rst || !aw_fire || (seg_open && u_wr.take_bytes != '0 &&
-                                                       u_wr.take_bytes <= ref_left));
+  assert property (@(posedge clk) rst || !aw_fire || (seg_open && u_wr.take_q != '0 &&
+                                                       u_wr.take_q <= ref_left));
 
   // Cursor invariants that carry the induction
   a_cursor_state :
@@ -206,6 +206,9 @@ module mz_rtx_wr_fv
   a_cursor_aw :
   assert property (@(posedge clk) rst || (awvalid == (u_wr.plan_state == 2'd2)));
 
+  a_cursor_take :
+  assert property (@(posedge clk) rst || u_wr.plan_state != 2'd2 || u_wr.take_q == u_wr.take_bytes);
+
   a_cursor_addr :
   assert property (@(posedge clk) rst || u_wr.plan_state != 2'd2 ||
                    (awvalid && awaddr == (ref_base | {seq_off[DdrAddrW-1:4], 4'h0}) &&
@@ -217,6 +220,6 @@ module mz_rtx_wr_fv
   cover property (@(posedge clk) !rst && aw_fire && burst_off + burst_bytes == ref_mask + 1'b1);
 
   c_page_split :
-  cover property (@(posedge clk) !rst && aw_fire && seg_open && ref_left != u_wr.take_bytes);
+  cover property (@(posedge clk) !rst && aw_fire && seg_open && ref_left != u_wr.take_q);
 `endif
 endmodule

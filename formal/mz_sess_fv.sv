@@ -68,6 +68,9 @@ module mz_sess_fv
     input logic [15:0] rtx_len,
     input logic [3:0] rtx_slot,
     input logic [CfgSessions-1:0] desc_avail,
+    input logic ring_edge_valid,
+    input sid_t ring_edge_sid,
+    input logic [15:0] ring_edge_back,
 
     // Event and completion sinks
     input logic evt_ready,
@@ -347,7 +350,10 @@ module mz_sess_fv
     ring_stat.wt_valid = 1'b0;
     ring_stat.wt_sid = '0;
     ring_stat.wt_seq = '0;
-    ring_stat.rd_hold = '0;
+    ring_stat.edge_valid = ring_edge_valid && 32'(ring_edge_sid) < CfgSessions;
+    ring_stat.edge_sid = ring_edge_sid;
+    ring_stat.edge_seq = u_sess.snd_una[ring_edge_sid[1:0]] +
+        (32'd1 << u_sess.u_table.ring_log2[ring_edge_sid[1:0]][4:0]) - 32'(ring_edge_back);
   end
 
   always_comb begin

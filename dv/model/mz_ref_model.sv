@@ -134,6 +134,8 @@ class mz_model_session;
   longint                  cwnd;
   // Ends of unacknowledged segments, oldest first
   logic            [ 31:0] segment_ends[              $];
+  // First byte of the oldest segment not wholly acknowledged, where ring room counts from
+  logic            [ 31:0] ring_floor;
   int                      rate_tokens;
   longint                  rate_cycle;
 endclass
@@ -545,6 +547,7 @@ class mz_ref_model;
     wire_ip_id[sid] = words[7][79:64];
     session.cwnd = 10 * longint'(mss);
     session.segment_ends.delete();
+    session.ring_floor = session.snd_nxt;
     host_pending[sid].delete();
     rx_no_room[sid] = 1'b0;
     foreach (session.counters[i]) session.counters[i] = 0;
@@ -1057,7 +1060,8 @@ class mz_ref_model;
     while (session.segment_ends.size() > 0 && $signed(
         session.segment_ends[0] - session.snd_una
     ) <= 0)
-    void'(session.segment_ends.pop_front());
+    session.ring_floor = session.segment_ends.pop_front();
+    if (session.segment_ends.size() == 0) session.ring_floor = session.snd_una;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1266,7 +1270,8 @@ class mz_ref_model;
     else if (in_flight > ((session.cwnd > longint'(session.cwnd_floor) * session.mss) ?
                           session.cwnd : longint'(session.cwnd_floor) * session.mss))
       reason = 1;
-    else if (in_flight > (longint'(1) << session.ring_log2)) reason = 2;
+    else if (longint'(session.snd_nxt - session.ring_floor) + len > (longint'(1) << session.ring_log2))
+      reason = 2;
     else if (session.segment_ends.size() >= mz_pkg::CfgDescPerSession) reason = 8;
 
     recipe = new();

@@ -10,12 +10,29 @@ interface mz_ring_stat_if;
   sid_t wt_sid;
   seq_t wt_seq;
 
-  // A resend read of each session is outstanding, from the slot taking the
-  // request until its last line is back or the read is dropped. The session
-  // table holds the ring edge still while it is set, so the ring space from the
-  // older of snd_una and the read's first byte stays allocated.
-  logic [CfgSessions-1:0] rd_hold;
+  // New ring edge of a session: one ring size past the first byte of its
+  // oldest segment not wholly acknowledged. The edge stays put while a resend
+  // read of the session is outstanding.
+  logic edge_valid;
+  sid_t edge_sid;
+  seq_t edge_seq;
 
-  modport src(output desc_avail, output wt_valid, output wt_sid, output wt_seq, output rd_hold);
-  modport dst(input desc_avail, input wt_valid, input wt_sid, input wt_seq, input rd_hold);
+  modport src(
+      output desc_avail,
+      output wt_valid,
+      output wt_sid,
+      output wt_seq,
+      output edge_valid,
+      output edge_sid,
+      output edge_seq
+  );
+  modport dst(
+      input desc_avail,
+      input wt_valid,
+      input wt_sid,
+      input wt_seq,
+      input edge_valid,
+      input edge_sid,
+      input edge_seq
+  );
 endinterface

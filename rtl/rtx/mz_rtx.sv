@@ -163,7 +163,7 @@ module mz_rtx
   assign ring_stat.wt_seq   = wt_value;
 
   // ---------------------------------------------------------------------------
-  // Descriptors
+  // Descriptors and ring edges
   // ---------------------------------------------------------------------------
 
   logic [Sessions-1:0] head_valid;
@@ -173,6 +173,7 @@ module mz_rtx
   seq_t acked[Sessions];
   logic [Sessions-1:0] head_settling;
   logic [Sessions-1:0] desc_avail;
+  logic [Sessions-1:0] rd_hold;
   logic desc_push;
 
   assign desc_push = txcommit.valid && txcommit.pay_len != 16'd0 &&
@@ -186,6 +187,7 @@ module mz_rtx
       .reset_valid(inst_start),
       .reset_sid(install.sid),
       .reset_una(inst_w2.snd_nxt),
+      .ring_mask(ring_mask),
       .push_valid(desc_push),
       .push_sid(txcommit.sid),
       .push_seq(txcommit.seq),
@@ -194,13 +196,17 @@ module mz_rtx
       .una_valid(ackupd.valid && ackupd.una_valid),
       .una_sid(ackupd.sid),
       .una_seq(ackupd.snd_una),
+      .rd_hold(rd_hold),
       .desc_avail(desc_avail),
       .head_valid(head_valid),
       .head_seq(head_seq),
       .head_len(head_len),
       .head_sum(head_sum),
       .acked(acked),
-      .head_settling(head_settling)
+      .head_settling(head_settling),
+      .edge_valid(ring_stat.edge_valid),
+      .edge_sid(ring_stat.edge_sid),
+      .edge_seq(ring_stat.edge_seq)
   );
 
   always_comb begin
@@ -214,16 +220,35 @@ module mz_rtx
 
   logic rd_err_valid;
   sid_t rd_err_sid;
-  logic [Sessions-1:0] rd_hold;
+  logic req_valid;
+  logic req_ready;
+  sid_t req_sid;
+
+  // Register each resend request before it meets the head descriptors
+  assign rtx_req.ready = !req_valid || req_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      req_valid <= 1'b0;
+    end else if (rtx_req.ready) begin
+      req_valid <= rtx_req.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rtx_req.ready) begin
+      req_sid <= rtx_req.sid;
+    end
+  end
 
   mz_rtx_rd #(
       .Sessions(Sessions)
   ) u_rd (
       .clk(clk),
       .rst(rst),
-      .req_valid(rtx_req.valid),
-      .req_ready(rtx_req.ready),
-      .req_sid(rtx_req.sid),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_sid(req_sid),
       .head_valid(head_valid),
       .head_seq(head_seq),
       .head_len(head_len),
@@ -251,11 +276,6 @@ module mz_rtx
       .err_sid(rd_err_sid),
       .rd_hold(rd_hold)
   );
-
-  always_comb begin
-    ring_stat.rd_hold = '0;
-    ring_stat.rd_hold[Sessions-1:0] = rd_hold;
-  end
 
   // ---------------------------------------------------------------------------
   // DDR errors to the timers

@@ -172,5 +172,5 @@ bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
     .seg_seq(u_wr.hdr_seq),
     .seg_base(u_wr.ring_base[u_wr.hdr_sid[SidIdxW-1:0]]),
     .seg_mask(u_wr.ring_mask[u_wr.hdr_sid[SidIdxW-1:0]]),
-    .burst_bytes(u_wr.take_bytes)
+    .burst_bytes(u_wr.take_q)
 );

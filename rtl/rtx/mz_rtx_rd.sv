@@ -94,11 +94,9 @@ module mz_rtx_rd
   logic req_alloc;
   seq_t req_seq;
   logic [15:0] req_len;
-  logic [LineIdxW-1:0] req_total;
-  logic [LineIdxW-1:0] req_first;
-  logic [LineIdxW-1:0] req_last_start;
-  logic [LineIdxW-1:0] req_ready_at;
-  logic [8:0] req_page_lines;
+  logic [Slots-1:0] sizing;
+  logic [LineIdxW-1:0] size_total[Slots];
+  logic [LineIdxW-1:0] size_ready_at[Slots];
   logic aq_full;
   logic aq_empty;
   logic [SlotW-1:0] aq_slot;
@@ -118,19 +116,26 @@ module mz_rtx_rd
   // Hold a request while an acknowledgment is still moving the head, so that
   // the oldest unacknowledged segment is the one read
   assign req_ready = free_found && !aq_full && !head_settling[req_sid];
-  assign req_fire = req_valid && req_ready;
+  assign req_fire  = req_valid && req_ready;
   assign req_alloc = req_fire && head_valid[req_sid];
-  assign req_seq = head_seq[req_sid];
-  assign req_len = head_len[req_sid];
+  assign req_seq   = head_seq[req_sid];
+  assign req_len   = head_len[req_sid];
 
-  // Lines of the segment, of its first page, and where its last burst starts
-  assign req_total = LineIdxW'((20'(req_seq[3:0]) + 20'(req_len) + 20'd15) >> 4);
-  assign req_page_lines = 9'(PageLines) - 9'(req_seq[11:4]);
-  assign req_first = (10'(req_page_lines) < 10'(req_total)) ? LineIdxW'(req_page_lines) : req_total;
-  // A segment of at most 1,460 bytes crosses at most one 4 KiB boundary
-  assign req_last_start = (req_first == req_total) ? '0 : LineIdxW'(req_page_lines);
-  assign req_ready_at = (req_first >= LineIdxW'(MinFirstBurst) || req_first == req_total) ?
-      LineIdxW'(1) : req_last_start + 1'b1;
+  // Lines of a slot's segment, of its first page, and where its last burst
+  // starts, formed the cycle after the slot is taken
+  for (genvar i = 0; i < Slots; i++) begin : g_size
+    logic [8:0] page_lines;
+    logic [LineIdxW-1:0] first;
+    logic [LineIdxW-1:0] last_start;
+
+    assign size_total[i] = LineIdxW'((20'(slot_seq[i][3:0]) + 20'(slot_len[i]) + 20'd15) >> 4);
+    assign page_lines = 9'(PageLines) - 9'(slot_seq[i][11:4]);
+    assign first = (10'(page_lines) < 10'(size_total[i])) ? LineIdxW'(page_lines) : size_total[i];
+    // A segment of at most 1,460 bytes crosses at most one 4 KiB boundary
+    assign last_start = (first == size_total[i]) ? '0 : LineIdxW'(page_lines);
+    assign size_ready_at[i] = (first >= LineIdxW'(MinFirstBurst) || first == size_total[i]) ?
+        LineIdxW'(1) : last_start + 1'b1;
+  end
 
   // Slots waiting for their reads, in allocation order
 
@@ -169,6 +174,10 @@ module mz_rtx_rd
   logic [15:0] cur_left;
   logic [LineAddrW-1:0] cur_line;
   seq_t cur_end;
+  seq_t cur_wt;
+  seq_t cur_acked;
+  logic cur_fresh;
+  logic [15:0] take_q;
   seq_t wt_gap;
   seq_t ack_gap;
   logic rd_drop;
@@ -183,11 +192,19 @@ module mz_rtx_rd
   logic [TrackW-1:0] track_rdata;
   logic [LineAddrW-1:0] r_line;
 
-  assign wt_gap = wt_seq[cur_sid] - cur_end;
-  assign ack_gap = acked[cur_sid] - cur_end;
+  // The session's points are registered before the compare, so the first
+  // cycle of a wait still shows the previous session and is skipped
+  always_ff @(posedge clk) begin
+    cur_wt <= wt_seq[cur_sid];
+    cur_acked <= acked[cur_sid];
+    cur_fresh <= aq_pop;
+  end
+
+  assign wt_gap = cur_wt - cur_end;
+  assign ack_gap = cur_acked - cur_end;
   // A segment acknowledged while its read waits is dropped, because its ring
   // bytes may already hold newer data
-  assign rd_drop = (rd_state == RD_WAIT_WT) && !ack_gap[SeqW-1];
+  assign rd_drop = (rd_state == RD_WAIT_WT) && !cur_fresh && !ack_gap[SeqW-1];
   assign to_page = 13'd4096 - {1'b0, cur_off[11:0]};
   assign take_bytes = ({3'b000, to_page} < cur_left) ? {3'b000, to_page} : cur_left;
   assign burst_lines = 9'((17'(cur_off[3:0]) + 17'(take_bytes) + 17'd15) >> 4);
@@ -209,7 +226,7 @@ module mz_rtx_rd
         RD_WAIT_WT: begin
           if (rd_drop) begin
             rd_state <= RD_IDLE;
-          end else if (!wt_gap[SeqW-1]) begin
+          end else if (!cur_fresh && !wt_gap[SeqW-1]) begin
             rd_state <= RD_BURST;
           end
         end
@@ -222,7 +239,7 @@ module mz_rtx_rd
         RD_ADDR: begin
           if (ar_fire) begin
             arvalid  <= 1'b0;
-            rd_state <= (cur_left == take_bytes) ? RD_IDLE : RD_BURST;
+            rd_state <= (cur_left == take_q) ? RD_IDLE : RD_BURST;
           end
         end
         default: rd_state <= RD_IDLE;
@@ -243,10 +260,11 @@ module mz_rtx_rd
     end else if (rd_state == RD_BURST) begin
       araddr <= cur_base | {cur_off[DdrAddrW-1:4], 4'h0};
       arlen  <= 8'(burst_lines - 1'b1);
+      take_q <= take_bytes;
     end else if (ar_fire) begin
-      cur_off  <= (cur_off + DdrAddrW'(take_bytes)) & cur_mask;
-      cur_left <= cur_left - take_bytes;
-      cur_line <= cur_line + LineAddrW'(burst_lines);
+      cur_off  <= (cur_off + DdrAddrW'(take_q)) & cur_mask;
+      cur_left <= cur_left - take_q;
+      cur_line <= cur_line + LineAddrW'(arlen) + 1'b1;
     end
   end
 
@@ -554,6 +572,16 @@ module mz_rtx_rd
   end
 
   always_ff @(posedge clk) begin
+    if (rst) begin
+      sizing <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        sizing[i] <= req_alloc && free_slot == SlotW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (r_fire && rresp != 2'b00) begin
       err_sid <= slot_sid[r_slot];
     end
@@ -563,8 +591,12 @@ module mz_rtx_rd
         slot_seq[i] <= req_seq;
         slot_len[i] <= req_len;
         slot_sum[i] <= head_sum[req_sid];
-        lines_total[i] <= req_total;
-        ready_at[i] <= req_ready_at;
+        // Hold the slot unready and its ring space held until it is sized
+        lines_total[i] <= '1;
+        ready_at[i] <= '1;
+      end else if (sizing[i]) begin
+        lines_total[i] <= size_total[i];
+        ready_at[i] <= size_ready_at[i];
       end
     end
   end

@@ -74,6 +74,7 @@ module mz_rtx_wr
 
   logic [12:0] to_page;
   logic [15:0] take_bytes;
+  logic [15:0] take_q;
   logic [PlanW-1:0] burst_lines;
   logic [OutW-1:0] outstanding;
   logic aw_fire;
@@ -95,8 +96,8 @@ module mz_rtx_wr
   assign to_page = 13'(PageBytes) - {1'b0, seg_off[11:0]};
   assign take_bytes = ({3'b000, to_page} < seg_left) ? {3'b000, to_page} : seg_left;
   assign burst_lines = PlanW'((17'(seg_off[3:0]) + 17'(take_bytes) + 17'd15) >> 4);
-  assign next_off = (seg_off + DdrAddrW'(take_bytes)) & seg_mask;
-  assign burst_end = seg_seq + SeqW'(take_bytes);
+  assign next_off = (seg_off + DdrAddrW'(take_q)) & seg_mask;
+  assign burst_end = seg_seq + SeqW'(take_q);
 
   assign hdr_ready = (plan_state == PLAN_IDLE);
   assign aw_fire = awvalid && awready;
@@ -124,8 +125,8 @@ module mz_rtx_wr
         PLAN_WAIT: begin
           if (aw_fire) begin
             awvalid <= 1'b0;
-            seg_left <= seg_left - take_bytes;
-            plan_state <= (seg_left == take_bytes) ? PLAN_IDLE : PLAN_BURST;
+            seg_left <= seg_left - take_q;
+            plan_state <= (seg_left == take_q) ? PLAN_IDLE : PLAN_BURST;
           end
         end
         default: plan_state <= PLAN_IDLE;
@@ -144,6 +145,7 @@ module mz_rtx_wr
     end else if (plan_state == PLAN_BURST) begin
       awaddr <= seg_base | {seg_off[DdrAddrW-1:4], 4'h0};
       awlen  <= 8'(burst_lines - 1'b1);
+      take_q <= take_bytes;
     end else if (aw_fire) begin
       seg_off <= next_off;
       seg_seq <= burst_end;

@@ -28,6 +28,8 @@ module mz_sess_hsend
     input sid_t wake_sid,
     input logic wake2_valid,
     input sid_t wake2_sid,
+    input logic wake3_valid,
+    input sid_t wake3_sid,
 
     // Next host segment to the builder, and its outcome
     output logic host_valid,
@@ -110,6 +112,8 @@ module mz_sess_hsend
   sid_t ev_sid;
   logic [15:0] seg_len;
   logic [15:0] seg_total;
+  logic ev_woken;
+  logic ev_wake;
 
   sid_t fl_sid;
   logic fl_msg;
@@ -175,6 +179,19 @@ module mz_sess_hsend
   always_comb begin
     seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.len;
     seg_len   = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
+  end
+
+  // A wake during the evaluation keeps a failed segment from blocking, because
+  // the check may have used the state from before the wake
+  assign ev_wake = (wake_valid && wake_sid == ev_sid) || (wake2_valid && wake2_sid == ev_sid) ||
+      (wake3_valid && wake3_sid == ev_sid);
+
+  always_ff @(posedge clk) begin
+    if (rst || ev_state == EV_IDLE) begin
+      ev_woken <= 1'b0;
+    end else if (ev_wake) begin
+      ev_woken <= 1'b1;
+    end
   end
 
   // Evaluate one session at a time
@@ -264,7 +281,7 @@ module mz_sess_hsend
         msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
         msg_left[ev_sid] <= host_req.msg_len - host_req.len;
       end
-      if (ev_state == EV_WAIT && host_res_valid && !host_res_ok) begin
+      if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
         msg_blocked[ev_sid] <= 1'b1;
       end
 
@@ -282,6 +299,9 @@ module mz_sess_hsend
       end
       if (wake2_valid) begin
         msg_blocked[wake2_sid] <= 1'b0;
+      end
+      if (wake3_valid) begin
+        msg_blocked[wake3_sid] <= 1'b0;
       end
       if (inst_valid) begin
         msg_started[inst_sid] <= 1'b0;

@@ -21,8 +21,10 @@ module mz_sess_table
     input sid_t cwnd_sid,
     input logic [31:0] cwnd_value,
 
-    // Sessions with a resend read outstanding
-    input logic [CfgSessions-1:0] rd_hold,
+    // Ring edges from the ring manager
+    input logic ring_edge_valid,
+    input sid_t ring_edge_sid,
+    input seq_t ring_edge_seq,
 
     output mode_e mode[CfgSessions],
     output logic [15:0] mss[CfgSessions],
@@ -55,12 +57,6 @@ module mz_sess_table
   sid_t edge_sid;
   logic [SessIdxW-1:0] dirty_first;
   logic dirty_any;
-  logic [CfgSessions-1:0] hold_seen;
-  logic [CfgSessions-1:0] ring_dirty;
-  logic ring_pending;
-  sid_t ring_sid;
-  logic [SessIdxW-1:0] ring_first;
-  logic ring_any;
 
   assign w0 = cmd_install_w0_t'(inst_words[0]);
   assign w1 = cmd_install_w1_t'(inst_words[1]);
@@ -115,18 +111,6 @@ module mz_sess_table
     end
   end
 
-  // Find the next session whose ring edge waits for a released hold
-  always_comb begin
-    ring_any   = 1'b0;
-    ring_first = '0;
-    for (int s = CfgSessions - 1; s >= 0; s--) begin
-      if (ring_dirty[s]) begin
-        ring_any   = 1'b1;
-        ring_first = SessIdxW'(s);
-      end
-    end
-  end
-
   // Install fields
   always_ff @(posedge clk) begin
     if (inst_valid) begin
@@ -140,9 +124,9 @@ module mz_sess_table
 
   // Receive-side mirror and window edges
   always_ff @(posedge clk) begin
-    // Catch up a ring edge that was held, unless a new hold has started
-    if (ring_pending && !rd_hold[ring_sid]) begin
-      ring_edge[ring_sid] <= snd_una[ring_sid] + (32'd1 << ring_log2[ring_sid][4:0]);
+    // The ring manager moves the edge once the acknowledged segments are freed
+    if (ring_edge_valid && !(inst_valid && inst_sid == ring_edge_sid)) begin
+      ring_edge[ring_edge_sid] <= ring_edge_seq;
     end
 
     if (inst_valid) begin
@@ -159,10 +143,6 @@ module mz_sess_table
       snd_una[ackupd.sid]   <= ackupd.snd_una;
       peer_wnd[ackupd.sid]  <= ackupd.peer_wnd;
       wnd_edge[ackupd.sid]  <= ackupd.snd_una + ackupd.peer_wnd;
-      // Keep the ring space of an outstanding resend read allocated
-      if (!rd_hold[ackupd.sid]) begin
-        ring_edge[ackupd.sid] <= ackupd.snd_una + (32'd1 << ring_log2[ackupd.sid][4:0]);
-      end
     end
   end
 
@@ -196,31 +176,6 @@ module mz_sess_table
         if ((inst_valid && inst_sid == sid_t'(s)) || (cwnd_valid && cwnd_sid == sid_t'(s)) ||
             (ackupd.valid && ackupd.una_valid && ackupd.sid == sid_t'(s))) begin
           cwnd_dirty[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Recompute one ring edge a cycle after its hold is released
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hold_seen <= '0;
-      ring_dirty <= '0;
-      ring_pending <= 1'b0;
-      ring_sid <= '0;
-    end else begin
-      hold_seen <= rd_hold;
-      ring_pending <= ring_any;
-      ring_sid <= sid_t'(ring_first);
-      for (int s = 0; s < CfgSessions; s++) begin
-        if (ring_any && ring_first == SessIdxW'(s)) begin
-          ring_dirty[s] <= 1'b0;
-        end
-        if (hold_seen[s] && !rd_hold[s]) begin
-          ring_dirty[s] <= 1'b1;
-        end
-        if (inst_valid && inst_sid == sid_t'(s)) begin
-          ring_dirty[s] <= 1'b0;
         end
       end
     end

@@ -223,6 +223,38 @@ module tb_rtx;
   int resends_done = 0;
   int bytes_checked = 0;
 
+  // Ring edges as the session table keeps them, and the first byte of a
+  // resend read in progress per session
+  seq_t ring_edge[Sessions];
+  int edges_seen = 0;
+  bit read_out[Sessions];
+  seq_t read_start[Sessions];
+
+  // Check every new edge: never past one ring size from the oldest segment
+  // that is not wholly acknowledged, nor from a segment whose DDR read is out
+  always @(posedge clk) begin
+    if (!rst && ring_stat.edge_valid) begin
+      int   sid;
+      seq_t floor;
+      sid   = int'(ring_stat.edge_sid);
+      floor = (seg_seq[sid].size() != 0) ? seg_seq[sid][0] : snd_una[sid];
+      if ($signed(ring_stat.edge_seq - (floor + seq_t'(ring_size[sid]))) > 0) begin
+        $error("tb_rtx: session %0d ring edge 0x%0h past 0x%0h plus the ring", sid,
+               ring_stat.edge_seq, floor);
+        errors++;
+      end
+      if (read_out[sid] && rd_q.size() != 0 && $signed(
+              ring_stat.edge_seq - (read_start[sid] + seq_t'(ring_size[sid]))
+          ) > 0) begin
+        $error("tb_rtx: session %0d ring edge 0x%0h moved past the resend at 0x%0h", sid,
+               ring_stat.edge_seq, read_start[sid]);
+        errors++;
+      end
+      ring_edge[sid] <= ring_stat.edge_seq;
+      edges_seen++;
+    end
+  end
+
   task automatic tick();
     @(posedge clk);
     #0.1;
@@ -245,6 +277,7 @@ module tb_rtx;
     install.valid = 1'b1;
     ring_base[sid] = base;
     ring_size[sid] = 1 << log2;
+    ring_edge[sid] = isn + seq_t'(1 << log2);
     snd_nxt[sid] = isn;
     snd_una[sid] = isn;
     tick();
@@ -342,6 +375,8 @@ module tb_rtx;
       off = longint'((seg_seq[sid][0] + seq_t'(i)) & seq_t'(ring_size[sid] - 1));
       resend_addrs[longint'(ring_base[sid])+off] = 1'b1;
     end
+    read_start[sid] = seg_seq[sid][0];
+    read_out[sid]   = 1'b1;
     request_resend(sid);
     resend.rdy_ready = 1'b1;
     do tick(); while (!resend.rdy_valid);
@@ -395,7 +430,103 @@ module tb_rtx;
     resend.rd_done = 1'b1;
     tick();
     resend.rd_done = 1'b0;
+    read_out[sid]  = 1'b0;
     resends_done++;
+  endtask
+
+  // Send only what the ring edge allows, as the session table does
+  task automatic send_to_edge(int sid, int len);
+    for (int i = 0; i < 400 && $signed(snd_nxt[sid] + seq_t'(len) - ring_edge[sid]) > 0; i++)
+      tick();
+    if ($signed(snd_nxt[sid] + seq_t'(len) - ring_edge[sid]) > 0) begin
+      $error("tb_rtx: session %0d: no ring room for %0d bytes at 0x%0h, edge 0x%0h", sid, len,
+             snd_nxt[sid], ring_edge[sid]);
+      errors++;
+    end else begin
+      send_segment(sid, len);
+    end
+  endtask
+
+  // A resend after a partial ACK, with the ring filled up to its edge before
+  // and while the read is out
+  task automatic partial_ack_resend(int sid);
+    seq_t first;
+    seq_t edge_before;
+    $display("tb_rtx: resend of a partly acknowledged segment with the ring full to its edge");
+    ack_to(sid, snd_nxt[sid]);
+    repeat (20) tick();
+    first = snd_nxt[sid];
+    repeat (3) send_to_edge(sid, 1000);
+    ack_to(sid, first + 500);
+    repeat (20) tick();
+    if (ring_edge[sid] != first + seq_t'(ring_size[sid])) begin
+      $error("tb_rtx: edge 0x%0h after a partial ACK, expected 0x%0h", ring_edge[sid],
+             first + seq_t'(ring_size[sid]));
+      errors++;
+    end
+    // Fill the ring exactly to the edge, so an edge past the segment start would
+    // overwrite its acknowledged bytes
+    while (snd_nxt[sid] != ring_edge[sid]) begin
+      send_to_edge(sid,
+                   (int'(ring_edge[sid] - snd_nxt[sid]) > 1448) ? 1448 :
+                   int'(ring_edge[sid] - snd_nxt[sid]));
+    end
+    repeat (100) tick();
+    resend_head(sid);
+
+    // Acknowledge the segment while its read is out: the edge waits for the read
+    read_start[sid] = seg_seq[sid][0];
+    read_out[sid] = 1'b1;
+    edge_before = ring_edge[sid];
+    begin
+      int reads_before;
+      reads_before = reads_issued;
+      request_resend(sid);
+      while (reads_issued == reads_before) tick();
+    end
+    ack_to(sid, first + 1000);
+    while (rd_q.size() != 0) begin
+      if (ring_edge[sid] != edge_before) begin
+        $error("tb_rtx: edge moved from 0x%0h to 0x%0h during a resend read", edge_before,
+               ring_edge[sid]);
+        errors++;
+        break;
+      end
+      tick();
+    end
+    begin
+      bit taken;
+      int slot;
+      resend.rdy_ready = 1'b1;
+      do begin
+        #0.1;
+        taken = resend.rdy_valid;
+        slot  = int'(resend.rdy_slot);
+        tick();
+      end while (!taken);
+      resend.rdy_ready = 1'b0;
+      resend.rd_start  = 1'b1;
+      resend.rd_slot   = 4'(slot);
+    end
+    tick();
+    resend.rd_start   = 1'b0;
+    resend.data_ready = 1'b1;
+    while (!(resend.data_valid && resend.last)) tick();
+    tick();
+    resend.data_ready = 1'b0;
+    resend.rd_done = 1'b1;
+    tick();
+    resend.rd_done = 1'b0;
+    read_out[sid]  = 1'b0;
+    repeat (20) tick();
+    if (ring_edge[sid] != first + 1000 + seq_t'(ring_size[sid])) begin
+      $error("tb_rtx: edge 0x%0h after the read, expected 0x%0h", ring_edge[sid],
+             first + 1000 + seq_t'(ring_size[sid]));
+      errors++;
+    end
+    send_to_edge(sid, 1000);
+    ack_to(sid, snd_nxt[sid]);
+    repeat (20) tick();
   endtask
 
   initial begin
@@ -478,6 +609,12 @@ module tb_rtx;
     end
 
     repeat (200) tick();
+    do_install(2, 13, 40'h00_3000_0000, 32'hffff_f800);
+    partial_ack_resend(0);
+    partial_ack_resend(2);
+
+    repeat (200) tick();
+    $display("tb_rtx: %0d ring edges checked", edges_seen);
     if (errors == 0 && resends_done > 10) begin
       $display("tb_rtx: %0d resends, %0d bytes checked", resends_done, bytes_checked);
       $display("TEST PASSED");

@@ -1,0 +1,17 @@
+[options]
+mode bmc
+depth 11
+timeout 1200
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -f rtl/mz_formal.f mz_rtx_desc_fv.sv --top mz_rtx_desc_fv
+prep -top mz_rtx_desc_fv
+memory_map
+opt -fast
+
+[files]
+rtl ../rtl
+mz_rtx_desc_fv.sv
