@@ -662,7 +662,7 @@ A fire commits when its last beat leaves whole. Then, and only then, snd_nxt adv
 Host sends and raw frames
 =========================
 
-HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window. The sequence and record numbers of a message are assigned when it starts.
+HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window. A segment that does not fit a small peer window is cut after a persist interval, as described under `Timers and congestion control`_. The sequence and record numbers of a message are assigned when it starts.
 
 Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
@@ -675,7 +675,7 @@ Every committed payload, ciphertext and tag included, is written to its session'
 
 The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A resend changes no sequence state.
 
-A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una) or by the retransmission timeout. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
+A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una), by a partial acknowledgment in recovery, or by the retransmission timeout and each acknowledgment below its recovery point (go-back-N, under `Timers and congestion control`_). Every resend is of the oldest segment that is not wholly acknowledged. Its first beat follows the last beat of the duplicate ACK or acknowledgment that triggered it by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
 
 Receive path
 ============
@@ -694,11 +694,18 @@ An ACK for received data rides on the next segment the session sends, or goes as
 Timers and congestion control
 =============================
 
-The engine keeps the RFC 6298 retransmission timer. One segment per round trip is timed, never a retransmitted one, and its round trip in timer ticks updates SRTT and RTTVAR in fixed point with gains 1/8 and 1/4. The timeout is SRTT + max(1, 4 * RTTVAR), bounded by ``RTO_MIN`` and ``RTO_MAX``, and ``RTO_INIT`` until the first sample. Each timeout resends the segment at snd_una and doubles the interval up to ``RTO_MAX``; an ACK of new data restarts it. The ``RETRY_LIMIT``-th timeout in a row hands the session back (reason RETRIES). Timeouts 1 to ``RETRY_LIMIT`` - 1 each resend the segment; the last one resends nothing.
+The engine keeps the RFC 6298 retransmission timer. One segment per round trip is timed, never a retransmitted one, and its round trip in timer ticks updates SRTT and RTTVAR in fixed point with gains 1/8 and 1/4. The timeout is SRTT + max(1, 4 * RTTVAR), bounded by ``RTO_MIN`` and ``RTO_MAX``, and ``RTO_INIT`` until the first sample. Each timeout resends the segment at snd_una and doubles the interval up to ``RTO_MAX``; an ACK of new data restarts it. A timeout also sets the recovery point to snd_nxt and starts go-back-N (RFC 6582, section 4): every later ACK of new data below the recovery point resends the next unacknowledged segment, the one starting at the new snd_una, while cwnd grows by slow start. Duplicate ACKs below the recovery point start no fast retransmit. An ACK at or beyond the recovery point ends go-back-N. The ``RETRY_LIMIT``-th timeout in a row hands the session back (reason RETRIES). Timeouts 1 to ``RETRY_LIMIT`` - 1 each resend the segment; the last one resends nothing.
 
 Congestion control is NewReno (RFC 6582) with slow start and congestion avoidance by byte counting (RFC 5681). The congestion window starts at ten segments, and the window used for the congestion check never falls below ``cwnd_floor * mss``. The third duplicate ACK outside recovery sets ssthresh to max(flight / 2, 2 * mss), resends the segment at snd_una and sets cwnd to ssthresh + 3 * mss. Each further duplicate ACK in recovery adds mss. A partial ACK resends the next segment and takes the newly acknowledged bytes off cwnd, adding mss back when at least mss was acknowledged. An ACK at or beyond the recovery point sets cwnd to ssthresh and ends recovery. A timeout sets ssthresh the same way and cwnd to one segment.
 
-A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. When the peer window is zero and nothing is in flight, persist probes go at ``PERSIST`` timer ticks, doubling up to ``RTO_MAX``, until the window opens. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Every interval is at most 2^31 - 1 timer ticks.
+A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first.
+
+The persist timer runs while nothing is in flight and the peer window is smaller than ``mss``. It starts at ``PERSIST`` timer ticks and doubles at every expiry up to ``RTO_MAX``. It goes back to ``PERSIST`` only when an ACK shows a window of ``mss`` bytes or more. At each expiry the session acts on the window it holds then:
+
+* With a zero window it sends a probe, described below.
+* With a non-zero window, the next segment of a started message that does not fit the window is cut to the window and sent. The same holds for the first segment of a waiting message when nothing of the session is unacknowledged, and the message then starts. The segment carries at least one byte and never passes the window.
+
+A segment whose window does not grow therefore waits one persist interval, counted from the ACK that left nothing in flight, and goes out cut. The rest of the message follows under the same rules. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A keepalive or zero-window probe is a pure ACK with the sequence number ``snd_una - 1``. Every interval is at most 2^31 - 1 timer ticks.
 
 Handback
 ========
@@ -717,7 +724,7 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. While it drains, the session keeps its retransmission, persist, delayed-ACK and keepalive timers, so a lost segment is resent and a small window is probed as before the request. A RST, the retry limit or a keepalive failure during the drain stops the session with that reason. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
 
 Where requests meet
 ===================
@@ -735,7 +742,7 @@ Where requests meet
    Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
    TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
    CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.
-   Resend and a new segment on one session                 A resend whose segment is acknowledged before its read is issued is dropped. While a resend read is outstanding, the ring edge stays put.
+   Resend and a new segment on one session                 A resend whose segment is acknowledged before its read is issued is dropped. While a resend read is outstanding, the ring edge stays put.                
    Host buffer write and a send that reads the same bytes  Order free: the frame carries old or new bytes. Write only after the send's DONE.
    Second install while installed                          SESS_ACTIVE.
    Event FIFO full                                         The source waits; fire events use their reserve; received data is dropped unacknowledged.

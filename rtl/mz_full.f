@@ -114,6 +114,7 @@ rtl/rx/mz_rx_fifo.sv
 rtl/rx/mz_rx_opt.sv
 rtl/rx/mz_rx_parse.sv
 rtl/tmr/mz_tmr.sv
+rtl/tmr/mz_tmr_add.sv
 rtl/tmr/mz_tmr_cc.sv
 rtl/tmr/mz_tmr_rtt.sv
 rtl/tmr/mz_tmr_state.sv

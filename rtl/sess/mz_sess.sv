@@ -158,6 +158,7 @@ module mz_sess
   logic tmr_hb_valid;
   logic tmr_ack_valid;
   logic tmr_probe_valid;
+  logic tmr_persist_valid;
 
   // No table needs a sweep, so the unit is ready one cycle after reset
   always_ff @(posedge clk) begin
@@ -171,8 +172,11 @@ module mz_sess
   assign tmr_req.ready = init_done;
   assign tmr_hb_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_HANDBACK;
   assign tmr_ack_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_ACK_NOW;
-  assign tmr_probe_valid = tmr_req.valid && init_done &&
-      (tmr_req.kind == TMR_PERSIST || tmr_req.kind == TMR_KEEPALIVE);
+  // A persist expiry probes a zero window and lets a segment into a small one
+  assign tmr_probe_valid = tmr_req.valid && init_done && (tmr_req.kind == TMR_KEEPALIVE ||
+      (tmr_req.kind == TMR_PERSIST && peer_wnd[tmr_req.sid] == '0));
+  assign tmr_persist_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_PERSIST &&
+      peer_wnd[tmr_req.sid] != '0;
 
   mz_sess_table u_table (
       .clk(clk),
@@ -258,6 +262,7 @@ module mz_sess
       .rst(rst),
       .state(state),
       .mss(mss),
+      .peer_wnd(peer_wnd),
       .inst_valid(inst_valid),
       .inst_sid(inst_sid),
       .send_push(send_push),
@@ -275,6 +280,8 @@ module mz_sess
       .wake2_sid(tmr_req.cwnd_sid),
       .wake3_valid(ring_stat.edge_valid),
       .wake3_sid(ring_stat.edge_sid),
+      .persist_valid(tmr_persist_valid),
+      .persist_sid(tmr_req.sid),
       .host_valid(host_valid),
       .host_req(host_req),
       .host_order(host_order),

@@ -9,6 +9,7 @@ module mz_sess_hsend
 
     input sess_state_e state[CfgSessions],
     input logic [15:0] mss[CfgSessions],
+    input logic [31:0] peer_wnd[CfgSessions],
     input logic inst_valid,
     input sid_t inst_sid,
 
@@ -30,6 +31,10 @@ module mz_sess_hsend
     input sid_t wake2_sid,
     input logic wake3_valid,
     input sid_t wake3_sid,
+
+    // Persist expiry with a window under the next segment
+    input logic persist_valid,
+    input sid_t persist_sid,
 
     // Next host segment to the builder, and its outcome
     output logic host_valid,
@@ -111,7 +116,9 @@ module mz_sess_hsend
   logic [SessIdxW-1:0] pick;
   sid_t ev_sid;
   logic [15:0] seg_len;
+  logic [15:0] seg_full;
   logic [15:0] seg_total;
+  logic [CfgSessions-1:0] persist_go;
   logic ev_woken;
   logic ev_wake;
 
@@ -175,16 +182,20 @@ module mz_sess_hsend
     end
   end
 
-  // Size the next segment
+  // Size the next segment; after a persist expiry cut it to a small window
   always_comb begin
     seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.len;
-    seg_len   = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
+    seg_full  = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
+    seg_len   = seg_full;
+    if (persist_go[ev_sid] && peer_wnd[ev_sid] != '0 && peer_wnd[ev_sid] < 32'(seg_full)) begin
+      seg_len = 16'(peer_wnd[ev_sid]);
+    end
   end
 
   // A wake during the evaluation keeps a failed segment from blocking, because
   // the check may have used the state from before the wake
   assign ev_wake = (wake_valid && wake_sid == ev_sid) || (wake2_valid && wake2_sid == ev_sid) ||
-      (wake3_valid && wake3_sid == ev_sid);
+      (wake3_valid && wake3_sid == ev_sid) || (persist_valid && persist_sid == ev_sid);
 
   always_ff @(posedge clk) begin
     if (rst || ev_state == EV_IDLE) begin
@@ -233,7 +244,7 @@ module mz_sess_hsend
             host_req.msg_start <= 1'b1;
             host_order <= ram_rdata.order;
           end
-          host_req.msg_last <= (seg_total <= mss[ev_sid]);
+          host_req.msg_last <= (seg_total <= seg_len);
           ev_state <= EV_OFFER;
         end
         EV_OFFER: begin
@@ -260,6 +271,7 @@ module mz_sess_hsend
     if (rst) begin
       msg_started <= '0;
       msg_blocked <= '0;
+      persist_go  <= '0;
       for (int s = 0; s < CfgSessions; s++) begin
         wr_ptr[s] <= '0;
         rd_ptr[s] <= '0;
@@ -278,6 +290,7 @@ module mz_sess_hsend
           msg_total[ev_sid] <= host_req.msg_len;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
+        persist_go[ev_sid] <= 1'b0;
         msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
         msg_left[ev_sid] <= host_req.msg_len - host_req.len;
       end
@@ -303,9 +316,14 @@ module mz_sess_hsend
       if (wake3_valid) begin
         msg_blocked[wake3_sid] <= 1'b0;
       end
+      if (persist_valid) begin
+        msg_blocked[persist_sid] <= 1'b0;
+        persist_go[persist_sid]  <= 1'b1;
+      end
       if (inst_valid) begin
         msg_started[inst_sid] <= 1'b0;
         msg_blocked[inst_sid] <= 1'b0;
+        persist_go[inst_sid] <= 1'b0;
         rd_ptr[inst_sid] <= wr_ptr[inst_sid];
       end
     end

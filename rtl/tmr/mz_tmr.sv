@@ -45,11 +45,17 @@ module mz_tmr
   logic inst1_valid;
   tmr_inst_t inst1;
   logic [7:0] inst1_floor_segs;
+  logic [31:0] inst1_wnd;
   logic inst2_valid;
   tmr_inst_t inst2;
+  logic [19:0] inst2_floor_low;
+  logic [19:0] inst2_floor_high;
   logic [31:0] inst2_ten_mss;
   logic inst3_valid;
   tmr_inst_t inst3;
+  logic [31:0] inst3_ten_mss;
+  logic inst4_valid;
+  tmr_inst_t inst4;
 
   assign inst_w0 = cmd_install_w0_t'(install.words[0]);
   assign inst_w2 = cmd_install_w2_t'(install.words[2]);
@@ -60,28 +66,37 @@ module mz_tmr
       inst1_valid <= 1'b0;
       inst2_valid <= 1'b0;
       inst3_valid <= 1'b0;
+      inst4_valid <= 1'b0;
     end else begin
       inst1_valid <= install.valid && in_build(install.sid);
       inst2_valid <= inst1_valid;
       inst3_valid <= inst2_valid;
+      inst4_valid <= inst3_valid;
     end
   end
 
+  // Take the floor product in two halves of the segment count
   always_ff @(posedge clk) begin
     inst1 <= '0;
     inst1.sid <= install.sid;
     inst1.active <= install.active;
     inst1.mss <= inst_w0.mss;
     inst1.snd_nxt <= inst_w2.snd_nxt;
-    inst1.zero_wnd <= inst_w3.peer_wnd == '0;
     inst1_floor_segs <= inst_w0.cwnd_floor;
+    inst1_wnd <= 32'(inst_w3.peer_wnd) << inst_w0.peer_wscale;
 
     inst2 <= inst1;
-    inst2.floor <= FloorW'(inst1_floor_segs) * FloorW'(inst1.mss);
+    inst2.short_wnd <= inst1_wnd < 32'(inst1.mss);
+    inst2_floor_low <= 20'(inst1_floor_segs[3:0]) * 20'(inst1.mss);
+    inst2_floor_high <= 20'(inst1_floor_segs[7:4]) * 20'(inst1.mss);
     inst2_ten_mss <= 32'(inst1.mss) * InitCwndSegs;
 
     inst3 <= inst2;
-    inst3.cwnd_init <= (inst2_ten_mss > 32'(inst2.floor)) ? inst2_ten_mss : 32'(inst2.floor);
+    inst3.floor <= FloorW'(inst2_floor_low) + (FloorW'(inst2_floor_high) << 4);
+    inst3_ten_mss <= inst2_ten_mss;
+
+    inst4 <= inst3;
+    inst4.cwnd_init <= (inst3_ten_mss > 32'(inst3.floor)) ? inst3_ten_mss : 32'(inst3.floor);
   end
 
   // ---------------------------------------------------------------------------
@@ -108,8 +123,8 @@ module mz_tmr
   ) u_inst_q (
       .clk  (clk),
       .rst  (rst),
-      .push (inst3_valid),
-      .wdata(inst3),
+      .push (inst4_valid),
+      .wdata(inst4),
       .pop  (inst_take),
       .rdata(inst_head),
       .empty(inst_empty),
@@ -127,7 +142,7 @@ module mz_tmr
     ack_in.sid = ackupd.sid;
     ack_in.una_valid = ackupd.una_valid;
     ack_in.snd_una = ackupd.snd_una;
-    ack_in.zero_wnd = ackupd.peer_wnd == '0;
+    ack_in.peer_wnd = ackupd.peer_wnd;
     ack_in.dup_ack = ackupd.dup_ack;
     ack_in.data_in_order = ackupd.data_in_order;
     ack_in.rst = ackupd.rst;

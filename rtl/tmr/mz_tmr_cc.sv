@@ -37,6 +37,15 @@ module mz_tmr_cc
   logic [31:0] mss2;
   logic [32:0] cwnd_less_acked;
   logic [32:0] cwnd_plus_mss;
+  logic [32:0] bytes_sum;
+
+  mz_tmr_add #(
+      .Width(33)
+  ) u_bytes_add (
+      .a  ({1'b0, bytes_acked}),
+      .b  ({1'b0, acked}),
+      .sum(bytes_sum)
+  );
 
   assign mss2 = 32'(mss) << 1;
   assign cwnd_less_acked = {1'b0, cwnd} - {1'b0, acked};
@@ -53,7 +62,7 @@ module mz_tmr_cc
     acked_ge_mss_a <= acked >= 32'(mss);
     ssthresh_new_a <= ((flight >> 1) > mss2) ? (flight >> 1) : mss2;
     cwnd_less_acked_a <= cwnd_less_acked;
-    bytes_sum_a <= {1'b0, bytes_acked} + {1'b0, acked};
+    bytes_sum_a <= bytes_sum;
     cwnd_plus_mss_a <= cwnd_plus_mss[32] ? WindowMax : cwnd_plus_mss[31:0];
     mss3_a <= 18'(mss) + (18'(mss) << 1);
   end

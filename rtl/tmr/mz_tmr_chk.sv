@@ -102,6 +102,7 @@ module mz_tmr_chk
   // Track each session's floor, handback and pipeline occupancy
   logic [31:0] floor_bytes[Sessions];
   logic [Sessions-1:0] handed_back;
+  logic [Sessions-1:0] fin_back;
   int unsigned in_flight[Sessions];
   logic handback_twice;
   logic flight_overlap;
@@ -109,6 +110,7 @@ module mz_tmr_chk
   always_ff @(posedge clk) begin
     if (rst) begin
       handed_back <= '0;
+      fin_back <= '0;
       handback_twice <= 1'b0;
       flight_overlap <= 1'b0;
       for (int s = 0; s < Sessions; s++) begin
@@ -119,12 +121,19 @@ module mz_tmr_chk
       handback_twice <= 1'b0;
       flight_overlap <= 1'b0;
 
+      // A FIN drains, so one stopping request may still follow it
       if (tmr_valid && tmr_ready && tmr_kind == TMR_HANDBACK && 32'(tmr_sid) < Sessions) begin
-        handed_back[IdxW'(tmr_sid)] <= 1'b1;
-        handback_twice <= handed_back[IdxW'(tmr_sid)];
+        if (tmr_reason == HB_FIN) begin
+          fin_back[IdxW'(tmr_sid)] <= 1'b1;
+          handback_twice <= handed_back[IdxW'(tmr_sid)] || fin_back[IdxW'(tmr_sid)];
+        end else begin
+          handed_back[IdxW'(tmr_sid)] <= 1'b1;
+          handback_twice <= handed_back[IdxW'(tmr_sid)];
+        end
       end
       if (install_valid && install_active && 32'(install_sid) < Sessions) begin
         handed_back[IdxW'(install_sid)] <= 1'b0;
+        fin_back[IdxW'(install_sid)] <= 1'b0;
         floor_bytes[IdxW'(install_sid)] <= 32'(install_floor_segs) * 32'(install_mss);
       end
 
@@ -174,7 +183,7 @@ bind mz_tmr mz_tmr_chk u_mz_tmr_chk (
     .rtx_sid(rtx_req.sid),
     .rtx_seq(rtx_req.seq),
     .rtx_kind(rtx_req.kind),
-    .inst_push(inst3_valid),
+    .inst_push(inst4_valid),
     .inst_full(inst_full),
     .inst_take(inst_take),
     .ack_push(ack_push),

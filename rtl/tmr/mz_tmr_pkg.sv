@@ -38,11 +38,13 @@ package mz_tmr_pkg;
     logic [FloorW-1:0] floor;
     seq_t snd_una;
     seq_t snd_nxt;
-    logic zero_wnd;
+    logic short_wnd;
+    logic closing;
     logic [31:0] cwnd;
     logic [31:0] ssthresh;
     logic [31:0] bytes_acked;
     logic in_recovery;
+    logic rto_recovery;
     seq_t recover;
     logic [DupCountW-1:0] dup_count;
     logic rtx_armed;
@@ -84,7 +86,7 @@ package mz_tmr_pkg;
     logic [FloorW-1:0] floor;
     logic [31:0] cwnd_init;
     seq_t snd_nxt;
-    logic zero_wnd;
+    logic short_wnd;
   } tmr_inst_t;
 
   // Facts of one received segment
@@ -92,7 +94,7 @@ package mz_tmr_pkg;
     sid_t sid;
     logic una_valid;
     seq_t snd_una;
-    logic zero_wnd;
+    logic [31:0] peer_wnd;
     logic dup_ack;
     logic data_in_order;
     logic rst;
@@ -130,12 +132,26 @@ package mz_tmr_pkg;
   } cc_action_e;
 
   // Timer updates applied when the deadlines are formed
-  typedef enum logic [1:0] {
-    ARM_KEEP = 2'd0,
-    ARM_STOP = 2'd1,
-    ARM_START = 2'd2,
-    ARM_BACKOFF = 2'd3
+  typedef enum logic [2:0] {
+    ARM_KEEP = 3'd0,
+    ARM_STOP = 3'd1,
+    ARM_START = 3'd2,
+    ARM_BACKOFF = 3'd3,
+    ARM_RESET = 3'd4
   } arm_e;
+
+  // Timer settings, registered on entry
+  typedef struct packed {
+    logic [31:0] rto_init;
+    logic [31:0] rto_min;
+    logic [31:0] rto_max;
+    logic [7:0]  retry_limit;
+    logic [15:0] delack;
+    logic [31:0] keepalive_idle;
+    logic [31:0] keepalive_intvl;
+    logic [7:0]  keepalive_probes;
+    logic [31:0] persist;
+  } tmr_cfg_t;
 
   // Requests as queued
   typedef struct packed {

@@ -55,10 +55,28 @@ module mz_tmr_rtt
   // Stage B: new SRTT and RTTVAR
   logic [  SrttW-1:0] srtt8_b;
   logic [RttvarW-1:0] rttvar4_b;
+  logic [  SrttW-1:0] srtt8_sum;
+  logic [RttvarW-1:0] rttvar4_sum;
+
+  mz_tmr_add #(
+      .Width(SrttW)
+  ) u_srtt_add (
+      .a  (srtt_keep_a),
+      .b  (sample_term_a),
+      .sum(srtt8_sum)
+  );
+
+  mz_tmr_add #(
+      .Width(RttvarW)
+  ) u_rttvar_add (
+      .a  (rttvar_keep_a),
+      .b  (error_a),
+      .sum(rttvar4_sum)
+  );
 
   always_ff @(posedge clk) begin
-    srtt8_b   <= srtt_keep_a + sample_term_a;
-    rttvar4_b <= rttvar_keep_a + error_a;
+    srtt8_b   <= srtt8_sum;
+    rttvar4_b <= rttvar4_sum;
   end
 
   // Stage C: SRTT plus the larger of one tick and 4 RTTVAR

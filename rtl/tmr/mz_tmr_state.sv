@@ -45,6 +45,21 @@ module mz_tmr_state
 
   typedef logic [IdxW-1:0] idx_t;
 
+  // Register the settings, which change only between sessions
+  tmr_cfg_t set;
+
+  always_ff @(posedge clk) begin
+    set.rto_init <= cfg.rto_init;
+    set.rto_min <= cfg.rto_min;
+    set.rto_max <= cfg.rto_max;
+    set.retry_limit <= cfg.retry_limit;
+    set.delack <= cfg.delack;
+    set.keepalive_idle <= cfg.keepalive_idle;
+    set.keepalive_intvl <= cfg.keepalive_intvl;
+    set.keepalive_probes <= cfg.keepalive_probes;
+    set.persist <= cfg.persist;
+  end
+
   // Decisions carried from the decision stage to the write
   typedef struct packed {
     logic write;
@@ -60,6 +75,7 @@ module mz_tmr_state
     logic [31:0] rto_backoff;
     arm_e persist_arm;
     logic [31:0] persist_backoff;
+    logic [31:0] persist_start;
     arm_e delack_arm;
     logic tmr_push;
     tmr_req_t tmr_req;
@@ -252,11 +268,11 @@ module mz_tmr_state
       fresh.floor = s1_op.inst.floor;
       fresh.snd_una = s1_op.inst.snd_nxt;
       fresh.snd_nxt = s1_op.inst.snd_nxt;
-      fresh.zero_wnd = s1_op.inst.zero_wnd;
+      fresh.short_wnd = s1_op.inst.short_wnd;
       fresh.cwnd = s1_op.inst.cwnd_init;
       fresh.ssthresh = '1;
-      fresh.rto = cfg.rto_init;
-      fresh.rto_cur = cfg.rto_init;
+      fresh.rto = set.rto_init;
+      fresh.rto_cur = set.rto_init;
       fresh.ka_start = s1_op.now;
     end
   end
@@ -279,8 +295,10 @@ module mz_tmr_state
   logic s2_cwnd_lt_ssthresh;
   logic [31:0] s2_rto_backoff;
   logic [31:0] s2_persist_backoff;
+  logic [31:0] s2_persist_start;
   logic s2_retries_out;
   logic s2_probes_out;
+  logic s2_short_wnd;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -304,12 +322,14 @@ module mz_tmr_state
     s2_delack_due <= serial_ge(s1_op.now, s1_cur.delack_deadline);
     s2_ka_age <= s1_op.now - s1_cur.ka_start;
     s2_cwnd_lt_ssthresh <= s1_cur.cwnd < s1_cur.ssthresh;
-    s2_rto_backoff <= ({s1_cur.rto_cur, 1'b0} > {1'b0, cfg.rto_max}) ?
-        cfg.rto_max : {s1_cur.rto_cur[30:0], 1'b0};
-    s2_persist_backoff <= ({s1_cur.persist_intvl, 1'b0} > {1'b0, cfg.rto_max}) ?
-        cfg.rto_max : {s1_cur.persist_intvl[30:0], 1'b0};
-    s2_retries_out <= ({1'b0, s1_cur.backoff} + 1'b1) >= {1'b0, cfg.retry_limit};
-    s2_probes_out <= s1_cur.ka_probes >= cfg.keepalive_probes;
+    s2_rto_backoff <= ({s1_cur.rto_cur, 1'b0} > {1'b0, set.rto_max}) ?
+        set.rto_max : {s1_cur.rto_cur[30:0], 1'b0};
+    s2_persist_backoff <= ({s1_cur.persist_intvl, 1'b0} > {1'b0, set.rto_max}) ?
+        set.rto_max : {s1_cur.persist_intvl[30:0], 1'b0};
+    s2_persist_start <= (s1_cur.persist_intvl == '0) ? set.persist : s1_cur.persist_intvl;
+    s2_retries_out <= ({1'b0, s1_cur.backoff} + 1'b1) >= {1'b0, set.retry_limit};
+    s2_probes_out <= s1_cur.ka_probes >= set.keepalive_probes;
+    s2_short_wnd <= s1_op.ack.peer_wnd < 32'(s1_cur.mss);
   end
 
   // ---------------------------------------------------------------------------
@@ -325,8 +345,8 @@ module mz_tmr_state
   tmr_time_t ka_limit;
 
   assign new_data = s2_op.ack.una_valid && s2_acked != '0 && !s2_acked[31];
-  assign ka_limit = (s2_cur.ka_probes == '0) ? cfg.keepalive_idle : cfg.keepalive_intvl;
-  assign ka_due = cfg.keepalive_idle != '0 && s2_ka_age >= ka_limit;
+  assign ka_limit = (s2_cur.ka_probes == '0) ? set.keepalive_idle : set.keepalive_intvl;
+  assign ka_due = set.keepalive_idle != '0 && s2_ka_age >= ka_limit;
   assign rto_due = s2_cur.rtx_armed && s2_rtx_due;
   assign idle_after = new_data ? s2_all_acked : (s2_flight == '0);
 
@@ -339,6 +359,7 @@ module mz_tmr_state
     d2.st = s2_cur;
     d2.rto_backoff = s2_rto_backoff;
     d2.persist_backoff = s2_persist_backoff;
+    d2.persist_start = s2_persist_start;
     d2.tmr_req.sid = s2_op.sid;
     d2.tmr_req.kind = TMR_ACK_NOW;
     d2.tmr_req.reason = HB_HOST;
@@ -349,7 +370,7 @@ module mz_tmr_state
 
     unique case (s2_op.kind)
       TMR_OP_INSTALL: begin
-        if (s2_op.inst.active && s2_op.inst.zero_wnd) begin
+        if (s2_op.inst.active && s2_op.inst.short_wnd) begin
           d2.persist_arm = ARM_START;
         end
       end
@@ -368,17 +389,17 @@ module mz_tmr_state
       TMR_OP_ACK: begin
         if (!s2_cur.active) begin
           d2.write = 1'b0;
-        end else if (s2_op.ack.rst || s2_op.ack.fin) begin
+        end else if (s2_op.ack.rst) begin
           d2.st.active = 1'b0;
           d2.tmr_push = 1'b1;
           d2.tmr_req.kind = TMR_HANDBACK;
-          d2.tmr_req.reason = s2_op.ack.rst ? HB_RST : HB_FIN;
+          d2.tmr_req.reason = HB_RST;
         end else begin
           // Restart keepalive on anything received
           d2.st.ka_start  = s2_op.now;
           d2.st.ka_probes = '0;
 
-          d2.st.zero_wnd  = s2_op.ack.zero_wnd;
+          d2.st.short_wnd = s2_short_wnd;
 
           if (new_data) begin
             d2.st.snd_una = s2_op.ack.snd_una;
@@ -402,12 +423,19 @@ module mz_tmr_state
               d2.rtx_push = 1'b1;
               d2.rtx_req.seq = s2_op.ack.snd_una;
               d2.st.timed_valid = 1'b0;
-            end else if (s2_cwnd_lt_ssthresh) begin
-              cc_action = CC_SLOW_START;
             end else begin
-              cc_action = CC_AVOID;
+              cc_action = s2_cwnd_lt_ssthresh ? CC_SLOW_START : CC_AVOID;
+              // Go back N after a timeout: resend the next segment below the recovery point
+              if (s2_cur.rto_recovery && s2_past_recover) begin
+                d2.st.rto_recovery = 1'b0;
+              end else if (s2_cur.rto_recovery) begin
+                d2.rtx_push = 1'b1;
+                d2.rtx_req.seq = s2_op.ack.snd_una;
+                d2.rtx_req.kind = RTX_RTO;
+                d2.st.timed_valid = 1'b0;
+              end
             end
-          end else if (s2_op.ack.dup_ack) begin
+          end else if (s2_op.ack.dup_ack && !s2_cur.rto_recovery) begin
             if (s2_cur.in_recovery) begin
               cc_action = CC_INFLATE;
             end else if (s2_cur.dup_count == DupCountW'(DupThresh - 1)) begin
@@ -423,13 +451,15 @@ module mz_tmr_state
             end
           end
 
-          // Probe a zero window while nothing is in flight
-          if (s2_op.ack.zero_wnd && idle_after) begin
+          // Persist while nothing is in flight and the window is under one segment
+          if (s2_short_wnd && idle_after) begin
             if (!s2_cur.persist_armed) begin
               d2.persist_arm = ARM_START;
             end
-          end else begin
+          end else if (s2_short_wnd) begin
             d2.persist_arm = ARM_STOP;
+          end else begin
+            d2.persist_arm = ARM_RESET;
           end
 
           // Acknowledge every second in-order segment at once
@@ -441,6 +471,18 @@ module mz_tmr_state
               d2.tmr_req.kind = TMR_ACK_NOW;
             end else begin
               d2.st.delack_count = 1'b1;
+              d2.delack_arm = ARM_START;
+            end
+          end
+
+          // A FIN drains the started message, so every timer keeps running. Its
+          // request takes the queue slot, and a due ACK waits for the delayed-ACK timer.
+          if (s2_op.ack.fin && !s2_cur.closing) begin
+            d2.st.closing = 1'b1;
+            d2.tmr_push = 1'b1;
+            d2.tmr_req.kind = TMR_HANDBACK;
+            d2.tmr_req.reason = HB_FIN;
+            if (s2_op.ack.data_in_order) begin
               d2.delack_arm = ARM_START;
             end
           end
@@ -489,6 +531,8 @@ module mz_tmr_state
             cc_action = CC_TIMEOUT;
             d2.st.backoff = (s2_cur.backoff == '1) ? s2_cur.backoff : s2_cur.backoff + 1'b1;
             d2.st.in_recovery = 1'b0;
+            d2.st.rto_recovery = 1'b1;
+            d2.st.recover = s2_cur.snd_nxt;
             d2.st.dup_count = '0;
             d2.st.timed_valid = 1'b0;
             d2.rtx_arm = ARM_BACKOFF;
@@ -558,8 +602,8 @@ module mz_tmr_state
       .sample(s2_sample),
       .srtt8(s2_cur.srtt8),
       .rttvar4(s2_cur.rttvar4),
-      .rto_min(cfg.rto_min),
-      .rto_max(cfg.rto_max),
+      .rto_min(set.rto_min),
+      .rto_max(set.rto_max),
       .srtt8_out(rtt_srtt8),
       .rttvar4_out(rtt_rttvar4),
       .rto_out(rtt_rto)
@@ -639,12 +683,17 @@ module mz_tmr_state
       default:  ;
     endcase
 
+    // The interval goes back to PERSIST only once the window reaches a segment
     unique case (c6.persist_arm)
       ARM_STOP: c7_next.st.persist_armed = 1'b0;
+      ARM_RESET: begin
+        c7_next.st.persist_armed = 1'b0;
+        c7_next.st.persist_intvl = '0;
+      end
       ARM_START: begin
         c7_next.st.persist_armed = 1'b1;
-        c7_next.st.persist_intvl = cfg.persist;
-        c7_next.st.persist_deadline = c6.now + cfg.persist;
+        c7_next.st.persist_intvl = c6.persist_start;
+        c7_next.st.persist_deadline = c6.now + c6.persist_start;
       end
       ARM_BACKOFF: begin
         c7_next.st.persist_intvl = c6.persist_backoff;
@@ -657,7 +706,7 @@ module mz_tmr_state
       ARM_STOP: c7_next.st.delack_armed = 1'b0;
       ARM_START: begin
         c7_next.st.delack_armed = 1'b1;
-        c7_next.st.delack_deadline = c6.now + tmr_time_t'(cfg.delack);
+        c7_next.st.delack_deadline = c6.now + tmr_time_t'(set.delack);
       end
       default:  ;
     endcase

@@ -16,11 +16,18 @@ module mz_tmr_sweep
   localparam int unsigned Sessions = CfgSessions;
 
   logic [15:0] cycle_count;
+  logic [15:0] period_last;
+  logic period_short;
   logic tick;
   logic pending;
 
   // Count cycles to the next tick; a period of 0 or 1 ticks every cycle
-  assign tick = (cycle_count >= timer_tick - 16'd1) || (timer_tick <= 16'd1);
+  always_ff @(posedge clk) begin
+    period_last  <= timer_tick - 16'd1;
+    period_short <= timer_tick <= 16'd1;
+  end
+
+  assign tick = (cycle_count >= period_last) || period_short;
 
   always_ff @(posedge clk) begin
     if (rst) begin

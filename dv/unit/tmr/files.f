@@ -14,6 +14,7 @@ rtl/common/mz_ram_1r1w_macro.sv
 dv/macros/fakeregfile_128x64.sv
 rtl/chk/mz_fifo_chk.sv
 rtl/chk/mz_hs_chk.sv
+rtl/tmr/mz_tmr_add.sv
 rtl/tmr/mz_tmr_rtt.sv
 rtl/tmr/mz_tmr_cc.sv
 rtl/tmr/mz_tmr_sweep.sv

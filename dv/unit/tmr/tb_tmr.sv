@@ -54,6 +54,12 @@ module tb_tmr;
   int seen_rtx[2];
   int seen_cwnd = 0;
 
+  // Resends and timer requests by session, for the hand-computed checks
+  bit [31:0] rtx_seqs[int][$];
+  int rtx_kinds[int][$];
+  longint persist_ticks[int][$];
+  int handbacks[int][$];
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -115,6 +121,9 @@ module tb_tmr;
       end
       seen_tmr[tmr_req.kind]++;
       if (tmr_req.kind == TMR_HANDBACK) seen_reason[tmr_req.reason]++;
+      if (tmr_req.kind == TMR_PERSIST) persist_ticks[int'(tmr_req.sid)].push_back(tb_now);
+      if (tmr_req.kind == TMR_HANDBACK)
+        handbacks[int'(tmr_req.sid)].push_back(int'(tmr_req.reason));
       if (idx < 0) begin
         $error("tb_tmr: unexpected timer request sid %0d kind %s reason %s at tick %0d",
                tmr_req.sid, tmr_req.kind.name(), tmr_req.reason.name(), tb_now);
@@ -144,6 +153,8 @@ module tb_tmr;
         if (idx < 0 && model.exp_rtx[i].sid == int'(rtx_req.sid)) idx = i;
       end
       seen_rtx[rtx_req.kind]++;
+      rtx_seqs[int'(rtx_req.sid)].push_back(rtx_req.seq);
+      rtx_kinds[int'(rtx_req.sid)].push_back(int'(rtx_req.kind));
       if (idx < 0) begin
         $error("tb_tmr: unexpected resend sid %0d seq %0d %s at tick %0d", rtx_req.sid,
                rtx_req.seq, rtx_req.kind.name(), tb_now);
@@ -531,6 +542,111 @@ module tb_tmr;
     do_release(sid_of(5));
   endtask
 
+  // Compare a session's resends against a hand-written list
+  task automatic check_resends(int sid, bit [31:0] seqs[$], int kind, string what);
+    if (rtx_seqs[sid].size() != seqs.size()) begin
+      $error("tb_tmr: %s: %0d resends, expected %0d", what, rtx_seqs[sid].size(), seqs.size());
+      errors++;
+      return;
+    end
+    foreach (seqs[i]) begin
+      if (rtx_seqs[sid][i] != seqs[i] || rtx_kinds[sid][i] != kind) begin
+        $error("tb_tmr: %s: resend %0d at seq %0d kind %0d, expected seq %0d kind %0d", what, i,
+               rtx_seqs[sid][i], rtx_kinds[sid][i], seqs[i], kind);
+        errors++;
+      end
+    end
+    $display("tb_tmr: %s: %0d resends as computed", what, seqs.size());
+  endtask
+
+  task automatic phase_go_back_n();
+    int sid = sid_of(13);
+    bit [31:0] base = 32'hffff_fc00;
+    $display("tb_tmr: phase go-back-N after a timeout");
+    do_install(sid, 1000, 0, base, 16'd65535);
+    rtx_seqs[sid].delete();
+    rtx_kinds[sid].delete();
+    repeat (5) do_send(sid, 1000);
+    // Segments 1 to 3 are lost: one timeout, then one resend per ACK below the recovery point
+    wait_ticks(41);
+    repeat (3) do_dup(sid);
+    do_ack(sid, base + 1000);
+    do_ack(sid, base + 2000);
+    do_ack(sid, base + 3000);
+    do_ack(sid, base + 5000);
+    drain(2);
+    check_resends(sid, '{base, base + 1000, base + 2000, base + 3000}, RTX_RTO, "go-back-N");
+    // A new loss after recovery goes back to fast retransmit
+    repeat (4) do_send(sid, 1000);
+    do_ack(sid, base + 6000);
+    repeat (3) do_dup(sid);
+    do_ack(sid, base + 9000);
+    drain(2);
+    if (rtx_kinds[sid].size() != 5 || rtx_kinds[sid][4] != RTX_FAST) begin
+      $error("tb_tmr: go-back-N: no fast retransmit after the recovery point");
+      errors++;
+    end
+    do_release(sid);
+  endtask
+
+  task automatic phase_persist_small();
+    int sid = sid_of(14);
+    longint start;
+    $display("tb_tmr: phase persist with a window under one segment");
+    do_install(sid, 1000, 0, 32'd7000, 16'd65535);
+    persist_ticks[sid].delete();
+    do_send(sid, 1000);
+    // Everything acknowledged with 300 bytes of window: PERSIST ticks, then a cut segment
+    do_segment(sid, 1'b1, 32'd8000, 32'd300, 1'b0, 1'b0, 1'b0, 1'b0);
+    start = tb_now;
+    wait_ticks(10);
+    do_send(sid, 300);
+    do_segment(sid, 1'b1, 32'd8300, 32'd300, 1'b0, 1'b0, 1'b0, 1'b0);
+    // The window stays short, so the interval has doubled
+    wait_ticks(18);
+    do_segment(sid, 1'b1, 32'd8300, 32'd65535, 1'b0, 1'b0, 1'b0, 1'b0);
+    do_segment(sid, 1'b1, 32'd8300, 32'd200, 1'b0, 1'b0, 1'b0, 1'b0);
+    wait_ticks(10);
+    drain(2);
+    if (persist_ticks[sid].size() != 3) begin
+      $error("tb_tmr: persist: %0d expiries, expected 3", persist_ticks[sid].size());
+      errors++;
+    end else if (persist_ticks[sid][0] - start > 8 + 1 ||
+                 persist_ticks[sid][1] - persist_ticks[sid][0] < 16 ||
+                 persist_ticks[sid][2] - persist_ticks[sid][1] < 8) begin
+      $error("tb_tmr: persist: expiries at ticks %0d, %0d, %0d after %0d", persist_ticks[sid][0],
+             persist_ticks[sid][1], persist_ticks[sid][2], start);
+      errors++;
+    end else begin
+      $display("tb_tmr: persist: expiries after 8, then a doubled interval, then 8 again");
+    end
+    do_release(sid);
+  endtask
+
+  task automatic phase_fin_drain();
+    int sid = sid_of(15);
+    $display("tb_tmr: phase timers after a FIN");
+    do_install(sid, 1000, 0, 32'd100, 16'd65535);
+    rtx_seqs[sid].delete();
+    rtx_kinds[sid].delete();
+    handbacks[sid].delete();
+    do_send(sid, 1000);
+    do_segment(sid, 1'b0, 32'd100, 32'd65535, 1'b0, 1'b1, 1'b0, 1'b1);
+    do_segment(sid, 1'b0, 32'd100, 32'd65535, 1'b0, 1'b0, 1'b0, 1'b1);
+    // The timeout still resends while the message drains, then RST stops the session
+    wait_ticks(42);
+    do_segment(sid, 1'b0, 32'd100, 32'd65535, 1'b0, 1'b0, 1'b1, 1'b0);
+    drain(2);
+    check_resends(sid, '{32'd100}, RTX_RTO, "FIN drain");
+    if (handbacks[sid].size() != 2 || handbacks[sid][0] != HB_FIN || handbacks[sid][1] != HB_RST)
+    begin
+      $error("tb_tmr: FIN drain: %0d handback requests, expected FIN then RST",
+             handbacks[sid].size());
+      errors++;
+    end
+    do_release(sid);
+  endtask
+
   task automatic phase_handback();
     $display("tb_tmr: phase handback requests");
     do_install(sid_of(6), 1000, 0, 32'd0, 16'd65535);
@@ -716,6 +832,9 @@ module tb_tmr;
     phase_persist();
     phase_handback();
     phase_keepalive();
+    phase_go_back_n();
+    phase_persist_small();
+    phase_fin_drain();
     phase_random(random_events);
 
     // Every kind of request must have been seen

@@ -38,11 +38,13 @@ class tmr_session;
   longint floor;
   bit [31:0] una;
   bit [31:0] nxt;
-  bit zero_wnd;
+  bit short_wnd;
+  bit closing;
   longint cwnd;
   longint ssthresh;
   longint bytes_acked;
   bit in_recovery;
+  bit rto_recovery;
   bit [31:0] recover;
   int dup_count;
   bit rtx_on;
@@ -181,11 +183,13 @@ class tmr_model;
     s.floor = longint'(floor_segs) * mss;
     s.una = snd_nxt;
     s.nxt = snd_nxt;
-    s.zero_wnd = peer_wnd == 0;
+    s.short_wnd = peer_wnd < mss;
+    s.closing = 0;
     s.cwnd = max2(10 * longint'(mss), s.floor);
     s.ssthresh = WindowMax;
     s.bytes_acked = 0;
     s.in_recovery = 0;
+    s.rto_recovery = 0;
     s.recover = 0;
     s.dup_count = 0;
     s.rtx_on = 0;
@@ -199,7 +203,7 @@ class tmr_model;
     s.timed = 0;
     s.delack_count = 0;
     s.delack_on = 0;
-    s.persist_on = s.zero_wnd;
+    s.persist_on = s.short_wnd;
     s.persist_intvl = cfg.persist;
     s.persist_deadline = now + cfg.persist;
     s.ka_start = now;
@@ -239,13 +243,13 @@ class tmr_model;
     longint acked;
     longint flight;
     if (!s.active) return;
-    if (rst || fin) begin
-      handback(sid, rst ? mz_pkg::HB_RST : mz_pkg::HB_FIN);
+    if (rst) begin
+      handback(sid, mz_pkg::HB_RST);
       return;
     end
     s.ka_start = now;
     s.ka_probes = 0;
-    s.zero_wnd = wnd == 0;
+    s.short_wnd = wnd < s.mss;
     flight = span(s.nxt, s.una);
     new_data = una_valid && ack != s.una && serial_ge(ack, s.una);
 
@@ -270,14 +274,25 @@ class tmr_model;
           s.bytes_acked = 0;
           set_cwnd(sid, max2(s.cwnd - acked, 0) + ((acked >= s.mss) ? s.mss : 0));
         end
-      end else if (s.cwnd < s.ssthresh) begin
-        s.bytes_acked = 0;
-        set_cwnd(sid, s.cwnd + min2(acked, s.mss));
       end else begin
-        s.bytes_acked += acked;
-        if (s.bytes_acked >= s.cwnd) begin
-          s.bytes_acked -= s.cwnd;
-          set_cwnd(sid, s.cwnd + s.mss);
+        if (s.cwnd < s.ssthresh) begin
+          s.bytes_acked = 0;
+          set_cwnd(sid, s.cwnd + min2(acked, s.mss));
+        end else begin
+          s.bytes_acked += acked;
+          if (s.bytes_acked >= s.cwnd) begin
+            s.bytes_acked -= s.cwnd;
+            set_cwnd(sid, s.cwnd + s.mss);
+          end
+        end
+        // Go back N after a timeout
+        if (s.rto_recovery) begin
+          if (serial_ge(ack, s.recover)) begin
+            s.rto_recovery = 0;
+          end else begin
+            push_rtx(sid, ack, mz_pkg::RTX_RTO);
+            s.timed = 0;
+          end
         end
       end
       if (ack == s.nxt) begin
@@ -286,7 +301,7 @@ class tmr_model;
         s.rtx_on = 1;
         s.rtx_deadline = now + s.rto_cur;
       end
-    end else if (dup) begin
+    end else if (dup && !s.rto_recovery) begin
       if (s.in_recovery) begin
         s.bytes_acked = 0;
         set_cwnd(sid, s.cwnd + s.mss);
@@ -304,26 +319,36 @@ class tmr_model;
       end
     end
 
-    if (s.zero_wnd && s.nxt == s.una) begin
+    // The persist interval restarts from PERSIST only once the window reaches a segment
+    if (s.short_wnd && s.nxt == s.una) begin
       if (!s.persist_on) begin
+        if (s.persist_intvl == 0) s.persist_intvl = cfg.persist;
         s.persist_on = 1;
-        s.persist_intvl = cfg.persist;
-        s.persist_deadline = now + cfg.persist;
+        s.persist_deadline = now + s.persist_intvl;
       end
+    end else if (s.short_wnd) begin
+      s.persist_on = 0;
     end else begin
       s.persist_on = 0;
+      s.persist_intvl = 0;
     end
 
     if (in_order) begin
-      if (s.delack_count) begin
+      if (s.delack_count && !(fin && !s.closing)) begin
         s.delack_count = 0;
         s.delack_on = 0;
         push_tmr(sid, mz_pkg::TMR_ACK_NOW, 0);
       end else begin
-        s.delack_count = 1;
+        s.delack_count = !s.delack_count;
         s.delack_on = 1;
         s.delack_deadline = now + cfg.delack;
       end
+    end
+
+    // A FIN drains the started message with every timer still running
+    if (fin && !s.closing) begin
+      s.closing = 1;
+      push_tmr(sid, mz_pkg::TMR_HANDBACK, mz_pkg::HB_FIN);
     end
   endfunction
 
@@ -361,6 +386,8 @@ class tmr_model;
       set_cwnd(sid, s.mss);
       s.backoff = min2(s.backoff + 1, 255);
       s.in_recovery = 0;
+      s.rto_recovery = 1;
+      s.recover = s.nxt;
       s.dup_count = 0;
       s.timed = 0;
       s.rto_cur = min2(s.rto_cur * 2, cfg.rto_max);
