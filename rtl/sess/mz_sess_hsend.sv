@@ -100,6 +100,8 @@ module mz_sess_hsend
   logic [HbufAddrW-1:0] msg_offset[CfgSessions];
   logic [15:0] msg_left[CfgSessions];
   logic [15:0] msg_total[CfgSessions];
+  // Bytes of the current mss segment still to go after a persist piece
+  logic [15:0] msg_rest[CfgSessions];
   order_t msg_order[CfgSessions];
 
   logic ram_we;
@@ -120,6 +122,7 @@ module mz_sess_hsend
   logic [15:0] seg_total;
   logic [CfgSessions-1:0] persist_go;
   logic ev_woken;
+  logic [15:0] ev_full;
   logic ev_wake;
 
   sid_t fl_sid;
@@ -182,12 +185,17 @@ module mz_sess_hsend
     end
   end
 
-  // Size the next segment; after a persist expiry cut it to a small window
+  // Size the next segment. After a persist expiry the next segment of a
+  // started message is cut to a small window, and its rest goes next.
   always_comb begin
     seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.len;
     seg_full  = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
-    seg_len   = seg_full;
-    if (persist_go[ev_sid] && peer_wnd[ev_sid] != '0 && peer_wnd[ev_sid] < 32'(seg_full)) begin
+    if (msg_started[ev_sid] && msg_rest[ev_sid] != '0) begin
+      seg_full = msg_rest[ev_sid];
+    end
+    seg_len = seg_full;
+    if (msg_started[ev_sid] && persist_go[ev_sid] && peer_wnd[ev_sid] != '0 &&
+        peer_wnd[ev_sid] < 32'(seg_full)) begin
       seg_len = 16'(peer_wnd[ev_sid]);
     end
   end
@@ -229,6 +237,7 @@ module mz_sess_hsend
         EV_FORM: begin
           host_valid <= 1'b1;
           host_req <= '0;
+          ev_full <= seg_full;
           host_req.kind <= JOB_HOST_SEG;
           host_req.sid <= ev_sid;
           host_req.len <= seg_len;
@@ -290,6 +299,7 @@ module mz_sess_hsend
           msg_total[ev_sid] <= host_req.msg_len;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
+        msg_rest[ev_sid] <= ev_full - host_req.len;
         persist_go[ev_sid] <= 1'b0;
         msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
         msg_left[ev_sid] <= host_req.msg_len - host_req.len;

@@ -42,8 +42,9 @@ module mz_tmr_cc
   mz_tmr_add #(
       .Width(33)
   ) u_bytes_add (
-      .a  ({1'b0, bytes_acked}),
-      .b  ({1'b0, acked}),
+      .a({1'b0, bytes_acked}),
+      .b({1'b0, acked}),
+      .carry_in(1'b0),
       .sum(bytes_sum)
   );
 

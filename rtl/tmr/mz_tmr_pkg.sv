@@ -62,6 +62,7 @@ package mz_tmr_pkg;
     logic delack_armed;
     tmr_time_t delack_deadline;
     logic persist_armed;
+    logic persist_fired;
     tmr_time_t persist_deadline;
     logic [31:0] persist_intvl;
     tmr_time_t ka_start;

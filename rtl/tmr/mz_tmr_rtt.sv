@@ -38,11 +38,32 @@ module mz_tmr_rtt
   assign error_up   = RttvarW'(SrttW'(sample_held) - srtt_whole);
   assign error_down = RttvarW'(srtt_whole - SrttW'(sample_held));
 
+  logic [  SrttW-1:0] srtt_keep;
+  logic [RttvarW-1:0] rttvar_keep;
+
+  mz_tmr_add #(
+      .Width(SrttW)
+  ) u_srtt_keep (
+      .a(srtt8),
+      .b(~(srtt8 >> 3)),
+      .carry_in(1'b1),
+      .sum(srtt_keep)
+  );
+
+  mz_tmr_add #(
+      .Width(RttvarW)
+  ) u_rttvar_keep (
+      .a(rttvar4),
+      .b(~(rttvar4 >> 2)),
+      .carry_in(1'b1),
+      .sum(rttvar_keep)
+  );
+
   // Both estimates are zero until the first sample, so their decayed terms
   // need no select there
   always_ff @(posedge clk) begin
-    srtt_keep_a   <= srtt8 - (srtt8 >> 3);
-    rttvar_keep_a <= rttvar4 - (rttvar4 >> 2);
+    srtt_keep_a   <= srtt_keep;
+    rttvar_keep_a <= rttvar_keep;
     if (first) begin
       sample_term_a <= SrttW'(sample_held) << 3;
       error_a <= RttvarW'(sample_held) << 1;
@@ -61,16 +82,18 @@ module mz_tmr_rtt
   mz_tmr_add #(
       .Width(SrttW)
   ) u_srtt_add (
-      .a  (srtt_keep_a),
-      .b  (sample_term_a),
+      .a(srtt_keep_a),
+      .b(sample_term_a),
+      .carry_in(1'b0),
       .sum(srtt8_sum)
   );
 
   mz_tmr_add #(
       .Width(RttvarW)
   ) u_rttvar_add (
-      .a  (rttvar_keep_a),
-      .b  (error_a),
+      .a(rttvar_keep_a),
+      .b(error_a),
+      .carry_in(1'b0),
       .sum(rttvar4_sum)
   );
 

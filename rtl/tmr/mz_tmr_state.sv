@@ -455,6 +455,7 @@ module mz_tmr_state
           if (s2_short_wnd && idle_after) begin
             if (!s2_cur.persist_armed) begin
               d2.persist_arm = ARM_START;
+              d2.st.persist_fired = 1'b0;
             end
           end else if (s2_short_wnd) begin
             d2.persist_arm = ARM_STOP;
@@ -506,8 +507,11 @@ module mz_tmr_state
           if ((s2_op.commit.data || s2_op.commit.resend) && !s2_cur.rtx_armed) begin
             d2.rtx_arm = ARM_START;
           end
+          // A data segment after an expiry is a persist piece and keeps the
+          // interval; any other data segment fitted the window
           if (s2_op.commit.data) begin
-            d2.persist_arm = ARM_STOP;
+            d2.persist_arm = s2_cur.persist_fired ? ARM_STOP : ARM_RESET;
+            d2.st.persist_fired = 1'b0;
           end
         end
       end
@@ -548,6 +552,7 @@ module mz_tmr_state
             d2.tmr_req.kind = TMR_KEEPALIVE;
           end else if (s2_cur.persist_armed && s2_persist_due) begin
             d2.persist_arm = ARM_BACKOFF;
+            d2.st.persist_fired = 1'b1;
             d2.tmr_push = 1'b1;
             d2.tmr_req.kind = TMR_PERSIST;
           end else if (s2_cur.delack_armed && s2_delack_due) begin
@@ -683,7 +688,7 @@ module mz_tmr_state
       default:  ;
     endcase
 
-    // The interval goes back to PERSIST only once the window reaches a segment
+    // The interval goes back to PERSIST once a segment fits the window
     unique case (c6.persist_arm)
       ARM_STOP: c7_next.st.persist_armed = 1'b0;
       ARM_RESET: begin

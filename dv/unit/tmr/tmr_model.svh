@@ -62,6 +62,7 @@ class tmr_session;
   bit delack_on;
   bit [31:0] delack_deadline;
   bit persist_on;
+  bit persist_fired;
   bit [31:0] persist_deadline;
   longint persist_intvl;
   bit [31:0] ka_start;
@@ -204,6 +205,7 @@ class tmr_model;
     s.delack_count = 0;
     s.delack_on = 0;
     s.persist_on = s.short_wnd;
+    s.persist_fired = 0;
     s.persist_intvl = cfg.persist;
     s.persist_deadline = now + cfg.persist;
     s.ka_start = now;
@@ -233,7 +235,11 @@ class tmr_model;
       s.rtx_on = 1;
       s.rtx_deadline = now + s.rto_cur;
     end
-    if (data) s.persist_on = 0;
+    if (data) begin
+      s.persist_on = 0;
+      if (!s.persist_fired) s.persist_intvl = 0;
+      s.persist_fired = 0;
+    end
   endfunction
 
   function void segment(int sid, bit una_valid, bit [31:0] ack, bit [31:0] wnd, bit dup,
@@ -324,6 +330,7 @@ class tmr_model;
       if (!s.persist_on) begin
         if (s.persist_intvl == 0) s.persist_intvl = cfg.persist;
         s.persist_on = 1;
+        s.persist_fired = 0;
         s.persist_deadline = now + s.persist_intvl;
       end
     end else if (s.short_wnd) begin
@@ -400,6 +407,7 @@ class tmr_model;
       s.ka_start = now;
     end else if (s.persist_on && serial_ge(now, s.persist_deadline)) begin
       push_tmr(sid, mz_pkg::TMR_PERSIST, 0);
+      s.persist_fired = 1;
       s.persist_intvl = min2(s.persist_intvl * 2, cfg.rto_max);
       s.persist_deadline = now + s.persist_intvl;
     end else if (s.delack_on && serial_ge(now, s.delack_deadline)) begin
