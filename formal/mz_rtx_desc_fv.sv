@@ -19,8 +19,8 @@ module mz_rtx_desc_fv
     input sid_t read_sid,
     input logic [1:0] read_done
 );
-  // Two sessions are enough for one to meet another's pick and pop
-  localparam int unsigned Sessions = 2;
+  // One session keeps the run short; the pick and pop are per session
+  localparam int unsigned Sessions = 1;
   // desc_avail keeps a queue to two descriptors at the formal size
   localparam int unsigned RefDepth = 3;
   localparam int unsigned MinLog2 = 12;

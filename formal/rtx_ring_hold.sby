@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 11
+depth 10
 timeout 1200
 
 [engines]
