@@ -21,7 +21,7 @@ Jobs
    ``sess_rec``         mz_sess  A record number is never used for two records                                     ``abc bmc3``      bounded, 11 cycles  62 s
    ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                 ``abc bmc3``      bounded, 10 cycles  71 s
    ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring    ``smtbmc yices``  k-induction, k = 4  2 s
-   ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment         ``abc bmc3``      bounded, 11 cycles  about 600 s
+   ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment         ``abc bmc3``      bounded, 10 cycles  187 s
    ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                 ``abc bmc3``      bounded, 22 cycles  133 s
    ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                   ``smtbmc yices``  k-induction, k = 3  4 s
    ===================  =======  ================================================================================  ================  ==================  =========
@@ -72,15 +72,15 @@ Three jobs cover the rule that no ring byte is overwritten before it is acknowle
 
 Together they give the property. The bytes in flight of a session lie in ``[snd_una, snd_una + ring size)``, and within one ring size ``seq mod ring size`` is one to one, so a new byte never lands on an unacknowledged one. The data path that packs beats into DDR lines (``mz_rtx_wpack``) is not part of the proofs.
 
-``sess_ring`` takes the ring edges as free inputs no further than one ring size past snd_una, which is what the ring manager promises. ``rtx_ring_hold`` proves the stronger promise on the descriptor queues of the ring manager (``mz_rtx_desc``), which form the edges. Its harness ``mz_rtx_desc_fv`` keeps a reference list of the segments of two sessions, pushed back to back from the install's snd_nxt and dropped when an acknowledgment covers them. It takes resend reads as the resend reader does: only of a session whose head is settled, which then stays held until a free input ends the read. The properties are stated on the floor that each edge adds the ring size to, one cycle before the edge leaves:
+``sess_ring`` takes the ring edges as free inputs no further than one ring size past snd_una, which is what the ring manager promises. ``rtx_ring_hold`` proves the stronger promise on the descriptor queues of the ring manager (``mz_rtx_desc``), which form the edges. Its harness ``mz_rtx_desc_fv`` builds the queues for one session, because the pick, pop and edge of a session depend on no other, and keeps a reference list of its segments, pushed back to back from the install's snd_nxt and dropped when an acknowledgment covers them. It takes resend reads as the resend reader does: only of a session whose head is settled, which then stays held until a free input ends the read. The properties are stated on the floor that each edge adds the ring size to, one cycle before the edge leaves:
 
 * ``a_edge_floor``: no floor passes the first byte of the oldest segment of its session that is not wholly acknowledged, or snd_una when every segment is.
 * ``a_edge_hold``: while a resend read of the session is outstanding, no floor passes the first byte of the segment being read, even when that segment has been acknowledged since.
 * ``a_head_oldest``: a read takes the oldest segment that is not wholly acknowledged.
 
-Segments are 1 to 15 bytes and acknowledgments advance by at most 30 bytes a cycle, sequence numbers start within 1 KiB of zero or of the wrap, and a session is installed before it is used. Sessions then reach the interesting cases within a few cycles, and none of these limits changes the order of any event. Cover runs reach a read of a partly acknowledged segment after 6 cycles, and an edge formed during a read, one after the read's segment has been acknowledged, after 8. The bounded run of 11 cycles therefore covers one read with its partial acknowledgment and the first edges during it, but not a second read of the same session.
+Segments are 1 to 15 bytes and acknowledgments advance by at most 30 bytes a cycle, sequence numbers start within 1 KiB of zero or of the wrap, and a session is installed before it is used. Sessions then reach the interesting cases within a few cycles, and none of these limits changes the order of any event. Cover runs reach a read of a partly acknowledged segment after 7 cycles, and an edge formed during a read, one after the read's segment has been acknowledged, after 9. The bounded run of 10 cycles therefore covers one read with its partial acknowledgment and the first edges during it, but not a second read of the same session.
 
-Left out: the resend reader itself (its read hold is modelled), more than two sessions, and sequences longer than 11 cycles.
+Left out: the resend reader itself (its read hold is modelled), a second session competing for the pick, and sequences longer than 10 cycles. With two sessions a trial run needed about 9 minutes for the same depth, so the job keeps one.
 
 Left out: everything past the 10 cycles of the session job, which cover the first fires of a session but no host segment, and the pairing of the line data with its address.
 

@@ -294,6 +294,66 @@ Estimate of the layout, clock missed by (ps)    297
 
 The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
 
+Ring manager and timers alone
+-----------------------------
+
+The ring manager and the timer unit were synthesized alone with ``make synth
+TOP=mz_rtx NPROC=2`` and ``make synth TOP=mz_tmr NPROC=2``, under
+``syn/mz_top.sdc`` as it stands, so their ports carry the 350 ps input and
+output delays of the top level. The figures below are the worst slack of
+``timing.txt`` (ideal clock) and, from a report of every endpoint of the same
+netlist, the total negative slack and the failing endpoints. "Before" is the
+RTL ahead of the changes described here, "after" the RTL as committed.
+
+=====================================  ============  ===========  ============  ===========
+Figure                                 mz_rtx        mz_rtx       mz_tmr        mz_tmr
+                                       before        after        before        after
+=====================================  ============  ===========  ============  ===========
+Worst setup slack (ps)                 -2,386.4      32.2         -87.9         9.7
+Total negative slack (ps)              -2,616,286    0            -312.3        0
+Endpoints with negative slack          7,596         0            8             0
+Cells                                  87,004        92,519       23,247        25,498
+Registers                              20,719        21,833       7,941         8,694
+Area (um²)                             24,987.5      25,846.5     6,443.5       6,774.7
+``fakeregfile_128x64`` macros          44            44           10            10
+=====================================  ============  ===========  ============  ===========
+
+The netlist carries no buffers for fan-out before placement, so a select or
+decoder that drives all 64 sessions, or an address that reaches every macro of
+a RAM, costs more than a nanosecond in one cell. Most fixes therefore remove
+fan-out rather than logic levels.
+
+In ``mz_rtx`` the worst paths ran from the head descriptors through the pick
+of the session to pop, the count of that session and the next index, into the
+descriptor RAM address (-2,386 ps). Session numbers are now decoded once into
+one-hot registers (the push, the pop and the ring-edge pick), the pop is picked
+a cycle ahead, and every pin of the descriptor RAM is driven by a register of
+its own, so a refill read is issued one cycle after its pop and a write lands
+one cycle after its push. The commit is registered before its segment end is
+added. A resend request is registered before it meets the head descriptors,
+and a slot is sized from its own registers in the cycle after it is taken.
+The burst sizes of the resend reader and the ring writer are registered with
+the burst address. The slot RAM address was already registered. These cost
+the retransmit latency 0 to 2 cycles (``make test``: 192 cycles in
+top_fast_retransmit, 195 in top_dr9_multiburst, 199 in top_sr6_resend_1460).
+The per-session state that remains in flops is read by every session at
+once (head end, acknowledged point and queue counters for the pop test) or is
+under the 4,096-bit limit of the RAM wrapper (written-through points, ring
+base and mask, 2,048 to 2,560 bits each), so no table read one entry at a
+time was left to move into a RAM. The descriptor queues (2,048 by 96 bits, 32
+macros), the ring write FIFO (8 macros) and the resend slots (4 macros) are
+in RAMs already.
+
+In ``mz_tmr`` the failing paths started at timer settings on the ports
+(``PERSIST``, ``DELACK``, ``TIMER_TICK``) and at the install's floor product.
+The settings are now registered on entry, the floor product is taken in two
+halves over two stages, and the 33- and 34-bit sums of the RTT estimator and
+the byte count are formed by a carry-select adder (``mz_tmr_add``), because
+synthesis builds a plain sum of that width as a ripple chain of about 1.7 ns.
+The session state (64 words of up to 640 bits) stays in its RAM of 10 macros.
+Only the per-session pending bits of DDR errors and the pipeline busy bits are
+flops.
+
 What was not run
 ----------------
 
