@@ -159,6 +159,7 @@ module mz_sess
   logic tmr_ack_valid;
   logic tmr_probe_valid;
   logic tmr_persist_valid;
+  logic tmr_wnd_zero;
 
   // No table needs a sweep, so the unit is ready one cycle after reset
   always_ff @(posedge clk) begin
@@ -173,10 +174,11 @@ module mz_sess
   assign tmr_hb_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_HANDBACK;
   assign tmr_ack_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_ACK_NOW;
   // A persist expiry probes a zero window and lets a segment into a small one
+  assign tmr_wnd_zero = peer_wnd[tmr_req.sid[$clog2(CfgSessions)-1:0]] == '0;
   assign tmr_probe_valid = tmr_req.valid && init_done && (tmr_req.kind == TMR_KEEPALIVE ||
-      (tmr_req.kind == TMR_PERSIST && peer_wnd[tmr_req.sid] == '0));
+      (tmr_req.kind == TMR_PERSIST && tmr_wnd_zero));
   assign tmr_persist_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_PERSIST &&
-      peer_wnd[tmr_req.sid] != '0;
+      !tmr_wnd_zero;
 
   mz_sess_table u_table (
       .clk(clk),

@@ -49,7 +49,10 @@ module mz_sess_table
   sess_hdr_t hdr_wdata;
   logic [HdrW-1:0] hdr_rword;
 
+  // Ring sizes, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [7:0] ring_log2[CfgSessions];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] floor_bytes[CfgSessions];
   logic [31:0] cwnd[CfgSessions];
   logic [CfgSessions-1:0] cwnd_dirty;
