@@ -671,7 +671,7 @@ A fire commits when its last beat leaves whole. Then, and only then, snd_nxt adv
 Host sends and raw frames
 =========================
 
-HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window. The sequence and record numbers of a message are assigned when it starts.
+HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window. A segment that does not fit a small peer window is cut after a persist interval, as described under `Timers and congestion control`_. The sequence and record numbers of a message are assigned when it starts.
 
 Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
@@ -680,7 +680,7 @@ Each session queues up to 4 messages that have not completed; a further HOST_SEN
 Retransmission
 ==============
 
-Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind the oldest segment not wholly acknowledged (the RING check). Host messages wait for the same room. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
+Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind the oldest segment not wholly acknowledged (the RING check). Host messages wait for the same room. The ring space behind an acknowledgment is released once the descriptors it frees are, about 4 cycles per segment, and until then the RING check counts the older space. While any resend read of a session is outstanding, from the request until the last line of the read has arrived from DDR, the RING check keeps counting from the first byte of the segment being read, even if that segment is acknowledged in the meantime. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
 The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
 
@@ -726,7 +726,7 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes``. The ``snd_nxt`` of the HANDBACK event is then the message's first sequence number plus ``partial_bytes``. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes``. The ``snd_nxt`` of the HANDBACK event is then the message's first sequence number plus ``partial_bytes``. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
 
 Where requests meet
 ===================
@@ -744,7 +744,7 @@ Where requests meet
    Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
    TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
    CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.
-   Resend and a new segment on one session                 A resend whose segment is acknowledged before its read is issued is dropped. While a resend read is outstanding, the ring space it reads stays allocated.
+   Resend and a new segment on one session                 A resend whose segment is acknowledged before its read is issued is dropped. While a resend read is outstanding, ring room counts from the segment read. 
    Host buffer write and a send that reads the same bytes  Order free: the frame carries old or new bytes. Write only after the send's DONE.
    Second install while installed                          SESS_ACTIVE.
    Event FIFO full                                         The source waits; fire events use their reserve; received data is dropped unacknowledged.

@@ -304,7 +304,7 @@ fan-out. Synthesis leaves the buffer trees of nets that fan out to many
 macro and register pins to the layout flow, so such a net is timed there
 behind a single small cell. The estimate of the layout includes those trees.
 
-==============================================  ===============  ========
+==============================================  ===============  ===============
 Figure (``make synth TOP=mz_trig``)             Before           After
 ==============================================  ===============  ===============
 Cells                                           215,744          227,813
@@ -360,7 +360,6 @@ estimate meets the clock, as in both runs here, the time to spare is spent on
 area, so the slack of ``report_checks`` moves between runs for paths that did
 not change. The target of no negative slack at the full size is therefore
 not reached in this report, while the estimate meets the clock.
-=======
 Session unit and top level
 --------------------------
 
@@ -448,7 +447,7 @@ entries) and the template bindings (512 entries) are in macros behind
 ``mz_ram_1r1w``. The arrays below stay in flops. None of them is a large
 table read one entry at a time, so none was moved.
 
-==========================  =======  ==========================================================
+==========================  =======  =================================================================
 Array                       Bits     Reason
 ==========================  =======  =================================================================
 Overflow CAM                5,696    All 32 entries are compared with every tick
@@ -483,7 +482,6 @@ Estimate of the layout, clock met by (ps)       29              69
 The precompute's own slot-table paths are gone: the slot, part and power writes now pass registered stages with predecoded template indices, and no stage both selects one of 512 templates and fans out to all of them. The worst path is now the fire correction's stale check (``u_fix.s1_stale`` from ``fix.tmpl``, -4,269 ps), which is fixed by registering the slot address first, as the fire-time correction is being changed to do. The engine's remaining failing paths are the slot RAM write address, one register driving 672 macro pins (-1,760 ps, to be split per macro column in the RAM wrapper or left to buffering in the layout), the descriptor RAM writes behind the patched-block compaction (-949 ps, to be registered once more), the scanner's first group after a queue pop (-404 ps), the finish queue count (-205 ps) and the ARM pick (-146 ps). The clock is therefore still missed for this unit.
 
 Every table of the engine that is read one entry at a time sits behind ``mz_ram_1r1w``: the slots (2 x 512 entries), the template parts and fire-time powers, the session powers (64 x 19), the two descriptor copies, the session keys H and H^2, and the record numbers of the keystream slots. The rest stays in flops because it is read whole or many entries at once: the slot, part, pairing and armed bits and the load counts of all 512 templates (scanned 32 a cycle and updated for a whole session in one cycle), and the 4 build contexts' keystream blocks and chain values (about 18,000 flops), of which the row pass reads four blocks a cycle and the finish any chain value. These contexts and the 32-entry finish queue account for most of the added registers.
-=======
 The unit holds 64,124 registers. The session header written at install is
 the one table in a RAM wrapper (``u_table.u_hdr_ram``), because it is read
 for one session per job. The other arrays stay in flops for the reasons
@@ -534,6 +532,65 @@ as well.
 
 No table qualified for a move to RAM: every array above 4,096 bits is read
 for several sessions at once or by two readers in one cycle.
+Ring manager and timers alone
+-----------------------------
+
+The ring manager and the timer unit were synthesized alone with ``make synth
+TOP=mz_rtx NPROC=2`` and ``make synth TOP=mz_tmr NPROC=2``, under
+``syn/mz_top.sdc`` as it stands, so their ports carry the 350 ps input and
+output delays of the top level. The figures below are the worst slack of
+``timing.txt`` (ideal clock) and, from a report of every endpoint of the same
+netlist, the total negative slack and the failing endpoints. "Before" is the
+RTL ahead of the changes described here, "after" the RTL as committed.
+
+=====================================  ============  ===========  ============  ===========
+Figure                                 mz_rtx        mz_rtx       mz_tmr        mz_tmr
+                                       before        after        before        after
+=====================================  ============  ===========  ============  ===========
+Worst setup slack (ps)                 -2,386.4      32.2         -87.9         9.7
+Total negative slack (ps)              -2,616,286    0            -312.3        0
+Endpoints with negative slack          7,596         0            8             0
+Cells                                  87,004        92,519       23,247        25,498
+Registers                              20,719        21,833       7,941         8,694
+Area (um²)                             24,987.5      25,846.5     6,443.5       6,774.7
+``fakeregfile_128x64`` macros          44            44           10            10
+=====================================  ============  ===========  ============  ===========
+
+The netlist carries no buffers for fan-out before placement, so a select or
+decoder that drives all 64 sessions, or an address that reaches every macro of
+a RAM, costs more than a nanosecond in one cell. Most fixes therefore remove
+fan-out rather than logic levels.
+
+In ``mz_rtx`` the worst paths ran from the head descriptors through the pick
+of the session to pop, the count of that session and the next index, into the
+descriptor RAM address (-2,386 ps). Session numbers are now decoded once into
+one-hot registers (the push, the pop and the ring-edge pick), the pop is picked
+a cycle ahead, and every pin of the descriptor RAM is driven by a register of
+its own, so a refill read is issued one cycle after its pop and a write lands
+one cycle after its push. The commit is registered before its segment end is
+added. A resend request is registered before it meets the head descriptors,
+and a slot is sized from its own registers in the cycle after it is taken.
+The burst sizes of the resend reader and the ring writer are registered with
+the burst address. The slot RAM address was already registered. These cost
+the retransmit latency 0 to 2 cycles (``make test``: 192 cycles in
+top_fast_retransmit, 195 in top_dr9_multiburst, 199 in top_sr6_resend_1460).
+The per-session state that remains in flops is read by every session at
+once (head end, acknowledged point and queue counters for the pop test) or is
+under the 4,096-bit limit of the RAM wrapper (written-through points, ring
+base and mask, 2,048 to 2,560 bits each), so no table read one entry at a
+time was left to move into a RAM. The descriptor queues (2,048 by 96 bits, 32
+macros), the ring write FIFO (8 macros) and the resend slots (4 macros) are
+in RAMs already.
+
+In ``mz_tmr`` the failing paths started at timer settings on the ports
+(``PERSIST``, ``DELACK``, ``TIMER_TICK``) and at the install's floor product.
+The settings are now registered on entry, the floor product is taken in two
+halves over two stages, and the 33- and 34-bit sums of the RTT estimator and
+the byte count are formed by a carry-select adder (``mz_tmr_add``), because
+synthesis builds a plain sum of that width as a ripple chain of about 1.7 ns.
+The session state (64 words of up to 640 bits) stays in its RAM of 10 macros.
+Only the per-session pending bits of DDR errors and the pipeline busy bits are
+flops.
 
 What was not run
 ----------------

@@ -159,6 +159,8 @@ module mz_sess
   logic tmr_hb_valid;
   logic tmr_ack_valid;
   logic tmr_probe_valid;
+  logic tmr_persist_valid;
+  logic tmr_wnd_zero;
 
   // Frame progress, registered on entry
   mz_frame_done_if frame_q ();
@@ -196,8 +198,12 @@ module mz_sess
   assign tmr_req.ready = init_done;
   assign tmr_hb_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_HANDBACK;
   assign tmr_ack_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_ACK_NOW;
-  assign tmr_probe_valid = tmr_req.valid && init_done &&
-      (tmr_req.kind == TMR_PERSIST || tmr_req.kind == TMR_KEEPALIVE);
+  // A persist expiry probes a zero window and lets a segment into a small one
+  assign tmr_wnd_zero = peer_wnd[tmr_req.sid[$clog2(CfgSessions)-1:0]] == '0;
+  assign tmr_probe_valid = tmr_req.valid && init_done && (tmr_req.kind == TMR_KEEPALIVE ||
+      (tmr_req.kind == TMR_PERSIST && tmr_wnd_zero));
+  assign tmr_persist_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_PERSIST &&
+      !tmr_wnd_zero;
 
   mz_sess_table u_table (
       .clk(clk),
@@ -212,7 +218,9 @@ module mz_sess
       .cwnd_valid(tmr_req.cwnd_valid),
       .cwnd_sid(tmr_req.cwnd_sid),
       .cwnd_value(tmr_req.cwnd),
-      .rd_hold(ring_stat.rd_hold),
+      .ring_edge_valid(ring_stat.edge_valid),
+      .ring_edge_sid(ring_stat.edge_sid),
+      .ring_edge_seq(ring_stat.edge_seq),
       .mode(mode),
       .mss(mss),
       .peer_wscale(peer_wscale),
@@ -281,6 +289,7 @@ module mz_sess
       .rst(rst),
       .state(state),
       .mss(mss),
+      .peer_wnd(peer_wnd),
       .inst_valid(inst_valid),
       .inst_sid(inst_sid),
       .send_push(send_push),
@@ -296,6 +305,10 @@ module mz_sess
       .wake_sid(ackupd.sid),
       .wake2_valid(tmr_req.cwnd_valid),
       .wake2_sid(tmr_req.cwnd_sid),
+      .wake3_valid(ring_stat.edge_valid),
+      .wake3_sid(ring_stat.edge_sid),
+      .persist_valid(tmr_persist_valid),
+      .persist_sid(tmr_req.sid),
       .host_valid(host_valid),
       .host_req(host_req),
       .host_order(host_order),

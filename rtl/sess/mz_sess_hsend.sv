@@ -9,6 +9,7 @@ module mz_sess_hsend
 
     input sess_state_e state[CfgSessions],
     input logic [15:0] mss[CfgSessions],
+    input logic [31:0] peer_wnd[CfgSessions],
     input logic inst_valid,
     input sid_t inst_sid,
 
@@ -28,6 +29,12 @@ module mz_sess_hsend
     input sid_t wake_sid,
     input logic wake2_valid,
     input sid_t wake2_sid,
+    input logic wake3_valid,
+    input sid_t wake3_sid,
+
+    // Persist expiry with a window under the next segment
+    input logic persist_valid,
+    input sid_t persist_sid,
 
     // Next host segment to the builder, and its outcome
     output logic host_valid,
@@ -93,6 +100,8 @@ module mz_sess_hsend
   logic [HbufAddrW-1:0] msg_offset[CfgSessions];
   logic [15:0] msg_left[CfgSessions];
   logic [15:0] msg_total[CfgSessions];
+  // Bytes of the current mss segment still to go after a persist piece
+  logic [15:0] msg_rest[CfgSessions];
   order_t msg_order[CfgSessions];
 
   logic ram_we;
@@ -109,7 +118,12 @@ module mz_sess_hsend
   logic [SessIdxW-1:0] pick;
   sid_t ev_sid;
   logic [15:0] seg_len;
+  logic [15:0] seg_full;
   logic [15:0] seg_total;
+  logic [CfgSessions-1:0] persist_go;
+  logic ev_woken;
+  logic [15:0] ev_full;
+  logic ev_wake;
 
   sid_t fl_sid;
   logic fl_msg;
@@ -171,10 +185,32 @@ module mz_sess_hsend
     end
   end
 
-  // Size the next segment
+  // Size the next segment. After a persist expiry the next segment of a
+  // started message is cut to a small window, and its rest goes next.
   always_comb begin
     seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.len;
-    seg_len   = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
+    seg_full  = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
+    if (msg_started[ev_sid] && msg_rest[ev_sid] != '0) begin
+      seg_full = msg_rest[ev_sid];
+    end
+    seg_len = seg_full;
+    if (msg_started[ev_sid] && persist_go[ev_sid] && peer_wnd[ev_sid] != '0 &&
+        peer_wnd[ev_sid] < 32'(seg_full)) begin
+      seg_len = 16'(peer_wnd[ev_sid]);
+    end
+  end
+
+  // A wake during the evaluation keeps a failed segment from blocking, because
+  // the check may have used the state from before the wake
+  assign ev_wake = (wake_valid && wake_sid == ev_sid) || (wake2_valid && wake2_sid == ev_sid) ||
+      (wake3_valid && wake3_sid == ev_sid) || (persist_valid && persist_sid == ev_sid);
+
+  always_ff @(posedge clk) begin
+    if (rst || ev_state == EV_IDLE) begin
+      ev_woken <= 1'b0;
+    end else if (ev_wake) begin
+      ev_woken <= 1'b1;
+    end
   end
 
   // Evaluate one session at a time
@@ -201,6 +237,7 @@ module mz_sess_hsend
         EV_FORM: begin
           host_valid <= 1'b1;
           host_req <= '0;
+          ev_full <= seg_full;
           host_req.kind <= JOB_HOST_SEG;
           host_req.sid <= ev_sid;
           host_req.len <= seg_len;
@@ -216,7 +253,7 @@ module mz_sess_hsend
             host_req.msg_start <= 1'b1;
             host_order <= ram_rdata.order;
           end
-          host_req.msg_last <= (seg_total <= mss[ev_sid]);
+          host_req.msg_last <= (seg_total <= seg_len);
           ev_state <= EV_OFFER;
         end
         EV_OFFER: begin
@@ -243,6 +280,7 @@ module mz_sess_hsend
     if (rst) begin
       msg_started <= '0;
       msg_blocked <= '0;
+      persist_go  <= '0;
       for (int s = 0; s < CfgSessions; s++) begin
         wr_ptr[s] <= '0;
         rd_ptr[s] <= '0;
@@ -261,10 +299,12 @@ module mz_sess_hsend
           msg_total[ev_sid] <= host_req.msg_len;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
+        msg_rest[ev_sid] <= ev_full - host_req.len;
+        persist_go[ev_sid] <= 1'b0;
         msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
         msg_left[ev_sid] <= host_req.msg_len - host_req.len;
       end
-      if (ev_state == EV_WAIT && host_res_valid && !host_res_ok) begin
+      if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
         msg_blocked[ev_sid] <= 1'b1;
       end
 
@@ -283,9 +323,17 @@ module mz_sess_hsend
       if (wake2_valid) begin
         msg_blocked[wake2_sid] <= 1'b0;
       end
+      if (wake3_valid) begin
+        msg_blocked[wake3_sid] <= 1'b0;
+      end
+      if (persist_valid) begin
+        msg_blocked[persist_sid] <= 1'b0;
+        persist_go[persist_sid]  <= 1'b1;
+      end
       if (inst_valid) begin
         msg_started[inst_sid] <= 1'b0;
         msg_blocked[inst_sid] <= 1'b0;
+        persist_go[inst_sid] <= 1'b0;
         rd_ptr[inst_sid] <= wr_ptr[inst_sid];
       end
     end

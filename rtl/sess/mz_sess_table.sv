@@ -21,8 +21,10 @@ module mz_sess_table
     input sid_t cwnd_sid,
     input logic [31:0] cwnd_value,
 
-    // Sessions with a resend read outstanding
-    input logic [CfgSessions-1:0] rd_hold,
+    // Ring edges from the ring manager
+    input logic ring_edge_valid,
+    input sid_t ring_edge_sid,
+    input seq_t ring_edge_seq,
 
     output mode_e mode[CfgSessions],
     output logic [15:0] mss[CfgSessions],
@@ -47,16 +49,15 @@ module mz_sess_table
   sess_hdr_t hdr_wdata;
   logic [HdrW-1:0] hdr_rword;
 
+  // Ring sizes, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] ring_size[CfgSessions];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [31:0] floor_bytes[CfgSessions];
   logic [31:0] cwnd[CfgSessions];
   logic [CfgSessions-1:0] cwnd_dirty;
   logic [SessIdxW-1:0] dirty_first;
   logic dirty_any;
-  logic [CfgSessions-1:0] hold_seen;
-  logic [CfgSessions-1:0] ring_dirty;
-  logic [SessIdxW-1:0] ring_first;
-  logic ring_any;
 
   // Install values that need arithmetic, written a cycle after the install
   logic setup_valid;
@@ -82,14 +83,6 @@ module mz_sess_table
   sid_t edge_sum_sid;
   seq_t edge_una;
   logic [31:0] edge_window;
-
-  // Ring edge after a released hold: the session picked, then its operands, then the sum
-  logic ring_pick_valid;
-  sid_t ring_pick_sid;
-  logic ring_sum_valid;
-  sid_t ring_sum_sid;
-  seq_t ring_una;
-  logic [31:0] ring_span;
 
   assign w0 = cmd_install_w0_t'(inst_words[0]);
   assign w1 = cmd_install_w1_t'(inst_words[1]);
@@ -140,18 +133,6 @@ module mz_sess_table
       if (cwnd_dirty[s]) begin
         dirty_any   = 1'b1;
         dirty_first = SessIdxW'(s);
-      end
-    end
-  end
-
-  // Find the next session whose ring edge waits for a released hold
-  always_comb begin
-    ring_any   = 1'b0;
-    ring_first = '0;
-    for (int s = CfgSessions - 1; s >= 0; s--) begin
-      if (ring_dirty[s]) begin
-        ring_any   = 1'b1;
-        ring_first = SessIdxW'(s);
       end
     end
   end
@@ -211,9 +192,9 @@ module mz_sess_table
   end
 
   always_ff @(posedge clk) begin
-    // Catch up a ring edge that was held, unless a new hold has started
-    if (ring_sum_valid && !rd_hold[ring_sum_sid]) begin
-      ring_edge[ring_sum_sid] <= ring_una + ring_span;
+    // The ring manager moves the edge once the acknowledged segments are freed
+    if (ring_edge_valid && !(setup_valid && setup_sid == ring_edge_sid)) begin
+      ring_edge[ring_edge_sid] <= ring_edge_seq;
     end
     if (setup_valid) begin
       wnd_edge[setup_sid]    <= setup_nxt + setup_wnd;
@@ -222,10 +203,6 @@ module mz_sess_table
       floor_bytes[setup_sid] <= setup_floor;
     end else if (ack_valid) begin
       wnd_edge[ack_sid] <= ack_una + ack_wnd;
-      // Keep the ring space of an outstanding resend read allocated
-      if (!rd_hold[ack_sid]) begin
-        ring_edge[ack_sid] <= ack_una + ring_size[ack_sid];
-      end
     end
   end
 
@@ -248,9 +225,6 @@ module mz_sess_table
     edge_una <= snd_una[edge_pick_sid];
     edge_window <= (cwnd[edge_pick_sid] > floor_bytes[edge_pick_sid]) ? cwnd[edge_pick_sid] :
         floor_bytes[edge_pick_sid];
-    ring_sum_sid <= ring_pick_sid;
-    ring_una <= snd_una[ring_pick_sid];
-    ring_span <= ring_size[ring_pick_sid];
   end
 
   // Recompute one cwnd edge a cycle, after its inputs have settled. A change of the
@@ -272,34 +246,6 @@ module mz_sess_table
         if ((setup_valid && setup_sid == sid_t'(s)) || (cwnd_valid && cwnd_sid == sid_t'(s)) ||
             (ack_valid && ack_una_valid && ack_sid == sid_t'(s))) begin
           cwnd_dirty[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Recompute one ring edge a cycle after its hold is released. An acknowledgment of
-  // the session on the way writes the edge itself, so the catch-up is dropped then.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      hold_seen <= '0;
-      ring_dirty <= '0;
-      ring_pick_valid <= 1'b0;
-      ring_pick_sid <= '0;
-      ring_sum_valid <= 1'b0;
-    end else begin
-      hold_seen <= rd_hold;
-      ring_pick_valid <= ring_any;
-      ring_pick_sid <= sid_t'(ring_first);
-      ring_sum_valid <= ring_pick_valid && !(ack_valid && ack_sid == ring_pick_sid);
-      for (int s = 0; s < CfgSessions; s++) begin
-        if (ring_any && ring_first == SessIdxW'(s)) begin
-          ring_dirty[s] <= 1'b0;
-        end
-        if (hold_seen[s] && !rd_hold[s]) begin
-          ring_dirty[s] <= 1'b1;
-        end
-        if (inst_valid && inst_sid == sid_t'(s)) begin
-          ring_dirty[s] <= 1'b0;
         end
       end
     end
