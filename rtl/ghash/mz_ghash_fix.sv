@@ -36,73 +36,81 @@ module mz_ghash_fix
     logic odd_len;
   } fire_info_t;
 
+  typedef struct packed {
+    job_id_t id;
+    logic alt;
+    rec_t rec;
+  } open_t;
+
   logic take;
+  logic took;
 
-  // Stage 1: request, slot and powers
-  logic s1_valid;
-  job_id_t s1_id;
-  logic s1_alt;
-  logic s1_stale;
-  rec_t s1_rec;
-  logic [MaxPatchedBlocks-1:0][127:0] s1_blocks;
-  gblock_t [MaxPatchedBlocks-1:0] s1_plain;
-  gblock_t [MaxPatchedBlocks-1:0] s1_cipher;
-
-  // Stage 2: second pair of products, block sums
-  logic s2_valid;
-  fire_info_t s2_info;
-  gblock_t [1:0] s2_plain;
-  gblock_t [1:0] s2_power;
-  gblock_t [MaxPatchedBlocks-1:0] s2_cipher;
-  gblock_t s2_base;
-  logic [15:0] s2_sum;
-
-  // Stage 3 onwards: sums and products
-  // Stage k of a pipe holds a request taken k cycles ago
-  logic [MulLatency+2:3] valid_pipe;
-  fire_info_t [MulLatency+2:3] info_pipe;
-  gblock_t [MulLatency+2:3] base_pipe;
-  logic [SumW-1:0] s3_sum;
-  logic [MulLatency+2:4][SumW-1:0] sum_pipe;
-  gblock_t first_pair;
-  gblock_t tag_q;
-  logic tag_valid_q;
-  fire_info_t tag_info_q;
-  logic [SumW-1:0] tag_sum_base_q;
-
-  // Take a request every other cycle, because each one uses both lanes twice
-  assign fix.ready = !s1_valid;
+  // Each correction uses both lanes on two cycles, so take one every other cycle
+  assign fix.ready = !took;
   assign take = fix.valid && fix.ready;
-
-  assign slot_re = take;
-  assign slot_raddr = {SlotAddrW'(fix.tmpl) << 1} | SlotAddrW'(fix.rec[0]);
-  assign tpow_re = take;
-  assign tpow_raddr = (SlotAddrW - 1)'(fix.tmpl);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      s1_valid <= 1'b0;
+      took <= 1'b0;
     end else begin
-      s1_valid <= take;
+      took <= take;
+    end
+  end
+
+  // Open: slot address held, slot valid bit looked up, then the RAM read
+  // timed to return with the blocks
+  logic [FixBlockLead-1:0] open_valid;
+  open_t [FixBlockLead-1:0] open_pipe;
+  logic [FixBlockLead-2:0][SlotAddrW-1:0] slot_pipe;
+  logic open_stale;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      open_valid <= '0;
+    end else begin
+      open_valid <= {open_valid[FixBlockLead-2:0], take};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      s1_id <= fix.id;
-      s1_alt <= fix.alt;
-      s1_stale <= !slot_valid[slot_raddr];
-      s1_rec <= fix.rec;
-      s1_blocks <= fix.blocks;
+    open_pipe[0] <= '{id: fix.id, alt: fix.alt, rec: fix.rec};
+    slot_pipe[0] <= {SlotAddrW'(fix.tmpl) << 1} | SlotAddrW'(fix.rec[0]);
+    for (int i = 1; i < FixBlockLead; i++) begin
+      open_pipe[i] <= open_pipe[i-1];
+    end
+    for (int i = 1; i < FixBlockLead - 1; i++) begin
+      slot_pipe[i] <= slot_pipe[i-1];
+    end
+    open_stale <= !slot_valid[slot_pipe[0]];
+  end
+
+  assign slot_re = open_valid[FixBlockLead-2];
+  assign slot_raddr = slot_pipe[FixBlockLead-2];
+  assign tpow_re = slot_re;
+  assign tpow_raddr = (SlotAddrW - 1)'(slot_pipe[FixBlockLead-2] >> 1);
+
+  logic stale_held;
+
+  always_ff @(posedge clk) begin
+    if (open_valid[1]) begin
+      stale_held <= open_stale;
     end
   end
 
-  // Form the patched record bytes and their ciphertext
+  // Blocks in: patched record bytes and their ciphertext
+  logic s1_valid;
+  open_t s1_open;
+  gblock_t [MaxPatchedBlocks-1:0] s1_plain;
+  gblock_t [MaxPatchedBlocks-1:0] s1_cipher;
+
+  assign s1_valid = open_valid[FixBlockLead-1];
+  assign s1_open  = open_pipe[FixBlockLead-1];
+
   always_comb begin
     for (int k = 0; k < MaxPatchedBlocks; k++) begin
       if (BlkCountW'(k) < tpow_rdata.desc.count) begin
         s1_plain[k] =
-            record_bytes(s1_blocks[k], tpow_rdata.desc.index[k], tpow_rdata.desc.len, 1'b1);
+            record_bytes(fix.blocks[k], tpow_rdata.desc.index[k], tpow_rdata.desc.len, 1'b1);
         s1_cipher[k] = s1_plain[k] ^
             stream_bytes(slot_rdata.stream[k], tpow_rdata.desc.index[k], tpow_rdata.desc.len);
       end else begin
@@ -111,6 +119,15 @@ module mz_ghash_fix
       end
     end
   end
+
+  // Second pair of products, block sums
+  logic s2_valid;
+  fire_info_t s2_info;
+  gblock_t [1:0] s2_plain;
+  gblock_t [1:0] s2_power;
+  gblock_t [MaxPatchedBlocks-1:0] s2_cipher;
+  gblock_t s2_base;
+  logic [15:0] s2_sum;
 
   // Issue each patched block times its power, two per cycle
   always_comb begin
@@ -139,9 +156,9 @@ module mz_ghash_fix
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_info <= '{
-          id: s1_id,
-          alt: s1_alt,
-          stale: s1_stale || slot_rdata.rec != s1_rec,
+          id: s1_open.id,
+          alt: s1_open.alt,
+          stale: stale_held || (slot_rdata.rec != s1_open.rec),
           odd_len: tpow_rdata.desc.len[0]
       };
       s2_plain <= {s1_plain[3], s1_plain[2]};
@@ -154,6 +171,8 @@ module mz_ghash_fix
 
   // Sum the patched ciphertext onto the slot's sum. Body blocks start at odd
   // payload offsets, behind the five header bytes.
+  logic [SumW-1:0] s3_sum;
+
   always_ff @(posedge clk) begin
     logic [SumW-1:0] total;
     total = SumW'(s2_sum);
@@ -163,21 +182,34 @@ module mz_ghash_fix
     s3_sum <= total;
   end
 
+  // Wait for the products. Stage k of a pipe holds the correction whose
+  // second pair was issued k cycles ago.
+  logic [MulLatency:1] valid_pipe;
+  fire_info_t [MulLatency:1] info_pipe;
+  gblock_t [MulLatency:1] base_pipe;
+  logic [MulLatency:2][SumW-1:0] sum_pipe;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       valid_pipe <= '0;
     end else begin
-      valid_pipe <= {valid_pipe[MulLatency+1:3], s2_valid};
+      valid_pipe <= {valid_pipe[MulLatency-1:1], s2_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    info_pipe <= {info_pipe[MulLatency+1:3], s2_info};
-    base_pipe <= {base_pipe[MulLatency+1:3], s2_base};
-    sum_pipe  <= {sum_pipe[MulLatency+1:4], s3_sum};
+    info_pipe <= {info_pipe[MulLatency-1:1], s2_info};
+    base_pipe <= {base_pipe[MulLatency-1:1], s2_base};
+    sum_pipe  <= {sum_pipe[MulLatency-1:2], s3_sum};
   end
 
   // First pair of products arrives a cycle before the second
+  gblock_t first_pair;
+  gblock_t tag_q;
+  logic tag_valid_q;
+  fire_info_t tag_info_q;
+  logic [SumW-1:0] tag_sum_base_q;
+
   always_ff @(posedge clk) begin
     first_pair <= res_p[0] ^ res_p[1];
   end
@@ -186,14 +218,14 @@ module mz_ghash_fix
     if (rst) begin
       tag_valid_q <= 1'b0;
     end else begin
-      tag_valid_q <= valid_pipe[MulLatency+2];
+      tag_valid_q <= valid_pipe[MulLatency];
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_q <= first_pair ^ res_p[0] ^ res_p[1] ^ base_pipe[MulLatency+2];
-    tag_info_q <= info_pipe[MulLatency+2];
-    tag_sum_base_q <= sum_pipe[MulLatency+2];
+    tag_q <= first_pair ^ res_p[0] ^ res_p[1] ^ base_pipe[MulLatency];
+    tag_info_q <= info_pipe[MulLatency];
+    tag_sum_base_q <= sum_pipe[MulLatency];
   end
 
   // Add the tag, whose first byte follows the content type

@@ -32,8 +32,9 @@ package mz_ghash_pkg;
   localparam int unsigned HsChainW = $clog2(HsChains);
   localparam int unsigned HsCountW = 11;
 
-  // Patched blocks in, tag and sum out
-  localparam int unsigned FixLatency = 8;
+  // Correction taken to tag and sum out, and to its patched blocks
+  localparam int unsigned FixLatency = 10;
+  localparam int unsigned FixBlockLead = 3;
 
   // Byte sums wide enough for a whole record before the fold
   localparam int unsigned SumW = 24;

@@ -349,6 +349,8 @@ module tb_ghash;
     next_id++;
     @(negedge clk);
     fix.valid = 1'b0;
+    // Hold the blocks until the unit samples them
+    repeat (FixBlockLead) @(negedge clk);
   endtask
 
   initial begin
