@@ -1,14 +1,14 @@
 // Patched template payload for a fire, from the template unit to the frame builder
 
-// A request is taken only while req_time lies within a microsecond of the
-// time-of-day clock, so req_ready depends on req_time in the same cycle. Info
-// is a one-cycle pulse exactly six cycles after the request was taken, and the
+// req_ready is registered, and a request patches the time of day of the PTP
+// time two cycles before it was taken. Info is a one-cycle pulse exactly six cycles after the request was taken, and the
 // payload of up to two taken requests follows in order: it is valid from the
 // cycle after its info pulse, or after the previous payload's last beat if
 // that is later, and its beats follow back to back while data_ready is high. A request with
-// req_tls also sends its patched blocks to the GHASH unit, and fix_taken
-// pulses with the request's ID when they are taken, so its tag and sum come
-// exactly mz_ghash_pkg::FixLatency cycles later.
+// req_tls also opens its GHASH correction, and fix_taken pulses with the
+// request's ID one cycle after the request, so its tag and sum come exactly
+// mz_ghash_pkg::FixLatency cycles after that pulse. The cycle after a TLS
+// request is taken, req_ready is low.
 
 interface mz_tpl_rd_if;
   import mz_pkg::*;
@@ -20,7 +20,6 @@ interface mz_tpl_rd_if;
   sid_t req_sid;
   tick_t req_tick;
   ctr_ahead_t req_ctr_ahead;
-  ptp_t req_time;
   logic req_tls;
   rec_t req_rec;
   job_id_t req_id;
@@ -53,7 +52,6 @@ interface mz_tpl_rd_if;
       input req_sid,
       input req_tick,
       input req_ctr_ahead,
-      input req_time,
       input req_tls,
       input req_rec,
       input req_id,
@@ -79,7 +77,6 @@ interface mz_tpl_rd_if;
       output req_sid,
       output req_tick,
       output req_ctr_ahead,
-      output req_time,
       output req_tls,
       output req_rec,
       output req_id,

@@ -89,10 +89,7 @@ module mz_tmpl
   logic stream_rd_en;
   logic [RowAddrW-1:0] stream_rd_addr;
   logic gh_row_q;
-  logic row_seen;
-  logic [FireSlots-1:0] row_seen_slot;
-  logic [RowSelW-1:0] row_seen_index;
-  logic [FireSlots-1:0] dropping;
+  field_t [MaxPatches-1:0] early_value;
   logic [MaxTmplBytes/16-1:0] load_blocks;
 
   assign stat.inc = '0;
@@ -261,8 +258,7 @@ module mz_tmpl
       .rst(rst),
       .ptp_time(ptp_time),
       .tod_offset(cfg.tod_offset),
-      .sample_time(tpl_rd.req_time),
-      .sample_ok(tod_ok),
+      .ready(tod_ok),
       .sample_bcd(tod_bcd)
   );
 
@@ -276,6 +272,7 @@ module mz_tmpl
       .req_sid(tpl_rd.req_sid),
       .req_tick(tpl_rd.req_tick),
       .req_ctr_ahead(tpl_rd.req_ctr_ahead),
+      .req_tls(tpl_rd.req_tls),
       .tod_ok(tod_ok),
       .tod_bcd(tod_bcd),
       .ctr_rd_en(ctr_rd_en),
@@ -298,7 +295,8 @@ module mz_tmpl
       .fill_valid(fill_valid),
       .fill_slot(fill_slot),
       .fill_data(fill_data),
-      .slot_done(slot_done)
+      .slot_done(slot_done),
+      .early_value(early_value)
   );
 
   mz_tmpl_stream u_stream (
@@ -315,10 +313,6 @@ module mz_tmpl
       .row_rd_en(stream_rd_en),
       .row_rd_addr(stream_rd_addr),
       .row_rdata(row_rdata),
-      .row_seen(row_seen),
-      .row_seen_slot(row_seen_slot),
-      .row_seen_index(row_seen_index),
-      .dropping(dropping),
       .data_valid(tpl_rd.data_valid),
       .data_ready(tpl_rd.data_ready),
       .data_flush(tpl_rd.data_flush),
@@ -365,21 +359,19 @@ module mz_tmpl
       .rst(rst),
       .req_accept(tpl_rd.req_valid && tpl_rd.req_ready),
       .req_tls(tpl_rd.req_tls),
+      .req_tmpl(tpl_rd.req_tmpl),
       .req_rec(tpl_rd.req_rec),
       .req_id(tpl_rd.req_id),
       .req_alt(tpl_rd.req_alt),
-      .alloc_valid(alloc_valid),
-      .alloc_slot(alloc_slot),
-      .alloc_tmpl(alloc_tmpl),
-      .alloc_desc(desc_rdata),
-      .row_valid(row_seen),
-      .row_slot(row_seen_slot),
-      .row_index(row_seen_index),
-      .row_data(row_rdata),
-      .fill_valid(fill_valid),
-      .fill_slot(fill_slot),
-      .fill_data(fill_data),
-      .dropping(dropping),
+      .desc_rdata(desc_rdata),
+      .early_value(early_value),
+      .final_value(fill_data.value),
+      .load_desc(desc_load_wdata),
+      .load_row_write(row_wr_req && row_wr_gnt),
+      .load_row(row_wr_addr[RowSelW-1:0]),
+      .load_row_data(row_wr_data),
+      .load_desc_write(desc_load_req && desc_load_we && desc_load_gnt),
+      .load_desc_addr(desc_load_addr),
       .gh_fix(gh_fix),
       .fix_taken(tpl_rd.fix_taken),
       .fix_id(tpl_rd.fix_id)

@@ -23,7 +23,10 @@ module mz_tmpl_chk
     input logic last,
     input logic [$clog2(CommitDepth+1)-1:0] commit_count,
     input logic fire_desc_valid,
-    input logic fire_desc_loaded
+    input logic fire_desc_loaded,
+    input logic req_tls,
+    input logic fix_valid,
+    input logic fix_ready
 );
   localparam int unsigned Lanes = MacDataW / 8;
   localparam int unsigned InfoLatency = 6;
@@ -118,6 +121,22 @@ module mz_tmpl_chk
   assert property (@(posedge clk) disable iff (rst) fire_desc_valid |-> fire_desc_loaded)
   else $error("mz_tmpl: fire on a template that is not loaded");
 
+  // A TLS request opens its correction on the next cycle, and the GHASH unit
+  // takes it there, because the blocks follow at a fixed distance
+  a_fix_opens :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_ready && req_tls |-> ##1 fix_valid)
+  else $error("mz_tmpl: TLS request without its GHASH correction");
+
+  a_fix_taken :
+  assert property (@(posedge clk) disable iff (rst) fix_valid |-> fix_ready)
+  else $error("mz_tmpl: GHASH correction offered while the unit is busy");
+
+  a_tls_spacing :
+  assert property (@(posedge clk) disable iff (rst)
+      req_valid && req_ready && req_tls |=> !req_ready)
+  else $error("mz_tmpl: request taken right after a TLS request");
+
   a_commit_room :
   assert property (@(posedge clk) disable iff (rst) commit_count <= ($clog2(
       CommitDepth + 1
@@ -145,5 +164,8 @@ bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
     .last(tpl_rd.last),
     .commit_count(u_ctr.queue_count),
     .fire_desc_valid(u_patch.s2_valid),
-    .fire_desc_loaded(u_patch.s2_desc.loaded)
+    .fire_desc_loaded(u_patch.s2_desc.loaded),
+    .req_tls(tpl_rd.req_tls),
+    .fix_valid(gh_fix.valid),
+    .fix_ready(gh_fix.ready)
 );

@@ -15,6 +15,7 @@ module mz_tmpl_patch
     input sid_t req_sid,
     input tick_t req_tick,
     input ctr_ahead_t req_ctr_ahead,
+    input logic req_tls,
 
     // Time of day for the request time
     input logic tod_ok,
@@ -45,12 +46,17 @@ module mz_tmpl_patch
     output logic fill_valid,
     output logic [FireSlots-1:0] fill_slot,
     output fire_slot_t fill_data,
-    input logic slot_done
+    input logic slot_done,
+
+    // Field values before SUM8, for the TLS correction
+    output field_t [MaxPatches-1:0] early_value
 );
   localparam int unsigned CtrIdxW = (AppCtrs > 1) ? $clog2(AppCtrs) : 1;
   localparam int unsigned OutstandW = $clog2(FireSlots + 1);
   localparam int unsigned SumWords = (FieldW + 8 + 15) / 16;
   localparam int unsigned Sum8Words = 2 * MaxPatches;
+  localparam int unsigned ByteTreeIn = 32;
+  localparam int unsigned WordTreeIn = 16;
 
   logic accept;
   logic [OutstandW-1:0] outstanding;
@@ -67,6 +73,7 @@ module mz_tmpl_patch
   logic s2_valid;
   logic [FireSlots-1:0] s2_slot;
   tmpl_desc_t s2_desc;
+  logic [MaxPatches-1:0][FieldBytes-1:0] s2_cut_mask;
   field_t [MaxPatches-1:0] s2_value;
   logic [TodW-1:0] s2_tod;
 
@@ -92,9 +99,22 @@ module mz_tmpl_patch
   logic [23:0] s5_sum;
   logic [TodW-1:0] s5_tod;
 
-  // Accept while a slot is free and the time of day is known
-  assign req_ready = init_done && !ctr_busy && tod_ok && (outstanding < OutstandW'(FireSlots));
+  // Accept while a slot is free and the time of day is known. A TLS request
+  // holds the next cycle off, because its GHASH correction takes every other
+  // cycle.
+  logic [OutstandW-1:0] outstanding_next;
+
   assign accept = req_valid && req_ready;
+  assign outstanding_next = outstanding + OutstandW'(accept) - OutstandW'(slot_done);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      req_ready <= 1'b0;
+    end else begin
+      req_ready <= init_done && !ctr_busy && tod_ok &&
+          (outstanding_next < OutstandW'(FireSlots)) && !(accept && req_tls);
+    end
+  end
 
   assign ctr_rd_en = accept;
   assign ctr_rd_sid = req_sid;
@@ -106,7 +126,7 @@ module mz_tmpl_patch
       outstanding <= '0;
       next_slot   <= FireSlots'(1);
     end else begin
-      outstanding <= outstanding + OutstandW'(accept) - OutstandW'(slot_done);
+      outstanding <= outstanding_next;
       if (accept) begin
         next_slot <= {next_slot[FireSlots-2:0], next_slot[FireSlots-1]};
       end
@@ -185,13 +205,42 @@ module mz_tmpl_patch
     end else begin
       s2_valid <= s1_valid;
     end
-    s2_slot  <= s1_slot;
-    s2_desc  <= desc_rdata;
+    s2_slot <= s1_slot;
+    s2_desc <= desc_rdata;
+    for (int j = 0; j < MaxPatches; j++) begin
+      for (int b = 0; b < FieldBytes; b++) begin
+        s2_cut_mask[j][b] <= (5'(b) < desc_rdata.cut_low[j]);
+      end
+    end
     s2_value <= value;
     s2_tod   <= s1_tod;
   end
 
-  // Stage 2: byte sum and aligned word sum of every field
+  // Stage 2: byte sum and aligned word sum of every field, added in trees
+  function automatic logic [7:0] byte_tree(input field_t bytes);
+    logic [ByteTreeIn-1:0][7:0] node;
+    node = (ByteTreeIn * 8)'(bytes);
+    for (int width = ByteTreeIn / 2; width >= 1; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        node[i] = node[2*i] + node[2*i+1];
+      end
+    end
+    return node[0];
+  endfunction
+
+  function automatic logic [19:0] word_tree(input logic [SumWords*16-1:0] words);
+    logic [WordTreeIn-1:0][19:0] node;
+    for (int w = 0; w < WordTreeIn; w++) begin
+      node[w] = (w < SumWords) ? 20'(words[w*16+:16]) : '0;
+    end
+    for (int width = WordTreeIn / 2; width >= 1; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        node[i] = node[2*i] + node[2*i+1];
+      end
+    end
+    return node[0];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (rst) begin
       s3_valid <= 1'b0;
@@ -203,17 +252,10 @@ module mz_tmpl_patch
     s3_value <= s2_value;
     s3_tod   <= s2_tod;
     for (int j = 0; j < MaxPatches; j++) begin
-      logic [7:0] bytes;
-      logic [7:0] low_bytes;
-      logic [19:0] words;
+      field_t low_bytes;
       logic [SumWords*16-1:0] aligned;
-      bytes = '0;
-      low_bytes = '0;
       for (int b = 0; b < FieldBytes; b++) begin
-        bytes = bytes + s2_value[j][b*8+:8];
-        if (5'(b) < s2_desc.cut_low[j]) begin
-          low_bytes = low_bytes + s2_value[j][b*8+:8];
-        end
+        low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
       end
       // A field that ends on an even position carries its last byte high
       if (s2_desc.patch[j].offset[0] ^ s2_desc.patch[j].width[0]) begin
@@ -221,13 +263,9 @@ module mz_tmpl_patch
       end else begin
         aligned = (SumWords * 16)'(s2_value[j]);
       end
-      words = '0;
-      for (int w = 0; w < SumWords; w++) begin
-        words = words + 20'(aligned[w*16+:16]);
-      end
-      s3_byte_sum[j] <= bytes;
-      s3_cut_sum[j]  <= low_bytes;
-      s3_word_sum[j] <= words;
+      s3_byte_sum[j] <= byte_tree(s2_value[j]);
+      s3_cut_sum[j]  <= byte_tree(low_bytes);
+      s3_word_sum[j] <= word_tree(aligned);
     end
   end
 
@@ -237,21 +275,33 @@ module mz_tmpl_patch
   logic [23:0] field_total;
 
   always_comb begin
-    field_total = 24'(s3_desc.sum);
+    logic [MaxPatches-1:0][23:0] word_node;
     for (int j = 0; j < MaxPatches; j++) begin
-      field_total = field_total + 24'(s3_word_sum[j]);
+      word_node[j] = 24'(s3_word_sum[j]);
     end
+    for (int width = MaxPatches / 2; width >= 1; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        word_node[i] = word_node[2*i] + word_node[2*i+1];
+      end
+    end
+    field_total = 24'(s3_desc.sum) + word_node[0];
     for (int i = 0; i < MaxPatches; i++) begin
-      logic [7:0] total;
-      total = s3_desc.sum8_base[i];
+      logic [MaxPatches-1:0][7:0] part;
       for (int j = 0; j < MaxPatches; j++) begin
         if (s3_desc.sum8_cover[i][j]) begin
-          total = total + s3_byte_sum[j];
+          part[j] = s3_byte_sum[j];
         end else if (s3_desc.sum8_cut[i][j]) begin
-          total = total + s3_cut_sum[j];
+          part[j] = s3_cut_sum[j];
+        end else begin
+          part[j] = 8'h00;
         end
       end
-      sum8_ascii[i] = ascii3(total);
+      for (int width = MaxPatches / 2; width >= 1; width /= 2) begin
+        for (int k = 0; k < width; k++) begin
+          part[k] = part[2*k] + part[2*k+1];
+        end
+      end
+      sum8_ascii[i] = ascii3(s3_desc.sum8_base[i] + part[0]);
       if (s3_desc.patch_valid[i] && (s3_desc.patch[i].kind == PATCH_SUM8)) begin
         final_value[i] = FieldW'(sum8_ascii[i]);
       end else begin
@@ -270,6 +320,7 @@ module mz_tmpl_patch
     end
   end
 
+  assign early_value = s2_value;
   assign fill_valid  = s3_valid;
   assign fill_slot   = s3_slot;
   assign alloc_valid = s1_valid;

@@ -22,12 +22,6 @@ module mz_tmpl_stream
     output logic [RowAddrW-1:0] row_rd_addr,
     input logic [RowW-1:0] row_rdata,
 
-    // Rows as they return, for the TLS block capture, and flushed fires
-    output logic row_seen,
-    output logic [FireSlots-1:0] row_seen_slot,
-    output logic [RowSelW-1:0] row_seen_index,
-    output logic [FireSlots-1:0] dropping,
-
     // Payload
     output logic data_valid,
     input logic data_ready,
@@ -101,6 +95,7 @@ module mz_tmpl_stream
   logic out_slot;
 
   // Flushed payloads
+  logic [FireSlots-1:0] dropping;
   logic [FireSlots-1:0] out_ptr;
   logic [FireSlots-1:0] flush_target;
   logic [FireSlots-1:0] drop_done;
@@ -168,9 +163,6 @@ module mz_tmpl_stream
   end
 
   assign fifo_push = read_inflight;
-  assign row_seen = read_inflight;
-  assign row_seen_slot = read_slot;
-  assign row_seen_index = read_row;
 
   // Room is checked before each read
   logic unused_full;

@@ -8,17 +8,16 @@ module mz_tmpl_tod
     input logic rst,
     input ptp_t ptp_time,
     input logic signed [31:0] tod_offset,
-    input ptp_t sample_time,
-    output logic sample_ok,
+    output logic ready,
     output logic [TodW-1:0] sample_bcd
 );
   localparam int unsigned SecW = 48;
   localparam int unsigned NsW = 30;
   localparam int unsigned WideW = 50;
+  localparam int unsigned DayRemW = 17;
   localparam logic [NsW-1:0] NsPerUs = NsW'(1000);
   localparam logic [NsW-1:0] NsPerSec = NsW'(1_000_000_000);
   localparam logic [WideW-1:0] SecPerDay = WideW'(86400);
-  localparam int unsigned DayShift = 32;
   localparam int unsigned NegBiasShift = 16;
   localparam int unsigned NsDigits = 6;
   localparam int unsigned SodDigits = 5;
@@ -54,8 +53,9 @@ module mz_tmpl_tod
   sync_state_e sync_state;
   logic [SecW-1:0] sync_sec;
   logic [NsW-1:0] sync_ns;
-  logic [WideW-1:0] day_rem;
-  logic [WideW-1:0] day_div;
+  logic [WideW-1:0] day_num;
+  logic [DayRemW-1:0] day_rem;
+  logic [DayRemW:0] day_trial;
   logic [5:0] day_step;
   logic [NsW-1:0] ns_rem;
   logic [NsW-1:0] ns_div;
@@ -147,35 +147,38 @@ module mz_tmpl_tod
     endcase
   endfunction
 
-  // Classify the PTP time and the request time against the tracked window
-  logic [SecW-1:0] sample_sec;
-  logic [NsW-1:0] sample_ns;
-  logic sample_cur;
-  logic sample_next;
-
+  // Classify the PTP time against the tracked window
   assign ptp_sec = ptp_q[PtpW-1-:SecW];
-  assign ptp_ns = ptp_q[NsW-1:0];
-  assign sample_sec = sample_time[PtpW-1-:SecW];
-  assign sample_ns = sample_time[NsW-1:0];
+  assign ptp_ns  = ptp_q[NsW-1:0];
 
   always_comb begin
     ptp_in_cur = (ptp_sec == track_sec) && (ptp_ns >= ns_lo) && (ptp_ns < ns_hi);
-    sample_cur = (sample_sec == track_sec) && (sample_ns >= ns_lo) && (sample_ns < ns_hi);
     if (last_us) begin
       ptp_in_next = (ptp_sec == track_sec_next) && (ptp_ns < NsPerUs);
-      sample_next = (sample_sec == track_sec_next) && (sample_ns < NsPerUs);
     end else begin
       ptp_in_next = (ptp_sec == track_sec) && (ptp_ns >= ns_hi) && (ptp_ns < ns_hi2);
-      sample_next = (sample_sec == track_sec) && (sample_ns >= ns_hi) && (sample_ns < ns_hi2);
     end
   end
 
-  assign sample_ok = locked && (sample_cur || sample_next);
+  // Offer the time of day of the registered PTP time, and take requests
+  // only while that time lies in the window. A request therefore patches
+  // the time of two cycles before it, which keeps ready off the PTP input.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= locked && (sync_state == SYNC_IDLE) && (tod_offset == offset_q) &&
+          (ptp_in_cur || ptp_in_next);
+    end
+    sample_bcd <= ptp_in_cur ? bcd : bcd_next;
+  end
 
   // Nanoseconds stay below 2^30
   logic unused_ns;
-  assign unused_ns  = ^{sample_time[31:30], ptp_q[31:30]};
-  assign sample_bcd = sample_cur ? bcd : bcd_next;
+  assign unused_ns = ^ptp_q[31:30];
+
+  // Long division by the seconds of a day, one dividend bit a cycle
+  assign day_trial = {day_rem, day_num[WideW-1]};
 
   always_ff @(posedge clk) begin
     ptp_q <= ptp_time;
@@ -217,9 +220,9 @@ module mz_tmpl_tod
 
         // Bias a negative offset by a whole number of days
         SYNC_BIAS: begin
-          day_rem <= WideW'(sync_sec) + {{(WideW - 32) {offset_q[31]}}, offset_q} +
+          day_num <= WideW'(sync_sec) + {{(WideW - 32) {offset_q[31]}}, offset_q} +
               ((offset_q < 0) ? (SecPerDay << NegBiasShift) : '0);
-          day_div <= SecPerDay << DayShift;
+          day_rem <= '0;
           day_step <= '0;
           ns_rem <= sync_ns;
           ns_div <= ns_divisor(3'd0);
@@ -230,14 +233,16 @@ module mz_tmpl_tod
           sync_state <= SYNC_DAY;
         end
 
-        // Seconds of the day by restoring subtraction
+        // Seconds of the day by restoring division
         SYNC_DAY: begin
-          if (day_rem >= day_div) begin
-            day_rem <= day_rem - day_div;
+          if (day_trial >= (DayRemW + 1)'(SecPerDay)) begin
+            day_rem <= DayRemW'(day_trial - (DayRemW + 1)'(SecPerDay));
+          end else begin
+            day_rem <= DayRemW'(day_trial);
           end
-          day_div  <= day_div >> 1;
+          day_num  <= day_num << 1;
           day_step <= day_step + 6'd1;
-          if (day_step == 6'(DayShift)) begin
+          if (day_step == 6'(WideW - 1)) begin
             sync_state <= SYNC_SOD;
             sod_div <= sod_divisor(3'd0);
             sod_digit <= '0;

@@ -1,5 +1,6 @@
 +incdir+dv/unit/tmpl
 rtl/pkg/mz_pkg.sv
+rtl/ghash/mz_ghash_pkg.sv
 rtl/if/mz_bind_if.sv
 rtl/if/mz_cfg_if.sv
 rtl/if/mz_cmd_if.sv

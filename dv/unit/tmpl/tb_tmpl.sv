@@ -2,6 +2,7 @@
 
 module tb_tmpl;
   import mz_pkg::*;
+  import mz_ghash_pkg::FixBlockLead;
 
   `include "tmpl_model.svh"
 
@@ -25,15 +26,12 @@ module tb_tmpl;
   mz_gh_tmpl_if gh_tmpl ();
   mz_gh_fix_if gh_fix ();
 
-  // The TLS side stays idle here: no precompute row reads, plain requests only
+  // No precompute row reads. Half of the requests are TLS fires, whose patched
+  // blocks are checked against the model's payload.
   assign gh_tmpl.row_req = 1'b0;
   assign gh_tmpl.row_tmpl = '0;
   assign gh_tmpl.row_index = '0;
   assign gh_fix.ready = 1'b1;
-  assign tpl_rd.req_tls = 1'b0;
-  assign tpl_rd.req_rec = '0;
-  assign tpl_rd.req_id = '0;
-  assign tpl_rd.req_alt = 1'b0;
 
   mz_tmpl dut (
       .clk(clk),
@@ -64,7 +62,10 @@ module tb_tmpl;
   bit [31:0] ptp_ns;
   int ptp_ps;
   assign ptp_time = {ptp_sec, ptp_ns};
-  assign tpl_rd.req_time = ptp_time;
+
+  // A request patches the PTP time of two cycles before it
+  ptp_t ptp_past[2];
+  always @(posedge clk) ptp_past <= '{ptp_time, ptp_past[0]};
 
   task automatic ptp_step();
     int add_ns;
@@ -152,6 +153,46 @@ module tb_tmpl;
   // Monitors
   // ---------------------------------------------------------------------------
 
+  typedef struct {
+    longint cycle;
+    job_id_t id;
+    logic alt;
+    tmpl_t tmpl;
+    rec_t rec;
+    tb_fire_t fire;
+  } tb_fix_t;
+
+  tb_fix_t fix_q[$];
+  tb_fix_t fix_open_q[$];
+  int blocks_checked = 0;
+
+  // Patched blocks in ascending order, bytes past the body ignored
+  task automatic check_blocks(tb_fix_t item);
+    bit patched  [int];
+    int rank = 0;
+    foreach (model.patches[item.fire.tmpl][j]) begin
+      tb_patch_t p = model.patches[item.fire.tmpl][j];
+      for (int b = p.offset; b < p.offset + p.width; b++) patched[b/16] = 1;
+    end
+    for (int block = 0; block < 16; block++) begin
+      if (!patched.exists(block)) continue;
+      for (int q = 0; q < 16; q++) begin
+        int pos = block * 16 + q;
+        if (pos < item.fire.payload.size() && gh_fix.blocks[rank][8*q+:8] != item.fire.payload[pos])
+          fail($sformatf(
+               "template %0d patched block %0d byte %0d: %02h, expected %02h",
+               item.fire.tmpl,
+               block,
+               q,
+               gh_fix.blocks[rank][8*q+:8],
+               item.fire.payload[pos]
+               ));
+      end
+      rank++;
+    end
+    blocks_checked++;
+  endtask
+
   tb_fire_t info_q[$];
   bit in_frame = 0;
   int fires_checked = 0;
@@ -195,10 +236,13 @@ module tb_tmpl;
           tick,
           ahead,
           tmpl_model::tod_bcd(
-            ptp_time[79:32], ptp_time[31:0], cfg.tod_offset)
+            ptp_past[1][79:32], ptp_past[1][31:0], cfg.tod_offset)
         );
         info_q.push_back(expected);
         data_q.push_back(expected);
+        if (tpl_rd.req_tls)
+          fix_q.push_back('{cycle: cycle, id: tpl_rd.req_id, alt: tpl_rd.req_alt,
+                          tmpl: tpl_rd.req_tmpl, rec: tpl_rd.req_rec, fire: expected});
         accept_cycle.push_back((data_q.size() == 1) ? cycle : -1);
         if (expected.tod[47:24] == 24'h235959) tod_last_second++;
         if (expected.tod[47:24] == 24'h000000) tod_first_second++;
@@ -245,6 +289,22 @@ module tb_tmpl;
             fail($sformatf("info_tod_bcd %012h, expected %012h", tpl_rd.info_tod_bcd, expected.tod
                  ));
         end
+      end
+
+      // Corrections open a cycle after the request, blocks follow
+      if (gh_fix.valid) begin
+        if (fix_q.size() == 0 || fix_q[0].cycle + 1 != cycle) begin
+          fail("GHASH correction without a TLS request a cycle before");
+        end else begin
+          if (gh_fix.id != fix_q[0].id || gh_fix.alt != fix_q[0].alt ||
+              gh_fix.tmpl != fix_q[0].tmpl || gh_fix.rec != fix_q[0].rec)
+            fail($sformatf("GHASH correction of template %0d: wrong request fields", fix_q[0].tmpl
+                 ));
+          fix_open_q.push_back(fix_q.pop_front());
+        end
+      end
+      if (fix_open_q.size() != 0 && fix_open_q[0].cycle + 1 + FixBlockLead == cycle) begin
+        check_blocks(fix_open_q.pop_front());
       end
 
       // A flushed request sends nothing more
@@ -497,6 +557,16 @@ module tb_tmpl;
 
   bit req_taken;
   always @(posedge clk) req_taken <= tpl_rd.req_valid && tpl_rd.req_ready;
+
+  // Request fields the payload does not depend on
+  always @(negedge clk) begin
+    if (!tpl_rd.req_valid || req_taken) begin
+      tpl_rd.req_tls <= 1'($urandom());
+      tpl_rd.req_rec <= rec_t'({$urandom(), $urandom()});
+      tpl_rd.req_id  <= job_id_t'($urandom());
+      tpl_rd.req_alt <= 1'($urandom());
+    end
+  end
 
   initial begin
     forever begin
@@ -899,6 +969,8 @@ module tb_tmpl;
       cycles(3);
       info_q.delete();
       data_q.delete();
+      fix_q.delete();
+      fix_open_q.delete();
       accept_cycle.delete();
       beat_idx = 0;
       in_frame = 0;
@@ -935,7 +1007,8 @@ module tb_tmpl;
     drain_fires();
 
     cycles(20);
-    $display("tb_tmpl: %0d fires checked, %0d errors", fires_checked, errors);
+    $display("tb_tmpl: %0d fires checked, %0d with patched blocks, %0d errors", fires_checked,
+             blocks_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
