@@ -39,6 +39,8 @@ module mz_txb
   logic [Slots-1:0] slot_load;
   logic [Slots-1:0] slot_sum_load;
   logic [Slots-1:0][15:0] slot_sum;
+  logic [Slots-1:0] slot_late_load;
+  logic [Slots-1:0][15:0] slot_late_sum;
   logic [Slots-1:0][HdrBytes*8-1:0] slot_hdr_bytes;
   logic [Slots-1:0][6:0] slot_hdr_len;
   logic [Slots-1:0] slot_ip_ready;
@@ -75,6 +77,8 @@ module mz_txb
         .pay_len(job.pay_len),
         .pay_sum_load(slot_sum_load[i]),
         .pay_sum(slot_sum[i]),
+        .late_sum_load(slot_late_load[i]),
+        .late_sum(slot_late_sum[i]),
         .hdr_bytes(slot_hdr_bytes[i]),
         .hdr_len(slot_hdr_len[i]),
         .ip_ready(slot_ip_ready[i]),
@@ -190,6 +194,8 @@ module mz_txb
       .slot_load(slot_load),
       .slot_sum_load(slot_sum_load),
       .slot_sum(slot_sum),
+      .slot_late_load(slot_late_load),
+      .slot_late_sum(slot_late_sum),
       .head(head),
       .job_seq(job_seq),
       .job_ip_id(job_ip_id),
@@ -222,6 +228,7 @@ module mz_txb
       .pay_keep(pay_keep),
       .pay_first(pay_first),
       .pay_last(pay_last),
+      .active(active),
       .gen_end(gen_end),
       .gen_abort(gen_abort),
       .gen_pass(gen_pass),

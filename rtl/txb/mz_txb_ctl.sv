@@ -35,6 +35,8 @@ module mz_txb_ctl
     output logic [1:0] slot_load,
     output logic [1:0] slot_sum_load,
     output logic [1:0][15:0] slot_sum,
+    output logic [1:0] slot_late_load,
+    output logic [1:0][15:0] slot_late_sum,
     output logic head,
     output seq_t job_seq,
     output logic [15:0] job_ip_id,
@@ -71,6 +73,7 @@ module mz_txb_ctl
     input logic [MacDataW/8-1:0] pay_keep,
     input logic pay_first,
     input logic pay_last,
+    input logic active,
     input logic gen_end,
     input logic gen_abort,
     input logic gen_pass,
@@ -107,15 +110,16 @@ module mz_txb_ctl
   logic [3:0] rtx_slot_q[Slots];
   logic tail;
 
-  // TLS fires: record, tag and the time its GHASH correction was taken
-  // Beat 0 may leave FixLatency - 5 cycles after the correction was taken:
-  // six beats to the checksum beat, two cycles from the sum to the header
-  localparam int unsigned TagLead = mz_ghash_pkg::FixLatency - 5;
+  // TLS fires: record, tag and the time its GHASH correction was taken.
+  // Beat 0 may leave FixLatency - 6 cycles after the correction was taken:
+  // six beats to the checksum beat, one cycle from the sum to the header.
+  localparam int unsigned TagLead = mz_ghash_pkg::FixLatency - 6;
   logic [Slots-1:0] tls_q;
   logic rec_slot_q[Slots];
   logic [Slots-1:0] fix_seen;
   logic [Slots-1:0] tag_got;
-  logic [Slots-1:0][2:0] fix_age;
+  localparam int unsigned AgeW = $clog2(mz_ghash_pkg::FixLatency + 1);
+  logic [Slots-1:0][AgeW-1:0] fix_age;
   logic [127:0] tag_q[Slots];
   logic [Slots-1:0] tag_match;
   logic pt_done;
@@ -148,7 +152,6 @@ module mz_txb_ctl
   assign tpl_rd.req_sid = job.sid;
   assign tpl_rd.req_tick = job.tick;
   assign tpl_rd.req_ctr_ahead = use_alt ? job.alt_ctr_ahead : job.ctr_ahead;
-  assign tpl_rd.req_time = ptp_time;
   assign tpl_rd.req_tls = (job.mode != MODE_TCP);
   assign tpl_rd.req_rec = use_alt ? job.alt_rec_seq : job.rec_seq;
   assign tpl_rd.req_id = job.id;
@@ -209,6 +212,15 @@ module mz_txb_ctl
         slot_sum_load[i] = 1'b1;
         slot_sum[i] = stage_done_sum;
       end
+    end
+  end
+
+  // Template and tag sums, which also go straight to the checksum
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      slot_late_load[i] = (tpl_rd.info_valid && (info_slot == 1'(i)) && !tls_q[i]) ||
+          (tag_match[i] && !tag.stale);
+      slot_late_sum[i] = tls_q[i] ? tag.tcp_sum : tpl_rd.info_sum;
     end
   end
 
@@ -303,11 +315,13 @@ module mz_txb_ctl
     end
   end
 
-  // Tags return by job ID, once the corrections were taken
+  // Tags return by job ID at a fixed distance from their corrections. The
+  // distance is checked too, because the ID of a fire refused early can be
+  // reused by the next job while its tag is still on the way.
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       tag_match[i] = tag.valid && occ[i] && tls_q[i] && fix_seen[i] && !tag_got[i] &&
-          (tag.id == id_q[i]);
+          (tag.id == id_q[i]) && (fix_age[i] == AgeW'(mz_ghash_pkg::FixLatency - 1));
     end
   end
 
@@ -504,14 +518,48 @@ module mz_txb_ctl
     end
   end
 
+  // A fire goes ahead of a host segment or raw frame of another session that
+  // has not started. The head waits while such a fire is offered with a slot
+  // free or freeing, and the fire takes the head as it is taken, or, if it
+  // was taken earlier, between frames.
+  logic head_idle;
+  logic fire_offered;
+  logic fire_behind;
+  logic hold_head;
+  logic swap;
+
+  job_kind_e yield_kind;
+  sid_t yield_sid;
+  logic offered_other;
+  logic behind_other;
+
+  function automatic logic other_session(input job_kind_e kind, input sid_t head_sid,
+                                         input sid_t sid);
+    return (kind == JOB_RAW) || (sid != head_sid);
+  endfunction
+
+  assign yield_kind = kind_q[head];
+  assign yield_sid = sid_q[head];
+
+  assign offered_other = other_session(yield_kind, yield_sid, job.sid);
+  assign behind_other = other_session(yield_kind, yield_sid, sid_q[!head]);
+
+  assign head_idle = occ[head] && !gen_done[head] && !active &&
+      ((yield_kind == JOB_HOST_SEG) || (yield_kind == JOB_RAW));
+  assign fire_offered = job.valid && job_fire && (!occ[tail] || slot_free[tail]) && offered_other;
+  assign fire_behind = occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
+      behind_other;
+  assign hold_head = head_idle && (fire_offered || fire_behind);
+  assign swap = head_idle && ((accept && job_fire && offered_other) || fire_behind);
+
   // Start condition of the head frame
   always_comb begin
-    startable = occ[head] && !gen_done[head];
+    startable = occ[head] && !gen_done[head] && !hold_head;
     unique case (head_kind)
       JOB_FIRE: begin
         // A TLS fire starts once its tag and sum will be in by the checksum beat
         startable = startable && ring_ok_q[head] &&
-            (!tls_q[head] || tag_got[head] || (fix_seen[head] && (fix_age[head] >= 3'(TagLead))));
+            (!tls_q[head] || tag_got[head] || (fix_seen[head] && (fix_age[head] >= AgeW'(TagLead))));
       end
       JOB_HOST_SEG: startable = startable && staged[head] && ring_ok_q[head];
       JOB_RAW: startable = startable && staged[head] && stage_pay_valid;
@@ -562,10 +610,10 @@ module mz_txb_ctl
           end
         end
       end
-      if (accept) begin
+      if (accept != swap) begin
         tail <= !tail;
       end
-      if (gen_end) begin
+      if (gen_end || swap) begin
         head <= !head;
       end
     end

@@ -29,6 +29,8 @@ module mz_txb_hdr
     input logic [15:0] pay_len,
     input logic pay_sum_load,
     input logic [15:0] pay_sum,
+    input logic late_sum_load,
+    input logic [15:0] late_sum,
     output logic [HdrBytes*8-1:0] hdr_bytes,
     output logic [6:0] hdr_len,
     output logic ip_ready,
@@ -129,7 +131,7 @@ module mz_txb_hdr
       sum_valid <= part_valid;
       hdr_sum_valid <= load ? 1'b0 : (hdr_sum_valid || sum_valid);
       pay_sum_valid <= pay_sum_load || (pay_sum_valid && !load);
-      tcp_ready <= !load && hdr_sum_valid && pay_sum_valid;
+      tcp_ready <= !load && hdr_sum_valid && (pay_sum_valid || late_sum_load);
     end
   end
 
@@ -178,7 +180,9 @@ module mz_txb_hdr
         SumW'(tcp_part_e);
   end
 
-  // Stage 3: fold, then add the payload sum
+  // Stage 3: fold, then add the payload sum. A late sum (template info or TLS
+  // tag) is taken straight from the input in the cycle it loads, so that it
+  // reaches the checksum beat a cycle sooner.
   logic [15:0] ip_csum_q;
   logic [15:0] tcp_hdr_sum_q;
   logic [15:0] tcp_csum_q;
@@ -188,7 +192,7 @@ module mz_txb_hdr
       ip_csum_q <= ~fold_sum(ip_sum_q);
       tcp_hdr_sum_q <= fold_sum(tcp_sum_q);
     end
-    tcp_csum_q <= ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(pay_sum_q));
+    tcp_csum_q <= ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(late_sum_load ? late_sum : pay_sum_q));
   end
 
   // Header bytes from the ethertype on, before the optional tag is inserted

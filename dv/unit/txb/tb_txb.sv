@@ -99,6 +99,7 @@ module tb_txb;
   int frames_committed = 0;
   int frames_aborted = 0;
   int zero_gap_checks = 0;
+  int fires_ahead = 0;
   int pass_seen = 0;
   int done_seen = 0;
   longint last_progress = 0;
@@ -444,12 +445,39 @@ module tb_txb;
     return (j.kind == JOB_RESEND) && (j.dry_after >= 0);
   endfunction
 
+  // A fire may go ahead of the host segment or raw frame of another session
+  // taken just before it
+  function automatic bit may_pass(txb_job first, txb_job second);
+    return (first.kind == JOB_HOST_SEG || first.kind == JOB_RAW) && second.kind == JOB_FIRE &&
+        (first.kind == JOB_RAW || first.sid != second.sid);
+  endfunction
+
+  function automatic bit first_beat_is(txb_job j);
+    txb_bytes_t bytes = j.frame();
+    for (int l = 0; l < 8; l++) begin
+      if (l < bytes.size() && mac_tx.tdata[8*l+:8] !== bytes[l]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst && mac_tx.tvalid && wire_job == null) begin
       if (exp_q.size() == 0) begin
         fail("frame on the wire with no job accepted");
       end else begin
-        wire_job = exp_q.pop_front();
+        if (exp_q.size() > 1 && may_pass(
+                exp_q[0], exp_q[1]
+            ) && !first_beat_is(
+                exp_q[0]
+            ) && first_beat_is(
+                exp_q[1]
+            )) begin
+          wire_job = exp_q[1];
+          exp_q.delete(1);
+          fires_ahead++;
+        end else begin
+          wire_job = exp_q.pop_front();
+        end
         wire_exp = wire_job.frame();
         wire_beat = 0;
         wire_job.beat0_valid_cycle = cyc;
@@ -579,11 +607,14 @@ module tb_txb;
       fail($sformatf("%s: no frame result at the last beat", j.describe()));
       return;
     end
-    if (done_q.size() == 0 || done_q[0] != j) begin
+    if (done_q.size() > 1 && done_q[1] == j && may_pass(done_q[0], j)) begin
+      done_q.delete(1);
+    end else if (done_q.size() == 0 || done_q[0] != j) begin
       fail($sformatf("%s: frame result out of order", j.describe()));
       return;
+    end else begin
+      void'(done_q.pop_front());
     end
-    void'(done_q.pop_front());
     if (frame_done.id != job_id_t'(j.id) || frame_done.kind != j.kind ||
         frame_done.sid != sid_t'(j.sid) || frame_done.committed != whole ||
         frame_done.seq != j.seq || frame_done.pay_len != 16'(j.pay_len())) begin
@@ -949,6 +980,7 @@ module tb_txb;
 
     $display("txb: %0d frames (%0d committed, %0d aborted), %0d ring copies, %0d zero-gap checks",
              frames_seen, frames_committed, frames_aborted, ring_got.size(), zero_gap_checks);
+    $display("txb: %0d fires went ahead of a host segment or raw frame", fires_ahead);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
