@@ -1,7 +1,7 @@
 // Patched template payload for a fire, from the template unit to the frame builder
 
 // req_ready is registered, and a request patches the time of day of the PTP
-// time two cycles before it was taken. Info is a one-cycle pulse exactly six cycles after the request was taken, and the
+// time three cycles before it was taken. Info is a one-cycle pulse exactly six cycles after the request was taken, and the
 // payload of up to two taken requests follows in order: it is valid from the
 // cycle after its info pulse, or after the previous payload's last beat if
 // that is later, and its beats follow back to back while data_ready is high. A request with

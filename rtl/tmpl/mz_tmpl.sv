@@ -258,7 +258,7 @@ module mz_tmpl
       .rst(rst),
       .ptp_time(ptp_time),
       .tod_offset(cfg.tod_offset),
-      .ready(tod_ok),
+      .next_ok(tod_ok),
       .sample_bcd(tod_bcd)
   );
 

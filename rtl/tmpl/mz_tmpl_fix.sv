@@ -18,7 +18,7 @@ module mz_tmpl_fix
     // Descriptor read of the request, one cycle later
     input tmpl_desc_t desc_rdata,
 
-    // Field values two cycles after the request, SUM8 values a cycle later
+    // Field values and SUM8 values three cycles after the request
     input field_t [MaxPatches-1:0] early_value,
     input field_t [MaxPatches-1:0] final_value,
 
@@ -34,35 +34,15 @@ module mz_tmpl_fix
     output logic fix_taken,
     output job_id_t fix_id
 );
-  localparam int unsigned BodyBlocks = MaxTmplBytes / 16;
-  localparam int unsigned BlkW = $clog2(BodyBlocks);
-  localparam int unsigned RankW = $clog2(MaxPatchedBlocks + 1);
+  localparam int unsigned BlkW = BlockIdxW;
   localparam int unsigned BlockBytes = MaxPatchedBlocks * 16;
   localparam int unsigned PatchW = $clog2(MaxPatches);
-  // Field bytes padded to a power of two, so a byte is found by field and offset
-  localparam int unsigned FieldPad = 32;
-  localparam int unsigned OffsetW = $clog2(FieldPad);
+  localparam int unsigned OffsetW = $clog2(FieldBytes);
+  localparam int unsigned SourceW = $clog2(MaxPatches * FieldBytes);
+  localparam int unsigned Sum8Digits = 3;
   localparam int unsigned BlocksW = MaxPatchedBlocks * 128;
 
-  // Patched block numbers of a descriptor, in ascending order
-  function automatic logic [MaxPatchedBlocks-1:0][BlkW-1:0] block_index(input tmpl_desc_t desc);
-    logic [BodyBlocks-1:0] mask;
-    logic [MaxPatchedBlocks-1:0][BlkW-1:0] index;
-    logic [RankW-1:0] count;
-    mask  = patched_blocks(desc);
-    index = '0;
-    count = '0;
-    for (int b = 0; b < BodyBlocks; b++) begin
-      if (mask[b] && (count < RankW'(MaxPatchedBlocks))) begin
-        index[count[RankW-2:0]] = BlkW'(b);
-        count = count + 1'b1;
-      end
-    end
-    return index;
-  endfunction
-
   // Capture the template bytes of the patched blocks as the load writes them
-  logic [MaxPatchedBlocks-1:0][BlkW-1:0] load_index;
   logic [BlocksW-1:0] load_blocks;
   logic store_pending;
   logic [DescAddrW-1:0] store_addr;
@@ -70,13 +50,11 @@ module mz_tmpl_fix
   logic store_write;
   logic read_now;
 
-  assign load_index = block_index(load_desc);
-
   always_ff @(posedge clk) begin
     if (load_row_write) begin
       for (int k = 0; k < MaxPatchedBlocks; k++) begin
-        if (load_index[k][BlkW-1:2] == load_row) begin
-          load_blocks[k*128+:128] <= load_row_data[load_index[k][1:0]*128+:128];
+        if (load_desc.block_index[k][BlkW-1:2] == load_row) begin
+          load_blocks[k*128+:128] <= load_row_data[load_desc.block_index[k][1:0]*128+:128];
         end
       end
     end
@@ -141,87 +119,103 @@ module mz_tmpl_fix
   assign fix_taken = f1_valid && gh_fix.ready;
   assign fix_id = gh_fix.id;
 
-  // Find the field byte under each block byte
-  logic [MaxPatchedBlocks-1:0][BlkW-1:0] fire_index;
-  logic [BlockBytes-1:0] f1_hit;
-  logic [BlockBytes-1:0] f1_sum8;
-  logic [BlockBytes-1:0][PatchW-1:0] f1_field;
-  logic [BlockBytes-1:0][OffsetW-1:0] f1_offset;
+  // Stage 2: patch list held, then the field byte under each block byte
+  typedef struct packed {
+    logic [MaxPatches-1:0] valid;
+    logic [MaxPatches-1:0] sum8;
+    logic [MaxPatches-1:0][8:0] first;
+    logic [MaxPatches-1:0][8:0] last;
+    logic [MaxPatchedBlocks-1:0][BlkW-1:0] index;
+  } fire_list_t;
 
-  assign fire_index = block_index(desc_rdata);
+  fire_list_t f2_list;
+  logic [BlocksW-1:0] f2_blocks;
+  logic [BlockBytes-1:0] f2_hit;
+  logic [BlockBytes-1:0] f2_sum8;
+  logic [BlockBytes-1:0][PatchW-1:0] f2_field;
+  logic [BlockBytes-1:0][OffsetW-1:0] f2_offset;
+  logic [BlockBytes-1:0][SourceW-1:0] f2_source;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < MaxPatches; j++) begin
+      f2_list.valid[j] <= desc_rdata.patch_valid[j] && (desc_rdata.patch[j].width != '0);
+      f2_list.sum8[j]  <= (desc_rdata.patch[j].kind == PATCH_SUM8);
+      f2_list.first[j] <= {1'b0, desc_rdata.patch[j].offset};
+      f2_list.last[j]  <= {1'b0, desc_rdata.patch[j].offset} + 9'(desc_rdata.patch[j].width) - 9'd1;
+    end
+    f2_list.index <= desc_rdata.block_index;
+    f2_blocks <= stored_blocks;
+  end
 
   always_comb begin
     for (int k = 0; k < MaxPatchedBlocks; k++) begin
       for (int q = 0; q < 16; q++) begin
         logic [8:0] pos;
         logic [8:0] last;
-        pos = 9'({fire_index[k], 4'(q)});
-        f1_hit[k*16+q] = 1'b0;
-        f1_sum8[k*16+q] = 1'b0;
-        f1_field[k*16+q] = '0;
-        f1_offset[k*16+q] = '0;
+        pos = 9'({f2_list.index[k], 4'(q)});
+        f2_hit[k*16+q] = 1'b0;
+        f2_sum8[k*16+q] = 1'b0;
+        f2_field[k*16+q] = '0;
+        f2_offset[k*16+q] = '0;
+        f2_source[k*16+q] = '0;
         for (int j = 0; j < MaxPatches; j++) begin
-          last = {1'b0, desc_rdata.patch[j].offset} + 9'(desc_rdata.patch[j].width) - 9'd1;
-          if (desc_rdata.patch_valid[j] && (desc_rdata.patch[j].width != '0) &&
-              (pos >= {1'b0, desc_rdata.patch[j].offset}) && (pos <= last)) begin
-            f1_hit[k*16+q] = 1'b1;
-            f1_sum8[k*16+q] = (desc_rdata.patch[j].kind == PATCH_SUM8);
-            f1_field[k*16+q] = PatchW'(j);
-            f1_offset[k*16+q] = OffsetW'(last - pos);
+          last = f2_list.last[j];
+          if (f2_list.valid[j] && (pos >= f2_list.first[j]) && (pos <= last)) begin
+            f2_hit[k*16+q] = 1'b1;
+            f2_sum8[k*16+q] = f2_list.sum8[j];
+            f2_field[k*16+q] = PatchW'(j);
+            f2_offset[k*16+q] = OffsetW'(last - pos);
+            f2_source[k*16+q] = SourceW'(j * FieldBytes) + SourceW'(OffsetW'(last - pos));
           end
         end
       end
     end
   end
 
-  // Stage 2: template bytes with every field but SUM8 in place
-  logic [BlocksW-1:0] f2_blocks;
-  logic [BlockBytes-1:0] f2_hit;
-  logic [BlockBytes-1:0] f2_sum8;
-  logic [BlockBytes-1:0][PatchW-1:0] f2_field;
-  logic [BlockBytes-1:0][OffsetW-1:0] f2_offset;
-
-  always_ff @(posedge clk) begin
-    f2_blocks <= stored_blocks;
-    f2_hit <= f1_hit;
-    f2_sum8 <= f1_sum8;
-    f2_field <= f1_field;
-    f2_offset <= f1_offset;
-  end
-
-  logic [MaxPatches-1:0][FieldPad-1:0][7:0] early_bytes;
   logic [BlocksW-1:0] f3_blocks;
+  logic [BlockBytes-1:0] f3_early;
   logic [BlockBytes-1:0] f3_sum8;
   logic [BlockBytes-1:0][PatchW-1:0] f3_field;
   logic [BlockBytes-1:0][1:0] f3_digit;
+  logic [BlockBytes-1:0][SourceW-1:0] f3_source;
+
+  always_ff @(posedge clk) begin
+    f3_blocks <= f2_blocks;
+    for (int i = 0; i < BlockBytes; i++) begin
+      f3_early[i]  <= f2_hit[i] && !f2_sum8[i];
+      f3_sum8[i]   <= f2_hit[i] && f2_sum8[i];
+      f3_field[i]  <= f2_field[i];
+      f3_digit[i]  <= f2_offset[i][1:0];
+      f3_source[i] <= f2_source[i];
+    end
+  end
+
+  // Stage 3: every field in place, blocks out to the GHASH unit
+  logic [MaxPatches*FieldBytes-1:0][7:0] early_bytes;
+  logic [MaxPatches-1:0][Sum8Digits-1:0][7:0] sum8_bytes;
 
   always_comb begin
     for (int j = 0; j < MaxPatches; j++) begin
-      early_bytes[j] = (FieldPad * 8)'(early_value[j]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < BlockBytes; i++) begin
-      if (f2_hit[i] && !f2_sum8[i]) begin
-        f3_blocks[i*8+:8] <= early_bytes[f2_field[i]][f2_offset[i]];
-      end else begin
-        f3_blocks[i*8+:8] <= f2_blocks[i*8+:8];
+      for (int b = 0; b < FieldBytes; b++) begin
+        early_bytes[j*FieldBytes+b] = early_value[j][b*8+:8];
       end
-      f3_sum8[i]  <= f2_hit[i] && f2_sum8[i];
-      f3_field[i] <= f2_field[i];
-      f3_digit[i] <= f2_offset[i][1:0];
+      sum8_bytes[j] = final_value[j][Sum8Digits*8-1:0];
     end
   end
 
-  // Stage 3: SUM8 digits in place, blocks out to the GHASH unit
   always_ff @(posedge clk) begin
     for (int i = 0; i < BlockBytes; i++) begin
       if (f3_sum8[i]) begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= final_value[f3_field[i]][f3_digit[i]*8+:8];
+        gh_fix.blocks[i/16][(i%16)*8+:8] <= sum8_bytes[f3_field[i]][f3_digit[i]];
+      end else if (f3_early[i]) begin
+        gh_fix.blocks[i/16][(i%16)*8+:8] <= early_bytes[f3_source[i]];
       end else begin
         gh_fix.blocks[i/16][(i%16)*8+:8] <= f3_blocks[i*8+:8];
       end
     end
   end
+
+  // Only the three digits of a SUM8 value and the patch list are used
+  logic unused_inputs;
+  assign unused_inputs = ^{final_value, desc_rdata};
 endmodule

@@ -62,6 +62,7 @@ module mz_tmpl_load
   // Command fields
   cmd_tmpl_load_t head;
   patch_desc_t [MaxPatches-1:0] patch;
+  logic [MaxPatches-1:0][BlockIdxW:0] last_block;
   logic [3:0] nwords_q;
   patch_mask_t valid;
 
@@ -84,7 +85,8 @@ module mz_tmpl_load
   logic [3:0] byte_idx;
   logic [AxiDataW-1:0] word_q;
   logic [RowW-1:0] row_q;
-  logic [15:0] sum_acc;
+  logic [23:0] sum_acc;
+  logic [15:0] sum_word;
   logic [MaxPatches-1:0][7:0] sum8_acc;
   logic [7:0] scan_pos;
   logic [7:0] scan_byte;
@@ -99,7 +101,8 @@ module mz_tmpl_load
                            head.reserved_e, head.tag, head.words, head.opcode, desc_rdata.loaded,
                            desc_rdata.sid, desc_rdata.len, desc_rdata.sum, desc_rdata.ctr_mask,
                            desc_rdata.patch_valid, desc_rdata.patch, desc_rdata.sum8_base,
-                           desc_rdata.sum8_cover, desc_rdata.sum8_cut, desc_rdata.cut_low};
+                           desc_rdata.sum8_cover, desc_rdata.sum8_cut, desc_rdata.cut_low,
+                           desc_rdata.block_index};
 
   assign last_word = 4'((head.len - TmplLenW'(1)) >> 4);
   assign scan_pos = {word_idx, byte_idx};
@@ -136,14 +139,48 @@ module mz_tmpl_load
   assign desc_we = (state == L_DESC_WRITE);
   assign desc_addr = head.tmpl[DescAddrW-1:0];
 
-  // Descriptor of the new body
+  // Keep each fetched word, with bytes past the end cleared. The body bytes
+  // take no reset, which keeps the reset out of their paths.
+  always_ff @(posedge clk) begin
+    if ((state == L_FETCH_WAIT) && hbuf.rvalid) begin
+      logic [AxiDataW-1:0] masked;
+      for (int b = 0; b < 16; b++) begin
+        masked[b*8+:8] = ({1'b0, word_idx, 4'(b)} < head.len) ? hbuf.rdata[b*8+:8] : 8'h00;
+      end
+      word_q <= masked;
+      if (word_idx[1:0] == 2'd0) begin
+        row_q <= '0;
+      end
+      row_q[word_idx[1:0]*AxiDataW+:AxiDataW] <= masked;
+    end
+  end
+
+  // Descriptor of the new body. The patched block numbers are registered,
+  // because they take a long priority chain and the patch list is steady long
+  // before the descriptor is written.
+  logic [MaxPatchedBlocks-1:0][BlockIdxW-1:0] block_index_q;
+  logic [BodyBlocks-1:0] block_mask_q;
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BodyBlocks; b++) begin
+      block_mask_q[b] <= 1'b0;
+      for (int j = 0; j < MaxPatches; j++) begin
+        if (valid[j] && (patch[j].width != '0) && (BlockIdxW'(b) >= patch[j].offset[7:4]) &&
+            ((BlockIdxW + 1)'(b) <= last_block[j])) begin
+          block_mask_q[b] <= 1'b1;
+        end
+      end
+    end
+    block_index_q <= block_rank(block_mask_q);
+  end
+
   always_comb begin
     desc_wdata = '0;
+    desc_wdata.block_index = block_index_q;
     desc_wdata.loaded = 1'b1;
     desc_wdata.load_count = load_count + LoadCountW'(1);
     desc_wdata.sid = head.sid;
     desc_wdata.len = head.len;
-    desc_wdata.sum = sum_acc;
+    desc_wdata.sum = fold16(sum_acc);
     desc_wdata.ctr_mask = bind_ctr_mask;
     desc_wdata.patch_valid = valid;
     for (int j = 0; j < MaxPatches; j++) begin
@@ -181,12 +218,18 @@ module mz_tmpl_load
       done  <= 1'b0;
     end else begin
       done <= 1'b0;
+      // Each scanned byte is added a cycle later, from a register
+      sum_acc <= sum_acc + 24'(sum_word);
+      sum_word <= '0;
       case (state)
         L_IDLE: begin
           if (start) begin
             head <= cmd_tmpl_load_t'(words[0]);
             for (int j = 0; j < MaxPatches; j++) begin
-              patch[j] <= patch_desc_t'(words[1+j/4][32*(j%4)+:$bits(patch_desc_t)]);
+              patch_desc_t word_patch;
+              word_patch = patch_desc_t'(words[1+j/4][32*(j%4)+:$bits(patch_desc_t)]);
+              patch[j] <= word_patch;
+              last_block[j] <= (BlockIdxW + 1)'((9'(word_patch.offset) + 9'(word_patch.width) - 9'd1) >> 4);
             end
             nwords_q <= nwords;
             state <= L_CHECK;
@@ -230,11 +273,9 @@ module mz_tmpl_load
             blocks = '0;
             for (int j = 0; j < MaxPatches; j++) begin
               if ((4'(j) < head.npatch) && (patch[j].width != 5'd0)) begin
-                logic [8:0] last_byte;
-                last_byte = {1'b0, patch[j].offset} + 9'(patch[j].width) - 9'd1;
                 bytes = bytes + 9'(patch[j].width);
                 for (int b = 0; b < Blocks; b++) begin
-                  if ((4'(b) >= patch[j].offset[7:4]) && (9'(b) <= (last_byte >> 4))) begin
+                  if ((4'(b) >= patch[j].offset[7:4]) && (5'(b) <= last_block[j])) begin
                     blocks[b] = 1'b1;
                   end
                 end
@@ -347,15 +388,6 @@ module mz_tmpl_load
         // Keep the word, with bytes past the end cleared
         L_FETCH_WAIT: begin
           if (hbuf.rvalid) begin
-            logic [AxiDataW-1:0] masked;
-            for (int b = 0; b < 16; b++) begin
-              masked[b*8+:8] = ({1'b0, word_idx, 4'(b)} < head.len) ? hbuf.rdata[b*8+:8] : 8'h00;
-            end
-            word_q <= masked;
-            if (word_idx[1:0] == 2'd0) begin
-              row_q <= '0;
-            end
-            row_q[word_idx[1:0]*AxiDataW+:AxiDataW] <= masked;
             byte_idx <= '0;
             state <= L_SCAN;
           end
@@ -364,9 +396,7 @@ module mz_tmpl_load
         // Sums over the bytes that no field covers
         L_SCAN: begin
           if (!scan_patched) begin
-            sum_acc <= fold16(
-                24'(sum_acc) + 24'(scan_pos[0] ? {8'h00, scan_byte} : {scan_byte, 8'h00})
-            );
+            sum_word <= scan_pos[0] ? {8'h00, scan_byte} : {scan_byte, 8'h00};
             for (int i = 0; i < MaxPatches; i++) begin
               if (valid[i] && is_sum8[i] && (scan_pos >= patch[i].arg) &&
                   (scan_pos < patch[i].offset)) begin

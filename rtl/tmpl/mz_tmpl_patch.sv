@@ -17,7 +17,7 @@ module mz_tmpl_patch
     input ctr_ahead_t req_ctr_ahead,
     input logic req_tls,
 
-    // Time of day for the request time
+    // Time of day, and whether the next cycle's is good
     input logic tod_ok,
     input logic [TodW-1:0] tod_bcd,
 
@@ -48,15 +48,14 @@ module mz_tmpl_patch
     output fire_slot_t fill_data,
     input logic slot_done,
 
-    // Field values before SUM8, for the TLS correction
+    // Field values before SUM8, in step with fill_data, for the TLS correction
     output field_t [MaxPatches-1:0] early_value
 );
   localparam int unsigned CtrIdxW = (AppCtrs > 1) ? $clog2(AppCtrs) : 1;
   localparam int unsigned OutstandW = $clog2(FireSlots + 1);
-  localparam int unsigned SumWords = (FieldW + 8 + 15) / 16;
   localparam int unsigned Sum8Words = 2 * MaxPatches;
   localparam int unsigned ByteTreeIn = 32;
-  localparam int unsigned WordTreeIn = 16;
+  localparam int unsigned LaneTreeIn = 16;
 
   logic accept;
   logic [OutstandW-1:0] outstanding;
@@ -74,6 +73,7 @@ module mz_tmpl_patch
   logic [FireSlots-1:0] s2_slot;
   tmpl_desc_t s2_desc;
   logic [MaxPatches-1:0][FieldBytes-1:0] s2_cut_mask;
+  logic [MaxPatches-1:0] s2_high_even;
   field_t [MaxPatches-1:0] s2_value;
   logic [TodW-1:0] s2_tod;
 
@@ -149,7 +149,8 @@ module mz_tmpl_patch
 
   // Descriptor bits that only the load uses
   logic unused_desc;
-  assign unused_desc = ^{s3_desc.loaded, s3_desc.load_count, s3_desc.sid, s3_desc.cut_low};
+  assign unused_desc = ^{s3_desc.loaded, s3_desc.load_count, s3_desc.sid, s3_desc.cut_low,
+                        s3_desc.block_index};
 
   // Stage 1: counters brought forward, field values formed
   bin_ctr_t [AppCtrs-1:0] ctr_bin;
@@ -211,6 +212,7 @@ module mz_tmpl_patch
       for (int b = 0; b < FieldBytes; b++) begin
         s2_cut_mask[j][b] <= (5'(b) < desc_rdata.cut_low[j]);
       end
+      s2_high_even[j] <= desc_rdata.patch[j].offset[0] ^ desc_rdata.patch[j].width[0];
     end
     s2_value <= value;
     s2_tod   <= s1_tod;
@@ -228,12 +230,13 @@ module mz_tmpl_patch
     return node[0];
   endfunction
 
-  function automatic logic [19:0] word_tree(input logic [SumWords*16-1:0] words);
-    logic [WordTreeIn-1:0][19:0] node;
-    for (int w = 0; w < WordTreeIn; w++) begin
-      node[w] = (w < SumWords) ? 20'(words[w*16+:16]) : '0;
+  // Sum of the even or the odd bytes of a field
+  function automatic logic [11:0] lane_tree(input field_t bytes, input logic odd);
+    logic [LaneTreeIn-1:0][11:0] node;
+    for (int b = 0; b < LaneTreeIn; b++) begin
+      node[b] = (2 * b + 1 < FieldBytes) ? 12'(bytes[(2*b+(odd?1 : 0))*8+:8]) : '0;
     end
-    for (int width = WordTreeIn / 2; width >= 1; width /= 2) begin
+    for (int width = LaneTreeIn / 2; width >= 1; width /= 2) begin
       for (int i = 0; i < width; i++) begin
         node[i] = node[2*i] + node[2*i+1];
       end
@@ -253,19 +256,21 @@ module mz_tmpl_patch
     s3_tod   <= s2_tod;
     for (int j = 0; j < MaxPatches; j++) begin
       field_t low_bytes;
-      logic [SumWords*16-1:0] aligned;
+      logic [11:0] even;
+      logic [11:0] odd;
       for (int b = 0; b < FieldBytes; b++) begin
         low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
       end
       // A field that ends on an even position carries its last byte high
-      if (s2_desc.patch[j].offset[0] ^ s2_desc.patch[j].width[0]) begin
-        aligned = (SumWords * 16)'({s2_value[j], 8'h00});
+      even = lane_tree(s2_value[j], 1'b0);
+      odd  = lane_tree(s2_value[j], 1'b1);
+      if (s2_high_even[j]) begin
+        s3_word_sum[j] <= {even, 8'h00} + 20'(odd);
       end else begin
-        aligned = (SumWords * 16)'(s2_value[j]);
+        s3_word_sum[j] <= {odd, 8'h00} + 20'(even);
       end
       s3_byte_sum[j] <= byte_tree(s2_value[j]);
       s3_cut_sum[j]  <= byte_tree(low_bytes);
-      s3_word_sum[j] <= word_tree(aligned);
     end
   end
 
@@ -320,7 +325,7 @@ module mz_tmpl_patch
     end
   end
 
-  assign early_value = s2_value;
+  assign early_value = s3_value;
   assign fill_valid  = s3_valid;
   assign fill_slot   = s3_slot;
   assign alloc_valid = s1_valid;

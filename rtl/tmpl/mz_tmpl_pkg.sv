@@ -12,6 +12,8 @@ package mz_tmpl_pkg;
   localparam int unsigned SessAddrW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
   localparam int unsigned LoadCountW = 8;
   localparam int unsigned PatchIdxW = $clog2(MaxPatches);
+  localparam int unsigned BodyBlocks = MaxTmplBytes / 16;
+  localparam int unsigned BlockIdxW = $clog2(BodyBlocks);
 
   // Widest field is an ASCII counter of 20 digits
   localparam int unsigned FieldBytes = 20;
@@ -48,6 +50,7 @@ package mz_tmpl_pkg;
     patch_mask_t [MaxPatches-1:0] sum8_cover;
     patch_mask_t [MaxPatches-1:0] sum8_cut;
     logic [MaxPatches-1:0][4:0] cut_low;
+    logic [MaxPatchedBlocks-1:0][BlockIdxW-1:0] block_index;
   } tmpl_desc_t;
 
   localparam int unsigned DescW = $bits(tmpl_desc_t);
@@ -91,6 +94,26 @@ package mz_tmpl_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Numbers of the first four set blocks of a mask, in ascending order. Each
+  // block counts the set blocks below it on its own, so no count ripples.
+  function automatic logic [MaxPatchedBlocks-1:0][BlockIdxW-1:0] block_rank(
+      input logic [BodyBlocks-1:0] mask);
+    logic [MaxPatchedBlocks-1:0][BlockIdxW-1:0] index;
+    index = '0;
+    for (int b = 0; b < BodyBlocks; b++) begin
+      logic [BodyBlocks-1:0] below;
+      logic [BlockIdxW:0] rank;
+      below = mask & ((BodyBlocks'(1) << b) - BodyBlocks'(1));
+      rank  = (BlockIdxW + 1)'($countones(below));
+      for (int k = 0; k < MaxPatchedBlocks; k++) begin
+        if (mask[b] && (rank == (BlockIdxW + 1)'(k))) begin
+          index[k] = index[k] | BlockIdxW'(b);
+        end
+      end
+    end
+    return index;
+  endfunction
+
   // Fold a wide sum into a ones'-complement 16-bit sum
   function automatic logic [15:0] fold16(input logic [23:0] wide);
     logic [16:0] once;
@@ -131,19 +154,21 @@ package mz_tmpl_pkg;
     return mask;
   endfunction
 
-  // Byte value 0..255 as three ASCII decimal digits, most significant first
-  function automatic logic [23:0] ascii3(input logic [7:0] value);
-    logic [11:0] bcd;
-    bcd = '0;
-    for (int bit_idx = 7; bit_idx >= 0; bit_idx--) begin
-      for (int digit = 0; digit < 3; digit++) begin
-        if (bcd[digit*4+:4] >= 4'd5) begin
-          bcd[digit*4+:4] = bcd[digit*4+:4] + 4'd3;
-        end
-      end
-      bcd = {bcd[10:0], value[bit_idx]};
+  // Byte value 0..255 as three ASCII decimal digits, most significant first.
+  // The digits come from a constant table, which maps to a shallow mux where
+  // a conversion by shifts would be deep.
+  function automatic logic [255:0][23:0] ascii3_table();
+    logic [255:0][23:0] table_q;
+    for (int v = 0; v < 256; v++) begin
+      table_q[v] = {4'h3, 4'(v / 100), 4'h3, 4'((v / 10) % 10), 4'h3, 4'(v % 10)};
     end
-    return {4'h3, bcd[11:8], 4'h3, bcd[7:4], 4'h3, bcd[3:0]};
+    return table_q;
+  endfunction
+
+  localparam logic [255:0][23:0] Ascii3Table = ascii3_table();
+
+  function automatic logic [23:0] ascii3(input logic [7:0] value);
+    return Ascii3Table[value];
   endfunction
 
 endpackage

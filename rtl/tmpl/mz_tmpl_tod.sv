@@ -8,24 +8,29 @@ module mz_tmpl_tod
     input logic rst,
     input ptp_t ptp_time,
     input logic signed [31:0] tod_offset,
-    output logic ready,
+    output logic next_ok,
     output logic [TodW-1:0] sample_bcd
 );
   localparam int unsigned SecW = 48;
   localparam int unsigned NsW = 30;
-  localparam int unsigned WideW = 50;
   localparam int unsigned DayRemW = 17;
+  localparam int unsigned OffW = 32;
   localparam logic [NsW-1:0] NsPerUs = NsW'(1000);
   localparam logic [NsW-1:0] NsPerSec = NsW'(1_000_000_000);
-  localparam logic [WideW-1:0] SecPerDay = WideW'(86400);
-  localparam int unsigned NegBiasShift = 16;
+  localparam logic [DayRemW+1:0] SecPerDay = (DayRemW + 2)'(86400);
+  // The offset is divided as offset + 2^31, and 2^31 mod 86400 is taken back
+  localparam logic [DayRemW+1:0] OffsetBack = (DayRemW + 2)'(86400 - 11648);
   localparam int unsigned NsDigits = 6;
+  localparam int unsigned NsRemW = 10;
+  localparam int unsigned UsW = 20;
   localparam int unsigned SodDigits = 5;
 
   typedef enum logic [2:0] {
     SYNC_IDLE,
     SYNC_BIAS,
     SYNC_DAY,
+    SYNC_OFFSET,
+    SYNC_WRAP,
     SYNC_SOD,
     SYNC_FINISH,
     SYNC_LOCK
@@ -53,16 +58,24 @@ module mz_tmpl_tod
   sync_state_e sync_state;
   logic [SecW-1:0] sync_sec;
   logic [NsW-1:0] sync_ns;
-  logic [WideW-1:0] day_num;
+  logic [SecW-1:0] day_num;
   logic [DayRemW-1:0] day_rem;
   logic [DayRemW:0] day_trial;
+  logic [OffW-1:0] off_num;
+  logic [DayRemW-1:0] off_rem;
+  logic [DayRemW:0] off_trial;
+  logic [DayRemW+1:0] day_sum;
   logic [5:0] day_step;
-  logic [NsW-1:0] ns_rem;
-  logic [NsW-1:0] ns_div;
-  logic [2:0] ns_digit;
-  logic [1:0] ns_bit;
-  logic [2:0] ns_quot;
+  logic [SecW-1:0] track_sec_plus;
+  logic [SecW-1:0] sync_sec_plus;
+  logic [NsW-1:0] ns_num;
+  logic [NsRemW-1:0] ns_rem;
+  logic [NsRemW:0] ns_trial;
+  logic [UsW-1:0] us_bits;
+  logic [4:0] ns_step;
+  logic ns_convert;
   logic [23:0] ns_bcd;
+  logic [23:0] ns_bcd_adj;
   logic ns_busy;
   logic [16:0] sod_div;
   logic [2:0] sod_digit;
@@ -115,18 +128,7 @@ module mz_tmpl_tod
     return result;
   endfunction
 
-  // Divisor of each digit, most significant first, shifted for its first step
-  function automatic logic [NsW-1:0] ns_divisor(input logic [2:0] digit);
-    case (digit)
-      3'd0: return NsW'(800_000_000);
-      3'd1: return NsW'(80_000_000);
-      3'd2: return NsW'(8_000_000);
-      3'd3: return NsW'(800_000);
-      3'd4: return NsW'(80_000);
-      default: return NsW'(8_000);
-    endcase
-  endfunction
-
+  // Divisor of each seconds digit, most significant first, shifted for its first step
   function automatic logic [16:0] sod_divisor(input logic [2:0] digit);
     case (digit)
       3'd0: return 17'd72000;
@@ -160,156 +162,232 @@ module mz_tmpl_tod
     end
   end
 
-  // Offer the time of day of the registered PTP time, and take requests
-  // only while that time lies in the window. A request therefore patches
-  // the time of two cycles before it, which keeps ready off the PTP input.
+  // Register the window of the PTP time. A decision on it waits a cycle after
+  // every change of the window, because the registered window is then stale.
+  logic in_cur_q;
+  logic in_next_q;
+  logic offset_same_q;
+  logic settle;
+
   always_ff @(posedge clk) begin
-    if (rst) begin
-      ready <= 1'b0;
-    end else begin
-      ready <= locked && (sync_state == SYNC_IDLE) && (tod_offset == offset_q) &&
-          (ptp_in_cur || ptp_in_next);
-    end
-    sample_bcd <= ptp_in_cur ? bcd : bcd_next;
+    in_cur_q <= ptp_in_cur;
+    in_next_q <= ptp_in_next;
+    offset_same_q <= (tod_offset == offset_q);
+  end
+
+  // Offer the time of day of that PTP time in the next cycle, and say now
+  // whether it will be good, so that the registered ready of a request lines
+  // up with the sample it takes. A request therefore patches the time of
+  // three cycles before it, which keeps ready off the PTP input.
+  assign next_ok = locked && (sync_state == SYNC_IDLE) && !settle && offset_same_q &&
+      (in_cur_q || in_next_q);
+
+  always_ff @(posedge clk) begin
+    sample_bcd <= in_cur_q ? bcd : bcd_next;
   end
 
   // Nanoseconds stay below 2^30
   logic unused_ns;
   assign unused_ns = ^ptp_q[31:30];
 
-  // Long division by the seconds of a day, one dividend bit a cycle
-  assign day_trial = {day_rem, day_num[WideW-1]};
+  // Long divisions by the seconds of a day, one dividend bit a cycle
+  assign day_trial = {day_rem, day_num[SecW-1]};
+  assign off_trial = {off_rem, off_num[OffW-1]};
+
+  function automatic logic [DayRemW-1:0] day_step_rem(input logic [DayRemW:0] trial);
+    return (trial >= (DayRemW + 1)'(SecPerDay)) ? DayRemW'(trial - (DayRemW + 1)'(SecPerDay)) :
+        DayRemW'(trial);
+  endfunction
+
+  // The next second is kept ready in registers, so that no wide increment
+  // sits behind a window decision. Each increment takes two cycles, and its
+  // input is steady for far longer.
+  logic [SecW/2:0] track_low;
+  logic [SecW/2:0] sync_low;
+
+  always_ff @(posedge clk) begin
+    track_low <= (SecW / 2 + 1)'(track_sec_next[SecW/2-1:0]) + (SecW / 2 + 1)'(1);
+    sync_low <= (SecW / 2 + 1)'(sync_sec[SecW/2-1:0]) + (SecW / 2 + 1)'(1);
+    track_sec_plus <= {
+      track_sec_next[SecW-1:SecW/2] + (SecW / 2)'(track_low[SecW/2]), track_low[SecW/2-1:0]
+    };
+    sync_sec_plus <= {
+      sync_sec[SecW-1:SecW/2] + (SecW / 2)'(sync_low[SecW/2]), sync_low[SecW/2-1:0]
+    };
+  end
+
+  // The top bit of the adjusted digits leaves with the shift
+  logic unused_adj;
+  assign unused_adj = ns_bcd_adj[23];
+
+  // Microseconds by long division by 1,000, then to BCD by double dabble
+  assign ns_trial   = {ns_rem, ns_num[NsW-1]};
+
+  always_comb begin
+    for (int digit = 0; digit < NsDigits; digit++) begin
+      ns_bcd_adj[digit*4+:4] = (ns_bcd[digit*4+:4] >= 4'd5) ? ns_bcd[digit*4+:4] + 4'd3 :
+          ns_bcd[digit*4+:4];
+    end
+  end
 
   always_ff @(posedge clk) begin
     ptp_q <= ptp_time;
   end
 
-  // Follow the PTP time one microsecond at a time
+  // Follow the PTP time one microsecond at a time. The reset is applied
+  // last and to the control state only, so it stays out of the data paths.
   always_ff @(posedge clk) begin
+    settle <= 1'b0;
+    case (sync_state)
+      SYNC_IDLE: begin
+        if (settle) begin
+          sync_state <= SYNC_IDLE;
+        end else if (!locked || !offset_same_q || !(in_cur_q || in_next_q)) begin
+          locked <= 1'b0;
+          sync_state <= SYNC_BIAS;
+          sync_sec <= ptp_sec;
+          sync_ns <= ptp_ns;
+          offset_q <= tod_offset;
+        end else if (in_next_q) begin
+          settle <= 1'b1;
+          bcd <= bcd_next;
+          bcd_next <= tod_inc(bcd_next);
+          if (last_us) begin
+            track_sec <= track_sec_next;
+            track_sec_next <= track_sec_plus;
+            ns_lo <= '0;
+            ns_hi <= NsPerUs;
+            ns_hi2 <= NsPerUs + NsPerUs;
+            last_us <= 1'b0;
+          end else begin
+            ns_lo   <= ns_hi;
+            ns_hi   <= ns_hi2;
+            ns_hi2  <= ns_hi2 + NsPerUs;
+            last_us <= (ns_hi2 == NsPerSec);
+          end
+        end
+      end
+
+      // Seconds of the day of the PTP seconds and of the offset apart
+      SYNC_BIAS: begin
+        day_num <= sync_sec;
+        day_rem <= '0;
+        off_num <= {!offset_q[31], offset_q[30:0]};
+        off_rem <= '0;
+        day_step <= '0;
+        ns_num <= sync_ns;
+        ns_rem <= '0;
+        ns_step <= '0;
+        ns_convert <= 1'b0;
+        ns_bcd <= '0;
+        ns_busy <= 1'b1;
+        sync_state <= SYNC_DAY;
+      end
+
+      SYNC_DAY: begin
+        day_rem  <= day_step_rem(day_trial);
+        day_num  <= day_num << 1;
+        day_step <= day_step + 6'd1;
+        if (day_step >= 6'(SecW - OffW)) begin
+          off_rem <= day_step_rem(off_trial);
+          off_num <= off_num << 1;
+        end
+        if (day_step == 6'(SecW - 1)) begin
+          sync_state <= SYNC_OFFSET;
+        end
+      end
+
+      SYNC_OFFSET: begin
+        day_sum <= (DayRemW + 2)'(day_rem) + (DayRemW + 2)'(off_rem) + OffsetBack;
+        sync_state <= SYNC_WRAP;
+      end
+
+      SYNC_WRAP: begin
+        if (day_sum >= (SecPerDay << 1)) begin
+          day_rem <= DayRemW'(day_sum - (SecPerDay << 1));
+        end else if (day_sum >= SecPerDay) begin
+          day_rem <= DayRemW'(day_sum - SecPerDay);
+        end else begin
+          day_rem <= DayRemW'(day_sum);
+        end
+        sod_div <= sod_divisor(3'd0);
+        sod_digit <= '0;
+        sod_bit <= '0;
+        sod_quot <= '0;
+        sync_state <= SYNC_SOD;
+      end
+
+      SYNC_SOD: begin
+        if (day_rem[16:0] >= sod_div) begin
+          day_rem[16:0] <= day_rem[16:0] - sod_div;
+        end
+        sod_div  <= sod_div >> 1;
+        sod_quot <= {sod_quot[1:0], day_rem[16:0] >= sod_div};
+        sod_bit  <= sod_bit + 2'd1;
+        if (sod_bit == sod_last_bit(sod_digit)) begin
+          sod_bcd   <= {sod_bcd[15:0], sod_quot, day_rem[16:0] >= sod_div};
+          sod_bit   <= '0;
+          sod_quot  <= '0;
+          sod_digit <= sod_digit + 3'd1;
+          sod_div   <= sod_divisor(sod_digit + 3'd1);
+          if (sod_digit == 3'(SodDigits - 1)) begin
+            sync_state <= SYNC_FINISH;
+          end
+        end
+      end
+
+      SYNC_FINISH: begin
+        if (!ns_busy) begin
+          bcd <= {sod_bcd, day_rem[3:0], ns_bcd};
+          ns_lo <= sync_ns - NsW'(ns_rem);
+          track_sec <= sync_sec;
+          track_sec_next <= sync_sec_plus;
+          sync_state <= SYNC_LOCK;
+        end
+      end
+
+      SYNC_LOCK: begin
+        bcd_next <= tod_inc(bcd);
+        ns_hi <= ns_lo + NsPerUs;
+        ns_hi2 <= ns_lo + NsPerUs + NsPerUs;
+        last_us <= (ns_lo + NsPerUs == NsPerSec);
+        locked <= 1'b1;
+        settle <= 1'b1;
+        sync_state <= SYNC_IDLE;
+      end
+
+      default: sync_state <= SYNC_IDLE;
+    endcase
+
+    // Microsecond digits, in parallel with the day reduction
+    if (ns_busy && (sync_state != SYNC_BIAS)) begin
+      ns_step <= ns_step + 5'd1;
+      if (!ns_convert) begin
+        if (ns_trial >= (NsRemW + 1)'(NsPerUs)) begin
+          ns_rem <= NsRemW'(ns_trial - (NsRemW + 1)'(NsPerUs));
+        end else begin
+          ns_rem <= NsRemW'(ns_trial);
+        end
+        us_bits <= {us_bits[UsW-2:0], ns_trial >= (NsRemW + 1)'(NsPerUs)};
+        ns_num  <= ns_num << 1;
+        if (ns_step == 5'(NsW - 1)) begin
+          ns_step <= '0;
+          ns_convert <= 1'b1;
+        end
+      end else begin
+        ns_bcd  <= {ns_bcd_adj[22:0], us_bits[UsW-1]};
+        us_bits <= us_bits << 1;
+        if (ns_step == 5'(UsW - 1)) begin
+          ns_busy <= 1'b0;
+        end
+      end
+    end
+
     if (rst) begin
       locked <= 1'b0;
       sync_state <= SYNC_IDLE;
       ns_busy <= 1'b0;
-    end else begin
-      case (sync_state)
-        SYNC_IDLE: begin
-          if (!locked || (tod_offset != offset_q) || !(ptp_in_cur || ptp_in_next)) begin
-            locked <= 1'b0;
-            sync_state <= SYNC_BIAS;
-            sync_sec <= ptp_sec;
-            sync_ns <= ptp_ns;
-            offset_q <= tod_offset;
-          end else if (ptp_in_next) begin
-            bcd <= bcd_next;
-            bcd_next <= tod_inc(bcd_next);
-            if (last_us) begin
-              track_sec <= track_sec_next;
-              track_sec_next <= track_sec_next + SecW'(1);
-              ns_lo <= '0;
-              ns_hi <= NsPerUs;
-              ns_hi2 <= NsPerUs + NsPerUs;
-              last_us <= 1'b0;
-            end else begin
-              ns_lo   <= ns_hi;
-              ns_hi   <= ns_hi2;
-              ns_hi2  <= ns_hi2 + NsPerUs;
-              last_us <= (ns_hi2 == NsPerSec);
-            end
-          end
-        end
-
-        // Bias a negative offset by a whole number of days
-        SYNC_BIAS: begin
-          day_num <= WideW'(sync_sec) + {{(WideW - 32) {offset_q[31]}}, offset_q} +
-              ((offset_q < 0) ? (SecPerDay << NegBiasShift) : '0);
-          day_rem <= '0;
-          day_step <= '0;
-          ns_rem <= sync_ns;
-          ns_div <= ns_divisor(3'd0);
-          ns_digit <= '0;
-          ns_bit <= '0;
-          ns_quot <= '0;
-          ns_busy <= 1'b1;
-          sync_state <= SYNC_DAY;
-        end
-
-        // Seconds of the day by restoring division
-        SYNC_DAY: begin
-          if (day_trial >= (DayRemW + 1)'(SecPerDay)) begin
-            day_rem <= DayRemW'(day_trial - (DayRemW + 1)'(SecPerDay));
-          end else begin
-            day_rem <= DayRemW'(day_trial);
-          end
-          day_num  <= day_num << 1;
-          day_step <= day_step + 6'd1;
-          if (day_step == 6'(WideW - 1)) begin
-            sync_state <= SYNC_SOD;
-            sod_div <= sod_divisor(3'd0);
-            sod_digit <= '0;
-            sod_bit <= '0;
-            sod_quot <= '0;
-          end
-        end
-
-        SYNC_SOD: begin
-          if (day_rem[16:0] >= sod_div) begin
-            day_rem[16:0] <= day_rem[16:0] - sod_div;
-          end
-          sod_div  <= sod_div >> 1;
-          sod_quot <= {sod_quot[1:0], day_rem[16:0] >= sod_div};
-          sod_bit  <= sod_bit + 2'd1;
-          if (sod_bit == sod_last_bit(sod_digit)) begin
-            sod_bcd   <= {sod_bcd[15:0], sod_quot, day_rem[16:0] >= sod_div};
-            sod_bit   <= '0;
-            sod_quot  <= '0;
-            sod_digit <= sod_digit + 3'd1;
-            sod_div   <= sod_divisor(sod_digit + 3'd1);
-            if (sod_digit == 3'(SodDigits - 1)) begin
-              sync_state <= SYNC_FINISH;
-            end
-          end
-        end
-
-        SYNC_FINISH: begin
-          if (!ns_busy) begin
-            bcd <= {sod_bcd, day_rem[3:0], ns_bcd};
-            ns_lo <= sync_ns - ns_rem;
-            track_sec <= sync_sec;
-            track_sec_next <= sync_sec + SecW'(1);
-            sync_state <= SYNC_LOCK;
-          end
-        end
-
-        SYNC_LOCK: begin
-          bcd_next <= tod_inc(bcd);
-          ns_hi <= ns_lo + NsPerUs;
-          ns_hi2 <= ns_lo + NsPerUs + NsPerUs;
-          last_us <= (ns_lo + NsPerUs == NsPerSec);
-          locked <= 1'b1;
-          sync_state <= SYNC_IDLE;
-        end
-
-        default: sync_state <= SYNC_IDLE;
-      endcase
-
-      // Microsecond digits, in parallel with the day reduction
-      if (ns_busy && (sync_state != SYNC_BIAS)) begin
-        if (ns_rem >= ns_div) begin
-          ns_rem <= ns_rem - ns_div;
-        end
-        ns_div  <= ns_div >> 1;
-        ns_quot <= {ns_quot[1:0], ns_rem >= ns_div};
-        ns_bit  <= ns_bit + 2'd1;
-        if (ns_bit == 2'd3) begin
-          ns_bcd   <= {ns_bcd[19:0], ns_quot, ns_rem >= ns_div};
-          ns_quot  <= '0;
-          ns_digit <= ns_digit + 3'd1;
-          ns_div   <= ns_divisor(ns_digit + 3'd1);
-          if (ns_digit == 3'(NsDigits - 1)) begin
-            ns_busy <= 1'b0;
-          end
-        end
-      end
+      settle <= 1'b1;
     end
   end
 endmodule

@@ -63,9 +63,9 @@ module tb_tmpl;
   int ptp_ps;
   assign ptp_time = {ptp_sec, ptp_ns};
 
-  // A request patches the PTP time of two cycles before it
-  ptp_t ptp_past[2];
-  always @(posedge clk) ptp_past <= '{ptp_time, ptp_past[0]};
+  // A request patches the PTP time of three cycles before it
+  ptp_t ptp_past[3];
+  always @(posedge clk) ptp_past <= '{ptp_time, ptp_past[0], ptp_past[1]};
 
   task automatic ptp_step();
     int add_ns;
@@ -236,7 +236,7 @@ module tb_tmpl;
           tick,
           ahead,
           tmpl_model::tod_bcd(
-            ptp_past[1][79:32], ptp_past[1][31:0], cfg.tod_offset)
+            ptp_past[2][79:32], ptp_past[2][31:0], cfg.tod_offset)
         );
         info_q.push_back(expected);
         data_q.push_back(expected);
