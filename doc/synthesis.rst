@@ -294,6 +294,81 @@ Estimate of the layout, clock missed by (ps)    297
 
 The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
 
+Fire path units
+---------------
+
+The units of the fire path were synthesized alone, each with ``make synth
+TOP=<unit> NPROC=2``, before and after the changes of the fire path. A unit
+synthesized alone has ports where the whole design has wires, and the
+constraints give every port 350 ps of input or output delay. A path that
+starts at another unit therefore has 350 ps less here than in the whole
+design. The whole design was not synthesized again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 14 16 14
+
+   * - Unit (``make synth TOP=``)
+     - RTL
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+   * - ``mz_tmpl``
+     - before
+     - -267.0
+     - -46,708
+     - 707
+   * - ``mz_tmpl``
+     - after
+     - -128.1
+     - -4,504
+     - 141
+   * - ``mz_txb``
+     - before
+     - -189.9
+     - -2,604
+     - 16
+   * - ``mz_txb``
+     - after
+     - -141.5
+     - -4,812
+     - 52
+   * - ``mz_ghash_fix``
+     - after
+     - -23.9
+     - -24
+     - 1
+
+The template unit (``mz_tmpl``) holds 26 ``fakeram7_256x256`` macros (16 for
+the template rows, 6 for the descriptors and 4 for the template bytes of the
+patched blocks, which the TLS correction reads with each fire) and 5
+``fakeregfile_128x64`` macros for the application counters, in 92,278 um² with
+17,695 registers. The arrays left in flops are the row FIFO of the payload
+stream (eight rows of 64 bytes, exactly the 4,096-bit limit, split from its
+tags so that it stays there) and the two fire slots, which the stream reads
+byte by byte at every lane at once. The patch pipeline registers its field
+values at every stage, 1,280 bits each, because the TLS correction places
+them into the patched blocks in parallel with the payload. The cut sum of the
+patch engine, the day division of the time-of-day unit and the ready of the
+template request no longer fail. The remaining failures are the field word sums
+of the patch engine (-128 ps, 39 endpoints), the body sum of the load engine,
+which still holds the reset in front of its adder (-103 ps), and the SUM8 digits
+placed into the patched blocks (-68 ps, 97 endpoints).
+
+The frame builder (``mz_txb``) holds 4 ``fakeregfile_128x64`` macros for its
+staging buffer in 4,100 um² with 4,511 registers. Its arrays in flops are the
+header and checksum state of its two job slots, which the beat formatter reads
+whole. The template and tag sums now go straight into the TCP checksum in the
+cycle they arrive, which lets a TLS fire start with its tag still on the way.
+That path fails by 141 ps (30 endpoints) from the tag's job ID, a port of the
+unit. The ring room offered to the session table fails by 115 ps from
+``job.alt_lead_id``, as it did before.
+
+The fire-time correction (``mz_ghash_fix``) looks up the slot valid bit from a
+registered address, which removes the -5,128 ps stale check of the second run.
+Alone it misses by 24 ps, in the last add of the tag to the TCP sum. It holds
+no arrays; the slots and powers stay in the GHASH unit's RAMs.
+
 What was not run
 ----------------
 
