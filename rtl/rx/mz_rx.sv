@@ -204,6 +204,17 @@ module mz_rx
     end
   end
 
+  // Register the event room on entry
+  logic [RoomW-1:0] room_beats;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      room_beats <= '0;
+    end else begin
+      room_beats <= rxevt.room_beats;
+    end
+  end
+
   // Segment processing
   logic desc_valid;
   rx_desc_t desc;
@@ -230,7 +241,7 @@ module mz_rx
       .ts_found(ts_found),
       .ts_val(ts_val),
       .ts_ecr(ts_ecr),
-      .room_beats(rxevt.room_beats),
+      .room_beats(room_beats),
       .pending_beats(pending_beats),
       .desc_valid(desc_valid),
       .desc(desc),

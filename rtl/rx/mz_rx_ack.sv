@@ -68,8 +68,7 @@ module mz_rx_ack
           rcv_nxt: install_w3.rcv_nxt,
           ts_recent: install_w1.ts_recent,
           dup_count: '0,
-          rcv_wnd: install_w3.rcv_wnd,
-          own_wscale: install_w0.own_wscale
+          rcv_span: 32'(install_w3.rcv_wnd) << install_w0.own_wscale
       };
 
   // A segment whose session is reinstalled or handed back in flight is not its own
@@ -294,21 +293,29 @@ module mz_rx_ack
   logic [31:0] c2_peer_scaled;
   logic [OutBeatsW:0] c2_rx_beats;
   logic [OutBeatsW:0] c2_raw_beats;
-  seq_t seq_offset;
+  logic rcv_wrapped;
+  logic [SeqW+1:0] span_diff;
   seq_t ack_offset;
   seq_t nxt_offset;
 
   assign state = state_rdata;
-  assign seq_offset = s2.seq - state.rcv_nxt;
   assign ack_offset = s2.ack - state.snd_una;
   assign nxt_offset = nxt_rdata - s2.ack;
-  assign c2_in_order = (seq_offset == '0);
+  assign c2_in_order = (s2.seq == state.rcv_nxt);
   assign c2_una_ahead = (ack_offset != '0) && !ack_offset[SeqW-1];
   assign c2_una_covered = !nxt_offset[SeqW-1];
   assign c2_ack_same = (ack_offset == '0);
   assign c2_outstanding = (nxt_rdata != state.snd_una);
   assign c2_wnd_same = (s2.window == state.peer_wnd);
-  assign c2_rst_in_window = c2_in_order || (seq_offset < (32'(state.rcv_wnd) << state.own_wscale));
+
+  // Test seq - rcv_nxt < rcv_span as two subtractions side by side instead
+  // of one after the other, because the state comes late from its RAM
+  assign rcv_wrapped = (s2.seq < state.rcv_nxt);
+  assign span_diff = {2'b00, s2.seq} + {2'b11, ~state.rcv_nxt} + {2'b11, ~state.rcv_span}
+      + (SeqW + 2)'(2);
+  assign c2_rst_in_window = c2_in_order
+      || (rcv_wrapped ? (span_diff[SeqW+1:SeqW] == 2'b10) : span_diff[SeqW+1]);
+
   assign c2_rcv_advanced = state.rcv_nxt + 32'(s2_pay_len);
   assign c2_peer_raw = s2.flags[TcpAck] ? s2.window : state.peer_wnd;
   assign c2_peer_scaled = 32'(c2_peer_raw) << state.peer_wscale;
@@ -403,7 +410,8 @@ module mz_rx_ack
   logic no_room;
   logic out_of_order;
   logic fin;
-  logic [PendW:0] room_left;
+  logic [PendW+1:0] rx_room_left;
+  logic [PendW+1:0] raw_room_left;
   logic [PendW-1:0] s4_commit;
   rx_sess_t next_state;
 
@@ -420,10 +428,14 @@ module mz_rx_ack
   assign dup = ack_flag && s3_ack_same && (s3_pay_len == '0) && s3_wnd_same && s3_outstanding;
   assign has_payload = (s3_pay_len != '0);
 
-  // Room left for events, counting the one decided in the last cycle
-  assign room_left = (PendW + 1)'(room_beats) - (PendW + 1)'(pending_beats) - (PendW + 1)'(s4_commit);
-  assign room_rx = !room_left[PendW] && ((PendW + 1)'(s3_rx_beats) <= room_left);
-  assign room_raw = !room_left[PendW] && ((PendW + 1)'(s3_raw_beats) <= room_left);
+  // Room left for events, counting the one decided in the last cycle. Each
+  // test is one signed sum, so that a single carry chain decides it.
+  assign rx_room_left = (PendW + 2)'(room_beats) - (PendW + 2)'(pending_beats)
+      - (PendW + 2)'(s4_commit) - (PendW + 2)'(s3_rx_beats);
+  assign raw_room_left = (PendW + 2)'(room_beats) - (PendW + 2)'(pending_beats)
+      - (PendW + 2)'(s4_commit) - (PendW + 2)'(s3_raw_beats);
+  assign room_rx = !rx_room_left[PendW+1];
+  assign room_raw = !raw_room_left[PendW+1];
 
   assign deliver_rx = accept && !rst_flag && has_payload && s3_in_order && room_rx && s3_stored;
   assign deliver_raw = raw && room_raw && s3_stored;

@@ -21,7 +21,8 @@ module mz_rx_csum
     output logic tcp_ok
 );
   localparam int unsigned AccW = 32;
-  localparam int unsigned IpAccW = 24;
+  // The masked IP windows hold at most 32 header words
+  localparam int unsigned IpAccW = 21;
 
   // Big-endian 16-bit word of a window
   function automatic logic [15:0] word_of(input logic [MacDataW-1:0] win, input int unsigned index);
@@ -57,8 +58,9 @@ module mz_rx_csum
     end
   end
 
-  // Stage 2: accumulate over the frame
-  logic [AccW-1:0] tcp_acc;
+  // Stage 2: accumulate over the frame, each TCP pair on its own to keep
+  // every adder to two operands
+  logic [AccW-1:0] tcp_acc[2];
   logic [IpAccW-1:0] ip_acc;
   logic acc_last;
 
@@ -72,13 +74,15 @@ module mz_rx_csum
 
   always_ff @(posedge clk) begin
     if (p_valid) begin
-      tcp_acc <= (p_first ? '0 : tcp_acc) + AccW'(tcp_pair[0]) + AccW'(tcp_pair[1]);
-      ip_acc  <= (p_first ? '0 : ip_acc) + IpAccW'(ip_pair[0]) + IpAccW'(ip_pair[1]);
+      for (int pair = 0; pair < 2; pair++) begin
+        tcp_acc[pair] <= (p_first ? '0 : tcp_acc[pair]) + AccW'(tcp_pair[pair]);
+      end
+      ip_acc <= (p_first ? '0 : ip_acc) + IpAccW'(ip_pair[0]) + IpAccW'(ip_pair[1]);
     end
   end
 
   // Stage 3: fold once, with the pseudo-header
-  logic [17:0] tcp_fold;
+  logic [18:0] tcp_fold;
   logic [16:0] ip_fold;
 
   always_ff @(posedge clk) begin
@@ -91,13 +95,18 @@ module mz_rx_csum
 
   always_ff @(posedge clk) begin
     if (acc_last) begin
-      tcp_fold <= 18'(tcp_acc[15:0]) + 18'(tcp_acc[31:16]) + 18'(pseudo_sum[15:0])
-          + 18'(pseudo_sum[18:16]);
-      ip_fold <= 17'(ip_acc[15:0]) + 17'(ip_acc[23:16]);
+      tcp_fold <= 19'(tcp_acc[0][15:0]) + 19'(tcp_acc[0][31:16]) + 19'(tcp_acc[1][15:0])
+          + 19'(tcp_acc[1][31:16]) + 19'(pseudo_sum[15:0]) + 19'(pseudo_sum[18:16]);
+      ip_fold <= 17'(ip_acc[15:0]) + 17'(ip_acc[IpAccW-1:16]);
     end
   end
 
   // A correct sum folds to all ones, so the partial fold is a nonzero multiple of 0xffff
-  assign tcp_ok = (tcp_fold == 18'h0ffff) || (tcp_fold == 18'h1fffe) || (tcp_fold == 18'h2fffd);
-  assign ip_ok  = (ip_fold == 17'h0ffff) || (ip_fold == 17'h1fffe);
+  always_comb begin
+    tcp_ok = 1'b0;
+    for (int multiple = 1; multiple <= 5; multiple++) begin
+      tcp_ok = tcp_ok || (tcp_fold == 19'(multiple * 16'hffff));
+    end
+  end
+  assign ip_ok = (ip_fold == 17'h0ffff) || (ip_fold == 17'h1fffe);
 endmodule

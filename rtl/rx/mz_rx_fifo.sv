@@ -59,14 +59,36 @@ module mz_rx_fifo
   assign lost_now = entry_due && store_now && fifo_full;
   assign entry = (beat_first || !odd_beat) ? {{MacDataW{1'b0}}, beat_data} : {beat_data, low_half};
 
+  // Register each write before the RAM. The write pointer then drives the
+  // macro pins through a copy of its own, off the full check. The reader
+  // starts on a frame only after its descriptor, many cycles later.
+  logic ram_write;
+  logic [RxPtrW-1:0] ram_waddr;
+  logic [RxEntryW-1:0] ram_wdata;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ram_write <= 1'b0;
+    end else begin
+      ram_write <= write_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_entry) begin
+      ram_waddr <= write_ptr[RxPtrW-1:0];
+      ram_wdata <= entry;
+    end
+  end
+
   mz_ram_1r1w #(
       .Depth(RxFifoDepth),
       .Width(RxEntryW)
   ) u_ram (
       .clk(clk),
-      .we(write_entry),
-      .waddr(write_ptr[RxPtrW-1:0]),
-      .wdata(entry),
+      .we(ram_write),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
       .re(rd_en),
       .raddr(rd_addr),
       .rdata(rd_data)
@@ -123,6 +145,18 @@ module mz_rx_fifo
     end
   end
 
+  // Count the entries of the frame being written
+  logic [RxCountW-1:0] frame_entries;
+  logic [RxCountW-1:0] entries_now;
+
+  assign entries_now = (beat_first ? '0 : frame_entries) + RxCountW'(write_entry);
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      frame_entries <= entries_now;
+    end
+  end
+
   // Report the frame
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -135,7 +169,7 @@ module mz_rx_fifo
   always_ff @(posedge clk) begin
     if (beat_valid && beat_last) begin
       done_stored  <= keep_frame;
-      done_entries <= write_ptr + RxCountW'(write_entry) - (beat_first ? write_ptr : frame_start);
+      done_entries <= entries_now;
     end
   end
 

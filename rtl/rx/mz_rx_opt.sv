@@ -114,23 +114,29 @@ module mz_rx_opt
     s1_first_byte <= opt_win[7:0];
   end
 
-  // Double the links three times to cover eight steps
+  // Double the links three times to cover eight steps. Whether a link stays
+  // in the window is decided once and carried with it, to keep that compare
+  // out of the three levels.
   logic [Lanes-1:0][Lanes-1:0] reach[4];
   link_t [Lanes-1:0] hop[4];
+  logic [Lanes-1:0] near[4];
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       reach[0][lane] = Lanes'(1) << lane;
       hop[0][lane]   = s1_link[lane];
+      near[0][lane]  = s1_link[lane].kind == LINK_POS && s1_link[lane].pos < 6'(Lanes);
     end
     for (int level = 0; level < 3; level++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (hop[level][lane].kind == LINK_POS && hop[level][lane].pos < 6'(Lanes)) begin
+        if (near[level][lane]) begin
           reach[level+1][lane] = reach[level][lane] | reach[level][hop[level][lane].pos[2:0]];
           hop[level+1][lane]   = hop[level][hop[level][lane].pos[2:0]];
+          near[level+1][lane]  = near[level][hop[level][lane].pos[2:0]];
         end else begin
           reach[level+1][lane] = reach[level][lane];
           hop[level+1][lane]   = hop[level][lane];
+          near[level+1][lane]  = near[level][lane];
         end
       end
     end

@@ -194,17 +194,23 @@ module mz_rx_parse
   logic [4:0] tcp_quad;
   logic [15:0] tcp_len;
   logic [MacDataW-1:0] tcp_win;
+  logic tcp_here;
   logic tcp_at0;
   logic tcp_started;
   logic [OptWinW-1:0] tcp_index;
   logic [15:0] tcp_left;
   logic [15:0] tcp_left_now;
 
-  // The TCP header starts 4 * tcp_quad + 2 bytes into the frame
-  assign tcp_quad = (vlan ? 5'd4 : 5'd3) + 5'(ihl);
+  // The TCP header starts 4 * tcp_quad + 2 bytes into the frame. Register the
+  // sum, which is needed two windows after ihl at the earliest.
+  always_ff @(posedge clk) begin
+    tcp_quad <= (vlan ? 5'd4 : 5'd3) + 5'(ihl);
+  end
+
   assign tcp_win = realign(held_top, next_low, tcp_quad[0]);
-  assign tcp_at0 = win_valid && (win_idx == BeatIdxW'(tcp_quad[4:1])) && (ihl != '0);
-  assign tcp_left_now = tcp_at0 ? tcp_len : tcp_left;
+  assign tcp_here = (win_idx == BeatIdxW'(tcp_quad[4:1])) && (ihl != '0);
+  assign tcp_at0 = win_valid && tcp_here;
+  assign tcp_left_now = tcp_here ? tcp_len : tcp_left;
 
   always_ff @(posedge clk) begin
     tcp_len <= total_len - 16'(ihl_bytes);
@@ -229,10 +235,11 @@ module mz_rx_parse
     end
   end
 
-  // Mask each window to the TCP length
+  // Mask each window to the TCP length. The mask leaves out win_valid, which
+  // arrives late, because the checksum unit adds only valid windows.
   logic tcp_inside;
 
-  assign tcp_inside = tcp_at0 || tcp_started;
+  assign tcp_inside = tcp_here || tcp_started;
 
   always_comb begin
     for (int lane = 0; lane < MacDataW / 8; lane++) begin

@@ -79,8 +79,7 @@ package mz_rx_pkg;
     seq_t rcv_nxt;
     logic [31:0] ts_recent;
     logic [1:0] dup_count;
-    logic [15:0] rcv_wnd;
-    logic [3:0] own_wscale;
+    logic [31:0] rcv_span;
   } rx_sess_t;
 
   // Big-endian 32-bit field from four lanes, first byte in the low lane
