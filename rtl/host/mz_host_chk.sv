@@ -54,8 +54,8 @@ module mz_host_chk
     input logic cmdq_push,
     input logic cmdq_full,
     input logic [CmdqCountW-1:0] cmdq_count,
-    input logic [EvtCountW-1:0] evt_count,
     input logic [EvtCountW-1:0] evt_free,
+    input logic [EvtCountW:0] evt_bulk_level,
     input logic evt_write,
     input logic evt_write_fire,
 
@@ -171,8 +171,14 @@ module mz_host_chk
   else $error("host: command queue written while full");
 
   a_evt_bound :
-  assert property (@(posedge clk) disable iff (rst) evt_count <= EvtCountW'(EvtDepth))
+  assert property (@(posedge clk) disable iff (rst) evt_free <= EvtCountW'(EvtDepth))
   else $error("host: event FIFO count out of range");
+
+  // The space counter outside the fire reserve follows the free count
+  a_evt_bulk_level :
+  assert property (@(posedge clk) disable iff (rst)
+      evt_bulk_level == (EvtCountW + 1)'(evt_free) - (EvtCountW + 1)'(EvtReserve))
+  else $error("host: event space outside the reserve out of step");
 
   a_evt_no_overflow :
   assert property (@(posedge clk) disable iff (rst) evt_write |-> evt_free != '0)
@@ -241,8 +247,8 @@ bind mz_host mz_host_chk #(
     .cmdq_push(cmdq_push),
     .cmdq_full(cmdq_full),
     .cmdq_count(u_cmdq.ram_count),
-    .evt_count(u_evt.total_count),
     .evt_free(u_evt.free_beats),
+    .evt_bulk_level(u_evt.bulk_level),
     .evt_write(u_evt.fifo_write),
     .evt_write_fire(u_evt.sess_beat && evt_sess.fire),
     .txb_req(hbuf_txb.req),

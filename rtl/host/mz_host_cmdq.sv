@@ -230,20 +230,46 @@ module mz_host_cmdq
 
   always_ff @(posedge clk) begin
     if (state == DEC_HEAD && pf_pop) begin
-      words <= '0;
-      words[0] <= pf_word;
       nwords <= 4'(head_take);
-      take <= head_take;
-      unit <= head_unit;
+      take   <= head_take;
+      unit   <= head_unit;
       status <= head_status;
-    end else if (state == DEC_BODY && pf_pop && index < 8'(CmdMaxWords)) begin
-      words[index[2:0]] <= pf_word;
+    end
+  end
+
+  // Stage each popped word for a cycle before it enters words. The pop
+  // would otherwise steer all 1,024 bits of words in the cycle it is decided.
+  logic stage_valid;
+  logic stage_head;
+  logic [2:0] stage_index;
+  logic [AxiDataW-1:0] stage_word;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= pf_pop && (state == DEC_HEAD || index < 8'(CmdMaxWords));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_head  <= (state == DEC_HEAD);
+    stage_index <= index[2:0];
+    stage_word  <= pf_word;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid && stage_head) begin
+      words <= '0;
+      words[0] <= stage_word;
+    end else if (stage_valid) begin
+      words[stage_index] <= stage_word;
     end
   end
 
   // Dispatch in queue order: a unit takes commands back to back, another
   // unit waits until every earlier command has completed
-  assign dispatch_ok = accept_en && (state == DEC_READY)
+  assign dispatch_ok = accept_en && (state == DEC_READY) && !stage_valid
       && ((pend_count == '0) || (pend_unit == unit && unit != UNIT_LOCAL));
 
   assign cmd_trig.valid = dispatch_ok && (unit == UNIT_TRIG);

@@ -52,21 +52,27 @@ module mz_host_evt
   // Space accounting over every beat taken and not yet sent
   logic [CountW-1:0] free_beats;
   logic [CountW-1:0] bulk_free;
-  logic [CountW-1:0] total_count;
+  logic [CountW:0] bulk_level;
   logic fifo_write;
   logic out_pop;
 
+  // Count the free beats and the free beats less the reserve in registers of
+  // their own, because the arbiter compares both in the cycle that moves them.
   always_ff @(posedge clk) begin
     if (rst) begin
-      total_count <= '0;
-    end else begin
-      total_count <= total_count + CountW'(fifo_write) - CountW'(out_pop);
+      free_beats <= CountW'(Depth);
+      bulk_level <= (CountW + 1)'(Depth - Reserve);
+    end else if (fifo_write && !out_pop) begin
+      free_beats <= free_beats - 1'b1;
+      bulk_level <= bulk_level - 1'b1;
+    end else if (out_pop && !fifo_write) begin
+      free_beats <= free_beats + 1'b1;
+      bulk_level <= bulk_level + 1'b1;
     end
   end
 
-  assign free_beats = CountW'(Depth) - total_count;
-  assign bulk_free = (free_beats > CountW'(Reserve)) ? free_beats - CountW'(Reserve) : '0;
-  assign pending = (total_count != '0);
+  assign bulk_free = bulk_level[CountW] ? '0 : bulk_level[CountW-1:0];
+  assign pending   = (free_beats != CountW'(Depth));
 
   // Select the completion source
   logic done_valid;
@@ -311,12 +317,6 @@ module mz_host_evt
 
   assign unused_flags = out_full;
 
-  // Report the room outside the fire reserve
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rxevt.room_beats <= '0;
-    end else begin
-      rxevt.room_beats <= accept_en ? 12'(bulk_free) : '0;
-    end
-  end
+  // Report the room outside the fire reserve. The receive path registers it.
+  assign rxevt.room_beats = accept_en ? 12'(bulk_free) : '0;
 endmodule
