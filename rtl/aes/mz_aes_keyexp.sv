@@ -182,27 +182,64 @@ module mz_aes_keyexp
   assign rk_wround = (state == KX_LOAD) ? 4'd1 : round;
   assign rk_wdata = (state == KX_LOAD) ? key_q[127:0] : next_key;
 
+  // Register each round-key write before the RAMs. The session number then
+  // reaches their 14 address ports through a register of its own. No round
+  // key is read within two cycles of its write.
+  logic rk_we_q;
+  logic [3:0] rk_wround_q;
+  logic [SessW-1:0] rk_waddr_q;
+  block_t rk_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rk_we_q <= 1'b0;
+    end else begin
+      rk_we_q <= rk_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rk_we) begin
+      rk_wround_q <= rk_wround;
+      rk_waddr_q  <= SessW'(sid_q);
+      rk_wdata_q  <= rk_wdata;
+    end
+  end
+
   for (genvar r = 1; r <= Rounds; r++) begin : g_ram
     mz_ram_1r1w #(
         .Depth(CfgSessions),
         .Width(BlockW)
     ) u_ram (
         .clk(clk),
-        .we(rk_we && rk_wround == 4'(r)),
-        .waddr(SessW'(sid_q)),
-        .wdata(rk_wdata),
+        .we(rk_we_q && rk_wround_q == 4'(r)),
+        .waddr(rk_waddr_q),
+        .wdata(rk_wdata_q),
         .re(rk_re[r]),
         .raddr(rk_raddr[r]),
         .rdata(rk_rdata[r])
     );
   end
 
-  // Session state and nonce base at load
-  assign sess_set = (state == KX_LOAD);
-  assign sess_sid = SessW'(sid_q);
-  assign sess_gen = gen_q;
-  assign sess_aes256 = aes256_q;
-  assign sess_base = {iv_q, 32'h0} ^ key0;
+  // Set the session state and nonce base a cycle after load. Each copy of the
+  // session number loads under its own condition, so that synthesis keeps
+  // them apart and none of them carries the whole fan-out of sid_q.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sess_set <= 1'b0;
+    end else begin
+      sess_set <= (state == KX_LOAD);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == KX_LOAD) begin
+      sess_sid <= SessW'(sid_q);
+      sess_gen <= gen_q;
+      sess_aes256 <= aes256_q;
+      sess_base <= {iv_q, 32'h0} ^ key0;
+    end
+  end
 
   // Hash key: the zero block whitened is round key 0
   assign hash_valid = (state == KX_HASH);
@@ -222,6 +259,12 @@ module mz_aes_keyexp
   assign key.h = hash_result;
 
   assign start_valid = (state == KX_START);
-  assign start_sid = SessW'(sid_q);
+
+  always_ff @(posedge clk) begin
+    if (waiting) begin
+      start_sid <= SessW'(sid_q);
+    end
+  end
+
   assign start_rec = rec_q;
 endmodule

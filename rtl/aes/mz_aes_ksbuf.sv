@@ -58,8 +58,6 @@ module mz_aes_ksbuf
   logic [Slots-1:0] ready_slots;
   logic [SlotW-1:0] pointer;
   logic [Slots-1:0] above;
-  logic [Slots-1:0] candidates;
-  logic [Slots-1:0] lowest;
   logic [SlotW-1:0] pick;
   logic pick_any;
   logic [SlotW-1:0] pick_q;
@@ -89,30 +87,45 @@ module mz_aes_ksbuf
   block_t rd_data;
   logic [KsReadLatency-1:0] fire_pipe;
   logic [KsReadLatency-1:0] pre_pipe;
-  block_t rd_data_q;
 
-  assign give_slot = {SessW'(rec.give_sid), rec.give_rec[0]};
-  assign start_slot = {start_sid, start_rec[0]};
+  assign give_slot   = {SessW'(rec.give_sid), rec.give_rec[0]};
+  assign start_slot  = {start_sid, start_rec[0]};
   assign start_other = {start_sid, !start_rec[0]};
 
   // An install writes both record numbers, in a cycle without a give
   assign start_ready = !rec.give;
 
-  // Round-robin pick of a pending slot that is not held
-  assign ready_slots = pending & ~hold;
-  assign above = ready_slots & ~((Slots'(1) << pointer) - Slots'(1));
-  assign candidates = (above != '0) ? above : ready_slots;
-  assign lowest = candidates & (~candidates + Slots'(1));
-  assign pick_any = (candidates != '0);
-
-  always_comb begin
-    pick = '0;
-    for (int i = 0; i < Slots; i++) begin
-      if (lowest[i]) begin
-        pick = pick | SlotW'(i);
+  // Lowest set bit, in groups of eight and then over the groups
+  function automatic logic [SlotW-1:0] first_set(input logic [Slots-1:0] bits);
+    localparam int unsigned Groups = (Slots + 7) / 8;
+    logic [Groups-1:0] group_any;
+    logic [Groups-1:0][2:0] group_first;
+    logic [SlotW-1:0] result;
+    for (int group = 0; group < Groups; group++) begin
+      group_any[group]   = 1'b0;
+      group_first[group] = '0;
+      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+        if (group * 8 + bit_index < Slots && bits[group*8+bit_index]) begin
+          group_any[group]   = 1'b1;
+          group_first[group] = 3'(bit_index);
+        end
       end
     end
-  end
+    result = '0;
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        result = SlotW'(group * 8 + int'(group_first[group]));
+      end
+    end
+    return result;
+  endfunction
+
+  // Round-robin pick of a pending slot that is not held. Both searches run
+  // side by side and the wrap only chooses between their results.
+  assign ready_slots = pending & ~hold;
+  assign above = ready_slots & ~((Slots'(1) << pointer) - Slots'(1));
+  assign pick_any = (ready_slots != '0);
+  assign pick = (above != '0) ? first_set(above) : first_set(ready_slots);
 
   // Register the pick and check it again when it is taken
   always_ff @(posedge clk) begin
@@ -246,12 +259,19 @@ module mz_aes_ksbuf
     end
   end
 
+  // Load the write address only with a write, so that synthesis does not
+  // merge it with built_sid_q and give that port the macro address load
   always_ff @(posedge clk) begin
-    waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
-    wdata_q <= wr_data;
-    built_sid_q <= wr_tag.sid;
+    if (write_ok) begin
+      waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
+      wdata_q <= wr_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    built_sid_q  <= wr_tag.sid;
     built_slot_q <= wr_tag.slot;
-    built_rec_q <= wr_rec;
+    built_rec_q  <= wr_rec;
   end
 
   assign ks_fire.built = built_q;
@@ -263,13 +283,30 @@ module mz_aes_ksbuf
   assign ks_pre.built_slot = built_slot_q;
   assign ks_pre.built_rec = built_rec_q;
 
-  // Read port, fire first
+  // Read port, fire first. The request is registered before the RAM and the
+  // RAM output goes out unregistered, which keeps the read latency. Both
+  // readers register the data on arrival.
+  logic rd_en_q;
+  logic [AddrW-1:0] rd_addr_q;
+
   assign rd_fire = ks_fire.req;
   assign rd_pre = ks_pre.req && !ks_fire.req;
   assign ks_fire.gnt = 1'b1;
   assign ks_pre.gnt = !ks_fire.req;
   assign rd_addr = rd_fire ? AddrW'({ks_fire.block, SessW'(ks_fire.sid), ks_fire.slot})
                            : AddrW'({ks_pre.block, SessW'(ks_pre.sid), ks_pre.slot});
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_en_q <= 1'b0;
+    end else begin
+      rd_en_q <= rd_fire || rd_pre;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_addr_q <= rd_addr;
+  end
 
   mz_ram_1r1w #(
       .Depth(Depth),
@@ -279,8 +316,8 @@ module mz_aes_ksbuf
       .we(write_q),
       .waddr(waddr_q),
       .wdata(wdata_q),
-      .re(rd_fire || rd_pre),
-      .raddr(rd_addr),
+      .re(rd_en_q),
+      .raddr(rd_addr_q),
       .rdata(rd_data)
   );
 
@@ -294,12 +331,8 @@ module mz_aes_ksbuf
     end
   end
 
-  always_ff @(posedge clk) begin
-    rd_data_q <= rd_data;
-  end
-
   assign ks_fire.rsp  = fire_pipe[KsReadLatency-1];
-  assign ks_fire.data = rd_data_q;
+  assign ks_fire.data = rd_data;
   assign ks_pre.rsp   = pre_pipe[KsReadLatency-1];
-  assign ks_pre.data  = rd_data_q;
+  assign ks_pre.data  = rd_data;
 endmodule
