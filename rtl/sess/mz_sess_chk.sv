@@ -68,21 +68,34 @@ module mz_sess_chk
   assert property (@(posedge clk) disable iff (rst) fires_reported <= hits_taken)
   else $error("mz_sess: more fire reports than hits");
 
+  // Keep last cycle's committed numbers and moves in registers here. Inside a
+  // generate loop Verilator 5.052 gives every iteration the $past register
+  // of the first one, so the loop below uses neither $past nor $stable.
+  seq_t nxt_q[CfgSessions];
+  rec_t rec_q[CfgSessions];
+  logic [CfgSessions-1:0] moved_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      nxt_q[s]   <= com_nxt[s];
+      rec_q[s]   <= com_rec[s];
+      moved_q[s] <= (fd_valid && fd_committed) || (inst_valid && inst_sid == sid_t'(s));
+    end
+  end
+
   for (genvar s = 0; s < CfgSessions; s++) begin : g_sess
     seq_t nxt;
     rec_t rec;
-    logic moved_ok;
 
     assign nxt = com_nxt[s];
     assign rec = com_rec[s];
-    assign moved_ok = (fd_valid && fd_committed) || (inst_valid && inst_sid == sid_t'(s));
 
     a_seq_whole_frames :
-    assert property (@(posedge clk) disable iff (rst) !$stable(nxt) |-> $past(moved_ok))
+    assert property (@(posedge clk) disable iff (rst) nxt != nxt_q[s] |-> moved_q[s])
     else $error("mz_sess: committed snd_nxt of session %0d moved without a whole frame", s);
 
     a_rec_whole_frames :
-    assert property (@(posedge clk) disable iff (rst) !$stable(rec) |-> $past(moved_ok))
+    assert property (@(posedge clk) disable iff (rst) rec != rec_q[s] |-> moved_q[s])
     else $error("mz_sess: committed record of session %0d moved without a whole frame", s);
 
     a_issued_ahead :
