@@ -66,7 +66,9 @@ module mz_rx
   logic win_first;
   logic win_last;
   logic [MacDataW-1:0] ip_sum_win;
+  logic [MacDataW/8-1:0] ip_sum_keep;
   logic [MacDataW-1:0] tcp_sum_win;
+  logic [MacDataW/8-1:0] tcp_sum_keep;
   logic [18:0] pseudo_sum;
   logic opt_valid;
   logic [OptWinW-1:0] opt_index;
@@ -90,7 +92,9 @@ module mz_rx
       .win_first(win_first),
       .win_last(win_last),
       .ip_sum_win(ip_sum_win),
+      .ip_sum_keep(ip_sum_keep),
       .tcp_sum_win(tcp_sum_win),
+      .tcp_sum_keep(tcp_sum_keep),
       .pseudo_sum(pseudo_sum),
       .opt_valid(opt_valid),
       .opt_index(opt_index),
@@ -114,7 +118,9 @@ module mz_rx
       .win_first(win_first),
       .win_last(win_last),
       .ip_sum_win(ip_sum_win),
+      .ip_sum_keep(ip_sum_keep),
       .tcp_sum_win(tcp_sum_win),
+      .tcp_sum_keep(tcp_sum_keep),
       .pseudo_sum(pseudo_sum),
       .sum_valid(sum_valid),
       .ip_ok(ip_ok),

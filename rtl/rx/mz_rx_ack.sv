@@ -110,6 +110,9 @@ module mz_rx_ack
   logic seg_we;
   sid_t seg_sid;
   rx_sess_t seg_state;
+  rx_sess_t seg_state_q;
+  logic seg_delivered;
+  seq_t seg_rcv_advanced;
   logic held_we;
   sid_t held_sid;
   rx_sess_t held_state;
@@ -405,6 +408,7 @@ module mz_rx_ack
   logic has_payload;
   logic room_rx;
   logic room_raw;
+  logic rx_candidate;
   logic deliver_rx;
   logic deliver_raw;
   logic no_room;
@@ -437,7 +441,10 @@ module mz_rx_ack
   assign room_rx = !rx_room_left[PendW+1];
   assign room_raw = !raw_room_left[PendW+1];
 
-  assign deliver_rx = accept && !rst_flag && has_payload && s3_in_order && room_rx && s3_stored;
+  // Describe the event by the candidate, which does not wait for the room
+  // test. The reader never uses a description that it does not deliver.
+  assign rx_candidate = accept && !rst_flag && has_payload && s3_in_order && s3_stored;
+  assign deliver_rx = rx_candidate && room_rx;
   assign deliver_raw = raw && room_raw && s3_stored;
   assign no_room = (accept && !rst_flag && has_payload && s3_in_order && !deliver_rx)
       || (raw && !deliver_raw);
@@ -455,9 +462,6 @@ module mz_rx_ack
     next_state.peer_wnd = s3_peer_raw;
     if (ts_found && s3_in_order) begin
       next_state.ts_recent = ts_val;
-    end
-    if (deliver_rx) begin
-      next_state.rcv_nxt = s3_rcv_advanced;
     end
   end
 
@@ -490,13 +494,14 @@ module mz_rx_ack
 
   always_ff @(posedge clk) begin
     seg_sid <= s3_sid;
-    seg_state <= next_state;
+    seg_state_q <= next_state;
+    seg_delivered <= deliver_rx;
+    seg_rcv_advanced <= s3_rcv_advanced;
 
     ackupd.sid <= s3_sid;
     ackupd.una_valid <= !rst_flag && una_move;
     ackupd.snd_una <= rst_flag ? s3_state.snd_una : next_state.snd_una;
     ackupd.peer_wnd <= rst_flag ? 32'(s3_state.peer_wnd) << s3_state.peer_wscale : s3_peer_scaled;
-    ackupd.rcv_nxt <= rst_flag ? s3_state.rcv_nxt : next_state.rcv_nxt;
     ackupd.ts_recent <= rst_flag ? s3_state.ts_recent : next_state.ts_recent;
     ackupd.dup_ack <= !rst_flag && dup;
     ackupd.dup_count <= rst_flag ? s3_state.dup_count : next_state.dup_count;
@@ -510,17 +515,28 @@ module mz_rx_ack
     desc.deliver <= deliver_rx || deliver_raw;
     desc.entries <= s3_entries;
     desc.event_info <= '{
-        raw: !deliver_rx,
-        first_entry: deliver_rx ? s3_pay_off[7:4] : '0,
-        shift: deliver_rx ? s3_pay_off[3:0] : '0,
-        len: deliver_rx ? s3_pay_len : s3_bytes,
-        sid: deliver_rx ? s3_sid : '0,
-        flags: deliver_rx ? s3_flags : '0,
-        seq: deliver_rx ? s3_seq : '0
+        raw: !rx_candidate,
+        first_entry: rx_candidate ? s3_pay_off[7:4] : '0,
+        shift: rx_candidate ? s3_pay_off[3:0] : '0,
+        len: rx_candidate ? s3_pay_len : s3_bytes,
+        sid: rx_candidate ? s3_sid : '0,
+        flags: rx_candidate ? s3_flags : '0,
+        seq: rx_candidate ? s3_seq : '0
     };
   end
 
+  // Advance rcv_nxt after the register, to keep the 64 bits of its choice
+  // off the room test. A delivered segment never carries RST.
+  always_comb begin
+    seg_state = seg_state_q;
+    if (seg_delivered) begin
+      seg_state.rcv_nxt = seg_rcv_advanced;
+    end
+  end
+
+  assign ackupd.rcv_nxt = seg_state.rcv_nxt;
+
   // The timer unit measures round trips itself
-  assign ackupd.rtt_valid  = 1'b0;
+  assign ackupd.rtt_valid = 1'b0;
   assign ackupd.rtt_sample = '0;
 endmodule

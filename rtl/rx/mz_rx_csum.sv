@@ -7,12 +7,14 @@ module mz_rx_csum
     input logic clk,
     input logic rst,
 
-    // Masked windows, one per beat of the frame
+    // Windows and the lanes of each inside the header or segment
     input logic win_valid,
     input logic win_first,
     input logic win_last,
     input logic [MacDataW-1:0] ip_sum_win,
+    input logic [MacDataW/8-1:0] ip_sum_keep,
     input logic [MacDataW-1:0] tcp_sum_win,
+    input logic [MacDataW/8-1:0] tcp_sum_keep,
     input logic [18:0] pseudo_sum,
 
     // Verdicts, three cycles after the last window
@@ -20,21 +22,41 @@ module mz_rx_csum
     output logic ip_ok,
     output logic tcp_ok
 );
-  localparam int unsigned AccW = 32;
-  // The masked IP windows hold at most 32 header words
-  localparam int unsigned IpAccW = 21;
+  localparam int unsigned Pairs = MacDataW / 32;
+  localparam int unsigned AccW = 18;
 
   // Big-endian 16-bit word of a window
   function automatic logic [15:0] word_of(input logic [MacDataW-1:0] win, input int unsigned index);
     return {win[index*16+:8], win[index*16+8+:8]};
   endfunction
 
+  // Sum of the kept bytes of one pair of words. The kept lanes are a run
+  // from lane 0, so the sum is one of five. The two that need an adder are
+  // formed from the whole window and chosen afterwards, which keeps the lane
+  // marks off the carry chain.
+  function automatic logic [16:0] pair_sum(
+      input logic [MacDataW-1:0] win, input logic [MacDataW/8-1:0] keep, input int unsigned pair);
+    logic [15:0] first_word;
+    logic [15:0] second_word;
+    logic [16:0] whole;
+    logic [16:0] three;
+    first_word = word_of(win, 2 * pair);
+    second_word = word_of(win, 2 * pair + 1);
+    whole = 17'(first_word) + 17'(second_word);
+    three = 17'(first_word) + 17'({second_word[15:8], 8'h00});
+    if (keep[4*pair+3]) return whole;
+    if (keep[4*pair+2]) return three;
+    if (keep[4*pair+1]) return 17'(first_word);
+    if (keep[4*pair]) return 17'({first_word[15:8], 8'h00});
+    return '0;
+  endfunction
+
   // Stage 1: pair sums
   logic p_valid;
   logic p_first;
   logic p_last;
-  logic [16:0] ip_pair[2];
-  logic [16:0] tcp_pair[2];
+  logic [16:0] ip_pair[Pairs];
+  logic [16:0] tcp_pair[Pairs];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -48,21 +70,23 @@ module mz_rx_csum
 
   always_ff @(posedge clk) begin
     p_first <= win_first;
-    for (int pair = 0; pair < 2; pair++) begin
-      ip_pair[pair] <= 17'(word_of(ip_sum_win, 2 * pair)) + 17'(word_of(ip_sum_win, 2 * pair + 1));
-      tcp_pair[pair] <= 17'(word_of(
-          tcp_sum_win, 2 * pair
-      )) + 17'(word_of(
-          tcp_sum_win, 2 * pair + 1
-      ));
+    for (int pair = 0; pair < Pairs; pair++) begin
+      ip_pair[pair]  <= pair_sum(ip_sum_win, ip_sum_keep, pair);
+      tcp_pair[pair] <= pair_sum(tcp_sum_win, tcp_sum_keep, pair);
     end
   end
 
-  // Stage 2: accumulate over the frame, each TCP pair on its own to keep
-  // every adder to two operands
-  logic [AccW-1:0] tcp_acc[2];
-  logic [IpAccW-1:0] ip_acc;
+  // Stage 2: accumulate over the frame, one accumulator per pair. Each step
+  // adds the carries above bit 15 back in (2^16 = 1 mod 0xffff), so an
+  // accumulator stays 18 bits wide and is zero only for an all-zero sum.
+  logic [AccW-1:0] ip_acc[Pairs];
+  logic [AccW-1:0] tcp_acc[Pairs];
   logic acc_last;
+
+  function automatic logic [AccW-1:0] accumulate(input logic [AccW-1:0] acc,
+                                                 input logic [16:0] pair);
+    return AccW'(acc[15:0]) + AccW'(acc[AccW-1:16]) + AccW'(pair);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -74,16 +98,18 @@ module mz_rx_csum
 
   always_ff @(posedge clk) begin
     if (p_valid) begin
-      for (int pair = 0; pair < 2; pair++) begin
-        tcp_acc[pair] <= (p_first ? '0 : tcp_acc[pair]) + AccW'(tcp_pair[pair]);
+      for (int pair = 0; pair < Pairs; pair++) begin
+        ip_acc[pair] <= p_first ? AccW'(ip_pair[pair]) : accumulate(ip_acc[pair], ip_pair[pair]);
+        tcp_acc[pair] <= p_first ? AccW'(tcp_pair[pair]) : accumulate(
+            tcp_acc[pair], tcp_pair[pair]
+        );
       end
-      ip_acc <= (p_first ? '0 : ip_acc) + IpAccW'(ip_pair[0]) + IpAccW'(ip_pair[1]);
     end
   end
 
   // Stage 3: fold once, with the pseudo-header
   logic [18:0] tcp_fold;
-  logic [16:0] ip_fold;
+  logic [18:0] ip_fold;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -95,18 +121,20 @@ module mz_rx_csum
 
   always_ff @(posedge clk) begin
     if (acc_last) begin
-      tcp_fold <= 19'(tcp_acc[0][15:0]) + 19'(tcp_acc[0][31:16]) + 19'(tcp_acc[1][15:0])
-          + 19'(tcp_acc[1][31:16]) + 19'(pseudo_sum[15:0]) + 19'(pseudo_sum[18:16]);
-      ip_fold <= 17'(ip_acc[15:0]) + 17'(ip_acc[IpAccW-1:16]);
+      tcp_fold <= 19'(tcp_acc[0][15:0]) + 19'(tcp_acc[0][AccW-1:16]) + 19'(tcp_acc[1][15:0])
+          + 19'(tcp_acc[1][AccW-1:16]) + 19'(pseudo_sum[15:0]) + 19'(pseudo_sum[18:16]);
+      ip_fold <= 19'(ip_acc[0][15:0]) + 19'(ip_acc[0][AccW-1:16]) + 19'(ip_acc[1][15:0])
+          + 19'(ip_acc[1][AccW-1:16]);
     end
   end
 
   // A correct sum folds to all ones, so the partial fold is a nonzero multiple of 0xffff
   always_comb begin
     tcp_ok = 1'b0;
-    for (int multiple = 1; multiple <= 5; multiple++) begin
+    ip_ok  = 1'b0;
+    for (int multiple = 1; multiple <= 4; multiple++) begin
       tcp_ok = tcp_ok || (tcp_fold == 19'(multiple * 16'hffff));
+      ip_ok  = ip_ok || (ip_fold == 19'(multiple * 16'hffff));
     end
   end
-  assign ip_ok = (ip_fold == 17'h0ffff) || (ip_fold == 17'h1fffe);
 endmodule

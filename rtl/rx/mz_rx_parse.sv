@@ -20,7 +20,9 @@ module mz_rx_parse
     output logic win_first,
     output logic win_last,
     output logic [MacDataW-1:0] ip_sum_win,
+    output logic [MacDataW/8-1:0] ip_sum_keep,
     output logic [MacDataW-1:0] tcp_sum_win,
+    output logic [MacDataW/8-1:0] tcp_sum_keep,
     output logic [18:0] pseudo_sum,
 
     // TCP option windows
@@ -179,14 +181,12 @@ module mz_rx_parse
     end
   end
 
-  // Mask each window to the IP header
+  // Mark the lanes of each window inside the IP header
+  assign ip_sum_win = ip_win;
+
   always_comb begin
     for (int lane = 0; lane < MacDataW / 8; lane++) begin
-      if (ip_inside && ((ip_rel == 3'd0) || (6'({ip_rel, 3'(lane)}) < ihl_bytes))) begin
-        ip_sum_win[lane*8+:8] = ip_win[lane*8+:8];
-      end else begin
-        ip_sum_win[lane*8+:8] = '0;
-      end
+      ip_sum_keep[lane] = ip_inside && ((ip_rel == 3'd0) || (6'({ip_rel, 3'(lane)}) < ihl_bytes));
     end
   end
 
@@ -235,19 +235,17 @@ module mz_rx_parse
     end
   end
 
-  // Mask each window to the TCP length. The mask leaves out win_valid, which
-  // arrives late, because the checksum unit adds only valid windows.
+  // Mark the lanes of each window inside the TCP length. The checksum unit
+  // masks with them after its adders. The marks leave out win_valid, which
+  // arrives late, because that unit adds only valid windows.
   logic tcp_inside;
 
-  assign tcp_inside = tcp_here || tcp_started;
+  assign tcp_inside  = tcp_here || tcp_started;
+  assign tcp_sum_win = tcp_win;
 
   always_comb begin
     for (int lane = 0; lane < MacDataW / 8; lane++) begin
-      if (tcp_inside && (tcp_left_now > 16'(lane))) begin
-        tcp_sum_win[lane*8+:8] = tcp_win[lane*8+:8];
-      end else begin
-        tcp_sum_win[lane*8+:8] = '0;
-      end
+      tcp_sum_keep[lane] = tcp_inside && (tcp_left_now > 16'(lane));
     end
   end
 
