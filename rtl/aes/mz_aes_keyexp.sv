@@ -125,11 +125,19 @@ module mz_aes_keyexp
     end
   end
 
-  // SubWord of the last word, rotated for AES-128 and even AES-256 rounds
+  // SubWord of the last word, rotated for AES-128 and even AES-256 rounds.
+  // The S-box input is registered with prev1, already rotated, to keep the
+  // rotate choice out of the S-box cycle.
+  logic [31:0] sub_in;
+
+  function automatic logic [31:0] rot_word(input logic [31:0] word);
+    return {word[23:0], word[31:24]};
+  endfunction
+
   assign rotate = !aes256_q || !round[0];
   for (genvar i = 0; i < 4; i++) begin : g_sub
     mz_aes_sbox u_sbox (
-        .in (rotate ? prev1[8*((i+3)%4)+:8] : prev1[8*i+:8]),
+        .in (sub_in[8*i+:8]),
         .out(sub_word[8*i+:8])
     );
   end
@@ -162,15 +170,17 @@ module mz_aes_keyexp
   always_ff @(posedge clk) begin
     case (state)
       KX_LOAD: begin
-        prev1 <= key_q[127:0];
-        prev2 <= key_q[255:128];
-        round <= aes256_q ? 4'd2 : 4'd1;
+        prev1  <= key_q[127:0];
+        prev2  <= key_q[255:128];
+        round  <= aes256_q ? 4'd2 : 4'd1;
+        sub_in <= rot_word(key_q[31:0]);
       end
       KX_SUB: sub_q <= sub_word;
       KX_MIX: begin
-        prev1 <= next_key;
-        prev2 <= prev1;
-        round <= round + 4'd1;
+        prev1  <= next_key;
+        prev2  <= prev1;
+        round  <= round + 4'd1;
+        sub_in <= (!aes256_q || round[0]) ? rot_word(next_key[31:0]) : next_key[31:0];
       end
       default: begin
       end

@@ -123,7 +123,12 @@ module mz_aes_ksbuf
   // Round-robin pick of a pending slot that is not held. Both searches run
   // side by side and the wrap only chooses between their results.
   assign ready_slots = pending & ~hold;
-  assign above = ready_slots & ~((Slots'(1) << pointer) - Slots'(1));
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      above[i] = ready_slots[i] && (SlotW'(i) >= pointer);
+    end
+  end
+
   assign pick_any = (ready_slots != '0);
   assign pick = (above != '0) ? first_set(above) : first_set(ready_slots);
 
@@ -185,20 +190,65 @@ module mz_aes_ksbuf
     end
   end
 
-  // Record to build next in each slot
+  // Increment a record number with a carry tree. Synthesis makes a chain of
+  // the 64-bit increment, which is far too slow behind a port.
+  function automatic rec_t rec_inc(input rec_t value);
+    rec_t prefix;
+    prefix = value;
+    for (int span = 1; span < RecW; span = span * 2) begin
+      for (int i = RecW - 1; i >= span; i--) begin
+        prefix[i] = prefix[i] && prefix[i-span];
+      end
+    end
+    return value ^ {prefix[RecW-2:0], 1'b1};
+  endfunction
+
+  function automatic rec_t rec_plus_two(input rec_t value);
+    rec_t upper;
+    upper = rec_inc(value >> 1);
+    return {upper[RecW-2:0], value[0]};
+  endfunction
+
+  // Record to build next in each slot. Each write is registered before the
+  // table, which a take of the same entry in that cycle would miss, so the
+  // take forwards the registered write instead.
+  logic [KsSlots-1:0] rec_we_q;
+  logic [KsSlots-1:0][SessW-1:0] rec_waddr_q;
+  rec_t [KsSlots-1:0] rec_wdata_q;
+  logic forward_q;
+  rec_t forward_rec_q;
+
   for (genvar s = 0; s < KsSlots; s++) begin : g_rec
     logic we;
+    logic [SessW-1:0] waddr;
     rec_t wdata;
 
     always_comb begin
       we = 1'b0;
+      waddr = start_sid;
       wdata = '0;
       if (rec.give && rec.give_rec[0] == 1'(s)) begin
         we = 1'b1;
-        wdata = rec.give_rec + rec_t'(2);
+        waddr = SessW'(rec.give_sid);
+        wdata = rec_plus_two(rec.give_rec);
       end else if (start_valid && start_ready) begin
         we = 1'b1;
-        wdata = (start_rec[0] == 1'(s)) ? start_rec : start_rec + rec_t'(1);
+        wdata = (start_rec[0] == 1'(s)) ? start_rec : rec_inc(start_rec);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        rec_we_q[s] <= 1'b0;
+      end else begin
+        rec_we_q[s] <= we;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        rec_waddr_q[s] <= waddr;
+        rec_wdata_q[s] <= wdata;
       end
     end
 
@@ -207,9 +257,9 @@ module mz_aes_ksbuf
         .Width(RecW)
     ) u_rec (
         .clk(clk),
-        .we(we),
-        .waddr((rec.give && rec.give_rec[0] == 1'(s)) ? SessW'(rec.give_sid) : start_sid),
-        .wdata(wdata),
+        .we(rec_we_q[s]),
+        .waddr(rec_waddr_q[s]),
+        .wdata(rec_wdata_q[s]),
         .re(take),
         .raddr(pick_q[SlotW-1:1]),
         .rdata(rec_rdata[s])
@@ -219,10 +269,12 @@ module mz_aes_ksbuf
   always_ff @(posedge clk) begin
     if (take) begin
       take_slot_q <= pick_q[0];
+      forward_q <= rec_we_q[pick_q[0]] && (rec_waddr_q[pick_q[0]] == pick_q[SlotW-1:1]);
+      forward_rec_q <= rec_wdata_q[pick_q[0]];
     end
   end
 
-  assign rb_rec = rec_rdata[take_slot_q];
+  assign rb_rec = forward_q ? forward_rec_q : rec_rdata[take_slot_q];
 
   // Tell the readers that a slot is being rewritten
   always_ff @(posedge clk) begin
@@ -259,10 +311,11 @@ module mz_aes_ksbuf
     end
   end
 
-  // Load the write address only with a write, so that synthesis does not
-  // merge it with built_sid_q and give that port the macro address load
+  // Load the write address only with a block from the pipeline, so that
+  // synthesis does not merge it with built_sid_q and give that port the
+  // macro address load
   always_ff @(posedge clk) begin
-    if (write_ok) begin
+    if (wr_valid) begin
       waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
       wdata_q <= wr_data;
     end
