@@ -58,16 +58,27 @@ module mz_host_evt
 
   // Count the free beats and the free beats less the reserve in registers of
   // their own, because the arbiter compares both in the cycle that moves them.
+  // Both steps of each are formed ahead of the choice.
+  logic [CountW-1:0] free_down;
+  logic [CountW-1:0] free_up;
+  logic [CountW:0] bulk_down;
+  logic [CountW:0] bulk_up;
+
+  assign free_down = free_beats - 1'b1;
+  assign free_up   = free_beats + 1'b1;
+  assign bulk_down = bulk_level - 1'b1;
+  assign bulk_up   = bulk_level + 1'b1;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       free_beats <= CountW'(Depth);
       bulk_level <= (CountW + 1)'(Depth - Reserve);
     end else if (fifo_write && !out_pop) begin
-      free_beats <= free_beats - 1'b1;
-      bulk_level <= bulk_level - 1'b1;
+      free_beats <= free_down;
+      bulk_level <= bulk_down;
     end else if (out_pop && !fifo_write) begin
-      free_beats <= free_beats + 1'b1;
-      bulk_level <= bulk_level + 1'b1;
+      free_beats <= free_up;
+      bulk_level <= bulk_up;
     end
   end
 
