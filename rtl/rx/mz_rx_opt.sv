@@ -56,7 +56,10 @@ module mz_rx_opt
   } walk_e;
 
   // Decode each byte of the window
+  localparam int unsigned LinkW = $bits(link_t);
+
   link_t [Lanes-1:0] link0;
+  logic [Lanes-1:0][Lanes-1:0] target0;
   logic [Lanes-1:0] ts_here0;
   logic opt_window;
 
@@ -89,11 +92,22 @@ module mz_rx_opt
     end
   end
 
+  // Mark the lane that each link inside the window leads to
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      target0[lane] = '0;
+      if (link0[lane].kind == LINK_POS && link0[lane].pos < 6'(Lanes)) begin
+        target0[lane] = Lanes'(1) << link0[lane].pos[2:0];
+      end
+    end
+  end
+
   // Stage 1: decoded window
   logic s1_valid;
   logic s1_end;
   logic [OptWinW-1:0] s1_index;
   link_t [Lanes-1:0] s1_link;
+  logic [Lanes-1:0][Lanes-1:0] s1_target;
   logic [Lanes-1:0] s1_ts_here;
   logic [7:0] s1_first_byte;
 
@@ -110,34 +124,40 @@ module mz_rx_opt
   always_ff @(posedge clk) begin
     s1_index <= opt_index;
     s1_link <= link0;
+    s1_target <= target0;
     s1_ts_here <= ts_here0;
     s1_first_byte <= opt_win[7:0];
   end
 
-  // Double the links three times to cover eight steps. Whether a link stays
-  // in the window is decided once and carried with it, to keep that compare
-  // out of the three levels.
+  // Double the links three times to cover eight steps. A link inside the
+  // window selects its next link by a one-hot lane mark, which takes an
+  // AND-OR level where a lane number would need a decoder at every step.
   logic [Lanes-1:0][Lanes-1:0] reach[4];
   link_t [Lanes-1:0] hop[4];
-  logic [Lanes-1:0] near[4];
+  logic [Lanes-1:0][Lanes-1:0] target[4];
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      reach[0][lane] = Lanes'(1) << lane;
-      hop[0][lane]   = s1_link[lane];
-      near[0][lane]  = s1_link[lane].kind == LINK_POS && s1_link[lane].pos < 6'(Lanes);
+      reach[0][lane]  = Lanes'(1) << lane;
+      hop[0][lane]    = s1_link[lane];
+      target[0][lane] = s1_target[lane];
     end
     for (int level = 0; level < 3; level++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (near[level][lane]) begin
-          reach[level+1][lane] = reach[level][lane] | reach[level][hop[level][lane].pos[2:0]];
-          hop[level+1][lane]   = hop[level][hop[level][lane].pos[2:0]];
-          near[level+1][lane]  = near[level][hop[level][lane].pos[2:0]];
-        end else begin
-          reach[level+1][lane] = reach[level][lane];
-          hop[level+1][lane]   = hop[level][lane];
-          near[level+1][lane]  = near[level][lane];
+        logic [Lanes-1:0] via_reach;
+        logic [LinkW-1:0] via_hop;
+        logic [Lanes-1:0] via_target;
+        via_reach  = '0;
+        via_hop    = '0;
+        via_target = '0;
+        for (int next = 0; next < Lanes; next++) begin
+          via_reach = via_reach | (reach[level][next] & {Lanes{target[level][lane][next]}});
+          via_hop = via_hop | (LinkW'(hop[level][next]) & {LinkW{target[level][lane][next]}});
+          via_target = via_target | (target[level][next] & {Lanes{target[level][lane][next]}});
         end
+        reach[level+1][lane] = reach[level][lane] | via_reach;
+        hop[level+1][lane] = (target[level][lane] != '0) ? link_t'(via_hop) : hop[level][lane];
+        target[level+1][lane] = via_target;
       end
     end
   end

@@ -15,7 +15,7 @@ module mz_rx_parse
     input logic [MacDataW-1:0] beat_data,
     input logic [MacDataW/8-1:0] beat_keep,
 
-    // Windows for the checksums, one per beat of the frame
+    // Checksum and option windows, one per beat of the frame
     output logic win_valid,
     output logic win_first,
     output logic win_last,
@@ -24,8 +24,6 @@ module mz_rx_parse
     output logic [MacDataW-1:0] tcp_sum_win,
     output logic [MacDataW/8-1:0] tcp_sum_keep,
     output logic [18:0] pseudo_sum,
-
-    // TCP option windows
     output logic opt_valid,
     output logic [OptWinW-1:0] opt_index,
     output logic [MacDataW-1:0] opt_win,
