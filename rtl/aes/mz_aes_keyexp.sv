@@ -209,11 +209,9 @@ module mz_aes_keyexp
   end
 
   always_ff @(posedge clk) begin
-    if (rk_we) begin
-      rk_wround_q <= rk_wround;
-      rk_waddr_q  <= SessW'(sid_q);
-      rk_wdata_q  <= rk_wdata;
-    end
+    rk_wround_q <= rk_wround;
+    rk_waddr_q  <= SessW'(sid_q);
+    rk_wdata_q  <= rk_wdata;
   end
 
   for (genvar r = 1; r <= Rounds; r++) begin : g_ram

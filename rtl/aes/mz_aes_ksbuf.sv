@@ -190,50 +190,36 @@ module mz_aes_ksbuf
     end
   end
 
-  // Increment a record number with a carry tree. Synthesis makes a chain of
-  // the 64-bit increment, which is far too slow behind a port.
-  function automatic rec_t rec_inc(input rec_t value);
-    rec_t prefix;
-    prefix = value;
-    for (int span = 1; span < RecW; span = span * 2) begin
-      for (int i = RecW - 1; i >= span; i--) begin
-        prefix[i] = prefix[i] && prefix[i-span];
-      end
-    end
-    return value ^ {prefix[RecW-2:0], 1'b1};
-  endfunction
-
-  function automatic rec_t rec_plus_two(input rec_t value);
-    rec_t upper;
-    upper = rec_inc(value >> 1);
-    return {upper[RecW-2:0], value[0]};
-  endfunction
-
   // Record to build next in each slot. Each write is registered before the
-  // table, which a take of the same entry in that cycle would miss, so the
-  // take forwards the registered write instead.
+  // table with its record number and the amount to add, and the addition is
+  // made behind the register, off the ports. A take of the same entry in
+  // that cycle would miss the write, so the take forwards it instead.
   logic [KsSlots-1:0] rec_we_q;
   logic [KsSlots-1:0][SessW-1:0] rec_waddr_q;
-  rec_t [KsSlots-1:0] rec_wdata_q;
+  rec_t [KsSlots-1:0] rec_base_q;
+  logic [KsSlots-1:0][1:0] rec_add_q;
+  rec_t [KsSlots-1:0] rec_wdata;
   logic forward_q;
   rec_t forward_rec_q;
 
   for (genvar s = 0; s < KsSlots; s++) begin : g_rec
     logic we;
     logic [SessW-1:0] waddr;
-    rec_t wdata;
+    rec_t base;
+    logic [1:0] add;
 
     always_comb begin
       we = 1'b0;
       waddr = start_sid;
-      wdata = '0;
+      base = start_rec;
+      add = (start_rec[0] == 1'(s)) ? 2'd0 : 2'd1;
       if (rec.give && rec.give_rec[0] == 1'(s)) begin
         we = 1'b1;
         waddr = SessW'(rec.give_sid);
-        wdata = rec_plus_two(rec.give_rec);
+        base = rec.give_rec;
+        add = 2'd2;
       end else if (start_valid && start_ready) begin
         we = 1'b1;
-        wdata = (start_rec[0] == 1'(s)) ? start_rec : rec_inc(start_rec);
       end
     end
 
@@ -248,9 +234,12 @@ module mz_aes_ksbuf
     always_ff @(posedge clk) begin
       if (we) begin
         rec_waddr_q[s] <= waddr;
-        rec_wdata_q[s] <= wdata;
+        rec_base_q[s]  <= base;
+        rec_add_q[s]   <= add;
       end
     end
+
+    assign rec_wdata[s] = rec_base_q[s] + rec_t'(rec_add_q[s]);
 
     mz_ram_1r1w #(
         .Depth(CfgSessions),
@@ -259,7 +248,7 @@ module mz_aes_ksbuf
         .clk(clk),
         .we(rec_we_q[s]),
         .waddr(rec_waddr_q[s]),
-        .wdata(rec_wdata_q[s]),
+        .wdata(rec_wdata[s]),
         .re(take),
         .raddr(pick_q[SlotW-1:1]),
         .rdata(rec_rdata[s])
@@ -270,7 +259,7 @@ module mz_aes_ksbuf
     if (take) begin
       take_slot_q <= pick_q[0];
       forward_q <= rec_we_q[pick_q[0]] && (rec_waddr_q[pick_q[0]] == pick_q[SlotW-1:1]);
-      forward_rec_q <= rec_wdata_q[pick_q[0]];
+      forward_rec_q <= rec_wdata[pick_q[0]];
     end
   end
 
@@ -311,20 +300,20 @@ module mz_aes_ksbuf
     end
   end
 
-  // Load the write address only with a block from the pipeline, so that
-  // synthesis does not merge it with built_sid_q and give that port the
-  // macro address load
   always_ff @(posedge clk) begin
-    if (wr_valid) begin
-      waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
-      wdata_q <= wr_data;
-    end
+    waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
+    wdata_q <= wr_data;
   end
 
+  // Load the built record only with a last block, so that synthesis does not
+  // merge built_sid_q with the write address and give the status ports the
+  // load of the macro address pins
   always_ff @(posedge clk) begin
-    built_sid_q  <= wr_tag.sid;
-    built_slot_q <= wr_tag.slot;
-    built_rec_q  <= wr_rec;
+    if (wr_valid && wr_tag.last) begin
+      built_sid_q  <= wr_tag.sid;
+      built_slot_q <= wr_tag.slot;
+      built_rec_q  <= wr_rec;
+    end
   end
 
   assign ks_fire.built = built_q;

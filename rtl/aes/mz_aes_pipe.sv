@@ -26,11 +26,13 @@ module mz_aes_pipe
 );
   logic [Rounds:0] valid;
   block_t [Rounds:0] state;
+  block_t [Rounds:0] mapped;
   blk_tag_t [Rounds:0] tag;
 
   assign valid[0] = in_valid;
   assign state[0] = in_state;
-  assign tag[0]   = in_tag;
+  assign mapped[0] = '0;
+  assign tag[0] = in_tag;
 
   for (genvar r = 1; r <= Rounds; r++) begin : g_round
     mz_aes_round #(
@@ -40,17 +42,24 @@ module mz_aes_pipe
         .rst(rst),
         .in_valid(valid[r-1]),
         .in_state(state[r-1]),
+        .in_mapped(mapped[r-1]),
         .in_tag(tag[r-1]),
         .rk_re(rk_re[r]),
         .rk_raddr(rk_raddr[r]),
         .rk_rdata(rk_rdata[r]),
         .out_valid(valid[r]),
         .out_state(state[r]),
+        .out_mapped(mapped[r]),
         .out_tag(tag[r])
     );
   end
 
+  // The last round's mapped state has no reader
+  logic unused_mapped;
+
+  assign unused_mapped = ^mapped[Rounds];
+
   assign out_valid = valid[Rounds];
   assign out_state = state[Rounds];
-  assign out_tag   = tag[Rounds];
+  assign out_tag = tag[Rounds];
 endmodule

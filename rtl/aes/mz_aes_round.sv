@@ -16,6 +16,7 @@ module mz_aes_round
 
     input logic in_valid,
     input block_t in_state,
+    input block_t in_mapped,
     input blk_tag_t in_tag,
 
     // Round-key read, issued as the block enters
@@ -25,6 +26,7 @@ module mz_aes_round
 
     output logic out_valid,
     output block_t out_state,
+    output block_t out_mapped,
     output blk_tag_t out_tag
 );
   localparam bit CanPass = Round > Rounds128;
@@ -53,10 +55,16 @@ module mz_aes_round
   assign rk_re = in_valid;
   assign rk_raddr = SessW'(in_tag.sid);
 
-  // Substitute every byte
+  // Substitute every byte. After round 1 the previous round has already
+  // mapped the state into the composite field, which keeps the S-box stage
+  // to the part of the S-box after the map.
+  localparam bit FirstRound = Round == 1;
+
   for (genvar i = 0; i < 16; i++) begin : g_sbox
-    mz_aes_sbox u_sbox (
-        .in (in_state[8*i+:8]),
+    mz_aes_sbox #(
+        .MapIn(FirstRound)
+    ) u_sbox (
+        .in (FirstRound ? in_state[8*i+:8] : in_mapped[8*i+:8]),
         .out(substituted[8*i+:8])
     );
   end
@@ -117,8 +125,24 @@ module mz_aes_round
     end
   end
 
+  // Map the next state for the S-boxes of the next round
+  block_t next_state;
+  block_t next_mapped;
+
+  assign next_state = pass ? sub_carry : keyed;
+
+  for (genvar i = 0; i < 16; i++) begin : g_map
+    mz_aes_sbox #(
+        .MapOnly(1'b1)
+    ) u_map (
+        .in (next_state[8*i+:8]),
+        .out(next_mapped[8*i+:8])
+    );
+  end
+
   always_ff @(posedge clk) begin
-    out_state <= pass ? sub_carry : keyed;
-    out_tag   <= sub_tag;
+    out_state  <= next_state;
+    out_mapped <= next_mapped;
+    out_tag    <= sub_tag;
   end
 endmodule

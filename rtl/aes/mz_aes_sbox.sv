@@ -8,10 +8,18 @@
 // x + lambda) with lambda = 0xc. The bit equations of the maps and of the
 // nibble inverse are derived for these polynomials, because the printed Eq. 3
 // and Eq. 4 do not give an inverse in any of the three nibble fields.
-module mz_aes_sbox (
+//
+// The cipher pipeline splits the S-box at the map. With MapIn cleared the
+// input is taken as already mapped, and with MapOnly set the output is the
+// mapped input. The defaults give the whole S-box.
+module mz_aes_sbox #(
+    parameter bit MapIn   = 1'b1,
+    parameter bit MapOnly = 1'b0
+) (
     input  logic [7:0] in,
     output logic [7:0] out
 );
+  logic [7:0] in_mapped;
   logic [7:0] mapped;
   logic [3:0] high;
   logic [3:0] low;
@@ -37,14 +45,15 @@ module mz_aes_sbox (
   endfunction
 
   // Map into the composite field
-  assign mapped[0] = in[0] ^ in[2];
-  assign mapped[1] = in[1] ^ in[2] ^ in[5] ^ in[6] ^ in[7];
-  assign mapped[2] = in[3];
-  assign mapped[3] = in[1] ^ in[3] ^ in[6] ^ in[7];
-  assign mapped[4] = in[1] ^ in[5] ^ in[7];
-  assign mapped[5] = in[2] ^ in[3];
-  assign mapped[6] = in[1] ^ in[4] ^ in[6] ^ in[7];
-  assign mapped[7] = in[5] ^ in[7];
+  assign in_mapped[0] = in[0] ^ in[2];
+  assign in_mapped[1] = in[1] ^ in[2] ^ in[5] ^ in[6] ^ in[7];
+  assign in_mapped[2] = in[3];
+  assign in_mapped[3] = in[1] ^ in[3] ^ in[6] ^ in[7];
+  assign in_mapped[4] = in[1] ^ in[5] ^ in[7];
+  assign in_mapped[5] = in[2] ^ in[3];
+  assign in_mapped[6] = in[1] ^ in[4] ^ in[6] ^ in[7];
+  assign in_mapped[7] = in[5] ^ in[7];
+  assign mapped = MapIn ? in_mapped : in;
   assign high = mapped[7:4];
   assign low = mapped[3:0];
 
@@ -86,9 +95,13 @@ module mz_aes_sbox (
   assign unmapped[7] = low_inv[1] ^ low_inv[3] ^ high_inv[1] ^ high_inv[3];
 
   // Affine transformation with the constant 0x63
+  logic [7:0] substituted;
+
   for (genvar i = 0; i < 8; i++) begin : g_affine
     localparam logic [7:0] Constant = 8'h63;
-    assign out[i] = unmapped[i] ^ unmapped[(i+4)%8] ^ unmapped[(i+5)%8] ^ unmapped[(i+6)%8]
-        ^ unmapped[(i+7)%8] ^ Constant[i];
+    assign substituted[i] = unmapped[i] ^ unmapped[(i+4)%8] ^ unmapped[(i+5)%8]
+        ^ unmapped[(i+6)%8] ^ unmapped[(i+7)%8] ^ Constant[i];
   end
+
+  assign out = MapOnly ? in_mapped : substituted;
 endmodule
