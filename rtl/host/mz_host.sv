@@ -32,19 +32,11 @@ module mz_host
   localparam int unsigned EvtDepth = 512;
   localparam int unsigned EvtReserve = 2 * (MaxHitsPerTick + 8);
 
-  // Register the reset on entry, so that a register and not the port drives
-  // its fan-out in the unit. The unit leaves reset a cycle after the port.
-  logic unit_rst;
-
-  always_ff @(posedge clk) begin
-    unit_rst <= rst;
-  end
-
   // Readiness: no port takes a transfer until every unit has initialized
   logic ready;
 
   always_ff @(posedge clk) begin
-    if (unit_rst) begin
+    if (rst) begin
       init_done <= 1'b0;
       ready <= 1'b0;
     end else begin
@@ -97,7 +89,7 @@ module mz_host
 
   mz_host_regs u_regs (
       .clk(clk),
-      .rst(unit_rst),
+      .rst(rst),
       .accept_en(init_done),
       .axil(axil),
       .cfg(cfg),
@@ -113,7 +105,7 @@ module mz_host
 
   mz_host_axi u_axi (
       .clk(clk),
-      .rst(unit_rst),
+      .rst(rst),
       .accept_en(ready),
       .axi(axi),
       .cmdq_push(cmdq_push),
@@ -136,7 +128,7 @@ module mz_host
 
   mz_host_hbuf u_hbuf (
       .clk(clk),
-      .rst(unit_rst),
+      .rst(rst),
       .hbuf_txb(hbuf_txb),
       .hbuf_tmpl(hbuf_tmpl),
       .wr_valid(wr_valid),
@@ -158,7 +150,7 @@ module mz_host
       .Depth(CmdqDepth)
   ) u_cmdq (
       .clk(clk),
-      .rst(unit_rst),
+      .rst(rst),
       .accept_en(ready && cfg.enable),
       .push(cmdq_push),
       .push_data(cmdq_data),
@@ -181,7 +173,7 @@ module mz_host
       .Reserve(EvtReserve)
   ) u_evt (
       .clk(clk),
-      .rst(unit_rst),
+      .rst(rst),
       .accept_en(ready),
       .done_trig(done_trig),
       .done_tmpl(done_tmpl),

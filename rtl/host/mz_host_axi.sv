@@ -82,35 +82,57 @@ module mz_host_axi
   logic beat_to_hbuf;
   logic aw_take;
 
-  assign beat_region  = region_of(aw_addr, aw_ok);
-  assign beat_to_hbuf = (beat_region == REGION_HBUF) || (aw_used_hbuf && axi.wlast);
+  // Register the write data channel on entry
+  logic w_in_ready;
+  logic w_valid;
+  logic w_ready;
+  logic w_last;
+  logic [StrbW-1:0] w_strb;
+  logic [AxiDataW-1:0] w_data;
 
-  // Route each beat, holding wready while its target is full
+  mz_skid #(
+      .Width(1 + StrbW + AxiDataW)
+  ) u_wskid (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(axi.wvalid && accept_en),
+      .in_ready(w_in_ready),
+      .in_data({axi.wlast, axi.wstrb, axi.wdata}),
+      .out_valid(w_valid),
+      .out_ready(w_ready),
+      .out_data({w_last, w_strb, w_data})
+  );
+
+  assign axi.wready   = w_in_ready && accept_en;
+  assign beat_region  = region_of(aw_addr, aw_ok);
+  assign beat_to_hbuf = (beat_region == REGION_HBUF) || (aw_used_hbuf && w_last);
+
+  // Route each beat, holding it while its target is full
   always_comb begin
     if (!aw_active) begin
-      axi.wready = 1'b0;
+      w_ready = 1'b0;
     end else if (beat_to_hbuf) begin
-      axi.wready = wr_ready;
+      w_ready = wr_ready;
     end else if (beat_region == REGION_CMDQ) begin
-      axi.wready = !cmdq_full;
+      w_ready = !cmdq_full;
     end else begin
-      axi.wready = 1'b1;
+      w_ready = 1'b1;
     end
   end
 
-  assign beat_fire = axi.wvalid && axi.wready;
-  assign beat_done = beat_fire && axi.wlast;
-  assign length_mismatch = ((aw_left == 8'd0) != axi.wlast);
+  assign beat_fire = w_valid && w_ready;
+  assign beat_done = beat_fire && w_last;
+  assign length_mismatch = ((aw_left == 8'd0) != w_last);
 
   assign cmdq_push = beat_fire && !beat_to_hbuf && (beat_region == REGION_CMDQ);
-  assign cmdq_data = axi.wdata;
+  assign cmdq_data = w_data;
 
-  assign wr_valid = aw_active && axi.wvalid && beat_to_hbuf;
+  assign wr_valid = aw_active && w_valid && beat_to_hbuf;
   assign wr_addr = WordAddrW'(aw_addr >> 4);
-  assign wr_data = axi.wdata;
-  assign wr_strb = axi.wstrb;
+  assign wr_data = w_data;
+  assign wr_strb = w_strb;
   assign wr_discard = (beat_region != REGION_HBUF);
-  assign wr_last = axi.wlast;
+  assign wr_last = w_last;
 
   // Take a new burst once the last beat of the current one is in
   assign axi.awready = accept_en && (!aw_active || beat_done) && (bursts_open < BCountW'(BDepth));

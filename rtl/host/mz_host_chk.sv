@@ -211,7 +211,7 @@ bind mz_host mz_host_chk #(
     .EvtReserve(EvtReserve)
 ) u_mz_host_chk (
     .clk(clk),
-    .rst(unit_rst),
+    .rst(rst),
     .ready(ready),
     .evt_valid(evt_out.tvalid),
     .evt_ready(evt_out.tready),

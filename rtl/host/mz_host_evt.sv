@@ -57,28 +57,37 @@ module mz_host_evt
   logic out_pop;
 
   // Count the free beats and the free beats less the reserve in registers of
-  // their own, because the arbiter compares both in the cycle that moves them.
-  // Both steps of each are formed ahead of the choice.
-  logic [CountW-1:0] free_down;
-  logic [CountW-1:0] free_up;
-  logic [CountW:0] bulk_down;
-  logic [CountW:0] bulk_up;
+  // their own, because the arbiter compares both in the cycle that moves
+  // them. A step by one forms its carries from the count alone, so that the
+  // late up and down decisions pass only two gates to the register.
+  function automatic logic [CountW:0] step(input logic [CountW:0] value, input logic up,
+                                           input logic down);
+    logic [CountW:0] ones_below;
+    logic [CountW:0] zeros_below;
+    ones_below[0]  = 1'b1;
+    zeros_below[0] = 1'b1;
+    for (int i = 1; i <= CountW; i++) begin
+      ones_below[i]  = ones_below[i-1] && value[i-1];
+      zeros_below[i] = zeros_below[i-1] && !value[i-1];
+    end
+    return value ^ ((ones_below & {(CountW + 1) {up}}) | (zeros_below & {(CountW + 1) {down}}));
+  endfunction
 
-  assign free_down = free_beats - 1'b1;
-  assign free_up   = free_beats + 1'b1;
-  assign bulk_down = bulk_level - 1'b1;
-  assign bulk_up   = bulk_level + 1'b1;
+  logic count_up;
+  logic count_down;
+  logic [CountW:0] free_next;
+
+  assign count_up   = out_pop && !fifo_write;
+  assign count_down = fifo_write && !out_pop;
+  assign free_next  = step({1'b0, free_beats}, count_up, count_down);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       free_beats <= CountW'(Depth);
       bulk_level <= (CountW + 1)'(Depth - Reserve);
-    end else if (fifo_write && !out_pop) begin
-      free_beats <= free_down;
-      bulk_level <= bulk_down;
-    end else if (out_pop && !fifo_write) begin
-      free_beats <= free_up;
-      bulk_level <= bulk_up;
+    end else begin
+      free_beats <= free_next[CountW-1:0];
+      bulk_level <= step(bulk_level, count_up, count_down);
     end
   end
 
@@ -244,10 +253,10 @@ module mz_host_evt
     end
   end
 
+  // Load the data every cycle, because an enable would put the late write
+  // decision on all of its bits
   always_ff @(posedge clk) begin
-    if (fifo_write) begin
-      ram_wdata <= write_entry;
-    end
+    ram_wdata <= write_entry;
   end
 
   // Event FIFO storage

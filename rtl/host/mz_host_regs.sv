@@ -101,6 +101,30 @@ module mz_host_regs
 
   assign axil.bresp = 2'b00;
 
+  // Register each accepted write and apply it a cycle later, so that the
+  // address decode of the port stays off the reset and enable logic of the
+  // registers. The next write can only be accepted after the response.
+  logic apply_valid;
+  word_index_t apply_index;
+  logic [31:0] apply_data;
+  logic [3:0] apply_enables;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      apply_valid <= 1'b0;
+    end else begin
+      apply_valid <= write_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_fire) begin
+      apply_index <= write_index;
+      apply_data <= write_data;
+      apply_enables <= write_strobes;
+    end
+  end
+
   // Interrupt causes
   logic [IrqBits-1:0] irq_set;
   logic [IrqBits-1:0] irq_clear;
@@ -112,8 +136,8 @@ module mz_host_regs
     irq_set[IrqDdrError] = stat_in.ddr_error;
     irq_set[IrqRxDrop] = stat_in.rx_drop;
     irq_clear = '0;
-    if (write_fire && write_index == index_of(REG_IRQ_STATUS)) begin
-      irq_clear = write_data[IrqBits-1:0] & {IrqBits{write_strobes[0]}};
+    if (apply_valid && apply_index == index_of(REG_IRQ_STATUS)) begin
+      irq_clear = apply_data[IrqBits-1:0] & {IrqBits{apply_enables[0]}};
     end
     irq_status = irq_sticky;
     irq_status[IrqEvent] = events_pending;
@@ -142,76 +166,76 @@ module mz_host_regs
       irq_enable <= '0;
       irq_sticky <= '0;
     end else begin
-      if (write_fire) begin
-        unique case (write_index)
+      if (apply_valid) begin
+        unique case (apply_index)
           index_of(
               REG_CTRL
           ): begin
-            if (write_strobes[0]) begin
-              ctrl_enable   <= write_data[CtrlEnable];
-              ctrl_kill_all <= write_data[CtrlKillAll];
+            if (apply_enables[0]) begin
+              ctrl_enable   <= apply_data[CtrlEnable];
+              ctrl_kill_all <= apply_data[CtrlKillAll];
             end
           end
           index_of(
               REG_KILL_LO
           ):
-          kill_mask[31:0] <= apply_strobes(kill_mask[31:0], write_data, write_strobes);
+          kill_mask[31:0] <= apply_strobes(kill_mask[31:0], apply_data, apply_enables);
           index_of(
               REG_KILL_HI
           ):
-          kill_mask[63:32] <= apply_strobes(kill_mask[63:32], write_data, write_strobes);
+          kill_mask[63:32] <= apply_strobes(kill_mask[63:32], apply_data, apply_enables);
           index_of(
               REG_TOD_OFFSET
           ):
-          tod_offset <= apply_strobes(tod_offset, write_data, write_strobes);
+          tod_offset <= apply_strobes(tod_offset, apply_data, apply_enables);
           index_of(
               REG_TIMER_TICK
           ):
-          timer_tick <= 16'(apply_strobes(32'(timer_tick), write_data, write_strobes));
-          index_of(REG_RTO_INIT): rto_init <= apply_strobes(rto_init, write_data, write_strobes);
-          index_of(REG_RTO_MIN): rto_min <= apply_strobes(rto_min, write_data, write_strobes);
-          index_of(REG_RTO_MAX): rto_max <= apply_strobes(rto_max, write_data, write_strobes);
+          timer_tick <= 16'(apply_strobes(32'(timer_tick), apply_data, apply_enables));
+          index_of(REG_RTO_INIT): rto_init <= apply_strobes(rto_init, apply_data, apply_enables);
+          index_of(REG_RTO_MIN): rto_min <= apply_strobes(rto_min, apply_data, apply_enables);
+          index_of(REG_RTO_MAX): rto_max <= apply_strobes(rto_max, apply_data, apply_enables);
           index_of(
               REG_RETRY_LIMIT
           ): begin
-            if (write_strobes[0]) begin
-              retry_limit <= write_data[7:0];
+            if (apply_enables[0]) begin
+              retry_limit <= apply_data[7:0];
             end
           end
           index_of(
               REG_DELACK
           ):
-          delack <= 16'(apply_strobes(32'(delack), write_data, write_strobes));
+          delack <= 16'(apply_strobes(32'(delack), apply_data, apply_enables));
           index_of(
               REG_KEEPALIVE_IDLE
           ):
-          keepalive_idle <= apply_strobes(keepalive_idle, write_data, write_strobes);
+          keepalive_idle <= apply_strobes(keepalive_idle, apply_data, apply_enables);
           index_of(
               REG_KEEPALIVE_INTVL
           ):
-          keepalive_intvl <= apply_strobes(keepalive_intvl, write_data, write_strobes);
+          keepalive_intvl <= apply_strobes(keepalive_intvl, apply_data, apply_enables);
           index_of(
               REG_KEEPALIVE_PROBES
           ): begin
-            if (write_strobes[0]) begin
-              keepalive_probes <= write_data[7:0];
+            if (apply_enables[0]) begin
+              keepalive_probes <= apply_data[7:0];
             end
           end
-          index_of(REG_PERSIST): persist <= apply_strobes(persist, write_data, write_strobes);
+          index_of(REG_PERSIST): persist <= apply_strobes(persist, apply_data, apply_enables);
           index_of(
               REG_FIRE_WAIT_LIMIT
           ):
-          fire_wait_limit <= 16'(apply_strobes(32'(fire_wait_limit), write_data, write_strobes));
+          fire_wait_limit <= 16'(apply_strobes(32'(fire_wait_limit), apply_data, apply_enables));
           index_of(
               REG_HANDBACK_DRAIN_LIMIT
           ):
-          handback_drain_limit <= apply_strobes(handback_drain_limit, write_data, write_strobes);
-          index_of(REG_TS_SHIFT): ts_shift <= apply_strobes(ts_shift, write_data, write_strobes);
+          handback_drain_limit <= apply_strobes(handback_drain_limit, apply_data, apply_enables);
+          index_of(REG_TS_SHIFT): ts_shift <= apply_strobes(ts_shift, apply_data, apply_enables);
           index_of(
               REG_IRQ_ENABLE
           ): begin
-            if (write_strobes[0]) begin
-              irq_enable <= write_data[IrqBits-1:0];
+            if (apply_enables[0]) begin
+              irq_enable <= apply_data[IrqBits-1:0];
             end
           end
           default: ;
