@@ -75,7 +75,10 @@ module mz_host_evt
 
   logic count_up;
   logic count_down;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The step is one bit wider than the free count, which never reaches it
   logic [CountW:0] free_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign count_up   = out_pop && !fifo_write;
   assign count_down = fifo_write && !out_pop;
