@@ -62,14 +62,14 @@ flow both time the reset.
 Results
 -------
 
-The figures below were measured at the full size. ``make synth`` on the RTL as
-it stands stops before mapping, because the session CAM of the receive path
-(``entry_key`` in ``rtl/rx/mz_rx_cam.sv``) is an unpacked array of 6,144 bits
-written at an index, which synthesis takes for a memory over the 4,096-bit
-limit. Every figure here comes from the synthesis script of ``make synth`` run
-on a copy of ``rtl/mz_full.f`` in which only that declaration was changed to a
-packed array (``tuple_t [CfgSessions-1:0] entry_key;``). The CAM compares every
-entry at once, so flops are the intended realization.
+The figures below were measured at the full size. The session CAM of the
+receive path (``entry_key`` in ``rtl/rx/mz_rx_cam.sv``) is a packed array, so
+synthesis keeps its 6,144 bits in flops. This is intended, because the CAM
+compares every entry at once. When the first run was made the declaration was
+still an unpacked array written at an index, which synthesis took for a memory
+over the 4,096-bit limit, so that run used a copy of ``rtl/mz_full.f`` in which
+only the declaration was packed. The second run and the unit runs were made on
+the RTL as committed.
 
 Whole design
 ~~~~~~~~~~~~
@@ -294,6 +294,113 @@ Estimate of the layout, clock missed by (ps)    297
 
 The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
 
+Unit runs
+---------
+
+You synthesize one unit with ``make synth TOP=mz_rx NPROC=2`` (or ``mz_host``,
+``mz_aes``). The unit is then the top, its ports take the delays of
+``syn/mz_top.sdc``, and the timing report times the reset. The table gives
+the receive path, the host unit and the cipher unit before and after the
+changes described below. Note that the flat run of the whole design gave
+other slack for the same units (-1,184 ps in ``mz_rx``, -230 ps in
+``mz_host``), because it gave up on paths elsewhere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack before (ps)
+     - TNS before (ps)
+     - Failing endpoints before
+     - Worst slack after (ps)
+     - TNS after (ps)
+     - Failing endpoints after
+     - Registers after
+     - Macros
+   * - ``mz_rx``
+     - -394.3
+     - -1,458.2
+     - 8
+     - +41.6
+     - 0
+     - 0
+     - 14,810
+     - 19 ``fakeregfile_128x64``
+   * - ``mz_host``
+     - -149.4
+     - -224.8
+     - 3
+     - +105.6
+     - 0
+     - 0
+     - 4,520
+     - 16 ``fakeram_256x128``, 10 ``fakeregfile_128x64``
+   * - ``mz_aes``
+     - -645.1
+     - -4,467,714
+     - 8,934
+     - +50.7
+     - 0
+     - 0
+     - 16,694
+     - 69 ``fakeregfile_128x64``
+
+``mz_rx``
+  The receive path missed the clock on the entry count of its receive FIFO,
+  where the write pointer drove the address pins of 16 macros as well as the
+  full test. The FIFO write is now registered before its RAM, and a frame's
+  entry count has a register of its own. Later runs showed the RST window
+  test, the event room test, the checksum adders and the option walker
+  missing by up to 178 ps. The scaled receive window is kept in the session
+  state, each of the two tests takes one carry chain, the event room is
+  registered on entry, and rcv_nxt advances after the stage register. The
+  checksum unit adds whole windows and chooses by lane marks afterwards, and
+  its accumulators fold their carries as they go. The option walker follows
+  its links by one-hot lane marks. The ACK latency of ``unit_rx`` stays at 6
+  cycles. In flops are the session CAM (6,144 bits, every entry compared at
+  once), the committed snd_nxt copy (2,048 bits) behind the RAM wrapper, and
+  the event reader's descriptor queue (2,576 bits) and output queue. Each of
+  these is under the 4,096-bit limit of the wrapper or is read whole. The
+  receive FIFO and the session state are in the macros.
+
+``mz_host``
+  The host unit missed on its event space count, whose subtraction and
+  compare fed the arbiter that moves it. The free beats and the beats
+  outside the fire reserve now have registers of their own, stepped by one
+  with carries formed from the counts alone, and the event FIFO data
+  register loads every cycle, so that the late write decision reaches only a
+  few gates. The event room leaves unregistered and the receive path
+  registers it. Later runs showed three more paths near the clock. The
+  1,024-bit command word register was steered by the prefetch pop in the
+  cycle it was decided, so each word is now staged for a cycle, which adds a
+  cycle to every command. The register file applies each AXI4-Lite write a
+  cycle after it is accepted, which keeps the address decode off the reset
+  of the registers. The write data channel of the command window passes a
+  register slice, so its ready no longer depends on ``wlast`` in the same
+  cycle, and a 256-beat window write takes 261 cycles (``unit_host``, limit
+  270). In flops are the command words, read whole by the units, the
+  register file and the small queues of the AXI4 slave. The host transmit
+  buffer, the command queue and the event FIFO are in the macros.
+
+``mz_aes``
+  The cipher unit missed by far because the session number of the key
+  expander (``sid_q``) reached the address pins of the 14 round-key RAMs,
+  the session state and the record tables through one unbuffered net. The
+  round-key writes and the session state writes are now registered a cycle
+  later from copies that load under their own conditions, because
+  synthesis merges registers that load the same value. The keystream read
+  registers its request before the RAM instead of the data after it, which
+  keeps the read latency of 2 cycles. The rebuild pick runs its two
+  searches side by side, the record tables add after their write register,
+  and a take forwards a write still in that register. The S-box stage was
+  within 50 ps of the clock in some rounds, so each round maps its next
+  state into the composite field in its second stage and the S-box stage of
+  the next round starts after the map, at 128 more registers a round. In flops are
+  the two record tables (4,096 bits each, at the limit of the wrapper) and
+  the session flags, which are read for many sessions at once. The round
+  keys, the nonce bases, the keystream buffer and the job queue are in the
+  macros.
+
 What was not run
 ----------------
 
@@ -303,5 +410,5 @@ What was not run
   timing, the fast corner and the equivalence check were not run.
 - The per-path estimate of the layout was not read. Only its summary (the
   clock missed by) is quoted.
-- No path was fixed, so every slack above is of the RTL as it stands, with the
-  CAM declaration changed.
+- The two whole-design runs were made before the fixes of the unit runs, so
+  their slack in ``mz_rx``, ``mz_host`` and ``mz_aes`` is of the earlier RTL.
