@@ -16,6 +16,8 @@ import run_tests  # noqa: E402
 TARGET_PERCENT = 90.0
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+# Optional compiler optimization for the testbench build, such as -O0 to shorten it
+CXX_OPT = os.environ.get("MZ_COVERAGE_CXX_OPT", "")
 
 
 def build(test, out_dir, jobs):
@@ -32,6 +34,8 @@ def build(test, out_dir, jobs):
         "-Mdir", str(obj_dir),
         "-o", "sim",
     ]
+    if CXX_OPT:
+        command += ["-MAKEFLAGS", f"OPT_FAST={CXX_OPT} OPT_SLOW={CXX_OPT} OPT_GLOBAL={CXX_OPT}"]
     log_path = out_dir / f"build_{tag}.log"
     with open(log_path, "w") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
@@ -47,10 +51,6 @@ def run(test, binary, out_dir, error_re):
         str(binary),
         f"+verilator+seed+{test.seed}",
         "+verilator+rand+reset+2",
-        # Assertions are checked by the simulator in make test. Verilator
-        # reports concurrent assertions that the simulator passes (seen on
-        # mz_sess_chk), so the coverage runs leave them off.
-        "+verilator+noassert",
         f"+verilator+coverage+file+{data}",
         *test.plusargs,
     ]
@@ -101,6 +101,29 @@ def summarize(info_path):
         branches_total += values[2]
         branches_hit += values[3]
     return per_file, (lines_hit, lines_total), (branches_hit, branches_total)
+
+
+def read_cover_points(data_files):
+    """Sum the hits of every cover property in rtl/ over all runs and instances."""
+    points = {}
+    for data in data_files:
+        for raw in data.read_text(errors="replace").splitlines():
+            if not raw.startswith("C '"):
+                continue
+            fields_text, _, count = raw[3:].rpartition("' ")
+            fields = {}
+            for item in fields_text.split("\x01"):
+                key, _, value = item.partition("\x02")
+                if key:
+                    fields[key] = value
+            if not fields.get("page", "").startswith("v_user"):
+                continue
+            name = fields.get("f", "")
+            if "/rtl/" not in "/" + os.path.relpath(name):
+                continue
+            point = (os.path.relpath(name), int(fields.get("l", "0")), fields.get("o", ""))
+            points[point] = points.get(point, 0) + int(count)
+    return points
 
 
 def percent(hit, total):
@@ -184,12 +207,24 @@ def main():
                   f"target {TARGET_PERCENT:.0f}%")
     (out_dir / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
-    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT
+    # Every cover property of the checkers must be reached by some run
+    points = read_cover_points(data_files)
+    if not points:
+        print("coverage: the data holds no cover point of rtl/, so the cover points cannot be checked")
+        return 1
+    missed = sorted(point for point, count in points.items() if count == 0)
+    cover_report = [f"{file}:{line} {comment or 'cover'} {points[(file, line, comment)]}"
+                    for file, line, comment in sorted(points)]
+    (out_dir / "cover_points.txt").write_text("\n".join(cover_report) + "\n")
+    print(f"coverage: {len(points) - len(missed)} of {len(points)} cover points reached")
+    for file, line, comment in missed:
+        print(f"coverage: cover point {file}:{line} {comment} NOT reached")
+
+    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT and not missed
     print(f"FIGURE line_coverage {line_percent:.1f} percent limit >={TARGET_PERCENT:.0f}")
     print(f"FIGURE branch_coverage {branch_percent:.1f} percent limit >={TARGET_PERCENT:.0f}")
-    # A missed figure is a known issue, not a failed measurement
-    print("coverage: target met" if met else "coverage: target MISSED (see the known-issues list)")
-    return 0
+    print("coverage: target met" if met else "coverage: target MISSED")
+    return 0 if met else 1
 
 
 if __name__ == "__main__":
