@@ -125,11 +125,19 @@ module mz_aes_keyexp
     end
   end
 
-  // SubWord of the last word, rotated for AES-128 and even AES-256 rounds
+  // SubWord of the last word, rotated for AES-128 and even AES-256 rounds.
+  // The S-box input is registered with prev1, already rotated, to keep the
+  // rotate choice out of the S-box cycle.
+  logic [31:0] sub_in;
+
+  function automatic logic [31:0] rot_word(input logic [31:0] word);
+    return {word[23:0], word[31:24]};
+  endfunction
+
   assign rotate = !aes256_q || !round[0];
   for (genvar i = 0; i < 4; i++) begin : g_sub
     mz_aes_sbox u_sbox (
-        .in (rotate ? prev1[8*((i+3)%4)+:8] : prev1[8*i+:8]),
+        .in (sub_in[8*i+:8]),
         .out(sub_word[8*i+:8])
     );
   end
@@ -162,15 +170,17 @@ module mz_aes_keyexp
   always_ff @(posedge clk) begin
     case (state)
       KX_LOAD: begin
-        prev1 <= key_q[127:0];
-        prev2 <= key_q[255:128];
-        round <= aes256_q ? 4'd2 : 4'd1;
+        prev1  <= key_q[127:0];
+        prev2  <= key_q[255:128];
+        round  <= aes256_q ? 4'd2 : 4'd1;
+        sub_in <= rot_word(key_q[31:0]);
       end
       KX_SUB: sub_q <= sub_word;
       KX_MIX: begin
-        prev1 <= next_key;
-        prev2 <= prev1;
-        round <= round + 4'd1;
+        prev1  <= next_key;
+        prev2  <= prev1;
+        round  <= round + 4'd1;
+        sub_in <= (!aes256_q || round[0]) ? rot_word(next_key[31:0]) : next_key[31:0];
       end
       default: begin
       end
@@ -182,27 +192,62 @@ module mz_aes_keyexp
   assign rk_wround = (state == KX_LOAD) ? 4'd1 : round;
   assign rk_wdata = (state == KX_LOAD) ? key_q[127:0] : next_key;
 
+  // Register each round-key write before the RAMs. The session number then
+  // reaches their 14 address ports through a register of its own. No round
+  // key is read within two cycles of its write.
+  logic rk_we_q;
+  logic [3:0] rk_wround_q;
+  logic [SessW-1:0] rk_waddr_q;
+  block_t rk_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rk_we_q <= 1'b0;
+    end else begin
+      rk_we_q <= rk_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rk_wround_q <= rk_wround;
+    rk_waddr_q  <= SessW'(sid_q);
+    rk_wdata_q  <= rk_wdata;
+  end
+
   for (genvar r = 1; r <= Rounds; r++) begin : g_ram
     mz_ram_1r1w #(
         .Depth(CfgSessions),
         .Width(BlockW)
     ) u_ram (
         .clk(clk),
-        .we(rk_we && rk_wround == 4'(r)),
-        .waddr(SessW'(sid_q)),
-        .wdata(rk_wdata),
+        .we(rk_we_q && rk_wround_q == 4'(r)),
+        .waddr(rk_waddr_q),
+        .wdata(rk_wdata_q),
         .re(rk_re[r]),
         .raddr(rk_raddr[r]),
         .rdata(rk_rdata[r])
     );
   end
 
-  // Session state and nonce base at load
-  assign sess_set = (state == KX_LOAD);
-  assign sess_sid = SessW'(sid_q);
-  assign sess_gen = gen_q;
-  assign sess_aes256 = aes256_q;
-  assign sess_base = {iv_q, 32'h0} ^ key0;
+  // Set the session state and nonce base a cycle after load. Each copy of the
+  // session number loads under its own condition, so that synthesis keeps
+  // them apart and none of them carries the whole fan-out of sid_q.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sess_set <= 1'b0;
+    end else begin
+      sess_set <= (state == KX_LOAD);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == KX_LOAD) begin
+      sess_sid <= SessW'(sid_q);
+      sess_gen <= gen_q;
+      sess_aes256 <= aes256_q;
+      sess_base <= {iv_q, 32'h0} ^ key0;
+    end
+  end
 
   // Hash key: the zero block whitened is round key 0
   assign hash_valid = (state == KX_HASH);
@@ -222,6 +267,12 @@ module mz_aes_keyexp
   assign key.h = hash_result;
 
   assign start_valid = (state == KX_START);
-  assign start_sid = SessW'(sid_q);
+
+  always_ff @(posedge clk) begin
+    if (waiting) begin
+      start_sid <= SessW'(sid_q);
+    end
+  end
+
   assign start_rec = rec_q;
 endmodule

@@ -58,8 +58,6 @@ module mz_aes_ksbuf
   logic [Slots-1:0] ready_slots;
   logic [SlotW-1:0] pointer;
   logic [Slots-1:0] above;
-  logic [Slots-1:0] candidates;
-  logic [Slots-1:0] lowest;
   logic [SlotW-1:0] pick;
   logic pick_any;
   logic [SlotW-1:0] pick_q;
@@ -80,6 +78,9 @@ module mz_aes_ksbuf
   sid_t built_sid_q;
   logic built_slot_q;
   rec_t built_rec_q;
+  sid_t fill_sid_q;
+  logic fill_slot_q;
+  rec_t fill_rec_q;
   ks_block_t fill_block_q;
   logic clear_q;
   sid_t clear_sid_q;
@@ -90,30 +91,50 @@ module mz_aes_ksbuf
   block_t rd_data;
   logic [KsReadLatency-1:0] fire_pipe;
   logic [KsReadLatency-1:0] pre_pipe;
-  block_t rd_data_q;
 
-  assign give_slot = {SessW'(rec.give_sid), rec.give_rec[0]};
-  assign start_slot = {start_sid, start_rec[0]};
+  assign give_slot   = {SessW'(rec.give_sid), rec.give_rec[0]};
+  assign start_slot  = {start_sid, start_rec[0]};
   assign start_other = {start_sid, !start_rec[0]};
 
   // An install writes both record numbers, in a cycle without a give
   assign start_ready = !rec.give;
 
-  // Round-robin pick of a pending slot that is not held
-  assign ready_slots = pending & ~hold;
-  assign above = ready_slots & ~((Slots'(1) << pointer) - Slots'(1));
-  assign candidates = (above != '0) ? above : ready_slots;
-  assign lowest = candidates & (~candidates + Slots'(1));
-  assign pick_any = (candidates != '0);
-
-  always_comb begin
-    pick = '0;
-    for (int i = 0; i < Slots; i++) begin
-      if (lowest[i]) begin
-        pick = pick | SlotW'(i);
+  // Lowest set bit, in groups of eight and then over the groups
+  function automatic logic [SlotW-1:0] first_set(input logic [Slots-1:0] bits);
+    localparam int unsigned Groups = (Slots + 7) / 8;
+    logic [Groups-1:0] group_any;
+    logic [Groups-1:0][2:0] group_first;
+    logic [SlotW-1:0] result;
+    for (int group = 0; group < Groups; group++) begin
+      group_any[group]   = 1'b0;
+      group_first[group] = '0;
+      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+        if (group * 8 + bit_index < Slots && bits[group*8+bit_index]) begin
+          group_any[group]   = 1'b1;
+          group_first[group] = 3'(bit_index);
+        end
       end
     end
+    result = '0;
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (group_any[group]) begin
+        result = SlotW'(group * 8 + int'(group_first[group]));
+      end
+    end
+    return result;
+  endfunction
+
+  // Round-robin pick of a pending slot that is not held. Both searches run
+  // side by side and the wrap only chooses between their results.
+  assign ready_slots = pending & ~hold;
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      above[i] = ready_slots[i] && (SlotW'(i) >= pointer);
+    end
   end
+
+  assign pick_any = (ready_slots != '0);
+  assign pick = (above != '0) ? first_set(above) : first_set(ready_slots);
 
   // Register the pick and check it again when it is taken
   always_ff @(posedge clk) begin
@@ -173,31 +194,65 @@ module mz_aes_ksbuf
     end
   end
 
-  // Record to build next in each slot
+  // Record to build next in each slot. Each write is registered before the
+  // table with its record number and the amount to add, and the addition is
+  // made behind the register, off the ports. A take of the same entry in
+  // that cycle would miss the write, so the take forwards it instead.
+  logic [KsSlots-1:0] rec_we_q;
+  logic [KsSlots-1:0][SessW-1:0] rec_waddr_q;
+  rec_t [KsSlots-1:0] rec_base_q;
+  logic [KsSlots-1:0][1:0] rec_add_q;
+  rec_t [KsSlots-1:0] rec_wdata;
+  logic forward_q;
+  rec_t forward_rec_q;
+
   for (genvar s = 0; s < KsSlots; s++) begin : g_rec
     logic we;
-    rec_t wdata;
+    logic [SessW-1:0] waddr;
+    rec_t base;
+    logic [1:0] add;
 
     always_comb begin
       we = 1'b0;
-      wdata = '0;
+      waddr = start_sid;
+      base = start_rec;
+      add = (start_rec[0] == 1'(s)) ? 2'd0 : 2'd1;
       if (rec.give && rec.give_rec[0] == 1'(s)) begin
         we = 1'b1;
-        wdata = rec.give_rec + rec_t'(2);
+        waddr = SessW'(rec.give_sid);
+        base = rec.give_rec;
+        add = 2'd2;
       end else if (start_valid && start_ready) begin
         we = 1'b1;
-        wdata = (start_rec[0] == 1'(s)) ? start_rec : start_rec + rec_t'(1);
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        rec_we_q[s] <= 1'b0;
+      end else begin
+        rec_we_q[s] <= we;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (we) begin
+        rec_waddr_q[s] <= waddr;
+        rec_base_q[s]  <= base;
+        rec_add_q[s]   <= add;
+      end
+    end
+
+    assign rec_wdata[s] = rec_base_q[s] + rec_t'(rec_add_q[s]);
 
     mz_ram_1r1w #(
         .Depth(CfgSessions),
         .Width(RecW)
     ) u_rec (
         .clk(clk),
-        .we(we),
-        .waddr((rec.give && rec.give_rec[0] == 1'(s)) ? SessW'(rec.give_sid) : start_sid),
-        .wdata(wdata),
+        .we(rec_we_q[s]),
+        .waddr(rec_waddr_q[s]),
+        .wdata(rec_wdata[s]),
         .re(take),
         .raddr(pick_q[SlotW-1:1]),
         .rdata(rec_rdata[s])
@@ -207,10 +262,12 @@ module mz_aes_ksbuf
   always_ff @(posedge clk) begin
     if (take) begin
       take_slot_q <= pick_q[0];
+      forward_q <= rec_we_q[pick_q[0]] && (rec_waddr_q[pick_q[0]] == pick_q[SlotW-1:1]);
+      forward_rec_q <= rec_wdata[pick_q[0]];
     end
   end
 
-  assign rb_rec = rec_rdata[take_slot_q];
+  assign rb_rec = forward_q ? forward_rec_q : rec_rdata[take_slot_q];
 
   // Tell the readers that a slot is being rewritten
   always_ff @(posedge clk) begin
@@ -252,10 +309,21 @@ module mz_aes_ksbuf
   always_ff @(posedge clk) begin
     waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
     wdata_q <= wr_data;
-    built_sid_q <= wr_tag.sid;
-    built_slot_q <= wr_tag.slot;
-    built_rec_q <= wr_rec;
+    fill_sid_q <= wr_tag.sid;
+    fill_slot_q <= wr_tag.slot;
+    fill_rec_q <= wr_rec;
     fill_block_q <= wr_tag.block;
+  end
+
+  // Load the built record only with a last block, so that synthesis does not
+  // merge built_sid_q with the write address and give the status ports the
+  // load of the macro address pins
+  always_ff @(posedge clk) begin
+    if (wr_valid && wr_tag.last) begin
+      built_sid_q  <= wr_tag.sid;
+      built_slot_q <= wr_tag.slot;
+      built_rec_q  <= wr_rec;
+    end
   end
 
   assign ks_fire.built = built_q;
@@ -269,25 +337,42 @@ module mz_aes_ksbuf
 
   // Announce every block written
   assign ks_fire.fill = write_q;
-  assign ks_fire.fill_sid = built_sid_q;
-  assign ks_fire.fill_slot = built_slot_q;
+  assign ks_fire.fill_sid = fill_sid_q;
+  assign ks_fire.fill_slot = fill_slot_q;
   assign ks_fire.fill_block = fill_block_q;
   assign ks_fire.fill_data = wdata_q;
-  assign ks_fire.fill_rec = built_rec_q;
+  assign ks_fire.fill_rec = fill_rec_q;
   assign ks_pre.fill = write_q;
-  assign ks_pre.fill_sid = built_sid_q;
-  assign ks_pre.fill_slot = built_slot_q;
+  assign ks_pre.fill_sid = fill_sid_q;
+  assign ks_pre.fill_slot = fill_slot_q;
   assign ks_pre.fill_block = fill_block_q;
   assign ks_pre.fill_data = wdata_q;
-  assign ks_pre.fill_rec = built_rec_q;
+  assign ks_pre.fill_rec = fill_rec_q;
 
-  // Read port, fire first
+  // Read port, fire first. The request is registered before the RAM and the
+  // RAM output goes out unregistered, which keeps the read latency. Both
+  // readers register the data on arrival.
+  logic rd_en_q;
+  logic [AddrW-1:0] rd_addr_q;
+
   assign rd_fire = ks_fire.req;
   assign rd_pre = ks_pre.req && !ks_fire.req;
   assign ks_fire.gnt = 1'b1;
   assign ks_pre.gnt = !ks_fire.req;
   assign rd_addr = rd_fire ? AddrW'({ks_fire.block, SessW'(ks_fire.sid), ks_fire.slot})
                            : AddrW'({ks_pre.block, SessW'(ks_pre.sid), ks_pre.slot});
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_en_q <= 1'b0;
+    end else begin
+      rd_en_q <= rd_fire || rd_pre;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_addr_q <= rd_addr;
+  end
 
   mz_ram_1r1w #(
       .Depth(Depth),
@@ -297,8 +382,8 @@ module mz_aes_ksbuf
       .we(write_q),
       .waddr(waddr_q),
       .wdata(wdata_q),
-      .re(rd_fire || rd_pre),
-      .raddr(rd_addr),
+      .re(rd_en_q),
+      .raddr(rd_addr_q),
       .rdata(rd_data)
   );
 
@@ -312,12 +397,8 @@ module mz_aes_ksbuf
     end
   end
 
-  always_ff @(posedge clk) begin
-    rd_data_q <= rd_data;
-  end
-
   assign ks_fire.rsp  = fire_pipe[KsReadLatency-1];
-  assign ks_fire.data = rd_data_q;
+  assign ks_fire.data = rd_data;
   assign ks_pre.rsp   = pre_pipe[KsReadLatency-1];
-  assign ks_pre.data  = rd_data_q;
+  assign ks_pre.data  = rd_data;
 endmodule

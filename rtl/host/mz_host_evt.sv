@@ -52,21 +52,50 @@ module mz_host_evt
   // Space accounting over every beat taken and not yet sent
   logic [CountW-1:0] free_beats;
   logic [CountW-1:0] bulk_free;
-  logic [CountW-1:0] total_count;
+  logic [CountW:0] bulk_level;
   logic fifo_write;
   logic out_pop;
 
+  // Count the free beats and the free beats less the reserve in registers of
+  // their own, because the arbiter compares both in the cycle that moves
+  // them. A step by one forms its carries from the count alone, so that the
+  // late up and down decisions pass only two gates to the register.
+  function automatic logic [CountW:0] step(input logic [CountW:0] value, input logic up,
+                                           input logic down);
+    logic [CountW:0] ones_below;
+    logic [CountW:0] zeros_below;
+    ones_below[0]  = 1'b1;
+    zeros_below[0] = 1'b1;
+    for (int i = 1; i <= CountW; i++) begin
+      ones_below[i]  = ones_below[i-1] && value[i-1];
+      zeros_below[i] = zeros_below[i-1] && !value[i-1];
+    end
+    return value ^ ((ones_below & {(CountW + 1) {up}}) | (zeros_below & {(CountW + 1) {down}}));
+  endfunction
+
+  logic count_up;
+  logic count_down;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The step is one bit wider than the free count, which never reaches it
+  logic [CountW:0] free_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign count_up   = out_pop && !fifo_write;
+  assign count_down = fifo_write && !out_pop;
+  assign free_next  = step({1'b0, free_beats}, count_up, count_down);
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      total_count <= '0;
+      free_beats <= CountW'(Depth);
+      bulk_level <= (CountW + 1)'(Depth - Reserve);
     end else begin
-      total_count <= total_count + CountW'(fifo_write) - CountW'(out_pop);
+      free_beats <= free_next[CountW-1:0];
+      bulk_level <= step(bulk_level, count_up, count_down);
     end
   end
 
-  assign free_beats = CountW'(Depth) - total_count;
-  assign bulk_free = (free_beats > CountW'(Reserve)) ? free_beats - CountW'(Reserve) : '0;
-  assign pending = (total_count != '0);
+  assign bulk_free = bulk_level[CountW] ? '0 : bulk_level[CountW-1:0];
+  assign pending   = (free_beats != CountW'(Depth));
 
   // Select the completion source
   logic done_valid;
@@ -227,10 +256,10 @@ module mz_host_evt
     end
   end
 
+  // Load the data every cycle, because an enable would put the late write
+  // decision on all of its bits
   always_ff @(posedge clk) begin
-    if (fifo_write) begin
-      ram_wdata <= write_entry;
-    end
+    ram_wdata <= write_entry;
   end
 
   // Event FIFO storage
@@ -311,12 +340,6 @@ module mz_host_evt
 
   assign unused_flags = out_full;
 
-  // Report the room outside the fire reserve
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rxevt.room_beats <= '0;
-    end else begin
-      rxevt.room_beats <= accept_en ? 12'(bulk_free) : '0;
-    end
-  end
+  // Report the room outside the fire reserve. The receive path registers it.
+  assign rxevt.room_beats = accept_en ? 12'(bulk_free) : '0;
 endmodule

@@ -66,7 +66,9 @@ module mz_rx
   logic win_first;
   logic win_last;
   logic [MacDataW-1:0] ip_sum_win;
+  logic [MacDataW/8-1:0] ip_sum_keep;
   logic [MacDataW-1:0] tcp_sum_win;
+  logic [MacDataW/8-1:0] tcp_sum_keep;
   logic [18:0] pseudo_sum;
   logic opt_valid;
   logic [OptWinW-1:0] opt_index;
@@ -90,7 +92,9 @@ module mz_rx
       .win_first(win_first),
       .win_last(win_last),
       .ip_sum_win(ip_sum_win),
+      .ip_sum_keep(ip_sum_keep),
       .tcp_sum_win(tcp_sum_win),
+      .tcp_sum_keep(tcp_sum_keep),
       .pseudo_sum(pseudo_sum),
       .opt_valid(opt_valid),
       .opt_index(opt_index),
@@ -114,7 +118,9 @@ module mz_rx
       .win_first(win_first),
       .win_last(win_last),
       .ip_sum_win(ip_sum_win),
+      .ip_sum_keep(ip_sum_keep),
       .tcp_sum_win(tcp_sum_win),
+      .tcp_sum_keep(tcp_sum_keep),
       .pseudo_sum(pseudo_sum),
       .sum_valid(sum_valid),
       .ip_ok(ip_ok),
@@ -204,6 +210,17 @@ module mz_rx
     end
   end
 
+  // Register the event room on entry
+  logic [RoomW-1:0] room_beats;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      room_beats <= '0;
+    end else begin
+      room_beats <= rxevt.room_beats;
+    end
+  end
+
   // Segment processing
   logic desc_valid;
   rx_desc_t desc;
@@ -230,7 +247,7 @@ module mz_rx
       .ts_found(ts_found),
       .ts_val(ts_val),
       .ts_ecr(ts_ecr),
-      .room_beats(rxevt.room_beats),
+      .room_beats(room_beats),
       .pending_beats(pending_beats),
       .desc_valid(desc_valid),
       .desc(desc),

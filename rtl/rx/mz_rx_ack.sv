@@ -68,8 +68,7 @@ module mz_rx_ack
           rcv_nxt: install_w3.rcv_nxt,
           ts_recent: install_w1.ts_recent,
           dup_count: '0,
-          rcv_wnd: install_w3.rcv_wnd,
-          own_wscale: install_w0.own_wscale
+          rcv_span: 32'(install_w3.rcv_wnd) << install_w0.own_wscale
       };
 
   // A segment whose session is reinstalled or handed back in flight is not its own
@@ -111,6 +110,9 @@ module mz_rx_ack
   logic seg_we;
   sid_t seg_sid;
   rx_sess_t seg_state;
+  rx_sess_t seg_state_q;
+  logic seg_delivered;
+  seq_t seg_rcv_advanced;
   logic held_we;
   sid_t held_sid;
   rx_sess_t held_state;
@@ -294,21 +296,29 @@ module mz_rx_ack
   logic [31:0] c2_peer_scaled;
   logic [OutBeatsW:0] c2_rx_beats;
   logic [OutBeatsW:0] c2_raw_beats;
-  seq_t seq_offset;
+  logic rcv_wrapped;
+  logic [SeqW+1:0] span_diff;
   seq_t ack_offset;
   seq_t nxt_offset;
 
   assign state = state_rdata;
-  assign seq_offset = s2.seq - state.rcv_nxt;
   assign ack_offset = s2.ack - state.snd_una;
   assign nxt_offset = nxt_rdata - s2.ack;
-  assign c2_in_order = (seq_offset == '0);
+  assign c2_in_order = (s2.seq == state.rcv_nxt);
   assign c2_una_ahead = (ack_offset != '0) && !ack_offset[SeqW-1];
   assign c2_una_covered = !nxt_offset[SeqW-1];
   assign c2_ack_same = (ack_offset == '0);
   assign c2_outstanding = (nxt_rdata != state.snd_una);
   assign c2_wnd_same = (s2.window == state.peer_wnd);
-  assign c2_rst_in_window = c2_in_order || (seq_offset < (32'(state.rcv_wnd) << state.own_wscale));
+
+  // Test seq - rcv_nxt < rcv_span as two subtractions side by side instead
+  // of one after the other, because the state comes late from its RAM
+  assign rcv_wrapped = (s2.seq < state.rcv_nxt);
+  assign span_diff = {2'b00, s2.seq} + {2'b11, ~state.rcv_nxt} + {2'b11, ~state.rcv_span}
+      + (SeqW + 2)'(2);
+  assign c2_rst_in_window = c2_in_order
+      || (rcv_wrapped ? (span_diff[SeqW+1:SeqW] == 2'b10) : span_diff[SeqW+1]);
+
   assign c2_rcv_advanced = state.rcv_nxt + 32'(s2_pay_len);
   assign c2_peer_raw = s2.flags[TcpAck] ? s2.window : state.peer_wnd;
   assign c2_peer_scaled = 32'(c2_peer_raw) << state.peer_wscale;
@@ -398,12 +408,14 @@ module mz_rx_ack
   logic has_payload;
   logic room_rx;
   logic room_raw;
+  logic rx_candidate;
   logic deliver_rx;
   logic deliver_raw;
   logic no_room;
   logic out_of_order;
   logic fin;
-  logic [PendW:0] room_left;
+  logic [PendW+1:0] rx_room_left;
+  logic [PendW+1:0] raw_room_left;
   logic [PendW-1:0] s4_commit;
   rx_sess_t next_state;
 
@@ -420,12 +432,19 @@ module mz_rx_ack
   assign dup = ack_flag && s3_ack_same && (s3_pay_len == '0) && s3_wnd_same && s3_outstanding;
   assign has_payload = (s3_pay_len != '0);
 
-  // Room left for events, counting the one decided in the last cycle
-  assign room_left = (PendW + 1)'(room_beats) - (PendW + 1)'(pending_beats) - (PendW + 1)'(s4_commit);
-  assign room_rx = !room_left[PendW] && ((PendW + 1)'(s3_rx_beats) <= room_left);
-  assign room_raw = !room_left[PendW] && ((PendW + 1)'(s3_raw_beats) <= room_left);
+  // Room left for events, counting the one decided in the last cycle. Each
+  // test is one signed sum, so that a single carry chain decides it.
+  assign rx_room_left = (PendW + 2)'(room_beats) - (PendW + 2)'(pending_beats)
+      - (PendW + 2)'(s4_commit) - (PendW + 2)'(s3_rx_beats);
+  assign raw_room_left = (PendW + 2)'(room_beats) - (PendW + 2)'(pending_beats)
+      - (PendW + 2)'(s4_commit) - (PendW + 2)'(s3_raw_beats);
+  assign room_rx = !rx_room_left[PendW+1];
+  assign room_raw = !raw_room_left[PendW+1];
 
-  assign deliver_rx = accept && !rst_flag && has_payload && s3_in_order && room_rx && s3_stored;
+  // Describe the event by the candidate, which does not wait for the room
+  // test. The reader never uses a description that it does not deliver.
+  assign rx_candidate = accept && !rst_flag && has_payload && s3_in_order && s3_stored;
+  assign deliver_rx = rx_candidate && room_rx;
   assign deliver_raw = raw && room_raw && s3_stored;
   assign no_room = (accept && !rst_flag && has_payload && s3_in_order && !deliver_rx)
       || (raw && !deliver_raw);
@@ -443,9 +462,6 @@ module mz_rx_ack
     next_state.peer_wnd = s3_peer_raw;
     if (ts_found && s3_in_order) begin
       next_state.ts_recent = ts_val;
-    end
-    if (deliver_rx) begin
-      next_state.rcv_nxt = s3_rcv_advanced;
     end
   end
 
@@ -478,13 +494,14 @@ module mz_rx_ack
 
   always_ff @(posedge clk) begin
     seg_sid <= s3_sid;
-    seg_state <= next_state;
+    seg_state_q <= next_state;
+    seg_delivered <= deliver_rx;
+    seg_rcv_advanced <= s3_rcv_advanced;
 
     ackupd.sid <= s3_sid;
     ackupd.una_valid <= !rst_flag && una_move;
     ackupd.snd_una <= rst_flag ? s3_state.snd_una : next_state.snd_una;
     ackupd.peer_wnd <= rst_flag ? 32'(s3_state.peer_wnd) << s3_state.peer_wscale : s3_peer_scaled;
-    ackupd.rcv_nxt <= rst_flag ? s3_state.rcv_nxt : next_state.rcv_nxt;
     ackupd.ts_recent <= rst_flag ? s3_state.ts_recent : next_state.ts_recent;
     ackupd.dup_ack <= !rst_flag && dup;
     ackupd.dup_count <= rst_flag ? s3_state.dup_count : next_state.dup_count;
@@ -498,17 +515,28 @@ module mz_rx_ack
     desc.deliver <= deliver_rx || deliver_raw;
     desc.entries <= s3_entries;
     desc.event_info <= '{
-        raw: !deliver_rx,
-        first_entry: deliver_rx ? s3_pay_off[7:4] : '0,
-        shift: deliver_rx ? s3_pay_off[3:0] : '0,
-        len: deliver_rx ? s3_pay_len : s3_bytes,
-        sid: deliver_rx ? s3_sid : '0,
-        flags: deliver_rx ? s3_flags : '0,
-        seq: deliver_rx ? s3_seq : '0
+        raw: !rx_candidate,
+        first_entry: rx_candidate ? s3_pay_off[7:4] : '0,
+        shift: rx_candidate ? s3_pay_off[3:0] : '0,
+        len: rx_candidate ? s3_pay_len : s3_bytes,
+        sid: rx_candidate ? s3_sid : '0,
+        flags: rx_candidate ? s3_flags : '0,
+        seq: rx_candidate ? s3_seq : '0
     };
   end
 
+  // Advance rcv_nxt after the register, to keep the 64 bits of its choice
+  // off the room test. A delivered segment never carries RST.
+  always_comb begin
+    seg_state = seg_state_q;
+    if (seg_delivered) begin
+      seg_state.rcv_nxt = seg_rcv_advanced;
+    end
+  end
+
+  assign ackupd.rcv_nxt = seg_state.rcv_nxt;
+
   // The timer unit measures round trips itself
-  assign ackupd.rtt_valid  = 1'b0;
+  assign ackupd.rtt_valid = 1'b0;
   assign ackupd.rtt_sample = '0;
 endmodule

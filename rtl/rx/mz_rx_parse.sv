@@ -15,15 +15,15 @@ module mz_rx_parse
     input logic [MacDataW-1:0] beat_data,
     input logic [MacDataW/8-1:0] beat_keep,
 
-    // Windows for the checksums, one per beat of the frame
+    // Checksum and option windows, one per beat of the frame
     output logic win_valid,
     output logic win_first,
     output logic win_last,
     output logic [MacDataW-1:0] ip_sum_win,
+    output logic [MacDataW/8-1:0] ip_sum_keep,
     output logic [MacDataW-1:0] tcp_sum_win,
+    output logic [MacDataW/8-1:0] tcp_sum_keep,
     output logic [18:0] pseudo_sum,
-
-    // TCP option windows
     output logic opt_valid,
     output logic [OptWinW-1:0] opt_index,
     output logic [MacDataW-1:0] opt_win,
@@ -179,14 +179,12 @@ module mz_rx_parse
     end
   end
 
-  // Mask each window to the IP header
+  // Mark the lanes of each window inside the IP header
+  assign ip_sum_win = ip_win;
+
   always_comb begin
     for (int lane = 0; lane < MacDataW / 8; lane++) begin
-      if (ip_inside && ((ip_rel == 3'd0) || (6'({ip_rel, 3'(lane)}) < ihl_bytes))) begin
-        ip_sum_win[lane*8+:8] = ip_win[lane*8+:8];
-      end else begin
-        ip_sum_win[lane*8+:8] = '0;
-      end
+      ip_sum_keep[lane] = ip_inside && ((ip_rel == 3'd0) || (6'({ip_rel, 3'(lane)}) < ihl_bytes));
     end
   end
 
@@ -194,17 +192,23 @@ module mz_rx_parse
   logic [4:0] tcp_quad;
   logic [15:0] tcp_len;
   logic [MacDataW-1:0] tcp_win;
+  logic tcp_here;
   logic tcp_at0;
   logic tcp_started;
   logic [OptWinW-1:0] tcp_index;
   logic [15:0] tcp_left;
   logic [15:0] tcp_left_now;
 
-  // The TCP header starts 4 * tcp_quad + 2 bytes into the frame
-  assign tcp_quad = (vlan ? 5'd4 : 5'd3) + 5'(ihl);
+  // The TCP header starts 4 * tcp_quad + 2 bytes into the frame. Register the
+  // sum, which is needed two windows after ihl at the earliest.
+  always_ff @(posedge clk) begin
+    tcp_quad <= (vlan ? 5'd4 : 5'd3) + 5'(ihl);
+  end
+
   assign tcp_win = realign(held_top, next_low, tcp_quad[0]);
-  assign tcp_at0 = win_valid && (win_idx == BeatIdxW'(tcp_quad[4:1])) && (ihl != '0);
-  assign tcp_left_now = tcp_at0 ? tcp_len : tcp_left;
+  assign tcp_here = (win_idx == BeatIdxW'(tcp_quad[4:1])) && (ihl != '0);
+  assign tcp_at0 = win_valid && tcp_here;
+  assign tcp_left_now = tcp_here ? tcp_len : tcp_left;
 
   always_ff @(posedge clk) begin
     tcp_len <= total_len - 16'(ihl_bytes);
@@ -229,18 +233,17 @@ module mz_rx_parse
     end
   end
 
-  // Mask each window to the TCP length
+  // Mark the lanes of each window inside the TCP length. The checksum unit
+  // masks with them after its adders. The marks leave out win_valid, which
+  // arrives late, because that unit adds only valid windows.
   logic tcp_inside;
 
-  assign tcp_inside = tcp_at0 || tcp_started;
+  assign tcp_inside  = tcp_here || tcp_started;
+  assign tcp_sum_win = tcp_win;
 
   always_comb begin
     for (int lane = 0; lane < MacDataW / 8; lane++) begin
-      if (tcp_inside && (tcp_left_now > 16'(lane))) begin
-        tcp_sum_win[lane*8+:8] = tcp_win[lane*8+:8];
-      end else begin
-        tcp_sum_win[lane*8+:8] = '0;
-      end
+      tcp_sum_keep[lane] = tcp_inside && (tcp_left_now > 16'(lane));
     end
   end
 
