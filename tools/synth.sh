@@ -50,6 +50,8 @@ read_verilog $outdir/$top.v
 link_design -as_written $top
 read_sdc $sdc
 report_checks -path_count 5 -digits 1
+report_checks -group_path_count 200000 -slack_max 0 -format end -digits 1 > $outdir/endpoints.txt
+report_checks -group_path_count 300 -slack_max 0 -digits 1 > $outdir/paths.txt
 puts "worst_slack_ps [worst_slack -max]"
 puts "total_negative_slack_ps [total_negative_slack -max]"
 report_design_area
