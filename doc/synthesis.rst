@@ -68,8 +68,8 @@ synthesis keeps its 6,144 bits in flops. This is intended, because the CAM
 compares every entry at once. When the first run was made the declaration was
 still an unpacked array written at an index, which synthesis took for a memory
 over the 4,096-bit limit, so that run used a copy of ``rtl/mz_full.f`` in which
-only the declaration was packed. The second run and the unit runs were made on
-the RTL as committed.
+only the declaration was packed. The second and third runs and the unit runs were
+made on the RTL as committed.
 
 Whole design
 ~~~~~~~~~~~~
@@ -292,6 +292,135 @@ Estimate of the layout, clock missed by (ps)    297
 ==============================================  ===================
 
 The worst paths now start in the template unit's fire correction (``u_tmpl.u_fix``) and end in the GHASH unit's stale check (``u_ghash.u_fix.s1_stale``, -5,128 ps), and in the precompute slot table of the GHASH unit (``u_ghash.u_pre.slot_valid``, -4,144 ps), which compares a slot tag against every template in one cycle. Both need their compares registered before the use. The clock is missed after these two runs, and the README's known-issues list carries the miss with these figures.
+
+Third run, after the per-unit fixes
+-----------------------------------
+
+Every unit's worst paths of the second run were then fixed in the RTL, each unit was synthesized on its own (sections below), and ``make synth`` was run on the whole design as committed. The reports ``endpoints.txt`` and ``paths.txt`` of that run list every failing endpoint, and the unit figures below are those endpoints grouped by the unit that holds them.
+
+==============================================  ===================
+Figure (``make synth``, third run)              Value
+==============================================  ===================
+Cells                                           1,321,653
+Registers                                       248,834
+Area (um²)                                      409,902.0
+Worst setup slack, ideal clock (ps)             -3,021.1
+Total negative slack (ps)                       -4,116,969
+Endpoints with negative slack                   4,830
+Estimate of the layout                          met, 18 ps to spare
+==============================================  ===================
+
+The macros are 26 ``fakeram7_256x256`` (template store and the patched-block store), 16 ``fakeram_256x128`` (host transmit buffer) and 474 ``fakeregfile_128x64``. The register count rose by 40,762 over the second run, mostly from the GHASH build contexts, the registered inputs of the session unit and the pipeline registers added for the clock. Every table read one entry at a time is behind a RAM wrapper. The arrays left in flops, and why, are listed per unit in the sections below.
+
+.. table:: Failing endpoints per unit, third run
+
+   =========  ================  ===================  ==========
+   Unit       Worst slack (ps)  Total negative (ps)  Endpoints
+   =========  ================  ===================  ==========
+   mz_ghash   -3,021.1          -3,849,744           1,809
+   mz_trig    -1,402.5          -185,409             988
+   mz_sess    -347.8            -65,432              1,627
+   mz_tmpl    -239.8            -5,631               44
+   mz_txb     -201.6            -3,768               24
+   mz_tmr     -195.9            -2,563               62
+   mz_rx      -162.3            -830                 9
+   mz_rtx     -32.3             -3,593               267
+   mz_host    met               0                    0
+   mz_aes     met               0                    0
+   =========  ================  ===================  ==========
+
+These are the 20 worst paths, one for each pair of start and end registers (the bits of one bus count as one), with the fix that each needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 40 42
+
+   * - Slack (ps)
+     - Ends
+     - Start and end
+     - Fix
+   * - -3,021.1
+     - 792
+     - ``u_ghash.u_fix.slot_pipe`` to the read address of the slot and power RAMs (``u_slots``, ``u_tpow``)
+     - One register drives 132 macro pins through one inverter. Register the address once per macro column inside the RAM wrapper
+   * - -2,358.6
+     - 1
+     - ``u_ghash.u_fix.open_pipe`` to itself
+     - The open pipe's next value is formed from the registered lookup in the same cycle as its fan-out. Split the lookup and the pipe update over two cycles
+   * - -1,777.3
+     - 96
+     - ``u_ghash.u_fix.open_pipe`` to the slot RAM read address
+     - As the first path, plus the read enable from ``open_pipe``. Register the address per macro column
+   * - -1,771.1
+     - 672
+     - ``u_ghash.u_pre.w2_addr`` to the slot RAM write address
+     - One register drives 672 macro pins. Register the write address per macro column in the wrapper
+   * - -1,402.5
+     - 8
+     - ``u_trig.read_bucket`` to the free-way bits ``u_trig.u_table.valid_q``
+     - The registered row address fans out to the free-way bits and 672 macro pins. Keep a copy of the row address for each consumer
+   * - -1,012.9
+     - 14
+     - ``u_trig.read_bucket`` to itself
+     - As above, the load of the row address
+   * - -962.2
+     - 14
+     - ``u_trig.read_bucket`` to ``u_trig.tick_bucket``
+     - As above
+   * - -595.5
+     - 48
+     - ``u_ghash.u_fix.slot_pipe`` to the slot RAM read enable
+     - As the first path
+   * - -562.4
+     - 152
+     - ``u_ghash.u_pre.ev_load_blocks`` to the write data of the descriptor RAMs
+     - Register the compacted patched-block list once more before the RAM writes
+   * - -439.3
+     - 672
+     - ``u_trig.read_bucket`` to the bank RAM read address
+     - As for the free-way bits
+   * - -347.8
+     - 5
+     - ``u_sess.u_fire.entry`` to ``u_sess.u_fire.built``
+     - Fire admission writes the pool from the scheduler's take in the same cycle. Take it from a register
+   * - -239.8
+     - 16
+     - ``u_ghash.u_pre.u_pass.cur_ctx`` to the template store's chip enable
+     - Register the row request of the precompute before the template store
+   * - -201.6
+     - 16
+     - ``u_rtx.u_rd.byte_pos`` to ``u_txb.u_ctl.job.copy_room``
+     - Register the ring room offered to the frame builder
+   * - -199.2
+     - 113
+     - ``u_sess.u_commit.take_len`` to ``u_sess.u_commit.iss_nxt``
+     - Split the issued-number adders over two cycles, or carry-select them
+   * - -195.9
+     - 6
+     - ``u_tmr.u_state.s1_op`` to ``u_tmr.u_state.s2_acked``
+     - Decode the operation a stage earlier
+   * - -184.9
+     - 5
+     - ``u_tmr.u_state.s1_op`` to ``u_tmr.u_state.s2_flight``
+     - As above
+   * - -182.8
+     - 2
+     - ``u_rtx.u_rd.byte_pos`` to ``u_txb.u_ctl.ring_ok_q``
+     - As for ``copy_room``
+   * - -169.6
+     - 13
+     - ``u_tmpl.u_tod.sync_state`` to ``u_tmpl.u_tod.bcd_next``
+     - Register the synchronization decision before the BCD step
+   * - -169.4
+     - 29
+     - ``u_trig.u_rate.alloc_gen_q`` to ``u_trig.u_rate.old_count``
+     - Compare the generations a cycle ahead of the count update
+   * - -162.3
+     - 8
+     - ``u_rx.u_parse.vlan`` to ``u_rx.u_csum.ip_pair``
+     - Select the checksum lanes from a registered tag flag
+
+Most of the negative slack sits on registers that drive many macro pins. Synthesis leaves their buffer trees to the layout flow, so this report times each such net behind a single small cell, while the estimate of the layout buffers them and meets the clock. The clock is still missed in this report, and the README's known-issues list carries the figure.
 
 Trigger unit alone
 ------------------
@@ -783,10 +912,8 @@ What was not run
   timing, the fast corner and the equivalence check were not run.
 - The per-path estimate of the layout was not read. Only its summary (the
   clock missed by) is quoted.
-- The slacks of the first two runs are of the RTL before the session unit
-  and the top level were changed, with the CAM declaration changed in the
-  first run.
-- The whole design was not synthesized again after the session unit and the
-  top level were changed.
-- The two whole-design runs were made before the fixes of the unit runs, so
-  their slack in ``mz_rx``, ``mz_host`` and ``mz_aes`` is of the earlier RTL.
+- The slacks of the first two runs are of the RTL before the unit fixes, with
+  the CAM declaration changed in the first run. The third run is of the RTL
+  after them.
+- The unit runs were each made on their unit's own changes, before the units
+  were put together, so their figures can differ from the third run's.
