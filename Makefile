@@ -129,18 +129,21 @@ pnr:
 	$(EQUIV_CHECK) $(TOP) $(LAYOUT_F) $(PNR_DIR)/signoff/$(TOP)_routed.v $(PNR_DIR)/equivalence $(PNR_DIR)/synth/stages
 	@echo "pnr: passed"
 
+# Run every proof at once, at most NPROC at a time, and report each
 formal:
 	@ls formal/*.sby > /dev/null 2>&1 || { echo "error: no formal/*.sby to run"; exit 1; }
 	@mkdir -p build/formal
-	@failed=0; passed=0; \
+	@rm -f build/formal/*.result
+	@for job in formal/*.sby; do echo "$$(basename $$job .sby)"; done | \
+	  xargs -P $(NPROC) -I{} bash -c 'echo "formal: {} started"; \
+	    if (cd formal && $(SBY) -f --prefix ../build/formal/{} {}.sby) > build/formal/{}.log 2>&1; \
+	    then echo passed > build/formal/{}.result; echo "formal: {} passed"; \
+	    else echo failed > build/formal/{}.result; tail -n 20 build/formal/{}.log; echo "formal: {} FAILED"; fi' ; \
+	failed=0; passed=0; \
 	for job in formal/*.sby; do \
 	  name=$$(basename $$job .sby); \
-	  echo "formal: $$name"; \
-	  if (cd formal && $(SBY) -f --prefix ../build/formal/$$name $$name.sby) > build/formal/$$name.log 2>&1; then \
-	    passed=$$((passed + 1)); echo "formal: $$name passed"; \
-	  else \
-	    failed=$$((failed + 1)); tail -n 20 build/formal/$$name.log; echo "formal: $$name FAILED"; \
-	  fi; \
+	  if grep -qx passed build/formal/$$name.result 2> /dev/null; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
