@@ -353,7 +353,7 @@ module mz_sess_fv
     ring_stat.edge_valid = ring_edge_valid && 32'(ring_edge_sid) < CfgSessions;
     ring_stat.edge_sid = ring_edge_sid;
     ring_stat.edge_seq = u_sess.snd_una[ring_edge_sid[1:0]] +
-        (32'd1 << u_sess.u_table.ring_log2[ring_edge_sid[1:0]][4:0]) - 32'(ring_edge_back);
+        u_sess.u_table.ring_size[ring_edge_sid[1:0]] - 32'(ring_edge_back);
   end
 
   always_comb begin
