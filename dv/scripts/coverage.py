@@ -50,7 +50,10 @@ def run(test, binary, out_dir, error_re):
     command = [
         str(binary),
         f"+verilator+seed+{test.seed}",
-        "+verilator+rand+reset+2",
+        # Start from zeros: the reset reaches the units through one register, so
+        # the checkers would judge the power-up state at the first edge. The
+        # simulator's random_init tests cover a random start.
+        "+verilator+rand+reset+0",
         f"+verilator+coverage+file+{data}",
         *test.plusargs,
     ]
