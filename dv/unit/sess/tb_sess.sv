@@ -485,6 +485,18 @@ module tb_sess;
     send_cmd(words, 1);
     wait_done(16'd4, ST_HANDED_BACK, '0, 1'b0);
 
+    // Refuse a handback past the last session, which only a reduced build can address
+    if (CfgSessions < 2 ** SidW) begin
+      $display("step: handback past the last session");
+      hb.tag   = 16'd5;
+      hb.sid   = sid_t'(CfgSessions);
+      words[0] = hb;
+      send_cmd(words, 1);
+      wait_done(16'd5, ST_BAD_FIELD, '0, 1'b0);
+    end else begin
+      $display("step: handback past the last session skipped, every session number is in range");
+    end
+
     repeat (10) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);

@@ -1,0 +1,2 @@
++define+MZ_CFG_LAYOUT
+-f dv/unit/sess/files.f
