@@ -842,6 +842,14 @@ module tb_tmpl;
     for (int f = 0; f < 10; f++) fire(30);
     drain_fires();
 
+    // Step the PTP time back within the second, after the tracker has moved a few microseconds
+    $display("tb_tmpl: PTP step back by 5 us");
+    cycles(2000);
+    @(negedge clk);
+    ptp_ns = ptp_ns - 32'd5000;
+    for (int f = 0; f < 10; f++) fire(30);
+    drain_fires();
+
     // CTR_SET while frames of the same sessions commit
     $display("tb_tmpl: CTR_SET among commits");
     commits_on = 1;
