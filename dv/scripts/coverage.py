@@ -50,10 +50,7 @@ def run(test, binary, out_dir, error_re):
     command = [
         str(binary),
         f"+verilator+seed+{test.seed}",
-        # Start from zeros: the reset reaches the units through one register, so
-        # the checkers would judge the power-up state at the first edge. The
-        # simulator's random_init tests cover a random start.
-        "+verilator+rand+reset+0",
+        "+verilator+rand+reset+2",
         f"+verilator+coverage+file+{data}",
         *test.plusargs,
     ]

@@ -45,6 +45,15 @@ module tb_top;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // Hold the checkers off until the registered reset reaches the units. The
+  // units see the reset port one edge late, so the first edge would judge the
+  // power-up state.
+  initial begin
+    $assertoff;
+    repeat (3) @(posedge clk);
+    $asserton;
+  end
+
   mz_top dut (
       .clk(clk),
       .rst(rst),
