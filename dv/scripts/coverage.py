@@ -126,6 +126,23 @@ def read_cover_points(data_files):
     return points
 
 
+def read_known_points(path):
+    """Read the cover points known not to be reached: a name and a reason on each line."""
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as handle:
+        for number, raw in enumerate(handle, start=1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split(None, 1)
+            if len(words) < 2:
+                raise ValueError(f"{path}:{number}: a known cover point needs a reason")
+            known[words[0]] = words[1]
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -136,6 +153,8 @@ def main():
     parser.add_argument("--known", default="dv/known_issues.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--known-points", default="dv/coverage_known.list",
+                        help="cover points known not to be reached, a name and a reason a line")
     args = parser.parse_args()
 
     error_pattern = os.environ.get("MZ_SIM_ERROR_PATTERN", "")
@@ -217,10 +236,19 @@ def main():
                     for file, line, comment in sorted(points)]
     (out_dir / "cover_points.txt").write_text("\n".join(cover_report) + "\n")
     print(f"coverage: {len(points) - len(missed)} of {len(points)} cover points reached")
+    known_points = read_known_points(args.known_points)
+    unknown_missed = []
     for file, line, comment in missed:
-        print(f"coverage: cover point {file}:{line} {comment} NOT reached")
+        reason = known_points.get(comment)
+        if reason is not None:
+            print(f"coverage: cover point {file}:{line} {comment} not reached, a known issue: {reason}")
+        else:
+            print(f"coverage: cover point {file}:{line} {comment} NOT reached")
+            unknown_missed.append((file, line, comment))
+    for name in sorted(set(known_points) - {comment for _, _, comment in missed}):
+        print(f"coverage: known issue now reached or gone: cover point {name} (listed in {args.known_points})")
 
-    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT and not missed
+    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT and not unknown_missed
     print(f"FIGURE line_coverage {line_percent:.1f} percent limit >={TARGET_PERCENT:.0f}")
     print(f"FIGURE branch_coverage {branch_percent:.1f} percent limit >={TARGET_PERCENT:.0f}")
     print("coverage: target met" if met else "coverage: target MISSED")
