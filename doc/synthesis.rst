@@ -428,7 +428,7 @@ Trigger unit alone
 The trigger unit was synthesized on its own with ``make synth TOP=mz_trig
 NPROC=2``, on the RTL before and after the changes below. The SDC fits the
 unit's ports as it is. The worst slack and the failing endpoints come from
-``report_checks`` on the written netlist, with an ideal clock and wires by
+the timing report of the written netlist, with an ideal clock and wires by
 fan-out. Synthesis leaves the buffer trees of nets that fan out to many
 macro and register pins to the layout flow, so such a net is timed there
 behind a single small cell. The estimate of the layout includes those trees.
@@ -486,7 +486,7 @@ After the changes the failing endpoints fall into three groups:
 
 Synthesis sizes the netlist against its estimate of the layout. Where that
 estimate meets the clock, as in both runs here, the time to spare is spent on
-area, so the slack of ``report_checks`` moves between runs for paths that did
+area, so the slack of the timing report moves between runs for paths that did
 not change. The target of no negative slack at the full size is therefore
 not reached in this report, while the estimate meets the clock.
 Session unit and top level
