@@ -126,23 +126,6 @@ def read_cover_points(data_files):
     return points
 
 
-def read_known_points(path):
-    """Read the cover points known not to be reached: a name and a reason on each line."""
-    known = {}
-    if not os.path.exists(path):
-        return known
-    with open(path) as handle:
-        for number, raw in enumerate(handle, start=1):
-            line = raw.split("#", 1)[0].strip()
-            if not line:
-                continue
-            words = line.split(None, 1)
-            if len(words) < 2:
-                raise ValueError(f"{path}:{number}: a known cover point needs a reason")
-            known[words[0]] = words[1]
-    return known
-
-
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -236,7 +219,7 @@ def main():
                     for file, line, comment in sorted(points)]
     (out_dir / "cover_points.txt").write_text("\n".join(cover_report) + "\n")
     print(f"coverage: {len(points) - len(missed)} of {len(points)} cover points reached")
-    known_points = read_known_points(args.known_points)
+    known_points = run_tests.read_known(args.known_points)
     unknown_missed = []
     for file, line, comment in missed:
         reason = known_points.get(comment)
