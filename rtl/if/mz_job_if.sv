@@ -44,6 +44,12 @@ interface mz_job_if;
   logic [3:0] rtx_slot;
   logic [15:0] pay_sum;
 
+  // TLS host segment: hbuf_offset is the message's first plaintext byte,
+  // rec_off the segment's first byte within the record (0 is the first
+  // header byte) and rec_len the message length without the content type
+  logic [RecBytesW-1:0] rec_off;
+  logic [RecBytesW-1:0] rec_len;
+
   // Second variant of a job that follows a fire still before its checksum
   // beat: used in place of seq, ip_id, rec_seq and ctr_ahead when the frame
   // alt_lead_id ends aborted
@@ -99,6 +105,8 @@ interface mz_job_if;
       output hbuf_offset,
       output rtx_slot,
       output pay_sum,
+      output rec_off,
+      output rec_len,
       output alt_valid,
       output alt_lead_id,
       output alt_seq,
@@ -146,6 +154,8 @@ interface mz_job_if;
       input hbuf_offset,
       input rtx_slot,
       input pay_sum,
+      input rec_off,
+      input rec_len,
       input alt_valid,
       input alt_lead_id,
       input alt_seq,

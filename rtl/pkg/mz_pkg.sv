@@ -64,6 +64,8 @@ package mz_pkg;
   localparam int unsigned MaxTmplBytes = 256;
   localparam int unsigned MaxHitsPerTick = 2 * CfgWays + CfgCamEntries;
   localparam int unsigned TlsOverhead = 22;
+  localparam int unsigned TlsMaxBody = 16384;
+  localparam int unsigned RecBytesW = 15;
   localparam int unsigned MaxFirePayload = MaxTmplBytes + TlsOverhead;
   localparam int unsigned KsBlocksPerRecord = 18;
   localparam int unsigned HbufReadLatency = 2;

@@ -553,6 +553,8 @@ module mz_sess
   assign job.hbuf_offset = out_job.hbuf_offset;
   assign job.rtx_slot = out_job.rtx_slot;
   assign job.pay_sum = out_job.pay_sum;
+  assign job.rec_off = '0;
+  assign job.rec_len = '0;
   assign job.alt_valid = out_job.has_lead;
   assign job.alt_lead_id = job_id_t'(out_job.lead);
   assign job.alt_seq = out_job.alt_seq;

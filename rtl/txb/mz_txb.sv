@@ -275,7 +275,8 @@ module mz_txb
 
   logic unused_host_tls;
   assign unused_host_tls = ^{ks_job.ready, ks_job.data_valid, ks_job.data, ks_job.data_last,
-                             hs_tag.ready, hs_tag.tag_valid, hs_tag.tag_sid, hs_tag.tag};
+                             hs_tag.ready, hs_tag.tag_valid, hs_tag.tag_sid, hs_tag.tag,
+                             job.rec_off, job.rec_len};
 
   // Beats of the head frame
   mz_txb_beat #(

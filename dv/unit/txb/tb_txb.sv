@@ -701,6 +701,8 @@ module tb_txb;
     job.hbuf_offset = 16'(j.hbuf_offset);
     job.rtx_slot = 4'(j.rtx_slot);
     job.pay_sum = j.payload_sum();
+    job.rec_off = '0;
+    job.rec_len = '0;
     if (j.kind == JOB_FIRE) tpl_wait_q.push_back(j);
     if (j.kind == JOB_RESEND) resend_wait_q.push_back(j);
     exp_q.push_back(j);
