@@ -50,6 +50,8 @@ class mz_test_resend_partial_ack extends mz_recovery_test;
     int len = wire_len(Body);
     longint partial_cycle;
     longint full_cycle;
+    logic [31:0] full_ack;
+    mz_frame full_frame;
     mz_frame_q copies;
     mz_frame_q late;
     set_timers(TickCycles, 60, 40, 1000, 8);
@@ -122,10 +124,16 @@ class mz_test_resend_partial_ack extends mz_recovery_test;
     env.ddr.write_latency_max = 30;
 
     // Everything acknowledged at once; only now may the ring space be used again
+    progress("acknowledge everything sent");
     env.peer.suspend_acks(Sid, 1'b0);
+    full_ack = peer.rcv_nxt;
     env.peer.send_ack(peer);
     wait_rx_idle();
-    full_cycle = env.mac_rx.history[$].last_beat_cycle;
+
+    // Take the cycle of the full ACK itself, because the late segment's own ACK can follow it
+    full_frame = peer_ack_of(Sid, full_ack, partial_cycle);
+    check(full_frame != null, $sformatf("the peer acknowledged 0x%08x", full_ack));
+    full_cycle = (full_frame != null) ? full_frame.last_beat_cycle : mz_now();
     if (tls_mode) fire_one();
     else expect_ok(late_tag, "HOST_SEND behind the partly acknowledged segment");
     late = session_frames(Sid, 1'b1, partial_cycle);
