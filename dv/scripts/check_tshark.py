@@ -105,6 +105,10 @@ def prologue(session):
     return frames
 
 
+def partly_acknowledged(seq, length, ack):
+    return ack is not None and 0 < (ack - seq) % (1 << 32) < length
+
+
 def write_pcap(path, frames):
     with open(path, "wb") as handle:
         handle.write(struct.pack("<IHHiIII", 0xA1B23C4D, 2, 4, 0, 0, 65535, 1))
@@ -156,7 +160,8 @@ def main():
                 "-e", "tcp.srcport", "-e", "ip.dst", "-e", "tcp.dstport", "-e", "tcp.seq",
                 "-e", "tcp.len", "-e", "tcp.analysis.retransmission",
                 "-e", "tcp.analysis.fast_retransmission", "-e", "tls.record.content_type",
-                "-e", "tls.record.opaque_type", "-e", "_ws.expert.message"]
+                "-e", "tls.record.opaque_type", "-e", "tcp.ack", "-e", "tcp.analysis.out_of_order",
+                "-e", "_ws.expert.message"]
     print(f"check_tshark: reading {len(merged)} frames ({len(merged) - len(frames)} added for the handshakes)", flush=True)
     result = subprocess.run(command, capture_output=True, text=True, check=False)
     if result.returncode != 0:
@@ -170,17 +175,33 @@ def main():
     opaque = {}
     data_frames = {}
     by_tuple = {(session.src, session.dst): session for session in sessions.values()}
+    by_reply = {(session.dst, session.src): session for session in sessions.values()}
+    peer_ack = {}
     for line in result.stdout.splitlines():
         fields = line.split("|")
-        if len(fields) < 12:
+        if len(fields) < 14:
             failures.append(f"unparsed tshark line: {line}")
             continue
-        number, src_ip, src_port, dst_ip, dst_port, seq, length, retrans, fast, inner, outer, _ = fields[:12]
+        (number, src_ip, src_port, dst_ip, dst_port, seq, length, retrans, fast, inner, outer, ack,
+         out_of_order) = fields[:13]
         if not src_port:
             continue
-        session = by_tuple.get(((src_ip, int(src_port)), (dst_ip, int(dst_port))))
+        tuple_key = ((src_ip, int(src_port)), (dst_ip, int(dst_port)))
+        if tuple_key in by_reply and ack:
+            peer_ack[by_reply[tuple_key].sid] = int(ack)
+        session = by_tuple.get(tuple_key)
         if session is None or int(number) <= prologue_frames:
             continue
+
+        # A whole resend of a partly acknowledged segment within tshark's 3 ms out-of-order
+        # threshold is flagged as out of order, because tshark trims its copy of the segment to the
+        # unacknowledged bytes. Count that flag as a retransmission, and any other out-of-order
+        # flag as a failure, because the engine sends new data only in order.
+        if out_of_order and not retrans and not fast:
+            if partly_acknowledged(int(seq), int(length or 0), peer_ack.get(session.sid)):
+                retrans = out_of_order
+            else:
+                failures.append(f"session {session.sid}: segment at seq {seq} sent out of order")
         if retrans or fast:
             flagged.setdefault(session.sid, []).append(int(seq))
         if length and int(length) > 0:
