@@ -16,7 +16,8 @@ Running the models
 You run both models with ``make model``, which calls ``model/run.sh``. The
 script needs the Debian package ``rumur`` and a C compiler. For each model it
 generates the verifier, compiles it with ``cc -O2 -mcx16 -pthread``, runs it
-and prints every 200th progress line and one result line. The last line
+and prints every 200th progress line, the hit count of every cover point
+and one result line. The last line
 counts the models that passed and failed, and the script exits non-zero
 when a model fails, when rumur or the compiler is missing, or when a model
 runs past its time limit.
@@ -26,8 +27,10 @@ runs past its time limit.
    $ apt-get install -y rumur
    $ model/run.sh
    ...
-   mz_proto: PASS, 11062618 states explored, 277 s
-   mz_commit: PASS, 104526 states explored, 11 s
+   mz_proto: cover "persist send into a small window" hit 6314 times
+   ...
+   mz_proto: PASS, 6182481 states explored, 241 s
+   mz_commit: PASS, 104526 states explored, 23 s
    model: 2 passed, 0 failed
 
 Everything the script writes goes to ``build/model/`` (generated C,
@@ -53,14 +56,12 @@ one rule (message or cycle) per step, with the state variables that changed.
 Results
 -------
 
-The figures below were measured with ``model/run.sh`` at its defaults (two
-threads) on an eight-core machine shared with other jobs. The time runs from
-the start of the verifier, so it leaves out generating and compiling it, and
-includes the proof of the liveness properties. The first time of each model
-was measured at a load average of about 15 on a revision that differed from
-the shipped files only in how SESS_HANDBACK completes, in the reason given
-at the drain limit and in comments. The second time is of the shipped files,
-at a load average above 100. Both runs explored the same number of states.
+The figures below were measured with ``make model`` at the script's
+defaults (two threads) on an eight-core machine shared with other jobs, at
+a load average of 50 to 60. The time runs from the start of the verifier,
+so it leaves out generating and compiling it, and includes the proof of the
+liveness properties. On a machine with free cores the message model takes
+less time, and the state counts do not change.
 
 .. list-table::
    :header-rows: 1
@@ -71,14 +72,14 @@ at a load average above 100. Both runs explored the same number of states.
      - Time
      - Result
    * - ``mz_proto``
-     - 11,062,618
-     - 54,754,775
-     - 144 s, 277 s
-     - No error, no deadlock, liveness proved
+     - 6,182,481
+     - 25,878,536
+     - 241 s
+     - No error, no deadlock, liveness proved, every cover point hit
    * - ``mz_commit``
      - 104,526
      - 855,259
-     - 16 s, 11 s
+     - 23 s
      - No error, liveness proved
 
 The shipped models include the fixes listed under `Counterexamples and test
@@ -99,35 +100,54 @@ The message model has three processes and five channels.
        one message, may ask for the session back, and reads every event
    * - Engine
      - Command decoder, trigger entries, fire queue, frame scheduler, ring
-       writer, retransmission, receive path and handback
+       writer, retransmission with go-back-N, persist timer, receive path
+       and handback
    * - Peer
-     - Receives segments in any order, acknowledges cumulatively, closes and
-       opens its window, and may send RST or FIN
+     - Receives segments in any order, drops a segment that arrives ahead of
+       a gap, acknowledges cumulatively and once per run in part, closes,
+       shrinks and opens its window, and may send RST or FIN
    * - Command queue
      - Host to engine, two entries, in order
    * - Event stream
      - Engine to host, in order, read as it is written
    * - Wire to the peer
-     - Two frames, delivered in any order, one of them may be lost
+     - Two frames, delivered in any order
    * - Wire to the engine
      - One frame (ACKs are cumulative, so a later ACK covers a lost one)
    * - DDR
-     - Ring of two payload units, write responses in order, one error
-       response when the run's handback cause is a DDR error
+     - Ring of two payload units, one write per segment, write responses in
+       order, one error response when the run's handback cause is a DDR
+       error
 
-Sequence numbers count payload units. A fire carries one unit and one TLS
-record, and the host message is one record in two segments of one unit
-each. Each run allows exactly one cause of handback, chosen at reset: RST,
-FIN, exhausted retries, keepalive failure, host request or DDR error. The
+Sequence numbers count payload units. A fire is one segment of one unit and
+one TLS record. The host message is one record of two units, sent as one
+segment because the segment size is two units. A persist send into a
+window of one unit splits it into two segments of one unit each. The peer
+window takes the values 0, 1 and 2 units.
+
+Each run has one main cause of handback, chosen at reset: RST, FIN,
+exhausted retries, keepalive failure, host request or DDR error. While a
+handback drains a started message, the timers keep running, so in every run
+an RST, the retry limit or a keepalive failure can end the drain. The
 handback drain limit, the retransmit timer, keepalive failure and the fire
 wait limit are events that can happen at any time their condition holds.
+
+A timeout or the first duplicate ACK resends the segment that holds
+``snd_una`` and sets the recovery point to ``snd_nxt``. Every later ACK that
+moves ``snd_una`` below the recovery point owes the resend of the next
+segment not wholly acknowledged, and the resends owed go one at a time, at
+any later step (the model has no cwnd). The specification does not say
+whether "next" is counted from the segment resent last or from
+``snd_una``. The two readings differ when an ACK ends inside the segment
+resent last, so the model lets either reading choose the segment, and both
+must pass.
 
 A message that its receiver does not expect in its state is an error. The
 host checks every completion against its open commands, every fire event
 against the triggers it armed, and the HANDBACK event against its view of
-who owns the session. The peer checks that data arrives with no gap in
-records and that a record is never left half sent before the next one
-starts.
+who owns the session. The peer checks every unit it takes, so data must
+arrive with no gap in records and a record is never left half sent before
+the next one starts.
 
 .. list-table:: Properties of the message model
    :header-rows: 1
@@ -142,15 +162,17 @@ starts.
      - Every payload unit on the wire, against the history of the wire
    * - Every sequence number carries the same bytes each time it is sent
      - Every payload unit on the wire, resends included
-   * - No ring byte is overwritten before it is acknowledged, or while a
-       resend reads it
+   * - No ring byte is overwritten before its whole segment is acknowledged,
+       or while a resend reads it
      - Every ring write
-   * - No resend reads before its write response
+   * - No resend reads before its write response, or reads a slot that was
+       written again
      - Every resend
    * - A resend frame never runs dry
      - Every resend, with the start rule of split reads
-   * - Records reach the peer whole and in order
-     - Every in-order segment at the peer
+   * - Records reach the peer whole and in order, across fires and host
+       messages
+     - Every unit the peer takes in order
    * - Fires of a trigger never exceed its count, and a DISARM reports the
        true outcome
      - Every FIRED, REFUSED and DISARM completion at the host
@@ -165,23 +187,67 @@ The host is not simulated after a handback. Instead, the HANDBACK event is
 checked against what the host would need to take over: every
 unacknowledged unit must be in the ring with the bytes that were sent (or
 the run ended on a DDR error), the reported ``snd_nxt`` and record number
-must be the next unused ones, and a started message must be reported with
-exactly the segments already sent.
+must be the next unused ones, and a message that was cut must be reported
+with exactly the units already sent. ``partial_bytes`` is 0 both when no
+message was cut and when a message was cut before its first byte, so the
+host finds a cut message from the record number. The records below it
+belong to its FIRED events and its completed messages, and one record more
+belongs to the cut message.
+
+The model also has cover points, and a cover point that no state reaches
+fails the run. Each stands for a rule of the specification that the model
+must exercise.
+
+.. list-table:: Cover points of the message model
+   :header-rows: 1
+
+   * - Cover point
+     - Rule it exercises
+   * - Persist send into a small window
+     - A started message whose next segment does not fit a window that is
+       not zero sends the part that fits
+   * - Whole resend of a partly acknowledged segment
+     - A partly acknowledged segment is resent from its first byte
+   * - Ring space held by a partly acknowledged segment
+     - The RING check counts from the start of the oldest segment not wholly
+       acknowledged
+   * - Go-back-N resend after a timeout
+     - An ACK below the recovery point resends the next segment
+   * - ACK inside the segment resent last
+     - The two readings of "next segment" choose different segments
+   * - RST ends a drain, retry limit ends a drain, keepalive failure ends a
+       drain
+     - The timers and the receive path keep running during a drain
+   * - FIN drain finishes the started record
+     - FIN finishes a started message before the handback
+   * - RST in mid-record
+     - The record of a cut message counts as consumed
+   * - Handback of a started message with no byte sent
+     - The same, for a message cut before its first byte
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * One install per run, so the session generation, stale entries of an
   earlier generation and the busy status of SESS_INSTALL are not checked.
-* One tick, two triggers with a count of one each, and one host message.
-  Repeated fires of one trigger are checked in the commit model.
-* One handback cause per run, so a second cause during a handback (an RST
-  while a FIN drains a message) is not checked, apart from the drain limit.
-* The peer changes its window at most twice, closes it only while the
-  engine holds data that it can block, and always opens it in full.
-* At most one lost frame, and only toward the peer.
-* Fast retransmit on the first duplicate ACK instead of the third, once per
-  recovery. cwnd, NewReno, RTT estimation and timestamps are not modeled.
+* One tick, two triggers with a count of one each, and one host message of
+  two units. Repeated fires of one trigger are checked in the commit model.
+* No frame is lost on the wire. The peer drops a segment that arrives
+  ahead of a gap, and the retransmit timer can expire whenever data is in
+  flight, which covers the resends a loss causes. A lost frame would also
+  free its wire slot early, and that is not covered.
+* The ring holds two units, so a fire and the message are never in flight
+  together, and a segment is resent only while at most one other segment
+  is in flight.
+* The peer changes its window at most twice, closes or shrinks it only
+  while the engine holds data that it can block, and acknowledges part of
+  a segment at most once.
+* Fast retransmit on the first duplicate ACK instead of the third. cwnd,
+  NewReno window arithmetic, RTT estimation, backoff and timestamps are not
+  modeled, and one timeout per run resends (a second one ends the run on
+  the retry limit).
+* Keepalive probes are not sent. A keepalive failure can happen whenever
+  nothing is in flight.
 * The event stream has no back-pressure, so the event reserve of the
   specification is not checked here.
 * Split resend reads are checked only for the frame's start rule. The
@@ -298,18 +364,40 @@ Host commands and handback
    of a session that has been handed back frees the entry.
 #. Messages still queued when a session stops complete with an error
    status.
+#. While a handback drains a started message, an RST, the retry limit or a
+   keepalive failure ends the drain at once with its own reason.
+#. ``partial_bytes`` is 0 both when no message was cut and when a message
+   was cut before its first byte, whose record still counts as consumed.
+   You tell the two apart by counting records. The records below the
+   reported record number belong to the session's FIRED events and
+   completed messages, and a record left over belongs to the cut message,
+   which you must then send whole under that number. The specification
+   does not say this (see `A message cut before its first byte`_).
 
 Retransmission and the ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-#. A resend request whose segment is acknowledged before its read is issued
-   is dropped.
+#. A resend request whose segment is wholly acknowledged before its read is
+   issued is dropped. A partly acknowledged segment is resent whole.
 #. While a resend read is outstanding, the ring space it reads stays
    allocated. The ring space check of a new frame measures from the older
-   of ``snd_una`` and the first byte of that read.
+   of the first byte of the oldest segment not wholly acknowledged and the
+   first byte of that read.
 #. A resend read waits until the written-through sequence number covers the
    whole segment.
-#. Fast retransmit happens once per recovery, until ``snd_una`` advances.
+#. Fast retransmit happens only outside recovery. A timeout or fast
+   retransmit sets the recovery point to ``snd_nxt``, and recovery ends
+   when an ACK reaches it.
+#. Each ACK that moves ``snd_una`` below the recovery point owes one resend.
+   Owed resends go one at a time, each after the resend in progress has
+   been sent. The specification does not say whether the next segment not
+   wholly acknowledged is counted from the segment resent last or from
+   ``snd_una``. They differ when an ACK ends inside the segment resent last,
+   where the second reading resends that segment again. The message model
+   checks both, and both pass.
+#. A persist send is a segment with its own descriptor, and the rest of the
+   split segment is the next segment, so a resend sends each part as it
+   was first sent.
 #. Resends and control segments are left out of the issued and committed
    copies in the models. The specification lets them advance the IP ID like
    every other frame, so the session table holds any later job of the
@@ -382,8 +470,14 @@ To confirm that the models notice each decision, each was also run with the
 decision taken out. Without decision 1 the commit model reports a tag
 correction computed for other patched fields, without decision 2 it reports
 a fire count that is not conserved, and without decision 4 it reports a
-payload read from the slot of another record. These variants are not part of
-``model/run.sh``.
+payload read from the slot of another record. Two variants of the message
+model were run the same way. With the RING check counting from ``snd_una``
+instead of the first byte of a partly acknowledged segment, and the ring
+overwrite check taken out, it reports a resend that reads a ring slot
+written again (268,781 states). With the record number of a message taken
+when HOST_SEND is dispatched instead of when the message starts, it reports
+records out of order at the peer (2,412 states). These variants are not part
+of ``model/run.sh``.
 
 Counterexamples and test cases
 ------------------------------
@@ -524,3 +618,31 @@ including one registered in the cycle of its read.
        around the move. Send two more matching ticks.
      - The trigger fires exactly twice. The third tick gets no FIRED or
        REFUSED event for it, and a DISARM afterwards reports lost.
+
+A message cut before its first byte
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Found by the message model with a host that reads ``partial_bytes`` alone.
+A HOST_SEND starts on an idle session and takes record r, and the session
+stops before the message's first segment leaves (for example an RST that
+arrives while another session's frame holds the port). HANDBACK reports record r+1
+and ``partial_bytes`` 0, which is also what it reports when no message was
+cut. A host that takes over at record r+1 leaves the peer waiting for
+record r. The engine does what the specification says, so this case is not
+a failing test. The specification must say how you find the cut record. The
+shipped model counts records as described under `Host commands and
+handback`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stimulus
+     - Expected outcome
+   * - Two TLS sessions. A 1,460-byte HOST_SEND on the first, then a
+       HOST_SEND on the second that starts while the first one's segment is
+       on the wire, and an RST for the second session that arrives before
+       that segment ends.
+     - HANDBACK of the second session with reason RST, ``partial_bytes`` 0
+       and ``rec_seq`` one above the record of its last FIRED event or
+       completed message. Its HOST_SEND completes with HANDED_BACK and 0
+       bytes, and no byte of the cut record is on the wire.

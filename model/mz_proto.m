@@ -4,9 +4,9 @@ const
   TRIGGERS: 2;
   FIRE_COUNT: 1;
   TICKS: 1;
-  MESSAGE_PARTS: 2;
-  SEQ_LIMIT: 6;
-  RECORD_LIMIT: 4;
+  MESSAGE_UNITS: 2;
+  SEQ_LIMIT: 4;
+  RECORD_LIMIT: 3;
   RING_UNITS: 2;
   WINDOW_MAX: 2;
   RETRY_LIMIT: 1;
@@ -14,9 +14,9 @@ const
   COMMAND_QUEUE: 2;
   WIRE_SLOTS: 2;
   REPLY_SLOTS: 1;
-  CONTENT_LIMIT: 4;
-  LOSSES: 1;
+  CONTENT_LIMIT: 3;
   WINDOW_CHANGES: 2;
+  PARTIAL_ACKS: 1;
   DUPACK_THRESHOLD: 1;
 
 type
@@ -25,7 +25,8 @@ type
   seq_t: 0..SEQ_LIMIT;
   record_t: 0..RECORD_LIMIT;
   content_t: 0..CONTENT_LIMIT;
-  part_t: 0..MESSAGE_PARTS;
+  units_t: 0..MESSAGE_UNITS;
+  unit_index_t: 0..MESSAGE_UNITS-1;
   window_t: 0..WINDOW_MAX;
   ring_index_t: 0..RING_UNITS-1;
 
@@ -53,7 +54,7 @@ type
     una: seq_t;
     nxt: seq_t;
     rec: record_t;
-    sent: part_t;
+    sent: units_t;
     remaining: count_t;
   end;
 
@@ -61,7 +62,7 @@ type
   payload_t: record
     content: content_t;
     rec: record_t;
-    part: part_t;
+    part: unit_index_t;
     last: boolean;
   end;
 
@@ -70,7 +71,8 @@ type
   segment_t: record
     kind: segment_kind_t;
     seq: seq_t;
-    data: payload_t;
+    units: units_t;
+    data: array [unit_index_t] of payload_t;
   end;
 
   -- frames from the peer
@@ -84,6 +86,7 @@ type
   engine_state_t: enum { E_FREE, E_ACTIVE, E_DRAIN, E_STOP };
   read_split_t: enum { SPLIT_NONE, SPLIT_SHORT_FIRST };
   resend_state_t: enum { RS_IDLE, RS_WAIT_WRITE, RS_READ };
+  next_reading_t: enum { NEXT_AFTER_LAST_RESEND, NEXT_AT_UNA };
 
   session_t: record
     state: engine_state_t;
@@ -92,12 +95,16 @@ type
     nxt: seq_t;
     rec: record_t;
     window: window_t;
+    segment_start: array [seq_t] of boolean;
     dupacks: 0..DUPACK_THRESHOLD;
     recovery: boolean;
+    recover: seq_t;
+    resend_next: seq_t;
+    resends_due: 0..SEQ_LIMIT;
     retries: 0..RETRY_LIMIT;
     queued: 0..1;
     started: boolean;
-    msg_part: part_t;
+    msg_sent: units_t;
     msg_rec: record_t;
     probe: boolean;
     fires: array [0..FIRE_QUEUE-1] of trigger_t;
@@ -107,6 +114,7 @@ type
     write_count: 0..RING_UNITS;
     resend: resend_state_t;
     resend_seq: seq_t;
+    resend_units: units_t;
     request: boolean;
   end;
 
@@ -134,6 +142,8 @@ type
     installed: boolean;
     sends: 0..1;
     send_open: 0..1;
+    send_ok: boolean;
+    fired: 0..TRIGGERS;
     handback_open: boolean;
     triggers: array [trigger_t] of host_trigger_t;
   end;
@@ -143,7 +153,7 @@ type
     rec_next: record_t;
     in_record: boolean;
     open_rec: record_t;
-    open_part: part_t;
+    open_part: unit_index_t;
     window: window_t;
     closed: boolean;
     fin_sent: boolean;
@@ -163,8 +173,8 @@ var
   ticks_left: 0..TICKS;
   ddr_error_left: 0..1;
   cause: reason_t;
-  losses_left: 0..LOSSES;
   window_changes_left: 0..WINDOW_CHANGES;
+  partial_acks_left: 0..PARTIAL_ACKS;
 
   host: host_t;
   peer: peer_t;
@@ -202,6 +212,7 @@ end;
 -- numbers.
 procedure check_handover(v: event_t);
 var slot: ring_index_t;
+    cut: -1..RECORD_LIMIT;
 begin
   for q: seq_t do
     if q < v.nxt then
@@ -236,14 +247,39 @@ begin
       error "handback reports a record number already used";
     endif;
   endfor;
-  if v.sent < MESSAGE_PARTS & v.sent > 0 then
-    if history[v.nxt - 1].rec != v.rec - 1 | history[v.nxt - 1].part != v.sent - 1 then
-      error "handback reports the open record wrongly";
-    endif;
+  -- Records go to fires and messages in order, so the host finds a cut
+  -- message's record by counting its FIRED events and completed messages.
+  cut := v.rec - host.fired;
+  if host.send_ok then
+    cut := cut - 1;
   endif;
-  if v.sent = MESSAGE_PARTS & v.nxt > 0 then
-    if !history[v.nxt - 1].last then
-      error "handback leaves a record open without saying so";
+  if cut > 1 then
+    error "handback reports records the host cannot account for";
+  endif;
+  if cut = 1 then
+    if v.sent = MESSAGE_UNITS then
+      error "handback reports a whole message as cut";
+    elsif v.sent > 0 then
+      if history[v.nxt - 1].rec != v.rec - 1 | history[v.nxt - 1].part != v.sent - 1 then
+        error "handback reports the open record wrongly";
+      endif;
+    else
+      for q: seq_t do
+        if q < v.nxt then
+          if history[q].rec = v.rec - 1 then
+            error "handback hides bytes of the cut record";
+          endif;
+        endif;
+      endfor;
+    endif;
+  else
+    if v.sent != 0 then
+      error "handback reports bytes of a message that was not cut";
+    endif;
+    if v.nxt > 0 then
+      if !history[v.nxt - 1].last then
+        error "handback leaves a record open without saying so";
+      endif;
     endif;
   endif;
 end;
@@ -293,11 +329,13 @@ begin
   case V_SEND_DONE, V_SEND_ERROR:
     if host.send_open = 0 then error "unexpected send completion" endif;
     host.send_open := 0;
+    host.send_ok := v.kind = V_SEND_DONE;
   case V_FIRED:
     if host.state != H_ENGINE & host.state != H_HANDBACK_ASKED then
       error "frame fired on a session the engine does not own";
     endif;
     host_fire_seen(v.trigger);
+    host.fired := host.fired + 1;
   case V_REFUSED:
     host_fire_seen(v.trigger);
   case V_HANDBACK:
@@ -317,7 +355,6 @@ begin
     error "unknown event";
   endswitch;
 end;
-
 
 -- The host reads every event as it is written, so the event stream adds no
 -- interleavings of its own.
@@ -423,7 +460,7 @@ begin
   endif;
 end;
 
-procedure make_payload(var p: payload_t; c: content_t; r: record_t; part: part_t; last: boolean);
+procedure make_payload(var p: payload_t; c: content_t; r: record_t; part: unit_index_t; last: boolean);
 begin
   p.content := c;
   p.rec := r;
@@ -451,14 +488,50 @@ begin
   return session.nxt + units <= session.una + session.window;
 end;
 
--- Ring space read by an outstanding resend stays allocated.
-function ring_tail(): seq_t;
+-- First unit of the segment that holds a unit already sent
+function segment_first(q: seq_t): seq_t;
+var s: seq_t;
 begin
-  if session.resend = RS_READ & session.resend_seq < session.una then
-    return session.resend_seq;
-  else
-    return session.una;
+  assert q < session.nxt "segment of a unit not sent";
+  s := 0;
+  for i: seq_t do
+    if i <= q then
+      if session.segment_start[i] then
+        s := i;
+      endif;
+    endif;
+  endfor;
+  return s;
+end;
+
+-- End of the segment that starts at a unit already sent
+function segment_end(s: seq_t): seq_t;
+var e: seq_t;
+begin
+  e := session.nxt;
+  for i: seq_t do
+    if i > s & i < e then
+      if session.segment_start[i] then
+        e := i;
+      endif;
+    endif;
+  endfor;
+  return e;
+end;
+
+-- A partly acknowledged segment keeps its whole ring space, and so does a
+-- segment under an outstanding resend read.
+function ring_tail(): seq_t;
+var t: seq_t;
+begin
+  t := session.una;
+  if session.una < session.nxt then
+    t := segment_first(session.una);
   endif;
+  if session.resend = RS_READ & session.resend_seq < t then
+    t := session.resend_seq;
+  endif;
+  return t;
 end;
 
 function fits_ring(units: seq_t): boolean;
@@ -466,9 +539,20 @@ begin
   return session.nxt + units <= ring_tail() + RING_UNITS;
 end;
 
+-- The ring writer holds at most a ring of data without its write response.
+function writer_room(units: seq_t): boolean;
+begin
+  return session.nxt + units <= session.written + RING_UNITS;
+end;
+
+function message_left(): units_t;
+begin
+  return MESSAGE_UNITS - session.msg_sent;
+end;
+
 function message_blocked(): boolean;
 begin
-  return session.started & !fits_window(1);
+  return session.started & !fits_window(message_left());
 end;
 
 procedure refuse_head_fire(f: refusal_t);
@@ -483,37 +567,45 @@ begin
   undefine session.fires[session.fire_count];
 end;
 
--- Send one payload unit and hand it to the ring writer.
-procedure send_data(p: payload_t);
-var s: segment_t;
-    slot: ring_index_t;
+-- Hand one payload unit to the ring writer.
+procedure write_unit(p: payload_t; first: boolean);
+var slot: ring_index_t;
+    old: seq_t;
 begin
-  assert session.state = E_ACTIVE | session.state = E_DRAIN "frame on a session the engine does not own";
-  assert session.write_count < RING_UNITS "ring write queue overflow";
-  assert fits_ring(1) "frame started without ring space";
-
   slot := session.nxt % RING_UNITS;
   if !isundefined(ring[slot].seq) then
-    if ring[slot].seq >= session.una then
-      error "ring byte overwritten before it is acknowledged";
+    old := ring[slot].seq;
+    if segment_end(segment_first(old)) > session.una then
+      error "ring byte overwritten before its segment is acknowledged";
     endif;
-    if session.resend = RS_READ & ring[slot].seq = session.resend_seq then
+    if session.resend = RS_READ & old >= session.resend_seq &
+       old < session.resend_seq + session.resend_units then
       error "ring byte overwritten under a resend read";
     endif;
   endif;
   ring[slot].seq := session.nxt;
   ring[slot].data := p;
   undefine ring[slot].good;
+  record_data(session.nxt, p);
+  session.segment_start[session.nxt] := first;
+  session.nxt := session.nxt + 1;
+end;
+
+-- Send one segment of new data. The ring and window checks are made by the
+-- caller.
+procedure send_segment(s: segment_t);
+begin
+  assert session.state = E_ACTIVE | session.state = E_DRAIN "frame on a session the engine does not own";
+  assert fits_ring(s.units) & writer_room(s.units) "frame started without ring space";
+  assert s.seq = session.nxt "segment is not the next data";
   session.writes[session.write_count] := session.nxt;
   session.write_count := session.write_count + 1;
-
-  record_data(session.nxt, p);
-  undefine s;
-  s.kind := S_DATA;
-  s.seq := session.nxt;
-  s.data := p;
+  for i: unit_index_t do
+    if i < s.units then
+      write_unit(s.data[i], i = 0);
+    endif;
+  endfor;
   push_segment(s);
-  session.nxt := session.nxt + 1;
 end;
 
 procedure stop_session(why: reason_t);
@@ -523,10 +615,44 @@ begin
   session.dupacks := 0;
 end;
 
+procedure end_recovery();
+begin
+  session.recovery := false;
+  undefine session.recover;
+  undefine session.resend_next;
+  undefine session.resends_due;
+end;
+
+-- Resend the segment that starts at s, once its writes are through
+procedure request_resend(s: seq_t);
+begin
+  session.resend := RS_WAIT_WRITE;
+  session.resend_seq := s;
+  session.resend_units := segment_end(s) - s;
+  session.resend_next := s + session.resend_units;
+end;
+
+procedure start_recovery();
+begin
+  session.recovery := true;
+  session.recover := session.nxt;
+  session.resends_due := 0;
+  request_resend(segment_first(session.una));
+end;
+
+procedure resend_done();
+begin
+  session.resend := RS_IDLE;
+  undefine session.resend_seq;
+  undefine session.resend_units;
+end;
+
 -- Startup
 
 -- Each run allows one cause of handback, chosen at reset. The drain limit
--- is not a cause of its own.
+-- is not a cause of its own. While a handback drains a message, the timers
+-- keep running, so an RST, the retry limit or a keepalive failure can stop
+-- the drain in any run.
 assume "handback cause" cause != R_DRAIN_LIMIT;
 
 ruleset why: reason_t do
@@ -553,14 +679,16 @@ begin
   else
     ddr_error_left := 0;
   endif;
-  losses_left := LOSSES;
   window_changes_left := WINDOW_CHANGES;
+  partial_acks_left := PARTIAL_ACKS;
 
   undefine host;
   host.state := H_OWN;
   host.installed := false;
   host.sends := 0;
   host.send_open := 0;
+  host.send_ok := false;
+  host.fired := 0;
   host.handback_open := false;
   for t: trigger_t do
     host.triggers[t].state := T_IDLE;
@@ -752,8 +880,8 @@ ruleset mask: 1..3 do
             -- an entry of a handed-back session is refused and freed
             event_refused(t, F_SESSION);
             table[t].armed := false;
-                    undefine table[t].count;
-                  else
+            undefine table[t].count;
+          else
             table[t].count := table[t].count - 1;
             if session.state != E_ACTIVE then
               event_refused(t, F_SESSION);
@@ -785,7 +913,7 @@ end;
 -- Only a fire that cannot go now can reach the wait limit.
 rule "queued fire exceeds the wait limit"
   session.state = E_ACTIVE & session.fire_count > 0 &
-  (session.started | session.write_count = RING_UNITS | to_peer_count = WIRE_SLOTS)
+  (session.started | !writer_room(1) | to_peer_count = WIRE_SLOTS)
 ==>
 begin
   refuse_head_fire(F_STALE);
@@ -799,19 +927,19 @@ begin
 end;
 
 rule "fire frame"
-  session.state = E_ACTIVE & session.fire_count > 0 & !session.started &
-  session.write_count < RING_UNITS &
+  session.state = E_ACTIVE & session.fire_count > 0 & !session.started & writer_room(1) &
   to_peer_count < WIRE_SLOTS
 ==>
 var t: trigger_t;
     v: event_t;
-    p: payload_t;
+    s: segment_t;
 begin
   t := session.fires[0];
   -- The checks settle at the checksum beat, before any ciphertext leaves.
   if !fits_window(1) then
     refuse_head_fire(F_PEER_WINDOW);
   elsif !fits_ring(1) then
+    cover session.nxt + 1 <= session.una + RING_UNITS "ring space held by a partly acknowledged segment";
     refuse_head_fire(F_RING);
   else
     undefine v;
@@ -820,8 +948,12 @@ begin
     v.nxt := session.nxt;
     v.rec := session.rec;
     push_event(v);
-    make_payload(p, fresh_content(), session.rec, 0, true);
-    send_data(p);
+    undefine s;
+    s.kind := S_DATA;
+    s.seq := session.nxt;
+    s.units := 1;
+    make_payload(s.data[0], fresh_content(), session.rec, 0, true);
+    send_segment(s);
     session.rec := session.rec + 1;
     for i: 0..FIRE_QUEUE-2 do
       if i + 1 < session.fire_count then
@@ -833,57 +965,80 @@ begin
   endif;
 end;
 
--- Host message: start, then one segment at a time
-procedure send_part();
-var p: payload_t;
+-- Host message: one record of two units in one segment, which a persist
+-- send into a small window splits
+procedure send_message_part(units: units_t);
+var s: segment_t;
 begin
-  make_payload(p, rec_content[session.msg_rec], session.msg_rec, session.msg_part,
-               session.msg_part = MESSAGE_PARTS - 1);
-  send_data(p);
-  session.msg_part := session.msg_part + 1;
+  undefine s;
+  s.kind := S_DATA;
+  s.seq := session.nxt;
+  s.units := units;
+  for i: unit_index_t do
+    if i < units then
+      make_payload(s.data[i], rec_content[session.msg_rec], session.msg_rec, session.msg_sent + i,
+                   session.msg_sent + i = MESSAGE_UNITS - 1);
+    endif;
+  endfor;
+  send_segment(s);
+  session.msg_sent := session.msg_sent + units;
   session.probe := false;
-  if session.msg_part = MESSAGE_PARTS then
+  if session.msg_sent = MESSAGE_UNITS then
     session.started := false;
-    undefine session.msg_part;
+    undefine session.msg_sent;
     undefine session.msg_rec;
     event_plain(V_SEND_DONE);
     if session.state = E_DRAIN then
+      cover session.reason = R_FIN "FIN drain finishes the started record";
       stop_session(session.reason);
     endif;
   endif;
 end;
 
+-- The message takes its record number when it starts. Its segment goes
+-- when it fits the peer window, which may have shrunk since the start.
 rule "host message starts"
   session.state = E_ACTIVE & session.queued = 1 & !session.started &
-  session.fire_count = 0 & session.write_count < RING_UNITS & to_peer_count < WIRE_SLOTS &
-  ((fits_window(MESSAGE_PARTS) & fits_ring(MESSAGE_PARTS)) |
-   (session.una = session.nxt & fits_window(1) & fits_ring(1)))
+  session.fire_count = 0 & fits_window(MESSAGE_UNITS) & fits_ring(MESSAGE_UNITS)
 ==>
 begin
   session.queued := 0;
   session.started := true;
-  session.msg_part := 0;
+  session.msg_sent := 0;
   session.msg_rec := session.rec;
   session.rec := session.rec + 1;
   if !isundefined(rec_content[session.msg_rec]) then
     error "record nonce covers two different ciphertexts";
   endif;
   rec_content[session.msg_rec] := fresh_content();
-  send_part();
 end;
 
 rule "host message segment"
   (session.state = E_ACTIVE | session.state = E_DRAIN) & session.started &
-  fits_window(1) & fits_ring(1) & session.write_count < RING_UNITS &
+  fits_window(message_left()) & fits_ring(message_left()) & writer_room(message_left()) &
   to_peer_count < WIRE_SLOTS
 ==>
 begin
-  send_part();
+  send_message_part(message_left());
+end;
+
+-- With nothing in flight and a window smaller than the next segment, the
+-- persist interval ends with the part that fits, or with a probe when the
+-- window is closed.
+rule "persist send"
+  (session.state = E_ACTIVE | session.state = E_DRAIN) & message_blocked() &
+  session.una = session.nxt & session.window > 0 & fits_ring(1) & writer_room(1) &
+  to_peer_count < WIRE_SLOTS
+==>
+begin
+  cover session.msg_sent = 0 "persist send into a small window";
+  send_message_part(session.window);
 end;
 
 rule "persist probe"
   (session.state = E_ACTIVE | session.state = E_DRAIN) &
-  message_blocked() & session.una = session.nxt & !session.probe & to_peer_count < WIRE_SLOTS
+  message_blocked() & session.una = session.nxt & session.window = 0 &
+  !session.probe & to_peer_count < WIRE_SLOTS
 ==>
 var s: segment_t;
 begin
@@ -910,10 +1065,11 @@ ruleset ok: boolean do
     session.state != E_FREE & session.write_count > 0 & (ok | ddr_error_left > 0)
   ==>
   var s: seq_t;
+      e: seq_t;
       slot: ring_index_t;
   begin
     s := session.writes[0];
-    slot := s % RING_UNITS;
+    e := segment_end(s);
     for i: 0..RING_UNITS-2 do
       if i + 1 < session.write_count then
         session.writes[i] := session.writes[i + 1];
@@ -921,11 +1077,16 @@ ruleset ok: boolean do
     endfor;
     session.write_count := session.write_count - 1;
     undefine session.writes[session.write_count];
-    if ring[slot].seq = s then
-      ring[slot].good := ok;
-    endif;
+    for q: seq_t do
+      if q >= s & q < e then
+        slot := q % RING_UNITS;
+        if ring[slot].seq = q then
+          ring[slot].good := ok;
+        endif;
+      endif;
+    endfor;
     if ok then
-      session.written := s + 1;
+      session.written := e;
     else
       ddr_error_left := 0;
       if session.state != E_STOP then
@@ -945,30 +1106,52 @@ rule "fast retransmit"
   session.una < session.nxt
 ==>
 begin
-  session.recovery := true;
-  session.resend := RS_WAIT_WRITE;
-  session.resend_seq := session.una;
+  start_recovery();
   session.dupacks := 0;
 end;
 
 rule "retransmit timeout"
   (session.state = E_ACTIVE | session.state = E_DRAIN) &
   session.resend = RS_IDLE & session.una < session.nxt &
-  (session.retries < RETRY_LIMIT | cause = R_RETRIES)
+  (session.retries < RETRY_LIMIT | cause = R_RETRIES | session.state = E_DRAIN)
 ==>
 begin
   if session.retries = RETRY_LIMIT then
+    cover session.state = E_DRAIN "retry limit ends a drain";
     stop_session(R_RETRIES);
   else
     session.retries := session.retries + 1;
-    session.resend := RS_WAIT_WRITE;
-    session.resend_seq := session.una;
+    start_recovery();
   endif;
 end;
 
+-- Each ACK below the recovery point owes the resend of the next segment not
+-- wholly acknowledged. The specification leaves open whether that segment
+-- is counted from the last resend or from snd_una, so both are checked.
+ruleset reading: next_reading_t do
+  rule "resend of the next segment"
+    (session.state = E_ACTIVE | session.state = E_DRAIN) & session.recovery &
+    session.resends_due > 0 & session.resend = RS_IDLE &
+    (reading = NEXT_AT_UNA | segment_first(session.una) < session.resend_next)
+  ==>
+  var s: seq_t;
+  begin
+    session.resends_due := session.resends_due - 1;
+    s := segment_first(session.una);
+    cover s < session.resend_next "ACK inside the segment resent last";
+    if reading = NEXT_AFTER_LAST_RESEND & session.resend_next > s then
+      s := session.resend_next;
+    endif;
+    if s < session.recover then
+      request_resend(s);
+    endif;
+  end;
+endruleset;
+
 -- A resend never reads past the written-through sequence number.
 rule "resend read issued"
-  session.state != E_FREE & session.resend = RS_WAIT_WRITE & session.resend_seq < session.written
+  session.state != E_FREE & session.resend = RS_WAIT_WRITE &
+  session.resend_seq + session.resend_units <= session.written
 ==>
 begin
   session.resend := RS_READ;
@@ -996,23 +1179,29 @@ ruleset split: read_split_t do
       error "resend frame ran dry";
     endif;
 
-    slot := session.resend_seq % RING_UNITS;
-    if ring[slot].seq != session.resend_seq then
-      error "resend read a ring slot that was overwritten";
-    endif;
-    if isundefined(ring[slot].good) then
-      error "resend read before its write response";
-    elsif !ring[slot].good then
-      error "resend read a ring slot whose write failed";
-    endif;
     undefine s;
     s.kind := S_DATA;
     s.seq := session.resend_seq;
-    s.data := ring[slot].data;
-    record_data(s.seq, s.data);
+    s.units := session.resend_units;
+    for i: unit_index_t do
+      if i < s.units then
+        slot := (s.seq + i) % RING_UNITS;
+        if ring[slot].seq != s.seq + i then
+          error "resend read a ring slot that was overwritten";
+        endif;
+        if isundefined(ring[slot].good) then
+          error "resend read before its write response";
+        elsif !ring[slot].good then
+          error "resend read a ring slot whose write failed";
+        endif;
+        s.data[i] := ring[slot].data;
+        record_data(s.seq + i, s.data[i]);
+      endif;
+    endfor;
+    cover s.seq < session.una "whole resend of a partly acknowledged segment";
+    cover s.seq > 0 & session.recovery & session.retries > 0 "go-back-N resend after a timeout";
     push_segment(s);
-    session.resend := RS_IDLE;
-    undefine session.resend_seq;
+    resend_done();
   end;
 endruleset;
 
@@ -1021,8 +1210,7 @@ rule "resend dropped by the handback"
   session.state = E_STOP & session.resend != RS_IDLE
 ==>
 begin
-  session.resend := RS_IDLE;
-  undefine session.resend_seq;
+  resend_done();
 end;
 
 -------------------------------------------------------------------------------
@@ -1047,19 +1235,28 @@ begin
         if r.ack > session.una then
           session.una := r.ack;
           session.dupacks := 0;
-          session.recovery := false;
           session.retries := 0;
-          -- A resend not yet read whose segment is acknowledged is dropped.
-          if session.resend = RS_WAIT_WRITE & session.resend_seq < session.una then
-            session.resend := RS_IDLE;
-            undefine session.resend_seq;
+          if session.recovery then
+            if session.una >= session.recover then
+              end_recovery();
+            else
+              session.resends_due := session.resends_due + 1;
+            endif;
           endif;
-        elsif r.ack = session.una & session.una < session.nxt & session.dupacks < DUPACK_THRESHOLD then
+          -- A resend not yet read whose segment is wholly acknowledged is
+          -- dropped.
+          if session.resend = RS_WAIT_WRITE &
+             session.resend_seq + session.resend_units <= session.una then
+            resend_done();
+          endif;
+        elsif r.ack = session.una & session.una < session.nxt & r.window = session.window &
+              session.dupacks < DUPACK_THRESHOLD then
           session.dupacks := session.dupacks + 1;
         endif;
         session.window := r.window;
         session.probe := false;
       case P_RST:
+        cover session.state = E_DRAIN "RST ends a drain";
         if session.state != E_STOP then
           stop_session(R_RST);
         endif;
@@ -1079,9 +1276,11 @@ begin
 end;
 
 rule "keepalive fails"
-  cause = R_KEEPALIVE & session.state = E_ACTIVE & session.una = session.nxt & !session.started
+  ((cause = R_KEEPALIVE & session.state = E_ACTIVE) | session.state = E_DRAIN) &
+  session.una = session.nxt & (session.state = E_DRAIN | !session.started)
 ==>
 begin
+  cover session.state = E_DRAIN "keepalive failure ends a drain";
   stop_session(R_KEEPALIVE);
 end;
 
@@ -1107,36 +1306,21 @@ begin
   v.nxt := session.nxt;
   v.rec := session.rec;
   if session.started then
-    v.sent := session.msg_part;
+    v.sent := session.msg_sent;
   else
-    v.sent := MESSAGE_PARTS;
+    v.sent := 0;
   endif;
+  cover session.started & session.msg_sent = 0 "handback of a started message with no byte sent";
+  cover session.started & session.msg_sent > 0 & session.reason = R_RST "RST in mid-record";
   push_event(v);
+  if session.started then
+    event_plain(V_SEND_ERROR);
+  endif;
   if session.request then
     event_plain(V_HANDBACK_DONE);
   endif;
+  undefine session;
   session.state := E_FREE;
-  undefine session.reason;
-  undefine session.una;
-  undefine session.nxt;
-  undefine session.rec;
-  undefine session.window;
-  undefine session.dupacks;
-  undefine session.recovery;
-  undefine session.retries;
-  undefine session.queued;
-  undefine session.started;
-  undefine session.msg_part;
-  undefine session.msg_rec;
-  undefine session.probe;
-  undefine session.fires;
-  undefine session.fire_count;
-  undefine session.written;
-  undefine session.writes;
-  undefine session.write_count;
-  undefine session.resend;
-  undefine session.resend_seq;
-  undefine session.request;
 end;
 
 -------------------------------------------------------------------------------
@@ -1144,95 +1328,106 @@ end;
 -------------------------------------------------------------------------------
 
 -- ACKs are cumulative, so one that finds the wire busy is left out.
-procedure ack_if_room();
+procedure ack_if_room(a: seq_t);
 begin
   if to_engine_count < REPLY_SLOTS then
-    send_reply(P_ACK, peer.rcv_nxt, peer.window);
+    send_reply(P_ACK, a, peer.window);
   endif;
 end;
 
-ruleset n: 0..WIRE_SLOTS-1 do
-  rule "wire loses a frame to the peer"
-    losses_left > 0 & n < to_peer_count
-  ==>
-  begin
-    losses_left := losses_left - 1;
-    take_segment(n);
-  end;
-
-  -- Frames may be taken in any order, which also models reordering. ACKs
-  -- are cumulative, so a lost ACK is covered by a later one and only frames
-  -- to the peer are lost.
-  rule "peer receives a frame"
-    n < to_peer_count
-  ==>
-  var s: segment_t;
-  begin
-    s := to_peer[n];
-    take_segment(n);
-    if peer.closed then
-      -- after its RST the peer answers nothing
-    else
-      switch s.kind
-      case S_PROBE:
-        ack_if_room();
-      case S_DATA:
-        if s.seq = peer.rcv_nxt then
-          -- records arrive whole and in order
-          if peer.in_record then
-            if s.data.rec != peer.open_rec | s.data.part != peer.open_part then
-              error "peer holds part of a record";
-            endif;
-          else
-            if s.data.rec != peer.rec_next then
-              error "records out of order at the peer";
-            endif;
-            if s.data.part != 0 then
-              error "record starts in its middle";
-            endif;
-          endif;
-          if s.data.last then
-            peer.in_record := false;
-            undefine peer.open_rec;
-            undefine peer.open_part;
-            peer.rec_next := s.data.rec + 1;
-          else
-            peer.in_record := true;
-            peer.open_rec := s.data.rec;
-            peer.open_part := s.data.part + 1;
-          endif;
-          peer.rcv_nxt := peer.rcv_nxt + 1;
-        endif;
-        ack_if_room();
-      else
-        error "unexpected frame at the peer";
-      endswitch;
+procedure peer_takes_unit(p: payload_t);
+begin
+  -- records arrive whole and in order
+  if peer.in_record then
+    if p.rec != peer.open_rec | p.part != peer.open_part then
+      error "peer holds part of a record";
     endif;
-  end;
+  else
+    if p.rec != peer.rec_next then
+      error "records out of order at the peer";
+    endif;
+    if p.part != 0 then
+      error "record starts in its middle";
+    endif;
+  endif;
+  if p.last then
+    peer.in_record := false;
+    undefine peer.open_rec;
+    undefine peer.open_part;
+    peer.rec_next := p.rec + 1;
+  else
+    peer.in_record := true;
+    peer.open_rec := p.rec;
+    peer.open_part := p.part + 1;
+  endif;
+  peer.rcv_nxt := peer.rcv_nxt + 1;
+end;
+
+ruleset n: 0..WIRE_SLOTS-1 do
+  -- Frames may be taken in any order. The peer drops a segment that arrives
+  -- ahead of a gap, which stands for a lost frame. The peer may acknowledge
+  -- a two-unit segment in part, once per run.
+  ruleset partial: boolean do
+    rule "peer receives a frame"
+      n < to_peer_count &
+      (!partial | (partial_acks_left > 0 & to_peer[n].kind = S_DATA &
+                   to_peer[n].units = MESSAGE_UNITS & to_peer[n].seq = peer.rcv_nxt))
+    ==>
+    var s: segment_t;
+        taken: units_t;
+    begin
+      s := to_peer[n];
+      take_segment(n);
+      if peer.closed then
+        -- after its RST the peer answers nothing
+      else
+        switch s.kind
+        case S_PROBE:
+          ack_if_room(peer.rcv_nxt);
+        case S_DATA:
+          taken := 0;
+          for i: unit_index_t do
+            if i < s.units then
+              if s.seq + i = peer.rcv_nxt then
+                peer_takes_unit(s.data[i]);
+                taken := taken + 1;
+              endif;
+            endif;
+          endfor;
+          if partial & taken = MESSAGE_UNITS then
+            partial_acks_left := partial_acks_left - 1;
+            ack_if_room(peer.rcv_nxt - 1);
+          else
+            ack_if_room(peer.rcv_nxt);
+          endif;
+        else
+          error "unexpected frame at the peer";
+        endswitch;
+      endif;
+    end;
+  endruleset;
 endruleset;
 
--- The peer closes its window or opens it in full. It closes it only while
--- the engine holds data that the window can block.
-ruleset open: boolean do
+-- The peer closes its window, shrinks it to one unit or opens it in full.
+-- It closes or shrinks it only while the engine holds data that the window
+-- can block.
+ruleset w: window_t do
   rule "peer changes its window"
-    !peer.closed & window_changes_left > 0 & open = (peer.window = 0) & to_engine_count < REPLY_SLOTS &
-    (open | (session.state != E_FREE & (session.started | session.fire_count > 0 | session.queued = 1)))
+    !peer.closed & window_changes_left > 0 & w != peer.window & to_engine_count < REPLY_SLOTS &
+    (w = WINDOW_MAX |
+     (session.state != E_FREE & (session.started | session.fire_count > 0 | session.queued = 1)))
   ==>
-  var w: window_t;
   begin
-    if open then
-      w := WINDOW_MAX;
-    else
-      w := 0;
-    endif;
     window_changes_left := window_changes_left - 1;
     peer.window := w;
     send_reply(P_ACK, peer.rcv_nxt, peer.window);
   end;
 endruleset;
 
+-- The peer resets in a run whose cause is RST, and in any run while the
+-- engine drains a message.
 rule "peer resets"
-  cause = R_RST & !peer.closed & !peer.fin_sent & to_engine_count < REPLY_SLOTS
+  (cause = R_RST | session.state = E_DRAIN) & !peer.closed & to_engine_count < REPLY_SLOTS
 ==>
 begin
   peer.closed := true;

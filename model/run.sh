@@ -53,12 +53,18 @@ for name in "${models[@]}"; do
   status=${PIPESTATUS[0]}
   seconds=$(( $(date +%s) - start ))
 
+  # Show every cover point with its hit count
+  grep -E '^[[:space:]]*cover ' "$log" | sed "s/^[[:space:]]*/$name: /"
+
   states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, [0-9][0-9]* rules fired.*/\1/p' "$log" | tail -n 1)
   if [ "$status" -eq 124 ]; then
     echo "$name: FAIL, time-out after $limit s"
     failed=$((failed + 1))
   elif [ "$status" -ne 0 ] || ! grep -q "No error found" "$log" || [ -z "$states" ]; then
     reason=$(grep -A 2 "error trace for the error" "$log" | sed -n '3p' | sed 's/^[[:space:]]*//')
+    if grep -q 'cover .* not hit' "$log"; then
+      reason="a cover point was not hit"
+    fi
     echo "$name: FAIL, ${reason:-verifier exit status $status}, ${states:-unknown} states, $seconds s"
     failed=$((failed + 1))
   else
