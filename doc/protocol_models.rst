@@ -29,8 +29,8 @@ runs past its time limit.
    ...
    mz_proto: cover "persist send into a small window" hit 6314 times
    ...
-   mz_proto: PASS, 6182481 states explored, 241 s
-   mz_commit: PASS, 104526 states explored, 23 s
+   mz_proto: PASS, 6501232 states explored, 175 s
+   mz_commit: PASS, 104526 states explored, 14 s
    model: 2 passed, 0 failed
 
 Everything the script writes goes to ``build/model/`` (generated C,
@@ -58,7 +58,7 @@ Results
 
 The figures below were measured with ``make model`` at the script's
 defaults (two threads) on an eight-core machine shared with other jobs, at
-a load average of 50 to 60. The time runs from the start of the verifier,
+a load average of 35 to 55. The time runs from the start of the verifier,
 so it leaves out generating and compiling it, and includes the proof of the
 liveness properties. On a machine with free cores the message model takes
 less time, and the state counts do not change.
@@ -72,14 +72,14 @@ less time, and the state counts do not change.
      - Time
      - Result
    * - ``mz_proto``
-     - 6,182,481
-     - 25,878,536
-     - 241 s
+     - 6,501,232
+     - 27,173,701
+     - 175 s
      - No error, no deadlock, liveness proved, every cover point hit
    * - ``mz_commit``
      - 104,526
      - 855,259
-     - 23 s
+     - 14 s
      - No error, liveness proved
 
 The shipped models include the fixes listed under `Counterexamples and test
@@ -212,7 +212,10 @@ must exercise.
      - The RING check counts from the start of the oldest segment not wholly
        acknowledged
    * - Go-back-N resend after a timeout
-     - An ACK below the recovery point resends the next segment
+     - After a timeout, an ACK below the recovery point resends the next
+       segment
+   * - Resend after a partial ACK in fast recovery
+     - The same after a fast retransmit
    * - ACK inside the segment resent last
      - The two readings of "next segment" choose different segments
    * - RST ends a drain, retry limit ends a drain, keepalive failure ends a

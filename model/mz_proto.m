@@ -98,6 +98,7 @@ type
     segment_start: array [seq_t] of boolean;
     dupacks: 0..DUPACK_THRESHOLD;
     recovery: boolean;
+    after_timeout: boolean;
     recover: seq_t;
     resend_next: seq_t;
     resends_due: 0..SEQ_LIMIT;
@@ -618,6 +619,7 @@ end;
 procedure end_recovery();
 begin
   session.recovery := false;
+  undefine session.after_timeout;
   undefine session.recover;
   undefine session.resend_next;
   undefine session.resends_due;
@@ -632,9 +634,10 @@ begin
   session.resend_next := s + session.resend_units;
 end;
 
-procedure start_recovery();
+procedure start_recovery(timeout: boolean);
 begin
   session.recovery := true;
+  session.after_timeout := timeout;
   session.recover := session.nxt;
   session.resends_due := 0;
   request_resend(segment_first(session.una));
@@ -1106,7 +1109,7 @@ rule "fast retransmit"
   session.una < session.nxt
 ==>
 begin
-  start_recovery();
+  start_recovery(false);
   session.dupacks := 0;
 end;
 
@@ -1121,7 +1124,7 @@ begin
     stop_session(R_RETRIES);
   else
     session.retries := session.retries + 1;
-    start_recovery();
+    start_recovery(true);
   endif;
 end;
 
@@ -1143,6 +1146,8 @@ ruleset reading: next_reading_t do
       s := session.resend_next;
     endif;
     if s < session.recover then
+      cover session.after_timeout "go-back-N resend after a timeout";
+      cover !session.after_timeout "resend after a partial ACK in fast recovery";
       request_resend(s);
     endif;
   end;
@@ -1199,7 +1204,6 @@ ruleset split: read_split_t do
       endif;
     endfor;
     cover s.seq < session.una "whole resend of a partly acknowledged segment";
-    cover s.seq > 0 & session.recovery & session.retries > 0 "go-back-N resend after a timeout";
     push_segment(s);
     resend_done();
   end;
