@@ -72,6 +72,7 @@ rtl/tmpl/mz_tmpl_store.sv
 rtl/tmpl/mz_tmpl_stream.sv
 rtl/tmpl/mz_tmpl_tod.sv
 rtl/sess/mz_sess.sv
+rtl/sess/mz_sess_admit.sv
 rtl/sess/mz_sess_commit.sv
 rtl/sess/mz_sess_ctl.sv
 rtl/sess/mz_sess_evt.sv

@@ -101,6 +101,7 @@ module mz_sess
 
   // Frames in flight
   seq_t iss_nxt[CfgSessions];
+  logic [1:0] nxt_carry[CfgSessions];
   logic [15:0] iss_ip_id[CfgSessions];
   rec_t iss_rec[CfgSessions];
   ctr_ahead_t iss_ahead[CfgSessions];
@@ -288,6 +289,7 @@ module mz_sess
       .clk(clk),
       .rst(rst),
       .state(state),
+      .mode(mode),
       .mss(mss),
       .peer_wnd(peer_wnd),
       .inst_valid(inst_valid),
@@ -456,6 +458,7 @@ module mz_sess
       .go_ok(job.go_ok),
       .go_reason(job.go_reason),
       .iss_nxt(iss_nxt),
+      .nxt_carry(nxt_carry),
       .iss_ip_id(iss_ip_id),
       .iss_rec(iss_rec),
       .iss_ahead(iss_ahead),
@@ -553,8 +556,8 @@ module mz_sess
   assign job.hbuf_offset = out_job.hbuf_offset;
   assign job.rtx_slot = out_job.rtx_slot;
   assign job.pay_sum = out_job.pay_sum;
-  assign job.rec_off = '0;
-  assign job.rec_len = '0;
+  assign job.rec_off = out_job.rec_off;
+  assign job.rec_len = out_job.rec_len;
   assign job.alt_valid = out_job.has_lead;
   assign job.alt_lead_id = job_id_t'(out_job.lead);
   assign job.alt_seq = out_job.alt_seq;
@@ -589,24 +592,51 @@ module mz_sess
   // Give a fire's record to the cipher once the frame can no longer abort.
   // The rebuild in its slot is held until the frame has read its payload, which
   // can follow the pass at once, so the pass is taken here before its register.
+  // A host message gives its record unheld when its first segment is allocated,
+  // and waits a cycle when a fire gives in the same cycle.
   flight_idx_t pass_idx;
+  logic fire_give;
+  logic host_give;
+  sid_t host_give_sid;
+  rec_t host_give_rec;
 
   assign pass_idx = flight_idx_t'(frame_done.pass_id);
+  assign fire_give = frame_done.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
+      flight[pass_idx].takes_rec;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      host_give <= 1'b0;
+    end else if (alloc_valid && alloc_job.kind == JOB_HOST_SEG && alloc_job.takes_rec) begin
+      host_give <= 1'b1;
+    end else if (!fire_give) begin
+      host_give <= 1'b0;
+    end
+    if (alloc_valid && alloc_job.kind == JOB_HOST_SEG && alloc_job.takes_rec) begin
+      host_give_sid <= alloc_job.sid;
+      host_give_rec <= alloc_job.rec_seq;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       rec.give <= 1'b0;
     end else begin
-      rec.give <= frame_done.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
-          flight[pass_idx].takes_rec;
+      rec.give <= fire_give || host_give;
     end
   end
 
   always_ff @(posedge clk) begin
-    rec.give_sid <= flight[pass_idx].sid;
-    rec.give_rec <= flight[pass_idx].alt_used ? flight[pass_idx].alt_rec_seq :
-        flight[pass_idx].rec_seq;
-    rec.give_hold <= 1'b1;
+    if (fire_give) begin
+      rec.give_sid <= flight[pass_idx].sid;
+      rec.give_rec <= flight[pass_idx].alt_used ? flight[pass_idx].alt_rec_seq :
+          flight[pass_idx].rec_seq;
+      rec.give_hold <= 1'b1;
+    end else begin
+      rec.give_sid  <= host_give_sid;
+      rec.give_rec  <= host_give_rec;
+      rec.give_hold <= 1'b0;
+    end
   end
 
   // Statistics

@@ -8,6 +8,7 @@ module mz_sess_chk
     input logic rst,
     input sess_state_e state[CfgSessions],
     input seq_t iss_nxt[CfgSessions],
+    input logic [1:0] nxt_carry[CfgSessions],
     input seq_t com_nxt[CfgSessions],
     input rec_t com_rec[CfgSessions],
     input logic inst_valid,
@@ -46,7 +47,13 @@ module mz_sess_chk
     input seq_t job_seq,
     input seq_t job_alt_seq,
     input logic [15:0] job_pay_len,
-    input logic job_alt_used
+    input logic job_alt_used,
+    input logic job_tls_seg,
+    input logic job_alt_valid,
+    input rec_t job_rec_seq,
+    input logic [RecBytesW-1:0] job_rec_off,
+    input logic [RecBytesW-1:0] job_rec_len,
+    input logic host_give_lost
 );
   localparam int unsigned SessIdxW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
 
@@ -86,9 +93,12 @@ module mz_sess_chk
   for (genvar s = 0; s < CfgSessions; s++) begin : g_sess
     seq_t nxt;
     rec_t rec;
+    seq_t iss_whole;
 
     assign nxt = com_nxt[s];
     assign rec = com_rec[s];
+    assign iss_whole = iss_nxt[s] + ((nxt_carry[s] == 2'b01) ? 32'h0001_0000 :
+                                     (nxt_carry[s] == 2'b11) ? 32'hffff_0000 : 32'h0);
 
     a_seq_whole_frames :
     assert property (@(posedge clk) disable iff (rst) nxt != nxt_q[s] |-> moved_q[s])
@@ -100,7 +110,7 @@ module mz_sess_chk
 
     a_issued_ahead :
     assert property (@(posedge clk) disable iff (rst) state[s] != SESS_FREE |-> $signed(
-        iss_nxt[s] - com_nxt[s]
+        iss_whole - com_nxt[s]
     ) >= 0)
     else $error("mz_sess: issued snd_nxt of session %0d behind the committed one", s);
   end
@@ -135,6 +145,39 @@ module mz_sess_chk
     job_seg |-> 33'(seg_seq + 32'(job_pay_len) - snd_una[job_sid[SessIdxW-1:0]]) <=
       33'(ring_size[job_sid[SessIdxW-1:0]]))
   else $error("mz_sess: host segment passes the ring of session %0d", job_sid);
+
+  // Segments of a TLS record go in order, each within the record and on its record number
+  logic [RecBytesW-1:0] rec_next[CfgSessions];
+  rec_t rec_of_msg[CfgSessions];
+
+  always_ff @(posedge clk) begin
+    if (job_tls_seg) begin
+      rec_next[job_sid[SessIdxW-1:0]] <= job_rec_off + RecBytesW'(job_pay_len);
+      if (job_rec_off == '0) begin
+        rec_of_msg[job_sid[SessIdxW-1:0]] <= job_rec_seq;
+      end
+    end
+  end
+
+  a_tls_seg_single :
+  assert property (@(posedge clk) disable iff (rst) job_tls_seg |-> !job_alt_valid)
+  else $error("mz_sess: TLS segment of session %0d built in two variants", job_sid);
+
+  a_tls_seg_within :
+  assert property (@(posedge clk) disable iff (rst)
+    job_tls_seg |-> 17'(job_rec_off) + 17'(job_pay_len) <= 17'(job_rec_len) + 17'(TlsOverhead))
+  else $error("mz_sess: TLS segment of session %0d runs past its record", job_sid);
+
+  a_tls_seg_order :
+  assert property (@(posedge clk) disable iff (rst)
+    job_tls_seg && job_rec_off != '0 |->
+      job_rec_off == rec_next[job_sid[SessIdxW-1:0]] &&
+      job_rec_seq == rec_of_msg[job_sid[SessIdxW-1:0]])
+  else $error("mz_sess: TLS segment of session %0d out of order in its record", job_sid);
+
+  a_host_give_kept :
+  assert property (@(posedge clk) disable iff (rst) !host_give_lost)
+  else $error("mz_sess: record give of a host message overwritten before it went out");
 
   mz_hs_chk #(
       .Width(256),
@@ -175,6 +218,7 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .rst(rst),
     .state(state),
     .iss_nxt(iss_nxt),
+    .nxt_carry(nxt_carry),
     .com_nxt(com_nxt),
     .com_rec(com_rec),
     .inst_valid(inst_valid),
@@ -233,5 +277,12 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .job_seq(job.seq),
     .job_alt_seq(job.alt_seq),
     .job_pay_len(job.pay_len),
-    .job_alt_used(job.alt_valid && flight[flight_idx_t'(job.id)].alt_used)
+    .job_alt_used(job.alt_valid && flight[flight_idx_t'(job.id)].alt_used),
+    .job_tls_seg(job.valid && job.ready && job.kind == JOB_HOST_SEG && job.mode != MODE_TCP),
+    .job_alt_valid(job.alt_valid),
+    .job_rec_seq(job.rec_seq),
+    .job_rec_off(job.rec_off),
+    .job_rec_len(job.rec_len),
+    .host_give_lost(host_give && fire_give && alloc_valid && alloc_job.kind == JOB_HOST_SEG &&
+                    alloc_job.takes_rec)
 );

@@ -37,6 +37,8 @@ module mz_sess_commit
     output refuse_reason_e go_reason,
 
     output seq_t iss_nxt[CfgSessions],
+    // Carry into the high half of iss_nxt still to be added, +1 (01) or -1 (11)
+    output logic [1:0] nxt_carry[CfgSessions],
     output logic [15:0] iss_ip_id[CfgSessions],
     output rec_t iss_rec[CfgSessions],
     output ctr_ahead_t iss_ahead[CfgSessions],
@@ -88,6 +90,7 @@ module mz_sess_commit
   flight_t new_entry;
 
   logic [CfgSessions-1:0] touched;
+  logic [CfgSessions-1:0] touched_q;
   logic [CfgSessions-1:0] busy_q;
   logic [CfgSessions-1:0] busy_now;
   logic [1:0] undecided_now[CfgSessions];
@@ -184,12 +187,16 @@ module mz_sess_commit
     end
   end
 
+  // The high half of iss_nxt settles two cycles after the event, so the session
+  // stays marked for both
   always_ff @(posedge clk) begin
     if (rst) begin
-      pend   <= '0;
+      touched_q <= '0;
+      pend <= '0;
       busy_q <= '0;
     end else begin
-      pend   <= touched;
+      touched_q <= touched;
+      pend <= touched | touched_q;
       busy_q <= busy_now;
     end
   end
@@ -251,6 +258,8 @@ module mz_sess_commit
     new_entry.alt_rec_seq = alloc_job.alt_rec_seq;
     new_entry.ctr_mask = (alloc_job.kind == JOB_FIRE) ? alloc_job.ctr_mask : '0;
     new_entry.takes_rec = alloc_job.takes_rec;
+    new_entry.ends_rec = (alloc_job.kind == JOB_FIRE && alloc_job.takes_rec) ||
+        (alloc_job.kind == JOB_HOST_SEG && alloc_job.msg_last && alloc_job.hdr.mode != MODE_TCP);
     new_entry.takes_ip_id = alloc_job.takes_ip_id;
     new_entry.msg_start = alloc_job.msg_start;
     new_entry.msg_last = alloc_job.msg_last;
@@ -351,37 +360,16 @@ module mz_sess_commit
     hand_ctr   <= done_entry.ctr_mask;
   end
 
-  // Add a frame's bytes and take an aborted frame's bytes back. The low half is summed
-  // with the carry-save form of both amounts, and its carry or borrow picks the high
-  // half from copies moved by one, because one 32-bit add per session is too slow.
-  function automatic seq_t move_nxt(seq_t value, logic [15:0] add, logic [15:0] sub);
+  // Add a frame's bytes to the low half and take an aborted frame's bytes back, in
+  // carry-save form. The carry or borrow out of the low half reaches the high half a
+  // cycle later, because one 32-bit add per session does not fit the clock.
+  function automatic logic [17:0] move_low(logic [15:0] value, logic [15:0] add, logic [15:0] sub);
     logic [17:0] low_sum;
     logic [17:0] low_carry;
-    logic [17:0] low;
-    logic [15:0] high;
-    low_sum = {2'b00, value[15:0]} ^ {2'b00, add} ^ ~{2'b00, sub};
-    low_carry = (({2'b00, value[15:0]} & {2'b00, add}) | ({2'b00, value[15:0]} & ~{2'b00, sub}) |
+    low_sum = {2'b00, value} ^ {2'b00, add} ^ ~{2'b00, sub};
+    low_carry = (({2'b00, value} & {2'b00, add}) | ({2'b00, value} & ~{2'b00, sub}) |
                  ({2'b00, add} & ~{2'b00, sub})) << 1;
-    low = low_sum + low_carry + 18'd1;
-    case (low[17:16])
-      2'b01:   high = value[31:16] + 1'b1;
-      2'b11:   high = value[31:16] - 1'b1;
-      default: high = value[31:16];
-    endcase
-    return {high, low[15:0]};
-  endfunction
-
-  // Step a record number by one in 16-bit pieces, each carried from the pieces below
-  function automatic rec_t step_rec(rec_t value, logic down);
-    rec_t result;
-    logic carry;
-    carry = 1'b1;
-    for (int piece = 0; piece < RecW / 16; piece++) begin
-      result[piece*16+:16] = down ? value[piece*16+:16] - 16'(carry) :
-          value[piece*16+:16] + 16'(carry);
-      carry = carry && (value[piece*16+:16] == (down ? 16'h0000 : 16'hffff));
-    end
-    return result;
+    return low_sum + low_carry + 18'd1;
   endfunction
 
   // Apply them to every session they name
@@ -403,6 +391,7 @@ module mz_sess_commit
       id_down = back && back_ip_id && !(take && take_ip_id);
       if (inst_valid && inst_sid == sid_t'(s)) begin
         iss_nxt[s]   <= w2.snd_nxt;
+        nxt_carry[s] <= 2'b00;
         com_nxt[s]   <= w2.snd_nxt;
         iss_ip_id[s] <= w7.ip_id;
         iss_rec[s]   <= w3.rec_seq;
@@ -410,8 +399,18 @@ module mz_sess_commit
         iss_ahead[s] <= '0;
       end else begin
         if (take || back) begin
-          iss_nxt[s] <= move_nxt(iss_nxt[s], take ? take_len : '0, back ? back_len : '0);
+          logic [17:0] low;
+          low = move_low(iss_nxt[s][15:0], take ? take_len : '0, back ? back_len : '0);
+          iss_nxt[s][15:0] <= low[15:0];
+          nxt_carry[s] <= low[17:16];
+        end else begin
+          nxt_carry[s] <= 2'b00;
         end
+        case (nxt_carry[s])
+          2'b01:   iss_nxt[s][31:16] <= iss_nxt[s][31:16] + 1'b1;
+          2'b11:   iss_nxt[s][31:16] <= iss_nxt[s][31:16] - 1'b1;
+          default: ;
+        endcase
         if (id_up) begin
           iss_ip_id[s] <= iss_ip_id[s] + 1'b1;
         end else if (id_down) begin
@@ -428,8 +427,7 @@ module mz_sess_commit
         end
         if (done_commit && done_data && done_entry.sid == sid_t'(s)) begin
           com_nxt[s] <= done_end;
-          if ((done_entry.kind == JOB_FIRE && done_entry.takes_rec) ||
-              (done_entry.kind == JOB_HOST_SEG && done_entry.msg_last && done_entry.takes_rec)) begin
+          if (done_entry.ends_rec) begin
             com_rec[s] <= done_rec + 1'b1;
           end
         end

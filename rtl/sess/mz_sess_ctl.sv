@@ -200,12 +200,8 @@ module mz_sess_ctl
           status = ST_NO_SESSION;
         end else if (state[send_word.sid] != SESS_ACTIVE) begin
           status = ST_HANDED_BACK;
-        end else if (mode[send_word.sid] != MODE_TCP && send_word.len > 16'd16384) begin
+        end else if (mode[send_word.sid] != MODE_TCP && send_word.len > 16'(TlsMaxBody)) begin
           status = ST_BAD_LENGTH;
-        end else if (mode[send_word.sid] != MODE_TCP) begin
-          // The frame builder has no host-send encryption yet, so a TLS
-          // message is refused rather than sent as plaintext
-          status = ST_NOT_READY;
         end else if (!send_room[send_word.sid]) begin
           status = ST_BUSY;
         end else begin

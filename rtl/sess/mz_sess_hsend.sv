@@ -8,6 +8,7 @@ module mz_sess_hsend
     input logic rst,
 
     input sess_state_e state[CfgSessions],
+    input mode_e mode[CfgSessions],
     input logic [15:0] mss[CfgSessions],
     input logic [31:0] peer_wnd[CfgSessions],
     input logic inst_valid,
@@ -67,12 +68,22 @@ module mz_sess_hsend
   localparam int unsigned QueueDepth = CfgSessions * SendPerSession;
   localparam int unsigned QueueAddrW = $clog2(QueueDepth);
 
+  // A TLS message is sent as one record, so its wire length carries the overhead
+  typedef struct packed {
+    tag_t tag;
+    logic [HbufAddrW-1:0] offset;
+    logic [15:0] len;
+    logic [15:0] wire_len;
+    logic tls;
+    order_t order;
+  } send_entry_t;
+
   typedef struct packed {
     tag_t tag;
     logic [HbufAddrW-1:0] offset;
     logic [15:0] len;
     order_t order;
-  } send_entry_t;
+  } raw_entry_t;
 
   typedef enum logic [2:0] {
     EV_IDLE,
@@ -100,6 +111,8 @@ module mz_sess_hsend
   logic [HbufAddrW-1:0] msg_offset[CfgSessions];
   logic [15:0] msg_left[CfgSessions];
   logic [15:0] msg_total[CfgSessions];
+  logic [15:0] msg_sent[CfgSessions];
+  logic [CfgSessions-1:0] msg_tls;
   // Bytes of the current mss segment still to go after a persist piece
   logic [15:0] msg_rest[CfgSessions];
   order_t msg_order[CfgSessions];
@@ -120,6 +133,9 @@ module mz_sess_hsend
   logic [15:0] seg_len;
   logic [15:0] seg_full;
   logic [15:0] seg_total;
+  logic [15:0] seg_sent;
+  logic seg_tls;
+  logic [15:0] ev_sent;
   logic [CfgSessions-1:0] persist_go;
   logic ev_woken;
   logic [15:0] ev_full;
@@ -128,14 +144,24 @@ module mz_sess_hsend
   sid_t fl_sid;
   logic fl_msg;
 
-  send_entry_t raw_mem[RawDepth];
+  logic push_tls;
+
+  raw_entry_t raw_mem[RawDepth];
   logic [$clog2(RawDepth):0] raw_wr;
   logic [$clog2(RawDepth):0] raw_rd;
 
   // Session queues in RAM, SendPerSession entries each
   assign ram_we = send_push && !send_raw;
   assign ram_waddr = QueueAddrW'({send_sid[SessIdxW-1:0], wr_ptr[send_sid][SendPtrW-1:0]});
-  assign ram_wdata = '{tag: send_tag, offset: send_offset, len: send_len, order: send_order};
+  assign push_tls = (mode[send_sid] != MODE_TCP);
+  assign ram_wdata = '{
+          tag: send_tag,
+          offset: send_offset,
+          len: send_len,
+          wire_len: push_tls ? send_len + 16'(TlsOverhead) : send_len,
+          tls: push_tls,
+          order: send_order
+      };
   assign ram_re = (fl_state == FL_READ) || (ev_state == EV_READ && fl_state == FL_IDLE);
   assign ram_raddr = (fl_state == FL_READ) ?
       QueueAddrW'({fl_sid[SessIdxW-1:0], rd_ptr[fl_sid][SendPtrW-1:0]}) :
@@ -188,7 +214,9 @@ module mz_sess_hsend
   // Size the next segment. After a persist expiry the next segment of a
   // started message is cut to a small window, and its rest goes next.
   always_comb begin
-    seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.len;
+    seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.wire_len;
+    seg_sent  = msg_started[ev_sid] ? msg_sent[ev_sid] : '0;
+    seg_tls   = msg_started[ev_sid] ? msg_tls[ev_sid] : ram_rdata.tls;
     seg_full  = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
     if (msg_started[ev_sid] && msg_rest[ev_sid] != '0) begin
       seg_full = msg_rest[ev_sid];
@@ -240,9 +268,15 @@ module mz_sess_hsend
           ev_full <= seg_full;
           host_req.kind <= JOB_HOST_SEG;
           host_req.sid <= ev_sid;
+          ev_sent <= seg_sent;
           host_req.len <= seg_len;
           host_req.msg_len <= seg_total;
           host_req.msg_total <= msg_started[ev_sid] ? msg_total[ev_sid] : ram_rdata.len;
+          host_req.tls <= seg_tls;
+          if (seg_tls) begin
+            host_req.rec_off <= RecBytesW'(seg_sent);
+            host_req.rec_len <= RecBytesW'(msg_started[ev_sid] ? msg_total[ev_sid] : ram_rdata.len);
+          end
           if (msg_started[ev_sid]) begin
             host_req.hbuf_offset <= msg_offset[ev_sid];
             host_req.tag <= msg_tag[ev_sid];
@@ -296,13 +330,21 @@ module mz_sess_hsend
           rd_ptr[ev_sid] <= rd_ptr[ev_sid] + 1'b1;
           msg_tag[ev_sid] <= host_req.tag;
           msg_order[ev_sid] <= host_order;
-          msg_total[ev_sid] <= host_req.msg_len;
+          msg_total[ev_sid] <= host_req.msg_total;
+          msg_tls[ev_sid] <= host_req.tls;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
         msg_rest[ev_sid] <= ev_full - host_req.len;
         persist_go[ev_sid] <= 1'b0;
-        msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
+        // A TLS segment names the start of its message, the frame builder
+        // finds its bytes from the record offset
+        if (!host_req.tls) begin
+          msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
+        end else begin
+          msg_offset[ev_sid] <= host_req.hbuf_offset;
+        end
         msg_left[ev_sid] <= host_req.msg_len - host_req.len;
+        msg_sent[ev_sid] <= ev_sent + host_req.len;
       end
       if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
         msg_blocked[ev_sid] <= 1'b1;
@@ -339,12 +381,8 @@ module mz_sess_hsend
     end
   end
 
-  // Bytes of the started message already sent
-  always_comb begin
-    for (int s = 0; s < CfgSessions; s++) begin
-      msg_sent_bytes[s] = msg_total[s] - msg_left[s];
-    end
-  end
+  // Bytes of the started message already sent, record bytes on a TLS session
+  assign msg_sent_bytes = msg_sent;
 
   // Complete every queued send of a handed-back session
   always_ff @(posedge clk) begin
@@ -366,7 +404,7 @@ module mz_sess_hsend
             fl_msg <= 1'b1;
             flush_done_valid <= 1'b1;
             flush_done.tag <= msg_tag[fl_sid];
-            flush_done.detail <= 64'(msg_total[fl_sid] - msg_left[fl_sid]);
+            flush_done.detail <= 64'(msg_sent[fl_sid]);
             fl_state <= FL_PUSH;
           end else if (queue_nonempty[fl_sid]) begin
             fl_msg   <= 1'b0;

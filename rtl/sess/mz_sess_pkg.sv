@@ -65,6 +65,9 @@ package mz_sess_pkg;
     logic msg_last;
     logic [15:0] msg_len;
     logic [15:0] msg_total;
+    logic tls;
+    logic [RecBytesW-1:0] rec_off;
+    logic [RecBytesW-1:0] rec_len;
     tag_t tag;
     seq_t rtx_seq;
     logic [15:0] rtx_sum;
@@ -92,6 +95,8 @@ package mz_sess_pkg;
     ctr_ahead_t ctr_ahead;
     rec_t rec_seq;
     logic [HbufAddrW-1:0] hbuf_offset;
+    logic [RecBytesW-1:0] rec_off;
+    logic [RecBytesW-1:0] rec_len;
     logic [3:0] rtx_slot;
     logic [15:0] pay_sum;
     logic has_lead;
@@ -135,6 +140,7 @@ package mz_sess_pkg;
     rec_t alt_rec_seq;
     ctr_mask_t ctr_mask;
     logic takes_rec;
+    logic ends_rec;
     logic takes_ip_id;
     logic msg_start;
     logic msg_last;
@@ -143,6 +149,20 @@ package mz_sess_pkg;
     logic [7:0] tcp_flags;
     logic [31:0] tsval;
   } flight_t;
+
+  // Job in the check stage, with the ends it is checked against
+  typedef struct packed {
+    job_t job;
+    seq_t end_seq;
+    seq_t alt_end;
+    seq_t msg_end;
+    seq_t alt_msg_end;
+    seq_t una;
+    seq_t wnd_edge;
+    seq_t cwnd_edge;
+    seq_t ring_edge;
+    logic desc;
+  } check_t;
 
   // One-beat refusal on its way to the event stream
   typedef struct packed {
@@ -159,6 +179,19 @@ package mz_sess_pkg;
     status_e status;
     logic [63:0] detail;
   } done_t;
+
+  // Step a record number by one in 16-bit pieces, each carried from the pieces below
+  function automatic rec_t step_rec(rec_t value, logic down);
+    rec_t result;
+    logic carry;
+    carry = 1'b1;
+    for (int piece = 0; piece < RecW / 16; piece++) begin
+      result[piece*16+:16] = down ? value[piece*16+:16] - 16'(carry) :
+          value[piece*16+:16] + 16'(carry);
+      carry = carry && (value[piece*16+:16] == (down ? 16'h0000 : 16'hffff));
+    end
+    return result;
+  endfunction
 
   // Frame report on its way to the event stream
   typedef struct packed {

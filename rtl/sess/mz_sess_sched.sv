@@ -94,19 +94,6 @@ module mz_sess_sched
 );
   localparam int unsigned SessIdxW = $clog2(CfgSessions);
 
-  typedef struct packed {
-    job_t job;
-    seq_t end_seq;
-    seq_t alt_end;
-    seq_t msg_end;
-    seq_t alt_msg_end;
-    seq_t una;
-    seq_t wnd_edge;
-    seq_t cwnd_edge;
-    seq_t ring_edge;
-    logic desc;
-  } check_t;
-
   // Pending control segments
   logic [CfgSessions-1:0] ack_pend;
   logic [CfgSessions-1:0] probe_pend;
@@ -253,8 +240,11 @@ module mz_sess_sched
       sel_resend = 1'b1;
     end else if (ctrl_any) begin
       sel_ctrl = 1'b1;
+      // A TLS segment is never built in two variants, so it waits until no frame of
+      // its session can still abort
     end else if (host_valid && host_first && host_room && !hazard[host_req.sid] &&
-                 !crowded[host_req.sid] && !pend[host_req.sid]) begin
+                 !crowded[host_req.sid] && !pend[host_req.sid] &&
+                 !(host_req.tls && lead_valid[host_req.sid])) begin
       sel_host = 1'b1;
     end else if (raw_valid) begin
       sel_raw = 1'b1;
@@ -397,6 +387,8 @@ module mz_sess_sched
     b_job.tick = a_req.tick;
     b_job.ctr_mask = a_req.ctr_mask;
     b_job.hbuf_offset = a_req.hbuf_offset;
+    b_job.rec_off = a_req.rec_off;
+    b_job.rec_len = a_req.rec_len;
     b_job.rtx_slot = a_req.rtx_slot;
     b_job.pay_sum = a_req.rtx_sum;
     b_job.pay_len = pay;
@@ -419,6 +411,11 @@ module mz_sess_sched
         end
         b_job.takes_ip_id = 1'b1;
         b_job.takes_rec   = (hdr_q.mode != MODE_TCP) && a_req.msg_start;
+        // The message took the record at its start and fires wait behind it, so the
+        // issued record is one past the message's own until it ends
+        if (hdr_q.mode != MODE_TCP && !a_req.msg_start) begin
+          b_job.rec_seq = step_rec(take_rec, 1'b1);
+        end
       end
       JOB_CTRL: begin
         b_job.takes_ip_id = 1'b1;
@@ -481,60 +478,15 @@ module mz_sess_sched
   end
 
   // Stage C: window, cwnd, ring and descriptor checks
+  mz_sess_admit u_admit (
+      .chk(c_chk),
+      .ok(c_ok),
+      .ok_alt(c_ok_alt),
+      .reason(c_reason),
+      .reason_alt(c_reason_alt)
+  );
+
   always_comb begin
-    logic wnd_ok;
-    logic cwnd_ok;
-    logic ring_ok;
-    logic wnd_ok_alt;
-    logic cwnd_ok_alt;
-    logic ring_ok_alt;
-    logic msg_fit;
-    logic msg_fit_alt;
-    logic idle;
-    logic idle_alt;
-    wnd_ok = $signed(c_chk.wnd_edge - c_chk.end_seq) >= 0;
-    cwnd_ok = $signed(c_chk.cwnd_edge - c_chk.end_seq) >= 0;
-    ring_ok = $signed(c_chk.ring_edge - c_chk.end_seq) >= 0;
-    wnd_ok_alt = $signed(c_chk.wnd_edge - c_chk.alt_end) >= 0;
-    cwnd_ok_alt = $signed(c_chk.cwnd_edge - c_chk.alt_end) >= 0;
-    ring_ok_alt = $signed(c_chk.ring_edge - c_chk.alt_end) >= 0;
-    msg_fit = $signed(c_chk.wnd_edge - c_chk.msg_end) >= 0 && $signed(
-        c_chk.cwnd_edge - c_chk.msg_end) >= 0 && $signed(c_chk.ring_edge - c_chk.msg_end) >= 0;
-    msg_fit_alt = $signed(c_chk.wnd_edge - c_chk.alt_msg_end) >= 0 &&
-        $signed(c_chk.cwnd_edge - c_chk.alt_msg_end) >= 0 &&
-        $signed(c_chk.ring_edge - c_chk.alt_msg_end) >= 0;
-    idle = (c_chk.una == c_chk.job.seq);
-    idle_alt = (c_chk.una == c_chk.job.alt_seq);
-
-    c_reason = RSN_PEER_WINDOW;
-    c_reason_alt = RSN_PEER_WINDOW;
-    if (c_chk.job.kind == JOB_HOST_SEG) begin
-      c_ok = ring_ok && c_chk.desc && (c_chk.job.msg_start ? (msg_fit || (idle && wnd_ok)) : wnd_ok);
-      c_ok_alt = ring_ok_alt && c_chk.desc &&
-          (c_chk.job.msg_start ? (msg_fit_alt || (idle_alt && wnd_ok_alt)) : wnd_ok_alt);
-    end else begin
-      c_ok = wnd_ok && cwnd_ok && ring_ok && c_chk.desc;
-      c_ok_alt = wnd_ok_alt && cwnd_ok_alt && ring_ok_alt && c_chk.desc;
-      if (!wnd_ok) begin
-        c_reason = RSN_PEER_WINDOW;
-      end else if (!cwnd_ok) begin
-        c_reason = RSN_CWND;
-      end else if (!ring_ok) begin
-        c_reason = RSN_RING;
-      end else begin
-        c_reason = RSN_DESC;
-      end
-      if (!wnd_ok_alt) begin
-        c_reason_alt = RSN_PEER_WINDOW;
-      end else if (!cwnd_ok_alt) begin
-        c_reason_alt = RSN_CWND;
-      end else if (!ring_ok_alt) begin
-        c_reason_alt = RSN_RING;
-      end else begin
-        c_reason_alt = RSN_DESC;
-      end
-    end
-
     // With the fire ahead still open, go only when both variants agree
     c_pass = c_valid && !c_shadow && (c_chk.job.has_lead ? (c_ok && c_ok_alt) : c_ok) &&
         live[c_chk.job.sid];

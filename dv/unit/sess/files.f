@@ -47,6 +47,7 @@ rtl/sess/mz_sess_hsend.sv
 rtl/sess/mz_sess_fire.sv
 rtl/sess/mz_sess_tsclk.sv
 rtl/sess/mz_sess_sched.sv
+rtl/sess/mz_sess_admit.sv
 rtl/sess/mz_sess_commit.sv
 rtl/sess/mz_sess_evt.sv
 rtl/sess/mz_sess.sv

@@ -36,11 +36,9 @@ module tb_sess;
   mz_rec_if rec ();
   mz_gh_rdy_if gh_rdy ();
 
-  // Only plain sessions are installed here, so no key is ever requested and
-  // every precompute slot reads as ready
+  // Every precompute slot reads as ready, and a key request completes a few cycles
+  // after it is taken
   assign aes_key.ready = 1'b1;
-  assign aes_key.done = 1'b0;
-  assign aes_key.done_sid = '0;
   assign aes_key.h = '0;
   assign rec.read_done = 1'b0;
   assign rec.read_done_sid = '0;
@@ -86,10 +84,6 @@ module tb_sess;
   assign ring_stat.edge_seq = '0;
   assign done.ready = 1'b1;
   assign evt.ready = 1'b1;
-  assign tmr_req.valid = 1'b0;
-  assign tmr_req.sid = '0;
-  assign tmr_req.kind = TMR_ACK_NOW;
-  assign tmr_req.reason = HB_HOST;
   assign tmr_req.cwnd_valid = 1'b0;
   assign tmr_req.cwnd_sid = '0;
   assign tmr_req.cwnd = '0;
@@ -99,12 +93,6 @@ module tb_sess;
   assign resend.rdy_len = '0;
   assign resend.rdy_sum = '0;
   assign resend.rdy_slot = '0;
-  assign ackupd.valid = 1'b0;
-  assign ackupd.sid = '0;
-  assign ackupd.una_valid = 1'b0;
-  assign ackupd.snd_una = '0;
-  assign ackupd.peer_wnd = '0;
-  assign ackupd.rcv_nxt = '0;
   assign ackupd.ts_recent = '0;
   assign ackupd.dup_ack = 1'b0;
   assign ackupd.rtt_valid = 1'b0;
@@ -115,6 +103,82 @@ module tb_sess;
   assign ackupd.fin = 1'b0;
 
   initial cycle = 0;
+
+  // Complete each key request three cycles after it is taken
+  initial begin
+    aes_key.done = 1'b0;
+    aes_key.done_sid = '0;
+    forever begin
+      @(posedge clk);
+      if (aes_key.valid && aes_key.ready) begin
+        sid_t key_sid;
+        key_sid = aes_key.sid;
+        repeat (3) @(posedge clk);
+        aes_key.done <= 1'b1;
+        aes_key.done_sid <= key_sid;
+        @(posedge clk);
+        aes_key.done <= 1'b0;
+      end
+    end
+  end
+
+  // Receive facts: the acknowledged point and the peer window
+  initial begin
+    ackupd.valid = 1'b0;
+    ackupd.sid = '0;
+    ackupd.una_valid = 1'b0;
+    ackupd.snd_una = '0;
+    ackupd.peer_wnd = '0;
+    ackupd.rcv_nxt = '0;
+  end
+
+  task automatic ack(sid_t sid, logic [31:0] una, logic [31:0] wnd, logic [31:0] rcv);
+    ackupd.valid <= 1'b1;
+    ackupd.sid <= sid;
+    ackupd.una_valid <= 1'b1;
+    ackupd.snd_una <= una;
+    ackupd.peer_wnd <= wnd;
+    ackupd.rcv_nxt <= rcv;
+    @(posedge clk);
+    ackupd.valid <= 1'b0;
+    ackupd.una_valid <= 1'b0;
+    $display("[%0d] ack session %0d una %08x window %0d", cycle, sid, una, wnd);
+  endtask
+
+  // Handback requests from the timers
+  initial begin
+    tmr_req.valid = 1'b0;
+    tmr_req.sid = '0;
+    tmr_req.kind = TMR_ACK_NOW;
+    tmr_req.reason = HB_HOST;
+  end
+
+  task automatic timer_handback(sid_t sid, handback_reason_e reason);
+    tmr_req.valid <= 1'b1;
+    tmr_req.sid <= sid;
+    tmr_req.kind <= TMR_HANDBACK;
+    tmr_req.reason <= reason;
+    @(posedge clk);
+    while (!tmr_req.ready) @(posedge clk);
+    tmr_req.valid <= 1'b0;
+    $display("[%0d] timer handback of session %0d reason %0d", cycle, sid, reason);
+  endtask
+
+  // Record gives to the cipher
+  typedef struct packed {
+    sid_t sid;
+    rec_t rec;
+    logic hold;
+  } give_t;
+  give_t gives[$];
+
+  always @(posedge clk) begin
+    if (rec.give) begin
+      gives.push_back('{sid: rec.give_sid, rec: rec.give_rec, hold: rec.give_hold});
+      $display("[%0d] give session %0d record %0d hold %0d", cycle, rec.give_sid, rec.give_rec,
+               rec.give_hold);
+    end
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -162,10 +226,17 @@ module tb_sess;
   typedef struct {
     logic [3:0] id;
     job_kind_e kind;
+    sid_t sid;
+    mode_e mode;
     spec_e spec;
     logic [31:0] seq;
     logic [15:0] ip_id;
     logic [15:0] pay_len;
+    logic [7:0] tcp_flags;
+    rec_t rec_seq;
+    logic [HbufAddrW-1:0] hbuf_offset;
+    logic [RecBytesW-1:0] rec_off;
+    logic [RecBytesW-1:0] rec_len;
     logic alt_valid;
     logic [3:0] alt_lead;
     logic [31:0] alt_seq;
@@ -178,13 +249,15 @@ module tb_sess;
   int job_cycle[$];
 
   logic busy;
+  logic hold_builder;
   int hit_seen_cycle;
 
   // The hit is registered on entry and the job builder samples the session a cycle
   // before it builds the job
   localparam int HitToJobLimit = 4;
+  localparam logic [31:0] PeerSeq = 32'h2000;
 
-  assign job.ready = !busy;
+  assign job.ready = !busy && !hold_builder;
   // The frame builder model copies no payload, so its ring write FIFO never fills
   assign job.copy_room = 16'hffff;
 
@@ -204,10 +277,17 @@ module tb_sess;
         r = '{
             id: job.id,
             kind: job.kind,
+            sid: job.sid,
+            mode: job.mode,
             spec: job.spec,
             seq: job.seq,
             ip_id: job.ip_id,
             pay_len: job.pay_len,
+            tcp_flags: job.tcp_flags,
+            rec_seq: job.rec_seq,
+            hbuf_offset: job.hbuf_offset,
+            rec_off: job.rec_off,
+            rec_len: job.rec_len,
             alt_valid: job.alt_valid,
             alt_lead: job.alt_lead_id,
             alt_seq: job.alt_seq
@@ -215,9 +295,10 @@ module tb_sess;
         jobs.push_back(r);
         seen_jobs.push_back(r);
         job_cycle.push_back(cycle);
-        $display("[%0d] job id=%0d kind=%0d seq=%08x ip_id=%04x len=%0d alt=%0d alt_seq=%08x",
-                 cycle, job.id, job.kind, job.seq, job.ip_id, job.pay_len, job.alt_valid,
-                 job.alt_seq);
+        $display(
+            "[%0d] job id=%0d kind=%0d sid=%0d seq=%08x ip_id=%04x len=%0d alt=%0d alt_seq=%08x rec=%0d rec_off=%0d rec_len=%0d hbuf=%04x",
+            cycle, job.id, job.kind, job.sid, job.seq, job.ip_id, job.pay_len, job.alt_valid,
+            job.alt_seq, job.rec_seq, job.rec_off, job.rec_len, job.hbuf_offset);
       end
       if (job.go_valid) begin
         go_seen[job.go_id] <= 1'b1;
@@ -232,6 +313,7 @@ module tb_sess;
     frame_done.pass_valid = 1'b0;
     frame_done.valid = 1'b0;
     aborted_ids = '0;
+    hold_builder = 1'b0;
     busy = 1'b0;
     forever begin
       job_rec_t r;
@@ -260,7 +342,7 @@ module tb_sess;
       frame_done.valid <= 1'b1;
       frame_done.id <= r.id;
       frame_done.kind <= r.kind;
-      frame_done.sid <= '0;
+      frame_done.sid <= r.sid;
       frame_done.committed <= commit;
       frame_done.seq <= seq;
       frame_done.pay_len <= r.pay_len;
@@ -308,10 +390,14 @@ module tb_sess;
   endtask
 
   task automatic fire(trg_t trg, logic [TmplLenW-1:0] len, spec_e spec, gen_t g);
+    fire_on('0, trg, len, spec, g);
+  endtask
+
+  task automatic fire_on(sid_t sid, trg_t trg, logic [TmplLenW-1:0] len, spec_e spec, gen_t g);
     hit.valid <= 1'b1;
     hit.trg <= trg;
     hit.tmpl <= tmpl_t'(trg);
-    hit.sid <= '0;
+    hit.sid <= sid;
     hit.gen <= g;
     hit.spec <= spec;
     hit.ctr_mask <= '0;
@@ -344,6 +430,35 @@ module tb_sess;
     fail($sformatf("no FIRED for trigger %0d", trg));
   endtask
 
+  task automatic expect_fired_rec(trg_t trg, logic [31:0] seq, int len, rec_t rec_seq);
+    foreach (events[i]) begin
+      evt_fired_b0_t b0;
+      evt_fired_b1_t b1;
+      b0 = events[i].beats[0];
+      b1 = events[i].beats[1];
+      if (b0.etype == EVT_FIRED && b0.trg == trg) begin
+        if (b1.seq != seq || b1.len != 16'(len) || b0.rec != rec_seq)
+          fail($sformatf(
+               "FIRED %0d seq %08x len %0d record %0d, expected %08x %0d %0d",
+               trg,
+               b1.seq,
+               b1.len,
+               b0.rec,
+               seq,
+               len,
+               rec_seq
+               ));
+        else
+          $display(
+              "FIRED trigger %0d seq %08x len %0d record %0d as expected", trg, seq, len, rec_seq
+          );
+        events.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("no FIRED for trigger %0d", trg));
+  endtask
+
   task automatic expect_refused(trg_t trg, refuse_reason_e reason);
     foreach (events[i]) begin
       evt_refused_t r;
@@ -359,6 +474,247 @@ module tb_sess;
     fail($sformatf("no REFUSED for trigger %0d", trg));
   endtask
 
+
+  // Install a session and check the generation it reports
+  task automatic install_session(sid_t sid, mode_e mode, logic [15:0] mss, logic [31:0] snd_nxt,
+                                 logic [15:0] peer_wnd, rec_t rec_seq, tag_t tag, gen_t g);
+    logic [CmdMaxWords-1:0][127:0] words;
+    cmd_install_w0_t w0;
+    cmd_install_w1_t w1;
+    cmd_install_w2_t w2;
+    cmd_install_w3_t w3;
+    cmd_install_w6_t w6;
+    cmd_install_w7_t w7;
+    w0 = '0;
+    w0.opcode = OP_SESS_INSTALL;
+    w0.words = 8'd8;
+    w0.tag = tag;
+    w0.sid = sid;
+    w0.mode = mode;
+    w0.ts_en = 1'b1;
+    w0.mss = mss;
+    w1 = '0;
+    w1.dst_mac = 48'h0a0b0c0d0e0f;
+    w1.src_mac = 48'h0200_0000_0001;
+    w2 = '0;
+    w2.snd_nxt = snd_nxt;
+    w2.src_ip = 32'h0a010007;
+    w2.dst_ip = 32'h0a090402;
+    w3 = '0;
+    w3.rcv_nxt = PeerSeq;
+    w3.peer_wnd = peer_wnd;
+    w3.rcv_wnd = 16'd4096;
+    w3.rec_seq = rec_seq;
+    w6 = '0;
+    w6.iv = 96'h0102_0304_0506_0708_090a_0b0c;
+    w7 = '0;
+    w7.ring_log2 = 8'd16;
+    w7.ip_id = 16'h0200;
+    words = '0;
+    words[0] = w0;
+    words[1] = w1;
+    words[2] = w2;
+    words[3] = w3;
+    words[4] = 128'h0011_2233_4455_6677_8899_aabb_ccdd_eeff;
+    words[5] = 128'h0;
+    words[6] = w6;
+    words[7] = w7;
+    send_cmd(words, 8);
+    wait_done(tag, ST_OK, 64'(g), 1'b1);
+  endtask
+
+  task automatic host_send(sid_t sid, tag_t tag, logic [HbufAddrW-1:0] offset, logic [15:0] len);
+    logic [CmdMaxWords-1:0][127:0] words;
+    cmd_send_t send;
+    send = '0;
+    send.opcode = OP_HOST_SEND;
+    send.words = 8'd1;
+    send.tag = tag;
+    send.sid = sid;
+    send.hbuf_offset = offset;
+    send.len = len;
+    words = '0;
+    words[0] = send;
+    send_cmd(words, 1);
+  endtask
+
+  task automatic host_handback(sid_t sid, tag_t tag);
+    logic [CmdMaxWords-1:0][127:0] words;
+    cmd_handback_t hb;
+    hb = '0;
+    hb.opcode = OP_SESS_HANDBACK;
+    hb.words = 8'd1;
+    hb.tag = tag;
+    hb.sid = sid;
+    words = '0;
+    words[0] = hb;
+    send_cmd(words, 1);
+  endtask
+
+  // Count the segment jobs of a session from a point in the job list
+  function automatic int segments_since(sid_t sid, int first);
+    int count = 0;
+    for (int i = first; i < seen_jobs.size(); i++) begin
+      if (seen_jobs[i].kind == JOB_HOST_SEG && seen_jobs[i].sid == sid) count++;
+    end
+    return count;
+  endfunction
+
+  // Check the segments of one message against its cut into mss pieces. A TLS
+  // message is one record of len + 22 bytes, every segment names the message's
+  // first buffer byte and its own offset in the record.
+  task automatic expect_message(string name, sid_t sid, int first, int len, bit tls, int mss,
+                                logic [31:0] seq, logic [HbufAddrW-1:0] hbuf, rec_t rec_seq,
+                                output int next);
+    int record_bytes;
+    int offset;
+    int index;
+    record_bytes = tls ? len + TlsOverhead : len;
+    offset = 0;
+    index = first;
+    while (offset < record_bytes) begin
+      int expect_len;
+      logic [7:0] expect_flags;
+      job_rec_t r;
+      while (index < seen_jobs.size() &&
+             !(seen_jobs[index].kind == JOB_HOST_SEG && seen_jobs[index].sid == sid))
+      index++;
+      if (index >= seen_jobs.size()) begin
+        fail($sformatf("%s: segment at record offset %0d missing", name, offset));
+        next = index;
+        return;
+      end
+      r = seen_jobs[index];
+      expect_len = (record_bytes - offset > mss) ? mss : record_bytes - offset;
+      expect_flags = (offset + expect_len == record_bytes) ? 8'((1 << TcpAck) | (1 << TcpPsh)) :
+          8'(1 << TcpAck);
+      if (r.seq != seq + 32'(offset) || int'(r.pay_len) != expect_len ||
+          r.tcp_flags != expect_flags || r.alt_valid)
+        fail($sformatf(
+             "%s: segment at %0d has seq %08x len %0d flags %02x alt %0d, expected %08x %0d %02x 0",
+             name,
+             offset,
+             r.seq,
+             r.pay_len,
+             r.tcp_flags,
+             r.alt_valid,
+             seq + 32'(offset),
+             expect_len,
+             expect_flags
+             ));
+      if (tls) begin
+        if (int'(r.rec_off) != offset || int'(r.rec_len) != len || r.hbuf_offset != hbuf ||
+            r.rec_seq != rec_seq)
+          fail($sformatf(
+               "%s: segment at %0d has record %0d offset %0d length %0d buffer %04x, expected %0d %0d %0d %04x",
+               name,
+               offset,
+               r.rec_seq,
+               r.rec_off,
+               r.rec_len,
+               r.hbuf_offset,
+               rec_seq,
+               offset,
+               len,
+               hbuf
+               ));
+      end else begin
+        if (r.rec_off != '0 || r.rec_len != '0 || r.hbuf_offset != hbuf + HbufAddrW'(offset))
+          fail($sformatf(
+               "%s: plain segment at %0d has record offset %0d length %0d buffer %04x",
+               name,
+               offset,
+               r.rec_off,
+               r.rec_len,
+               r.hbuf_offset
+               ));
+      end
+      offset += expect_len;
+      index++;
+    end
+    $display("%s: %0d bytes in segments of at most %0d as expected", name, record_bytes, mss);
+    next = index;
+  endtask
+
+  // Take the HANDBACK event of a session
+  task automatic expect_handback(sid_t sid, handback_reason_e reason, logic [31:0] snd_nxt,
+                                 rec_t rec_seq, logic [15:0] partial, bit check_rec);
+    foreach (events[i]) begin
+      evt_handback_b0_t b0;
+      evt_handback_b1_t b1;
+      b0 = events[i].beats[0];
+      b1 = events[i].beats[1];
+      if (b0.etype == EVT_HANDBACK && b0.sid == sid) begin
+        if (b0.reason != reason || b0.snd_nxt != snd_nxt || b1.partial_bytes != partial ||
+            (check_rec && b1.rec_seq != rec_seq))
+          fail($sformatf(
+               "HANDBACK of %0d: reason %0d snd_nxt %08x record %0d partial %0d, expected %0d %08x %0d %0d",
+               sid,
+               b0.reason,
+               b0.snd_nxt,
+               b1.rec_seq,
+               b1.partial_bytes,
+               reason,
+               snd_nxt,
+               rec_seq,
+               partial
+               ));
+        else
+          $display(
+              "HANDBACK of %0d reason %0d snd_nxt %08x record %0d partial %0d as expected",
+              sid,
+              reason,
+              snd_nxt,
+              b1.rec_seq,
+              partial
+          );
+        events.delete(i);
+        return;
+      end
+    end
+    fail($sformatf("no HANDBACK for session %0d", sid));
+  endtask
+
+  // Compare the record gives with those expected, in order
+  give_t gives_expected[$];
+
+  function automatic void expect_give(sid_t sid, rec_t rec_seq, logic hold);
+    gives_expected.push_back('{sid: sid, rec: rec_seq, hold: hold});
+  endfunction
+
+  task automatic check_gives(string name);
+    if (gives.size() != gives_expected.size())
+      fail($sformatf("%s: %0d record gives, expected %0d", name, gives.size(), gives_expected.size()
+           ));
+    for (int i = 0; i < gives.size() && i < gives_expected.size(); i++) begin
+      if (gives[i] != gives_expected[i])
+        fail($sformatf(
+             "%s: give %0d is session %0d record %0d hold %0d, expected %0d %0d %0d",
+             name,
+             i,
+             gives[i].sid,
+             gives[i].rec,
+             gives[i].hold,
+             gives_expected[i].sid,
+             gives_expected[i].rec,
+             gives_expected[i].hold
+             ));
+    end
+    if (errors == 0) $display("%s: %0d record gives as expected", name, gives.size());
+    gives.delete();
+    gives_expected.delete();
+  endtask
+
+  task automatic wait_segments(sid_t sid, int first, int count, int limit);
+    int waited = 0;
+    while (segments_since(
+        sid, first
+    ) < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   initial begin
     logic [CmdMaxWords-1:0][127:0] words;
     cmd_install_w0_t w0;
@@ -371,6 +727,9 @@ module tb_sess;
     int hit_cycle;
     evt_handback_b0_t hb0;
     bit found;
+    int first;
+    int next;
+    logic [31:0] nxt;
 
     rst = 1'b1;
     cmd.valid = 1'b0;
@@ -504,6 +863,196 @@ module tb_sess;
     end else begin
       $display("step: handback past the last session skipped, every session number is in range");
     end
+
+
+    // TLS session 1, whose sequence numbers cross a 64 KiB boundary
+    $display("step: install a TLS session");
+    install_session(1, MODE_AES128, 16'd500, 32'h0000_fe00, 16'd8000, 64'd7, 16'd20, 4'd1);
+    nxt = 32'h0000_fe00;
+
+    // Send a record of one segment
+    $display("step: TLS record in one segment");
+    first = seen_jobs.size();
+    host_send(1, 16'd21, 16'h0100, 16'd100);
+    wait_done(16'd21, ST_OK, 64'd100, 1'b1);
+    expect_message("single-segment record", 1, first, 100, 1'b1, 500, nxt, 16'h0100, 64'd7, next);
+    expect_give(1, 64'd7, 1'b0);
+    nxt += 32'd122;
+
+    // Send a record of three segments
+    $display("step: TLS record in three segments");
+    first = seen_jobs.size();
+    host_send(1, 16'd22, 16'h0200, 16'd1178);
+    wait_done(16'd22, ST_OK, 64'd1178, 1'b1);
+    expect_message("three-segment record", 1, first, 1178, 1'b1, 500, nxt, 16'h0200, 64'd8, next);
+    expect_give(1, 64'd8, 1'b0);
+    nxt += 32'd1200;
+
+    // Start a record alone in a window of 600 bytes, shrink it, then open it
+    $display("step: peer window shrinking in mid-record");
+    ack(1, nxt, 32'd600, PeerSeq);
+    repeat (10) @(posedge clk);
+    first = seen_jobs.size();
+    host_send(1, 16'd23, 16'h0300, 16'd1478);
+    wait_segments(1, first, 1, 300);
+    repeat (200) @(posedge clk);
+    if (segments_since(1, first) != 1)
+      fail($sformatf("window of 600 bytes let %0d segments go", segments_since(1, first)));
+    ack(1, nxt, 32'd200, PeerSeq);
+    repeat (200) @(posedge clk);
+    if (segments_since(1, first) != 1)
+      fail($sformatf("shrunk window let %0d segments go", segments_since(1, first)));
+    ack(1, nxt + 32'd500, 32'd1000, PeerSeq);
+    wait_done(16'd23, ST_OK, 64'd1478, 1'b1);
+    expect_message("record under a shrinking window", 1, first, 1478, 1'b1, 500, nxt, 16'h0300,
+                   64'd9, next);
+    expect_give(1, 64'd9, 1'b0);
+    nxt += 32'd1500;
+
+    // A fire that arrives once the record has started waits behind its last segment
+    $display("step: fire during a started record");
+    ack(1, nxt, 32'd8000, PeerSeq);
+    hold_builder <= 1'b1;
+    first = seen_jobs.size();
+    host_send(1, 16'd24, 16'h0400, 16'd1478);
+    repeat (40) @(posedge clk);
+    fire_on(1, 12'd10, 9'd100, SPEC_HEADER, 4'd1);
+    repeat (40) @(posedge clk);
+    hold_builder <= 1'b0;
+    wait_done(16'd24, ST_OK, 64'd1478, 1'b1);
+    repeat (200) @(posedge clk);
+    expect_message("record ahead of a fire", 1, first, 1478, 1'b1, 500, nxt, 16'h0400, 64'd10,
+                   next);
+    found = 1'b0;
+    for (int i = first; i < seen_jobs.size(); i++) begin
+      if (seen_jobs[i].kind == JOB_FIRE && seen_jobs[i].sid == 1) begin
+        found = 1'b1;
+        if (i < next) fail("fire went before the last segment of the started record");
+        if (seen_jobs[i].seq != nxt + 32'd1500 || seen_jobs[i].rec_seq != 64'd11 ||
+            seen_jobs[i].pay_len != 16'd122 || seen_jobs[i].alt_valid)
+          fail($sformatf(
+               "fire behind the record: seq %08x record %0d len %0d alt %0d",
+               seen_jobs[i].seq,
+               seen_jobs[i].rec_seq,
+               seen_jobs[i].pay_len,
+               seen_jobs[i].alt_valid
+               ));
+      end
+    end
+    if (!found) fail("no fire job behind the record");
+    expect_fired_rec(12'd10, nxt + 32'd1500, 122, 64'd11);
+    expect_give(1, 64'd10, 1'b0);
+    expect_give(1, 64'd11, 1'b1);
+    nxt += 32'd1622;
+
+    // A fire refused at its checksum beat leaves its record to the message behind it
+    $display("step: message behind a fire that aborts");
+    ack(1, nxt, 32'd100, PeerSeq);
+    repeat (10) @(posedge clk);
+    hold_builder <= 1'b1;
+    first = seen_jobs.size();
+    fire_on(1, 12'd11, 9'd200, SPEC_HEADER, 4'd1);
+    repeat (10) @(posedge clk);
+    host_send(1, 16'd25, 16'h0500, 16'd20);
+    repeat (60) @(posedge clk);
+    if (seen_jobs.size() != first) fail("a job left while the builder was held");
+    hold_builder <= 1'b0;
+    wait_done(16'd25, ST_OK, 64'd20, 1'b1);
+    expect_refused(12'd11, RSN_PEER_WINDOW);
+    if (seen_jobs.size() < first + 2 || seen_jobs[first].kind != JOB_FIRE)
+      fail("the aborting fire did not go first");
+    expect_message("record behind an aborted fire", 1, first, 20, 1'b1, 500, nxt, 16'h0500, 64'd12,
+                   next);
+    expect_give(1, 64'd12, 1'b0);
+    nxt += 32'd42;
+    ack(1, nxt, 32'd8000, PeerSeq);
+    fire_on(1, 12'd12, 9'd50, SPEC_HEADER, 4'd1);
+    repeat (200) @(posedge clk);
+    expect_fired_rec(12'd12, nxt, 72, 64'd13);
+    expect_give(1, 64'd13, 1'b1);
+    nxt += 32'd72;
+
+    // RST after two of four segments: the record counts as consumed
+    $display("step: RST in mid-record");
+    ack(1, nxt, 32'd1000, PeerSeq);
+    first = seen_jobs.size();
+    host_send(1, 16'd26, 16'h0600, 16'd1978);
+    host_send(1, 16'd27, 16'h0700, 16'd10);
+    wait_segments(1, first, 2, 400);
+    repeat (200) @(posedge clk);
+    if (segments_since(1, first) != 2)
+      fail($sformatf("window of 1000 bytes let %0d segments go", segments_since(1, first)));
+    for (int i = first, k = 0; i < seen_jobs.size(); i++) begin
+      if (seen_jobs[i].kind == JOB_HOST_SEG && seen_jobs[i].sid == 1) begin
+        if (seen_jobs[i].seq != nxt + 32'(500 * k) || seen_jobs[i].pay_len != 16'd500 ||
+            seen_jobs[i].rec_off != RecBytesW'(500 * k) || seen_jobs[i].rec_len != 15'd1978 ||
+            seen_jobs[i].rec_seq != 64'd14 || seen_jobs[i].hbuf_offset != 16'h0600)
+          fail($sformatf("segment %0d of the cut record", k));
+        k++;
+      end
+    end
+    timer_handback(1, HB_RST);
+    wait_done(16'd26, ST_HANDED_BACK, 64'd1000, 1'b1);
+    wait_done(16'd27, ST_HANDED_BACK, 64'd0, 1'b1);
+    repeat (20) @(posedge clk);
+    expect_handback(1, HB_RST, nxt + 32'd1000, 64'd15, 16'd1000, 1'b1);
+    expect_give(1, 64'd14, 1'b0);
+    check_gives("AES-128 session");
+
+    // Reinstall as plain TCP: no record state is left behind
+    $display("step: reinstall as plain TCP");
+    install_session(1, MODE_TCP, 16'd500, 32'h2000_0000, 16'd8000, 64'd0, 16'd30, 4'd2);
+    first = seen_jobs.size();
+    host_send(1, 16'd31, 16'h0200, 16'd1200);
+    wait_done(16'd31, ST_OK, 64'd1200, 1'b1);
+    expect_message("plain message after reinstall", 1, first, 1200, 1'b0, 500, 32'h2000_0000,
+                   16'h0200, 64'd0, next);
+    fire_on(1, 12'd13, 9'd100, SPEC_HEADER, 4'd2);
+    repeat (200) @(posedge clk);
+    expect_fired(12'd13, 32'h2000_04b0, 100);
+    fire_on(1, 12'd14, 9'd10, SPEC_HEADER, 4'd1);
+    repeat (20) @(posedge clk);
+    expect_refused(12'd14, RSN_SESSION);
+    check_gives("plain session");
+    host_handback(1, 16'd32);
+    wait_done(16'd32, ST_OK, '0, 1'b0);
+    expect_handback(1, HB_HOST, 32'h2000_0514, '0, 16'd0, 1'b0);
+
+    // Reinstall as AES-256 from record 100
+    $display("step: reinstall as AES-256");
+    install_session(1, MODE_AES256, 16'd500, 32'h3000_0000, 16'd8000, 64'd100, 16'd33, 4'd3);
+    nxt   = 32'h3000_0000;
+    first = seen_jobs.size();
+    host_send(1, 16'd34, 16'h0300, 16'd600);
+    wait_done(16'd34, ST_OK, 64'd600, 1'b1);
+    expect_message("AES-256 record after reinstall", 1, first, 600, 1'b1, 500, nxt, 16'h0300,
+                   64'd100, next);
+    expect_give(1, 64'd100, 1'b0);
+    nxt += 32'd622;
+
+    // FIN after the first of two segments: the record is finished before the handback
+    $display("step: FIN in mid-record");
+    ack(1, nxt, 32'd600, PeerSeq);
+    first = seen_jobs.size();
+    host_send(1, 16'd35, 16'h0400, 16'd978);
+    wait_segments(1, first, 1, 300);
+    repeat (100) @(posedge clk);
+    timer_handback(1, HB_FIN);
+    repeat (100) @(posedge clk);
+    foreach (events[i]) begin
+      evt_handback_b0_t b0;
+      b0 = events[i].beats[0];
+      if (b0.etype == EVT_HANDBACK && b0.sid == 1)
+        fail("HANDBACK before the started record was finished");
+    end
+    ack(1, nxt + 32'd500, 32'd1000, PeerSeq);
+    wait_done(16'd35, ST_OK, 64'd978, 1'b1);
+    repeat (50) @(posedge clk);
+    expect_message("record finished after FIN", 1, first, 978, 1'b1, 500, nxt, 16'h0400, 64'd101,
+                   next);
+    expect_handback(1, HB_FIN, nxt + 32'd1000, 64'd102, 16'd0, 1'b1);
+    expect_give(1, 64'd101, 1'b0);
+    check_gives("AES-256 session");
 
     repeat (10) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");

@@ -1,0 +1,79 @@
+// Window, cwnd, ring and descriptor checks
+
+module mz_sess_admit
+  import mz_pkg::*;
+  import mz_sess_pkg::*;
+(
+    input check_t chk,
+    output logic ok,
+    output logic ok_alt,
+    output refuse_reason_e reason,
+    output refuse_reason_e reason_alt
+);
+  logic wnd_ok;
+  logic cwnd_ok;
+  logic ring_ok;
+  logic wnd_ok_alt;
+  logic cwnd_ok_alt;
+  logic ring_ok_alt;
+  logic msg_fit;
+  logic msg_fit_alt;
+  logic idle;
+  logic idle_alt;
+
+  // Compare each end with the session's edges
+  assign wnd_ok = $signed(chk.wnd_edge - chk.end_seq) >= 0;
+  assign cwnd_ok = $signed(chk.cwnd_edge - chk.end_seq) >= 0;
+  assign ring_ok = $signed(chk.ring_edge - chk.end_seq) >= 0;
+  assign wnd_ok_alt = $signed(chk.wnd_edge - chk.alt_end) >= 0;
+  assign cwnd_ok_alt = $signed(chk.cwnd_edge - chk.alt_end) >= 0;
+  assign ring_ok_alt = $signed(chk.ring_edge - chk.alt_end) >= 0;
+  assign msg_fit = $signed(
+      chk.wnd_edge - chk.msg_end
+  ) >= 0 && $signed(
+      chk.cwnd_edge - chk.msg_end
+  ) >= 0 && $signed(
+      chk.ring_edge - chk.msg_end
+  ) >= 0;
+  assign msg_fit_alt = $signed(
+      chk.wnd_edge - chk.alt_msg_end
+  ) >= 0 && $signed(
+      chk.cwnd_edge - chk.alt_msg_end
+  ) >= 0 && $signed(
+      chk.ring_edge - chk.alt_msg_end
+  ) >= 0;
+  assign idle = (chk.una == chk.job.seq);
+  assign idle_alt = (chk.una == chk.job.alt_seq);
+
+  // A message starts whole, or alone on an idle session; later segments need the peer window
+  always_comb begin
+    reason = RSN_PEER_WINDOW;
+    reason_alt = RSN_PEER_WINDOW;
+    if (chk.job.kind == JOB_HOST_SEG) begin
+      ok = ring_ok && chk.desc && (chk.job.msg_start ? (msg_fit || (idle && wnd_ok)) : wnd_ok);
+      ok_alt = ring_ok_alt && chk.desc &&
+          (chk.job.msg_start ? (msg_fit_alt || (idle_alt && wnd_ok_alt)) : wnd_ok_alt);
+    end else begin
+      ok = wnd_ok && cwnd_ok && ring_ok && chk.desc;
+      ok_alt = wnd_ok_alt && cwnd_ok_alt && ring_ok_alt && chk.desc;
+      if (!wnd_ok) begin
+        reason = RSN_PEER_WINDOW;
+      end else if (!cwnd_ok) begin
+        reason = RSN_CWND;
+      end else if (!ring_ok) begin
+        reason = RSN_RING;
+      end else begin
+        reason = RSN_DESC;
+      end
+      if (!wnd_ok_alt) begin
+        reason_alt = RSN_PEER_WINDOW;
+      end else if (!cwnd_ok_alt) begin
+        reason_alt = RSN_CWND;
+      end else if (!ring_ok_alt) begin
+        reason_alt = RSN_RING;
+      end else begin
+        reason_alt = RSN_DESC;
+      end
+    end
+  end
+endmodule
