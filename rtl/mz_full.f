@@ -73,9 +73,11 @@ rtl/tmpl/mz_tmpl_stream.sv
 rtl/tmpl/mz_tmpl_tod.sv
 rtl/sess/mz_sess.sv
 rtl/sess/mz_sess_admit.sv
+rtl/sess/mz_sess_build.sv
 rtl/sess/mz_sess_commit.sv
 rtl/sess/mz_sess_ctl.sv
 rtl/sess/mz_sess_evt.sv
+rtl/sess/mz_sess_give.sv
 rtl/sess/mz_sess_fire.sv
 rtl/sess/mz_sess_hsend.sv
 rtl/sess/mz_sess_sched.sv

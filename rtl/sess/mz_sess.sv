@@ -589,55 +589,16 @@ module mz_sess
   assign gh_rdy.slot = 1'b0;
   assign unused_rdy  = gh_rdy.ready;
 
-  // Give a fire's record to the cipher once the frame can no longer abort.
-  // The rebuild in its slot is held until the frame has read its payload, which
-  // can follow the pass at once, so the pass is taken here before its register.
-  // A host message gives its record unheld when its first segment is allocated,
-  // and waits a cycle when a fire gives in the same cycle.
-  flight_idx_t pass_idx;
-  logic fire_give;
-  logic host_give;
-  sid_t host_give_sid;
-  rec_t host_give_rec;
-
-  assign pass_idx = flight_idx_t'(frame_done.pass_id);
-  assign fire_give = frame_done.pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
-      flight[pass_idx].takes_rec;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      host_give <= 1'b0;
-    end else if (alloc_valid && alloc_job.kind == JOB_HOST_SEG && alloc_job.takes_rec) begin
-      host_give <= 1'b1;
-    end else if (!fire_give) begin
-      host_give <= 1'b0;
-    end
-    if (alloc_valid && alloc_job.kind == JOB_HOST_SEG && alloc_job.takes_rec) begin
-      host_give_sid <= alloc_job.sid;
-      host_give_rec <= alloc_job.rec_seq;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rec.give <= 1'b0;
-    end else begin
-      rec.give <= fire_give || host_give;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fire_give) begin
-      rec.give_sid <= flight[pass_idx].sid;
-      rec.give_rec <= flight[pass_idx].alt_used ? flight[pass_idx].alt_rec_seq :
-          flight[pass_idx].rec_seq;
-      rec.give_hold <= 1'b1;
-    end else begin
-      rec.give_sid  <= host_give_sid;
-      rec.give_rec  <= host_give_rec;
-      rec.give_hold <= 1'b0;
-    end
-  end
+  mz_sess_give u_give (
+      .clk(clk),
+      .rst(rst),
+      .pass_valid(frame_done.pass_valid),
+      .pass_id(frame_done.pass_id),
+      .flight(flight),
+      .alloc_valid(alloc_valid),
+      .alloc_job(alloc_job),
+      .rec(rec)
+  );
 
   // Statistics
   always_comb begin

@@ -283,6 +283,5 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .job_rec_seq(job.rec_seq),
     .job_rec_off(job.rec_off),
     .job_rec_len(job.rec_len),
-    .host_give_lost(host_give && fire_give && alloc_valid && alloc_job.kind == JOB_HOST_SEG &&
-                    alloc_job.takes_rec)
+    .host_give_lost(u_give.host_give && u_give.fire_give && u_give.host_start)
 );

@@ -134,6 +134,9 @@ module mz_sess_ctl
   logic host_hb_valid;
   sid_t host_hb_sid;
   tag_t host_hb_tag;
+  logic timer_hb_valid;
+  sid_t timer_hb_sid;
+  handback_reason_e timer_hb_reason;
 
   // State of the session being handed back, sampled every cycle
   logic flush_seen;
@@ -328,6 +331,17 @@ module mz_sess_ctl
     host_hb_tag <= hb_word.tag;
   end
 
+  // Register the timers' handback requests before they select a session
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      timer_hb_valid <= 1'b0;
+    end else begin
+      timer_hb_valid <= tmr_hb_valid;
+    end
+    timer_hb_sid <= tmr_hb_sid;
+    timer_hb_reason <= tmr_hb_reason;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       tick_cycles <= '0;
@@ -387,21 +401,21 @@ module mz_sess_ctl
       end
 
       // Timer request: FIN drains, every other reason stops at once
-      if (tmr_hb_valid && state[tmr_hb_sid] != SESS_FREE) begin
-        if (tmr_hb_reason == HB_FIN) begin
-          if (state[tmr_hb_sid] == SESS_ACTIVE) begin
-            state[tmr_hb_sid] <= SESS_DRAIN;
-            hb_reason[tmr_hb_sid] <= HB_FIN;
-            deadline[tmr_hb_sid] <= drain_end;
+      if (timer_hb_valid && state[timer_hb_sid] != SESS_FREE) begin
+        if (timer_hb_reason == HB_FIN) begin
+          if (state[timer_hb_sid] == SESS_ACTIVE) begin
+            state[timer_hb_sid] <= SESS_DRAIN;
+            hb_reason[timer_hb_sid] <= HB_FIN;
+            deadline[timer_hb_sid] <= drain_end;
           end
-        end else if (state[tmr_hb_sid] != SESS_STOP) begin
-          state[tmr_hb_sid] <= SESS_STOP;
-          hb_reason[tmr_hb_sid] <= tmr_hb_reason;
+        end else if (state[timer_hb_sid] != SESS_STOP) begin
+          state[timer_hb_sid] <= SESS_STOP;
+          hb_reason[timer_hb_sid] <= timer_hb_reason;
         end
       end
 
       // Drain sweep: stop once the message is out or the limit passes
-      if (state[sweep] == SESS_DRAIN && !(tmr_hb_valid && tmr_hb_sid == sid_t'(sweep))) begin
+      if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
         if (!msg_started[sweep]) begin
           state[sweep] <= SESS_STOP;
         end else if ($signed(tick_count - deadline[sweep]) >= 0) begin

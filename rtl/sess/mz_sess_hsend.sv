@@ -135,6 +135,19 @@ module mz_sess_hsend
   logic [15:0] seg_total;
   logic [15:0] seg_sent;
   logic seg_tls;
+  logic [15:0] seg_len_msg;
+  logic sel_started;
+  logic [15:0] sel_left;
+  logic [15:0] sel_total;
+  logic [15:0] sel_sent;
+  logic sel_tls;
+  logic [15:0] sel_rest;
+  logic sel_persist;
+  logic [15:0] sel_mss;
+  logic [31:0] sel_wnd;
+  logic [HbufAddrW-1:0] sel_offset;
+  tag_t sel_tag;
+  order_t sel_order;
   logic [15:0] ev_sent;
   logic [CfgSessions-1:0] persist_go;
   logic ev_woken;
@@ -211,20 +224,37 @@ module mz_sess_hsend
     end
   end
 
+  // Sample the evaluated session while its queue entry is read, so that the
+  // segment is sized from registers
+  always_ff @(posedge clk) begin
+    sel_started <= msg_started[ev_sid];
+    sel_left <= msg_left[ev_sid];
+    sel_total <= msg_total[ev_sid];
+    sel_sent <= msg_sent[ev_sid];
+    sel_tls <= msg_tls[ev_sid];
+    sel_rest <= msg_rest[ev_sid];
+    sel_persist <= persist_go[ev_sid];
+    sel_mss <= mss[ev_sid];
+    sel_wnd <= peer_wnd[ev_sid];
+    sel_offset <= msg_offset[ev_sid];
+    sel_tag <= msg_tag[ev_sid];
+    sel_order <= msg_order[ev_sid];
+  end
+
   // Size the next segment. After a persist expiry the next segment of a
   // started message is cut to a small window, and its rest goes next.
   always_comb begin
-    seg_total = msg_started[ev_sid] ? msg_left[ev_sid] : ram_rdata.wire_len;
-    seg_sent  = msg_started[ev_sid] ? msg_sent[ev_sid] : '0;
-    seg_tls   = msg_started[ev_sid] ? msg_tls[ev_sid] : ram_rdata.tls;
-    seg_full  = (seg_total > mss[ev_sid]) ? mss[ev_sid] : seg_total;
-    if (msg_started[ev_sid] && msg_rest[ev_sid] != '0) begin
-      seg_full = msg_rest[ev_sid];
+    seg_total = sel_started ? sel_left : ram_rdata.wire_len;
+    seg_sent = sel_started ? sel_sent : '0;
+    seg_tls = sel_started ? sel_tls : ram_rdata.tls;
+    seg_len_msg = sel_started ? sel_total : ram_rdata.len;
+    seg_full = (seg_total > sel_mss) ? sel_mss : seg_total;
+    if (sel_started && sel_rest != '0) begin
+      seg_full = sel_rest;
     end
     seg_len = seg_full;
-    if (msg_started[ev_sid] && persist_go[ev_sid] && peer_wnd[ev_sid] != '0 &&
-        peer_wnd[ev_sid] < 32'(seg_full)) begin
-      seg_len = 16'(peer_wnd[ev_sid]);
+    if (sel_started && sel_persist && sel_wnd != '0 && sel_wnd < 32'(seg_full)) begin
+      seg_len = 16'(sel_wnd);
     end
   end
 
@@ -271,16 +301,16 @@ module mz_sess_hsend
           ev_sent <= seg_sent;
           host_req.len <= seg_len;
           host_req.msg_len <= seg_total;
-          host_req.msg_total <= msg_started[ev_sid] ? msg_total[ev_sid] : ram_rdata.len;
+          host_req.msg_total <= seg_len_msg;
           host_req.tls <= seg_tls;
           if (seg_tls) begin
             host_req.rec_off <= RecBytesW'(seg_sent);
-            host_req.rec_len <= RecBytesW'(msg_started[ev_sid] ? msg_total[ev_sid] : ram_rdata.len);
+            host_req.rec_len <= RecBytesW'(seg_len_msg);
           end
-          if (msg_started[ev_sid]) begin
-            host_req.hbuf_offset <= msg_offset[ev_sid];
-            host_req.tag <= msg_tag[ev_sid];
-            host_order <= msg_order[ev_sid];
+          if (sel_started) begin
+            host_req.hbuf_offset <= sel_offset;
+            host_req.tag <= sel_tag;
+            host_order <= sel_order;
           end else begin
             host_req.hbuf_offset <= ram_rdata.offset;
             host_req.tag <= ram_rdata.tag;

@@ -48,8 +48,10 @@ rtl/sess/mz_sess_fire.sv
 rtl/sess/mz_sess_tsclk.sv
 rtl/sess/mz_sess_sched.sv
 rtl/sess/mz_sess_admit.sv
+rtl/sess/mz_sess_build.sv
 rtl/sess/mz_sess_commit.sv
 rtl/sess/mz_sess_evt.sv
+rtl/sess/mz_sess_give.sv
 rtl/sess/mz_sess.sv
 rtl/chk/mz_hs_chk.sv
 rtl/chk/mz_fifo_chk.sv

@@ -1,0 +1,174 @@
+// Job builder
+
+module mz_sess_build
+  import mz_pkg::*;
+  import mz_sess_pkg::*;
+(
+    input logic clk,
+
+    // Request in stage A
+    input job_req_t a_req,
+    input sess_hdr_t hdr_rdata,
+    input logic [31:0] ts_clock,
+
+    // Session state, sampled for the request
+    input seq_t iss_nxt[CfgSessions],
+    input logic [15:0] iss_ip_id[CfgSessions],
+    input rec_t iss_rec[CfgSessions],
+    input ctr_ahead_t iss_ahead[CfgSessions],
+    input seq_t snd_una[CfgSessions],
+    input seq_t rcv_nxt[CfgSessions],
+    input logic [31:0] ts_recent[CfgSessions],
+    input seq_t wnd_edge[CfgSessions],
+    input seq_t cwnd_edge[CfgSessions],
+    input seq_t ring_edge[CfgSessions],
+    input logic [CfgSessions-1:0] desc_avail,
+    input logic [CfgSessions-1:0] lead_valid,
+    input flight_idx_t lead_idx[CfgSessions],
+    input flight_t flight[FlightDepth],
+
+    // Job of stage B
+    output job_t   b_job,
+    output check_t b_chk
+);
+  sess_hdr_t hdr_q;
+  logic [31:0] take_tsval;
+  seq_t take_nxt;
+  logic [15:0] take_ip_id;
+  rec_t take_rec;
+  ctr_ahead_t take_ahead;
+  seq_t take_una;
+  seq_t take_rcv_nxt;
+  logic [31:0] take_ts_recent;
+  seq_t take_wnd_edge;
+  seq_t take_cwnd_edge;
+  seq_t take_ring_edge;
+  logic take_desc;
+  logic take_lead_valid;
+  flight_idx_t take_lead_idx;
+  flight_t take_lead;
+
+  // Sample the session of the request
+  always_ff @(posedge clk) begin
+    hdr_q <= hdr_rdata;
+    take_tsval <= ts_clock + hdr_rdata.ts_offset;
+    take_nxt <= iss_nxt[a_req.sid];
+    take_ip_id <= iss_ip_id[a_req.sid];
+    take_rec <= iss_rec[a_req.sid];
+    take_ahead <= iss_ahead[a_req.sid];
+    take_una <= snd_una[a_req.sid];
+    take_rcv_nxt <= rcv_nxt[a_req.sid];
+    take_ts_recent <= ts_recent[a_req.sid];
+    take_wnd_edge <= wnd_edge[a_req.sid];
+    take_cwnd_edge <= cwnd_edge[a_req.sid];
+    take_ring_edge <= ring_edge[a_req.sid];
+    take_desc <= desc_avail[a_req.sid];
+    take_lead_valid <= lead_valid[a_req.sid];
+    take_lead_idx <= lead_idx[a_req.sid];
+    take_lead <= flight[lead_idx[a_req.sid]];
+  end
+
+  // Build the job and the ends it is checked against
+  always_comb begin
+    flight_t lead;
+    logic [15:0] pay;
+    sid_t sid;
+    sid  = a_req.sid;
+    lead = take_lead;
+    pay  = a_req.len;
+    if (a_req.kind == JOB_FIRE && hdr_q.mode != MODE_TCP) begin
+      pay = a_req.len + 16'(TlsOverhead);
+    end
+
+    b_job = '0;
+    b_job.kind = a_req.kind;
+    b_job.sid = (a_req.kind == JOB_RAW) ? '0 : sid;
+    b_job.hdr = hdr_q;
+    b_job.ack = take_rcv_nxt;
+    b_job.tsval = take_tsval;
+    b_job.tsecr = take_ts_recent;
+    b_job.ip_id = take_ip_id;
+    b_job.rec_seq = take_rec;
+    b_job.ctr_ahead = take_ahead;
+    b_job.spec = a_req.spec;
+    b_job.trg = a_req.trg;
+    b_job.tmpl = a_req.tmpl;
+    b_job.tick = a_req.tick;
+    b_job.ctr_mask = a_req.ctr_mask;
+    b_job.hbuf_offset = a_req.hbuf_offset;
+    b_job.rec_off = a_req.rec_off;
+    b_job.rec_len = a_req.rec_len;
+    b_job.rtx_slot = a_req.rtx_slot;
+    b_job.pay_sum = a_req.rtx_sum;
+    b_job.pay_len = pay;
+    b_job.msg_start = a_req.msg_start;
+    b_job.msg_last = a_req.msg_last;
+    b_job.msg_len = a_req.msg_len;
+    b_job.msg_total = a_req.msg_total;
+    b_job.tag = a_req.tag;
+    b_job.tcp_flags = 8'(1 << TcpAck);
+    b_job.seq = take_nxt;
+    case (a_req.kind)
+      JOB_FIRE: begin
+        b_job.tcp_flags   = 8'((1 << TcpAck) | (1 << TcpPsh));
+        b_job.takes_ip_id = 1'b1;
+        b_job.takes_rec   = (hdr_q.mode != MODE_TCP);
+      end
+      JOB_HOST_SEG: begin
+        if (a_req.msg_last) begin
+          b_job.tcp_flags = 8'((1 << TcpAck) | (1 << TcpPsh));
+        end
+        b_job.takes_ip_id = 1'b1;
+        b_job.takes_rec   = (hdr_q.mode != MODE_TCP) && a_req.msg_start;
+        // The message took the record at its start and fires wait behind it, so the
+        // issued record is one past the message's own until it ends
+        if (hdr_q.mode != MODE_TCP && !a_req.msg_start) begin
+          b_job.rec_seq = step_rec(take_rec, 1'b1);
+        end
+      end
+      JOB_CTRL: begin
+        b_job.takes_ip_id = 1'b1;
+        if (a_req.keepalive) begin
+          b_job.seq = take_una - 1'b1;
+        end
+      end
+      JOB_RESEND: begin
+        b_job.takes_ip_id = 1'b1;
+        b_job.seq = a_req.rtx_seq;
+      end
+      default: begin
+        b_job.seq = '0;
+        b_job.ack = '0;
+      end
+    endcase
+
+    // Second variant: the open frame ahead (a fire or a resend) aborts
+    b_job.has_lead = take_lead_valid && a_req.kind != JOB_RAW;
+    b_job.lead = take_lead_idx;
+    b_job.alt_seq = b_job.seq;
+    if (lead.kind == JOB_FIRE && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG ||
+                                  (a_req.kind == JOB_CTRL && !a_req.keepalive))) begin
+      b_job.alt_seq = lead.alt_used ? lead.alt_seq : lead.seq;
+    end
+    b_job.alt_ip_id   = lead.alt_used ? lead.alt_ip_id : lead.ip_id;
+    b_job.alt_rec_seq = b_job.rec_seq;
+    if (lead.takes_rec) begin
+      b_job.alt_rec_seq = lead.alt_used ? lead.alt_rec_seq : lead.rec_seq;
+    end
+    for (int c = 0; c < AppCtrs; c++) begin
+      b_job.alt_ctr_ahead[c] = take_ahead[c] - 2'(lead.ctr_mask[c]);
+    end
+
+    b_chk.job = b_job;
+    b_chk.end_seq = b_job.seq + 32'(pay);
+    b_chk.alt_end = b_job.alt_seq + 32'(pay);
+    b_chk.msg_end = b_job.seq + 32'(a_req.msg_len);
+    b_chk.alt_msg_end = b_job.alt_seq + 32'(a_req.msg_len);
+    b_chk.una = take_una;
+    b_chk.wnd_edge = take_wnd_edge;
+    b_chk.cwnd_edge = take_cwnd_edge;
+    b_chk.ring_edge = take_ring_edge;
+    b_chk.desc = take_desc;
+  end
+
+endmodule
