@@ -439,7 +439,7 @@ HOST_SEND sends ``len`` bytes of your data on a session, as one message (for TLS
 
 Both are rejected with BAD_LENGTH for a length out of range or data that runs past the buffer, and HOST_SEND with NO_SESSION or HANDED_BACK for a session that is not installed or is being handed back. A TLS message must fit one record: at most 16,384 bytes.
 
-The command completes when the last byte has left in a frame that committed. The DONE detail carries the bytes sent. The buffer range belongs to the engine until then, so do not write it before the completion.
+The command completes when the last byte has left in a frame that committed. The DONE detail carries ``len``. The buffer range belongs to the engine until then, so do not write it before the completion.
 
 CTR_SET
 ~~~~~~~
@@ -694,7 +694,21 @@ A fire commits when its last beat leaves whole. Then, and only then, snd_nxt adv
 Host sends and raw frames
 =========================
 
-HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window. A segment that does not fit a small peer window is cut after a persist interval, as described under `Timers and congestion control`_. The sequence and record numbers of a message are assigned when it starts.
+HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window, the ring and the segment descriptors. A segment that does not fit a small peer window is cut after a persist interval, as described under `Timers and congestion control`_. The sequence and record numbers of a message are assigned when it starts.
+
+On a TLS session the message is sent as one record of ``len + 22`` bytes: the five header bytes, the ciphertext of the message and its content type byte, and the 16-byte tag. The start rule and the cut into segments apply to these record bytes, so a segment can end inside the ciphertext or inside the tag, and the last segment can carry only part of the tag. The record takes the next record number when the message starts. snd_nxt advances by each segment as it commits, and the record number advances by one when the last segment of the record commits.
+
+.. table:: TLS message of 1,178 bytes with ``mss`` 500, starting at sequence S on record r
+
+   =======  ========  ==============  ==========================================
+   Segment  Sequence  Payload bytes   Record bytes
+   =======  ========  ==============  ==========================================
+   1        S         500             Header and the first 495 ciphertext bytes
+   2        S + 500   500             Ciphertext bytes 495 to 994
+   3        S + 1000  200             The last 184 ciphertext bytes and the tag
+   =======  ========  ==============  ==========================================
+
+All three segments carry record r, and PSH is set on segment 3 only.
 
 Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
@@ -749,7 +763,9 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes``. The ``snd_nxt`` of the HANDBACK event is then the message's first sequence number plus ``partial_bytes``. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. On a TLS session these are record bytes as they went on the wire, header and tag bytes included, and ``rec_seq`` is one past the record that was cut. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes``. The ``snd_nxt`` of the HANDBACK event is then the message's first sequence number plus ``partial_bytes``. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
+
+A session that has been handed back can be installed again in any mode. Its sequence and record numbers, queues and segmentation then come from the new install alone, so a session that moves between plain TCP, AES-128 and AES-256 keeps nothing of the earlier mode.
 
 Where requests meet
 ===================
