@@ -101,7 +101,10 @@ module mz_sess
 
   // Frames in flight
   seq_t iss_nxt[CfgSessions];
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] nxt_carry[CfgSessions];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] iss_ip_id[CfgSessions];
   rec_t iss_rec[CfgSessions];
   ctr_ahead_t iss_ahead[CfgSessions];
@@ -593,10 +596,11 @@ module mz_sess
       .clk(clk),
       .rst(rst),
       .pass_valid(frame_done.pass_valid),
-      .pass_id(frame_done.pass_id),
+      .pass_idx(flight_idx_t'(frame_done.pass_id)),
       .flight(flight),
-      .alloc_valid(alloc_valid),
-      .alloc_job(alloc_job),
+      .host_start(alloc_valid && alloc_job.kind == JOB_HOST_SEG && alloc_job.takes_rec),
+      .host_start_sid(alloc_job.sid),
+      .host_start_rec(alloc_job.rec_seq),
       .rec(rec)
   );
 

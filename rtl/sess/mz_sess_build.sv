@@ -31,6 +31,20 @@ module mz_sess_build
     output job_t   b_job,
     output check_t b_chk
 );
+  // Fields of the open frame ahead that its follower's second variant takes
+  typedef struct packed {
+    job_kind_e kind;
+    logic alt_used;
+    seq_t seq;
+    seq_t alt_seq;
+    logic [15:0] ip_id;
+    logic [15:0] alt_ip_id;
+    logic takes_rec;
+    rec_t rec_seq;
+    rec_t alt_rec_seq;
+    ctr_mask_t ctr_mask;
+  } lead_t;
+
   sess_hdr_t hdr_q;
   logic [31:0] take_tsval;
   seq_t take_nxt;
@@ -46,7 +60,7 @@ module mz_sess_build
   logic take_desc;
   logic take_lead_valid;
   flight_idx_t take_lead_idx;
-  flight_t take_lead;
+  lead_t take_lead;
 
   // Sample the session of the request
   always_ff @(posedge clk) begin
@@ -65,17 +79,26 @@ module mz_sess_build
     take_desc <= desc_avail[a_req.sid];
     take_lead_valid <= lead_valid[a_req.sid];
     take_lead_idx <= lead_idx[a_req.sid];
-    take_lead <= flight[lead_idx[a_req.sid]];
+    take_lead <= '{
+        kind: flight[lead_idx[a_req.sid]].kind,
+        alt_used: flight[lead_idx[a_req.sid]].alt_used,
+        seq: flight[lead_idx[a_req.sid]].seq,
+        alt_seq: flight[lead_idx[a_req.sid]].alt_seq,
+        ip_id: flight[lead_idx[a_req.sid]].ip_id,
+        alt_ip_id: flight[lead_idx[a_req.sid]].alt_ip_id,
+        takes_rec: flight[lead_idx[a_req.sid]].takes_rec,
+        rec_seq: flight[lead_idx[a_req.sid]].rec_seq,
+        alt_rec_seq: flight[lead_idx[a_req.sid]].alt_rec_seq,
+        ctr_mask: flight[lead_idx[a_req.sid]].ctr_mask
+    };
   end
 
   // Build the job and the ends it is checked against
   always_comb begin
-    flight_t lead;
     logic [15:0] pay;
     sid_t sid;
-    sid  = a_req.sid;
-    lead = take_lead;
-    pay  = a_req.len;
+    sid = a_req.sid;
+    pay = a_req.len;
     if (a_req.kind == JOB_FIRE && hdr_q.mode != MODE_TCP) begin
       pay = a_req.len + 16'(TlsOverhead);
     end
@@ -119,10 +142,10 @@ module mz_sess_build
           b_job.tcp_flags = 8'((1 << TcpAck) | (1 << TcpPsh));
         end
         b_job.takes_ip_id = 1'b1;
-        b_job.takes_rec   = (hdr_q.mode != MODE_TCP) && a_req.msg_start;
+        b_job.takes_rec   = a_req.tls && a_req.msg_start;
         // The message took the record at its start and fires wait behind it, so the
         // issued record is one past the message's own until it ends
-        if (hdr_q.mode != MODE_TCP && !a_req.msg_start) begin
+        if (a_req.tls && !a_req.msg_start) begin
           b_job.rec_seq = step_rec(take_rec, 1'b1);
         end
       end
@@ -146,17 +169,17 @@ module mz_sess_build
     b_job.has_lead = take_lead_valid && a_req.kind != JOB_RAW;
     b_job.lead = take_lead_idx;
     b_job.alt_seq = b_job.seq;
-    if (lead.kind == JOB_FIRE && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG ||
+    if (take_lead.kind == JOB_FIRE && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG ||
                                   (a_req.kind == JOB_CTRL && !a_req.keepalive))) begin
-      b_job.alt_seq = lead.alt_used ? lead.alt_seq : lead.seq;
+      b_job.alt_seq = take_lead.alt_used ? take_lead.alt_seq : take_lead.seq;
     end
-    b_job.alt_ip_id   = lead.alt_used ? lead.alt_ip_id : lead.ip_id;
+    b_job.alt_ip_id   = take_lead.alt_used ? take_lead.alt_ip_id : take_lead.ip_id;
     b_job.alt_rec_seq = b_job.rec_seq;
-    if (lead.takes_rec) begin
-      b_job.alt_rec_seq = lead.alt_used ? lead.alt_rec_seq : lead.rec_seq;
+    if (take_lead.takes_rec) begin
+      b_job.alt_rec_seq = take_lead.alt_used ? take_lead.alt_rec_seq : take_lead.rec_seq;
     end
     for (int c = 0; c < AppCtrs; c++) begin
-      b_job.alt_ctr_ahead[c] = take_ahead[c] - 2'(lead.ctr_mask[c]);
+      b_job.alt_ctr_ahead[c] = take_ahead[c] - 2'(take_lead.ctr_mask[c]);
     end
 
     b_chk.job = b_job;

@@ -9,18 +9,17 @@ module mz_sess_give
 
     // Frame past its checksum beat, taken before its register
     input logic pass_valid,
-    input job_id_t pass_id,
+    input flight_idx_t pass_idx,
     input flight_t flight[FlightDepth],
 
-    // New frame from the builder
-    input logic alloc_valid,
-    input job_t alloc_job,
+    // First segment of a TLS host message, as it is allocated
+    input logic host_start,
+    input sid_t host_start_sid,
+    input rec_t host_start_rec,
 
     mz_rec_if.sess rec
 );
-  flight_idx_t pass_idx;
   logic fire_give;
-  logic host_start;
   logic host_give;
   sid_t host_give_sid;
   rec_t host_give_rec;
@@ -28,14 +27,11 @@ module mz_sess_give
   // A fire gives its record once the frame can no longer abort. The rebuild in its
   // slot is held until the frame has read its payload, which can follow the pass at
   // once, so the pass is taken here before its register.
-  assign pass_idx = flight_idx_t'(pass_id);
   assign fire_give = pass_valid && (flight[pass_idx].kind == JOB_FIRE) &&
       flight[pass_idx].takes_rec;
 
   // A host message gives its record unheld when its first segment is allocated, and
   // waits while a fire gives. Fire passes are a frame apart, so it waits one cycle.
-  assign host_start = alloc_valid && alloc_job.kind == JOB_HOST_SEG && alloc_job.takes_rec;
-
   always_ff @(posedge clk) begin
     if (rst) begin
       host_give <= 1'b0;
@@ -45,8 +41,8 @@ module mz_sess_give
       host_give <= 1'b0;
     end
     if (host_start) begin
-      host_give_sid <= alloc_job.sid;
-      host_give_rec <= alloc_job.rec_seq;
+      host_give_sid <= host_start_sid;
+      host_give_rec <= host_start_rec;
     end
   end
 
