@@ -117,8 +117,14 @@ module mz_sess_sched
   job_t b_job;
   check_t b_chk;
 
+  logic [CfgSessions-1:0] a_hot;
+  logic a_fire;
+  logic a_checked;
+
   logic c_valid;
   logic c_shadow;
+  logic [CfgSessions-1:0] c_hot;
+  logic c_fire;
   flight_idx_t c_idx;
   check_t c_chk;
   logic c_ok;
@@ -157,25 +163,22 @@ module mz_sess_sched
       logic [2:0] ahead;
       und   = 3'(undecided[s]);
       ahead = 3'(fires_ahead[s]);
-      if (a_valid && a_req.sid == sid_t'(s) && a_req.kind == JOB_FIRE) begin
+      if (a_valid && a_hot[s] && a_fire) begin
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      if (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s) && c_chk.job.kind == JOB_FIRE) begin
+      if (c_valid && !c_shadow && c_hot[s] && c_fire) begin
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      hazard[s] = (a_valid && a_req.sid == sid_t'(s) && a_req.kind != JOB_RAW &&
-                   (a_req.kind == JOB_HOST_SEG || (a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE))) ||
-          (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s));
+      hazard[s] = (a_valid && a_hot[s] && a_checked) || (c_valid && !c_shadow && c_hot[s]);
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
       fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
           !pend[s] && (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
-      pipe_busy[s] = (a_valid && a_req.sid == sid_t'(s) && a_req.kind != JOB_RAW) ||
-          (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s)) ||
+      pipe_busy[s] = (a_valid && a_hot[s]) || (c_valid && !c_shadow && c_hot[s]) ||
           (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
     end
@@ -305,9 +308,15 @@ module mz_sess_sched
     end
   end
 
+  // Decode the session and kind of a request as it is registered, because every
+  // session's hazard reads them
   always_ff @(posedge clk) begin
     if (issue) begin
       a_req <= sel_req;
+      a_hot <= (sel_req.kind == JOB_RAW) ? '0 : CfgSessions'(1) << sel_req.sid;
+      a_fire <= (sel_req.kind == JOB_FIRE);
+      a_checked <= (sel_req.kind == JOB_HOST_SEG) ||
+          (sel_req.kind == JOB_FIRE && sel_req.spec == SPEC_NONE);
     end
   end
 
@@ -451,6 +460,8 @@ module mz_sess_sched
     if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
       c_chk <= b_chk;
       c_chk.job <= settle(resolve(b_job, res_valid, res_idx, res_abort));
+      c_hot <= CfgSessions'(1) << a_req.sid;
+      c_fire <= (a_req.kind == JOB_FIRE);
       c_idx <= alloc_idx;
       if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
         c_chk.end_seq <= b_chk.alt_end;
