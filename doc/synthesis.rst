@@ -568,6 +568,58 @@ top_tick_to_wire, top_dr10_churn and top_dr12_reserves). The second fire
 stays at 1 cycle (top_second_fire), and host sends keep the line with 0 idle
 cycles (top_host_send_line_rate).
 
+Session unit with TLS host sends
+--------------------------------
+
+The session unit was synthesized alone again with ``make synth TOP=mz_sess
+NPROC=2``, on the RTL before TLS host sends were added and on the RTL with
+them and the changes below. The figures are read as in the section above.
+
+================================================  ===================  ===================
+Figure (``make synth TOP=mz_sess NPROC=2``)       Before               After
+================================================  ===================  ===================
+Worst setup slack, ideal clock (ps)               -153.5               -64.5
+Total negative slack (ps)                         -22,198              -1,156
+Endpoints with negative slack                     494                  60
+Registers                                         63,037               64,879
+Area (um²)                                        43,679.8             44,275.6
+Estimate of the layout                            met, 21 ps to spare  met, 0 ps to spare
+================================================  ===================  ===================
+
+Before the changes the worst paths ran from the evaluated session of the
+host-send queues through its message state into the segment request
+(-153.5 ps), from the timers' handback request into the handback state of
+``u_ctl`` (-55.3 ps) and through the issued-number adders of ``u_commit``
+(-101.6 ps). After them the worst path is in the timestamp clock (-64.5 ps),
+which was not changed and missed by only 0.1 ps in the run before, so its slack
+moves between runs as the section above describes. The other failing
+endpoints are the scheduler's decoded session and check stage (-36.9 ps) and
+one fire pool register (-43.5 ps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Change
+   * - ``u_commit``
+     - The low half of each issued snd_nxt takes the frame's bytes and the
+       aborted frame's bytes back in one cycle, and its carry or borrow moves
+       the high half in the next. A session touched by a frame event stays in
+       ``pend`` for two cycles, until both halves have settled.
+   * - ``u_hsend``
+     - The message state of the evaluated session is registered while its
+       queue entry is read, so the segment is sized from registers. The
+       record length of a TLS message is formed when the send is queued.
+   * - ``u_ctl``
+     - The timers' handback requests are registered before they select a
+       session.
+   * - ``u_sched``
+     - The session and kind of the requests in stages A and C are decoded as
+       they are registered, because every session's hazard reads them. The
+       job builder (``u_build``) and the checks (``u_admit``) are modules of
+       their own.
+
 Arrays in flops
 ~~~~~~~~~~~~~~~
 
