@@ -94,19 +94,6 @@ module mz_sess_sched
 );
   localparam int unsigned SessIdxW = $clog2(CfgSessions);
 
-  typedef struct packed {
-    job_t job;
-    seq_t end_seq;
-    seq_t alt_end;
-    seq_t msg_end;
-    seq_t alt_msg_end;
-    seq_t una;
-    seq_t wnd_edge;
-    seq_t cwnd_edge;
-    seq_t ring_edge;
-    logic desc;
-  } check_t;
-
   // Pending control segments
   logic [CfgSessions-1:0] ack_pend;
   logic [CfgSessions-1:0] probe_pend;
@@ -124,30 +111,20 @@ module mz_sess_sched
   logic b_ready;
 
   // Session state of the job in stage A, sampled a cycle before use
-  sess_hdr_t hdr_q;
-  logic [31:0] take_tsval;
-  seq_t take_nxt;
-  logic [15:0] take_ip_id;
-  rec_t take_rec;
-  ctr_ahead_t take_ahead;
-  seq_t take_una;
-  seq_t take_rcv_nxt;
-  logic [31:0] take_ts_recent;
-  seq_t take_wnd_edge;
-  seq_t take_cwnd_edge;
-  seq_t take_ring_edge;
-  logic take_desc;
-  logic take_lead_valid;
-  flight_idx_t take_lead_idx;
-  flight_t take_lead;
   logic b_to_c;
   logic b_to_out;
   logic b_advance;
   job_t b_job;
   check_t b_chk;
 
+  logic [CfgSessions-1:0] a_hot;
+  logic a_fire;
+  logic a_checked;
+
   logic c_valid;
   logic c_shadow;
+  logic [CfgSessions-1:0] c_hot;
+  logic c_fire;
   flight_idx_t c_idx;
   check_t c_chk;
   logic c_ok;
@@ -186,25 +163,22 @@ module mz_sess_sched
       logic [2:0] ahead;
       und   = 3'(undecided[s]);
       ahead = 3'(fires_ahead[s]);
-      if (a_valid && a_req.sid == sid_t'(s) && a_req.kind == JOB_FIRE) begin
+      if (a_valid && a_hot[s] && a_fire) begin
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      if (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s) && c_chk.job.kind == JOB_FIRE) begin
+      if (c_valid && !c_shadow && c_hot[s] && c_fire) begin
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      hazard[s] = (a_valid && a_req.sid == sid_t'(s) && a_req.kind != JOB_RAW &&
-                   (a_req.kind == JOB_HOST_SEG || (a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE))) ||
-          (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s));
+      hazard[s] = (a_valid && a_hot[s] && a_checked) || (c_valid && !c_shadow && c_hot[s]);
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
       fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
           !pend[s] && (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
-      pipe_busy[s] = (a_valid && a_req.sid == sid_t'(s) && a_req.kind != JOB_RAW) ||
-          (c_valid && !c_shadow && c_chk.job.sid == sid_t'(s)) ||
+      pipe_busy[s] = (a_valid && a_hot[s]) || (c_valid && !c_shadow && c_hot[s]) ||
           (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
     end
@@ -253,8 +227,11 @@ module mz_sess_sched
       sel_resend = 1'b1;
     end else if (ctrl_any) begin
       sel_ctrl = 1'b1;
+      // A TLS segment is never built in two variants, so it waits until no frame of
+      // its session can still abort
     end else if (host_valid && host_first && host_room && !hazard[host_req.sid] &&
-                 !crowded[host_req.sid] && !pend[host_req.sid]) begin
+                 !crowded[host_req.sid] && !pend[host_req.sid] &&
+                 !(host_req.tls && lead_valid[host_req.sid])) begin
       sel_host = 1'b1;
     end else if (raw_valid) begin
       sel_raw = 1'b1;
@@ -331,15 +308,21 @@ module mz_sess_sched
     end
   end
 
+  // Decode the session and kind of a request as it is registered, because every
+  // session's hazard reads them
   always_ff @(posedge clk) begin
     if (issue) begin
       a_req <= sel_req;
+      a_hot <= (sel_req.kind == JOB_RAW) ? '0 : CfgSessions'(1) << sel_req.sid;
+      a_fire <= (sel_req.kind == JOB_FIRE);
+      a_checked <= (sel_req.kind == JOB_HOST_SEG) ||
+          (sel_req.kind == JOB_FIRE && sel_req.spec == SPEC_NONE);
     end
   end
 
-  // Sample the session state of the job in stage A. The sample is used in the next
-  // cycle only if no frame event touched the session in either cycle, because the
-  // issued numbers and the views of the frames in flight lag such an event by a cycle.
+  // The job builder samples the session state of the job in stage A. The sample is
+  // used in the next cycle only if no frame event touched the session in either cycle,
+  // because the issued numbers and the views of the frames in flight lag such an event.
   always_ff @(posedge clk) begin
     if (rst) begin
       a_fresh <= 1'b0;
@@ -348,122 +331,31 @@ module mz_sess_sched
     end
   end
 
-  always_ff @(posedge clk) begin
-    hdr_q <= hdr_rdata;
-    take_tsval <= ts_clock + hdr_rdata.ts_offset;
-    take_nxt <= iss_nxt[a_req.sid];
-    take_ip_id <= iss_ip_id[a_req.sid];
-    take_rec <= iss_rec[a_req.sid];
-    take_ahead <= iss_ahead[a_req.sid];
-    take_una <= snd_una[a_req.sid];
-    take_rcv_nxt <= rcv_nxt[a_req.sid];
-    take_ts_recent <= ts_recent[a_req.sid];
-    take_wnd_edge <= wnd_edge[a_req.sid];
-    take_cwnd_edge <= cwnd_edge[a_req.sid];
-    take_ring_edge <= ring_edge[a_req.sid];
-    take_desc <= desc_avail[a_req.sid];
-    take_lead_valid <= lead_valid[a_req.sid];
-    take_lead_idx <= lead_idx[a_req.sid];
-    take_lead <= flight[lead_idx[a_req.sid]];
-  end
-
   assign b_ready = a_fresh && (a_req.kind == JOB_RAW || !pend[a_req.sid]);
 
   // Stage B: build the job from the table
-  always_comb begin
-    flight_t lead;
-    logic [15:0] pay;
-    sid_t sid;
-    sid  = a_req.sid;
-    lead = take_lead;
-    pay  = a_req.len;
-    if (a_req.kind == JOB_FIRE && hdr_q.mode != MODE_TCP) begin
-      pay = a_req.len + 16'(TlsOverhead);
-    end
-
-    b_job = '0;
-    b_job.kind = a_req.kind;
-    b_job.sid = (a_req.kind == JOB_RAW) ? '0 : sid;
-    b_job.hdr = hdr_q;
-    b_job.ack = take_rcv_nxt;
-    b_job.tsval = take_tsval;
-    b_job.tsecr = take_ts_recent;
-    b_job.ip_id = take_ip_id;
-    b_job.rec_seq = take_rec;
-    b_job.ctr_ahead = take_ahead;
-    b_job.spec = a_req.spec;
-    b_job.trg = a_req.trg;
-    b_job.tmpl = a_req.tmpl;
-    b_job.tick = a_req.tick;
-    b_job.ctr_mask = a_req.ctr_mask;
-    b_job.hbuf_offset = a_req.hbuf_offset;
-    b_job.rtx_slot = a_req.rtx_slot;
-    b_job.pay_sum = a_req.rtx_sum;
-    b_job.pay_len = pay;
-    b_job.msg_start = a_req.msg_start;
-    b_job.msg_last = a_req.msg_last;
-    b_job.msg_len = a_req.msg_len;
-    b_job.msg_total = a_req.msg_total;
-    b_job.tag = a_req.tag;
-    b_job.tcp_flags = 8'(1 << TcpAck);
-    b_job.seq = take_nxt;
-    case (a_req.kind)
-      JOB_FIRE: begin
-        b_job.tcp_flags   = 8'((1 << TcpAck) | (1 << TcpPsh));
-        b_job.takes_ip_id = 1'b1;
-        b_job.takes_rec   = (hdr_q.mode != MODE_TCP);
-      end
-      JOB_HOST_SEG: begin
-        if (a_req.msg_last) begin
-          b_job.tcp_flags = 8'((1 << TcpAck) | (1 << TcpPsh));
-        end
-        b_job.takes_ip_id = 1'b1;
-        b_job.takes_rec   = (hdr_q.mode != MODE_TCP) && a_req.msg_start;
-      end
-      JOB_CTRL: begin
-        b_job.takes_ip_id = 1'b1;
-        if (a_req.keepalive) begin
-          b_job.seq = take_una - 1'b1;
-        end
-      end
-      JOB_RESEND: begin
-        b_job.takes_ip_id = 1'b1;
-        b_job.seq = a_req.rtx_seq;
-      end
-      default: begin
-        b_job.seq = '0;
-        b_job.ack = '0;
-      end
-    endcase
-
-    // Second variant: the open frame ahead (a fire or a resend) aborts
-    b_job.has_lead = take_lead_valid && a_req.kind != JOB_RAW;
-    b_job.lead = take_lead_idx;
-    b_job.alt_seq = b_job.seq;
-    if (lead.kind == JOB_FIRE && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG ||
-                                  (a_req.kind == JOB_CTRL && !a_req.keepalive))) begin
-      b_job.alt_seq = lead.alt_used ? lead.alt_seq : lead.seq;
-    end
-    b_job.alt_ip_id   = lead.alt_used ? lead.alt_ip_id : lead.ip_id;
-    b_job.alt_rec_seq = b_job.rec_seq;
-    if (lead.takes_rec) begin
-      b_job.alt_rec_seq = lead.alt_used ? lead.alt_rec_seq : lead.rec_seq;
-    end
-    for (int c = 0; c < AppCtrs; c++) begin
-      b_job.alt_ctr_ahead[c] = take_ahead[c] - 2'(lead.ctr_mask[c]);
-    end
-
-    b_chk.job = b_job;
-    b_chk.end_seq = b_job.seq + 32'(pay);
-    b_chk.alt_end = b_job.alt_seq + 32'(pay);
-    b_chk.msg_end = b_job.seq + 32'(a_req.msg_len);
-    b_chk.alt_msg_end = b_job.alt_seq + 32'(a_req.msg_len);
-    b_chk.una = take_una;
-    b_chk.wnd_edge = take_wnd_edge;
-    b_chk.cwnd_edge = take_cwnd_edge;
-    b_chk.ring_edge = take_ring_edge;
-    b_chk.desc = take_desc;
-  end
+  mz_sess_build u_build (
+      .clk(clk),
+      .a_req(a_req),
+      .hdr_rdata(hdr_rdata),
+      .ts_clock(ts_clock),
+      .iss_nxt(iss_nxt),
+      .iss_ip_id(iss_ip_id),
+      .iss_rec(iss_rec),
+      .iss_ahead(iss_ahead),
+      .snd_una(snd_una),
+      .rcv_nxt(rcv_nxt),
+      .ts_recent(ts_recent),
+      .wnd_edge(wnd_edge),
+      .cwnd_edge(cwnd_edge),
+      .ring_edge(ring_edge),
+      .desc_avail(desc_avail),
+      .lead_valid(lead_valid),
+      .lead_idx(lead_idx),
+      .flight(flight),
+      .b_job(b_job),
+      .b_chk(b_chk)
+  );
 
   // Route B: checked jobs through C, the rest straight out
   always_comb begin
@@ -481,60 +373,15 @@ module mz_sess_sched
   end
 
   // Stage C: window, cwnd, ring and descriptor checks
+  mz_sess_admit u_admit (
+      .chk(c_chk),
+      .ok(c_ok),
+      .ok_alt(c_ok_alt),
+      .reason(c_reason),
+      .reason_alt(c_reason_alt)
+  );
+
   always_comb begin
-    logic wnd_ok;
-    logic cwnd_ok;
-    logic ring_ok;
-    logic wnd_ok_alt;
-    logic cwnd_ok_alt;
-    logic ring_ok_alt;
-    logic msg_fit;
-    logic msg_fit_alt;
-    logic idle;
-    logic idle_alt;
-    wnd_ok = $signed(c_chk.wnd_edge - c_chk.end_seq) >= 0;
-    cwnd_ok = $signed(c_chk.cwnd_edge - c_chk.end_seq) >= 0;
-    ring_ok = $signed(c_chk.ring_edge - c_chk.end_seq) >= 0;
-    wnd_ok_alt = $signed(c_chk.wnd_edge - c_chk.alt_end) >= 0;
-    cwnd_ok_alt = $signed(c_chk.cwnd_edge - c_chk.alt_end) >= 0;
-    ring_ok_alt = $signed(c_chk.ring_edge - c_chk.alt_end) >= 0;
-    msg_fit = $signed(c_chk.wnd_edge - c_chk.msg_end) >= 0 && $signed(
-        c_chk.cwnd_edge - c_chk.msg_end) >= 0 && $signed(c_chk.ring_edge - c_chk.msg_end) >= 0;
-    msg_fit_alt = $signed(c_chk.wnd_edge - c_chk.alt_msg_end) >= 0 &&
-        $signed(c_chk.cwnd_edge - c_chk.alt_msg_end) >= 0 &&
-        $signed(c_chk.ring_edge - c_chk.alt_msg_end) >= 0;
-    idle = (c_chk.una == c_chk.job.seq);
-    idle_alt = (c_chk.una == c_chk.job.alt_seq);
-
-    c_reason = RSN_PEER_WINDOW;
-    c_reason_alt = RSN_PEER_WINDOW;
-    if (c_chk.job.kind == JOB_HOST_SEG) begin
-      c_ok = ring_ok && c_chk.desc && (c_chk.job.msg_start ? (msg_fit || (idle && wnd_ok)) : wnd_ok);
-      c_ok_alt = ring_ok_alt && c_chk.desc &&
-          (c_chk.job.msg_start ? (msg_fit_alt || (idle_alt && wnd_ok_alt)) : wnd_ok_alt);
-    end else begin
-      c_ok = wnd_ok && cwnd_ok && ring_ok && c_chk.desc;
-      c_ok_alt = wnd_ok_alt && cwnd_ok_alt && ring_ok_alt && c_chk.desc;
-      if (!wnd_ok) begin
-        c_reason = RSN_PEER_WINDOW;
-      end else if (!cwnd_ok) begin
-        c_reason = RSN_CWND;
-      end else if (!ring_ok) begin
-        c_reason = RSN_RING;
-      end else begin
-        c_reason = RSN_DESC;
-      end
-      if (!wnd_ok_alt) begin
-        c_reason_alt = RSN_PEER_WINDOW;
-      end else if (!cwnd_ok_alt) begin
-        c_reason_alt = RSN_CWND;
-      end else if (!ring_ok_alt) begin
-        c_reason_alt = RSN_RING;
-      end else begin
-        c_reason_alt = RSN_DESC;
-      end
-    end
-
     // With the fire ahead still open, go only when both variants agree
     c_pass = c_valid && !c_shadow && (c_chk.job.has_lead ? (c_ok && c_ok_alt) : c_ok) &&
         live[c_chk.job.sid];
@@ -613,6 +460,8 @@ module mz_sess_sched
     if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
       c_chk <= b_chk;
       c_chk.job <= settle(resolve(b_job, res_valid, res_idx, res_abort));
+      c_hot <= CfgSessions'(1) << a_req.sid;
+      c_fire <= (a_req.kind == JOB_FIRE);
       c_idx <= alloc_idx;
       if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
         c_chk.end_seq <= b_chk.alt_end;
