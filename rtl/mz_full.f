@@ -85,6 +85,9 @@ rtl/txb/mz_txb_beat.sv
 rtl/txb/mz_txb_ctl.sv
 rtl/txb/mz_txb_hdr.sv
 rtl/txb/mz_txb_stage.sv
+rtl/txb/mz_txb_seal.sv
+rtl/txb/mz_txb_copy.sv
+rtl/txb/mz_txb_done.sv
 rtl/txb/mz_txb_tls.sv
 rtl/aes/mz_aes.sv
 rtl/aes/mz_aes_keyexp.sv

@@ -25,6 +25,7 @@ module mz_txb
   localparam int unsigned HdrBytes = 72;
   localparam int unsigned LenW = 12;
   localparam int unsigned Slots = 2;
+  localparam int unsigned RoomW = 17;
 
   // No tables to sweep, so ready one cycle after reset
   always_ff @(posedge clk) begin
@@ -90,6 +91,7 @@ module mz_txb
   logic stage_req_valid;
   logic stage_req_ready;
   logic stage_req_slot;
+  logic stage_req_tls;
   logic [HbufAddrW-1:0] stage_req_offset;
   logic [LenW-1:0] stage_req_len;
   logic stage_done_valid;
@@ -98,6 +100,18 @@ module mz_txb
   logic stage_pay_valid;
   logic [MacDataW-1:0] stage_pay_data;
   logic stage_pay_pop;
+  logic stage_ready;
+  logic seal_req_ready;
+  logic seal_start;
+  logic seal_idle;
+  logic seal_pt_req;
+  logic [HbufAddrW-5:0] seal_pt_addr;
+  logic seal_pt_gnt;
+  logic seal_pt_rvalid;
+  logic seal_word_valid;
+  logic [AxiDataW-1:0] seal_word_data;
+
+  assign stage_req_ready = stage_ready && seal_req_ready;
 
   mz_txb_stage #(
       .LenW(LenW)
@@ -105,17 +119,53 @@ module mz_txb
       .clk(clk),
       .rst(rst),
       .req_valid(stage_req_valid),
-      .req_ready(stage_req_ready),
+      .req_ready(stage_ready),
       .req_slot(stage_req_slot),
+      .req_tls(stage_req_tls),
       .req_offset(stage_req_offset),
       .req_len(stage_req_len),
       .hbuf(hbuf),
+      .seal_start(seal_start),
+      .seal_idle(seal_idle),
+      .seal_pt_req(seal_pt_req),
+      .seal_pt_addr(seal_pt_addr),
+      .seal_pt_gnt(seal_pt_gnt),
+      .seal_pt_rvalid(seal_pt_rvalid),
+      .seal_word_valid(seal_word_valid),
+      .seal_word_data(seal_word_data),
       .done_valid(stage_done_valid),
       .done_slot(stage_done_slot),
       .done_sum(stage_done_sum),
       .pay_valid(stage_pay_valid),
       .pay_data(stage_pay_data),
       .pay_pop(stage_pay_pop)
+  );
+
+  // TLS host segments: keystream, GHASH and the record words
+  mz_txb_seal #(
+      .LenW(LenW)
+  ) u_seal (
+      .clk(clk),
+      .rst(rst),
+      .req_valid(stage_req_valid && stage_req_tls),
+      .req_ready(seal_req_ready),
+      .req_sid(job.sid),
+      .req_rec(job.rec_seq),
+      .req_offset(job.hbuf_offset),
+      .req_rec_off(job.rec_off),
+      .req_rec_len(job.rec_len),
+      .req_len(stage_req_len),
+      .start(seal_start),
+      .idle(seal_idle),
+      .pt_req(seal_pt_req),
+      .pt_addr(seal_pt_addr),
+      .pt_gnt(seal_pt_gnt),
+      .pt_rvalid(seal_pt_rvalid),
+      .pt_rdata(hbuf.rdata),
+      .ks_job(ks_job),
+      .hs_tag(hs_tag),
+      .word_valid(seal_word_valid),
+      .word_data(seal_word_data)
   );
 
   // Sequencing
@@ -127,6 +177,16 @@ module mz_txb
   logic frame_spec_wait;
   logic frame_resend;
   logic frame_copy;
+  job_kind_e frame_kind;
+  sid_t frame_sid;
+  seq_t frame_seq;
+  logic [15:0] frame_pay_sum;
+  ctr_mask_t frame_ctr_mask;
+  logic [47:0] frame_tod;
+  logic copy_push;
+  logic [RoomW-1:0] copy_pending;
+  logic [15:0] ring_room_bulk;
+  logic ring_room_fire;
   logic verdict_valid;
   logic verdict_ok;
   logic kill;
@@ -167,19 +227,16 @@ module mz_txb
   assign mac_accept = mac_tx.tvalid && mac_tx.tready;
 
   mz_txb_ctl #(
-      .LenW(LenW)
+      .LenW (LenW),
+      .RoomW(RoomW)
   ) u_ctl (
       .clk(clk),
       .rst(rst),
       .init_done(init_done),
-      .ptp_time(ptp_time),
       .job(job),
       .tpl_rd(tpl_rd),
       .resend(resend),
-      .ring_wr(ring_wr),
-      .frame_done(frame_done),
       .cfg(cfg),
-      .stat(stat),
       .tag(tag),
       .rec(rec),
       .tls_active(tls_active),
@@ -202,6 +259,7 @@ module mz_txb
       .stage_req_valid(stage_req_valid),
       .stage_req_ready(stage_req_ready),
       .stage_req_slot(stage_req_slot),
+      .stage_req_tls(stage_req_tls),
       .stage_req_offset(stage_req_offset),
       .stage_req_len(stage_req_len),
       .stage_done_valid(stage_done_valid),
@@ -218,25 +276,72 @@ module mz_txb
       .frame_spec_wait(frame_spec_wait),
       .frame_resend(frame_resend),
       .frame_copy(frame_copy),
+      .frame_kind(frame_kind),
+      .frame_sid(frame_sid),
+      .frame_seq(frame_seq),
+      .frame_pay_sum(frame_pay_sum),
+      .frame_ctr_mask(frame_ctr_mask),
+      .frame_tod(frame_tod),
       .verdict_valid(verdict_valid),
       .verdict_ok(verdict_ok),
       .kill(kill),
-      .copy_block(copy_block),
       .pay_valid(pay_valid),
       .pay_data(pay_data),
       .pay_pop(pay_pop),
-      .pay_keep(pay_keep),
-      .pay_first(pay_first),
-      .pay_last(pay_last),
       .active(active),
       .gen_end(gen_end),
       .gen_abort(gen_abort),
       .gen_pass(gen_pass),
+      .ring_room_bulk(ring_room_bulk),
+      .ring_room_fire(ring_room_fire),
+      .copy_pending(copy_pending)
+  );
+
+  // Ring copy of the payload as it is sent
+  assign copy_push = pay_pop && frame_copy;
+
+  mz_txb_copy #(
+      .RoomW(RoomW)
+  ) u_copy (
+      .clk(clk),
+      .rst(rst),
+      .push(copy_push),
+      .first(pay_first),
+      .last(pay_last),
+      .keep(pay_keep),
+      .data(pay_data),
+      .sid(frame_sid),
+      .seq(frame_seq),
+      .len(16'(frame_pay_len)),
+      .full(copy_block),
+      .pending(copy_pending),
+      .room_bulk(ring_room_bulk),
+      .room_fire(ring_room_fire),
+      .ring_wr(ring_wr)
+  );
+
+  // Frame results at the last beat on the wire
+  mz_txb_done u_done (
+      .clk(clk),
+      .rst(rst),
+      .ptp_time(ptp_time),
+      .gen_end(gen_end),
+      .gen_abort(gen_abort),
+      .frame_id(frame_id),
+      .frame_kind(frame_kind),
+      .frame_sid(frame_sid),
+      .frame_seq(frame_seq),
+      .frame_pay_len(16'(frame_pay_len)),
+      .frame_pay_sum(frame_pay_sum),
+      .frame_ctr_mask(frame_ctr_mask),
+      .frame_tod(frame_tod),
       .mac_accept(mac_accept),
       .mac_last(mac_tx.tlast),
       .out_first(out_first),
       .out_pass(out_pass),
-      .out_id(out_id)
+      .out_id(out_id),
+      .frame_done(frame_done),
+      .stat(stat)
   );
 
   mz_txb_tls u_tls (
@@ -257,26 +362,6 @@ module mz_txb
       .pay_data(tls_pay_data),
       .pay_pop(pay_pop)
   );
-
-  // TLS host messages are not encrypted here yet, so no keystream job or
-  // host GHASH block is ever requested
-  assign ks_job.valid = 1'b0;
-  assign ks_job.sid = '0;
-  assign ks_job.rec = '0;
-  assign ks_job.ctr = '0;
-  assign ks_job.blocks = '0;
-  assign ks_job.data_ready = 1'b0;
-  assign hs_tag.valid = 1'b0;
-  assign hs_tag.sid = '0;
-  assign hs_tag.first = 1'b0;
-  assign hs_tag.last = 1'b0;
-  assign hs_tag.data = '0;
-  assign hs_tag.mask = '0;
-
-  logic unused_host_tls;
-  assign unused_host_tls = ^{ks_job.ready, ks_job.data_valid, ks_job.data, ks_job.data_last,
-                             hs_tag.ready, hs_tag.tag_valid, hs_tag.tag_sid, hs_tag.tag,
-                             job.rec_off, job.rec_len};
 
   // Beats of the head frame
   mz_txb_beat #(

@@ -170,6 +170,6 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .done_valid(frame_done.valid),
     .gen_late_verdict(gen_late_verdict),
     .gen_late_info(gen_late_info),
-    .copy_push(u_ctl.copy_push),
-    .copy_full(u_ctl.copy_full)
+    .copy_push(copy_push),
+    .copy_full(copy_block)
 );

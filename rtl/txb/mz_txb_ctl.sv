@@ -3,20 +3,17 @@
 module mz_txb_ctl
   import mz_pkg::*;
 #(
-    parameter int unsigned LenW = 12
+    parameter int unsigned LenW  = 12,
+    parameter int unsigned RoomW = 17
 ) (
     input logic clk,
     input logic rst,
     input logic init_done,
-    input ptp_t ptp_time,
 
     mz_job_if.dst job,
     mz_tpl_rd_if.dst tpl_rd,
     mz_resend_if.reader resend,
-    mz_ring_wr_if.src ring_wr,
-    mz_frame_done_if.src frame_done,
     mz_cfg_if.dst cfg,
-    mz_stat_if.src stat,
     mz_tag_if.dst tag,
     mz_rec_if.txb rec,
 
@@ -45,6 +42,7 @@ module mz_txb_ctl
     output logic stage_req_valid,
     input logic stage_req_ready,
     output logic stage_req_slot,
+    output logic stage_req_tls,
     output logic [HbufAddrW-1:0] stage_req_offset,
     output logic [LenW-1:0] stage_req_len,
     input logic stage_done_valid,
@@ -63,32 +61,30 @@ module mz_txb_ctl
     output logic frame_spec_wait,
     output logic frame_resend,
     output logic frame_copy,
+    output job_kind_e frame_kind,
+    output sid_t frame_sid,
+    output seq_t frame_seq,
+    output logic [15:0] frame_pay_sum,
+    output ctr_mask_t frame_ctr_mask,
+    output logic [47:0] frame_tod,
     output logic verdict_valid,
     output logic verdict_ok,
     output logic kill,
-    output logic copy_block,
     output logic pay_valid,
     output logic [MacDataW-1:0] pay_data,
     input logic pay_pop,
-    input logic [MacDataW/8-1:0] pay_keep,
-    input logic pay_first,
-    input logic pay_last,
     input logic active,
     input logic gen_end,
     input logic gen_abort,
     input logic gen_pass,
-    input logic mac_accept,
-    input logic mac_last,
-    input logic out_first,
-    input logic out_pass,
-    input job_id_t out_id
+
+    // Ring room and the bytes still on their way to the ring writer
+    input logic [15:0] ring_room_bulk,
+    input logic ring_room_fire,
+    input logic [RoomW-1:0] copy_pending
 );
   localparam int unsigned Slots = 2;
   localparam int unsigned JobIds = 2 ** JobIdW;
-  localparam int unsigned Lanes = MacDataW / 8;
-  localparam int unsigned RoomW = 17;
-  localparam int unsigned CopyW = 1 + 1 + Lanes + MacDataW + SidW + SeqW + 16;
-  localparam int unsigned DoneW = JobIdW + 3 + SidW + 1 + SeqW + 16 + 16 + AppCtrs + 48;
 
   // Slot state
   logic [Slots-1:0] occ;
@@ -157,10 +153,14 @@ module mz_txb_ctl
   assign tpl_rd.req_id = job.id;
   assign tpl_rd.req_alt = use_alt;
 
-  // Stage host segments and raw frames
+  // Stage host segments and raw frames. A TLS segment is realigned by the
+  // offset of its first byte from a ciphertext block boundary, and the
+  // ciphertext starts after the 5 header bytes.
   assign stage_req_valid = accept && job_staged;
   assign stage_req_slot = tail;
-  assign stage_req_offset = job.hbuf_offset;
+  assign stage_req_tls = (job.kind == JOB_HOST_SEG) && (job.mode != MODE_TCP);
+  assign stage_req_offset = stage_req_tls ? HbufAddrW'(job.rec_off) - HbufAddrW'(5) :
+      job.hbuf_offset;
   assign stage_req_len = LenW'(job.pay_len);
 
   // Template info returns in request order
@@ -170,10 +170,6 @@ module mz_txb_ctl
   logic info_empty;
   logic info_full;
   logic [1:0] info_count;
-  logic [2:0] copy_count;
-  logic done_empty;
-  logic done_full;
-  logic [1:0] done_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mz_fifo #(
@@ -422,50 +418,15 @@ module mz_txb_ctl
   end
 
   // Ring copy of the payload as it is sent
-  logic copy_push;
-  logic copy_empty;
-  logic copy_full;
-  logic [CopyW-1:0] copy_head;
-  logic ring_accept;
-  logic [3:0] push_bytes;
-  logic [3:0] accept_bytes;
-  logic [RoomW-1:0] inflight;
   logic [RoomW-1:0] pending;
 
-  assign copy_push  = pay_pop && head_copy;
-  assign copy_block = copy_full;
-
-  mz_fifo #(
-      .Width(CopyW),
-      .Depth(4)
-  ) u_copy_fifo (
-      .clk  (clk),
-      .rst  (rst),
-      .push (copy_push),
-      .wdata({pay_first, pay_last, pay_keep, pay_data, sid_q[head], seq_q[head], pay_len_q[head]}),
-      .pop  (ring_accept),
-      .rdata(copy_head),
-      .empty(copy_empty),
-      .full (copy_full),
-      .count(copy_count)
-  );
-
-  assign ring_wr.valid = !copy_empty;
-  assign {ring_wr.first, ring_wr.last, ring_wr.keep, ring_wr.data, ring_wr.sid, ring_wr.seq,
-          ring_wr.len} = copy_head;
-  assign ring_accept = ring_wr.valid && ring_wr.ready;
-
-  assign push_bytes = copy_push ? 4'($countones(pay_keep)) : 4'd0;
-  assign accept_bytes = ring_accept ? 4'($countones(ring_wr.keep)) : 4'd0;
-  assign pending = inflight + RoomW'(push_bytes);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      inflight <= '0;
-    end else begin
-      inflight <= pending - RoomW'(accept_bytes);
-    end
-  end
+  assign frame_sid = sid_q[head];
+  assign frame_seq = seq_q[head];
+  assign frame_pay_sum = pay_sum_q[head];
+  assign frame_ctr_mask = ctr_mask_q[head];
+  assign frame_tod = tod_q[head];
+  assign frame_kind = head_kind;
+  assign pending = copy_pending;
 
   // Ring room left for the next job once the taken jobs have copied their payloads. The
   // frame on the wire counts whole, although part of it already sits in the FIFO. No room
@@ -494,8 +455,8 @@ module mz_txb_ctl
   always_ff @(posedge clk) begin
     if (rst) begin
       job.copy_room <= '0;
-    end else if (tail_free_next && (RoomW'(ring_wr.room_bulk) > queued_copy)) begin
-      job.copy_room <= 16'(RoomW'(ring_wr.room_bulk) - queued_copy);
+    end else if (tail_free_next && (RoomW'(ring_room_bulk) > queued_copy)) begin
+      job.copy_room <= 16'(RoomW'(ring_room_bulk) - queued_copy);
     end else begin
       job.copy_room <= '0;
     end
@@ -503,8 +464,8 @@ module mz_txb_ctl
 
   // Ring room for a whole payload, judged on the previous cycle's room
   function automatic logic room_for(input logic [15:0] len, input logic fire, input logic copy);
-    return !copy || (RoomW'(ring_wr.room_bulk) >= pending + RoomW'(len)) ||
-        (fire && ring_wr.room_fire && (pending == '0));
+    return !copy || (RoomW'(ring_room_bulk) >= pending + RoomW'(len)) ||
+        (fire && ring_room_fire && (pending == '0));
   endfunction
 
   always_ff @(posedge clk) begin
@@ -644,62 +605,4 @@ module mz_txb_ctl
       end
     end
   end
-
-  // Frame results at the last beat on the wire
-  logic [DoneW-1:0] done_head;
-  logic done_pop;
-  ptp_t first_time;
-  job_kind_e done_kind;
-
-  mz_fifo #(
-      .Width(DoneW),
-      .Depth(2)
-  ) u_done_fifo (
-      .clk(clk),
-      .rst(rst),
-      .push(gen_end),
-      .wdata({
-        frame_id,
-        head_kind,
-        sid_q[head],
-        !gen_abort,
-        seq_q[head],
-        pay_len_q[head],
-        pay_sum_q[head],
-        ctr_mask_q[head],
-        tod_q[head]
-      }),
-      .pop(done_pop),
-      .rdata(done_head),
-      .empty(done_empty),
-      .full(done_full),
-      .count(done_count)
-  );
-
-  assign done_pop = mac_accept && mac_last;
-
-  always_ff @(posedge clk) begin
-    if (mac_accept && out_first) begin
-      first_time <= ptp_time;
-    end
-  end
-
-  assign frame_done.valid = done_pop;
-  assign {frame_done.id, done_kind, frame_done.sid, frame_done.committed, frame_done.seq,
-          frame_done.pay_len, frame_done.pay_sum, frame_done.ctr_mask, frame_done.tod_bcd} =
-      done_head;
-  assign frame_done.kind = done_kind;
-  assign frame_done.time_first_beat = out_first ? ptp_time : first_time;
-  assign frame_done.pass_valid = mac_accept && out_pass;
-  assign frame_done.pass_id = out_id;
-
-  // Statistics
-  always_comb begin
-    stat.inc = '0;
-    stat.inc[4'(STAT_TX_FRAMES)] = frame_done.valid && frame_done.committed;
-    stat.inc[4'(STAT_TX_ABORTS)] = frame_done.valid && !frame_done.committed;
-  end
-
-  assign stat.ddr_error = 1'b0;
-  assign stat.rx_drop   = 1'b0;
 endmodule

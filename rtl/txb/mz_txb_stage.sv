@@ -13,10 +13,22 @@ module mz_txb_stage
     input logic req_valid,
     output logic req_ready,
     input logic req_slot,
+    input logic req_tls,
     input logic [HbufAddrW-1:0] req_offset,
     input logic [LenW-1:0] req_len,
 
     mz_hbuf_rd_if.reader hbuf,
+
+    // TLS segments: record words from the sealing unit, which reads the
+    // plaintext through this port
+    output logic seal_start,
+    input logic seal_idle,
+    input logic seal_pt_req,
+    input logic [HbufAddrW-5:0] seal_pt_addr,
+    output logic seal_pt_gnt,
+    output logic seal_pt_rvalid,
+    input logic seal_word_valid,
+    input logic [AxiDataW-1:0] seal_word_data,
 
     // Segment staged and summed
     output logic done_valid,
@@ -34,7 +46,7 @@ module mz_txb_stage
   localparam int unsigned WordCntW = WordIdxW + 2;
   localparam int unsigned OffW = $clog2(WordBytes);
   localparam int unsigned HbufWordW = HbufAddrW - OffW;
-  localparam int unsigned ReqW = 1 + HbufAddrW + LenW;
+  localparam int unsigned ReqW = 2 + HbufAddrW + LenW;
   localparam int unsigned AccW = 16 + WordIdxW + 4;
   localparam int unsigned BufAddrW = WordIdxW + 1;
 
@@ -55,7 +67,7 @@ module mz_txb_stage
       .clk  (clk),
       .rst  (rst),
       .push (req_valid && req_ready),
-      .wdata({req_slot, req_offset, req_len}),
+      .wdata({req_slot, req_tls, req_offset, req_len}),
       .pop  (req_pop),
       .rdata(req_head),
       .empty(req_empty),
@@ -68,6 +80,7 @@ module mz_txb_stage
   // Segment in progress
   logic busy;
   logic cur_slot;
+  logic cur_tls;
   logic [OffW-1:0] cur_off;
   logic [LenW-1:0] cur_len;
   logic [HbufWordW-1:0] base_word;
@@ -85,17 +98,21 @@ module mz_txb_stage
   logic [LenW-1:0] head_len;
   logic [HbufAddrW-1:0] head_offset;
   logic head_slot;
+  logic head_tls;
 
-  assign {head_slot, head_offset, head_len} = req_head;
+  assign {head_slot, head_tls, head_offset, head_len} = req_head;
   assign head_off = head_offset[OffW-1:0];
-  assign req_pop = !busy && !req_empty;
+  assign req_pop = !busy && !req_empty && (!head_tls || seal_idle);
+  assign seal_start = req_pop && head_tls;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       busy <= 1'b0;
       wbuf <= 1'b0;
+      cur_tls <= 1'b0;
     end else if (req_pop) begin
       busy <= 1'b1;
+      cur_tls <= head_tls;
     end else if (fold_done) begin
       busy <= 1'b0;
       wbuf <= !wbuf;
@@ -113,12 +130,18 @@ module mz_txb_stage
     end
   end
 
-  // Read the host buffer
+  // Read the host buffer, or lend the port to the sealing unit
   logic issue;
+  logic in_valid;
+  logic [AxiDataW-1:0] in_data;
 
-  assign hbuf.req = busy && (issue_cnt != words_in);
-  assign hbuf.addr = base_word + HbufWordW'(issue_cnt);
-  assign issue = hbuf.req && hbuf.gnt;
+  assign hbuf.req = cur_tls ? seal_pt_req : busy && (issue_cnt != words_in);
+  assign hbuf.addr = cur_tls ? seal_pt_addr : base_word + HbufWordW'(issue_cnt);
+  assign issue = hbuf.req && hbuf.gnt && !cur_tls;
+  assign seal_pt_gnt = hbuf.gnt && cur_tls;
+  assign seal_pt_rvalid = hbuf.rvalid && cur_tls;
+  assign in_valid = cur_tls ? seal_word_valid : hbuf.rvalid;
+  assign in_data = cur_tls ? seal_word_data : hbuf.rdata;
 
   always_ff @(posedge clk) begin
     if (req_pop) begin
@@ -128,7 +151,7 @@ module mz_txb_stage
       if (issue) begin
         issue_cnt <= issue_cnt + 1'b1;
       end
-      if (hbuf.rvalid) begin
+      if (in_valid) begin
         recv_cnt <= recv_cnt + 1'b1;
       end
     end
@@ -146,11 +169,11 @@ module mz_txb_stage
   always_comb begin
     emit = 1'b0;
     emit_idx = recv_cnt;
-    pair = {hbuf.rdata, prev_word};
-    if (hbuf.rvalid) begin
+    pair = {in_data, prev_word};
+    if (in_valid) begin
       if (cur_off == '0) begin
         emit = 1'b1;
-        pair = {{AxiDataW{1'b0}}, hbuf.rdata};
+        pair = {{AxiDataW{1'b0}}, in_data};
       end else begin
         emit = (recv_cnt != '0);
         emit_idx = recv_cnt - 1'b1;
@@ -167,13 +190,13 @@ module mz_txb_stage
     if (rst) begin
       flush_pending <= 1'b0;
     end else begin
-      flush_pending <= hbuf.rvalid && last_in && (cur_off != '0) && (words_out == words_in);
+      flush_pending <= in_valid && last_in && (cur_off != '0) && (words_out == words_in);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hbuf.rvalid) begin
-      prev_word <= hbuf.rdata;
+    if (in_valid) begin
+      prev_word <= in_data;
     end
   end
 
