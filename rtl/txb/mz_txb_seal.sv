@@ -148,18 +148,16 @@ module mz_txb_seal
   job_blocks_t ct_count;
   logic [WordW-1:0] ct_final;
   logic feed_end;
-  logic [HbufAddrW-1:0] read_byte;
   logic [15:0] keep_lanes;
   logic [15:0] type_lanes;
   logic [3:0] tag_shift;
 
   always_ff @(posedge clk) begin
     if (state == SEAL_BLOCKS) begin
-      ct_first  <= WordW'(ct_start >> 4);
-      ct_count  <= has_ct ? job_blocks_t'(((ct_end - 1'b1) >> 4) - (ct_start >> 4) + 1'b1) : '0;
-      ct_final  <= WordW'((tag_pos - 1'b1) >> 4);
-      feed_end  <= (ct_end == tag_pos) || (ct_end[3:0] == 4'd0);
-      read_byte <= msg_offset + {HbufWordW'(ct_start >> 4) - 1'b1, 4'h0};
+      ct_first <= WordW'(ct_start >> 4);
+      ct_count <= has_ct ? job_blocks_t'(((ct_end - 1'b1) >> 4) - (ct_start >> 4) + 1'b1) : '0;
+      ct_final <= WordW'((tag_pos - 1'b1) >> 4);
+      feed_end <= (ct_end == tag_pos) || (ct_end[3:0] == 4'd0);
       for (int q = 0; q < 16; q++) begin
         keep_lanes[q] <= (4'(q) < ct_lane);
         type_lanes[q] <= (4'(q) == ct_lane);
@@ -408,7 +406,7 @@ module mz_txb_seal
 
   always_ff @(posedge clk) begin
     if (state == SEAL_BLOCKS) begin
-      read_addr <= HbufWordW'(read_byte >> 4);
+      read_addr <= HbufWordW'((msg_offset + {HbufWordW'(ct_start >> 4) - 1'b1, 4'h0}) >> 4);
     end else if (pt_req && pt_gnt) begin
       read_addr <= read_addr + 1'b1;
     end

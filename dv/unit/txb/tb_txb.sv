@@ -38,7 +38,7 @@ module tb_txb;
   mz_tag_if tag ();
   mz_hs_tag_if hs_tag ();
 
-  // Jobs here are plain, so the cipher and GHASH ports stay idle
+  // Fires here are plain, so the fire keystream and tag ports stay idle
   assign ks_fire.gnt = 1'b0;
   assign ks_fire.rsp = 1'b0;
   assign ks_fire.data = '0;
@@ -49,20 +49,12 @@ module tb_txb;
   assign ks_fire.built_sid = '0;
   assign ks_fire.built_slot = 1'b0;
   assign ks_fire.built_rec = '0;
-  assign ks_job.ready = 1'b0;
-  assign ks_job.data_valid = 1'b0;
-  assign ks_job.data = '0;
-  assign ks_job.data_last = 1'b0;
   assign tag.valid = 1'b0;
   assign tag.id = '0;
   assign tag.alt = 1'b0;
   assign tag.gcm_tag = '0;
   assign tag.tcp_sum = '0;
   assign tag.stale = 1'b0;
-  assign hs_tag.ready = 1'b0;
-  assign hs_tag.tag_valid = 1'b0;
-  assign hs_tag.tag_sid = '0;
-  assign hs_tag.tag = '0;
   assign tpl_rd.fix_taken = 1'b0;
   assign tpl_rd.fix_id = '0;
   mz_axis_if #(
@@ -112,6 +104,8 @@ module tb_txb;
   int unsigned next_id = 0;
   int unsigned next_offset = 0;
   int ready_pct = 100;
+  int pace_on = 0;
+  int pace_credit = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -435,7 +429,8 @@ module tb_txb;
   end
 
   always @(negedge clk) begin
-    mac_tx.tready = ($urandom_range(99) < ready_pct);
+    if (pace_on) mac_tx.tready = (pace_credit >= 37);
+    else mac_tx.tready = ($urandom_range(99) < ready_pct);
   end
 
   function automatic bit expect_abort(txb_job j);
@@ -666,7 +661,7 @@ module tb_txb;
     job.id = job_id_t'(j.id);
     job.kind = j.kind;
     job.sid = sid_t'(j.sid);
-    job.mode = MODE_TCP;
+    job.mode = j.mode;
     job.dst_mac = j.dst_mac;
     job.src_mac = j.src_mac;
     job.vlan_en = j.vlan_en;
@@ -697,12 +692,12 @@ module tb_txb;
     job.tmpl = tmpl_t'(j.tmpl);
     job.tick = '0;
     job.ctr_ahead = '0;
-    job.rec_seq = '0;
+    job.rec_seq = j.rec_seq;
     job.hbuf_offset = 16'(j.hbuf_offset);
     job.rtx_slot = 4'(j.rtx_slot);
     job.pay_sum = j.payload_sum();
-    job.rec_off = '0;
-    job.rec_len = '0;
+    job.rec_off = RecBytesW'(j.rec_off);
+    job.rec_len = RecBytesW'(j.rec_len);
     if (j.kind == JOB_FIRE) tpl_wait_q.push_back(j);
     if (j.kind == JOB_RESEND) resend_wait_q.push_back(j);
     exp_q.push_back(j);
@@ -817,6 +812,8 @@ module tb_txb;
     return j;
   endfunction
 
+  `include "txb_tls.svh"
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -835,6 +832,7 @@ module tb_txb;
     txb_job j;
     int jobs;
     int fig_cycles;
+    string tls_path;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 300;
     $display("txb: %0d random jobs", jobs);
     job.valid = 1'b0;
@@ -860,99 +858,104 @@ module tb_txb;
     $display("[%0d] txb: control frame job to beat 0 in %0d cycles", cyc,
              j.beat0_valid_cycle - j.accept_cycle);
 
-    // Aborts at the checksum beat, with and without the tag
-    $display("[%0d] txb: directed aborts", cyc);
-    for (int vlan = 0; vlan < 2; vlan++) begin
-      for (int ts = 0; ts < 2; ts++) begin
-        j = new_job(JOB_FIRE, 100, vlan[0], ts[0]);
-        j.verdict_ok = 1'b0;
-        j.verdict_delay = 3;
-        drive(j);
-        wait_drained();
-        j = new_job(JOB_FIRE, 64, vlan[0], ts[0]);
-        j.sid = KillSid;
-        j.killed = 1'b1;
-        drive(j);
-        wait_drained();
-        j = new_job(JOB_FIRE, 3, vlan[0], ts[0]);
-        j.spec_header = 1'b0;
-        j.sid = KillSid;
-        j.killed = 1'b1;
-        drive(j);
-        wait_drained();
-        j = new_job(JOB_RESEND, 200, vlan[0], ts[0]);
-        j.dry_after = 2 * vlan + ts;
-        drive(j);
-        wait_drained();
-        if ($test$plusargs("late_verdict")) begin
-          j = new_job(JOB_FIRE, 40, vlan[0], ts[0]);
-          j.give_verdict = 1'b0;
+    // TLS host records from the vector file, or the plain frame sequence
+    if ($value$plusargs("tls_vectors=%s", tls_path)) begin
+      run_tls_vectors(tls_path);
+    end else begin
+      // Aborts at the checksum beat, with and without the tag
+      $display("[%0d] txb: directed aborts", cyc);
+      for (int vlan = 0; vlan < 2; vlan++) begin
+        for (int ts = 0; ts < 2; ts++) begin
+          j = new_job(JOB_FIRE, 100, vlan[0], ts[0]);
+          j.verdict_ok = 1'b0;
+          j.verdict_delay = 3;
           drive(j);
           wait_drained();
+          j = new_job(JOB_FIRE, 64, vlan[0], ts[0]);
+          j.sid = KillSid;
+          j.killed = 1'b1;
+          drive(j);
+          wait_drained();
+          j = new_job(JOB_FIRE, 3, vlan[0], ts[0]);
+          j.spec_header = 1'b0;
+          j.sid = KillSid;
+          j.killed = 1'b1;
+          drive(j);
+          wait_drained();
+          j = new_job(JOB_RESEND, 200, vlan[0], ts[0]);
+          j.dry_after = 2 * vlan + ts;
+          drive(j);
+          wait_drained();
+          if ($test$plusargs("late_verdict")) begin
+            j = new_job(JOB_FIRE, 40, vlan[0], ts[0]);
+            j.give_verdict = 1'b0;
+            drive(j);
+            wait_drained();
+          end
         end
       end
-    end
 
-    // Second variants behind a speculative fire, lead aborted or whole
-    $display("[%0d] txb: second variants", cyc);
-    for (int outcome = 0; outcome < 2; outcome++) begin
-      for (int follower = 0; follower < 2; follower++) begin
-        txb_job lead = new_job(JOB_FIRE, 60, 1'b0, 1'b1);
-        bit lead_aborts = (outcome == 0);
-        lead.verdict_ok = !lead_aborts;
-        lead.verdict_delay = 3;
-        j = new_job((follower == 0) ? JOB_CTRL : JOB_FIRE, 48, 1'b1, 1'b0);
-        j.alt_valid = 1'b1;
-        j.primary_seq = $urandom;
-        j.alt_seq = $urandom;
-        j.primary_ip_id = 16'($urandom);
-        j.alt_ip_id = 16'($urandom);
-        j.seq = lead_aborts ? j.alt_seq : j.primary_seq;
-        j.ip_id = lead_aborts ? j.alt_ip_id : j.primary_ip_id;
-        drive(lead);
-        j.alt_lead_id = lead.id;
+      // Second variants behind a speculative fire, lead aborted or whole
+      $display("[%0d] txb: second variants", cyc);
+      for (int outcome = 0; outcome < 2; outcome++) begin
+        for (int follower = 0; follower < 2; follower++) begin
+          txb_job lead = new_job(JOB_FIRE, 60, 1'b0, 1'b1);
+          bit lead_aborts = (outcome == 0);
+          lead.verdict_ok = !lead_aborts;
+          lead.verdict_delay = 3;
+          j = new_job((follower == 0) ? JOB_CTRL : JOB_FIRE, 48, 1'b1, 1'b0);
+          j.alt_valid = 1'b1;
+          j.primary_seq = $urandom;
+          j.alt_seq = $urandom;
+          j.primary_ip_id = 16'($urandom);
+          j.alt_ip_id = 16'($urandom);
+          j.seq = lead_aborts ? j.alt_seq : j.primary_seq;
+          j.ip_id = lead_aborts ? j.alt_ip_id : j.primary_ip_id;
+          drive(lead);
+          j.alt_lead_id = lead.id;
+          drive(j);
+          wait_drained();
+          $display("[%0d] txb: %s behind a %s lead starts %0d cycles after its last beat", cyc,
+                   j.kind.name(), lead_aborts ? "aborted" : "whole",
+                   j.beat0_valid_cycle - lead.last_beat_cycle);
+          if (lead_aborts && j.beat0_valid_cycle - lead.last_beat_cycle > 3) begin
+            fail("second variant more than 3 cycles after the aborted lead");
+          end
+        end
+      end
+
+      // Back-to-back frames with the port always ready
+      $display("[%0d] txb: back-to-back frames", cyc);
+      ready_pct = 100;
+      for (int i = 0; i < 40; i++) begin
+        if (i % 3 == 2) j = new_job(JOB_FIRE, $urandom_range(80, 1), i[0], i[1]);
+        else j = new_job(JOB_CTRL, 0, i[0], i[2]);
         drive(j);
-        wait_drained();
-        $display("[%0d] txb: %s behind a %s lead starts %0d cycles after its last beat", cyc,
-                 j.kind.name(), lead_aborts ? "aborted" : "whole",
-                 j.beat0_valid_cycle - lead.last_beat_cycle);
-        if (lead_aborts && j.beat0_valid_cycle - lead.last_beat_cycle > 3) begin
-          fail("second variant more than 3 cycles after the aborted lead");
-        end
       end
-    end
+      wait_drained();
 
-    // Back-to-back frames with the port always ready
-    $display("[%0d] txb: back-to-back frames", cyc);
-    ready_pct = 100;
-    for (int i = 0; i < 40; i++) begin
-      if (i % 3 == 2) j = new_job(JOB_FIRE, $urandom_range(80, 1), i[0], i[1]);
-      else j = new_job(JOB_CTRL, 0, i[0], i[2]);
-      drive(j);
-    end
-    wait_drained();
+      // Random traffic with backpressure
+      $display("[%0d] txb: random traffic", cyc);
+      for (int i = 0; i < jobs; i++) begin
+        if (i % 50 == 0) ready_pct = $urandom_range(100, 50);
+        drive(random_job());
+        if ($urandom_range(99) < 20) idle($urandom_range(8));
+      end
+      wait_drained();
 
-    // Random traffic with backpressure
-    $display("[%0d] txb: random traffic", cyc);
-    for (int i = 0; i < jobs; i++) begin
-      if (i % 50 == 0) ready_pct = $urandom_range(100, 50);
-      drive(random_job());
-      if ($urandom_range(99) < 20) idle($urandom_range(8));
+      // Little ring room: frames wait for room and never overrun it
+      $display("[%0d] txb: tight ring room", cyc);
+      ring_cap   = 1600;
+      ring_drain = 2;
+      ring_free  = (ring_free > ring_cap) ? ring_cap : ring_free;
+      ready_pct  = 100;
+      for (int i = 0; i < 30; i++) begin
+        if (i % 2 == 0) j = new_job(JOB_FIRE, $urandom_range(MaxTmplBytes, 1), 1'b0, 1'b1);
+        else j = new_job(JOB_HOST_SEG, $urandom_range(1200, 1), 1'b1, 1'b0);
+        drive(j);
+      end
+      wait_drained();
     end
-    wait_drained();
-
-    // Little ring room: frames wait for room and never overrun it
-    $display("[%0d] txb: tight ring room", cyc);
-    ring_cap   = 1600;
-    ring_drain = 2;
-    ring_free  = (ring_free > ring_cap) ? ring_cap : ring_free;
-    ready_pct  = 100;
-    for (int i = 0; i < 30; i++) begin
-      if (i % 2 == 0) j = new_job(JOB_FIRE, $urandom_range(MaxTmplBytes, 1), 1'b0, 1'b1);
-      else j = new_job(JOB_HOST_SEG, $urandom_range(1200, 1), 1'b1, 1'b0);
-      drive(j);
-    end
-    wait_drained();
     repeat (100) @(posedge clk);
 
     // Ring copies against the committed frames
@@ -977,7 +980,7 @@ module tb_txb;
         end
       end
     end
-    if (zero_gap_checks == 0) fail("no zero-gap start was checked");
+    if (tls_path == "" && zero_gap_checks == 0) fail("no zero-gap start was checked");
     if (done_seen != frames_seen) fail("frame results and frames differ in number");
 
     $display("txb: %0d frames (%0d committed, %0d aborted), %0d ring copies, %0d zero-gap checks",

@@ -31,6 +31,12 @@ class txb_job;
   int unsigned rtx_slot;
   txb_bytes_t payload;
 
+  // TLS host segment: record number, offset in the record, message length
+  mz_pkg::mode_e mode;
+  bit [63:0] rec_seq;
+  int unsigned rec_off;
+  int unsigned rec_len;
+
   // Second variant, taken when the lead frame ends aborted
   bit alt_valid;
   int unsigned alt_lead_id;
@@ -67,6 +73,10 @@ class txb_job;
     beat0_valid_cycle = -1;
     last_beat_cycle = -1;
     alt_valid = 1'b0;
+    mode = mz_pkg::MODE_TCP;
+    rec_seq = '0;
+    rec_off = 0;
+    rec_len = 0;
   endfunction
 
   function int unsigned pay_len();
