@@ -3,7 +3,11 @@
 // Block k of a record goes to chain k mod 8, whose accumulator is kept per
 // session in RAM: acc = acc * H^8 + X. Chain c then holds the sum of its
 // blocks times H^(k_last - k), so the tag is the sum over the chains of
-// acc_c * H^(m - k_last(c)) plus the mask, for a record of m blocks.
+// acc_c * H^(m - k_last(c)) plus the mask, for a record of m blocks. The
+// final reads start right after the last block, oldest chain first, because
+// each chain's last product is written back before its final read. Blocks
+// are taken again while the final products return, except a last block,
+// because the tag accumulator is shared.
 module mz_ghash_hs
   import mz_pkg::*;
   import mz_ghash_pkg::*;
@@ -29,11 +33,9 @@ module mz_ghash_hs
     input gblock_t [MulLanes-1:0] res_p,
     input mul_tag_t [MulLanes-1:0] res_tag
 );
-  typedef enum logic [1:0] {
+  typedef enum logic {
     HS_RUN,
-    HS_DRAIN,
-    HS_FINAL,
-    HS_COLLECT
+    HS_FINAL
   } hs_state_e;
 
   typedef struct packed {
@@ -58,7 +60,10 @@ module mz_ghash_hs
   logic [HsChainW:0] final_returned;
   logic [HsChainW-1:0] final_chain;
   logic [HsChainW-1:0] final_power;
+  logic final_zero;
   logic final_read;
+  logic tag_pending;
+  logic tag_out;
 
   logic s0_read;
   logic [AccAddrW-1:0] acc_raddr;
@@ -73,7 +78,6 @@ module mz_ghash_hs
 
   logic [MulLatency:1] pipe_valid;
   op_t [MulLatency:1] pipe_op;
-  logic blocks_in_flight;
 
   logic res_hit;
   gblock_t res_product;
@@ -81,9 +85,11 @@ module mz_ghash_hs
   logic [AccAddrW-1:0] acc_waddr;
   gblock_t acc_wdata;
 
-  // Blocks enter only while no record is being finished
+  // Blocks enter while no final read is due. The cycle before a tag is
+  // refused to every block, so that a tag never meets a taken block.
   assign s1_free = !s1_valid || s1_go;
-  assign hs.ready = (state == HS_RUN) && s1_free;
+  assign tag_out = tag_pending && (final_returned == (HsChainW + 1)'(HsChains));
+  assign hs.ready = (state == HS_RUN) && s1_free && !tag_out && !(tag_pending && hs.last);
   assign take = hs.valid && hs.ready;
   assign take_sid = SessW'(hs.sid);
   assign take_index = hs.first ? '0 : count[take_sid];
@@ -96,10 +102,13 @@ module mz_ghash_hs
     end
   end
 
-  // Final reads: chain c of a record of m blocks takes H^(((m - 1 - c) mod 8) + 1)
+  // Final read j takes chain (m + j) mod 8, whose last block is m - 8 + j, with H^(8 - j).
+  // A record of fewer than 8 blocks leaves its first 8 - m of these chains empty.
   assign final_read = (state == HS_FINAL) && s1_free && final_issued <= (HsChainW + 1)'(HsChains - 1);
-  assign final_chain = HsChainW'(final_issued);
-  assign final_power = HsChainW'(rec_blocks) - HsChainW'(1) - final_chain;
+  assign final_chain = HsChainW'(rec_blocks) + HsChainW'(final_issued);
+  assign final_power = HsChainW'(HsChains - 1) - HsChainW'(final_issued);
+  assign final_zero = (rec_blocks < HsCountW'(HsChains)) &&
+      ((HsCountW + 1)'(final_issued) + (HsCountW + 1)'(rec_blocks) < (HsCountW + 1)'(HsChains));
 
   // Stage 0: read the chain accumulator and the power
   assign s0_read = take || final_read;
@@ -155,7 +164,7 @@ module mz_ghash_hs
             final_op: 1'b1,
             sid: rec_sid,
             chain: final_chain,
-            zero: (HsCountW + 1)'(final_chain) >= (HsCountW + 1)'(rec_blocks),
+            zero: final_zero,
             data: '0
         };
       end else begin
@@ -187,15 +196,6 @@ module mz_ghash_hs
     pipe_op <= {pipe_op[MulLatency-1:1], s1_op};
   end
 
-  always_comb begin
-    blocks_in_flight = s1_valid && !s1_op.final_op;
-    for (int k = 1; k <= MulLatency; k++) begin
-      if (pipe_valid[k] && !pipe_op[k].final_op) begin
-        blocks_in_flight = 1'b1;
-      end
-    end
-  end
-
   // Pick this unit's product off the lanes
   always_comb begin
     res_hit = 1'b0;
@@ -224,14 +224,9 @@ module mz_ghash_hs
       unique case (state)
         HS_RUN: begin
           if (take && hs.last) begin
-            state <= HS_DRAIN;
+            state <= HS_FINAL;
             rec_sid <= take_sid;
             rec_blocks <= take_index + HsCountW'(1);
-          end
-        end
-        HS_DRAIN: begin
-          if (!blocks_in_flight) begin
-            state <= HS_FINAL;
             final_issued <= '0;
             final_returned <= '0;
           end
@@ -240,12 +235,7 @@ module mz_ghash_hs
           if (final_read) begin
             final_issued <= final_issued + 1'b1;
           end
-          if (final_issued == (HsChainW + 1)'(HsChains) && !(s1_valid && s1_op.final_op)) begin
-            state <= HS_COLLECT;
-          end
-        end
-        HS_COLLECT: begin
-          if (final_returned == (HsChainW + 1)'(HsChains)) begin
+          if (final_read && final_issued == (HsChainW + 1)'(HsChains - 1)) begin
             state <= HS_RUN;
           end
         end
@@ -268,9 +258,15 @@ module mz_ghash_hs
   // Tag out once all eight products are in
   always_ff @(posedge clk) begin
     if (rst) begin
+      tag_pending  <= 1'b0;
       hs.tag_valid <= 1'b0;
     end else begin
-      hs.tag_valid <= (state == HS_COLLECT) && final_returned == (HsChainW + 1)'(HsChains);
+      if (take && hs.last) begin
+        tag_pending <= 1'b1;
+      end else if (tag_out) begin
+        tag_pending <= 1'b0;
+      end
+      hs.tag_valid <= tag_out;
     end
   end
 

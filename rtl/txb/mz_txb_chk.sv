@@ -34,7 +34,19 @@ module mz_txb_chk
     input logic gen_late_verdict,
     input logic gen_late_info,
     input logic copy_push,
-    input logic copy_full
+    input logic copy_full,
+    input logic ks_valid,
+    input logic ks_ready,
+    input logic [SidW+RecW+32+mz_aes_pkg::JobBlocksW-1:0] ks_request,
+    input logic hs_valid,
+    input logic hs_ready,
+    input logic [SidW+2+256-1:0] hs_block,
+    input logic hs_tag_valid,
+    input sid_t hs_tag_sid,
+    input logic seal_start,
+    input logic seal_idle,
+    input logic seal_tag_wait,
+    input sid_t seal_sid
 );
   localparam int unsigned MaxStaged = 2048;
 
@@ -78,6 +90,38 @@ module mz_txb_chk
       .ready(tpl_req_ready),
       .data ({tpl_req_tmpl, tpl_req_sid})
   );
+
+  mz_hs_chk #(
+      .Width($bits(ks_request)),
+      .Name ("mz_txb ks_job")
+  ) u_ks_hs (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(ks_valid),
+      .ready(ks_ready),
+      .data (ks_request)
+  );
+
+  mz_hs_chk #(
+      .Width($bits(hs_block)),
+      .Name ("mz_txb hs_tag")
+  ) u_hs_hs (
+      .clk  (clk),
+      .rst  (rst),
+      .valid(hs_valid),
+      .ready(hs_ready),
+      .data (hs_block)
+  );
+
+  // TLS segments are sealed one at a time, and a tag comes only when awaited
+  a_seal_start_idle :
+  assert property (@(posedge clk) disable iff (rst) seal_start |-> seal_idle)
+  else $error("mz_txb: TLS segment started while the last one is being sealed");
+
+  a_seal_tag_awaited :
+  assert property (@(posedge clk) disable iff (rst)
+    hs_tag_valid |-> seal_tag_wait && hs_tag_sid == seal_sid)
+  else $error("mz_txb: GHASH tag of session %0d not awaited", hs_tag_sid);
 
   // Frames on the wire
   a_no_gap_in_frame :
@@ -171,5 +215,17 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .gen_late_verdict(gen_late_verdict),
     .gen_late_info(gen_late_info),
     .copy_push(copy_push),
-    .copy_full(copy_block)
+    .copy_full(copy_block),
+    .ks_valid(ks_job.valid),
+    .ks_ready(ks_job.ready),
+    .ks_request({ks_job.sid, ks_job.rec, ks_job.ctr, ks_job.blocks}),
+    .hs_valid(hs_tag.valid),
+    .hs_ready(hs_tag.ready),
+    .hs_block({hs_tag.sid, hs_tag.first, hs_tag.last, hs_tag.data, hs_tag.mask}),
+    .hs_tag_valid(hs_tag.tag_valid),
+    .hs_tag_sid(hs_tag.tag_sid),
+    .seal_start(seal_start),
+    .seal_idle(seal_idle),
+    .seal_tag_wait(u_seal.tag_wait),
+    .seal_sid(u_seal.sid)
 );
