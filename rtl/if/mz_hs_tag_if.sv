@@ -4,8 +4,10 @@
 // AAD block first and the length block last, with first on the AAD block and
 // last on the length block. mask (E_K(J0)) is valid with last. Blocks of
 // different sessions may interleave at any block. tag pulses once for every
-// record after its last block, with no backpressure, and no block is taken
-// in between. Byte 0 of a block is in bits [7:0].
+// record after its last block, in the order of the last blocks, with no
+// backpressure. No block is taken in the cycle before a tag, and no last
+// block from a record's last block until its tag. Byte 0 of a block is in
+// bits [7:0].
 interface mz_hs_tag_if;
   import mz_pkg::*;
 

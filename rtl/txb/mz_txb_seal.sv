@@ -184,6 +184,7 @@ module mz_txb_seal
   logic [WordW-1:0] read_left;
   logic [HbufWordW-1:0] read_addr;
   logic [PtCountW-1:0] pt_outstanding;
+  logic pt_lead;
   logic pt_first;
 
   logic hs_in_valid;
@@ -400,7 +401,9 @@ module mz_txb_seal
   assign ks_job.ctr = mask_job_pend ? 32'd1 : 32'(ct_first) + 32'd1;
   assign ks_job.blocks = mask_job_pend ? job_blocks_t'(1) : ct_count;
 
-  // Read the plaintext, at most PtDepth words ahead of the cipher
+  // Read the plaintext, at most PtDepth blocks ahead of the cipher. The first
+  // word of a message that starts inside a word makes no block of its own, so
+  // it takes no credit.
   assign pt_req = (state == SEAL_RUN) && (read_left != '0) && (pt_outstanding < PtCountW'(PtDepth));
   assign pt_addr = read_addr;
 
@@ -413,10 +416,18 @@ module mz_txb_seal
   end
 
   always_ff @(posedge clk) begin
-    if (rst || state == SEAL_BLOCKS) begin
+    if (rst) begin
       pt_outstanding <= '0;
+      pt_lead <= 1'b0;
+    end else if (state == SEAL_BLOCKS) begin
+      pt_outstanding <= '0;
+      pt_lead <= (msg_offset[3:0] != 4'd0);
     end else begin
-      pt_outstanding <= pt_outstanding + PtCountW'(pt_req && pt_gnt) - PtCountW'(pt_pop);
+      pt_outstanding <= pt_outstanding + PtCountW'(pt_req && pt_gnt && !pt_lead) -
+          PtCountW'(pt_pop);
+      if (pt_req && pt_gnt) begin
+        pt_lead <= 1'b0;
+      end
     end
   end
 

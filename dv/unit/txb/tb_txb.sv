@@ -105,6 +105,7 @@ module tb_txb;
   int unsigned next_offset = 0;
   int ready_pct = 100;
   int pace_on = 0;
+  int hbuf_gnt_pct = 80;
   int pace_credit = 0;
 
   function automatic void fail(string text);
@@ -264,7 +265,7 @@ module tb_txb;
   end
 
   always @(negedge clk) begin
-    hbuf.gnt = ($urandom_range(99) < 80);
+    hbuf.gnt = ($urandom_range(99) < hbuf_gnt_pct);
     hbuf.rvalid = hbuf_pipe_valid[1];
     for (int b = 0; b < 16; b++) begin
       hbuf.rdata[8*b+:8] = hbuf_mem[(int'(hbuf_pipe_addr[1])*16+b)%HbufBytes];

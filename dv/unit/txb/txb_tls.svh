@@ -216,6 +216,9 @@ function automatic void tls_open(txb_tls_rec r);
   tls_open_q[r.sid].push_back(r);
 endfunction
 
+// Wire time of a 1,024-byte message as one record with its headers at 25 Gb/s
+localparam int unsigned RecordWireCycles = 206;
+
 longint rate_idle = 0;
 longint rate_frames = 0;
 bit rate_measure = 1'b0;
@@ -249,6 +252,7 @@ task automatic run_tls_vectors(string path);
       end else if (phase_name == "rate") begin
         ready_pct = 100;
         pace_on = 1;
+        hbuf_gnt_pct = 100;
         tls_ks_latency = 32;
         tls_ks_ready_pct = 100;
         tls_hs_ready_pct = 100;
@@ -306,12 +310,14 @@ task automatic run_tls_vectors(string path);
   wait_drained();
   rate_measure = 1'b0;
   pace_on = 0;
+  hbuf_gnt_pct = 80;
   $display("[%0d] txb: %0d TLS records, %0d keystream jobs, %0d GHASH blocks, %0d tags", cyc,
            tls_recs.size(), tls_ks_jobs, tls_hs_blocks, tls_tags);
   foreach (tls_open_q[sid]) begin
     if (tls_open_q[sid].size() != 0) fail($sformatf("session %0d GHASH blocks missing", sid));
   end
   $display("FIGURE txb_tls_rate_idle_cycles %0d cycles limit 0", rate_idle);
+  $display("FIGURE txb_tls_stage_1024_cycles %0d cycles limit %0d", stage_worst, RecordWireCycles);
   if (rate_idle != 0) fail("idle port cycles between 1,024-byte TLS records");
   if (rate_frames < 60) fail("too few frames measured at line rate");
 endtask
@@ -324,6 +330,20 @@ always @(posedge clk) begin
       rate_idle++;
     end
     if (mac_tx.tvalid && mac_tx.tready && mac_tx.tlast) rate_frames++;
+  end
+end
+
+// Staging time of each TLS segment, from the start of its sealing to its payload sum
+longint stage_start_q[$];
+longint stage_worst = 0;
+
+always @(posedge clk) begin
+  if (!rst && dut.u_stage.seal_start) begin
+    stage_start_q.push_back(cyc);
+  end
+  if (!rst && dut.u_stage.done_valid && dut.u_stage.cur_tls && stage_start_q.size() > 0) begin
+    automatic longint took = cyc - stage_start_q.pop_front();
+    if (rate_measure && took > stage_worst) stage_worst = took;
   end
 end
 

@@ -1,0 +1,75 @@
+======================================
+TLS host segments in the frame builder
+======================================
+
+A host message on a TLS session goes on the wire as one TLS 1.3 record, cut into segments of at most ``mss`` bytes. The session table issues each segment as its own ``JOB_HOST_SEG`` job, in record order, with the message's host-buffer offset, the segment's offset in the record (``rec_off``) and the message length (``rec_len``). The frame builder seals every segment on its own, from the host buffer and fresh keystream, so it keeps no cipher state between segments. The only state kept per session is the record's tag, for a segment that carries tag bytes but no ciphertext. This guide is for you if you change the sealing unit, the staging buffer or the units that feed them.
+
+Sealing a segment
+=================
+
+``mz_txb_seal`` turns the segment into the record bytes it covers, in 16-byte words that start at a ciphertext block boundary. ``mz_txb_stage`` realigns these words to the segment's first byte, sums them for the TCP checksum and writes them into its double buffer, as it does with the host-buffer words of a plain segment. The frame can start once the sum is known, so the checksum is in the header from the first beat.
+
+Word k of a segment holds record bytes from ``16 * k - 11`` on, counted from the record's first header byte. Word 0 therefore carries the 5 header bytes in its top lanes, and word k + 1 holds ciphertext block k (counter k + 2). A segment takes these steps:
+
+.. table:: Work of one segment
+
+   ===============================  ============================================================================
+   Step                             Done when
+   ===============================  ============================================================================
+   Header word and AAD block        The segment starts inside the header. The AAD block goes to GHASH only when
+                                    ``rec_off`` is 0.
+   Keystream job for E_K(J0)        The ciphertext ends in the segment (counter 1, one block).
+   Keystream job for the blocks     The segment holds ciphertext. It starts at the block that holds the
+                                    segment's first ciphertext byte, so a block cut by the segment start is read
+                                    and encrypted again.
+   Plaintext reads                  One host-buffer word a block, plus one when the message does not start on a
+                                    word boundary. The byte after the message becomes the content type 0x17, and
+                                    the bytes after it become zeros.
+   GHASH of each ciphertext block   The block ends in the segment: once, zero-padded after the content type.
+   Length block with E_K(J0)        The ciphertext ends in the segment. The unit then waits for the tag and
+                                    keeps it for the session.
+   Tag words                        The segment holds tag bytes. The tag comes from the GHASH unit, or from the
+                                    session's kept tag when the ciphertext ended in an earlier segment.
+   ===============================  ============================================================================
+
+The last ciphertext block and the first tag bytes can share a word. That word is formed when the block is encrypted and held until the tag is known. The tag can be split over the last two segments. Its first bytes then leave with the end of the ciphertext, and the next segment of the session reads the rest from the kept tag.
+
+Only one segment is sealed at a time, in staging order. A segment that finishes a record holds the sealing unit until its tag has arrived, even when it carries no tag byte, so that the kept tag is written before any later segment of the session reads it.
+
+Line rate
+=========
+
+The staging of the next segment must end within the wire time of the frame on the wire. A 1,024-byte message is a 1,046-byte record, which with its headers is about 206 cycles at 25 Gb/s. The sealing unit issues one block a cycle while the keystream and the plaintext keep up, and reads up to 4 blocks of plaintext ahead. In the unit test, whose cipher model answers after 32 cycles and whose GHASH model after 18, the staging takes 129 cycles. They are 3 cycles of setup, the cipher latency, 65 ciphertext blocks, the length block and the tag, then the tag words and the final sum. Keystream rebuilds share the cipher pipeline with these jobs and can add up to 18 cycles.
+
+The GHASH unit keeps eight interleaved Horner chains per session, so it takes a block every cycle whatever the order of sessions. Finishing a record takes the 8 final products on its one multiplier lane and the cycle before the tag. Blocks of other records are taken again while the final products return, but a further last block waits for the tag.
+
+Tests
+=====
+
+.. table:: Tests of TLS host segments
+
+   ===================  ======================================================================================
+   Test                 What it checks
+   ===================  ======================================================================================
+   unit_txb_tls         Frames, payload sums and ring copies of 132 records sealed by AESGCM
+                        (``dv/unit/txb/gen_tls_vectors.py``): single segments of every tail length, records
+                        in two to four segments with blocks, the header and the tag cut by segment starts,
+                        interleaved sessions, both key sizes, and 1,024-byte messages on 64 sessions on a
+                        port paced at 25 Gb/s. The cipher and GHASH units are models that check every
+                        keystream job and GHASH block against the record.
+   unit_ghash_hs        Tags of ``mz_ghash_hs`` on the shared multiplier lanes against AESGCM, with fire
+                        corrections taking lanes, and its block rate on eight sessions at once.
+   unit_aes_host        The keystream jobs of segmented messages on eight sessions of both key sizes, with
+                        record rebuilds alongside, against the AES of Python's cryptography package.
+   ===================  ======================================================================================
+
+.. table:: Figures measured by ``make test``
+
+   ===========================================  ============  ===========  ===================
+   Figure                                       Limit         Measured     Test
+   ===========================================  ============  ===========  ===================
+   Idle port cycles between 1,024-byte records  0 cycles      0 cycles     unit_txb_tls
+   Staging of a 1,024-byte message              206 cycles    129 cycles   unit_txb_tls
+   Blocks refused outside a record's finish     0 cycles      0 cycles     unit_ghash_hs
+   Finish of a record                           10 cycles     8 to 9       unit_ghash_hs
+   ===========================================  ============  ===========  ===================
