@@ -45,6 +45,7 @@ module mz_txb_chk
     input sid_t hs_tag_sid,
     input logic seal_start,
     input logic seal_idle,
+    input logic seal_queue_empty,
     input logic seal_tag_wait,
     input sid_t seal_sid
 );
@@ -114,6 +115,10 @@ module mz_txb_chk
   );
 
   // TLS segments are sealed one at a time, and a tag comes only when awaited
+  a_seal_start_queued :
+  assert property (@(posedge clk) disable iff (rst) seal_start |-> !seal_queue_empty)
+  else $error("mz_txb: TLS segment started with no sealing request queued");
+
   a_seal_start_idle :
   assert property (@(posedge clk) disable iff (rst) seal_start |-> seal_idle)
   else $error("mz_txb: TLS segment started while the last one is being sealed");
@@ -226,6 +231,7 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .hs_tag_sid(hs_tag.tag_sid),
     .seal_start(seal_start),
     .seal_idle(seal_idle),
+    .seal_queue_empty(u_seal.req_empty),
     .seal_tag_wait(u_seal.tag_wait),
     .seal_sid(u_seal.sid)
 );

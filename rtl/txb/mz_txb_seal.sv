@@ -63,7 +63,7 @@ module mz_txb_seal
   logic req_full;
   logic [ReqW-1:0] req_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the bound checker only
+  // The count stays open, and the empty flag is read by the bound checker only
   logic req_empty;
   logic [1:0] req_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -143,7 +143,7 @@ module mz_txb_seal
     end
   end
 
-  // Blocks to encrypt, host buffer words to read, and the tag lanes
+  // Blocks to encrypt, and the lanes of the content type and the tag
   logic [WordW-1:0] ct_first;
   job_blocks_t ct_count;
   logic [WordW-1:0] ct_final;
