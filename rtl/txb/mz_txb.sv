@@ -184,6 +184,7 @@ module mz_txb
   ctr_mask_t frame_ctr_mask;
   logic [47:0] frame_tod;
   logic copy_push;
+  logic [RoomW-1:0] copy_inflight;
   logic [RoomW-1:0] copy_pending;
   logic [15:0] ring_room_bulk;
   logic ring_room_fire;
@@ -294,6 +295,7 @@ module mz_txb
       .gen_pass(gen_pass),
       .ring_room_bulk(ring_room_bulk),
       .ring_room_fire(ring_room_fire),
+      .copy_inflight(copy_inflight),
       .copy_pending(copy_pending)
   );
 
@@ -314,6 +316,7 @@ module mz_txb
       .seq(frame_seq),
       .len(16'(frame_pay_len)),
       .full(copy_block),
+      .inflight(copy_inflight),
       .pending(copy_pending),
       .room_bulk(ring_room_bulk),
       .room_fire(ring_room_fire),

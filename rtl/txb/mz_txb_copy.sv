@@ -19,7 +19,8 @@ module mz_txb_copy
     input logic [15:0] len,
     output logic full,
 
-    // Bytes pushed and not yet taken by the ring writer, this cycle's push included
+    // Bytes pushed and not yet taken by the ring writer, before and after this cycle's push
+    output logic [RoomW-1:0] inflight,
     output logic [RoomW-1:0] pending,
     output logic [15:0] room_bulk,
     output logic room_fire,
@@ -34,7 +35,6 @@ module mz_txb_copy
   logic [CopyW-1:0] head;
   logic [3:0] push_bytes;
   logic [3:0] accept_bytes;
-  logic [RoomW-1:0] inflight;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] count;
   /* verilator lint_on UNUSEDSIGNAL */

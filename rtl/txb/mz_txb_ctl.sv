@@ -81,6 +81,7 @@ module mz_txb_ctl
     // Ring room and the bytes still on their way to the ring writer
     input logic [15:0] ring_room_bulk,
     input logic ring_room_fire,
+    input logic [RoomW-1:0] copy_inflight,
     input logic [RoomW-1:0] copy_pending
 );
   localparam int unsigned Slots = 2;
@@ -462,10 +463,13 @@ module mz_txb_ctl
     end
   end
 
-  // Ring room for a whole payload, judged on the previous cycle's room
+  // Ring room for a whole payload, judged on the previous cycle's room. A beat
+  // pushed in this cycle counts as 8 bytes, which keeps its byte count off
+  // this path.
   function automatic logic room_for(input logic [15:0] len, input logic fire, input logic copy);
-    return !copy || (RoomW'(ring_room_bulk) >= pending + RoomW'(len)) ||
-        (fire && ring_room_fire && (pending == '0));
+    return !copy ||
+        (RoomW'(ring_room_bulk) >= copy_inflight + RoomW'(MacDataW / 8) + RoomW'(len)) ||
+        (fire && ring_room_fire && (copy_inflight == '0) && !(pay_pop && head_copy));
   endfunction
 
   always_ff @(posedge clk) begin
