@@ -433,33 +433,40 @@ module mz_txb_ctl
   // frame on the wire counts whole, although part of it already sits in the FIFO. No room
   // is shown while the next job would find no free slot, so that a host segment is only
   // taken when it can move on at once and never holds a fire back in the session unit.
+  // Both outcomes of this cycle's job are worked out, and the job's accept
+  // picks one at the end, because the accept settles late.
   logic [RoomW-1:0] queued_copy;
-  logic tail_free_next;
+  logic [RoomW-1:0] queued_with_job;
+  logic free_kept;
+  logic free_taken;
+  logic [15:0] room_kept;
+  logic [15:0] room_taken;
 
   always_comb begin
-    logic [Slots-1:0] occ_next;
-    for (int i = 0; i < Slots; i++) begin
-      occ_next[i] = slot_load[i] || (occ[i] && !slot_free[i]);
-    end
-    tail_free_next = !occ_next[accept?!tail : tail];
     queued_copy = pending;
     for (int i = 0; i < Slots; i++) begin
       if (occ[i] && slot_copy[i]) begin
         queued_copy = queued_copy + RoomW'(pay_len_q[i]);
       end
     end
-    if (accept && (job_fire || (job.kind == JOB_HOST_SEG))) begin
-      queued_copy = queued_copy + RoomW'(job.pay_len);
+    queued_with_job = queued_copy;
+    if (job_fire || (job.kind == JOB_HOST_SEG)) begin
+      queued_with_job = queued_copy + RoomW'(job.pay_len);
     end
   end
+
+  assign free_kept = !(occ[tail] && !slot_free[tail]);
+  assign free_taken = !(occ[!tail] && !slot_free[!tail]);
+  assign room_kept = (free_kept && (RoomW'(ring_room_bulk) > queued_copy)) ?
+      16'(RoomW'(ring_room_bulk) - queued_copy) : '0;
+  assign room_taken = (free_taken && (RoomW'(ring_room_bulk) > queued_with_job)) ?
+      16'(RoomW'(ring_room_bulk) - queued_with_job) : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       job.copy_room <= '0;
-    end else if (tail_free_next && (RoomW'(ring_room_bulk) > queued_copy)) begin
-      job.copy_room <= 16'(RoomW'(ring_room_bulk) - queued_copy);
     end else begin
-      job.copy_room <= '0;
+      job.copy_room <= accept ? room_taken : room_kept;
     end
   end
 

@@ -134,14 +134,31 @@ module mz_txb_stage
   logic issue;
   logic in_valid;
   logic [AxiDataW-1:0] in_data;
+  logic read_valid;
+  logic [AxiDataW-1:0] read_data;
 
   assign hbuf.req = cur_tls ? seal_pt_req : busy && (issue_cnt != words_in);
   assign hbuf.addr = cur_tls ? seal_pt_addr : base_word + HbufWordW'(issue_cnt);
   assign issue = hbuf.req && hbuf.gnt && !cur_tls;
   assign seal_pt_gnt = hbuf.gnt && cur_tls;
   assign seal_pt_rvalid = hbuf.rvalid && cur_tls;
-  assign in_valid = cur_tls ? seal_word_valid : hbuf.rvalid;
-  assign in_data = cur_tls ? seal_word_data : hbuf.rdata;
+  assign in_valid = cur_tls ? seal_word_valid : read_valid;
+  assign in_data = cur_tls ? seal_word_data : read_data;
+
+  // Register the host buffer data, which comes late in its cycle
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      read_valid <= 1'b0;
+    end else begin
+      read_valid <= hbuf.rvalid && !cur_tls;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hbuf.rvalid) begin
+      read_data <= hbuf.rdata;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (req_pop) begin
