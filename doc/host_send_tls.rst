@@ -43,6 +43,11 @@ The staging of the next segment must end within the wire time of the frame on th
 
 The GHASH unit keeps eight interleaved Horner chains per session, so it takes a block every cycle whatever the order of sessions. Finishing a record takes the 8 final products on its one multiplier lane and the cycle before the tag. Blocks of other records are taken again while the final products return, but a further last block waits for the tag.
 
+Timing
+======
+
+The setup of a segment takes two registered steps before the blocks start. Plaintext from the host buffer is realigned as it arrives, and the host buffer data of a plain segment is registered before its realignment. ``make synth TOP=mz_txb`` at the slow corner reports no failing endpoint in the sealing unit or the staging buffer. The unit misses by 124 ps with an ideal clock, on 40 endpoints of the paths that start at its ports ``tag.id`` (into the TCP checksum of a TLS fire) and ``job.alt_lead_id`` (into the ring room offered to the session table), and the estimate of the layout meets the clock with 2 ps to spare.
+
 Tests
 =====
 
