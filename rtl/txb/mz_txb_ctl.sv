@@ -129,9 +129,25 @@ module mz_txb_ctl
   logic [JobIds-1:0] lead_aborted;
   logic alt_wait;
   logic use_alt;
+  logic lead_doomed;
+  logic [JobIds-1:0] verdict_seen;
+  logic [JobIds-1:0] verdict_pass;
 
-  assign alt_wait  = job.alt_valid && !lead_known[job.alt_lead_id];
-  assign use_alt   = job.alt_valid && lead_aborted[job.alt_lead_id];
+  // A header-speculative fire with a failed verdict aborts by its checksum beat
+  // for certain. Its follower takes the other variant at once, so that the
+  // follower's correction runs while the aborted frame is still on the wire.
+  always_comb begin
+    lead_doomed = 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      if (occ[i] && !gen_done[i] && (id_q[i] == job.alt_lead_id) && (kind_q[i] == JOB_FIRE) &&
+          (spec_q[i] == SPEC_HEADER) && verdict_seen[id_q[i]] && !verdict_pass[id_q[i]]) begin
+        lead_doomed = 1'b1;
+      end
+    end
+  end
+
+  assign alt_wait  = job.alt_valid && !lead_known[job.alt_lead_id] && !lead_doomed;
+  assign use_alt   = job.alt_valid && (lead_aborted[job.alt_lead_id] || lead_doomed);
   assign job_seq   = use_alt ? job.alt_seq : job.seq;
   assign job_ip_id = use_alt ? job.alt_ip_id : job.ip_id;
 
@@ -264,9 +280,6 @@ module mz_txb_ctl
   end
 
   // Verdicts by job ID
-  logic [JobIds-1:0] verdict_seen;
-  logic [JobIds-1:0] verdict_pass;
-
   always_ff @(posedge clk) begin
     if (rst) begin
       verdict_seen <= '0;
