@@ -193,4 +193,19 @@ module mz_ghash
       rdy.ready <= slot_valid[{TmplIdxW'(rdy.tmpl), rdy.slot}];
     end
   end
+
+  // Pass keystream rebuilds on, which end the wait of fires on a given record
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rdy.ks_built <= 1'b0;
+    end else begin
+      rdy.ks_built <= ks_pre.built;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rdy.ks_built_sid  <= ks_pre.built_sid;
+    rdy.ks_built_slot <= ks_pre.built_slot;
+    rdy.ks_built_rec  <= ks_pre.built_rec;
+  end
 endmodule
