@@ -18,11 +18,23 @@ module mz_sess_fire
     input logic [CfgSessions-1:0] fire_go,
     // Sessions whose issued record lags this cycle
     input logic [CfgSessions-1:0] pend,
+    // Sessions with a job in the scheduler or an open frame ahead
+    input logic [CfgSessions-1:0] pipe_busy,
+    input logic [CfgSessions-1:0] lead_valid,
 
     // TLS sessions and the precompute slot of their next record
     input logic [CfgSessions-1:0] sess_tls,
     input logic [CfgSessions-1:0] rec_slot,
     input logic [2*CfgTemplates-1:0] slot_ready,
+
+    // Records given away, and keystream slots rebuilt
+    input logic rec_give,
+    input sid_t rec_give_sid,
+    input rec_t rec_give_rec,
+    input logic ks_built,
+    input sid_t ks_built_sid,
+    input logic ks_built_slot,
+    input rec_t ks_built_rec,
 
     // Oldest ready fire to the builder
     output logic fire_valid,
@@ -80,9 +92,17 @@ module mz_sess_fire
   logic [FirePoolW-1:0] free_pick;
   logic [FirePoolW:0] same_sid;
 
-  logic [FirePoolDepth-1:0] built;
-  logic [FirePoolDepth-1:0] built_now;
-  logic hit_built;
+  logic [CfgSessions-1:0][1:0] slot_stale;
+  logic [CfgSessions-1:0][1:0] stale_phase;
+  logic [CfgSessions-1:0][1:0] stale_now;
+  logic [CfgSessions-1:0] go_single;
+  logic [FirePoolDepth-1:0] built_one;
+  logic [FirePoolDepth-1:0] built_pair;
+  logic [FirePoolDepth-1:0] one_now;
+  logic [FirePoolDepth-1:0] pair_now;
+  logic hit_one;
+  logic hit_pair;
+  logic hit_go;
   logic hit_accept;
   logic hit_stale;
   logic hit_window;
@@ -115,31 +135,95 @@ module mz_sess_fire
     limit <= wait_limit;
   end
 
-  // A TLS fire waits until the precompute of its template holds the record
-  function automatic logic slot_built(input tmpl_t tmpl, input sid_t sid);
-    logic [TmplIdxW:0] index;
-    index = {TmplIdxW'(tmpl), rec_slot[sid]};
-    return !sess_tls[sid] || slot_ready[index];
+  // Mark a slot stale from the give of its record until the keystream buffer
+  // reports the record two ahead in it. Until then the slot bits of the GHASH
+  // unit may still describe the given record.
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        stale_now[s][p] = slot_stale[s][p] ||
+            (rec_give && (rec_give_sid == sid_t'(s)) && (rec_give_rec[0] == 1'(p)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_stale <= '0;
+    end else begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (rec_give && (rec_give_sid == sid_t'(s)) && (rec_give_rec[0] == 1'(p))) begin
+            slot_stale[s][p] <= 1'b1;
+          end else if (ks_built && (ks_built_sid == sid_t'(s)) && (ks_built_slot == 1'(p)) &&
+                       (ks_built_rec[1] == stale_phase[s][p])) begin
+            slot_stale[s][p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_give) begin
+      stale_phase[rec_give_sid][rec_give_rec[0]] <= !rec_give_rec[1];
+    end
+  end
+
+  // Judge a TLS fire on the record it issues alone, and on both records for
+  // the case that it follows an open frame and is prepared in two variants.
+  // The template's two slot bits are picked first, so the late session terms
+  // only meet them at the end.
+  function automatic logic [1:0] slot_pair(input tmpl_t tmpl);
+    return {slot_ready[{TmplIdxW'(tmpl), 1'b1}], slot_ready[{TmplIdxW'(tmpl), 1'b0}]};
   endfunction
 
-  // Look the slot of the hit up on entry, unless its session's record is about to move
+  function automatic logic [1:0] judge(input logic [1:0] pair, input logic tls, input logic odd,
+                                       input logic moving, input logic [1:0] stale);
+    logic [1:0] ok;
+    ok = pair & ~stale;
+    return {!tls || (odd ? ok[1] : ok[0]), !tls || (ok == 2'b11)} & {2{!moving}};
+  endfunction
+
+  // Look the slots of the hit up on entry, unless its session's record is about to move
   always_ff @(posedge clk) begin
-    hit_built <= slot_built(hit.tmpl, hit.sid) && !pend[hit.sid];
+    {hit_one, hit_pair} <= judge(slot_pair(hit.tmpl), sess_tls[hit.sid], rec_slot[hit.sid],
+                                 pend[hit.sid], stale_now[hit.sid]);
   end
 
   // Look the slots of the waiting fires up a cycle ahead. A fire entering the pool
   // counts as not built until its own lookup is in.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      built_now[i] = slot_built(entry[i].tmpl, entry[i].sid) && !pend[entry[i].sid];
+      logic [1:0] stale;
+      logic tls;
+      logic odd;
+      logic moving;
+      stale = 2'b00;
+      for (int s = 0; s < CfgSessions; s++) begin
+        stale = stale | (entry_session[i][s] ? stale_now[s] : 2'b00);
+      end
+      tls = (entry_session[i] & sess_tls) != '0;
+      odd = (entry_session[i] & rec_slot) != '0;
+      moving = (entry_session[i] & pend) != '0;
+      {one_now[i], pair_now[i]} = judge(slot_pair(entry[i].tmpl), tls, odd, moving, stale);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      built[i] <= built_now[i] && !(hit_push && free_pick == FirePoolW'(i));
+      built_one[i]  <= one_now[i] && !(hit_push && free_pick == FirePoolW'(i));
+      built_pair[i] <= pair_now[i] && !(hit_push && free_pick == FirePoolW'(i));
     end
   end
+
+  // A session with a job in the scheduler or an undecided frame makes its next
+  // fire a follower, which needs both slots
+  assign go_single = fire_go & ~pipe_busy & ~lead_valid & ~pend;
+
+  // Only the slot parity and the phase of the two-ahead record are needed
+  logic unused_rec;
+  assign unused_rec = ^{rec_give_rec[RecW-1:2], ks_built_rec[RecW-1:2], ks_built_rec[0]};
 
   // Find the entries to refuse a cycle ahead. Readiness needs no doom flag in time,
   // because the session state and messages it covers also stop fire_go.
@@ -164,8 +248,9 @@ module mz_sess_fire
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       doomed[i] = valid[i] && doomed_q[i];
-      ready[i] = valid[i] && !late[i] && !doomed_q[i] && ((entry_session[i] & fire_go) != '0) &&
-          built[i];
+      ready[i] = valid[i] && !late[i] && !doomed_q[i] &&
+          ((built_one[i] && ((entry_session[i] & go_single) != '0)) ||
+           (built_pair[i] && ((entry_session[i] & fire_go) != '0)));
     end
     pool_any  = 1'b0;
     pool_pick = '0;
@@ -214,8 +299,10 @@ module mz_sess_fire
 
   assign hit_stale = (hit_session & session_live) == '0;
   assign hit_window = (hit_session & msg_started & msg_blocked) != '0;
+  assign hit_go = (hit_one && ((hit_session & go_single) != '0)) ||
+      (hit_pair && ((hit_session & fire_go) != '0));
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
-      ((hit_session & fire_go) != '0) && hit_built && (same_sid == '0);
+      hit_go && (same_sid == '0);
   assign hit_full = !free_any || (32'(same_sid) >= FirePerSession);
 
   always_comb begin
