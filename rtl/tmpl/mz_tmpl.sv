@@ -57,13 +57,14 @@ module mz_tmpl
   logic ctr_busy;
 
   // Store ports
-  logic row_rd_en;
-  logic [RowAddrW-1:0] row_rd_addr;
   logic [RowW-1:0] row_rdata;
   logic row_wr_req;
   logic [RowAddrW-1:0] row_wr_addr;
   logic [RowW-1:0] row_wr_data;
   logic row_wr_gnt;
+  logic row_pre_en;
+  logic [RowAddrW-1:0] row_pre_addr;
+  logic row_pre_gnt;
   logic desc_fire_en;
   logic [DescAddrW-1:0] desc_fire_addr;
   logic desc_load_req;
@@ -89,6 +90,7 @@ module mz_tmpl
   logic stream_rd_en;
   logic [RowAddrW-1:0] stream_rd_addr;
   logic gh_row_q;
+  logic [2:0] gh_quiet;
   field_t [MaxPatches-1:0] early_value;
   logic [MaxTmplBytes/16-1:0] load_blocks;
 
@@ -189,13 +191,16 @@ module mz_tmpl
       .clk(clk),
       .rst(rst),
       .init_done(init_done),
-      .row_rd_en(row_rd_en),
-      .row_rd_addr(row_rd_addr),
+      .row_rd_en(stream_rd_en),
+      .row_rd_addr(stream_rd_addr),
       .row_rdata(row_rdata),
       .row_wr_req(row_wr_req),
       .row_wr_addr(row_wr_addr),
       .row_wr_data(row_wr_data),
       .row_wr_gnt(row_wr_gnt),
+      .row_pre_en(row_pre_en),
+      .row_pre_addr(row_pre_addr),
+      .row_pre_gnt(row_pre_gnt),
       .desc_fire_en(desc_fire_en),
       .desc_fire_addr(desc_fire_addr),
       .desc_load_req(desc_load_req),
@@ -321,11 +326,23 @@ module mz_tmpl
       .last(tpl_rd.last)
   );
 
-  // Precompute row reads take the store port when the payload stream leaves it
-  assign gh_tmpl.row_gnt = gh_tmpl.row_req && !stream_rd_en;
-  assign row_rd_en = stream_rd_en || gh_tmpl.row_gnt;
-  assign row_rd_addr = stream_rd_en ? stream_rd_addr :
-      RowAddrW'({gh_tmpl.row_tmpl[DescAddrW-1:0], gh_tmpl.row_index});
+  // Read the precompute's row in every free cycle while it is active, whether it
+  // asks or not, and grant the request only with such a read. Its request settles
+  // late in the cycle, so it must not reach the macro enables and the load's grant.
+  // The reads stop seven cycles after the last request to save power.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gh_quiet <= '1;
+    end else if (gh_tmpl.row_req) begin
+      gh_quiet <= '0;
+    end else if (gh_quiet != '1) begin
+      gh_quiet <= gh_quiet + 1'b1;
+    end
+  end
+
+  assign row_pre_en = (gh_quiet != '1);
+  assign row_pre_addr = RowAddrW'({gh_tmpl.row_tmpl[DescAddrW-1:0], gh_tmpl.row_index});
+  assign gh_tmpl.row_gnt = gh_tmpl.row_req && row_pre_gnt;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -19,6 +19,11 @@ module mz_tmpl_store
     input logic [RowW-1:0] row_wr_data,
     output logic row_wr_gnt,
 
+    // Row reads of the precompute, in cycles left free
+    input logic row_pre_en,
+    input logic [RowAddrW-1:0] row_pre_addr,
+    output logic row_pre_gnt,
+
     // Descriptor reads for a fire, always granted
     input logic desc_fire_en,
     input logic [DescAddrW-1:0] desc_fire_addr,
@@ -45,12 +50,12 @@ module mz_tmpl_store
   logic [DescAddrW-1:0] desc_addr;
   tmpl_desc_t desc_wdata;
 
-  // Row port: fire reads first, then load writes. A second reader of whole
-  // rows takes the middle priority.
+  // Row port: fire reads first, then load writes, then precompute reads
   assign row_wr_gnt = row_wr_req && !row_rd_en && !sweeping;
-  assign row_en = row_rd_en || row_wr_gnt;
+  assign row_pre_gnt = row_pre_en && !row_rd_en && !row_wr_gnt;
+  assign row_en = row_rd_en || row_wr_gnt || row_pre_gnt;
   assign row_we = row_wr_gnt;
-  assign row_addr = row_rd_en ? row_rd_addr : row_wr_addr;
+  assign row_addr = row_rd_en ? row_rd_addr : row_wr_gnt ? row_wr_addr : row_pre_addr;
 
   mz_ram_sp #(
       .Depth(CfgTemplates * RowsPerTmpl),

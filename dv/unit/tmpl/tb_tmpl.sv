@@ -3,6 +3,7 @@
 module tb_tmpl;
   import mz_pkg::*;
   import mz_ghash_pkg::FixBlockLead;
+  import mz_ghash_pkg::RowLatency;
 
   `include "tmpl_model.svh"
 
@@ -26,11 +27,8 @@ module tb_tmpl;
   mz_gh_tmpl_if gh_tmpl ();
   mz_gh_fix_if gh_fix ();
 
-  // No precompute row reads. Half of the requests are TLS fires, whose patched
-  // blocks are checked against the model's payload.
-  assign gh_tmpl.row_req = 1'b0;
-  assign gh_tmpl.row_tmpl = '0;
-  assign gh_tmpl.row_index = '0;
+  // Half of the requests are TLS fires, whose patched blocks are checked against
+  // the model's payload. Precompute row reads run in some phases.
   assign gh_fix.ready = 1'b1;
 
   mz_tmpl dut (
@@ -101,6 +99,73 @@ module tb_tmpl;
     errors++;
     $error("%s", text);
   endtask
+
+  // Precompute row reader: random requests on the templates in row_tmpls, each
+  // granted row checked against the model's body RowLatency cycles later
+  typedef struct {
+    int tmpl;
+    int index;
+    longint due;
+  } row_read_t;
+
+  bit rows_on = 0;
+  int row_tmpls[$];
+  row_read_t row_reads[$];
+  int rows_checked = 0;
+  int row_wait = 0;
+  int row_wait_max = 0;
+  logic row_req;
+  tmpl_t row_tmpl;
+  logic [1:0] row_index;
+
+  assign gh_tmpl.row_req   = row_req;
+  assign gh_tmpl.row_tmpl  = row_tmpl;
+  assign gh_tmpl.row_index = row_index;
+
+  initial begin
+    row_req   = 1'b0;
+    row_tmpl  = '0;
+    row_index = '0;
+  end
+
+  always @(negedge clk) begin
+    if (rst) begin
+      row_req <= 1'b0;
+    end else if (row_req && !gh_tmpl.row_gnt) begin
+      row_wait++;
+      if (row_wait > row_wait_max) row_wait_max = row_wait;
+    end else if (rows_on && row_tmpls.size() != 0 && $urandom_range(0, 2) != 0) begin
+      row_req   <= 1'b1;
+      row_tmpl  <= tmpl_t'(row_tmpls[$urandom_range(0, row_tmpls.size()-1)]);
+      row_index <= 2'($urandom_range(0, 3));
+      row_wait = 0;
+    end else begin
+      row_req <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && row_req && gh_tmpl.row_gnt)
+      row_reads.push_back('{tmpl: int'(row_tmpl), index: int'(row_index), due: cycle + RowLatency
+                          });
+    while (row_reads.size() != 0 && row_reads[0].due == cycle) begin
+      row_read_t read = row_reads.pop_front();
+      for (int b = 0; b < 64; b++) begin
+        int pos = 64 * read.index + b;
+        if (pos < model.body[read.tmpl].size() &&
+            gh_tmpl.row_data[8*b+:8] !== model.body[read.tmpl][pos])
+          fail($sformatf(
+               "template %0d row %0d byte %0d: read %02h, expected %02h",
+               read.tmpl,
+               read.index,
+               b,
+               gh_tmpl.row_data[8*b+:8],
+               model.body[read.tmpl][pos]
+               ));
+      end
+      rows_checked++;
+    end
+  end
 
   // Host transmit buffer model, random grants
   byte unsigned hbuf_mem[CfgHostBufBytes];
@@ -762,9 +827,11 @@ module tb_tmpl;
       ctr_set(s, 1, {$urandom(), $urandom()});
     end
 
-    $display("tb_tmpl: firing with backpressure and commits");
+    $display("tb_tmpl: firing with backpressure, commits and precompute row reads");
     data_ready_pct = 60;
     commits_on = 1;
+    row_tmpls = loaded_tmpls;
+    rows_on = 1;
     for (int f = 0; f < 300; f++) begin
       fire(loaded_tmpls[$urandom_range(0, loaded_tmpls.size()-1)]);
       if ($urandom_range(0, 3) == 0) cycles($urandom_range(1, 40));
@@ -772,8 +839,12 @@ module tb_tmpl;
     end
     drain_fires();
     commits_on = 0;
+    rows_on = 0;
     cycles(20);
     $display("tb_tmpl: %0d fires checked", fires_checked);
+    $display("tb_tmpl: %0d precompute rows checked, longest wait for a grant %0d cycles",
+             rows_checked, row_wait_max);
+    if (rows_checked == 0) fail("no precompute row was read");
 
     // Wrapping counters
     ctr_set(2, 0, 64'hffff_ffff_ffff_ffff);
@@ -941,9 +1012,12 @@ module tb_tmpl;
     if (flushes == 0) fail("no payload was flushed");
     $display("tb_tmpl: %0d payloads flushed", flushes);
 
-    // Back-to-back fires with the payload always accepted
+    // Back-to-back fires with the payload always accepted, while precompute rows
+    // are read in the free cycles
     $display("tb_tmpl: back-to-back fires");
     data_ready_pct = 100;
+    row_tmpls = loaded_tmpls;
+    rows_on = 1;
     cycles(4);
     measure_gap = 1;
     last_seen = 0;
@@ -951,6 +1025,8 @@ module tb_tmpl;
     for (int f = 0; f < 60; f++) fire(loaded_tmpls[$urandom_range(0, loaded_tmpls.size()-1)]);
     drain_fires();
     measure_gap = 0;
+    rows_on = 0;
+    cycles(8);
     if (bubbles != 0) fail($sformatf("%0d bubbles inside frames", bubbles));
     $display("tb_tmpl: longest payload gap between back-to-back fires %0d cycles", max_gap);
     $display("tb_tmpl: first payload beat %0d cycles after an idle request", first_beat_latency);
