@@ -45,6 +45,7 @@ module mz_tmpl_tod
   logic last_us;
   logic [TodW-1:0] bcd;
   logic [TodW-1:0] bcd_next;
+  logic [TodW-1:0] bcd_step;
   logic signed [31:0] offset_q;
   logic locked;
 
@@ -339,6 +340,7 @@ module mz_tmpl_tod
       SYNC_FINISH: begin
         if (!ns_busy) begin
           bcd <= {sod_bcd, day_rem[3:0], ns_bcd};
+          bcd_step <= tod_inc({sod_bcd, day_rem[3:0], ns_bcd});
           ns_lo <= sync_ns - NsW'(ns_rem);
           track_sec <= sync_sec;
           track_sec_next <= sync_sec_plus;
@@ -346,8 +348,10 @@ module mz_tmpl_tod
         end
       end
 
+      // The step after the locked value was formed in the state before, so that
+      // the state decode selects between registers and not between increments
       SYNC_LOCK: begin
-        bcd_next <= tod_inc(bcd);
+        bcd_next <= bcd_step;
         ns_hi <= ns_lo + NsPerUs;
         ns_hi2 <= ns_lo + NsPerUs + NsPerUs;
         last_us <= (ns_lo + NsPerUs == NsPerSec);
