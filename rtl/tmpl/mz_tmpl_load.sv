@@ -212,15 +212,26 @@ module mz_tmpl_load
     end
   end
 
+  // Add each scanned byte a cycle later, from a register. The body sum takes
+  // no reset, so that the reset stays out of its adder.
+  always_ff @(posedge clk) begin
+    sum_word <= '0;
+    if ((state == L_SCAN) && !scan_patched) begin
+      sum_word <= scan_pos[0] ? {8'h00, scan_byte} : {scan_byte, 8'h00};
+    end
+    if (state == L_DESC_WAIT) begin
+      sum_acc <= '0;
+    end else begin
+      sum_acc <= sum_acc + 24'(sum_word);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       state <= L_IDLE;
       done  <= 1'b0;
     end else begin
       done <= 1'b0;
-      // Each scanned byte is added a cycle later, from a register
-      sum_acc <= sum_acc + 24'(sum_word);
-      sum_word <= '0;
       case (state)
         L_IDLE: begin
           if (start) begin
@@ -374,7 +385,6 @@ module mz_tmpl_load
         L_DESC_WAIT: begin
           load_count <= desc_rdata.load_count;
           word_idx <= '0;
-          sum_acc <= '0;
           sum8_acc <= '0;
           state <= L_FETCH;
         end
@@ -396,7 +406,6 @@ module mz_tmpl_load
         // Sums over the bytes that no field covers
         L_SCAN: begin
           if (!scan_patched) begin
-            sum_word <= scan_pos[0] ? {8'h00, scan_byte} : {scan_byte, 8'h00};
             for (int i = 0; i < MaxPatches; i++) begin
               if (valid[i] && is_sum8[i] && (scan_pos >= patch[i].arg) &&
                   (scan_pos < patch[i].offset)) begin
