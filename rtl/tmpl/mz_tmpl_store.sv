@@ -44,6 +44,7 @@ module mz_tmpl_store
   logic row_en;
   logic row_we;
   logic [RowAddrW-1:0] row_addr;
+  logic [RowAddrW-1:0] row_other_addr;
 
   logic desc_en;
   logic desc_we;
@@ -55,7 +56,8 @@ module mz_tmpl_store
   assign row_pre_gnt = row_pre_en && !row_rd_en && !row_wr_gnt;
   assign row_en = row_rd_en || row_wr_gnt || row_pre_gnt;
   assign row_we = row_wr_gnt;
-  assign row_addr = row_rd_en ? row_rd_addr : row_wr_gnt ? row_wr_addr : row_pre_addr;
+  assign row_other_addr = (row_wr_req && !sweeping) ? row_wr_addr : row_pre_addr;
+  assign row_addr = row_rd_en ? row_rd_addr : row_other_addr;
 
   mz_ram_sp #(
       .Depth(CfgTemplates * RowsPerTmpl),

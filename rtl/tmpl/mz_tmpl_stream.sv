@@ -104,13 +104,24 @@ module mz_tmpl_stream
   logic head_drop;
 
   assign fetch_idx = fetch_slot[FireSlots-1];
-  assign head_idx = fifo_head.slot[FireSlots-1];
+  assign head_idx  = fifo_head.slot[FireSlots-1];
 
   // Read the rows of each fire in turn while the row FIFO has room, and skip
-  // the rows of a flushed fire
-  assign fetch_skip = |(fetch_pending & fetch_slot & dropping);
-  assign row_rd_en = |(fetch_pending & fetch_slot & ~dropping) &&
-      (fifo_count + RowCountW'(read_inflight) < RowCountW'(RowFifoDepth));
+  // the rows of a flushed fire. The room is judged a cycle ahead without the
+  // pop of that cycle, so the read enable of the store comes from registers.
+  logic room_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      room_q <= 1'b1;
+    end else begin
+      room_q <= (RowCountW'(fifo_count) + RowCountW'(read_inflight) + RowCountW'(row_rd_en)) <
+          RowCountW'(RowFifoDepth);
+    end
+  end
+
+  assign fetch_skip  = |(fetch_pending & fetch_slot & dropping);
+  assign row_rd_en   = |(fetch_pending & fetch_slot & ~dropping) && room_q;
   assign row_rd_addr = RowAddrW'({slot_tmpl[fetch_idx][DescAddrW-1:0], fetch_row});
 
   always_ff @(posedge clk) begin
