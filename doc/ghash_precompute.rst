@@ -139,7 +139,7 @@ Slots are kept in ``u_slots``, a RAM of 2 x 512 entries addressed by template an
 
 A slot write sets one ``slot_built`` bit from a predecoded index (group and member one-hot). A TMPL_LOAD or a disarm clears both bits of that template and its ``paired`` bit. A keystream clear clears one bit of every template of the session, and an install both bits. Those two compare the session of every template with one session number, which is done into ``clear_mask`` in one cycle and applied in the next. A clear always wins over a set in the same cycle.
 
-The ``paired`` rule exists because a second fire is prepared on both records while the session table checks only the slot of the record it issues. A newly armed template therefore turns fireable on both records in the same cycle. Once paired, a slot that is being rebuilt leaves the other slot fireable.
+The ``paired`` rule turns a newly armed template fireable on both records in the same cycle. Once paired, a slot that is being rebuilt leaves the other slot fireable. The session table checks both slots itself for a fire that is prepared on both records, and it takes a slot whose record it has given to a frame as not built until the keystream buffer reports the record two ahead in it (``ks_built`` of the readiness interface), because the slot bits describe the given record until its rewrite starts.
 
 Bounds
 ======
