@@ -55,7 +55,6 @@ module mz_tmpl_patch
   localparam int unsigned OutstandW = $clog2(FireSlots + 1);
   localparam int unsigned Sum8Words = 2 * MaxPatches;
   localparam int unsigned ByteTreeIn = 32;
-  localparam int unsigned LaneTreeIn = 16;
 
   logic accept;
   logic [OutstandW-1:0] outstanding;
@@ -230,18 +229,20 @@ module mz_tmpl_patch
     return node[0];
   endfunction
 
-  // Sum of the even or the odd bytes of a field
-  function automatic logic [11:0] lane_tree(input field_t bytes, input logic odd);
-    logic [LaneTreeIn-1:0][11:0] node;
-    for (int b = 0; b < LaneTreeIn; b++) begin
-      node[b] = (2 * b + 1 < FieldBytes) ? 12'(bytes[(2*b+(odd?1 : 0))*8+:8]) : '0;
-    end
-    for (int width = LaneTreeIn / 2; width >= 1; width /= 2) begin
-      for (int i = 0; i < width; i++) begin
-        node[i] = node[2*i] + node[2*i+1];
+  // Sum of the byte pairs of a field, with byte 2k of each pair high or low as
+  // the field lies in the payload. It is written as one sum of all pairs, so
+  // that synthesis adds them in one carry-save tree with a single carry chain.
+  function automatic logic [19:0] word_sum(input field_t bytes, input logic even_high);
+    logic [19:0] total;
+    total = '0;
+    for (int k = 0; k < FieldBytes / 2; k++) begin
+      if (even_high) begin
+        total = total + 20'({bytes[(2*k)*8+:8], bytes[(2*k+1)*8+:8]});
+      end else begin
+        total = total + 20'({bytes[(2*k+1)*8+:8], bytes[(2*k)*8+:8]});
       end
     end
-    return node[0];
+    return total;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -256,19 +257,11 @@ module mz_tmpl_patch
     s3_tod   <= s2_tod;
     for (int j = 0; j < MaxPatches; j++) begin
       field_t low_bytes;
-      logic [11:0] even;
-      logic [11:0] odd;
       for (int b = 0; b < FieldBytes; b++) begin
         low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
       end
       // A field that ends on an even position carries its last byte high
-      even = lane_tree(s2_value[j], 1'b0);
-      odd  = lane_tree(s2_value[j], 1'b1);
-      if (s2_high_even[j]) begin
-        s3_word_sum[j] <= {even, 8'h00} + 20'(odd);
-      end else begin
-        s3_word_sum[j] <= {odd, 8'h00} + 20'(even);
-      end
+      s3_word_sum[j] <= word_sum(s2_value[j], s2_high_even[j]);
       s3_byte_sum[j] <= byte_tree(s2_value[j]);
       s3_cut_sum[j]  <= byte_tree(low_bytes);
     end

@@ -46,6 +46,8 @@ module mz_tmpl_tod
   logic [TodW-1:0] bcd;
   logic [TodW-1:0] bcd_next;
   logic [TodW-1:0] bcd_step;
+  logic [TodW-1:0] bcd_after;
+  logic [NsW-1:0] ns_hi2_after;
   logic signed [31:0] offset_q;
   logic locked;
 
@@ -235,6 +237,15 @@ module mz_tmpl_tod
     ptp_q <= ptp_time;
   end
 
+  // Form the next microsecond step in every cycle, ahead of its use. A step is
+  // never taken in the cycle after another one or after the lock, so the
+  // registers always hold the step of the current values, and the state decode
+  // never reaches the adders.
+  always_ff @(posedge clk) begin
+    bcd_after <= tod_inc(bcd_next);
+    ns_hi2_after <= ns_hi2 + NsPerUs;
+  end
+
   // Follow the PTP time one microsecond at a time. The reset is applied
   // last and to the control state only, so it stays out of the data paths.
   always_ff @(posedge clk) begin
@@ -252,7 +263,7 @@ module mz_tmpl_tod
         end else if (in_next_q) begin
           settle <= 1'b1;
           bcd <= bcd_next;
-          bcd_next <= tod_inc(bcd_next);
+          bcd_next <= bcd_after;
           if (last_us) begin
             track_sec <= track_sec_next;
             track_sec_next <= track_sec_plus;
@@ -263,7 +274,7 @@ module mz_tmpl_tod
           end else begin
             ns_lo   <= ns_hi;
             ns_hi   <= ns_hi2;
-            ns_hi2  <= ns_hi2 + NsPerUs;
+            ns_hi2  <= ns_hi2_after;
             last_us <= (ns_hi2 == NsPerSec);
           end
         end
@@ -348,8 +359,6 @@ module mz_tmpl_tod
         end
       end
 
-      // The step after the locked value was formed in the state before, so that
-      // the state decode selects between registers and not between increments
       SYNC_LOCK: begin
         bcd_next <= bcd_step;
         ns_hi <= ns_lo + NsPerUs;
