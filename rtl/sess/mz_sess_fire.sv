@@ -91,6 +91,7 @@ module mz_sess_fire
   logic free_any;
   logic [FirePoolW-1:0] free_pick;
   logic [FirePoolW:0] same_sid;
+  logic [FirePoolDepth-1:0] same_q;
 
   logic [CfgSessions-1:0][1:0] slot_stale;
   logic [CfgSessions-1:0][1:0] stale_phase;
@@ -283,7 +284,20 @@ module mz_sess_fire
       end
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
-      same_sid = same_sid + (FirePoolW + 1)'(valid[i] && entry[i].sid == hit_entry.sid);
+      same_sid = same_sid + (FirePoolW + 1)'(valid[i] && same_q[i]);
+    end
+  end
+
+  // Compare the pool's sessions with the hit as it arrives, taking in the entry
+  // written in that cycle, so that the count of the hit's session starts from
+  // registers
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      if (hit_push && (free_pick == FirePoolW'(i))) begin
+        same_q[i] <= (hit_entry.sid == hit.sid);
+      end else begin
+        same_q[i] <= (entry[i].sid == hit.sid);
+      end
     end
   end
 
@@ -399,10 +413,11 @@ module mz_sess_fire
         entry_session[free_pick] <= hit_session;
         age[free_pick] <= '0;
         late[free_pick] <= (limit == '0);
+        // The age order of a free entry is never read, and it is written again
+        // when the entry is taken, so an entry leaving in this cycle may keep its bit
         for (int j = 0; j < FirePoolDepth; j++) begin
           older[free_pick][j] <= 1'b0;
-          older[j][free_pick] <= valid[j] && !(pool_pop && pool_pick == FirePoolW'(j)) &&
-              !(doom_pop && doom_pick == FirePoolW'(j));
+          older[j][free_pick] <= valid[j];
         end
       end
     end
