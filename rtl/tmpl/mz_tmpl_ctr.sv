@@ -64,14 +64,11 @@ module mz_tmpl_ctr
   logic queue_push;
   logic queue_pop;
 
-  // Operation between its read and its write. The read word is registered
-  // before the update, so the macro's read delay stays off the adders.
+  // Operation between its read and its write
   logic op_valid;
-  logic op_write;
   op_kind_e op_kind;
   sid_t op_sid;
   ctr_mask_t op_mask;
-  ctr_word_t op_rdata;
 
   // Pending zeroes and CTR_SET state
   logic [CfgSessions-1:0] zero_pending;
@@ -117,7 +114,7 @@ module mz_tmpl_ctr
   end
 
   assign zero_busy = |zero_pending;
-  assign engine_free = !op_valid && !op_write;
+  assign engine_free = !op_valid;
   assign zero_issue = engine_free && zero_busy;
   assign issue_commit = engine_free && !zero_busy && !rd_en && (queue_count != '0);
   assign issue_set = engine_free && !zero_busy && !rd_en && (queue_count == '0) &&
@@ -136,13 +133,14 @@ module mz_tmpl_ctr
   always_comb begin
     ram_we = 1'b0;
     ram_waddr = SessAddrW'(op_sid);
-    ram_wdata = op_rdata;
-    if (op_write) begin
+    ram_wdata = ram_rdata;
+    if (op_valid) begin
       ram_we = 1'b1;
       for (int c = 0; c < AppCtrs; c++) begin
         if (op_kind == OP_COMMIT && op_mask[c]) begin
-          ram_wdata.bin[c] = op_rdata.bin[c] + AppCtrW'(1);
-          ram_wdata.bcd[c] = (&op_rdata.bin[c]) ? '0 : bcd_add_small(op_rdata.bcd[c], CtrAddW'(1));
+          ram_wdata.bin[c] = ram_rdata.bin[c] + AppCtrW'(1);
+          ram_wdata.bcd[c] = (&ram_rdata.bin[c]) ? '0 :
+              bcd_add_small(ram_rdata.bcd[c], CtrAddW'(1));
         end else if (op_kind == OP_SET && CtrIdxW'(c) == set_ctr_q) begin
           ram_wdata.bin[c] = set_bin;
           ram_wdata.bcd[c] = set_bcd;
@@ -166,7 +164,7 @@ module mz_tmpl_ctr
             count = count + CtrAddW'(1);
           end
         end
-        if ((op_valid || op_write) && (op_kind == OP_COMMIT) && (op_sid == rd_sid) && op_mask[c]) begin
+        if (op_valid && (op_kind == OP_COMMIT) && (op_sid == rd_sid) && op_mask[c]) begin
           count = count + CtrAddW'(1);
         end
         rd_pend[c] <= count;
@@ -201,13 +199,8 @@ module mz_tmpl_ctr
   always_ff @(posedge clk) begin
     if (rst) begin
       op_valid <= 1'b0;
-      op_write <= 1'b0;
     end else begin
       op_valid <= issue_commit || issue_set;
-      op_write <= op_valid;
-    end
-    if (op_valid) begin
-      op_rdata <= ram_rdata;
     end
     if (issue_commit) begin
       op_kind <= OP_COMMIT;
@@ -295,7 +288,7 @@ module mz_tmpl_ctr
       endcase
 
       // Complete once the word is written
-      if (op_write && (op_kind == OP_SET)) begin
+      if (op_valid && (op_kind == OP_SET)) begin
         set_done   <= 1'b1;
         set_status <= ST_OK;
       end
