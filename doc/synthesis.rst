@@ -796,6 +796,92 @@ registered address, which removes the -5,128 ps stale check of the second run.
 Alone it misses by 24 ps, in the last add of the tag to the TCP sum. It holds
 no arrays; the slots and powers stay in the GHASH unit's RAMs.
 
+Template unit and fire admission
+--------------------------------
+
+After the third run, the paths of that run that ended in the template unit
+and in the fire admission of the session unit (``u_fire``) were fixed in the
+RTL. Both units were then synthesized alone, with ``make synth TOP=mz_tmpl
+NPROC=2`` and ``make synth TOP=mz_sess NPROC=2``. The whole design was not
+synthesized again.
+
+In the third run, the template unit failed on paths that start in the GHASH
+unit's precompute: its late row request reached the chip enables of the
+template store (-239.8 ps), the row select of the store's macro wrapper and
+the word index of the load. These paths do not exist in a run of the
+template unit alone, where the request is a port. The table therefore gives
+the unit alone on the RTL before the changes and on the RTL as committed.
+
+.. table:: Template unit alone
+
+   ==============================================  ================  ================
+   Figure (``make synth TOP=mz_tmpl NPROC=2``)     Before            After
+   ==============================================  ================  ================
+   Worst setup slack, ideal clock (ps)             -128.1            -93.9
+   Total negative slack (ps)                       -4,504            -5,522
+   Endpoints with negative slack                   141               167
+   Cells                                           149,932           150,963
+   Registers                                       17,695            17,829
+   Area (um²)                                      92,278.4          92,511.5
+   Estimate of the layout                          met, 38 ps        met, 62 ps
+   ==============================================  ================  ================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Change
+   * - ``u_store``
+     - The precompute's row is read in every cycle that the payload stream
+       and the load leave free, while the precompute has asked within the last
+       seven cycles, and its request is granted only with such a read. Load
+       writes now go ahead of precompute reads. The late request reaches
+       neither the macro enables nor the load's grant.
+   * - ``u_stream``
+     - The room of the row FIFO is judged a cycle ahead, without the pop of
+       that cycle, so the store's read enable comes from registers. The store
+       picks between the load and the precompute address before the select of
+       the stream read.
+   * - ``u_tod``
+     - Synthesis had folded the step enable of the tracker into the carry
+       input of the BCD increment, so the state decode ran through the carry
+       chain (-169.6 ps in the third run). The next step is formed into a
+       register in every cycle, and the first step after a lock in the state
+       before the lock.
+   * - ``u_load``
+     - The body sum takes no reset (-103.5 ps from ``rst`` before).
+   * - ``u_patch``
+     - The word sum of a field is one sum of its ten byte pairs, in place of
+       two lane sums and a final add (-128.1 ps before).
+
+After the changes the template unit fails on the SUM8 digits placed into the
+patched blocks (``u_fix``, -93.9 ps, 207 endpoints), the field word sums
+(-40.9 ps, 10 endpoints) and the reset into the counter engine's CTR_SET
+value (-3.2 ps). The first path is the same as before, and its slack moved
+from -68.4 ps although it did not change. Two further changes were
+synthesized and taken back. A one-hot select of the SUM8 digit added 1,536
+registers and failed itself. A counter engine that registers the read word
+before its update gave -201.9 ps on 335 endpoints, with new failures on paths
+that it did not touch (the store address, the time-of-day step). The counter
+write data from
+the register file read (-37.6 ps in the third run) therefore stays as it
+was, and it does not fail in the unit run.
+
+The session unit alone has no failing endpoint in fire admission. The worst
+slack into ``u_fire`` is +32.8 ps (``late``, from the scheduler's request
+through the take of a fire), the worst from ``u_fire`` is +155.0 ps (into the
+refusal queue), and the slot lookups ``built_one`` and ``built_pair`` have
++212.8 and +253.6 ps. The third run's path from ``u_fire.entry`` to
+``built`` (-347.8 ps) picked a template's slot bit with the record parity as
+the lowest select bit. Both slot bits of the template are now picked first
+and meet the session terms at the end. The count of the hit's session in the
+pool starts from compares registered as the hit arrives, and a new pool
+entry takes its age order without the pops of its cycle. The unit's worst
+slack is -193.7 ps (before: -153.5 ps), in the issued-number adders of
+``u_commit`` and on paths from the ``rst`` port into ``u_ctl``, which are not
+part of these changes.
+
 Unit runs
 ---------
 
