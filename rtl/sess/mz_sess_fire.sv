@@ -138,7 +138,8 @@ module mz_sess_fire
 
   // Mark a slot stale from the give of its record until the keystream buffer
   // reports the record two ahead in it. Until then the slot bits of the GHASH
-  // unit may still describe the given record.
+  // unit may still describe the given record. A session that is not active
+  // drops its marks, because its next install builds both records anew.
   always_comb begin
     for (int s = 0; s < CfgSessions; s++) begin
       for (int p = 0; p < 2; p++) begin
@@ -154,7 +155,9 @@ module mz_sess_fire
     end else begin
       for (int s = 0; s < CfgSessions; s++) begin
         for (int p = 0; p < 2; p++) begin
-          if (rec_give && (rec_give_sid == sid_t'(s)) && (rec_give_rec[0] == 1'(p))) begin
+          if (state[s] != SESS_ACTIVE) begin
+            slot_stale[s][p] <= 1'b0;
+          end else if (rec_give && (rec_give_sid == sid_t'(s)) && (rec_give_rec[0] == 1'(p))) begin
             slot_stale[s][p] <= 1'b1;
           end else if (ks_built && (ks_built_sid == sid_t'(s)) && (ks_built_slot == 1'(p)) &&
                        (ks_built_rec[1] == stale_phase[s][p])) begin
