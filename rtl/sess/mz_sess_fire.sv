@@ -392,18 +392,26 @@ module mz_sess_fire
   assign pool_pop = pool_any && fire_take;
   assign doom_pop = doom_any && pool_ref_ready;
 
+  // Age the waiting fires. A free entry holds zero, so that a fire starts from
+  // zero without the push, which settles late in the cycle.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      if (!valid[i]) begin
+        age[i]  <= '0;
+        late[i] <= (limit == '0);
+      end else begin
+        age[i]  <= (age[i] == '1) ? age[i] : age[i] + 1'b1;
+        late[i] <= ((age[i] == '1) ? 17'(age[i]) : 17'(age[i]) + 1'b1) >= 17'(limit);
+      end
+    end
+  end
+
   // Pool bookkeeping
   always_ff @(posedge clk) begin
     if (rst) begin
       valid <= '0;
       older <= '0;
     end else begin
-      for (int i = 0; i < FirePoolDepth; i++) begin
-        if (valid[i]) begin
-          age[i]  <= (age[i] == '1) ? age[i] : age[i] + 1'b1;
-          late[i] <= ((age[i] == '1) ? 17'(age[i]) : 17'(age[i]) + 1'b1) >= 17'(limit);
-        end
-      end
       if (pool_pop) begin
         valid[pool_pick] <= 1'b0;
       end
@@ -414,8 +422,6 @@ module mz_sess_fire
         valid[free_pick] <= 1'b1;
         entry[free_pick] <= hit_entry;
         entry_session[free_pick] <= hit_session;
-        age[free_pick] <= '0;
-        late[free_pick] <= (limit == '0);
         // The age order of a free entry is never read, and it is written again
         // when the entry is taken, so an entry leaving in this cycle may keep its bit
         for (int j = 0; j < FirePoolDepth; j++) begin
