@@ -110,6 +110,7 @@ module mz_sess_fire
   logic hit_direct;
   logic hit_full;
   logic hit_push;
+  logic hit_write;
   logic pool_pop;
   logic doom_pop;
 
@@ -216,8 +217,8 @@ module mz_sess_fire
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      built_one[i]  <= one_now[i] && !(hit_push && free_pick == FirePoolW'(i));
-      built_pair[i] <= pair_now[i] && !(hit_push && free_pick == FirePoolW'(i));
+      built_one[i]  <= one_now[i] && !(hit_write && free_pick == FirePoolW'(i));
+      built_pair[i] <= pair_now[i] && !(hit_write && free_pick == FirePoolW'(i));
     end
   end
 
@@ -241,7 +242,7 @@ module mz_sess_fire
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      doomed_q[i] <= doomed_now[i] && !(hit_push && free_pick == FirePoolW'(i)) &&
+      doomed_q[i] <= doomed_now[i] && !(hit_write && free_pick == FirePoolW'(i)) &&
           !(pool_pop && pool_pick == FirePoolW'(i)) && !(doom_pop && doom_pick == FirePoolW'(i));
       doom_gone[i] <= doom_session[i];
       doom_stale[i] <= !doom_session[i] && late[i];
@@ -296,7 +297,7 @@ module mz_sess_fire
   // registers
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      if (hit_push && (free_pick == FirePoolW'(i))) begin
+      if (hit_write && (free_pick == FirePoolW'(i))) begin
         same_q[i] <= (hit_entry.sid == hit.sid);
       end else begin
         same_q[i] <= (entry[i].sid == hit.sid);
@@ -389,8 +390,9 @@ module mz_sess_fire
     end
   end
 
-  assign pool_pop = pool_any && fire_take;
-  assign doom_pop = doom_any && pool_ref_ready;
+  assign hit_write = hit_accept && free_any;
+  assign pool_pop  = pool_any && fire_take;
+  assign doom_pop  = doom_any && pool_ref_ready;
 
   // Age the waiting fires. A free entry holds zero, so that a fire starts from
   // zero without the push, which settles late in the cycle.
@@ -410,7 +412,6 @@ module mz_sess_fire
   always_ff @(posedge clk) begin
     if (rst) begin
       valid <= '0;
-      older <= '0;
     end else begin
       if (pool_pop) begin
         valid[pool_pick] <= 1'b0;
@@ -420,14 +421,20 @@ module mz_sess_fire
       end
       if (hit_push) begin
         valid[free_pick] <= 1'b1;
-        entry[free_pick] <= hit_entry;
-        entry_session[free_pick] <= hit_session;
-        // The age order of a free entry is never read, and it is written again
-        // when the entry is taken, so an entry leaving in this cycle may keep its bit
-        for (int j = 0; j < FirePoolDepth; j++) begin
-          older[free_pick][j] <= 1'b0;
-          older[j][free_pick] <= valid[j];
-        end
+      end
+    end
+  end
+
+  // Write every registered hit into the free entry, pushed or not, so that the
+  // late push only sets the valid bit. The age order of a free entry is never
+  // read, and an entry leaving in this cycle may keep its bit.
+  always_ff @(posedge clk) begin
+    if (hit_write) begin
+      entry[free_pick] <= hit_entry;
+      entry_session[free_pick] <= hit_session;
+      for (int j = 0; j < FirePoolDepth; j++) begin
+        older[free_pick][j] <= 1'b0;
+        older[j][free_pick] <= valid[j];
       end
     end
   end
