@@ -868,19 +868,37 @@ write data from
 the register file read (-37.6 ps in the third run) therefore stays as it
 was, and it does not fail in the unit run.
 
-The session unit alone has no failing endpoint in fire admission. The worst
-slack into ``u_fire`` is +32.8 ps (``late``, from the scheduler's request
-through the take of a fire), the worst from ``u_fire`` is +155.0 ps (into the
-refusal queue), and the slot lookups ``built_one`` and ``built_pair`` have
-+212.8 and +253.6 ps. The third run's path from ``u_fire.entry`` to
-``built`` (-347.8 ps) picked a template's slot bit with the record parity as
-the lowest select bit. Both slot bits of the template are now picked first
-and meet the session terms at the end. The count of the hit's session in the
-pool starts from compares registered as the hit arrives, and a new pool
-entry takes its age order without the pops of its cycle. The unit's worst
-slack is -193.7 ps (before: -153.5 ps), in the issued-number adders of
-``u_commit`` and on paths from the ``rst`` port into ``u_ctl``, which are not
-part of these changes.
+The session unit alone has no failing endpoint in fire admission.
+
+.. table:: Session unit alone
+
+   ==============================================  ================  ================
+   Figure (``make synth TOP=mz_sess NPROC=2``)     Before            After
+   ==============================================  ================  ================
+   Worst setup slack, ideal clock (ps)             -153.5            -171.6
+   Endpoints with negative slack                   494               149
+   Of those in or from ``u_fire``                  263               0
+   Worst slack into ``u_fire`` (ps)                -43.3             +110.4
+   Worst slack from ``u_fire`` (ps)                -141.0            +88.5
+   Estimate of the layout                          met, 21 ps        missed by 17 ps
+   ==============================================  ================  ================
+
+The third run's path from ``u_fire.entry`` to ``built`` (-347.8 ps) picked a
+template's slot bit with the record parity as the lowest select bit. Both
+slot bits of the template are now picked from the registered entry first and
+meet the session terms at the end (``built_one`` and ``built_pair``, +505.4
+and +513.9 ps). The count of the hit's session in the pool starts from
+compares registered as the hit arrives. Every registered hit is written into
+the free pool entry, and its age order is set there, so the late push of a
+hit that the scheduler does not take sets only the valid bit. A free entry
+holds its age at zero, which keeps the push and the reset out of the age
+adders. The worst paths into and out of ``u_fire`` now run from the
+scheduler's check stage through the take of a fire, and from the registered
+hit through the fire request into the scheduler's first stage. The unit's
+worst slack is in the issued-number adders of ``u_commit``, which these
+changes did not touch. The unit was synthesized four times during the
+changes, and the slack of paths outside fire admission moved by up to about
+150 ps between runs.
 
 Unit runs
 ---------
