@@ -45,6 +45,9 @@ module mz_tmpl_tod
   logic last_us;
   logic [TodW-1:0] bcd;
   logic [TodW-1:0] bcd_next;
+  logic [TodW-1:0] bcd_step;
+  logic [TodW-1:0] bcd_after;
+  logic [NsW-1:0] ns_hi2_after;
   logic signed [31:0] offset_q;
   logic locked;
 
@@ -234,6 +237,15 @@ module mz_tmpl_tod
     ptp_q <= ptp_time;
   end
 
+  // Form the next microsecond step in every cycle, ahead of its use. A step is
+  // never taken in the cycle after another one or after the lock, so the
+  // registers always hold the step of the current values, and the state decode
+  // never reaches the adders.
+  always_ff @(posedge clk) begin
+    bcd_after <= tod_inc(bcd_next);
+    ns_hi2_after <= ns_hi2 + NsPerUs;
+  end
+
   // Follow the PTP time one microsecond at a time. The reset is applied
   // last and to the control state only, so it stays out of the data paths.
   always_ff @(posedge clk) begin
@@ -251,7 +263,7 @@ module mz_tmpl_tod
         end else if (in_next_q) begin
           settle <= 1'b1;
           bcd <= bcd_next;
-          bcd_next <= tod_inc(bcd_next);
+          bcd_next <= bcd_after;
           if (last_us) begin
             track_sec <= track_sec_next;
             track_sec_next <= track_sec_plus;
@@ -262,7 +274,7 @@ module mz_tmpl_tod
           end else begin
             ns_lo   <= ns_hi;
             ns_hi   <= ns_hi2;
-            ns_hi2  <= ns_hi2 + NsPerUs;
+            ns_hi2  <= ns_hi2_after;
             last_us <= (ns_hi2 == NsPerSec);
           end
         end
@@ -339,6 +351,7 @@ module mz_tmpl_tod
       SYNC_FINISH: begin
         if (!ns_busy) begin
           bcd <= {sod_bcd, day_rem[3:0], ns_bcd};
+          bcd_step <= tod_inc({sod_bcd, day_rem[3:0], ns_bcd});
           ns_lo <= sync_ns - NsW'(ns_rem);
           track_sec <= sync_sec;
           track_sec_next <= sync_sec_plus;
@@ -347,7 +360,7 @@ module mz_tmpl_tod
       end
 
       SYNC_LOCK: begin
-        bcd_next <= tod_inc(bcd);
+        bcd_next <= bcd_step;
         ns_hi <= ns_lo + NsPerUs;
         ns_hi2 <= ns_lo + NsPerUs + NsPerUs;
         last_us <= (ns_lo + NsPerUs == NsPerSec);
