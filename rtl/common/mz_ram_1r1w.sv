@@ -1,11 +1,13 @@
 // One-read one-write RAM wrapper
 
 // Read data appears one cycle after re. A read of the address written in the
-// same cycle returns the old contents.
+// same cycle returns the old contents. With InputRegs every port is
+// registered first, so a write lands and read data appears a cycle later.
 module mz_ram_1r1w #(
-    parameter  int unsigned Depth = 64,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth     = 64,
+    parameter  int unsigned Width     = 32,
+    parameter  bit          InputRegs = 1'b0,
+    localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
     input logic we,
@@ -21,19 +23,41 @@ module mz_ram_1r1w #(
 
   if (Bits <= RamBitsInFlops) begin : g_flops
     logic [Width-1:0] mem[Depth];
+    logic mem_we;
+    logic [AddrW-1:0] mem_waddr;
+    logic [Width-1:0] mem_wdata;
+    logic mem_re;
+    logic [AddrW-1:0] mem_raddr;
+
+    if (InputRegs) begin : g_regs
+      always_ff @(posedge clk) begin
+        mem_we <= we;
+        mem_waddr <= waddr;
+        mem_wdata <= wdata;
+        mem_re <= re;
+        mem_raddr <= raddr;
+      end
+    end else begin : g_direct
+      assign mem_we = we;
+      assign mem_waddr = waddr;
+      assign mem_wdata = wdata;
+      assign mem_re = re;
+      assign mem_raddr = raddr;
+    end
 
     always_ff @(posedge clk) begin
-      if (we) begin
-        mem[waddr] <= wdata;
+      if (mem_we) begin
+        mem[mem_waddr] <= mem_wdata;
       end
-      if (re) begin
-        rdata <= mem[raddr];
+      if (mem_re) begin
+        rdata <= mem[mem_raddr];
       end
     end
   end else begin : g_macro
     mz_ram_1r1w_macro #(
         .Depth(Depth),
-        .Width(Width)
+        .Width(Width),
+        .InputRegs(InputRegs)
     ) u_macro (
         .clk(clk),
         .we(we),

@@ -120,10 +120,12 @@ module mz_ghash
       .hs_pow_wdata(hs_pow_wdata)
   );
 
-  // Precompute slots and template powers, read at fire time
+  // Precompute slots and template powers, read at fire time. Both register
+  // their ports per macro column, so their users drive them a stage early.
   mz_ram_1r1w #(
       .Depth(2 * CfgTemplates),
-      .Width($bits(slot_t))
+      .Width($bits(slot_t)),
+      .InputRegs(1'b1)
   ) u_slots (
       .clk(clk),
       .we(slot_we),
@@ -136,7 +138,8 @@ module mz_ghash
 
   mz_ram_1r1w #(
       .Depth(CfgTemplates),
-      .Width($bits(tpow_t))
+      .Width($bits(tpow_t)),
+      .InputRegs(1'b1)
   ) u_tpow (
       .clk(clk),
       .we(tpow_we),

@@ -79,6 +79,7 @@ module mz_ghash_chain
   logic [BuildContexts-1:0] read_want;
   logic read_any;
   logic [CtxW-1:0] read_ctx;
+  logic [CtxW-1:0] read_turn;
   logic [mz_aes_pkg::KsReadLatency:1] read_pipe;
   logic [mz_aes_pkg::KsReadLatency:1][CtxW-1:0] read_pipe_ctx;
   logic [mz_aes_pkg::KsReadLatency:1][BlockW-1:0] read_pipe_block;
@@ -174,16 +175,22 @@ module mz_ghash_chain
   end
 
 
-  // Read-mode contexts share the read port, lowest context first
+  // Read-mode contexts take turns at the read port. A chain uses a block
+  // every MulLatency cycles, so two records read together both start their
+  // chains at once instead of one after the other.
   always_comb begin
-    read_any = 1'b0;
-    read_ctx = '0;
-    for (int c = BuildContexts - 1; c >= 0; c--) begin
+    for (int c = 0; c < BuildContexts; c++) begin
       read_want[c] = busy[c] && !capture[c] && !killed[c]
           && read_next[c] < (BlockW + 1)'(KsBlocksPerRecord);
+    end
+    read_any = 1'b0;
+    read_ctx = '0;
+    for (int k = BuildContexts - 1; k >= 0; k--) begin
+      logic [CtxW-1:0] c;
+      c = read_turn + CtxW'(k);
       if (read_want[c]) begin
         read_any = 1'b1;
-        read_ctx = CtxW'(c);
+        read_ctx = c;
       end
     end
   end
@@ -197,8 +204,12 @@ module mz_ghash_chain
     if (rst) begin
       read_next <= '0;
       read_pipe <= '0;
+      read_turn <= '0;
     end else begin
       read_pipe <= {read_pipe[mz_aes_pkg::KsReadLatency-1:1], ks_req && ks_gnt};
+      if (ks_req && ks_gnt) begin
+        read_turn <= read_ctx + 1'b1;
+      end
       for (int c = 0; c < BuildContexts; c++) begin
         if (start_valid && start_ctx == CtxW'(c)) begin
           read_next[c] <= '0;

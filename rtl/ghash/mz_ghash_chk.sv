@@ -26,7 +26,9 @@ module mz_ghash_chk
     input mul_tag_t [MulLanes-1:0] res_tag,
 
     input logic key_push,
-    input logic key_full,
+    input sid_t key_sid,
+    input logic inst_valid,
+    input sid_t inst_sid,
     input logic fin_push,
     input logic fin_full,
     input logic slot_we,
@@ -91,16 +93,36 @@ module mz_ghash_chk
   assert property (@(posedge clk) disable iff (rst) hs_tag_valid |-> $past(!hs_ready))
   else $error("mz_ghash: host-send tag while blocks are taken");
 
+  // Track the keys since each session's install. The key store holds one key
+  // per session, which is enough only while every install brings one key.
+  logic [CfgSessions-1:0] key_since_inst;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      key_since_inst <= '0;
+    end else begin
+      if (inst_valid) begin
+        key_since_inst[inst_sid[$clog2(CfgSessions)-1:0]] <= 1'b0;
+      end
+      if (key_push) begin
+        key_since_inst[key_sid[$clog2(CfgSessions)-1:0]] <= 1'b1;
+      end
+    end
+  end
+
   // Queues never overflow
   a_key_room :
-  assert property (@(posedge clk) disable iff (rst) key_push |-> !key_full)
-  else $error("mz_ghash: hash key queue overflow");
+  assert property (@(posedge clk) disable iff (rst) key_push |-> !key_since_inst[key_sid[$clog2(
+      CfgSessions
+  )-1:0]])
+  else $error("mz_ghash: second key of one install would overwrite a waiting key");
 
   a_fin_room :
   assert property (@(posedge clk) disable iff (rst) fin_push |-> !fin_full)
   else $error("mz_ghash: finish queue overflow");
 
-  // A slot turns valid only with its write
+  // A slot turns valid only with its write, which the slot RAM takes from its
+  // column registers in the cycle of w2_keep
   a_slot_written :
   assert property (@(posedge clk) disable iff (rst) (slot_valid & ~$past(
       slot_valid
@@ -134,10 +156,12 @@ bind mz_ghash mz_ghash_chk u_chk (
     .res_valid(res_valid),
     .res_tag(res_tag),
     .key_push(key.done),
-    .key_full(u_pre.u_pow.u_keys.full),
+    .key_sid(key.done_sid),
+    .inst_valid(install.valid),
+    .inst_sid(install.sid),
     .fin_push(u_pre.u_pass.fin_push),
     .fin_full(u_pre.u_pass.u_fin.full),
-    .slot_we(slot_we),
+    .slot_we(u_pre.w2_keep),
     .slot_valid(slot_valid),
     .row_req(tmpl.row_req),
     .ks_req(ks_pre.req)

@@ -58,10 +58,11 @@ module mz_ghash_fix
   end
 
   // Open: slot address held, slot valid bit looked up, then the RAM read
-  // timed to return with the blocks
+  // timed to return with the blocks. The RAMs register the address once per
+  // macro column, so it leaves this unit a stage early.
   logic [FixBlockLead-1:0] open_valid;
   open_t [FixBlockLead-1:0] open_pipe;
-  logic [FixBlockLead-2:0][SlotAddrW-1:0] slot_pipe;
+  logic [SlotAddrW-1:0] slot_addr;
   logic open_stale;
 
   always_ff @(posedge clk) begin
@@ -74,20 +75,17 @@ module mz_ghash_fix
 
   always_ff @(posedge clk) begin
     open_pipe[0] <= '{id: fix.id, alt: fix.alt, rec: fix.rec};
-    slot_pipe[0] <= {SlotAddrW'(fix.tmpl) << 1} | SlotAddrW'(fix.rec[0]);
+    slot_addr <= {SlotAddrW'(fix.tmpl) << 1} | SlotAddrW'(fix.rec[0]);
     for (int i = 1; i < FixBlockLead; i++) begin
       open_pipe[i] <= open_pipe[i-1];
     end
-    for (int i = 1; i < FixBlockLead - 1; i++) begin
-      slot_pipe[i] <= slot_pipe[i-1];
-    end
-    open_stale <= !slot_valid[slot_pipe[0]];
+    open_stale <= !slot_valid[slot_addr];
   end
 
-  assign slot_re = open_valid[FixBlockLead-2];
-  assign slot_raddr = slot_pipe[FixBlockLead-2];
+  assign slot_re = open_valid[FixBlockLead-3];
+  assign slot_raddr = slot_addr;
   assign tpow_re = slot_re;
-  assign tpow_raddr = (SlotAddrW - 1)'(slot_pipe[FixBlockLead-2] >> 1);
+  assign tpow_raddr = (SlotAddrW - 1)'(slot_addr >> 1);
 
   logic stale_held;
 
@@ -205,10 +203,11 @@ module mz_ghash_fix
 
   // First pair of products arrives a cycle before the second
   gblock_t first_pair;
+  gblock_t tag_next;
   gblock_t tag_q;
   logic tag_valid_q;
   fire_info_t tag_info_q;
-  logic [SumW-1:0] tag_sum_base_q;
+  logic [SumW-1:0] tag_sum_q;
 
   always_ff @(posedge clk) begin
     first_pair <= res_p[0] ^ res_p[1];
@@ -222,13 +221,16 @@ module mz_ghash_fix
     end
   end
 
+  assign tag_next = first_pair ^ res_p[0] ^ res_p[1] ^ base_pipe[MulLatency];
+
+  // Add the tag, whose first byte follows the content type, then fold the
+  // sum in the next cycle
   always_ff @(posedge clk) begin
-    tag_q <= first_pair ^ res_p[0] ^ res_p[1] ^ base_pipe[MulLatency];
+    tag_q <= tag_next;
     tag_info_q <= info_pipe[MulLatency];
-    tag_sum_base_q <= sum_pipe[MulLatency];
+    tag_sum_q <= sum_pipe[MulLatency] + block_sum(tag_next, info_pipe[MulLatency].odd_len);
   end
 
-  // Add the tag, whose first byte follows the content type
   always_ff @(posedge clk) begin
     if (rst) begin
       tag.valid <= 1'b0;
@@ -242,7 +244,7 @@ module mz_ghash_fix
     tag.alt <= tag_info_q.alt;
     tag.stale <= tag_info_q.stale;
     tag.gcm_tag <= tag_q;
-    tag.tcp_sum <= fold_sum(tag_sum_base_q + block_sum(tag_q, tag_info_q.odd_len));
+    tag.tcp_sum <= fold_sum(tag_sum_q);
   end
 
   // Results on the lanes are this unit's whenever the pipe expects them

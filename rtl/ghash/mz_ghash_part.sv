@@ -98,7 +98,9 @@ module mz_ghash_part
 
   // Pick
   logic [GroupIdxW-1:0] group;
+  logic [GroupIdxW-1:0] group_next;
   logic [GroupW-1:0] need;
+  logic [GroupW-1:0] need_q;
   logic [MemberW-1:0] member;
   logic [TmplIdxW-1:0] pick_tmpl;
   logic pick;
@@ -165,34 +167,43 @@ module mz_ghash_part
       .rdata(desc_rdata)
   );
 
-  // Armed templates without a part, one group a cycle
+  // Armed templates without a part, one group a cycle. The group's needs are
+  // registered before the pick, so they can be a cycle old. The descriptor
+  // stage checks the session again for that reason.
+  assign group_next = (fetch == F_IDLE && need_q == '0 && Groups > 1) ? group + 1'b1 : group;
+
   always_comb begin
     for (int i = 0; i < GroupW; i++) begin
       logic [TmplIdxW-1:0] t;
-      t = TmplIdxW'(group) * TmplIdxW'(GroupW) + TmplIdxW'(i);
+      t = TmplIdxW'(group_next) * TmplIdxW'(GroupW) + TmplIdxW'(i);
       need[i] = tmpl_busy[t] && tmpl_loaded[t] && !part_valid[t] && !started[t]
           && sess_ok[tmpl_sid[t]];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group  <= '0;
+      need_q <= '0;
+    end else begin
+      group  <= group_next;
+      need_q <= need;
+    end
+  end
+
+  always_comb begin
     member = '0;
     for (int i = GroupW - 1; i >= 0; i--) begin
-      if (need[i]) begin
+      if (need_q[i]) begin
         member = MemberW'(i);
       end
     end
   end
 
-  assign pick_member = need & (~need + 1'b1);
+  assign pick_member = need_q & (~need_q + 1'b1);
 
   assign pick_tmpl = TmplIdxW'(group) * TmplIdxW'(GroupW) + TmplIdxW'(member);
-  assign pick = fetch == F_IDLE && need != '0;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      group <= '0;
-    end else if (fetch == F_IDLE && need == '0) begin
-      group <= (Groups > 1) ? group + 1'b1 : '0;
-    end
-  end
+  assign pick = fetch == F_IDLE && need_q != '0;
 
   // Fetch the descriptor and rows into the free buffer
   always_ff @(posedge clk) begin
@@ -268,6 +279,8 @@ module mz_ghash_part
         fetch_dead <= 1'b0;
       end else if (inst && inst_sid == (fetch == F_DESC ? tmpl_sid[fetch_job.tmpl] : fetch_job.sid))
       begin
+        fetch_dead <= 1'b1;
+      end else if (fetch == F_DESC && !sess_ok[tmpl_sid[fetch_job.tmpl]]) begin
         fetch_dead <= 1'b1;
       end
       if (take) begin

@@ -113,6 +113,7 @@ module mz_ghash_pass
   row_t c2_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SumW-1:0] c2_sum;
+  logic [SumW-1:0] c2_start;
   logic [SumW-1:0] total;
 
   logic fin_push;
@@ -289,10 +290,16 @@ module mz_ghash_pass
     c2_info <= c1_info;
   end
 
+  // Start each template's total with its TLS header words, formed a cycle
+  // ahead, so the queue write takes a single add
+  always_ff @(posedge clk) begin
+    c2_start <= header_sum(c1_info.desc.len);
+  end
+
   // Add the rows of a template and queue it for its finish
   always_ff @(posedge clk) begin
     if (c2_valid) begin
-      total <= (c2_info.row == '0) ? c2_sum : total + c2_sum;
+      total <= ((c2_info.row == '0) ? c2_start : total) + c2_sum;
     end
   end
 
@@ -302,7 +309,7 @@ module mz_ghash_pass
           tmpl: c2_info.tmpl,
           load: c2_info.load,
           desc: c2_info.desc,
-          sum: ((c2_info.row == '0) ? c2_sum : total + c2_sum) + header_sum(c2_info.desc.len)
+          sum: ((c2_info.row == '0) ? c2_start : total) + c2_sum
       };
 
   mz_fifo #(

@@ -40,20 +40,26 @@ module mz_ghash_pow
 );
   localparam logic [MulCtxW-1:0] CtxPowers = MulCtxW'(BuildContexts);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     P_IDLE,
+    P_READ,
+    P_KEY,
     P_LOAD,
     P_MUL,
     P_WAIT
   } pow_state_e;
 
   pow_state_e pow_state;
-  logic [CfgSessions-1:0][1:0] key_count;
-  logic key_pop;
-  logic key_empty;
-  logic unused_key_full;
-  logic [$clog2(4+1)-1:0] unused_key_count;
-  logic [SessW+127:0] key_head;
+  logic key_we;
+  logic [SessW-1:0] key_sid;
+  gblock_t key_h;
+  logic [CfgSessions-1:0] key_wait;
+  logic [CfgSessions-1:0] key_after;
+  logic [CfgSessions-1:0] key_pick_onehot;
+  logic [SessW-1:0] key_pick;
+  logic [SessW-1:0] key_last;
+  gblock_t key_rdata;
+  logic pow_void;
   logic [PowW-1:0] pow_k;
   gblock_t pow_prev;
   gblock_t pow_h1;
@@ -68,44 +74,6 @@ module mz_ghash_pow
   logic [PowAddrW-1:0] pow_waddr_q;
   gblock_t pow_wdata_q;
 
-  // Powers count only when made from the newest key of the session. An
-  // install voids them at once, because its new key arrives later.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      pow_valid <= '0;
-      key_count <= '0;
-    end else begin
-      for (int s = 0; s < CfgSessions; s++) begin
-        logic add;
-        logic done;
-        add  = key.done && SessW'(key.done_sid) == SessW'(s);
-        done = pow_done && pow_sid == SessW'(s);
-        key_count[s] <= key_count[s] + 2'(add) - 2'(done);
-        if (add || (inst && inst_sid == SessW'(s))) begin
-          pow_valid[s] <= 1'b0;
-        end else if (done && key_count[s] == 2'd1) begin
-          pow_valid[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Key queue: one entry for every install whose powers are not made yet
-  mz_fifo #(
-      .Width(SessW + 128),
-      .Depth(4)
-  ) u_keys (
-      .clk  (clk),
-      .rst  (rst),
-      .push (key.done),
-      .wdata({SessW'(key.done_sid), byte_order(key.h)}),
-      .pop  (key_pop),
-      .rdata(key_head),
-      .empty(key_empty),
-      .full (unused_key_full),
-      .count(unused_key_count)
-  );
-
   // The key interface carries byte 0 in the top bits
   function automatic gblock_t byte_order(input logic [127:0] value);
     gblock_t result;
@@ -115,9 +83,90 @@ module mz_ghash_pow
     return result;
   endfunction
 
-  // Powers H^2 to H^19, one step after the other at install
-  assign key_pop = pow_state == P_IDLE && !key_empty;
+  // Register each new key
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      key_we <= 1'b0;
+    end else begin
+      key_we <= key.done;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    key_sid <= SessW'(key.done_sid);
+    key_h   <= byte_order(key.h);
+  end
+
+  // Keep the newest key of every session, so a burst of installs can never
+  // overflow the store. A key that waits when a newer one arrives is useless
+  // and is overwritten.
+  mz_ram_1r1w #(
+      .Depth(CfgSessions),
+      .Width(128)
+  ) u_keys (
+      .clk(clk),
+      .we(key_we),
+      .waddr(key_sid),
+      .wdata(key_h),
+      .re(pow_state == P_READ),
+      .raddr(pow_sid),
+      .rdata(key_rdata)
+  );
+
+  // Sessions whose key waits for its powers. A new key sets the bit even in
+  // the cycle that reads the old one, and an install drops the key of the
+  // previous connection.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      key_wait <= '0;
+    end else begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        if (inst && inst_sid == SessW'(s)) begin
+          key_wait[s] <= 1'b0;
+        end else if (key_we && key_sid == SessW'(s)) begin
+          key_wait[s] <= 1'b1;
+        end else if (pow_state == P_READ && pow_sid == SessW'(s)) begin
+          key_wait[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Pick the next waiting session after the last one served
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      key_after[s] = key_wait[s] && SessW'(s) > key_last;
+    end
+    if (key_after != '0) begin
+      key_pick_onehot = key_after & (~key_after + 1'b1);
+    end else begin
+      key_pick_onehot = key_wait & (~key_wait + 1'b1);
+    end
+    key_pick = '0;
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (key_pick_onehot[s]) begin
+        key_pick = key_pick | SessW'(s);
+      end
+    end
+  end
+
+  // Powers count only when made from the newest key of the session. An
+  // install voids them at once, because its new key arrives later.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pow_valid <= '0;
+    end else begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        if ((key_we && key_sid == SessW'(s)) || (inst && inst_sid == SessW'(s))) begin
+          pow_valid[s] <= 1'b0;
+        end else if (pow_done && pow_sid == SessW'(s) && !key_wait[s] && !pow_void) begin
+          pow_valid[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Powers H^2 to H^19, one step after the other
   always_comb begin
     pow_product = '0;
     pow_seen = 1'b0;
@@ -136,14 +185,24 @@ module mz_ghash_pow
       pow_state <= P_IDLE;
       pow_k <= '0;
       pow_sid <= '0;
+      pow_void <= 1'b0;
+      key_last <= '1;
     end else begin
       unique case (pow_state)
         P_IDLE: begin
-          if (!key_empty) begin
-            pow_state <= P_LOAD;
-            pow_sid <= key_head[SessW+127:128];
-            pow_k <= PowW'(1);
+          if (key_wait != '0) begin
+            pow_state <= P_READ;
+            pow_sid   <= key_pick;
+            key_last  <= key_pick;
+            pow_void  <= 1'b0;
           end
+        end
+        P_READ: begin
+          pow_state <= P_KEY;
+        end
+        P_KEY: begin
+          pow_state <= P_LOAD;
+          pow_k <= PowW'(1);
         end
         P_LOAD: begin
           pow_state <= P_MUL;
@@ -166,13 +225,16 @@ module mz_ghash_pow
         end
         default: pow_state <= P_IDLE;
       endcase
+      if (inst && inst_sid == ((pow_state == P_IDLE) ? key_pick : pow_sid)) begin
+        pow_void <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pow_state == P_IDLE) begin
-      pow_prev <= key_head[127:0];
-      pow_h1   <= key_head[127:0];
+    if (pow_state == P_KEY) begin
+      pow_prev <= key_rdata;
+      pow_h1   <= key_rdata;
     end else if (pow_state == P_WAIT && pow_seen) begin
       pow_prev <= pow_product;
     end

@@ -18,7 +18,11 @@ module mz_ghash_pre
     localparam int unsigned ListDepth = 8,
     localparam int unsigned ListCountW = $clog2(ListDepth + 1),
     localparam int unsigned OwedW = 5,
-    localparam int unsigned WantW = 4
+    localparam int unsigned WantW = 4,
+    localparam int unsigned PickMembers = (RecSlots < 8) ? RecSlots : 8,
+    localparam int unsigned PickGroups = RecSlots / PickMembers,
+    localparam int unsigned PickMemberW = $clog2(PickMembers),
+    localparam int unsigned PickGroupW = (PickGroups > 1) ? $clog2(PickGroups) : 1
 ) (
     input logic clk,
     input logic rst,
@@ -85,6 +89,8 @@ module mz_ghash_pre
   logic [TmplLenW-1:0] ev_load_len;
   logic [TmplIdxW-1:0] ev_load_tmpl_q;
   logic [BodyBlocks-1:0] ev_load_blocks;
+  blk_desc_t ev_load_desc_q;
+  logic [BodyBlocks-1:0] ev_load_blocks_q;
 
   // Session state
   logic [CfgSessions-1:0] sess_active;
@@ -114,16 +120,22 @@ module mz_ghash_pre
   // Build requests and contexts
   logic [RecSlots-1:0] build_req;
   logic [RecSlots-1:0] build_cand;
-  logic [RecSlots-1:0] build_lowest;
+  logic [PickGroups-1:0] pick_group_any;
+  logic [PickGroups-1:0][PickMemberW-1:0] pick_group_low;
+  logic [PickGroupW-1:0] pick_group;
   logic [RecSlotW-1:0] build_pick;
   logic build_pick_any;
   logic [RecSlotW-1:0] build_pick_q;
   logic build_pick_valid_q;
   logic [GroupIdxW-1:0] arm_group;
   logic [GroupW-1:0] arm_match;
+  logic [GroupW-1:0] arm_lowest;
   logic [MemberW-1:0] arm_member;
   logic arm_take;
-  logic [TmplIdxW-1:0] arm_tmpl;
+  logic arm_take_q;
+  logic [GroupIdxW-1:0] arm_group_q;
+  logic [GroupW-1:0] arm_lowest_q;
+  logic [TmplIdxW-1:0] arm_tmpl_q;
   logic arm_q;
   logic [SessW-1:0] arm_sid_q;
 
@@ -195,6 +207,7 @@ module mz_ghash_pre
   slot_t slot_wdata_pass;
   logic w1_any;
   logic w1_keep;
+  logic w2_keep_next;
   logic [TmplIdxW-1:0] w1_tmpl;
   logic [CtxW-1:0] w1_ctx;
   logic [LoadW-1:0] w1_load;
@@ -204,8 +217,6 @@ module mz_ghash_pre
   logic w2_any;
   logic w2_keep;
   logic [CtxW-1:0] w2_ctx;
-  logic [SlotAddrW-1:0] w2_addr;
-  slot_t w2_data;
   logic [Groups-1:0] w2_group;
   logic [2*GroupW-1:0] w2_member;
   logic load_apply;
@@ -242,10 +253,10 @@ module mz_ghash_pre
   tpow_t p1_tpow;
   logic p2_any;
   logic p2_keep;
+  logic p2_keep_next;
   logic [TmplIdxW-1:0] p2_tmpl;
   logic [SessW-1:0] p2_sid;
   gblock_t p2_value;
-  tpow_t p2_tpow;
   logic [Groups-1:0] p2_group;
   logic [2*GroupW-1:0] p2_member;
 
@@ -308,6 +319,12 @@ module mz_ghash_pre
 
   assign ev_load_desc = patched_desc(ev_load_len, ev_load_blocks);
 
+  // Register the compacted block list once more before the descriptor RAMs
+  always_ff @(posedge clk) begin
+    ev_load_desc_q   <= ev_load_desc;
+    ev_load_blocks_q <= ev_load_blocks;
+  end
+
   // Predecoded template index: its group, and its member in the group on the
   // given slot
   function automatic logic [Groups-1:0] group_onehot(input logic [TmplIdxW-1:0] tmpl_index);
@@ -319,19 +336,32 @@ module mz_ghash_pre
     return (2 * GroupW)'(1) << {tmpl_index % TmplIdxW'(GroupW), slot};
   endfunction
 
-  // Ascending indices of the patched blocks
+  // Ascending indices of the patched blocks. Block b is entry k when k
+  // blocks below it are patched, so every entry is formed from its own count.
   function automatic blk_desc_t patched_desc(input logic [TmplLenW-1:0] len,
                                              input logic [BodyBlocks-1:0] blocks);
     blk_desc_t desc;
+    logic [$clog2(BodyBlocks+1)-1:0] below;
+    logic [$clog2(BodyBlocks+1)-1:0] total;
     desc.len   = len;
-    desc.count = '0;
     desc.index = '0;
     for (int b = 0; b < BodyBlocks; b++) begin
-      if (blocks[b] && desc.count < BlkCountW'(MaxPatchedBlocks)) begin
-        desc.index[desc.count[BlkCountW-2:0]] = BlkIdxW'(b);
-        desc.count = desc.count + 1'b1;
+      below = '0;
+      for (int j = 0; j < b; j++) begin
+        below = below + $bits(below)'(blocks[j]);
+      end
+      for (int k = 0; k < MaxPatchedBlocks; k++) begin
+        if (blocks[b] && below == $bits(below)'(k)) begin
+          desc.index[k] = desc.index[k] | BlkIdxW'(b);
+        end
       end
     end
+    total = '0;
+    for (int b = 0; b < BodyBlocks; b++) begin
+      total = total + $bits(total)'(blocks[b]);
+    end
+    desc.count = (total > $bits(total)'(MaxPatchedBlocks)) ? BlkCountW'(MaxPatchedBlocks) :
+        BlkCountW'(total);
     return desc;
   endfunction
 
@@ -462,14 +492,16 @@ module mz_ghash_pre
       w2_any  <= 1'b0;
       w2_keep <= 1'b0;
     end else begin
-      w1_any <= pass_slot_we;
+      w1_any  <= pass_slot_we;
       w1_keep <= pass_slot_we && !pass_slot_drop && !ctx_killed[pass_slot_ctx];
-      w2_any <= w1_any;
-      w2_keep <= w1_keep && !ctx_killed[w1_ctx] && load_count[w1_tmpl] == w1_load
-          && tmpl_busy[w1_tmpl] && !(ev_load && ev_load_tmpl == w1_tmpl)
-          && !(load_apply && ev_load_tmpl_q == w1_tmpl);
+      w2_any  <= w1_any;
+      w2_keep <= w2_keep_next;
     end
   end
+
+  assign w2_keep_next = w1_keep && !ctx_killed[w1_ctx] && load_count[w1_tmpl] == w1_load
+      && tmpl_busy[w1_tmpl] && !(ev_load && ev_load_tmpl == w1_tmpl)
+      && !(load_apply && ev_load_tmpl_q == w1_tmpl);
 
   always_ff @(posedge clk) begin
     w1_tmpl <= pass_slot_tmpl;
@@ -479,15 +511,15 @@ module mz_ghash_pre
     w1_addr <= slot_waddr_pass;
     w1_data <= slot_wdata_pass;
     w2_ctx <= w1_ctx;
-    w2_addr <= w1_addr;
-    w2_data <= w1_data;
     w2_group <= group_onehot(w1_tmpl);
     w2_member <= member_onehot(w1_tmpl, w1_slot);
   end
 
-  assign slot_we = w2_keep;
-  assign slot_waddr = w2_addr;
-  assign slot_wdata = w2_data;
+  // The slot RAM registers the write per macro column, which stands for the
+  // third stage
+  assign slot_we = w2_keep_next;
+  assign slot_waddr = w1_addr;
+  assign slot_wdata = w1_data;
 
   // Predecoded template and session events
   always_ff @(posedge clk) begin
@@ -557,33 +589,37 @@ module mz_ghash_pre
     if (rst) begin
       arm_pend <= '0;
     end else begin
-      arm_pend <= (arm_pend | (tmpl_busy & ~busy_q)) & tmpl_busy;
-      if (arm_take) begin
-        arm_pend[arm_tmpl] <= 1'b0;
+      for (int t = 0; t < CfgTemplates; t++) begin
+        arm_pend[t] <= (arm_pend[t] || (tmpl_busy[t] && !busy_q[t])) && tmpl_busy[t]
+            && !(arm_take_q && arm_group_q == GroupIdxW'(t / GroupW) && arm_lowest_q[t%GroupW]);
       end
     end
   end
 
-  assign arm_match = arm_pend[GroupW*arm_group+:GroupW];
+  // Pick one pending template of the group, then look it up a cycle later.
+  // The group stays while it has picks, so the pick in flight is masked.
+  assign arm_match  = arm_pend[GroupW*arm_group+:GroupW] & ~(arm_take_q ? arm_lowest_q : '0);
+  assign arm_lowest = arm_match & (~arm_match + 1'b1);
 
   always_comb begin
     arm_member = '0;
-    for (int i = GroupW - 1; i >= 0; i--) begin
-      if (arm_match[i]) begin
-        arm_member = MemberW'(i);
+    for (int i = 0; i < GroupW; i++) begin
+      if (arm_lowest[i]) begin
+        arm_member = arm_member | MemberW'(i);
       end
     end
   end
 
   assign arm_take = arm_match != '0;
-  assign arm_tmpl = TmplIdxW'(arm_group) * TmplIdxW'(GroupW) + TmplIdxW'(arm_member);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       arm_group <= '0;
+      arm_take_q <= 1'b0;
       arm_q <= 1'b0;
     end else begin
-      arm_q <= arm_take && tmpl_loaded[arm_tmpl] && part_valid[arm_tmpl];
+      arm_take_q <= arm_take;
+      arm_q <= arm_take_q && tmpl_loaded[arm_tmpl_q] && part_valid[arm_tmpl_q];
       if (!arm_take) begin
         arm_group <= (Groups > 1) ? arm_group + 1'b1 : '0;
       end
@@ -591,7 +627,10 @@ module mz_ghash_pre
   end
 
   always_ff @(posedge clk) begin
-    arm_sid_q <= tmpl_sid[arm_tmpl];
+    arm_group_q <= arm_group;
+    arm_lowest_q <= arm_lowest;
+    arm_tmpl_q <= TmplIdxW'(arm_group) * TmplIdxW'(GroupW) + TmplIdxW'(arm_member);
+    arm_sid_q <= tmpl_sid[arm_tmpl_q];
   end
 
   // Build requests wait here until a context is free
@@ -627,16 +666,27 @@ module mz_ghash_pre
     end
   end
 
-  assign build_lowest   = build_cand & (~build_cand + 1'b1);
   assign build_pick_any = build_cand != '0;
 
+  // Lowest requesting slot of each group of eight, then the lowest group
   always_comb begin
-    build_pick = '0;
-    for (int i = 0; i < RecSlots; i++) begin
-      if (build_lowest[i]) begin
-        build_pick = build_pick | RecSlotW'(i);
+    for (int g = 0; g < PickGroups; g++) begin
+      pick_group_any[g] = build_cand[PickMembers*g+:PickMembers] != '0;
+      pick_group_low[g] = '0;
+      for (int i = PickMembers - 1; i >= 0; i--) begin
+        if (build_cand[PickMembers*g+i]) begin
+          pick_group_low[g] = PickMemberW'(i);
+        end
       end
     end
+    pick_group = '0;
+    for (int g = PickGroups - 1; g >= 0; g--) begin
+      if (pick_group_any[g]) begin
+        pick_group = PickGroupW'(g);
+      end
+    end
+    build_pick = RecSlotW'(pick_group) * RecSlotW'(PickMembers)
+        + RecSlotW'(pick_group_low[pick_group]);
   end
 
   always_ff @(posedge clk) begin
@@ -831,9 +881,9 @@ module mz_ghash_pre
       .Width($bits(blk_desc_t) + BodyBlocks)
   ) u_desc (
       .clk(clk),
-      .we(ev_load),
-      .waddr(ev_load_tmpl),
-      .wdata({ev_load_desc, ev_load_blocks}),
+      .we(load_apply),
+      .waddr(ev_load_tmpl_q),
+      .wdata({ev_load_desc_q, ev_load_blocks_q}),
       .re(scan_out),
       .raddr(scan_tmpl),
       .rdata(desc_rdata)
@@ -932,9 +982,9 @@ module mz_ghash_pre
       .sess_ok(sess_ok),
       .inst(ev_inst),
       .inst_sid(ev_inst_sid),
-      .desc_we(ev_load),
-      .desc_waddr(ev_load_tmpl),
-      .desc_wdata({ev_load_desc, ev_load_blocks}),
+      .desc_we(load_apply),
+      .desc_waddr(ev_load_tmpl_q),
+      .desc_wdata({ev_load_desc_q, ev_load_blocks_q}),
       .pow_re(pow_re),
       .pow_raddr(pow_raddr),
       .pow_rdata(pow_rdata),
@@ -969,13 +1019,15 @@ module mz_ghash_pre
       p2_keep <= 1'b0;
       p2_any  <= 1'b0;
     end else begin
-      p1_we <= part_we;
-      p2_any <= p1_we;
-      p2_keep <= p1_we && !p1_dead && load_count[p1_tmpl] == p1_load
-          && !(ev_load && ev_load_tmpl == p1_tmpl) && !(load_apply && ev_load_tmpl_q == p1_tmpl)
-          && !(ev_inst && ev_inst_sid == p1_sid);
+      p1_we   <= part_we;
+      p2_any  <= p1_we;
+      p2_keep <= p2_keep_next;
     end
   end
+
+  assign p2_keep_next = p1_we && !p1_dead && load_count[p1_tmpl] == p1_load
+      && !(ev_load && ev_load_tmpl == p1_tmpl) && !(load_apply && ev_load_tmpl_q == p1_tmpl)
+      && !(ev_inst && ev_inst_sid == p1_sid);
 
   always_ff @(posedge clk) begin
     p1_tmpl <= part_tmpl;
@@ -987,7 +1039,6 @@ module mz_ghash_pre
     p2_tmpl <= p1_tmpl;
     p2_sid <= p1_sid;
     p2_value <= p1_value;
-    p2_tpow <= p1_tpow;
     p2_group <= group_onehot(p1_tmpl);
     p2_member <= member_onehot(p1_tmpl, 1'b0);
   end
@@ -1005,9 +1056,10 @@ module mz_ghash_pre
       .rdata(t0_rdata)
   );
 
-  assign tpow_we = p2_keep;
-  assign tpow_waddr = p2_tmpl;
-  assign tpow_wdata = p2_tpow;
+  // The power RAM registers the write per macro column, as the slot RAM does
+  assign tpow_we = p2_keep_next;
+  assign tpow_waddr = p1_tmpl;
+  assign tpow_wdata = p1_tpow;
 
   // Template rows: the part engine first
   assign tmpl.row_req = part_row_req || pass_row_req;

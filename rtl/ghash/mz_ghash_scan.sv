@@ -60,6 +60,8 @@ module mz_ghash_scan
   logic finish;
   logic [GroupW-1:0] match;
   logic [GroupW-1:0] match_next;
+  logic [GroupW-1:0] match_first;
+  logic [GroupW-1:0] match_following;
   logic [GroupW-1:0] lowest;
   logic [MemberW-1:0] member;
   logic take;
@@ -93,14 +95,21 @@ module mz_ghash_scan
   assign group_next = queue_pop ? '0 : group + 1'b1;
   assign job_next = queue_pop ? queue_head : job;
 
+  // Form the first group of a new job and the next group of the current one
+  // side by side, and choose late, because the pop reaches every lane
   always_comb begin
     for (int i = 0; i < GroupW; i++) begin
       logic [TmplIdxW-1:0] t;
-      t = TmplIdxW'(group_next) * TmplIdxW'(GroupW) + TmplIdxW'(i);
-      match_next[i] = tmpl_busy[t] && tmpl_loaded[t] && part_valid[t] && tmpl_sid[t] == job_next.sid
-          && (job_next.all || !slot_valid[{t, job_next.slot}]);
+      match_first[i] = tmpl_busy[i] && tmpl_loaded[i] && part_valid[i]
+          && tmpl_sid[i] == queue_head.sid
+          && (queue_head.all || !slot_valid[{TmplIdxW'(i), queue_head.slot}]);
+      t = TmplIdxW'(group + 1'b1) * TmplIdxW'(GroupW) + TmplIdxW'(i);
+      match_following[i] = tmpl_busy[t] && tmpl_loaded[t] && part_valid[t] && tmpl_sid[t] == job.sid
+          && (job.all || !slot_valid[{t, job.slot}]);
     end
   end
+
+  assign match_next = queue_pop ? match_first : match_following;
 
   assign lowest = match & (~match + 1'b1);
 
