@@ -101,6 +101,8 @@ module mz_ghash_part
   logic [GroupIdxW-1:0] group_next;
   logic [GroupW-1:0] need;
   logic [GroupW-1:0] need_q;
+  logic [Groups-1:0] group_want;
+  logic [GroupIdxW-1:0] group_skip;
   logic [MemberW-1:0] member;
   logic [TmplIdxW-1:0] pick_tmpl;
   logic pick;
@@ -168,9 +170,33 @@ module mz_ghash_part
   );
 
   // Armed templates without a part, one group a cycle. The group's needs are
-  // registered before the pick, so they can be a cycle old. The descriptor
-  // stage checks the session again for that reason.
-  assign group_next = (fetch == F_IDLE && need_q == '0 && Groups > 1) ? group + 1'b1 : group;
+  // registered before the pick, so they can be a cycle old, and the descriptor
+  // stage checks the session again for that reason. The scan moves on in
+  // every cycle and comes back to a group that still has needs.
+  assign group_next = (Groups > 1) ? group_skip : group;
+
+  // Mark the groups that hold an armed template without a part, so the scan
+  // goes straight to the next such group. The session check is left to the
+  // scan, because it would take a session lookup for every template.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group_want <= '0;
+    end else begin
+      for (int g = 0; g < Groups; g++) begin
+        group_want[g] <= (tmpl_busy[GroupW*g+:GroupW] & tmpl_loaded[GroupW*g+:GroupW]
+            & ~part_valid[GroupW*g+:GroupW] & ~started[GroupW*g+:GroupW]) != '0;
+      end
+    end
+  end
+
+  always_comb begin
+    group_skip = group + 1'b1;
+    for (int k = Groups - 1; k >= 1; k--) begin
+      if (group_want[GroupIdxW'(group+GroupIdxW'(k))]) begin
+        group_skip = group + GroupIdxW'(k);
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < GroupW; i++) begin

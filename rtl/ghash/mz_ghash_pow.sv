@@ -60,6 +60,8 @@ module mz_ghash_pow
   logic [SessW-1:0] key_last;
   gblock_t key_rdata;
   logic pow_void;
+  logic inst_q;
+  logic [SessW-1:0] inst_sid_q;
   logic [PowW-1:0] pow_k;
   gblock_t pow_prev;
   gblock_t pow_h1;
@@ -83,13 +85,19 @@ module mz_ghash_pow
     return result;
   endfunction
 
-  // Register each new key
+  // Register each new key, and each install for the cycle after a pick
   always_ff @(posedge clk) begin
     if (rst) begin
       key_we <= 1'b0;
+      inst_q <= 1'b0;
     end else begin
       key_we <= key.done;
+      inst_q <= inst;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    inst_sid_q <= inst_sid;
   end
 
   always_ff @(posedge clk) begin
@@ -225,7 +233,8 @@ module mz_ghash_pow
         end
         default: pow_state <= P_IDLE;
       endcase
-      if (inst && inst_sid == ((pow_state == P_IDLE) ? key_pick : pow_sid)) begin
+      if ((inst && pow_state != P_IDLE && inst_sid == pow_sid)
+          || (inst_q && pow_state == P_READ && inst_sid_q == pow_sid)) begin
         pow_void <= 1'b1;
       end
     end

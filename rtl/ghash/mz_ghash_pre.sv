@@ -91,6 +91,12 @@ module mz_ghash_pre
   logic [BodyBlocks-1:0] ev_load_blocks;
   blk_desc_t ev_load_desc_q;
   logic [BodyBlocks-1:0] ev_load_blocks_q;
+  logic [BodyBlocks-1:0][BlkCountW-1:0] ev_load_below;
+  logic [BlkCountW-1:0] ev_load_count;
+  logic [TmplLenW-1:0] ev_load_len_q;
+  logic desc_we;
+  logic [TmplIdxW-1:0] desc_waddr;
+  logic [BodyBlocks-1:0] desc_blocks;
 
   // Session state
   logic [CfgSessions-1:0] sess_active;
@@ -317,12 +323,47 @@ module mz_ghash_pre
     ev_load_tmpl_q <= ev_load_tmpl;
   end
 
-  assign ev_load_desc = patched_desc(ev_load_len, ev_load_blocks);
-
-  // Register the compacted block list once more before the descriptor RAMs
+  // Compact the patched-block list over two stages, then write it to the
+  // descriptor RAMs. A block is entry k when k patched blocks lie below it.
   always_ff @(posedge clk) begin
-    ev_load_desc_q   <= ev_load_desc;
+    logic [BlkCountW-1:0] below;
+    below = '0;
+    for (int b = 0; b < BodyBlocks; b++) begin
+      ev_load_below[b] <= below;
+      if (blocks_counted(below) && ev_load_blocks[b]) begin
+        below = below + 1'b1;
+      end
+    end
+    ev_load_count <= below;
     ev_load_blocks_q <= ev_load_blocks;
+    ev_load_len_q <= ev_load_len;
+  end
+
+  always_comb begin
+    ev_load_desc.len   = ev_load_len_q;
+    ev_load_desc.count = ev_load_count;
+    ev_load_desc.index = '0;
+    for (int b = 0; b < BodyBlocks; b++) begin
+      for (int k = 0; k < MaxPatchedBlocks; k++) begin
+        if (ev_load_blocks_q[b] && ev_load_below[b] == BlkCountW'(k)) begin
+          ev_load_desc.index[k] = ev_load_desc.index[k] | BlkIdxW'(b);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      desc_we <= 1'b0;
+    end else begin
+      desc_we <= load_apply;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ev_load_desc_q <= ev_load_desc;
+    desc_blocks <= ev_load_blocks_q;
+    desc_waddr <= ev_load_tmpl_q;
   end
 
   // Predecoded template index: its group, and its member in the group on the
@@ -336,33 +377,9 @@ module mz_ghash_pre
     return (2 * GroupW)'(1) << {tmpl_index % TmplIdxW'(GroupW), slot};
   endfunction
 
-  // Ascending indices of the patched blocks. Block b is entry k when k
-  // blocks below it are patched, so every entry is formed from its own count.
-  function automatic blk_desc_t patched_desc(input logic [TmplLenW-1:0] len,
-                                             input logic [BodyBlocks-1:0] blocks);
-    blk_desc_t desc;
-    logic [$clog2(BodyBlocks+1)-1:0] below;
-    logic [$clog2(BodyBlocks+1)-1:0] total;
-    desc.len   = len;
-    desc.index = '0;
-    for (int b = 0; b < BodyBlocks; b++) begin
-      below = '0;
-      for (int j = 0; j < b; j++) begin
-        below = below + $bits(below)'(blocks[j]);
-      end
-      for (int k = 0; k < MaxPatchedBlocks; k++) begin
-        if (blocks[b] && below == $bits(below)'(k)) begin
-          desc.index[k] = desc.index[k] | BlkIdxW'(b);
-        end
-      end
-    end
-    total = '0;
-    for (int b = 0; b < BodyBlocks; b++) begin
-      total = total + $bits(total)'(blocks[b]);
-    end
-    desc.count = (total > $bits(total)'(MaxPatchedBlocks)) ? BlkCountW'(MaxPatchedBlocks) :
-        BlkCountW'(total);
-    return desc;
+  // The block list keeps the first MaxPatchedBlocks patched blocks
+  function automatic logic blocks_counted(input logic [BlkCountW-1:0] below);
+    return below < BlkCountW'(MaxPatchedBlocks);
   endfunction
 
   // A slot is ready for reads only when its newest rebuild is written. The
@@ -881,9 +898,9 @@ module mz_ghash_pre
       .Width($bits(blk_desc_t) + BodyBlocks)
   ) u_desc (
       .clk(clk),
-      .we(load_apply),
-      .waddr(ev_load_tmpl_q),
-      .wdata({ev_load_desc_q, ev_load_blocks_q}),
+      .we(desc_we),
+      .waddr(desc_waddr),
+      .wdata({ev_load_desc_q, desc_blocks}),
       .re(scan_out),
       .raddr(scan_tmpl),
       .rdata(desc_rdata)
@@ -982,9 +999,9 @@ module mz_ghash_pre
       .sess_ok(sess_ok),
       .inst(ev_inst),
       .inst_sid(ev_inst_sid),
-      .desc_we(load_apply),
-      .desc_waddr(ev_load_tmpl_q),
-      .desc_wdata({ev_load_desc_q, ev_load_blocks_q}),
+      .desc_we(desc_we),
+      .desc_waddr(desc_waddr),
+      .desc_wdata({ev_load_desc_q, desc_blocks}),
       .pow_re(pow_re),
       .pow_raddr(pow_raddr),
       .pow_rdata(pow_rdata),
