@@ -159,7 +159,7 @@ bind mz_ghash mz_ghash_chk u_chk (
     .key_sid(key.done_sid),
     .inst_valid(install.valid),
     .inst_sid(install.sid),
-    .fin_push(u_pre.u_pass.fin_push),
+    .fin_push(u_pre.u_pass.fin_store),
     .fin_full(u_pre.u_pass.u_fin.full),
     .slot_we(u_pre.w2_keep),
     .slot_valid(slot_valid),

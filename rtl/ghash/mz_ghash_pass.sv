@@ -117,6 +117,9 @@ module mz_ghash_pass
   logic [SumW-1:0] total;
 
   logic fin_push;
+  logic fin_store;
+  logic fin_take;
+  fin_t fin_cand;
   fin_t fin_wdata;
   fin_t fin_head;
   logic fin_empty;
@@ -318,7 +321,7 @@ module mz_ghash_pass
   ) u_fin (
       .clk  (clk),
       .rst  (rst),
-      .push (fin_push),
+      .push (fin_store),
       .wdata(fin_wdata),
       .pop  (fin_pop),
       .rdata(fin_head),
@@ -329,22 +332,26 @@ module mz_ghash_pass
 
   // Finish: (Y_(n-1) + last keystream block) * H^2, once the chain has it. A
   // finish of a voided build skips the multiplier and keeps its place in the
-  // pipe. Loads and disarms are checked at the slot write.
-  assign fin_n = record_blocks(fin_head.desc.len);
-  assign fin_drop = killed[fin_head.ctx];
-  assign fin_need = record_mask(fin_head.desc.len);
-  assign fin_ready = chain_valid[fin_head.ctx][fin_n-1]
-      && (stream_have[fin_head.ctx] & fin_need) == fin_need;
+  // pipe. Loads and disarms are checked at the slot write. A template that
+  // meets an empty queue is finished straight from the sum stage.
+  assign fin_cand = fin_empty ? fin_wdata : fin_head;
+  assign fin_n = record_blocks(fin_cand.desc.len);
+  assign fin_drop = killed[fin_cand.ctx];
+  assign fin_need = record_mask(fin_cand.desc.len);
+  assign fin_ready = chain_valid[fin_cand.ctx][fin_n-1]
+      && (stream_have[fin_cand.ctx] & fin_need) == fin_need;
 
   // Form the operand a cycle ahead of the request, so that the lane request
   // starts from registers
   assign op_go = op_valid && (op_info.drop || mul_gnt);
-  assign fin_pop = !fin_empty && (fin_drop || fin_ready) && (!op_valid || op_go);
+  assign fin_take = (!fin_empty || fin_push) && (fin_drop || fin_ready) && (!op_valid || op_go);
+  assign fin_pop = fin_take && !fin_empty;
+  assign fin_store = fin_push && !(fin_take && fin_empty);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       op_valid <= 1'b0;
-    end else if (fin_pop) begin
+    end else if (fin_take) begin
       op_valid <= 1'b1;
     end else if (op_go) begin
       op_valid <= 1'b0;
@@ -352,12 +359,12 @@ module mz_ghash_pass
   end
 
   always_ff @(posedge clk) begin
-    if (fin_pop) begin
-      op_info <= '{fin: fin_head, drop: fin_drop};
-      op_a <= chain[fin_head.ctx][fin_n-1] ^ stream_bytes(
-          stream[fin_head.ctx][fin_n], fin_n - 1'b1, fin_head.desc.len
+    if (fin_take) begin
+      op_info <= '{fin: fin_cand, drop: fin_drop};
+      op_a <= chain[fin_cand.ctx][fin_n-1] ^ stream_bytes(
+          stream[fin_cand.ctx][fin_n], fin_n - 1'b1, fin_cand.desc.len
       );
-      op_b <= h2[fin_head.ctx];
+      op_b <= h2[fin_cand.ctx];
     end
   end
 
