@@ -98,11 +98,11 @@ module mz_ghash_part
 
   // Pick
   logic [GroupIdxW-1:0] group;
-  logic [GroupIdxW-1:0] group_next;
   logic [GroupW-1:0] need;
   logic [GroupW-1:0] need_q;
   logic [Groups-1:0] group_want;
   logic [GroupIdxW-1:0] group_skip;
+  logic [GroupIdxW-1:0] scan_group;
   logic [MemberW-1:0] member;
   logic [TmplIdxW-1:0] pick_tmpl;
   logic pick;
@@ -169,12 +169,6 @@ module mz_ghash_part
       .rdata(desc_rdata)
   );
 
-  // Armed templates without a part, one group a cycle. The group's needs are
-  // registered before the pick, so they can be a cycle old, and the descriptor
-  // stage checks the session again for that reason. The scan moves on in
-  // every cycle and comes back to a group that still has needs.
-  assign group_next = (Groups > 1) ? group_skip : group;
-
   // Mark the groups that hold an armed template without a part, so the scan
   // goes straight to the next such group. The session check is left to the
   // scan, because it would take a session lookup for every template.
@@ -190,18 +184,22 @@ module mz_ghash_part
   end
 
   always_comb begin
-    group_skip = group + 1'b1;
+    group_skip = scan_group + 1'b1;
     for (int k = Groups - 1; k >= 1; k--) begin
-      if (group_want[GroupIdxW'(group+GroupIdxW'(k))]) begin
-        group_skip = group + GroupIdxW'(k);
+      if (group_want[GroupIdxW'(scan_group+GroupIdxW'(k))]) begin
+        group_skip = scan_group + GroupIdxW'(k);
       end
     end
   end
 
+  // Armed templates without a part, one group a cycle. The group's needs are
+  // registered before the pick, so they can be a cycle old, and the descriptor
+  // stage checks the session again for that reason. The scan moves on in
+  // every cycle and comes back to a group that still has needs.
   always_comb begin
     for (int i = 0; i < GroupW; i++) begin
       logic [TmplIdxW-1:0] t;
-      t = TmplIdxW'(group_next) * TmplIdxW'(GroupW) + TmplIdxW'(i);
+      t = TmplIdxW'(scan_group) * TmplIdxW'(GroupW) + TmplIdxW'(i);
       need[i] = tmpl_busy[t] && tmpl_loaded[t] && !part_valid[t] && !started[t]
           && sess_ok[tmpl_sid[t]];
     end
@@ -209,10 +207,12 @@ module mz_ghash_part
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      group  <= '0;
+      group <= '0;
+      scan_group <= '0;
       need_q <= '0;
     end else begin
-      group  <= group_next;
+      group <= scan_group;
+      scan_group <= (Groups > 1) ? group_skip : '0;
       need_q <= need;
     end
   end

@@ -120,6 +120,10 @@ module mz_ghash_pass
   logic fin_store;
   logic fin_take;
   fin_t fin_cand;
+  logic head_valid;
+  fin_t head;
+  logic head_free;
+  logic head_load;
   fin_t fin_wdata;
   fin_t fin_head;
   logic fin_empty;
@@ -332,9 +336,10 @@ module mz_ghash_pass
 
   // Finish: (Y_(n-1) + last keystream block) * H^2, once the chain has it. A
   // finish of a voided build skips the multiplier and keeps its place in the
-  // pipe. Loads and disarms are checked at the slot write. A template that
-  // meets an empty queue is finished straight from the sum stage.
-  assign fin_cand = fin_empty ? fin_wdata : fin_head;
+  // pipe. Loads and disarms are checked at the slot write. The oldest template
+  // waits in a head register in front of the queue. With the head and the
+  // queue empty, a template is finished straight from the sum stage.
+  assign fin_cand = head_valid ? head : fin_wdata;
   assign fin_n = record_blocks(fin_cand.desc.len);
   assign fin_drop = killed[fin_cand.ctx];
   assign fin_need = record_mask(fin_cand.desc.len);
@@ -344,9 +349,30 @@ module mz_ghash_pass
   // Form the operand a cycle ahead of the request, so that the lane request
   // starts from registers
   assign op_go = op_valid && (op_info.drop || mul_gnt);
-  assign fin_take = (!fin_empty || fin_push) && (fin_drop || fin_ready) && (!op_valid || op_go);
-  assign fin_pop = fin_take && !fin_empty;
-  assign fin_store = fin_push && !(fin_take && fin_empty);
+  assign fin_take = (head_valid || (fin_empty && fin_push)) && (fin_drop || fin_ready)
+      && (!op_valid || op_go);
+
+  // Refill the head from the queue, or from the sum stage when the queue is empty
+  assign head_free = !head_valid || fin_take;
+  assign fin_pop = head_free && !fin_empty;
+  assign head_load = fin_push && fin_empty && head_free && !(fin_take && !head_valid);
+  assign fin_store = fin_push && !head_load && !(fin_take && !head_valid);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head_valid <= 1'b0;
+    end else begin
+      head_valid <= fin_pop || head_load || (head_valid && !fin_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fin_pop) begin
+      head <= fin_head;
+    end else if (head_load) begin
+      head <= fin_wdata;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
