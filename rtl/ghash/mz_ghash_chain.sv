@@ -361,10 +361,13 @@ module mz_ghash_chain
     end
   end
 
-  // A context is reused only when nothing of its old record can still land
+  // A context is reused only when nothing of its old record can still land.
+  // A read or chain step requested in the release cycle counts too, or its
+  // block or product would land in the next record's context.
   always_comb begin
     for (int c = 0; c < BuildContexts; c++) begin
-      quiet[c] = !inflight[c] && !(key_rd_q && key_ctx_q == CtxW'(c));
+      quiet[c] = !inflight[c] && !(key_rd_q && key_ctx_q == CtxW'(c))
+          && !(read_any && read_ctx == CtxW'(c)) && !(pick_any && pick == CtxW'(c));
       for (int k = 1; k <= mz_aes_pkg::KsReadLatency; k++) begin
         if (read_pipe[k] && read_pipe_ctx[k] == CtxW'(c)) begin
           quiet[c] = 1'b0;

@@ -103,6 +103,9 @@ module mz_ghash_part
   logic [Groups-1:0] group_want;
   logic [GroupIdxW-1:0] group_skip;
   logic [GroupIdxW-1:0] scan_group;
+  logic [GroupIdxW-1:0] look_group;
+  logic [GroupW-1:0] look_free;
+  logic [GroupW-1:0][SessW-1:0] look_sid;
   logic [MemberW-1:0] member;
   logic [TmplIdxW-1:0] pick_tmpl;
   logic pick;
@@ -192,26 +195,35 @@ module mz_ghash_part
     end
   end
 
-  // Armed templates without a part, one group a cycle. The group's needs are
-  // registered before the pick, so they can be a cycle old, and the descriptor
-  // stage checks the session again for that reason. The scan moves on in
-  // every cycle and comes back to a group that still has needs.
-  always_comb begin
+  // Armed templates without a part, one group a cycle: the template state
+  // and sessions of the group, then their sessions' powers, then the pick.
+  // The needs can be two cycles old, and the descriptor stage checks the
+  // session again for that reason. The scan moves on in every cycle and comes
+  // back to a group that still has needs.
+  always_ff @(posedge clk) begin
     for (int i = 0; i < GroupW; i++) begin
       logic [TmplIdxW-1:0] t;
       t = TmplIdxW'(scan_group) * TmplIdxW'(GroupW) + TmplIdxW'(i);
-      need[i] = tmpl_busy[t] && tmpl_loaded[t] && !part_valid[t] && !started[t]
-          && sess_ok[tmpl_sid[t]];
+      look_free[i] <= tmpl_busy[t] && tmpl_loaded[t] && !part_valid[t] && !started[t];
+      look_sid[i]  <= tmpl_sid[t];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < GroupW; i++) begin
+      need[i] = look_free[i] && sess_ok[look_sid[i]];
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       group <= '0;
+      look_group <= '0;
       scan_group <= '0;
       need_q <= '0;
     end else begin
-      group <= scan_group;
+      look_group <= scan_group;
+      group <= look_group;
       scan_group <= (Groups > 1) ? group_skip : '0;
       need_q <= need;
     end

@@ -352,11 +352,13 @@ module mz_ghash_pass
   assign fin_take = (head_valid || (fin_empty && fin_push)) && (fin_drop || fin_ready)
       && (!op_valid || op_go);
 
-  // Refill the head from the queue, or from the sum stage when the queue is empty
+  // Refill the head from the queue, or from the sum stage when both are
+  // empty. The queue write is decided from registers alone, because its
+  // enable reaches every entry.
   assign head_free = !head_valid || fin_take;
   assign fin_pop = head_free && !fin_empty;
-  assign head_load = fin_push && fin_empty && head_free && !(fin_take && !head_valid);
-  assign fin_store = fin_push && !head_load && !(fin_take && !head_valid);
+  assign fin_store = fin_push && (head_valid || !fin_empty);
+  assign head_load = fin_push && !head_valid && fin_empty && !fin_take;
 
   always_ff @(posedge clk) begin
     if (rst) begin

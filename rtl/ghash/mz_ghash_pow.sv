@@ -66,6 +66,7 @@ module mz_ghash_pow
   gblock_t pow_prev;
   gblock_t pow_h1;
   logic [SessW-1:0] pow_sid;
+  logic [PowAddrW-1:0] pow_base;
   logic pow_done;
   gblock_t pow_product;
   logic pow_seen;
@@ -240,6 +241,13 @@ module mz_ghash_pow
     end
   end
 
+  // Form the session's first power address once per key
+  always_ff @(posedge clk) begin
+    if (pow_state == P_READ) begin
+      pow_base <= PowAddrW'(pow_sid) * PowAddrW'(Powers);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (pow_state == P_KEY) begin
       pow_prev <= key_rdata;
@@ -250,7 +258,7 @@ module mz_ghash_pow
   end
 
   assign pow_we = pow_state == P_LOAD || (pow_state == P_WAIT && pow_seen);
-  assign pow_waddr = PowAddrW'(pow_sid) * PowAddrW'(Powers) + PowAddrW'(pow_k) - PowAddrW'(1);
+  assign pow_waddr = pow_base + PowAddrW'(pow_k) - PowAddrW'(1);
   assign pow_wdata = (pow_state == P_LOAD) ? pow_prev : pow_product;
 
   // Register the write, because the address is a product of the session
