@@ -78,6 +78,17 @@ module mz_ghash_pass
     logic [SumW-1:0] sum;
   } fin_t;
 
+  // A queued finish keeps the two last addends of its sum, which are added
+  // as it leaves, so the queue write starts from registers
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [TmplIdxW-1:0] tmpl;
+    logic [LoadW-1:0] load;
+    blk_desc_t desc;
+    logic [SumW-1:0] sum_rows;
+    logic [SumW-1:0] sum_last;
+  } queued_t;
+
   typedef struct packed {
     fin_t fin;
     logic drop;
@@ -119,13 +130,13 @@ module mz_ghash_pass
   logic fin_push;
   logic fin_store;
   logic fin_take;
-  fin_t fin_cand;
+  queued_t fin_cand;
   logic head_valid;
-  fin_t head;
+  queued_t head;
   logic head_free;
   logic head_load;
-  fin_t fin_wdata;
-  fin_t fin_head;
+  queued_t fin_wdata;
+  queued_t fin_head;
   logic fin_empty;
   logic [FinCountW-1:0] fin_count;
   logic unused_fin_full;
@@ -316,11 +327,12 @@ module mz_ghash_pass
           tmpl: c2_info.tmpl,
           load: c2_info.load,
           desc: c2_info.desc,
-          sum: ((c2_info.row == '0) ? c2_start : total) + c2_sum
+          sum_rows: (c2_info.row == '0) ? c2_start : total,
+          sum_last: c2_sum
       };
 
   mz_fifo #(
-      .Width($bits(fin_t)),
+      .Width($bits(queued_t)),
       .Depth(FinDepth)
   ) u_fin (
       .clk  (clk),
@@ -388,7 +400,16 @@ module mz_ghash_pass
 
   always_ff @(posedge clk) begin
     if (fin_take) begin
-      op_info <= '{fin: fin_cand, drop: fin_drop};
+      op_info <= '{
+          fin: '{
+              ctx: fin_cand.ctx,
+              tmpl: fin_cand.tmpl,
+              load: fin_cand.load,
+              desc: fin_cand.desc,
+              sum: fin_cand.sum_rows + fin_cand.sum_last
+          },
+          drop: fin_drop
+      };
       op_a <= chain[fin_cand.ctx][fin_n-1] ^ stream_bytes(
           stream[fin_cand.ctx][fin_n], fin_n - 1'b1, fin_cand.desc.len
       );

@@ -57,7 +57,9 @@ module mz_ghash_pow
   logic [CfgSessions-1:0] key_after;
   logic [CfgSessions-1:0] key_pick_onehot;
   logic [SessW-1:0] key_pick;
-  logic [SessW-1:0] key_last;
+  logic [SessW-1:0] key_pick_q;
+  logic key_pick_any_q;
+  logic [CfgSessions-1:0] key_mask;
   gblock_t key_rdata;
   logic pow_void;
   logic inst_q;
@@ -141,11 +143,10 @@ module mz_ghash_pow
     end
   end
 
-  // Pick the next waiting session after the last one served
+  // Pick the next waiting session after the last one served, a cycle ahead.
+  // The mask marks the sessions above the last one served.
   always_comb begin
-    for (int s = 0; s < CfgSessions; s++) begin
-      key_after[s] = key_wait[s] && SessW'(s) > key_last;
-    end
+    key_after = key_wait & key_mask;
     if (key_after != '0) begin
       key_pick_onehot = key_after & (~key_after + 1'b1);
     end else begin
@@ -157,6 +158,18 @@ module mz_ghash_pow
         key_pick = key_pick | SessW'(s);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      key_pick_any_q <= 1'b0;
+    end else begin
+      key_pick_any_q <= key_wait != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    key_pick_q <= key_pick;
   end
 
   // Powers count only when made from the newest key of the session. An
@@ -195,15 +208,17 @@ module mz_ghash_pow
       pow_k <= '0;
       pow_sid <= '0;
       pow_void <= 1'b0;
-      key_last <= '1;
+      key_mask <= '1;
     end else begin
       unique case (pow_state)
         P_IDLE: begin
-          if (key_wait != '0) begin
+          if (key_pick_any_q && key_wait[key_pick_q]) begin
             pow_state <= P_READ;
-            pow_sid   <= key_pick;
-            key_last  <= key_pick;
+            pow_sid   <= key_pick_q;
             pow_void  <= 1'b0;
+            for (int s = 0; s < CfgSessions; s++) begin
+              key_mask[s] <= SessW'(s) > key_pick_q;
+            end
           end
         end
         P_READ: begin
