@@ -32,6 +32,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mz_hbuf_rd_if.sv" -match "Bits of sig
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mz_ram_sp_macro.sv" -match "Signal is not used: 'row_sel_q'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mz_ram_1r1w_macro.sv" -match "Signal is not used: 'rrow_q'"
 
+// A word that does not fill its last macro column leaves the padding bits of
+// that column unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mz_ram_1r1w_macro.sv" -match "Bits of signal are not used: 'rdata_wide'*"
+
 // ---------------------------------------------------------------------------
 // Signals read by the bound checkers alone
 // ---------------------------------------------------------------------------

@@ -92,6 +92,7 @@ module mz_ghash_chain
 
   logic [BuildContexts-1:0] returned;
   gblock_t returned_p;
+  logic [BuildContexts-1:0][MulLatency-1:0] step_pipe;
   logic [BuildContexts-1:0] want;
   logic [CtxW-1:0] turn;
   logic pick_any;
@@ -277,14 +278,27 @@ module mz_ghash_chain
     end
   end
 
-  // Products of the chain come back tagged with their context
+  // Products of the chain come back tagged with their context, exactly
+  // MulLatency cycles after the grant. The return is taken from a count of
+  // the grants, so the next request does not wait for the lane's valid and tag.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      step_pipe <= '0;
+    end else begin
+      for (int c = 0; c < BuildContexts; c++) begin
+        step_pipe[c] <= {step_pipe[c][MulLatency-2:0], mul_req && mul_gnt && pick == CtxW'(c)};
+      end
+    end
+  end
+
   always_comb begin
-    returned   = '0;
     returned_p = '0;
+    for (int c = 0; c < BuildContexts; c++) begin
+      returned[c] = step_pipe[c][MulLatency-1];
+    end
     for (int l = 0; l < MulLanes; l++) begin
       if (res_valid[l] && res_tag[l].client == CLIENT_PRE
           && res_tag[l].ctx < MulCtxW'(BuildContexts)) begin
-        returned[res_tag[l].ctx[CtxW-1:0]] = 1'b1;
         returned_p = res_p[l];
       end
     end

@@ -24,6 +24,7 @@ module mz_ghash_chk
     input logic [1:0] fix_gnt,
     input logic [MulLanes-1:0] res_valid,
     input mul_tag_t [MulLanes-1:0] res_tag,
+    input logic [BuildContexts-1:0] chain_returned,
 
     input logic key_push,
     input sid_t key_sid,
@@ -83,6 +84,23 @@ module mz_ghash_chk
         res_valid[l] |-> res_tag[l].client inside {CLIENT_FIX, CLIENT_HS, CLIENT_PRE})
     else $error("mz_ghash: product of lane %0d for no client", l);
   end
+
+  // The chain takes its products at the latency it counts from the grant
+  logic [BuildContexts-1:0] chain_products;
+
+  always_comb begin
+    chain_products = '0;
+    for (int l = 0; l < MulLanes; l++) begin
+      if (res_valid[l] && res_tag[l].client == CLIENT_PRE
+          && res_tag[l].ctx < MulCtxW'(BuildContexts)) begin
+        chain_products[res_tag[l].ctx[$clog2(BuildContexts)-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  a_chain_return :
+  assert property (@(posedge clk) disable iff (rst) chain_returned == chain_products)
+  else $error("mz_ghash: chain product not at its counted latency");
 
   // No block is taken while a host-send record is being finished
   a_hs_hold :
@@ -155,6 +173,7 @@ bind mz_ghash mz_ghash_chk u_chk (
     .fix_gnt(u_arb.gnt[1:0]),
     .res_valid(res_valid),
     .res_tag(res_tag),
+    .chain_returned(u_pre.u_chain.returned),
     .key_push(key.done),
     .key_sid(key.done_sid),
     .inst_valid(install.valid),

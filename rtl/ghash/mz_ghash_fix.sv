@@ -206,7 +206,9 @@ module mz_ghash_fix
   gblock_t tag_next;
   gblock_t tag_q;
   logic tag_valid_q;
-  fire_info_t tag_info_q;
+  job_id_t tag_id_q;
+  logic tag_alt_q;
+  logic tag_stale_q;
   logic [SumW-1:0] tag_sum_q;
 
   always_ff @(posedge clk) begin
@@ -227,7 +229,9 @@ module mz_ghash_fix
   // sum in the next cycle
   always_ff @(posedge clk) begin
     tag_q <= tag_next;
-    tag_info_q <= info_pipe[MulLatency];
+    tag_id_q <= info_pipe[MulLatency].id;
+    tag_alt_q <= info_pipe[MulLatency].alt;
+    tag_stale_q <= info_pipe[MulLatency].stale;
     tag_sum_q <= sum_pipe[MulLatency] + block_sum(tag_next, info_pipe[MulLatency].odd_len);
   end
 
@@ -240,9 +244,9 @@ module mz_ghash_fix
   end
 
   always_ff @(posedge clk) begin
-    tag.id <= tag_info_q.id;
-    tag.alt <= tag_info_q.alt;
-    tag.stale <= tag_info_q.stale;
+    tag.id <= tag_id_q;
+    tag.alt <= tag_alt_q;
+    tag.stale <= tag_stale_q;
     tag.gcm_tag <= tag_q;
     tag.tcp_sum <= fold_sum(tag_sum_q);
   end

@@ -149,8 +149,9 @@ module mz_ghash_pass
   gblock_t op_b;
   logic fin_drop;
   logic fin_ready;
+  logic head_ready;
+  logic wdata_ready;
   logic [BlkIdxW-1:0] fin_n;
-  logic [KsBlocksPerRecord-1:0] fin_need;
 
   logic [MulLatency:1] fp_valid;
   fp_t [MulLatency:1] fp_info;
@@ -353,10 +354,20 @@ module mz_ghash_pass
   // queue empty, a template is finished straight from the sum stage.
   assign fin_cand = head_valid ? head : fin_wdata;
   assign fin_n = record_blocks(fin_cand.desc.len);
-  assign fin_drop = killed[fin_cand.ctx];
-  assign fin_need = record_mask(fin_cand.desc.len);
-  assign fin_ready = chain_valid[fin_cand.ctx][fin_n-1]
-      && (stream_have[fin_cand.ctx] & fin_need) == fin_need;
+  assign fin_drop = head_valid ? killed[head.ctx] : killed[fin_wdata.ctx];
+  assign fin_ready = head_valid ? head_ready : wdata_ready;
+
+  // Check the head and the sum stage apart, so the choice comes last: the
+  // chain holds Y[n-1] and the keystream is there up to the content type
+  always_comb begin
+    logic [KsBlocksPerRecord-1:0] need;
+    need = record_mask(head.desc.len);
+    head_ready = chain_valid[head.ctx][record_blocks(head.desc.len)-1] &&
+        (stream_have[head.ctx] & need) == need;
+    need = record_mask(fin_wdata.desc.len);
+    wdata_ready = chain_valid[fin_wdata.ctx][record_blocks(fin_wdata.desc.len)-1] &&
+        (stream_have[fin_wdata.ctx] & need) == need;
+  end
 
   // Form the operand a cycle ahead of the request, so that the lane request
   // starts from registers

@@ -55,6 +55,7 @@ module mz_ghash_pow
   gblock_t key_h;
   logic [CfgSessions-1:0] key_wait;
   logic [CfgSessions-1:0] key_after;
+  logic [CfgSessions-1:0] key_cand_q;
   logic [CfgSessions-1:0] key_pick_onehot;
   logic [SessW-1:0] key_pick;
   logic [SessW-1:0] key_pick_q;
@@ -143,15 +144,16 @@ module mz_ghash_pow
     end
   end
 
-  // Pick the next waiting session after the last one served, a cycle ahead.
-  // The mask marks the sessions above the last one served.
+  // Pick the next waiting session after the last one served, two cycles
+  // ahead. The mask marks the sessions above the last one served.
+  assign key_after = key_wait & key_mask;
+
+  always_ff @(posedge clk) begin
+    key_cand_q <= (key_after != '0) ? key_after : key_wait;
+  end
+
   always_comb begin
-    key_after = key_wait & key_mask;
-    if (key_after != '0) begin
-      key_pick_onehot = key_after & (~key_after + 1'b1);
-    end else begin
-      key_pick_onehot = key_wait & (~key_wait + 1'b1);
-    end
+    key_pick_onehot = key_cand_q & (~key_cand_q + 1'b1);
     key_pick = '0;
     for (int s = 0; s < CfgSessions; s++) begin
       if (key_pick_onehot[s]) begin
@@ -164,7 +166,7 @@ module mz_ghash_pow
     if (rst) begin
       key_pick_any_q <= 1'b0;
     end else begin
-      key_pick_any_q <= key_wait != '0;
+      key_pick_any_q <= key_cand_q != '0;
     end
   end
 
