@@ -104,6 +104,8 @@ module mz_ghash_pass
   logic [BodyBlocks-1:0] cur_blocks;
   logic [RowW-1:0] cur_row;
   logic [RowW-1:0] cur_last_row;
+  logic [KsBlocksPerRecord-1:0] cur_need;
+  logic [KsBlocksPerRecord-1:0] cur_row_need;
   logic cur_real;
   logic [SumW-1:0] c1_type;
   logic row_stream_ok;
@@ -195,6 +197,16 @@ module mz_ghash_pass
     end
   end
 
+  // Keep the keystream blocks that the template and its next row wait for
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      cur_need <= record_mask(tmpl_desc.len);
+      cur_row_need <= KsBlocksPerRecord'({RowBlocks{1'b1}}) << 1;
+    end else if (issue) begin
+      cur_row_need <= cur_row_need << RowBlocks;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (accept) begin
       cur_ctx <= tmpl_ctx;
@@ -215,12 +227,9 @@ module mz_ghash_pass
   // A row waits for the keystream of its four blocks, the last row for
   // every block up to the content type
   always_comb begin
-    logic [KsBlocksPerRecord-1:0] need;
-    need = record_mask(cur_desc.len);
-    row_stream_ok = killed[cur_ctx] || (stream_have[cur_ctx] & need) == need;
+    row_stream_ok = killed[cur_ctx] || (stream_have[cur_ctx] & cur_need) == cur_need;
     if (cur_row < RowW'(StoredRows) && cur_row != cur_last_row) begin
-      row_stream_ok = row_stream_ok
-          || stream_have[cur_ctx][RowBlocks*cur_row[1:0]+1+:RowBlocks] == '1;
+      row_stream_ok = row_stream_ok || (stream_have[cur_ctx] & cur_row_need) == cur_row_need;
     end
   end
 

@@ -213,10 +213,13 @@ module mz_ghash_pre
   slot_t slot_wdata_pass;
   logic w1_any;
   logic w1_keep;
+  logic w1_count_ok;
+  logic w1_bumped;
+  logic w1_busy;
   logic w2_keep_next;
+  logic [CfgTemplates-1:0] clear_both_q;
   logic [TmplIdxW-1:0] w1_tmpl;
   logic [CtxW-1:0] w1_ctx;
-  logic [LoadW-1:0] w1_load;
   logic w1_slot;
   logic [SlotAddrW-1:0] w1_addr;
   slot_t w1_data;
@@ -325,16 +328,25 @@ module mz_ghash_pre
 
   // Compact the patched-block list over two stages, then write it to the
   // descriptor RAMs. A block is entry k when k patched blocks lie below it.
+  // The two halves of the body are counted side by side.
   always_ff @(posedge clk) begin
-    logic [BlkCountW-1:0] below;
-    below = '0;
-    for (int b = 0; b < BodyBlocks; b++) begin
-      ev_load_below[b] <= below;
-      if (blocks_counted(below) && ev_load_blocks[b]) begin
-        below = below + 1'b1;
+    logic [BlkCountW-1:0] low;
+    logic [BlkCountW-1:0] high;
+    low  = '0;
+    high = '0;
+    for (int b = 0; b < BodyBlocks / 2; b++) begin
+      ev_load_below[b] <= low;
+      if (blocks_counted(low) && ev_load_blocks[b]) begin
+        low = low + 1'b1;
       end
     end
-    ev_load_count <= below;
+    for (int b = BodyBlocks / 2; b < BodyBlocks; b++) begin
+      ev_load_below[b] <= counted_sum(low, high);
+      if (blocks_counted(high) && ev_load_blocks[b]) begin
+        high = high + 1'b1;
+      end
+    end
+    ev_load_count <= counted_sum(low, high);
     ev_load_blocks_q <= ev_load_blocks;
     ev_load_len_q <= ev_load_len;
   end
@@ -380,6 +392,14 @@ module mz_ghash_pre
   // The block list keeps the first MaxPatchedBlocks patched blocks
   function automatic logic blocks_counted(input logic [BlkCountW-1:0] below);
     return below < BlkCountW'(MaxPatchedBlocks);
+  endfunction
+
+  function automatic logic [BlkCountW-1:0] counted_sum(input logic [BlkCountW-1:0] low,
+                                                       input logic [BlkCountW-1:0] high);
+    logic [BlkCountW:0] total;
+    total = {1'b0, low} + {1'b0, high};
+    return (total > (BlkCountW + 1)'(MaxPatchedBlocks)) ? BlkCountW'(MaxPatchedBlocks)
+        : BlkCountW'(total);
   endfunction
 
   // A slot is ready for reads only when its newest rebuild is written. The
@@ -498,10 +518,20 @@ module mz_ghash_pre
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      clear_both_q <= '0;
+    end else begin
+      clear_both_q <= clear_both;
+    end
+  end
+
   // Slot writes take three stages, so that no stage both selects one of 512
-  // templates and fans out to all of them: the finish registered, then its
-  // checks against the template state and the predecoded index, then the
-  // write and the set
+  // templates and fans out to all of them: the finish registered with its
+  // load count and armed state looked up, then its checks and the predecoded
+  // index, then the write and the set. A load in the first stage is caught by
+  // its bump, and a disarm in the second by the registered clear that blocks
+  // the set.
   always_ff @(posedge clk) begin
     if (rst) begin
       w1_any  <= 1'b0;
@@ -516,14 +546,15 @@ module mz_ghash_pre
     end
   end
 
-  assign w2_keep_next = w1_keep && !ctx_killed[w1_ctx] && load_count[w1_tmpl] == w1_load
-      && tmpl_busy[w1_tmpl] && !(ev_load && ev_load_tmpl == w1_tmpl)
-      && !(load_apply && ev_load_tmpl_q == w1_tmpl);
+  assign w2_keep_next = w1_keep && !ctx_killed[w1_ctx] && w1_count_ok && !w1_bumped && w1_busy
+      && !(ev_load && ev_load_tmpl == w1_tmpl) && !(load_apply && ev_load_tmpl_q == w1_tmpl);
 
   always_ff @(posedge clk) begin
     w1_tmpl <= pass_slot_tmpl;
     w1_ctx <= pass_slot_ctx;
-    w1_load <= pass_slot_load;
+    w1_count_ok <= load_count[pass_slot_tmpl] == pass_slot_load;
+    w1_bumped <= load_apply && ev_load_tmpl_q == pass_slot_tmpl;
+    w1_busy <= tmpl_busy[pass_slot_tmpl];
     w1_slot <= ctx_slot[pass_slot_ctx];
     w1_addr <= slot_waddr_pass;
     w1_data <= slot_wdata_pass;
@@ -561,7 +592,7 @@ module mz_ghash_pre
       for (int t = 0; t < CfgTemplates; t++) begin
         logic [1:0] bits;
         bits = slot_built[2*t+:2];
-        if (w2_keep && w2_group[t/GroupW]) begin
+        if (w2_keep && w2_group[t/GroupW] && !clear_both_q[t]) begin
           bits = bits | w2_member[2*(t%GroupW)+:2];
         end
         if (clear_apply && clear_mask[t]) begin
