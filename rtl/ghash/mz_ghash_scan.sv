@@ -55,7 +55,7 @@ module mz_ghash_scan
   job_t job;
   job_t job_next;
   logic [GroupIdxW-1:0] group;
-  logic [GroupIdxW-1:0] group_next;
+  logic [GroupIdxW-1:0] group_after;
   logic advance;
   logic finish;
   logic [GroupW-1:0] match;
@@ -92,7 +92,6 @@ module mz_ghash_scan
   // build after a clear takes every armed template, because the slot bits
   // of the clear are still being cleared when its scan starts.
   assign advance = active && !killed[job.ctx] && (match == '0 || (take && last_pick));
-  assign group_next = queue_pop ? '0 : group + 1'b1;
   assign job_next = queue_pop ? queue_head : job;
 
   // Form the first group of a new job and the next group of the current one
@@ -103,7 +102,7 @@ module mz_ghash_scan
       match_first[i] = tmpl_busy[i] && tmpl_loaded[i] && part_valid[i]
           && tmpl_sid[i] == queue_head.sid
           && (queue_head.all || !slot_valid[{TmplIdxW'(i), queue_head.slot}]);
-      t = TmplIdxW'(group + 1'b1) * TmplIdxW'(GroupW) + TmplIdxW'(i);
+      t = TmplIdxW'(group_after) * TmplIdxW'(GroupW) + TmplIdxW'(i);
       match_following[i] = tmpl_busy[t] && tmpl_loaded[t] && part_valid[t] && tmpl_sid[t] == job.sid
           && (job.all || !slot_valid[{t, job.slot}]);
     end
@@ -127,17 +126,21 @@ module mz_ghash_scan
   assign last_group = group == GroupIdxW'(Groups - 1);
   assign finish = active && (killed[job.ctx] || (advance && last_group));
 
+  // Keep the group after the current one in a register of its own
   always_ff @(posedge clk) begin
     if (rst) begin
       active <= 1'b0;
-      group  <= '0;
+      group <= '0;
+      group_after <= GroupIdxW'(1);
     end else if (queue_pop) begin
       active <= 1'b1;
-      group  <= '0;
+      group <= '0;
+      group_after <= GroupIdxW'(1);
     end else if (finish) begin
       active <= 1'b0;
     end else if (advance) begin
-      group <= group_next;
+      group <= group_after;
+      group_after <= group_after + 1'b1;
     end
   end
 
