@@ -34,7 +34,8 @@ A build passes these stages. Several builds are in different stages at once.
                                  session gets its template part or is armed again, and a free build
                                  context is given to it.
    2      ``mz_ghash_chain``     The context takes the 18 keystream blocks of its record, either as the
-                                 cipher writes them or by reading the keystream buffer.
+                                 cipher writes them or by reading the keystream buffer in turns with
+                                 the other reading contexts.
    3      ``mz_ghash_chain``     The context runs the record's Horner chain through the multipliers,
                                  one step as soon as the block and the previous product are there.
    4      ``mz_ghash_scan``      The session's armed templates with a valid template part are listed,
@@ -63,13 +64,16 @@ The engine has no job state machine. Work waits in these places, each served eve
    Template list               (context, template, load count,       The pass takes one row a cycle from its head
                                descriptor), 8 deep
    Finish queue                (context, template, load count,       One finish a cycle when the head's chain
-                               sum), 32 deep                         value is there
+                               sum), 32 deep, and a head register    value is there
    Template-part requests      Armed templates without a part        The part engine scans 32 templates a cycle
+                                                                     and skips to the next group that has one
+   Key store                   Newest hash key H of each session     One session at a time, in turns, when the
+                               (``u_keys``, 64 entries)              power engine is idle
    ==========================  ====================================  ============================================
 
 A build context (``BuildContexts`` = 4) holds one (session, slot) record: its 18 keystream blocks, its chain values Y[0] to Y[16] with their valid bits, the record number, H and H^2 of the session, and a kill bit. The template list is the queue of (template, record) builds. A session that has records in two contexts at once has both built together.
 
-A context is freed once its scan has ended and every template it listed has reached its slot write, even when its chain has not run all 16 steps. A build of short templates therefore holds its context only for the steps it needs.
+A context is freed once its scan has ended and every template it listed has reached its slot write, even when its chain has not run all 16 steps. A build of short templates therefore holds its context only for the steps it needs. The context stays busy while a keystream read or a chain step of it is requested or in flight, because the block or product would otherwise land in the next record given to that context.
 
 The multiplier schedule
 =======================
@@ -89,7 +93,7 @@ The two multipliers take a request in any cycle and return the product exactly 4
 
 Priorities 3 and 4 take turns when only one lane is left. Fire corrections are never refused a lane.
 
-A chain step of a context is requested when the context holds KS[j] and Y[j-1] and has no product in flight. When the product returns it is written to Y[j], and in the same cycle it is XORed with KS[j+1] and offered as the next step, so a chain that wins its lane at once advances one step every 4 cycles. A chain that loses the lane is offered again from the stored Y[j]. One chain fills one lane slot in four, and the chains of up to four contexts (both records of two sessions, or one record of four sessions) are interleaved on the chain request. The finishes and template parts fill the other lane. Both lanes are busy every cycle only while four chains and enough finishes or template parts wait. With one record to build, the chain is bound by the multiplier latency and not by the lanes.
+A chain step of a context is requested when the context holds KS[j] and Y[j-1] and has no product in flight. When the product returns it is written to Y[j], and in the same cycle it is XORed with KS[j+1] and offered as the next step, so a chain that wins its lane at once advances one step every 4 cycles. The context knows the return from a count of its grants rather than from the lane's valid and tag, and the checker asserts that the two agree (``a_chain_return``). A chain that loses the lane is offered again from the stored Y[j]. One chain fills one lane slot in four, and the chains of up to four contexts (both records of two sessions, or one record of four sessions) are interleaved on the chain request. The finishes and template parts fill the other lane. Both lanes are busy every cycle only while four chains and enough finishes or template parts wait. With one record to build, the chain is bound by the multiplier latency and not by the lanes.
 
 A fire correction takes both lanes on two cycles and so delays a waiting chain step by at most two cycles. Corrections come from jobs, and the session table prepares at most one job and its second variant ahead of the frame on the wire, so at most two corrections fall in one frame time. With the shortest TLS frames (12 beats and the gap) on the wire throughout, a 16-step chain loses at most about 22 cycles.
 
@@ -98,26 +102,32 @@ Keystream capture
 
 The keystream buffer in ``mz_aes`` announces each slot it starts to rewrite (``clear``, with the record number) and each block it writes (``fill``, with session, slot, block index, record number and data). Both are registered on entry to the engine. A context that was given its slot at the clear takes the blocks of that record as they are written (capture mode), so its chain starts with the first block out of the cipher. It ignores blocks of any other record, because a slot can be taken again while blocks of its previous rebuild are still in the cipher.
 
-A context given to a record that is already in the buffer reads the 18 blocks through the read port (read mode), one block a cycle when no fire is reading, with data 2 cycles later. A fire read always wins the port. Read mode starts only when the newest rebuild of that slot has been written, which the engine tracks by the low record bits of the last clear (``ks_want``). A clear takes a free context ahead of every waiting build request.
+A context given to a record that is already in the buffer reads the 18 blocks through the read port (read mode), one block a cycle when no fire is reading, with data 2 cycles later. A fire read always wins the port. Reading contexts take the port in turns. A chain uses one block every 4 cycles, so the two records of a newly armed template are read and chained side by side rather than one after the other. Read mode starts only when the newest rebuild of that slot has been written, which the engine tracks by the low record bits of the last clear (``ks_want``). A clear takes a free context ahead of every waiting build request.
 
 Template parts and powers
 =========================
 
 T0 of a template is the XOR of n + 2 independent products: the AAD block times H^(n+2), body block j (patched blocks as zeros, content type appended) times H^(n+2-j), and the length block times H. ``mz_ghash_pow`` makes H^2 to H^19 of every new key, one step after the other on the chain request ahead of the contexts, and keeps them in ``u_pow``. An install voids the session's powers at once, so that no part or context uses the old key while the new one is made.
 
-The part engine reads the template's rows, then issues one product a cycle and XORs the products as they return. The rows of the next template are read while the products of the current one are issued. The power of the next step is read while a step is offered, so the read address comes from registers only, and a step that is refused a lane costs one extra cycle. T0 is written to ``u_part``, and the descriptor and the powers of the patched blocks to ``u_tpow``, unless the template was loaded again or its session installed while the part was made. A template part is requested for every armed template without one whose session has its powers. When it is written, both records of the session are requested for build.
+Each new key is written to the key store, one entry per session, and the session is marked as waiting. The power engine takes the waiting sessions in turns, starting after the last one it served, and reads the session's key from the store. The command decoder waits only for each install's key before it takes the next command, so during a burst of installs keys arrive faster than their powers are made (over 100 cycles per key). A store of one entry per session cannot overflow. A newer key of a session that still waits replaces the older one, whose powers would be void anyway. An install drops the waiting key of its session and voids the powers that are being made for it. The checker asserts that every key arrives after an install of its session and before the next key of that session (``a_key_room``), which is what makes one entry per session enough.
+
+The part engine looks at one group of 32 templates a cycle. A flag per group, registered from the template state, marks the groups that hold an armed template without a part, and the scan goes from one marked group straight to the next. The template state and sessions of a group are registered first and the sessions' powers looked up in the next cycle, so the needs at the pick can be two cycles old, and the descriptor stage checks the session's powers again. The part engine reads the template's rows, then issues one product a cycle and XORs the products as they return. The rows of the next template are read while the products of the current one are issued. The power of the next step is read while a step is offered, so the read address comes from registers only, and a step that is refused a lane costs one extra cycle. T0 is written to ``u_part``, and the descriptor and the powers of the patched blocks to ``u_tpow``, unless the template was loaded again or its session installed while the part was made. A template part is requested for every armed template without one whose session has its powers. When it is written, both records of the session are requested for build.
 
 Ciphertext TCP sums and finishes
 ================================
 
-The pass takes the head of the template list and reads the template in 64-byte rows, one row a cycle whenever the template store grants the row port (a fire's payload reads win it). A row waits for the keystream of its four blocks, the last row for every block up to the content type. The pass XORs the row with the keystream, leaves the patched blocks out, and adds the 64 bytes as TCP payload at odd offsets. A body of whole rows (64, 128, 192 or 256 bytes) has its content type byte summed with its last row, so a 256-byte template takes four row cycles. A template's sum reaches the finish queue 4 cycles after its last row.
+The pass takes the head of the template list and reads the template in 64-byte rows, one row a cycle whenever the template store grants the row port (a fire's payload reads win it). A row waits for the keystream of its four blocks, the last row for every block up to the content type. The pass XORs the row with the keystream, leaves the patched blocks out, and adds the 64 bytes as TCP payload at odd offsets. A body of whole rows (64, 128, 192 or 256 bytes) has its content type byte summed with its last row, so a 256-byte template takes four row cycles. A template's sum, which starts from the TLS header words, is ready 4 cycles after its last row.
 
-The finish multiplies ``Y[n-1] xor KS'[n]`` by H^2. Four cycles later the result is registered, then checked against the template's load count, its armed state and the context's kill bit while its index is predecoded, and in the third cycle the slot is written with the tag base (product, T0 and E_K(J0)), the sum folded to 16 bits plus the TLS header, the record number and the keystream under the patched blocks. Only the templates listed by the scan reach the finish queue, and the scan lists only templates whose part is valid, so a finish never waits for a part.
+The oldest template waiting for its finish is held in a head register in front of the finish queue. When the head and the queue are empty, a template whose chain value is there is finished in the cycle its sum is ready, without passing the queue. A queued template keeps the last two addends of its sum, which are added as it leaves the head.
+
+The finish multiplies ``Y[n-1] xor KS'[n]`` by H^2. Four cycles later the result is registered while the template's load count and armed state are looked up, then checked against those and the context's kill bit while its index is predecoded, and in the third cycle the slot is written with the tag base (product, T0 and E_K(J0)), the sum folded to 16 bits plus the TLS header, the record number and the keystream under the patched blocks. Only the templates listed by the scan reach the finish queue, and the scan lists only templates whose part is valid, so a finish never waits for a part.
 
 The slot table
 ==============
 
 Slots are kept in ``u_slots``, a RAM of 2 x 512 entries addressed by template and record bit, ``{tmpl, rec[0]}``. A fire therefore finds its slot by its template number and record number alone, with no compare against other templates. The fire-time correction reads the entry and compares the stored record number with the fire's own.
+
+``u_slots`` (96 macros in 12 columns) and the fire-time powers ``u_tpow`` (36 macros in 9 columns) register their ports once per macro column (parameter ``InputRegs`` of ``mz_ram_1r1w``). These column registers are the third stage of a slot write and the read stage of the fire-time correction, so the engine and the correction drive the RAMs a cycle early and the latencies are unchanged. No register drives the address pins of more than one column.
 
 .. table:: Slot table state
 
@@ -137,14 +147,14 @@ Slots are kept in ``u_slots``, a RAM of 2 x 512 entries addressed by template an
    ``part_valid``    1 bit per template, flops     T0 of the template is in ``u_part``
    ================  ============================  ================================================================
 
-A slot write sets one ``slot_built`` bit from a predecoded index (group and member one-hot). A TMPL_LOAD or a disarm clears both bits of that template and its ``paired`` bit. A keystream clear clears one bit of every template of the session, and an install both bits. Those two compare the session of every template with one session number, which is done into ``clear_mask`` in one cycle and applied in the next. A clear always wins over a set in the same cycle.
+A slot write sets one ``slot_built`` bit from a predecoded index (group and member one-hot). A TMPL_LOAD or a disarm clears both bits of that template and its ``paired`` bit. Because the armed state of a write is looked up a cycle before its check, a disarm in the cycle of the check also blocks the set in the next cycle. A keystream clear clears one bit of every template of the session, and an install both bits. Those two compare the session of every template with one session number, which is done into ``clear_mask`` in one cycle and applied in the next. A clear always wins over a set in the same cycle.
 
 The ``paired`` rule exists because a second fire is prepared on both records while the session table checks only the slot of the record it issues. A newly armed template therefore turns fireable on both records in the same cycle. Once paired, a slot that is being rebuilt leaves the other slot fireable.
 
 Bounds
 ======
 
-A newly armed template on an idle TLS session, whose two records are in the keystream buffer and whose session powers are made, is fireable on both records at most 160 cycles after the ARM's completion event, when no other build or template part is waiting. Its template part (at most 19 products, about 45 cycles with the row reads) comes first, and the two record builds (18 reads and 16 chain steps, about 95 cycles) follow it.
+A newly armed template on an idle TLS session, whose two records are in the keystream buffer and whose session powers are made, is fireable on both records at most 160 cycles after the ARM's completion event, when no other build or template part is waiting. Its template part (at most 19 products, about 40 cycles with the row reads) comes first, and the two record builds follow it side by side (18 reads each in turns and 16 chain steps, about 80 cycles). The testbench measures 127 cycles from the arm to both slots valid (``make test``, unit_ghash_load, figure arm_to_fireable_cycles). In top_tls_arm_to_fireable a hit 130 cycles after the ARM's completion reaches the wire as soon as any TLS fire does, and a hit 20 cycles after it waits and starts 128 cycles after the completion.
 
 A hit before then waits in its session's fire queue until its slot is valid, as any TLS fire whose slot is being built does, and is refused with STALE if it waits longer than ``FIRE_WAIT_LIMIT``. No frame is started on a slot that is not valid.
 
@@ -221,7 +231,7 @@ Each of 64 TLS sessions has 8 armed 256-byte templates (512 in all). Fires of 25
    Cipher pipeline          45 blocks         18                 The rebuild
    =======================  ================  =================  =================================
 
-Every resource stays below capacity, so rebuilds do not queue. The testbench measures the slowest of 192 rebuilds at 117 cycles from its release (``make test``, unit_ghash_load, figure load_64_sessions_slowest_rebuild_cycles).
+Every resource stays below capacity, so rebuilds do not queue. The testbench measures the slowest of 192 rebuilds at 121 cycles from its release (``make test``, unit_ghash_load, figure load_64_sessions_slowest_rebuild_cycles).
 
 With 16-byte templates a TLS frame takes about 15 cycles, and a rebuild needs 18 cipher blocks whatever the template length, so records are consumed faster than the cipher can rebuild them. The engine itself keeps up: with a record consumed every 20 cycles the slowest rebuild of 8 armed 16-byte templates takes 60 cycles. At one every 15 cycles the cipher's backlog grows, and unit_ghash_load reports the slowest rebuild as a plain line, without a limit.
 
@@ -232,7 +242,7 @@ An install of a session kills every context of that session, voids its powers, c
 
 A clear of a slot that a context is still building kills that context. Its listed templates pass through the pass and the finish queue without a multiply and are dropped at the slot write. The new clear gets a context of its own.
 
-A TMPL_LOAD bumps the template's load count and clears its slot bits, ``paired`` bit and part. A part, a listed template or a finish of the old body then carries the old count and does not write. The 4-bit count cannot come round to the same value while an entry waits. TMPL_LOAD of an armed template is refused by the command decoder, so a template is never loaded while its builds matter.
+A TMPL_LOAD bumps the template's load count and clears its slot bits, ``paired`` bit and part. Its patched-block list is compacted over two stages and written to both descriptor RAMs three cycles after the load event. The template cannot be armed that early, so no scan or part reads the old descriptor. A part, a listed template or a finish of the old body then carries the old count and does not write. The 4-bit count cannot come round to the same value while an entry waits. TMPL_LOAD of an armed template is refused by the command decoder, so a template is never loaded while its builds matter.
 
 A disarm that leaves a template unarmed clears its slot bits, so a later ARM builds it again on both records.
 
@@ -246,7 +256,7 @@ Modules
    =====================  ==================================================================
    ``mz_ghash_pre``       Events, session and template state, build requests and contexts
                           given, slot and part write stages, slot table, descriptor RAM
-   ``mz_ghash_pow``       Key queue, powers H^2 to H^19 of every new key, ``u_pow``
+   ``mz_ghash_pow``       Key store, powers H^2 to H^19 of every new key, ``u_pow``
    ``mz_ghash_chain``     The build contexts: keystream capture and reads, H and H^2, chain
                           values, the chain request and its round-robin pick
    ``mz_ghash_scan``      Group scanner that lists the templates of a context, one a cycle

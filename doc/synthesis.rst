@@ -661,6 +661,146 @@ as well.
 
 No table qualified for a move to RAM: every array above 4,096 bits is read
 for several sessions at once or by two readers in one cycle.
+GHASH unit timing closure
+-------------------------
+
+The GHASH unit was synthesized alone with ``make synth TOP=mz_ghash NPROC=2``
+on the RTL before and after the changes below. Its ports carry the 350 ps
+input and output delays of ``syn/mz_top.sdc``. Slack, total negative slack
+and the failing endpoints come from the timing report of the written netlist
+(``timing.txt``, ``endpoints.txt`` and ``paths.txt``), with an ideal clock
+and wires by fan-out.
+
+==============================================  ===============  ===============
+Figure (``make synth TOP=mz_ghash NPROC=2``)    Before           After
+==============================================  ===============  ===============
+Worst setup slack, ideal clock (ps)             -3,006.3         -133.0
+Total negative slack (ps)                       -3,887,937       -45,292
+Endpoints with negative slack                   2,410            801
+Cells                                           312,661          314,093
+Registers                                       55,195           57,168
+Area (um²)                                      95,675.4         96,845.0
+Estimate of the layout                          met, 44 ps       met, 71 ps
+==============================================  ===============  ===============
+
+Before the changes the failing endpoints were these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 45 35
+
+   * - Slack (ps)
+     - Endpoints
+     - Start and end
+     - Change
+   * - -3,006.3
+     - 888
+     - ``u_fix.slot_pipe`` to the read address of ``u_slots`` and ``u_tpow``, 132 macro pins behind one inverter
+     - Both RAMs register their ports once per macro column
+   * - -2,345.8
+     - 1
+     - ``u_fix.slot_pipe`` to ``u_fix.open_pipe``
+     - Synthesis had merged the record bit of ``open_pipe`` with the slot address register, so it sat on the same net. The column registers remove that register
+   * - -1,760.3
+     - 672
+     - ``u_pre.w2_addr`` to the write address of ``u_slots``
+     - As the read address
+   * - -781.2
+     - 152
+     - ``u_pre.ev_load_blocks`` to the write data of both descriptor RAMs
+     - The patched-block list is compacted over two stages and written three cycles after the load event
+   * - -587.5 to -149.1
+     - 49
+     - ``u_fix.slot_pipe`` to the read enables and the read row of ``u_slots``
+     - As the read address
+   * - -508.9 to -222.8
+     - 437
+     - ``u_pre.arm_group`` to ``arm_q``, ``arm_sid_q`` and ``arm_pend``
+     - The ARM pick is registered and its template looked up a cycle later
+   * - -137.2
+     - 7
+     - ``u_pre.u_pow.pow_valid`` to ``u_pre.build_pick_q``
+     - The build pick takes the lowest slot of each group of eight, then the lowest group
+   * - -107.0 to -3.2
+     - 95
+     - ``u_pre.u_part.group`` to the part pick, the descriptor read and ``started``
+     - The needs of a group are registered before the pick, with the session lookup in a stage of its own
+   * - -77.4
+     - 12
+     - ``u_fix.tag_q`` to ``tag.tcp_sum``
+     - The tag's byte sums are added in the tag stage and folded in the next
+   * - -59.3
+     - 1
+     - ``u_pre.u_scan.active`` to ``u_pre.u_scan.match``
+     - The first group of a new scan and the next group of the current one are formed side by side
+   * - -33.2
+     - 96
+     - ``u_pre.u_pass.c2_info`` to the finish queue
+     - The TLS header words start each template's sum, formed a cycle ahead
+
+Each later run showed a few new paths within about 250 ps of the clock, which
+were changed as well. The finish queue got a head register, is written on a
+decision from registers, and leaves the last row sum to be added as an entry
+leaves it. The part scan skips to the next group that holds an armed template
+without a part, from a group register of its own. The hash key powers pick
+their next session two cycles ahead. The chain takes a product's return from
+a count of its grants (checked by ``a_chain_return``), so the next chain step
+does not wait for the lane's tag. A slot write looks up its template's load
+count and armed state a stage earlier, and a disarm in the next stage blocks
+the set through a registered clear.
+
+The column registers carry the ``keep`` attribute, because synthesis
+otherwise merges registers that load the same value and the one merged
+register would again drive every macro of the array. Users of
+``mz_ram_1r1w`` without ``InputRegs`` keep their timing and behaviour.
+
+After the changes none of the paths above misses the clock. The endpoints
+that still show negative slack in this report are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 45 35
+
+   * - Slack (ps)
+     - Endpoints
+     - Start and end
+     - Reason
+   * - -133.0
+     - 448
+     - The ``rst`` port to ``u_pre.slot_built``
+     - The port carries 350 ps of input delay and has no buffer tree before placement. In the whole design the unit takes the registered reset of ``mz_top``
+   * - -59.2 to -0.3
+     - 14
+     - ``u_pre.u_pass.cur_ctx`` to the template list pop and the row masks
+     - One row's keystream check decides the row issue and the take of the next template in the same cycle
+   * - -26.8 to -17.2
+     - 146
+     - ``u_pre.u_chain.next`` to the finish head, the finish queue count and the part powers
+     - The chain request sets the lane grants, and a finish or part step leaves on its grant in the same cycle
+   * - -24.6 to -17.9
+     - 193
+     - The ``hs.sid`` port to ``u_hs.count`` and ``u_hs.rec_blocks``
+     - Host-send GHASH (``mz_ghash_hs.sv``), not changed here
+
+The runs in between, each on RTL that differed only in a few paths, gave worst
+slacks from -242 ps to -48 ps. Synthesis spends the time that its estimate of
+the layout leaves on area, so paths that did not change moved by up to about
+100 ps from run to run. The estimate of the layout met the clock in every run.
+
+The latencies that the tests measure are kept or shortened.
+
+================================================  ========  =======  ==================================================
+Figure                                            Before    After    Test (``make test``)
+================================================  ========  =======  ==================================================
+Rebuild of 16 templates after a consumed record   131       131      unit_ghash_load, rearm_16_templates_cycles
+Slowest rebuild under fires on 64 sessions        121       121      unit_ghash_load, load_64_sessions_slowest_rebuild_cycles
+ARM to fireable on both records, idle session     152       127      unit_ghash_load, arm_to_fireable_cycles
+Tick to wire on a TLS session                     15        15       top_tls_tick_to_wire
+Second TLS fire after the first frame             1         1        top_dec4_tls_fires, tls_second_fire_gap_cycles
+================================================  ========  =======  ==================================================
+
+The whole design was not synthesized again after these changes.
+
 Ring manager and timers alone
 -----------------------------
 
