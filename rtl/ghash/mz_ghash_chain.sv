@@ -79,6 +79,7 @@ module mz_ghash_chain
   logic [BuildContexts-1:0] read_want;
   logic read_any;
   logic [CtxW-1:0] read_ctx;
+  logic [CtxW-1:0] read_turn;
   logic [mz_aes_pkg::KsReadLatency:1] read_pipe;
   logic [mz_aes_pkg::KsReadLatency:1][CtxW-1:0] read_pipe_ctx;
   logic [mz_aes_pkg::KsReadLatency:1][BlockW-1:0] read_pipe_block;
@@ -91,6 +92,7 @@ module mz_ghash_chain
 
   logic [BuildContexts-1:0] returned;
   gblock_t returned_p;
+  logic [BuildContexts-1:0][MulLatency-1:0] step_pipe;
   logic [BuildContexts-1:0] want;
   logic [CtxW-1:0] turn;
   logic pick_any;
@@ -174,16 +176,22 @@ module mz_ghash_chain
   end
 
 
-  // Read-mode contexts share the read port, lowest context first
+  // Read-mode contexts take turns at the read port. A chain uses a block
+  // every MulLatency cycles, so two records read together both start their
+  // chains at once instead of one after the other.
   always_comb begin
-    read_any = 1'b0;
-    read_ctx = '0;
-    for (int c = BuildContexts - 1; c >= 0; c--) begin
+    for (int c = 0; c < BuildContexts; c++) begin
       read_want[c] = busy[c] && !capture[c] && !killed[c]
           && read_next[c] < (BlockW + 1)'(KsBlocksPerRecord);
+    end
+    read_any = 1'b0;
+    read_ctx = '0;
+    for (int k = BuildContexts - 1; k >= 0; k--) begin
+      logic [CtxW-1:0] c;
+      c = read_turn + CtxW'(k);
       if (read_want[c]) begin
         read_any = 1'b1;
-        read_ctx = CtxW'(c);
+        read_ctx = c;
       end
     end
   end
@@ -197,8 +205,12 @@ module mz_ghash_chain
     if (rst) begin
       read_next <= '0;
       read_pipe <= '0;
+      read_turn <= '0;
     end else begin
       read_pipe <= {read_pipe[mz_aes_pkg::KsReadLatency-1:1], ks_req && ks_gnt};
+      if (ks_req && ks_gnt) begin
+        read_turn <= read_ctx + 1'b1;
+      end
       for (int c = 0; c < BuildContexts; c++) begin
         if (start_valid && start_ctx == CtxW'(c)) begin
           read_next[c] <= '0;
@@ -266,14 +278,27 @@ module mz_ghash_chain
     end
   end
 
-  // Products of the chain come back tagged with their context
+  // Products of the chain come back tagged with their context, exactly
+  // MulLatency cycles after the grant. The return is taken from a count of
+  // the grants, so the next request does not wait for the lane's valid and tag.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      step_pipe <= '0;
+    end else begin
+      for (int c = 0; c < BuildContexts; c++) begin
+        step_pipe[c] <= {step_pipe[c][MulLatency-2:0], mul_req && mul_gnt && pick == CtxW'(c)};
+      end
+    end
+  end
+
   always_comb begin
-    returned   = '0;
     returned_p = '0;
+    for (int c = 0; c < BuildContexts; c++) begin
+      returned[c] = step_pipe[c][MulLatency-1];
+    end
     for (int l = 0; l < MulLanes; l++) begin
       if (res_valid[l] && res_tag[l].client == CLIENT_PRE
           && res_tag[l].ctx < MulCtxW'(BuildContexts)) begin
-        returned[res_tag[l].ctx[CtxW-1:0]] = 1'b1;
         returned_p = res_p[l];
       end
     end
@@ -350,10 +375,13 @@ module mz_ghash_chain
     end
   end
 
-  // A context is reused only when nothing of its old record can still land
+  // A context is reused only when nothing of its old record can still land.
+  // A read or chain step requested in the release cycle counts too, or its
+  // block or product would land in the next record's context.
   always_comb begin
     for (int c = 0; c < BuildContexts; c++) begin
-      quiet[c] = !inflight[c] && !(key_rd_q && key_ctx_q == CtxW'(c));
+      quiet[c] = !inflight[c] && !(key_rd_q && key_ctx_q == CtxW'(c))
+          && !(read_any && read_ctx == CtxW'(c)) && !(pick_any && pick == CtxW'(c));
       for (int k = 1; k <= mz_aes_pkg::KsReadLatency; k++) begin
         if (read_pipe[k] && read_pipe_ctx[k] == CtxW'(c)) begin
           quiet[c] = 1'b0;

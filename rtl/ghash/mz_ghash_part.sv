@@ -99,6 +99,13 @@ module mz_ghash_part
   // Pick
   logic [GroupIdxW-1:0] group;
   logic [GroupW-1:0] need;
+  logic [GroupW-1:0] need_q;
+  logic [Groups-1:0] group_want;
+  logic [GroupIdxW-1:0] group_skip;
+  logic [GroupIdxW-1:0] scan_group;
+  logic [GroupIdxW-1:0] look_group;
+  logic [GroupW-1:0] look_free;
+  logic [GroupW-1:0][SessW-1:0] look_sid;
   logic [MemberW-1:0] member;
   logic [TmplIdxW-1:0] pick_tmpl;
   logic pick;
@@ -165,34 +172,76 @@ module mz_ghash_part
       .rdata(desc_rdata)
   );
 
-  // Armed templates without a part, one group a cycle
+  // Mark the groups that hold an armed template without a part, so the scan
+  // goes straight to the next such group. The session check is left to the
+  // scan, because it would take a session lookup for every template.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group_want <= '0;
+    end else begin
+      for (int g = 0; g < Groups; g++) begin
+        group_want[g] <= (tmpl_busy[GroupW*g+:GroupW] & tmpl_loaded[GroupW*g+:GroupW]
+            & ~part_valid[GroupW*g+:GroupW] & ~started[GroupW*g+:GroupW]) != '0;
+      end
+    end
+  end
+
   always_comb begin
+    group_skip = scan_group + 1'b1;
+    for (int k = Groups - 1; k >= 1; k--) begin
+      if (group_want[GroupIdxW'(scan_group+GroupIdxW'(k))]) begin
+        group_skip = scan_group + GroupIdxW'(k);
+      end
+    end
+  end
+
+  // Armed templates without a part, one group a cycle: the template state
+  // and sessions of the group, then their sessions' powers, then the pick.
+  // The needs can be two cycles old, and the descriptor stage checks the
+  // session again for that reason. The scan moves on in every cycle and comes
+  // back to a group that still has needs.
+  always_ff @(posedge clk) begin
     for (int i = 0; i < GroupW; i++) begin
       logic [TmplIdxW-1:0] t;
-      t = TmplIdxW'(group) * TmplIdxW'(GroupW) + TmplIdxW'(i);
-      need[i] = tmpl_busy[t] && tmpl_loaded[t] && !part_valid[t] && !started[t]
-          && sess_ok[tmpl_sid[t]];
+      t = TmplIdxW'(scan_group) * TmplIdxW'(GroupW) + TmplIdxW'(i);
+      look_free[i] <= tmpl_busy[t] && tmpl_loaded[t] && !part_valid[t] && !started[t];
+      look_sid[i]  <= tmpl_sid[t];
     end
+  end
+
+  always_comb begin
+    for (int i = 0; i < GroupW; i++) begin
+      need[i] = look_free[i] && sess_ok[look_sid[i]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      group <= '0;
+      look_group <= '0;
+      scan_group <= '0;
+      need_q <= '0;
+    end else begin
+      look_group <= scan_group;
+      group <= look_group;
+      scan_group <= (Groups > 1) ? group_skip : '0;
+      need_q <= need;
+    end
+  end
+
+  always_comb begin
     member = '0;
     for (int i = GroupW - 1; i >= 0; i--) begin
-      if (need[i]) begin
+      if (need_q[i]) begin
         member = MemberW'(i);
       end
     end
   end
 
-  assign pick_member = need & (~need + 1'b1);
+  assign pick_member = need_q & (~need_q + 1'b1);
 
   assign pick_tmpl = TmplIdxW'(group) * TmplIdxW'(GroupW) + TmplIdxW'(member);
-  assign pick = fetch == F_IDLE && need != '0;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      group <= '0;
-    end else if (fetch == F_IDLE && need == '0) begin
-      group <= (Groups > 1) ? group + 1'b1 : '0;
-    end
-  end
+  assign pick = fetch == F_IDLE && need_q != '0;
 
   // Fetch the descriptor and rows into the free buffer
   always_ff @(posedge clk) begin
@@ -268,6 +317,8 @@ module mz_ghash_part
         fetch_dead <= 1'b0;
       end else if (inst && inst_sid == (fetch == F_DESC ? tmpl_sid[fetch_job.tmpl] : fetch_job.sid))
       begin
+        fetch_dead <= 1'b1;
+      end else if (fetch == F_DESC && !sess_ok[tmpl_sid[fetch_job.tmpl]]) begin
         fetch_dead <= 1'b1;
       end
       if (take) begin

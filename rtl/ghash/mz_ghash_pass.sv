@@ -78,6 +78,17 @@ module mz_ghash_pass
     logic [SumW-1:0] sum;
   } fin_t;
 
+  // A queued finish keeps the two last addends of its sum, which are added
+  // as it leaves, so the queue write starts from registers
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [TmplIdxW-1:0] tmpl;
+    logic [LoadW-1:0] load;
+    blk_desc_t desc;
+    logic [SumW-1:0] sum_rows;
+    logic [SumW-1:0] sum_last;
+  } queued_t;
+
   typedef struct packed {
     fin_t fin;
     logic drop;
@@ -93,6 +104,8 @@ module mz_ghash_pass
   logic [BodyBlocks-1:0] cur_blocks;
   logic [RowW-1:0] cur_row;
   logic [RowW-1:0] cur_last_row;
+  logic [KsBlocksPerRecord-1:0] cur_need;
+  logic [KsBlocksPerRecord-1:0] cur_row_need;
   logic cur_real;
   logic [SumW-1:0] c1_type;
   logic row_stream_ok;
@@ -113,11 +126,19 @@ module mz_ghash_pass
   row_t c2_info;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SumW-1:0] c2_sum;
+  logic [SumW-1:0] c2_start;
   logic [SumW-1:0] total;
 
   logic fin_push;
-  fin_t fin_wdata;
-  fin_t fin_head;
+  logic fin_store;
+  logic fin_take;
+  queued_t fin_cand;
+  logic head_valid;
+  queued_t head;
+  logic head_free;
+  logic head_load;
+  queued_t fin_wdata;
+  queued_t fin_head;
   logic fin_empty;
   logic [FinCountW-1:0] fin_count;
   logic unused_fin_full;
@@ -130,8 +151,9 @@ module mz_ghash_pass
   gblock_t op_b;
   logic fin_drop;
   logic fin_ready;
+  logic head_ready;
+  logic wdata_ready;
   logic [BlkIdxW-1:0] fin_n;
-  logic [KsBlocksPerRecord-1:0] fin_need;
 
   logic [MulLatency:1] fp_valid;
   fp_t [MulLatency:1] fp_info;
@@ -175,6 +197,16 @@ module mz_ghash_pass
     end
   end
 
+  // Keep the keystream blocks that the template and its next row wait for
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      cur_need <= record_mask(tmpl_desc.len);
+      cur_row_need <= KsBlocksPerRecord'({RowBlocks{1'b1}}) << 1;
+    end else if (issue) begin
+      cur_row_need <= cur_row_need << RowBlocks;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (accept) begin
       cur_ctx <= tmpl_ctx;
@@ -195,12 +227,9 @@ module mz_ghash_pass
   // A row waits for the keystream of its four blocks, the last row for
   // every block up to the content type
   always_comb begin
-    logic [KsBlocksPerRecord-1:0] need;
-    need = record_mask(cur_desc.len);
-    row_stream_ok = killed[cur_ctx] || (stream_have[cur_ctx] & need) == need;
+    row_stream_ok = killed[cur_ctx] || (stream_have[cur_ctx] & cur_need) == cur_need;
     if (cur_row < RowW'(StoredRows) && cur_row != cur_last_row) begin
-      row_stream_ok = row_stream_ok
-          || stream_have[cur_ctx][RowBlocks*cur_row[1:0]+1+:RowBlocks] == '1;
+      row_stream_ok = row_stream_ok || (stream_have[cur_ctx] & cur_row_need) == cur_row_need;
     end
   end
 
@@ -289,10 +318,16 @@ module mz_ghash_pass
     c2_info <= c1_info;
   end
 
+  // Start each template's total with its TLS header words, formed a cycle
+  // ahead, so the queue write takes a single add
+  always_ff @(posedge clk) begin
+    c2_start <= header_sum(c1_info.desc.len);
+  end
+
   // Add the rows of a template and queue it for its finish
   always_ff @(posedge clk) begin
     if (c2_valid) begin
-      total <= (c2_info.row == '0) ? c2_sum : total + c2_sum;
+      total <= ((c2_info.row == '0) ? c2_start : total) + c2_sum;
     end
   end
 
@@ -302,16 +337,17 @@ module mz_ghash_pass
           tmpl: c2_info.tmpl,
           load: c2_info.load,
           desc: c2_info.desc,
-          sum: ((c2_info.row == '0) ? c2_sum : total + c2_sum) + header_sum(c2_info.desc.len)
+          sum_rows: (c2_info.row == '0) ? c2_start : total,
+          sum_last: c2_sum
       };
 
   mz_fifo #(
-      .Width($bits(fin_t)),
+      .Width($bits(queued_t)),
       .Depth(FinDepth)
   ) u_fin (
       .clk  (clk),
       .rst  (rst),
-      .push (fin_push),
+      .push (fin_store),
       .wdata(fin_wdata),
       .pop  (fin_pop),
       .rdata(fin_head),
@@ -322,22 +358,60 @@ module mz_ghash_pass
 
   // Finish: (Y_(n-1) + last keystream block) * H^2, once the chain has it. A
   // finish of a voided build skips the multiplier and keeps its place in the
-  // pipe. Loads and disarms are checked at the slot write.
-  assign fin_n = record_blocks(fin_head.desc.len);
-  assign fin_drop = killed[fin_head.ctx];
-  assign fin_need = record_mask(fin_head.desc.len);
-  assign fin_ready = chain_valid[fin_head.ctx][fin_n-1]
-      && (stream_have[fin_head.ctx] & fin_need) == fin_need;
+  // pipe. Loads and disarms are checked at the slot write. The oldest template
+  // waits in a head register in front of the queue. With the head and the
+  // queue empty, a template is finished straight from the sum stage.
+  assign fin_cand = head_valid ? head : fin_wdata;
+  assign fin_n = record_blocks(fin_cand.desc.len);
+  assign fin_drop = head_valid ? killed[head.ctx] : killed[fin_wdata.ctx];
+  assign fin_ready = head_valid ? head_ready : wdata_ready;
+
+  // Check the head and the sum stage apart, so the choice comes last: the
+  // chain holds Y[n-1] and the keystream is there up to the content type
+  always_comb begin
+    logic [KsBlocksPerRecord-1:0] need;
+    need = record_mask(head.desc.len);
+    head_ready = chain_valid[head.ctx][record_blocks(head.desc.len)-1] &&
+        (stream_have[head.ctx] & need) == need;
+    need = record_mask(fin_wdata.desc.len);
+    wdata_ready = chain_valid[fin_wdata.ctx][record_blocks(fin_wdata.desc.len)-1] &&
+        (stream_have[fin_wdata.ctx] & need) == need;
+  end
 
   // Form the operand a cycle ahead of the request, so that the lane request
   // starts from registers
   assign op_go = op_valid && (op_info.drop || mul_gnt);
-  assign fin_pop = !fin_empty && (fin_drop || fin_ready) && (!op_valid || op_go);
+  assign fin_take = (head_valid || (fin_empty && fin_push)) && (fin_drop || fin_ready)
+      && (!op_valid || op_go);
+
+  // Refill the head from the queue, or from the sum stage when both are
+  // empty. The queue write is decided from registers alone, because its
+  // enable reaches every entry.
+  assign head_free = !head_valid || fin_take;
+  assign fin_pop = head_free && !fin_empty;
+  assign fin_store = fin_push && (head_valid || !fin_empty);
+  assign head_load = fin_push && !head_valid && fin_empty && !fin_take;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head_valid <= 1'b0;
+    end else begin
+      head_valid <= fin_pop || head_load || (head_valid && !fin_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fin_pop) begin
+      head <= fin_head;
+    end else if (head_load) begin
+      head <= fin_wdata;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       op_valid <= 1'b0;
-    end else if (fin_pop) begin
+    end else if (fin_take) begin
       op_valid <= 1'b1;
     end else if (op_go) begin
       op_valid <= 1'b0;
@@ -345,12 +419,21 @@ module mz_ghash_pass
   end
 
   always_ff @(posedge clk) begin
-    if (fin_pop) begin
-      op_info <= '{fin: fin_head, drop: fin_drop};
-      op_a <= chain[fin_head.ctx][fin_n-1] ^ stream_bytes(
-          stream[fin_head.ctx][fin_n], fin_n - 1'b1, fin_head.desc.len
+    if (fin_take) begin
+      op_info <= '{
+          fin: '{
+              ctx: fin_cand.ctx,
+              tmpl: fin_cand.tmpl,
+              load: fin_cand.load,
+              desc: fin_cand.desc,
+              sum: fin_cand.sum_rows + fin_cand.sum_last
+          },
+          drop: fin_drop
+      };
+      op_a <= chain[fin_cand.ctx][fin_n-1] ^ stream_bytes(
+          stream[fin_cand.ctx][fin_n], fin_n - 1'b1, fin_cand.desc.len
       );
-      op_b <= h2[fin_head.ctx];
+      op_b <= h2[fin_cand.ctx];
     end
   end
 
