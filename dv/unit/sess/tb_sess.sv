@@ -180,6 +180,37 @@ module tb_sess;
     end
   end
 
+  // Report each given slot rebuilt a fixed time later, as the keystream buffer would
+  localparam int RebuildCycles = 24;
+  typedef struct {
+    int   due;
+    sid_t sid;
+    rec_t rec;
+  } rebuild_t;
+  rebuild_t rebuilds[$];
+
+  initial begin
+    gh_rdy.ks_built = 1'b0;
+    gh_rdy.ks_built_sid = '0;
+    gh_rdy.ks_built_slot = 1'b0;
+    gh_rdy.ks_built_rec = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rec.give) begin
+      rebuilds.push_back('{due: cycle + RebuildCycles, sid: rec.give_sid, rec: rec.give_rec + 2
+                         });
+    end
+    gh_rdy.ks_built <= 1'b0;
+    if (rebuilds.size() != 0 && rebuilds[0].due <= cycle) begin
+      gh_rdy.ks_built <= 1'b1;
+      gh_rdy.ks_built_sid <= rebuilds[0].sid;
+      gh_rdy.ks_built_slot <= rebuilds[0].rec[0];
+      gh_rdy.ks_built_rec <= rebuilds[0].rec;
+      void'(rebuilds.pop_front());
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     ptp_time <= {48'd5, 32'(cycle * 2)};
