@@ -71,6 +71,10 @@ interface mz_job_if;
   // registered
   logic [15:0] copy_room;
 
+  // Sessions that stop at once. The frame builder drops their jobs that have
+  // not started and reports each one as an aborted frame without a beat.
+  logic [CfgSessions-1:0] stop;
+
   modport src(
       output valid,
       output id,
@@ -117,6 +121,7 @@ interface mz_job_if;
       output go_id,
       output go_ok,
       output go_reason,
+      output stop,
       input ready,
       input copy_room
   );
@@ -166,6 +171,7 @@ interface mz_job_if;
       input go_id,
       input go_ok,
       input go_reason,
+      input stop,
       output ready,
       output copy_room
   );

@@ -74,7 +74,13 @@ module mz_sess
   logic raw_take;
   logic [CfgSessions-1:0] msg_started;
   logic [CfgSessions-1:0] msg_blocked;
+  logic [15:0] msg_com[CfgSessions];
+  logic [CfgSessions-1:0] cut_seen;
+  logic [CfgSessions-1:0] cut_new;
+  logic [CfgSessions-1:0] msg_open;
   logic [15:0] msg_sent_bytes[CfgSessions];
+  logic [15:0] msg_flush_bytes[CfgSessions];
+  logic [CfgSessions-1:0] stopped;
   logic flush_req;
   sid_t flush_sid;
   logic flush_busy;
@@ -218,6 +224,7 @@ module mz_sess
       .hdr_re(hdr_re),
       .hdr_raddr(hdr_raddr),
       .hdr_rdata(hdr_rdata),
+      .state(state),
       .ackupd(ackupd),
       .cwnd_valid(tmr_req.cwnd_valid),
       .cwnd_sid(tmr_req.cwnd_sid),
@@ -264,6 +271,7 @@ module mz_sess
       .tmr_hb_sid(tmr_req.sid),
       .tmr_hb_reason(tmr_req.reason),
       .msg_started(msg_started),
+      .msg_open(msg_open),
       .msg_sent_bytes(msg_sent_bytes),
       .flight_busy(flight_busy | pipe_busy),
       .com_nxt(com_nxt),
@@ -326,7 +334,7 @@ module mz_sess
       .raw_take(raw_take),
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
-      .msg_sent_bytes(msg_sent_bytes),
+      .msg_flush_bytes(msg_flush_bytes),
       .flush_req(flush_req),
       .flush_sid(flush_sid),
       .flush_busy(flush_busy),
@@ -456,6 +464,7 @@ module mz_sess
       .chk_reason(chk_reason),
       .chk_reason_alt(chk_reason_alt),
       .frame_done(frame_q),
+      .stopped(stopped),
       .go_valid(job.go_valid),
       .go_id(job.go_id),
       .go_ok(job.go_ok),
@@ -474,6 +483,9 @@ module mz_sess
       .flight_busy(flight_busy),
       .pend(pend),
       .flight(flight),
+      .msg_com(msg_com),
+      .cut_seen(cut_seen),
+      .cut_new(cut_new),
       .res_valid(res_valid),
       .res_idx(res_idx),
       .res_abort(res_abort),
@@ -525,6 +537,30 @@ module mz_sess
       .stat_fired(stat_fired),
       .stat_refused(stat_refused)
   );
+
+  // Bytes of a cut message as the frames ended. A message is open at handback
+  // while its last segment has not been issued, or once a segment of the
+  // session was dropped.
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      msg_open[s] = msg_started[s] || cut_seen[s];
+      msg_sent_bytes[s] = msg_com[s];
+      msg_flush_bytes[s] = cut_new[s] ? '0 : msg_com[s];
+    end
+  end
+
+  // Stop mask for the frame builder
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (rst) begin
+        stopped[s] <= 1'b0;
+      end else begin
+        stopped[s] <= (state[s] == SESS_STOP);
+      end
+    end
+  end
+
+  assign job.stop = stopped;
 
   // Job to the frame builder
   assign job.valid = out_valid;

@@ -29,6 +29,7 @@ module mz_sess_commit
     input refuse_reason_e chk_reason_alt,
 
     mz_frame_done_if.dst frame_done,
+    input logic [CfgSessions-1:0] stopped,
 
     // Verdict for the frame builder
     output logic go_valid,
@@ -52,6 +53,11 @@ module mz_sess_commit
     // Sessions whose issued numbers and views above lag this cycle
     output logic [CfgSessions-1:0] pend,
     output flight_t flight[FlightDepth],
+    // Committed bytes of the message of each session's last ended host segment,
+    // and whether a host segment of the session was dropped since its install
+    output logic [15:0] msg_com[CfgSessions],
+    output logic [CfgSessions-1:0] cut_seen,
+    output logic [CfgSessions-1:0] cut_new,
     output logic res_valid,
     output flight_idx_t res_idx,
     output logic res_abort,
@@ -88,6 +94,13 @@ module mz_sess_commit
 
   flight_t aborted;
   flight_t new_entry;
+  logic drop_back;
+  logic back_any;
+  sid_t back_sid;
+  logic [15:0] back_pay_len;
+  logic back_takes_ip_id;
+  logic back_takes_rec;
+  ctr_mask_t back_ctr_mask;
 
   logic [CfgSessions-1:0] touched;
   logic [CfgSessions-1:0] touched_q;
@@ -222,6 +235,18 @@ module mz_sess_commit
   end
   assign aborted = flight[res_idx];
 
+  // A frame that the builder dropped before its start gives back what it took
+  // from the issued numbers, like an aborted fire
+  assign drop_back = frame_done.valid && used[done_idx] && !frame_done.committed &&
+      !done_entry.undecided && done_entry.kind != JOB_RAW;
+  assign back_any = (res_valid && res_abort) || drop_back;
+  assign back_sid = drop_back ? done_entry.sid : aborted.sid;
+  assign back_takes_ip_id = drop_back ? done_entry.takes_ip_id : aborted.takes_ip_id;
+  assign back_takes_rec = drop_back ? done_entry.takes_rec : aborted.takes_rec;
+  assign back_ctr_mask = drop_back ? done_entry.ctr_mask : aborted.ctr_mask;
+  assign back_pay_len = drop_back ? ((done_entry.kind == JOB_HOST_SEG) ? done_entry.pay_len : '0) :
+      ((aborted.kind == JOB_FIRE) ? aborted.pay_len : '0);
+
   // Next verdict that can be given
   always_comb begin
     verdict_any  = 1'b0;
@@ -335,7 +360,7 @@ module mz_sess_commit
   // Register the changes of this cycle's frame, abort and commit
   assign alloc_len = (alloc_job.kind == JOB_FIRE || alloc_job.kind == JOB_HOST_SEG) ?
       alloc_job.pay_len : '0;
-  assign abort_len = (aborted.kind == JOB_FIRE) ? aborted.pay_len : '0;
+  assign abort_len = back_pay_len;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
@@ -345,7 +370,7 @@ module mz_sess_commit
         hand_hit[s] <= 1'b0;
       end else begin
         take_hit[s] <= alloc_valid && alloc_job.kind != JOB_RAW && alloc_job.sid == sid_t'(s);
-        back_hit[s] <= res_valid && res_abort && aborted.sid == sid_t'(s);
+        back_hit[s] <= back_any && back_sid == sid_t'(s);
         hand_hit[s] <= done_commit && done_entry.kind == JOB_FIRE && done_entry.sid == sid_t'(s);
       end
     end
@@ -354,9 +379,9 @@ module mz_sess_commit
     take_ip_id <= alloc_job.takes_ip_id;
     take_rec   <= alloc_job.takes_rec;
     take_ctr   <= (alloc_job.kind == JOB_FIRE) ? alloc_job.ctr_mask : '0;
-    back_ip_id <= aborted.takes_ip_id;
-    back_rec   <= aborted.takes_rec;
-    back_ctr   <= aborted.ctr_mask;
+    back_ip_id <= back_takes_ip_id;
+    back_rec   <= back_takes_rec;
+    back_ctr   <= back_ctr_mask;
     hand_ctr   <= done_entry.ctr_mask;
   end
 
@@ -435,6 +460,41 @@ module mz_sess_commit
     end
   end
 
+  // Follow the committed bytes of each session's message in frame order. From
+  // the first dropped segment on, the count keeps the bytes of the message that
+  // was cut, and cut_new marks that a later message lost its start too.
+  logic seg_end;
+  logic [15:0] seg_base;
+
+  assign seg_end  = frame_done.valid && used[done_idx] && done_entry.kind == JOB_HOST_SEG;
+  assign seg_base = done_entry.msg_start ? '0 : msg_com[done_entry.sid];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cut_seen <= '0;
+      cut_new  <= '0;
+    end else begin
+      if (seg_end && !frame_done.committed) begin
+        cut_seen[done_entry.sid] <= 1'b1;
+        if (cut_seen[done_entry.sid] && done_entry.msg_start) begin
+          cut_new[done_entry.sid] <= 1'b1;
+        end
+      end
+      if (inst_valid) begin
+        cut_seen[inst_sid] <= 1'b0;
+        cut_new[inst_sid]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inst_valid) begin
+      msg_com[inst_sid] <= '0;
+    end else if (seg_end && !cut_seen[done_entry.sid]) begin
+      msg_com[done_entry.sid] <= frame_done.committed ? seg_base + frame_done.pay_len : seg_base;
+    end
+  end
+
   // Report fires, complete sends, broadcast commits
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -446,8 +506,7 @@ module mz_sess_commit
     end else begin
       report_push <= frame_done.valid && used[done_idx] && done_entry.kind == JOB_FIRE;
       fdone_push <= frame_done.valid && used[done_idx] &&
-          (done_entry.kind == JOB_RAW || (done_commit && done_entry.kind == JOB_HOST_SEG &&
-                                          done_entry.msg_last));
+          (done_entry.kind == JOB_RAW || (done_entry.kind == JOB_HOST_SEG && done_entry.msg_last));
       ctr.valid <= done_commit && done_entry.kind == JOB_FIRE && done_entry.ctr_mask != '0;
       txcommit.valid <= done_commit && done_entry.kind != JOB_RAW;
       host_seg_committed <= done_commit && done_entry.kind == JOB_HOST_SEG;
@@ -458,6 +517,8 @@ module mz_sess_commit
     report.refusal.sid <= done_entry.sid;
     if (done_entry.checked && !(done_entry.alt_used ? done_entry.ok_alt : done_entry.ok)) begin
       report.refusal.reason <= done_entry.alt_used ? done_entry.reason_alt : done_entry.reason;
+    end else if (stopped[done_entry.sid]) begin
+      report.refusal.reason <= RSN_SESSION;
     end else begin
       report.refusal.reason <= RSN_KILL;
     end
@@ -468,8 +529,18 @@ module mz_sess_commit
 
     fdone.tag <= done_entry.tag;
     fdone.opcode <= (done_entry.kind == JOB_RAW) ? OP_RAW_SEND : OP_HOST_SEND;
-    fdone.status <= ST_OK;
-    fdone.detail <= (done_entry.kind == JOB_RAW) ? 64'(frame_done.pay_len) : 64'(done_entry.msg_total);
+    // The last segment of a cut message completes it with the bytes already sent
+    if (done_entry.kind == JOB_RAW) begin
+      fdone.status <= ST_OK;
+      fdone.detail <= 64'(frame_done.pay_len);
+    end else if (frame_done.committed) begin
+      fdone.status <= ST_OK;
+      fdone.detail <= 64'(done_entry.msg_total);
+    end else begin
+      fdone.status <= ST_HANDED_BACK;
+      fdone.detail <= (done_entry.msg_start || cut_new[done_entry.sid]) ? '0 :
+          64'(msg_com[done_entry.sid]);
+    end
 
     ctr.sid <= done_entry.sid;
     ctr.inc_mask <= done_entry.ctr_mask;

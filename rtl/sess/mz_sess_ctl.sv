@@ -42,6 +42,7 @@ module mz_sess_ctl
 
     // Session facts for the handback report
     input logic [CfgSessions-1:0] msg_started,
+    input logic [CfgSessions-1:0] msg_open,
     input logic [15:0] msg_sent_bytes[CfgSessions],
     input logic [CfgSessions-1:0] flight_busy,
     input seq_t com_nxt[CfgSessions],
@@ -414,9 +415,10 @@ module mz_sess_ctl
         end
       end
 
-      // Drain sweep: stop once the message is out or the limit passes
+      // Drain sweep: stop once the message has left or the limit passes. The last
+      // segment is issued before it leaves, and a stopped session drops it.
       if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
-        if (!msg_started[sweep]) begin
+        if (!msg_started[sweep] && !flight_busy[sweep]) begin
           state[sweep] <= SESS_STOP;
         end else if ($signed(tick_count - deadline[sweep]) >= 0) begin
           state[sweep] <= SESS_STOP;
@@ -433,7 +435,7 @@ module mz_sess_ctl
   end
 
   always_ff @(posedge clk) begin
-    sel_started <= msg_started[hb_sid];
+    sel_started <= msg_open[hb_sid];
     sel_tls <= mode[hb_sid] != MODE_TCP;
     sel_sent <= msg_sent_bytes[hb_sid];
     sel_reason <= hb_reason[hb_sid];
@@ -488,10 +490,11 @@ module mz_sess_ctl
           end
         end
         HB_FLUSH: begin
-          // Take the started message as sampled before the flush dropped it
+          // Take the open message as sampled before the flush dropped it. Its
+          // record is given back when no byte of it was sent.
           if (flush_seen) begin
             hb_partial  <= sel_started ? sel_sent : '0;
-            hb_rec_used <= sel_started && sel_tls;
+            hb_rec_used <= sel_started && sel_tls && sel_sent != '0;
           end
           if (!flush_req && !flush_busy) begin
             hb_state <= HB_FORM;

@@ -54,7 +54,8 @@ module mz_sess_hsend
     // Started messages, for fires and handback
     output logic [CfgSessions-1:0] msg_started,
     output logic [CfgSessions-1:0] msg_blocked,
-    output logic [15:0] msg_sent_bytes[CfgSessions],
+    // Committed bytes of the started message, reported when it is flushed
+    input logic [15:0] msg_flush_bytes[CfgSessions],
 
     // Flush of queued sends at handback
     input  logic  flush_req,
@@ -411,8 +412,6 @@ module mz_sess_hsend
     end
   end
 
-  // Bytes of the started message already sent, record bytes on a TLS session
-  assign msg_sent_bytes = msg_sent;
 
   // Complete every queued send of a handed-back session
   always_ff @(posedge clk) begin
@@ -434,7 +433,7 @@ module mz_sess_hsend
             fl_msg <= 1'b1;
             flush_done_valid <= 1'b1;
             flush_done.tag <= msg_tag[fl_sid];
-            flush_done.detail <= 64'(msg_sent[fl_sid]);
+            flush_done.detail <= 64'(msg_flush_bytes[fl_sid]);
             fl_state <= FL_PUSH;
           end else if (queue_nonempty[fl_sid]) begin
             fl_msg   <= 1'b0;

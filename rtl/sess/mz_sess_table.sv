@@ -15,6 +15,7 @@ module mz_sess_table
     input sid_t hdr_raddr,
     output sess_hdr_t hdr_rdata,
 
+    input sess_state_e state[CfgSessions],
     mz_ackupd_if.dst ackupd,
 
     input logic cwnd_valid,
@@ -160,12 +161,13 @@ module mz_sess_table
     setup_floor <= 32'(w0.cwnd_floor) * 32'(w0.mss);
   end
 
-  // Register the receive facts
+  // Register the receive facts. A session that has stopped keeps the facts of
+  // its stop for the HANDBACK event, while its frame on the wire finishes.
   always_ff @(posedge clk) begin
     if (rst) begin
       ack_valid <= 1'b0;
     end else begin
-      ack_valid <= ackupd.valid && !ackupd.rst;
+      ack_valid <= ackupd.valid && !ackupd.rst && state[ackupd.sid] != SESS_STOP;
     end
     ack_sid <= ackupd.sid;
     ack_una_valid <= ackupd.una_valid;

@@ -201,6 +201,9 @@ module mz_txb
   logic gen_end;
   logic gen_abort;
   logic gen_pass;
+  logic drop;
+  logic drop_room;
+  logic frame_end;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only
   logic active;
@@ -293,6 +296,8 @@ module mz_txb
       .gen_end(gen_end),
       .gen_abort(gen_abort),
       .gen_pass(gen_pass),
+      .drop(drop),
+      .drop_room(drop_room),
       .ring_room_bulk(ring_room_bulk),
       .ring_room_fire(ring_room_fire),
       .copy_inflight(copy_inflight),
@@ -330,6 +335,8 @@ module mz_txb
       .ptp_time(ptp_time),
       .gen_end(gen_end),
       .gen_abort(gen_abort),
+      .drop(drop),
+      .drop_room(drop_room),
       .frame_id(frame_id),
       .frame_kind(frame_kind),
       .frame_sid(frame_sid),
@@ -347,6 +354,8 @@ module mz_txb
       .stat(stat)
   );
 
+  assign frame_end = gen_end || drop;
+
   mz_txb_tls u_tls (
       .clk(clk),
       .rst(rst),
@@ -356,7 +365,7 @@ module mz_txb
       .body_len(tls_body_len),
       .tag_valid(tls_tag_valid),
       .gcm_tag(tls_tag),
-      .frame_end(gen_end),
+      .frame_end(frame_end),
       .pt_valid(tpl_rd.data_valid),
       .pt_data(tpl_rd.data),
       .pt_ready(tls_pt_ready),

@@ -31,6 +31,11 @@ module mz_txb_chk
     input logic [HbufAddrW-5:0] hbuf_addr,
     input logic pass_valid,
     input logic done_valid,
+    input logic done_silent,
+    input logic [CfgSessions-1:0] job_stop,
+    input logic gen_first,
+    input job_kind_e frame_kind,
+    input sid_t frame_sid,
     input logic gen_late_verdict,
     input logic gen_late_info,
     input logic copy_push,
@@ -149,8 +154,24 @@ module mz_txb_chk
 
   a_done_at_last :
   assert property (@(posedge clk) disable iff (rst)
-    done_valid |-> mac_tvalid && mac_tready && mac_tlast)
+    done_valid && !done_silent |-> mac_tvalid && mac_tready && mac_tlast)
   else $error("mz_txb: frame result away from the last beat");
+
+  // A session that stops at once starts no frame from the next cycle on
+  logic [2**SidW-1:0] stop_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stop_seen <= '0;
+    end else begin
+      stop_seen <= (2 ** SidW)'(job_stop);
+    end
+  end
+
+  a_no_start_when_stopped :
+  assert property (@(posedge clk) disable iff (rst)
+    gen_first && frame_kind != JOB_RAW |-> !stop_seen[frame_sid])
+  else $error("mz_txb: frame of stopped session %0d started", frame_sid);
 
   // Nothing moves until initialization ends
   a_quiet_before_init :
@@ -217,6 +238,11 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .hbuf_addr(hbuf.addr),
     .pass_valid(frame_done.pass_valid),
     .done_valid(frame_done.valid),
+    .done_silent(u_done.silent),
+    .job_stop(job.stop),
+    .gen_first(gen_first),
+    .frame_kind(frame_kind),
+    .frame_sid(frame_sid),
     .gen_late_verdict(gen_late_verdict),
     .gen_late_info(gen_late_info),
     .copy_push(copy_push),

@@ -78,6 +78,10 @@ module mz_txb_ctl
     input logic gen_abort,
     input logic gen_pass,
 
+    // Head job of a stopped session dropped without a beat
+    output logic drop,
+    input  logic drop_room,
+
     // Ring room and the bytes still on their way to the ring writer
     input logic [15:0] ring_room_bulk,
     input logic ring_room_fire,
@@ -105,7 +109,20 @@ module mz_txb_ctl
   ctr_mask_t ctr_mask_q[Slots];
   logic [47:0] tod_q[Slots];
   logic [3:0] rtx_slot_q[Slots];
+  logic [Slots-1:0] stop_q;
   logic tail;
+
+  // End of the head job, on the wire or dropped
+  logic head_end;
+  logic head_abort;
+  logic drop_head;
+  logic discarding;
+  logic [LenW-4:0] discard_left;
+  logic discard_pop;
+  logic discard_last;
+
+  assign head_end   = gen_end || drop;
+  assign head_abort = gen_abort || drop;
 
   // TLS fires: record, tag and the time its GHASH correction was taken.
   // Beat 0 may leave FixLatency - 6 cycles after the correction was taken:
@@ -249,9 +266,9 @@ module mz_txb_ctl
       lead_aborted <= '0;
     end else begin
       for (int v = 0; v < JobIds; v++) begin
-        if ((gen_end || gen_pass) && (frame_id == JobIdW'(v))) begin
+        if ((head_end || gen_pass) && (frame_id == JobIdW'(v))) begin
           lead_known[v]   <= 1'b1;
-          lead_aborted[v] <= gen_abort;
+          lead_aborted[v] <= head_abort;
         end else if (accept && (job.id == JobIdW'(v))) begin
           lead_known[v]   <= 1'b0;
           lead_aborted[v] <= 1'b0;
@@ -271,7 +288,7 @@ module mz_txb_ctl
       for (int v = 0; v < JobIds; v++) begin
         if (job.go_valid && (job.go_id == JobIdW'(v))) begin
           verdict_seen[v] <= 1'b1;
-        end else if (gen_end && (frame_id == JobIdW'(v))) begin
+        end else if (head_end && (frame_id == JobIdW'(v))) begin
           verdict_seen[v] <= 1'b0;
         end
       end
@@ -302,10 +319,10 @@ module mz_txb_ctl
 
   // Drop the template data of an aborted fire, unless a TLS record has
   // already taken all of it
-  assign tpl_rd.data_flush = gen_end && gen_abort && frame_fire && !pt_done;
+  assign tpl_rd.data_flush = head_end && head_abort && frame_fire && !pt_done;
 
   always_ff @(posedge clk) begin
-    if (rst || gen_end) begin
+    if (rst || head_end) begin
       pt_done <= 1'b0;
     end else if (tpl_rd.data_valid && tpl_rd.data_ready && tpl_rd.last) begin
       pt_done <= 1'b1;
@@ -364,7 +381,7 @@ module mz_txb_ctl
   assign tls_tag = tag_q[head];
 
   // The record's keystream may be rebuilt once the frame has read it
-  assign rec.read_done = gen_end && !gen_abort && tls_active;
+  assign rec.read_done = head_end && !head_abort && tls_active;
   assign rec.read_done_sid = sid_q[head];
 
   logic unused_tag;
@@ -390,7 +407,7 @@ module mz_txb_ctl
 
   assign tpl_rd.data_ready = frame_fire && (tls_q[head] ? tls_pt_ready : pay_pop);
   assign resend.data_ready = pay_pop && frame_resend;
-  assign stage_pay_pop = pay_pop && !frame_fire && !frame_resend;
+  assign stage_pay_pop = (pay_pop && !frame_fire && !frame_resend) || discard_pop;
 
   // Resend reads, one at a time, oldest slot first
   logic rd_busy;
@@ -406,7 +423,7 @@ module mz_txb_ctl
   assign rd_sel = rd_cand[head] ? head : !head;
   assign resend.rd_start = !rd_busy && (rd_cand != '0);
   assign resend.rd_slot = rtx_slot_q[rd_sel];
-  assign resend.rd_done = gen_end && frame_resend;
+  assign resend.rd_done = head_end && frame_resend;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -516,7 +533,7 @@ module mz_txb_ctl
   assign offered_other = other_session(yield_kind, yield_sid, job.sid);
   assign behind_other = other_session(yield_kind, yield_sid, sid_q[!head]);
 
-  assign head_idle = occ[head] && !gen_done[head] && !active &&
+  assign head_idle = occ[head] && !gen_done[head] && !active && !discarding &&
       ((yield_kind == JOB_HOST_SEG) || (yield_kind == JOB_RAW));
   assign fire_offered = job.valid && job_fire && (!occ[tail] || slot_free[tail]) && offered_other;
   assign fire_behind = occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
@@ -526,7 +543,7 @@ module mz_txb_ctl
 
   // Start condition of the head frame
   always_comb begin
-    startable = occ[head] && !gen_done[head] && !hold_head;
+    startable = occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
     unique case (head_kind)
       JOB_FIRE: begin
         // A TLS fire starts once its tag and sum will be in by the checksum beat
@@ -538,6 +555,63 @@ module mz_txb_ctl
       JOB_RESEND: startable = startable && rd_started[head] && (resend.data_valid || resend.dry);
       default: startable = startable;
     endcase
+  end
+
+  // Follow the stop of each slot's session. Raw frames belong to no session.
+  logic [2**SidW-1:0] stop_vec;
+
+  assign stop_vec = (2 ** SidW)'(job.stop);
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (rst) begin
+        stop_q[i] <= 1'b0;
+      end else if (slot_load[i]) begin
+        stop_q[i] <= (job.kind != JOB_RAW) && stop_vec[job.sid];
+      end else begin
+        stop_q[i] <= (kind_q[i] != JOB_RAW) && stop_vec[sid_q[i]];
+      end
+    end
+  end
+
+  // Drop the head job of a stopped session before it starts. A host segment
+  // is staged first and its payload read out of the buffer unsent, because
+  // the staging buffer only releases segments in order. A resend waits for
+  // its read, so that the ring manager sees the read end. A speculative fire
+  // waits for its verdict, which could otherwise arrive after the drop and
+  // be taken for the next job with the same ID.
+  assign drop_head = occ[head] && !gen_done[head] && !active && stop_q[head];
+  assign discard_last = (discard_left == (LenW - 3)'(1));
+  assign discard_pop = discarding && stage_pay_valid && (!discard_last || drop_room);
+
+  always_comb begin
+    drop = 1'b0;
+    if (drop_head && drop_room) begin
+      unique case (head_kind)
+        JOB_HOST_SEG: drop = discard_pop && discard_last;
+        JOB_RESEND: drop = rd_started[head];
+        JOB_FIRE: drop = !frame_spec_wait || verdict_valid;
+        default: drop = 1'b1;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      discarding <= 1'b0;
+    end else if (drop) begin
+      discarding <= 1'b0;
+    end else if (drop_head && (head_kind == JOB_HOST_SEG) && staged[head]) begin
+      discarding <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!discarding) begin
+      discard_left <= (LenW - 3)'((pay_len_q[head] + 16'd7) >> 3);
+    end else if (discard_pop) begin
+      discard_left <= discard_left - 1'b1;
+    end
   end
 
   // Slot bookkeeping
@@ -568,7 +642,7 @@ module mz_txb_ctl
           if (slot_free[i]) begin
             occ[i] <= 1'b0;
             gen_done[i] <= 1'b0;
-          end else if (gen_end && (head == 1'(i))) begin
+          end else if (head_end && (head == 1'(i))) begin
             gen_done[i] <= 1'b1;
           end
           if (tpl_rd.info_valid && (info_slot == 1'(i))) begin
@@ -585,7 +659,7 @@ module mz_txb_ctl
       if (accept != swap) begin
         tail <= !tail;
       end
-      if (gen_end || swap) begin
+      if (head_end || swap) begin
         head <= !head;
       end
     end

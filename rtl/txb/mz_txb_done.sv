@@ -10,6 +10,10 @@ module mz_txb_done
     // Head frame at its last generated beat
     input logic gen_end,
     input logic gen_abort,
+
+    // Head job dropped without a beat, and room to report it
+    input logic drop,
+    output logic drop_room,
     input job_id_t frame_id,
     input job_kind_e frame_kind,
     input sid_t frame_sid,
@@ -29,15 +33,16 @@ module mz_txb_done
     mz_frame_done_if.src frame_done,
     mz_stat_if.src stat
 );
-  localparam int unsigned DoneW = JobIdW + 3 + SidW + 1 + SeqW + 16 + 16 + AppCtrs + 48;
+  localparam int unsigned DoneW = 1 + JobIdW + 3 + SidW + 1 + SeqW + 16 + 16 + AppCtrs + 48;
 
   logic [DoneW-1:0] head;
   logic pop;
   ptp_t first_time;
   job_kind_e kind;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic silent;
   logic empty;
   logic full;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -48,12 +53,13 @@ module mz_txb_done
   ) u_fifo (
       .clk(clk),
       .rst(rst),
-      .push(gen_end),
+      .push(gen_end || drop),
       .wdata({
+        drop,
         frame_id,
         frame_kind,
         frame_sid,
-        !gen_abort,
+        !(gen_abort || drop),
         frame_seq,
         frame_pay_len,
         frame_pay_sum,
@@ -67,7 +73,10 @@ module mz_txb_done
       .count(count)
   );
 
-  assign pop = mac_accept && mac_last;
+  // A dropped job has no last beat, so its result leaves once it is first in
+  // line. The frames behind it cannot have reached their last beat by then.
+  assign pop = (mac_accept && mac_last) || (!empty && silent);
+  assign drop_room = !full;
 
   always_ff @(posedge clk) begin
     if (mac_accept && out_first) begin
@@ -76,7 +85,7 @@ module mz_txb_done
   end
 
   assign frame_done.valid = pop;
-  assign {frame_done.id, kind, frame_done.sid, frame_done.committed, frame_done.seq,
+  assign {silent, frame_done.id, kind, frame_done.sid, frame_done.committed, frame_done.seq,
           frame_done.pay_len, frame_done.pay_sum, frame_done.ctr_mask, frame_done.tod_bcd} = head;
   assign frame_done.kind = kind;
   assign frame_done.time_first_beat = out_first ? ptp_time : first_time;
@@ -87,7 +96,7 @@ module mz_txb_done
   always_comb begin
     stat.inc = '0;
     stat.inc[4'(STAT_TX_FRAMES)] = frame_done.valid && frame_done.committed;
-    stat.inc[4'(STAT_TX_ABORTS)] = frame_done.valid && !frame_done.committed;
+    stat.inc[4'(STAT_TX_ABORTS)] = frame_done.valid && !frame_done.committed && !silent;
   end
 
   assign stat.ddr_error = 1'b0;
