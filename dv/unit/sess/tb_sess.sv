@@ -209,6 +209,7 @@ module tb_sess;
   typedef struct {
     logic [1:0][127:0] beats;
     logic two;
+    int cycle;
   } evt_rec_t;
   evt_rec_t events[$];
 
@@ -218,7 +219,7 @@ module tb_sess;
                       detail: done.detail});
     end
     if (evt.valid && evt.ready) begin
-      events.push_back('{beats: evt.beats, two: evt.two_beats});
+      events.push_back('{beats: evt.beats, two: evt.two_beats, cycle: cycle});
     end
   end
 
@@ -243,6 +244,17 @@ module tb_sess;
   } job_rec_t;
   job_rec_t jobs[$];
   job_rec_t seen_jobs[$];
+
+  // Frames ended by the frame builder model, sent whole, aborted or dropped
+  typedef struct {
+    sid_t sid;
+    job_kind_e kind;
+    logic [15:0] pay_len;
+    bit committed;
+    bit dropped;
+    int cycle;
+  } end_rec_t;
+  end_rec_t ends[$];
   logic [15:0] go_seen;
   logic [15:0] go_ok_seen;
   logic [15:0] aborted_ids;
@@ -319,14 +331,19 @@ module tb_sess;
       job_rec_t r;
       logic [31:0] seq;
       logic commit;
+      logic dropped;
       @(posedge clk);
       if (jobs.size() == 0) continue;
       busy <= 1'b1;
-      r   = jobs[0];
+      r = jobs[0];
       seq = (r.alt_valid && aborted_ids[r.alt_lead]) ? r.alt_seq : r.seq;
-      repeat (7) @(posedge clk);
-      commit = 1'b1;
-      if (r.kind == JOB_FIRE && r.spec == SPEC_HEADER) begin
+      // A job of a stopped session is dropped before its first beat
+      dropped = job.stop[r.sid];
+      if (!dropped) repeat (7) @(posedge clk);
+      commit = !dropped;
+      if (dropped) begin
+        $display("[%0d] drop id=%0d kind=%0d sid=%0d", cycle, r.id, r.kind, r.sid);
+      end else if (r.kind == JOB_FIRE && r.spec == SPEC_HEADER) begin
         if (!go_seen[r.id]) fail("verdict missing at the checksum beat");
         commit = go_ok_seen[r.id];
       end
@@ -350,6 +367,8 @@ module tb_sess;
       frame_done.ctr_mask <= '0;
       frame_done.time_first_beat <= ptp_time;
       frame_done.tod_bcd <= '0;
+      ends.push_back('{sid: r.sid, kind: r.kind, pay_len: r.pay_len, committed: commit,
+                     dropped: dropped, cycle: cycle});
       @(posedge clk);
       frame_done.valid <= 1'b0;
       void'(jobs.pop_front());
@@ -715,6 +734,76 @@ module tb_sess;
     end
   endtask
 
+  // Hold or release the frame builder model between clock edges
+  task automatic hold(bit on);
+    @(negedge clk);
+    hold_builder = on;
+  endtask
+
+  // Stop a session at once during a message. The frame builder model is held
+  // once held_after segments have gone to it, so that the later segments wait
+  // in the session unit's output stages, and released after the stop. The
+  // expected outcome follows from the segments that started before the stop:
+  // the message completes only if all of them did, the cut record counts as
+  // consumed only if one of its bytes was sent, and the handback comes after
+  // the last drop.
+  task automatic stop_in_message(string name, sid_t sid, mode_e mode, logic [31:0] nxt,
+                                 rec_t rec_seq, tag_t tag, logic [HbufAddrW-1:0] offset,
+                                 logic [15:0] len, int held_after, handback_reason_e reason,
+                                 int drops_min);
+    int first_end;
+    int sent;
+    int drops;
+    int last_end;
+    bit tls;
+    int record_bytes;
+    bit whole;
+    tls = (mode != MODE_TCP);
+    record_bytes = tls ? int'(len) + TlsOverhead : int'(len);
+    first_end = ends.size();
+    if (held_after == 0) hold(1'b1);
+    host_send(sid, tag, offset, len);
+    if (held_after > 0) begin
+      int first = seen_jobs.size();
+      wait_segments(sid, first, held_after, 400);
+      hold(1'b1);
+    end
+    for (int i = 0; i < 200 && !job.valid; i++) @(posedge clk);
+    timer_handback(sid, reason);
+    repeat (60) @(posedge clk);
+    hold(1'b0);
+    repeat (300) @(posedge clk);
+    sent = 0;
+    drops = 0;
+    last_end = 0;
+    for (int i = first_end; i < ends.size(); i++) begin
+      if (ends[i].sid == sid) begin
+        if (ends[i].kind == JOB_HOST_SEG && ends[i].committed) sent += int'(ends[i].pay_len);
+        if (ends[i].dropped) drops++;
+        last_end = ends[i].cycle;
+      end
+    end
+    whole = (sent == record_bytes);
+    $display("%s: %0d of %0d record bytes sent, %0d jobs dropped", name, sent, record_bytes, drops);
+    if (drops < drops_min)
+      fail($sformatf("%s: %0d jobs dropped, expected %0d or more", name, drops, drops_min));
+    if (whole) wait_done(tag, ST_OK, 64'(len), 1'b1);
+    else wait_done(tag, ST_HANDED_BACK, 64'(sent), 1'b1);
+    foreach (events[i]) begin
+      evt_handback_b0_t b0;
+      b0 = events[i].beats[0];
+      if (b0.etype == EVT_HANDBACK && b0.sid == sid && events[i].cycle <= last_end)
+        fail($sformatf(
+             "%s: HANDBACK at cycle %0d, before the last frame end at %0d",
+             name,
+             events[i].cycle,
+             last_end
+             ));
+    end
+    expect_handback(sid, reason, nxt + 32'(sent), (tls && sent > 0) ? rec_seq + 1'b1 : rec_seq,
+                    whole ? 16'd0 : 16'(sent), tls);
+  endtask
+
   initial begin
     logic [CmdMaxWords-1:0][127:0] words;
     cmd_install_w0_t w0;
@@ -1053,6 +1142,41 @@ module tb_sess;
     expect_handback(1, HB_FIN, nxt + 32'd1000, 64'd102, 16'd0, 1'b1);
     expect_give(1, 64'd101, 1'b0);
     check_gives("AES-256 session");
+
+    // RST with one of four segments started: the next waits in the session unit
+    $display("step: RST with segments waiting for the frame builder");
+    install_session(1, MODE_AES128, 16'd500, 32'h4000_0000, 16'd8000, 64'd200, 16'd40, 4'd4);
+    stop_in_message("RST after one TLS segment", 1, MODE_AES128, 32'h4000_0000, 64'd200, 16'd41,
+                    16'h0600, 16'd1978, 1, HB_RST, 1);
+    expect_give(1, 64'd200, 1'b0);
+    check_gives("stop with segments waiting");
+
+    // DDR error before the first segment starts: the record is given back
+    $display("step: DDR error before the first segment of a record");
+    install_session(1, MODE_AES128, 16'd500, 32'h5000_0000, 16'd500, 64'd300, 16'd42, 4'd5);
+    stop_in_message("DDR error before a two-segment record", 1, MODE_AES128, 32'h5000_0000, 64'd300,
+                    16'd43, 16'h0700, 16'd978, 0, HB_DDR_ERROR, 1);
+    expect_give(1, 64'd300, 1'b0);
+    check_gives("record given back");
+    install_session(1, MODE_AES256, 16'd500, 32'h5800_0000, 16'd8000, 64'd310, 16'd44, 4'd6);
+    stop_in_message("RST before a one-segment record", 1, MODE_AES256, 32'h5800_0000, 64'd310,
+                    16'd45, 16'h0700, 16'd100, 0, HB_RST, 1);
+    expect_give(1, 64'd310, 1'b0);
+    check_gives("one-segment record given back");
+
+    // Plain TCP segments are dropped the same way
+    $display("step: retry limit with plain segments waiting");
+    install_session(1, MODE_TCP, 16'd500, 32'h6000_0000, 16'd8000, 64'd0, 16'd46, 4'd7);
+    stop_in_message("retry limit after one plain segment", 1, MODE_TCP, 32'h6000_0000, 64'd0,
+                    16'd47, 16'h0800, 16'd1200, 1, HB_RETRIES, 1);
+
+    // RST while the last segment is on the wire: the message completes
+    $display("step: RST with the last segment on the wire");
+    install_session(1, MODE_AES128, 16'd500, 32'h7000_0000, 16'd8000, 64'd400, 16'd48, 4'd8);
+    stop_in_message("RST on the last TLS segment", 1, MODE_AES128, 32'h7000_0000, 64'd400, 16'd49,
+                    16'h0900, 16'd978, 2, HB_RST, 0);
+    expect_give(1, 64'd400, 1'b0);
+    check_gives("record completed on the wire");
 
     repeat (10) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");

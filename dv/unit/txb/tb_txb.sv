@@ -401,6 +401,57 @@ module tb_txb;
     job.go_valid = 1'b0;
   end
 
+  // ---------------------------------------------------------------------------
+  // Sessions that stop at once
+  // ---------------------------------------------------------------------------
+
+  longint stop_cycle[CfgSessions];
+  int drops_seen = 0;
+
+  initial begin
+    job.stop = '0;
+  end
+
+  task automatic stop_session(int sid, bit on);
+    @(negedge clk);
+    job.stop[sid]   = on;
+    stop_cycle[sid] = cyc;
+    $display("[%0d] txb: session %0d %s", cyc, sid, on ? "stopped" : "running again");
+  endtask
+
+  // A dropped job reports an aborted frame without a beat, in job order
+  task automatic check_drop();
+    int at = -1;
+    foreach (done_q[i]) begin
+      if (at < 0 && done_q[i].id == int'(frame_done.id)) at = i;
+    end
+    if (at < 0) begin
+      fail($sformatf("drop of job %0d, which is not waiting", frame_done.id));
+      return;
+    end
+    if (frame_done.kind != done_q[at].kind || frame_done.sid != sid_t'(done_q[at].sid) ||
+        frame_done.seq != done_q[at].seq || frame_done.pay_len != 16'(done_q[at].pay_len())) begin
+      fail($sformatf(
+           "%s: drop reported as kind=%s sid=%0d seq=%08x len=%0d",
+           done_q[at].describe(),
+           frame_done.kind.name(),
+           frame_done.sid,
+           frame_done.seq,
+           frame_done.pay_len
+           ));
+    end
+    foreach (exp_q[i]) begin
+      if (exp_q[i] == done_q[at]) begin
+        exp_q.delete(i);
+        break;
+      end
+    end
+    $display("[%0d] txb: %s dropped", cyc, done_q[at].describe());
+    done_q.delete(at);
+    drops_seen++;
+    last_progress = cyc;
+  endtask
+
   always @(negedge clk) begin
     job.go_valid = 1'b0;
     foreach (verdict_wait[i]) verdict_wait[i]--;
@@ -474,8 +525,16 @@ module tb_txb;
         end else begin
           wire_job = exp_q.pop_front();
         end
-        wire_exp = wire_job.frame();
+        wire_exp  = wire_job.frame();
         wire_beat = 0;
+        if (job.stop[wire_job.sid] && wire_job.kind != JOB_RAW && cyc - stop_cycle[wire_job.sid] > 3)
+        begin
+          fail($sformatf(
+               "%s: started %0d cycles after its session stopped",
+               wire_job.describe(),
+               cyc - stop_cycle[wire_job.sid]
+               ));
+        end
         wire_job.beat0_valid_cycle = cyc;
         if (wire_job.kind == JOB_CTRL && wire_job.accept_cycle <= last_tlast_cycle - 3) begin
           zero_gap_checks++;
@@ -590,10 +649,14 @@ module tb_txb;
     end
   end
 
-  // Frame results come only with a last beat
+  // Frame results come only with a last beat, or as the drop of a stopped session's job
   always @(posedge clk) begin
     if (!rst && frame_done.valid && !(mac_tx.tvalid && mac_tx.tready && mac_tx.tlast)) begin
-      fail("frame result away from a last beat");
+      if (frame_done.kind != JOB_RAW && job.stop[frame_done.sid] && !frame_done.committed) begin
+        check_drop();
+      end else begin
+        fail("frame result away from a last beat");
+      end
     end
   end
 
@@ -956,6 +1019,50 @@ module tb_txb;
         drive(j);
       end
       wait_drained();
+
+      // Stop at once: the frame on the wire finishes, the stopped session's jobs
+      // that have not started are dropped, and its next job after the stop is
+      // sent from a clean staging buffer
+      $display("[%0d] txb: stop at once with jobs waiting", cyc);
+      ring_cap  = 65536;
+      ring_free = 65536;
+      begin
+        txb_job on_wire = new_job(JOB_HOST_SEG, 1000, 1'b0, 1'b0);
+        txb_job waiting[4];
+        txb_job after = new_job(JOB_HOST_SEG, 300, 1'b0, 1'b1);
+        int guard = 0;
+        waiting[0]  = new_job(JOB_HOST_SEG, 700, 1'b0, 1'b1);
+        waiting[1]  = new_job(JOB_CTRL, 0, 1'b1, 1'b0);
+        waiting[2]  = new_job(JOB_FIRE, 90, 1'b0, 1'b0);
+        waiting[3]  = new_job(JOB_HOST_SEG, 1460, 1'b1, 1'b1);
+        on_wire.sid = 1;
+        foreach (waiting[i]) waiting[i].sid = 3;
+        after.sid = 3;
+        ready_pct = 0;
+        drive(on_wire);
+        drive(waiting[0]);
+        idle(200);
+        stop_session(3, 1'b1);
+        fork
+          begin
+            for (int i = 1; i < 4; i++) drive(waiting[i]);
+            idle(1);
+          end
+        join_none
+        repeat (20) @(posedge clk);
+        ready_pct = 100;
+        while (drops_seen < 4 && guard < 5000) begin
+          @(posedge clk);
+          guard++;
+        end
+        wait fork;
+        wait_drained();
+        if (drops_seen != 4) fail($sformatf("%0d jobs dropped, expected 4", drops_seen));
+        if (on_wire.last_beat_cycle < 0) fail("the frame on the wire did not finish");
+        stop_session(3, 1'b0);
+        drive(after);
+        wait_drained();
+      end
     end
     repeat (100) @(posedge clk);
 

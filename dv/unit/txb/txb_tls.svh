@@ -316,6 +316,41 @@ task automatic run_tls_vectors(string path);
   foreach (tls_open_q[sid]) begin
     if (tls_open_q[sid].size() != 0) fail($sformatf("session %0d GHASH blocks missing", sid));
   end
+
+  // Stop at once while the first segment of a record is sealed: the segment is
+  // dropped once sealed, and the record sent again from its start leaves whole
+  begin
+    txb_tls_rec cut = null;
+    int drops_before = drops_seen;
+    int guard = 0;
+    foreach (tls_recs[i]) begin
+      if (cut == null && tls_recs[i].cuts.size() >= 2) cut = tls_recs[i];
+    end
+    if (cut == null) begin
+      fail("no record of two or more segments to stop");
+    end else begin
+      $display("[%0d] txb: TLS session %0d stopped while its first segment is sealed", cyc,
+               cut.sid);
+      ready_pct = 100;
+      tls_open(cut);
+      drive(tls_job(cut, 0));
+      idle(1);
+      stop_session(cut.sid, 1'b1);
+      while (drops_seen == drops_before && guard < 3000) begin
+        @(posedge clk);
+        guard++;
+      end
+      wait_drained();
+      if (drops_seen != drops_before + 1)
+        fail("the sealed segment of the stopped session was sent");
+      tls_open_q[cut.sid].delete();
+      stop_session(cut.sid, 1'b0);
+      tls_open(cut);
+      for (int segment = 0; segment < cut.cuts.size(); segment++) drive(tls_job(cut, segment));
+      wait_drained();
+      if (tls_open_q[cut.sid].size() != 0) fail("the record sent after the stop did not finish");
+    end
+  end
   $display("FIGURE txb_tls_rate_idle_cycles %0d cycles limit 0", rate_idle);
   $display("FIGURE txb_tls_stage_1024_cycles %0d cycles limit %0d", stage_worst, RecordWireCycles);
   if (rate_idle != 0) fail("idle port cycles between 1,024-byte TLS records");
