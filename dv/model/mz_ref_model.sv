@@ -122,6 +122,9 @@ class mz_model_session;
   logic            [ 15:0] peer_wnd;
   logic            [ 15:0] rcv_wnd;
   longint unsigned         rec_seq;
+  // First sequence number and record of each TLS message, in send order
+  logic            [ 31:0] record_starts [              $];
+  longint unsigned         record_numbers[              $];
   logic            [255:0] key;
   logic            [ 95:0] iv;
   logic            [ 31:0] ts_offset;
@@ -130,10 +133,10 @@ class mz_model_session;
   logic            [  7:0] ttl;
   logic            [  7:0] tos;
   logic            [ 15:0] ip_id;
-  longint unsigned         counters    [mz_pkg::AppCtrs];
+  longint unsigned         counters      [mz_pkg::AppCtrs];
   longint                  cwnd;
   // Ends of unacknowledged segments, oldest first
-  logic            [ 31:0] segment_ends[              $];
+  logic            [ 31:0] segment_ends  [              $];
   // Start of the oldest segment not wholly acknowledged, where ring space ends
   logic            [ 31:0] ring_tail;
   int                      rate_tokens;
@@ -417,6 +420,16 @@ class mz_ref_model;
     logic [127:0] tail = '0;
     logic [127:0] head_care = '0;
     logic [127:0] tail_care = '0;
+    // A record counts as consumed only if a byte of it was sent, so the first
+    // message that starts at or after snd_nxt gives its record back
+    foreach (session.record_starts[i]) begin
+      if ($signed(session.record_starts[i] - session.snd_nxt) >= 0) begin
+        session.rec_seq = session.record_numbers[i];
+        break;
+      end
+    end
+    session.record_starts.delete();
+    session.record_numbers.delete();
     head[7:0] = 8'h06;
     head[15:8] = 8'd2;
     head[21:16] = 6'(sid);
@@ -545,6 +558,8 @@ class mz_ref_model;
     session.peer_wnd = words[3][47:32];
     session.rcv_wnd = words[3][63:48];
     session.rec_seq = words[3][127:64];
+    session.record_starts.delete();
+    session.record_numbers.delete();
     session.key = {words[5], words[4]};
     session.iv = words[6][95:0];
     session.ts_offset = words[6][127:96];
@@ -999,6 +1014,8 @@ class mz_ref_model;
     message = buffer_read(offset, len);
     if (session.mode != mz_pkg::MODE_TCP) begin
       message = mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, message);
+      session.record_starts.push_back(session.snd_nxt);
+      session.record_numbers.push_back(session.rec_seq);
       session.rec_seq++;
     end
     host_segments(sid, message, $sformatf("HOST_SEND of %0d bytes on session %0d", len, sid));
