@@ -36,6 +36,13 @@ The last ciphertext block and the first tag bytes can share a word. That word is
 
 Only one segment is sealed at a time, in staging order. A segment that finishes a record holds the sealing unit until its tag has arrived, even when it carries no tag byte, so that the kept tag is written before any later segment of the session reads it.
 
+Stopped sessions
+================
+
+When a session stops at once (RST, the retry limit, a keepalive failure, a DDR error or the drain limit), the session table sets the session's bit of ``job.stop``. From the next cycle on, the frame builder starts no frame of that session. Its jobs that have not started are dropped at the head of the slot queue, in order and without a beat, and each one is reported on the frame result port as an aborted frame, so that the session table rewinds its issued numbers to the committed ones. A job that the session table hands over after the stop is taken and dropped the same way.
+
+A host segment is dropped only once it has been staged, because the staging buffer releases segments in order. A sealing request in progress therefore finishes, and the staged words are then read out of the buffer at one beat a cycle, with no ring copy. A resend waits for its read to start, so that the ring manager sees the read end, and a speculative fire waits for its verdict, which could otherwise arrive after the drop and be taken for the next job with the same ID. Control segments and other fires are dropped at once. The session table sends HANDBACK only after the last drop has been reported, so a session that is installed again never meets staged ciphertext of the old one.
+
 Line rate
 =========
 
@@ -62,6 +69,15 @@ Tests
                         interleaved sessions, both key sizes, and 1,024-byte messages on 64 sessions on a
                         port paced at 25 Gb/s. The cipher and GHASH units are models that check every
                         keystream job and GHASH block against the record.
+   unit_txb             Among its steps, a session stopped with a staged plain segment, a control
+                        segment, a fire and a 1,460-byte segment waiting: all four are dropped without
+                        a beat while the frame on the wire finishes, and the session's next segment
+                        leaves whole. ``unit_txb_tls`` stops a session while the first segment of a
+                        record is sealed, then sends the whole record again.
+   unit_sess            Stops at once with segments waiting in the output stages, before the first
+                        segment of a record, on plain TCP and with the last segment on the wire:
+                        completions, ``partial_bytes``, ``snd_nxt``, the record number and the time of
+                        HANDBACK against the interface guide.
    unit_ghash_hs        Tags of ``mz_ghash_hs`` on the shared multiplier lanes against AESGCM, with fire
                         corrections taking lanes, and its block rate on eight sessions at once.
    unit_aes_host        The keystream jobs of segmented messages on eight sessions of both key sizes, with

@@ -763,7 +763,15 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. If it cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason. For RST, RETRIES, KEEPALIVE and DDR_ERROR the session stops at once, HANDBACK reports in ``partial_bytes`` the bytes of the started message already sent, and its record number counts as consumed. On a TLS session these are record bytes as they went on the wire, header and tag bytes included, and ``rec_seq`` is one past the record that was cut. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes``. The ``snd_nxt`` of the HANDBACK event is then the message's first sequence number plus ``partial_bytes``. The HANDBACK event is sent only after every ring write of the session has its DDR response and no resend read of it is outstanding. The ring contents stay in DDR for you.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. If the message cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
+
+For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once. Every frame of the session that has not started by then is dropped without a beat, whether it is a host segment, a fire, a control segment or a resend. A dropped fire is reported as REFUSED with reason SESSION. Acknowledgments and windows that arrive after the stop are not taken, so ``snd_una``, ``rcv_nxt``, ``ts_recent`` and ``peer_wnd`` in the HANDBACK event are those of the stop. The other fields are taken after the frame on the wire has ended:
+
+* ``partial_bytes`` holds the bytes of the cut message that left in committed frames. On a TLS session these are record bytes as they went on the wire, header and tag bytes included. If the frame on the wire carried the last segment of the message, the message is complete, its HOST_SEND completes with OK and ``partial_bytes`` is 0.
+* ``snd_nxt`` is the first sequence number of the cut message plus ``partial_bytes``.
+* A cut record counts as consumed only if at least one byte of it was sent. ``rec_seq`` is then one past the cut record. When no byte was sent, the record is given back and ``rec_seq`` is the number of the cut record, which you use for your next record.
+
+A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes`` (0 when none was sent). The HANDBACK event is sent only after every drop is done, every ring write of the session has its DDR response and no resend read of it is outstanding. A reinstall of the session can therefore never meet a frame of the old one. The ring contents stay in DDR for you.
 
 A session that has been handed back can be installed again in any mode. Its sequence and record numbers, queues and segmentation then come from the new install alone, so a session that moves between plain TCP, AES-128 and AES-256 keeps nothing of the earlier mode.
 
