@@ -53,7 +53,12 @@ module mz_sess_chk
     input rec_t job_rec_seq,
     input logic [RecBytesW-1:0] job_rec_off,
     input logic [RecBytesW-1:0] job_rec_len,
-    input logic host_give_lost
+    input logic host_give_lost,
+
+    // HANDBACK events and the frames still in flight
+    input logic hb_valid,
+    input sid_t hb_sid,
+    input logic [CfgSessions-1:0] flight_busy
 );
   localparam int unsigned SessIdxW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
 
@@ -113,6 +118,13 @@ module mz_sess_chk
         iss_whole - com_nxt[s]
     ) >= 0)
     else $error("mz_sess: issued snd_nxt of session %0d behind the committed one", s);
+
+    // Every dropped frame has given its numbers back before the handback
+    a_handback_after_drops :
+    assert property (@(posedge clk) disable iff (rst)
+      hb_valid && hb_sid == sid_t'(s) |-> !flight_busy[s] && iss_whole == com_nxt[s])
+    else
+      $error("mz_sess: HANDBACK of session %0d with frames in flight or issued numbers ahead", s);
   end
 
   // A committed data frame starts where the committed sequence space ends
@@ -283,5 +295,8 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .job_rec_seq(job.rec_seq),
     .job_rec_off(job.rec_off),
     .job_rec_len(job.rec_len),
-    .host_give_lost(u_give.host_give && u_give.fire_give && u_give.host_start)
+    .host_give_lost(u_give.host_give && u_give.fire_give && u_give.host_start),
+    .hb_valid(hb_evt_valid),
+    .hb_sid(u_ctl.hb_sid),
+    .flight_busy(flight_busy)
 );
