@@ -53,7 +53,7 @@ The GHASH unit keeps eight interleaved Horner chains per session, so it takes a 
 Timing
 ======
 
-The setup of a segment takes two registered steps before the blocks start. Plaintext from the host buffer is realigned as it arrives, and the host buffer data of a plain segment is registered before its realignment. ``make synth TOP=mz_txb`` at the slow corner reports no failing endpoint in the sealing unit or the staging buffer. The unit misses by 124 ps with an ideal clock, on 40 endpoints of the paths that start at its ports ``tag.id`` (into the TCP checksum of a TLS fire) and ``job.alt_lead_id`` (into the ring room offered to the session table), and the estimate of the layout meets the clock with 2 ps to spare.
+The setup of a segment takes two registered steps before the blocks start. Plaintext from the host buffer is realigned as it arrives, and the host buffer data of a plain segment is registered before its realignment. ``make synth TOP=mz_txb NPROC=2`` at the slow corner reports no failing endpoint in the sealing unit, the staging buffer or the drop of stopped sessions' jobs. With the drop added, the unit misses by 199.7 ps with an ideal clock (124.1 ps before it), on 48 endpoints of the paths that start at its ports ``tag.id`` (into the TCP checksum of a TLS fire) and ``job.alt_lead_id`` (through the job's accept into the ring room offered to the session table). The estimate of the layout meets the clock with 3 ps to spare.
 
 Tests
 =====
