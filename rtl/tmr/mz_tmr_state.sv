@@ -143,8 +143,10 @@ module mz_tmr_state
   logic [Sessions-1:0] busy;
   logic issued_valid;
   tmr_op_t issued_op;
+  logic issued_install;
   logic s1_valid;
   tmr_op_t s1_op;
+  logic s1_install;
   logic inst_ok;
   logic ack_ok;
   logic commit_ok;
@@ -220,6 +222,7 @@ module mz_tmr_state
 
   always_ff @(posedge clk) begin
     issued_op <= op0;
+    issued_install <= inst_ok;
   end
 
   assign ram_re = issued_valid;
@@ -245,6 +248,7 @@ module mz_tmr_state
   // ---------------------------------------------------------------------------
 
   tmr_state_t s1_cur;
+  tmr_state_t s1_word;
   tmr_state_t fresh;
 
   always_ff @(posedge clk) begin
@@ -257,6 +261,7 @@ module mz_tmr_state
 
   always_ff @(posedge clk) begin
     s1_op <= issued_op;
+    s1_install <= issued_install;
   end
 
   // Build a new session word at install; a handback clears it
@@ -277,7 +282,8 @@ module mz_tmr_state
     end
   end
 
-  assign s1_cur = (s1_op.kind == TMR_OP_INSTALL) ? fresh : tmr_state_t'(ram_rdata);
+  assign s1_word = tmr_state_t'(ram_rdata);
+  assign s1_cur  = s1_install ? fresh : s1_word;
 
   logic s2_valid;
   tmr_op_t s2_op;
@@ -311,16 +317,18 @@ module mz_tmr_state
   always_ff @(posedge clk) begin
     s2_op <= s1_op;
     s2_cur <= s1_cur;
-    s2_acked <= s1_op.ack.snd_una - s1_cur.snd_una;
+    // Subtract from both words and pick afterwards, so the install pick
+    // does not wait in front of the carry chain
+    s2_acked <= s1_install ? s1_op.ack.snd_una - fresh.snd_una : s1_op.ack.snd_una - s1_word.snd_una;
     s2_past_recover <= serial_ge(s1_op.ack.snd_una, s1_cur.recover);
     s2_past_timed <= serial_ge(s1_op.ack.snd_una, s1_cur.timed_end);
     s2_all_acked <= s1_op.ack.snd_una == s1_cur.snd_nxt;
-    s2_flight <= s1_cur.snd_nxt - s1_cur.snd_una;
-    s2_sample <= s1_op.now - s1_cur.timed_start;
+    s2_flight <= s1_install ? fresh.snd_nxt - fresh.snd_una : s1_word.snd_nxt - s1_word.snd_una;
+    s2_sample <= s1_install ? s1_op.now - fresh.timed_start : s1_op.now - s1_word.timed_start;
     s2_rtx_due <= serial_ge(s1_op.now, s1_cur.rtx_deadline);
     s2_persist_due <= serial_ge(s1_op.now, s1_cur.persist_deadline);
     s2_delack_due <= serial_ge(s1_op.now, s1_cur.delack_deadline);
-    s2_ka_age <= s1_op.now - s1_cur.ka_start;
+    s2_ka_age <= s1_install ? s1_op.now - fresh.ka_start : s1_op.now - s1_word.ka_start;
     s2_cwnd_lt_ssthresh <= s1_cur.cwnd < s1_cur.ssthresh;
     s2_rto_backoff <= ({s1_cur.rto_cur, 1'b0} > {1'b0, set.rto_max}) ?
         set.rto_max : {s1_cur.rto_cur[30:0], 1'b0};
