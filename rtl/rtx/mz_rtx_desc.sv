@@ -137,8 +137,7 @@ module mz_rtx_desc
   logic [Sessions-1:0] can_pop_q;
   logic [Sessions-1:0] pop_ready;
   logic [Sessions-1:0] pick_hot;
-  logic [SidIdxW-1:0] pick_sid;
-  logic [SidIdxW-1:0] pop_sid_q;
+  logic [SidIdxW-1:0] pop_sid;
   logic [Sessions-1:0] pop_mark;
   logic [Sessions-1:0] popping;
   logic [Sessions-1:0] resetting;
@@ -187,7 +186,6 @@ module mz_rtx_desc
   assign pop_ready = can_pop_q & head_valid & ~pop_mark;
 
   assign pick_hot  = first_one(pop_ready);
-  assign pick_sid  = encode(pick_hot);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -197,9 +195,8 @@ module mz_rtx_desc
     end
   end
 
-  always_ff @(posedge clk) begin
-    pop_sid_q <= pick_sid;
-  end
+  // Encode the picked session from its one-hot mark, after the pick register
+  assign pop_sid = encode(pop_mark);
 
   // An install in between cancels the pop
   assign popping = pop_mark & head_valid & ~resetting;
@@ -245,7 +242,7 @@ module mz_rtx_desc
   always_ff @(posedge clk) begin
     ram_waddr_q <= AddrW'({push_sid_q, push_tail});
     ram_wdata_q <= push_desc_q;
-    ram_raddr_q <= AddrW'({pop_sid_q, pop_next});
+    ram_raddr_q <= AddrW'({pop_sid, pop_next});
   end
 
   mz_ram_1r1w #(

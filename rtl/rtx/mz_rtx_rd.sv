@@ -375,8 +375,13 @@ module mz_rtx_rd
   logic [1:0] held_after_drop;
   logic [2*DdrDataW-1:0] pair;
   logic [5:0] pos_after;
+  logic [4:0] pos_fired;
+  logic [15:0] left_fired;
 
-  assign need_second = (byte_pos + ((bytes_left < 16'd8) ? 5'(bytes_left) : 5'd8)) > 5'(LineBytes);
+  // Whether the next beat reaches into a second held line
+  function automatic logic needs_two_lines(input logic [4:0] pos, input logic [15:0] left);
+    return (pos + ((left < 16'd8) ? 5'(left) : 5'd8)) > 5'(LineBytes);
+  endfunction
   assign beat_ok = out_active && bytes_left != 16'd0 && held != 2'd0 &&
       (!need_second || held >= 2'd2);
   // The slot has run dry when the next beat waits for a line DDR has not sent
@@ -392,6 +397,8 @@ module mz_rtx_rd
   assign beat_fire = beat_ok && resend.data_ready;
 
   assign pos_after = 6'(byte_pos) + 6'd8;
+  assign pos_fired = (pos_after >= 6'(LineBytes)) ? 5'(pos_after - 6'(LineBytes)) : 5'(pos_after);
+  assign left_fired = (bytes_left > 16'd8) ? bytes_left - 16'd8 : 16'd0;
   assign drop_line = beat_fire && pos_after >= 6'(LineBytes);
   assign held_after_drop = held - 2'(drop_line);
   assign ram_re = out_active && (3'(held_after_drop) + 3'(fetch_pending)) < 3'd3 &&
@@ -420,19 +427,25 @@ module mz_rtx_rd
     end
   end
 
+  // Keep the two-line test in a register, ahead of the beat that needs it,
+  // because the beat handshake steers every held line
   always_ff @(posedge clk) begin
     if (resend.rd_start) begin
-      out_slot   <= resend.rd_slot[SlotW-1:0];
+      out_slot <= resend.rd_slot[SlotW-1:0];
       fetch_line <= '0;
-      byte_pos   <= {1'b0, slot_seq[resend.rd_slot[SlotW-1:0]][3:0]};
+      byte_pos <= {1'b0, slot_seq[resend.rd_slot[SlotW-1:0]][3:0]};
       bytes_left <= slot_len[resend.rd_slot[SlotW-1:0]];
+      need_second <= needs_two_lines(
+          {1'b0, slot_seq[resend.rd_slot[SlotW-1:0]][3:0]}, slot_len[resend.rd_slot[SlotW-1:0]]
+      );
     end else begin
       if (ram_re) begin
         fetch_line <= fetch_line + 1'b1;
       end
       if (beat_fire) begin
-        bytes_left <= (bytes_left > 16'd8) ? bytes_left - 16'd8 : 16'd0;
-        byte_pos   <= drop_line ? 5'(pos_after - 6'(LineBytes)) : 5'(pos_after);
+        bytes_left  <= left_fired;
+        byte_pos    <= pos_fired;
+        need_second <= needs_two_lines(pos_fired, left_fired);
       end
       if (drop_line) begin
         held_line[0] <= held_line[1];

@@ -36,6 +36,7 @@ module mz_rtx_wpack
   logic [WinBytes-1:0] win_strb;
   logic [4:0] start_pos;
   logic [4:0] end_pos;
+  logic line_full;
   logic take;
 
   logic push_line;
@@ -50,6 +51,11 @@ module mz_rtx_wpack
 
   assign start_pos = beat_first ? {1'b0, beat_off} : acc_pos;
   assign end_pos = start_pos + 5'(beat_nbytes);
+
+  // Test for a full line on both starts and pick after, because the start
+  // pick also steers every byte of the window
+  assign line_full = beat_first ? (5'(beat_off) + 5'(beat_nbytes) >= 5'(LineBytes)) :
+      (acc_pos + 5'(beat_nbytes) >= 5'(LineBytes));
 
   // Place the beat's bytes after those already held
   always_comb begin
@@ -76,7 +82,7 @@ module mz_rtx_wpack
       push_line = 1'b1;
       push_data = acc;
       push_strb = acc_strb;
-    end else if (take && (end_pos >= 5'(LineBytes) || beat_last)) begin
+    end else if (take && (line_full || beat_last)) begin
       push_line = 1'b1;
     end
   end
@@ -91,7 +97,7 @@ module mz_rtx_wpack
       acc_strb <= '0;
       acc_pos <= 5'd0;
     end else if (take) begin
-      if (end_pos >= 5'(LineBytes)) begin
+      if (line_full) begin
         acc_strb <= {{(LineBytes - BeatBytes) {1'b0}}, win_strb[WinBytes-1:LineBytes]};
         acc_pos <= end_pos - 5'(LineBytes);
         flush_pending <= beat_last && (end_pos > 5'(LineBytes));
@@ -104,7 +110,7 @@ module mz_rtx_wpack
 
   always_ff @(posedge clk) begin
     if (take) begin
-      if (end_pos >= 5'(LineBytes)) begin
+      if (line_full) begin
         acc <= {{(LineBytes - BeatBytes) {8'h00}}, win[WinBytes-1:LineBytes]};
       end else begin
         acc <= win[LineBytes-1:0];
