@@ -65,7 +65,8 @@ module mz_rx
   logic win_valid;
   logic win_first;
   logic win_last;
-  logic [MacDataW-1:0] ip_sum_win;
+  logic [1:0][MacDataW-1:0] ip_sum_win;
+  logic ip_sum_vlan;
   logic [MacDataW/8-1:0] ip_sum_keep;
   logic [MacDataW-1:0] tcp_sum_win;
   logic [MacDataW/8-1:0] tcp_sum_keep;
@@ -92,6 +93,7 @@ module mz_rx
       .win_first(win_first),
       .win_last(win_last),
       .ip_sum_win(ip_sum_win),
+      .ip_sum_vlan(ip_sum_vlan),
       .ip_sum_keep(ip_sum_keep),
       .tcp_sum_win(tcp_sum_win),
       .tcp_sum_keep(tcp_sum_keep),
@@ -118,6 +120,7 @@ module mz_rx
       .win_first(win_first),
       .win_last(win_last),
       .ip_sum_win(ip_sum_win),
+      .ip_sum_vlan(ip_sum_vlan),
       .ip_sum_keep(ip_sum_keep),
       .tcp_sum_win(tcp_sum_win),
       .tcp_sum_keep(tcp_sum_keep),

@@ -7,11 +7,13 @@ module mz_rx_csum
     input logic clk,
     input logic rst,
 
-    // Windows and the lanes of each inside the header or segment
+    // Windows and the lanes of each inside the header or segment. The IP
+    // window comes in both alignments, without and with an 802.1Q tag.
     input logic win_valid,
     input logic win_first,
     input logic win_last,
-    input logic [MacDataW-1:0] ip_sum_win,
+    input logic [1:0][MacDataW-1:0] ip_sum_win,
+    input logic ip_sum_vlan,
     input logic [MacDataW/8-1:0] ip_sum_keep,
     input logic [MacDataW-1:0] tcp_sum_win,
     input logic [MacDataW/8-1:0] tcp_sum_keep,
@@ -71,7 +73,11 @@ module mz_rx_csum
   always_ff @(posedge clk) begin
     p_first <= win_first;
     for (int pair = 0; pair < Pairs; pair++) begin
-      ip_pair[pair]  <= pair_sum(ip_sum_win, ip_sum_keep, pair);
+      if (ip_sum_vlan) begin
+        ip_pair[pair] <= pair_sum(ip_sum_win[1], ip_sum_keep, pair);
+      end else begin
+        ip_pair[pair] <= pair_sum(ip_sum_win[0], ip_sum_keep, pair);
+      end
       tcp_pair[pair] <= pair_sum(tcp_sum_win, tcp_sum_keep, pair);
     end
   end

@@ -19,7 +19,8 @@ module mz_rx_parse
     output logic win_valid,
     output logic win_first,
     output logic win_last,
-    output logic [MacDataW-1:0] ip_sum_win,
+    output logic [1:0][MacDataW-1:0] ip_sum_win,
+    output logic ip_sum_vlan,
     output logic [MacDataW/8-1:0] ip_sum_keep,
     output logic [MacDataW-1:0] tcp_sum_win,
     output logic [MacDataW/8-1:0] tcp_sum_keep,
@@ -82,10 +83,20 @@ module mz_rx_parse
 
   // Ethernet fields from beats 1 and 2
   logic vlan;
+  logic vlan_next;
   logic [15:0] ether_outer;
   logic [15:0] ether_inner;
   logic [FrameLenW-1:0] frame_bytes;
   logic frame_user;
+
+  always_comb begin
+    vlan_next = vlan;
+    if (beat_first) begin
+      vlan_next = 1'b0;
+    end else if (beat_idx == BeatIdxW'(1)) begin
+      vlan_next = (be16(beat_data[47:32]) == EtherVlan);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -93,13 +104,12 @@ module mz_rx_parse
       ether_outer <= '0;
       ether_inner <= '0;
     end else if (beat_valid) begin
+      vlan <= vlan_next;
       if (beat_first) begin
-        vlan <= 1'b0;
         ether_outer <= '0;
         ether_inner <= '0;
       end else if (beat_idx == BeatIdxW'(1)) begin
         ether_outer <= be16(beat_data[47:32]);
-        vlan <= (be16(beat_data[47:32]) == EtherVlan);
       end else if (beat_idx == BeatIdxW'(2)) begin
         ether_inner <= be16(beat_data[15:0]);
       end
@@ -140,13 +150,21 @@ module mz_rx_parse
   logic [5:0] ihl_bytes;
   logic [2:0] ip_rel;
 
-  assign ip_base = vlan ? BeatIdxW'(2) : BeatIdxW'(1);
+  // Place the next window in the IP header as its beat is held, so the
+  // checksum lanes come from registers
+  assign ip_base = vlan_next ? BeatIdxW'(2) : BeatIdxW'(1);
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      ip_inside <= (beat_idx >= ip_base) && (beat_idx < ip_base + BeatIdxW'(8));
+      ip_rel <= 3'(beat_idx - ip_base);
+    end
+  end
+
   assign ip_win = realign(held_top, next_low, !vlan);
-  assign ip_at0 = win_valid && (win_idx == ip_base);
-  assign ip_at1 = win_valid && (win_idx == ip_base + 1'b1);
-  assign ip_at2 = win_valid && (win_idx == ip_base + BeatIdxW'(2));
-  assign ip_inside = (win_idx >= ip_base) && (win_idx < ip_base + BeatIdxW'(8));
-  assign ip_rel = 3'(win_idx - ip_base);
+  assign ip_at0 = win_valid && ip_inside && (ip_rel == 3'd0);
+  assign ip_at1 = win_valid && ip_inside && (ip_rel == 3'd1);
+  assign ip_at2 = win_valid && ip_inside && (ip_rel == 3'd2);
   assign ihl_bytes = {ihl, 2'b00};
 
   always_ff @(posedge clk) begin
@@ -179,8 +197,11 @@ module mz_rx_parse
     end
   end
 
-  // Mark the lanes of each window inside the IP header
-  assign ip_sum_win = ip_win;
+  // Mark the lanes of each window inside the IP header. The checksum unit
+  // gets the window in both alignments and picks one after its adders.
+  assign ip_sum_win[0] = realign(held_top, next_low, 1'b1);
+  assign ip_sum_win[1] = realign(held_top, next_low, 1'b0);
+  assign ip_sum_vlan   = vlan;
 
   always_comb begin
     for (int lane = 0; lane < MacDataW / 8; lane++) begin
