@@ -79,10 +79,43 @@ module mz_tmr_cc
   logic [32:0] fast_sum;
   logic [33:0] avoid_diff;
 
-  assign slow_start_sum = {1'b0, cwnd_a} + (acked_ge_mss_a ? 33'(mss_a) : {1'b0, acked_a});
-  assign partial_sum = {1'b0, cwnd_less_acked_a[31:0]} + (acked_ge_mss_a ? 33'(mss_a) : 33'd0);
-  assign fast_sum = {1'b0, ssthresh_new_a} + 33'(mss3_a);
-  assign avoid_diff = {1'b0, bytes_sum_a} - {2'b00, cwnd_a};
+  // Form the window sums with carry-select adders, which fit the stage with
+  // the pick of the action behind them
+  mz_tmr_add #(
+      .Width(33)
+  ) u_slow_start_add (
+      .a({1'b0, cwnd_a}),
+      .b(acked_ge_mss_a ? 33'(mss_a) : {1'b0, acked_a}),
+      .carry_in(1'b0),
+      .sum(slow_start_sum)
+  );
+
+  mz_tmr_add #(
+      .Width(33)
+  ) u_partial_add (
+      .a({1'b0, cwnd_less_acked_a[31:0]}),
+      .b(acked_ge_mss_a ? 33'(mss_a) : 33'd0),
+      .carry_in(1'b0),
+      .sum(partial_sum)
+  );
+
+  mz_tmr_add #(
+      .Width(33)
+  ) u_fast_add (
+      .a({1'b0, ssthresh_new_a}),
+      .b(33'(mss3_a)),
+      .carry_in(1'b0),
+      .sum(fast_sum)
+  );
+
+  mz_tmr_add #(
+      .Width(34)
+  ) u_avoid_sub (
+      .a({1'b0, bytes_sum_a}),
+      .b(~{2'b00, cwnd_a}),
+      .carry_in(1'b1),
+      .sum(avoid_diff)
+  );
 
   always_ff @(posedge clk) begin
     cwnd_old_b <= cwnd_a;

@@ -26,17 +26,35 @@ module mz_tmr_rtt
   assign sample_held = sample[SampleW] ? '1 : sample[SampleW-1:0];
 
   // Stage A: decayed terms and the error
-  logic [  SrttW-1:0] srtt_keep_a;
-  logic [  SrttW-1:0] sample_term_a;
+  logic [SrttW-1:0] srtt_keep_a;
+  logic [SrttW-1:0] sample_term_a;
   logic [RttvarW-1:0] rttvar_keep_a;
   logic [RttvarW-1:0] error_a;
-  logic [  SrttW-1:0] srtt_whole;
-  logic [RttvarW-1:0] error_up;
+  logic [SrttW-1:0] srtt_whole;
+  logic [SrttW:0] error_up;
   logic [RttvarW-1:0] error_down;
 
   assign srtt_whole = srtt8 >> 3;
-  assign error_up   = RttvarW'(SrttW'(sample_held) - srtt_whole);
-  assign error_down = RttvarW'(srtt_whole - SrttW'(sample_held));
+
+  // Subtract both ways at once. The borrow of the upward difference tells
+  // which one is the error, so no compare waits in front of the pick.
+  mz_tmr_add #(
+      .Width(SrttW + 1)
+  ) u_error_up (
+      .a({1'b0, SrttW'(sample_held)}),
+      .b(~{1'b0, srtt_whole}),
+      .carry_in(1'b1),
+      .sum(error_up)
+  );
+
+  mz_tmr_add #(
+      .Width(RttvarW)
+  ) u_error_down (
+      .a(RttvarW'(srtt_whole)),
+      .b(~RttvarW'(sample_held)),
+      .carry_in(1'b1),
+      .sum(error_down)
+  );
 
   logic [  SrttW-1:0] srtt_keep;
   logic [RttvarW-1:0] rttvar_keep;
@@ -69,7 +87,7 @@ module mz_tmr_rtt
       error_a <= RttvarW'(sample_held) << 1;
     end else begin
       sample_term_a <= SrttW'(sample_held);
-      error_a <= (srtt_whole > SrttW'(sample_held)) ? error_down : error_up;
+      error_a <= error_up[SrttW] ? error_down : RttvarW'(error_up);
     end
   end
 
