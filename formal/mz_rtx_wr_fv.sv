@@ -212,7 +212,8 @@ module mz_rtx_wr_fv
   a_cursor_addr :
   assert property (@(posedge clk) rst || u_wr.plan_state != 2'd2 ||
                    (awvalid && awaddr == (ref_base | {seq_off[DdrAddrW-1:4], 4'h0}) &&
-                    awlen == 8'(u_wr.burst_lines - 1'b1)));
+                    awlen == 8'(9'((17'(u_wr.seg_off[3:0]) + 17'(u_wr.take_bytes) + 17'd15) >> 4) -
+                                1'b1)));
 
 `ifdef MZ_FV_COVER
   // Reach of the proof

@@ -75,7 +75,8 @@ module mz_rtx_wr
   logic [12:0] to_page;
   logic [15:0] take_bytes;
   logic [15:0] take_q;
-  logic [PlanW-1:0] burst_lines;
+  logic [7:0] last_line;
+  logic [7:0] burst_len;
   logic [OutW-1:0] outstanding;
   logic aw_fire;
   logic b_fire;
@@ -95,7 +96,11 @@ module mz_rtx_wr
   // Size the next burst: up to the 4 KiB page or the segment end
   assign to_page = 13'(PageBytes) - {1'b0, seg_off[11:0]};
   assign take_bytes = ({3'b000, to_page} < seg_left) ? {3'b000, to_page} : seg_left;
-  assign burst_lines = PlanW'((17'(seg_off[3:0]) + 17'(take_bytes) + 17'd15) >> 4);
+
+  // Size the burst for both takes and pick after the compare. A burst to the
+  // page end has 256 - seg_off[11:4] lines, so its length needs no adder.
+  assign last_line = 8'((17'(seg_off[3:0]) + 17'(seg_left) - 17'd1) >> 4);
+  assign burst_len = ({3'b000, to_page} < seg_left) ? ~seg_off[11:4] : last_line;
   assign next_off = (seg_off + DdrAddrW'(take_q)) & seg_mask;
   assign burst_end = seg_seq + SeqW'(take_q);
 
@@ -144,7 +149,7 @@ module mz_rtx_wr
       seg_off  <= DdrAddrW'(hdr_seq) & ring_mask[hdr_sid];
     end else if (plan_state == PLAN_BURST) begin
       awaddr <= seg_base | {seg_off[DdrAddrW-1:4], 4'h0};
-      awlen  <= 8'(burst_lines - 1'b1);
+      awlen  <= burst_len;
       take_q <= take_bytes;
     end else if (aw_fire) begin
       seg_off <= next_off;
