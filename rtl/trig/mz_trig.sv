@@ -29,6 +29,8 @@ module mz_trig
   side_e tick_side;
   logic signed [PriceW-1:0] tick_price;
   tick_beat1_t beat1_q;
+  logic row_load;
+  logic [Banks-1:0][BucketW-1:0] row_next;
   logic [Banks-1:0][BucketW-1:0] read_bucket;
   logic [Banks-1:0][BucketW-1:0] tick_bucket;
   logic compare_pending;
@@ -42,7 +44,6 @@ module mz_trig
 
   // Table
   logic table_rd_en;
-  logic [Banks-1:0][BucketW-1:0] table_rd_bucket;
   entry_t [BankCands-1:0] rd_entry;
   logic [BankCands-1:0] rd_valid;
   entry_t [CfgCamEntries-1:0] cam_entry;
@@ -63,6 +64,8 @@ module mz_trig
   logic fwd_after;
   logic [1:0] fwd_place;
   logic fwd_vacate;
+  logic [BankCands-1:0] vacate_here;
+  logic [1:0][BankCands-1:0] place_here;
   entry_t [BankCands-1:0] cmp_entry;
   logic [BankCands-1:0] cmp_valid;
   entry_t [CfgCamEntries-1:0] cmp_cam_entry;
@@ -156,8 +159,8 @@ module mz_trig
   assign read_slot = !beat0_take;
   assign enter_slot = !read_tick && (!beat1_expected || beat1_take);
 
-  // Register the rows to read next, a beat 0 ahead of an update. The address
-  // comes straight from flops because it fans out to every bank macro.
+  // Register the rows to read next, a beat 0 ahead of an update. The table
+  // keeps copies of the row address for its macros and free-way lookups.
   always_ff @(posedge clk) begin
     if (rst) begin
       read_upd <= 1'b0;
@@ -166,18 +169,21 @@ module mz_trig
     end
   end
 
+  assign row_load = beat0_take || upd_rd_req;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      row_next[b] = beat0_take ? bucket_of(1'(b), beat0_in.instr) : upd_rd_bucket[b];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (beat0_take) begin
-      for (int b = 0; b < Banks; b++) begin
-        read_bucket[b] <= bucket_of(1'(b), beat0_in.instr);
-      end
-    end else if (upd_rd_req) begin
-      read_bucket <= upd_rd_bucket;
+    if (row_load) begin
+      read_bucket <= row_next;
     end
   end
 
   assign table_rd_en = read_tick || read_upd;
-  assign table_rd_bucket = read_bucket;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -232,9 +238,9 @@ module mz_trig
   mz_trig_table u_table (
       .clk(clk),
       .rst(rst),
+      .row_load(row_load),
+      .row_next(row_next),
       .rd_en(table_rd_en),
-      .rd_bucket(table_rd_bucket),
-      .tick_bucket(read_bucket),
       .rd_entry(rd_entry),
       .rd_valid(rd_valid),
       .cam_entry(cam_entry),
@@ -252,25 +258,37 @@ module mz_trig
       .vacate_loc(vacate_loc)
   );
 
+  // Match the places of the update in flight against the rows a tick is
+  // reading, a cycle ahead of its compare. The places hold still for two
+  // cycles before they are shown.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < BankCands; i++) begin
+      loc_t here;
+      here = '0;
+      here.bank = 1'(i / CfgWays);
+      here.bucket = read_bucket[i/CfgWays];
+      here.way = WayW'(i % CfgWays);
+      vacate_here[i] <= same_place(vacate_loc, here);
+      for (int p = 0; p < 2; p++) begin
+        place_here[p][i] <= same_place(place_loc[p], here);
+      end
+    end
+  end
+
   // Mask fires the tick ahead reserved on the same rows, and show the
   // update in flight. An update entered after the tick ahead already holds
   // its reservations, so the mask applies only to ticks after the update.
   always_comb begin
     for (int i = 0; i < BankCands; i++) begin
-      loc_t here;
-      here = '0;
-      here.bank = 1'(i / CfgWays);
-      here.bucket = tick_bucket[i/CfgWays];
-      here.way = WayW'(i % CfgWays);
       cmp_entry[i] = rd_entry[i];
       cmp_valid[i] = rd_valid[i];
       ahead_reserved[i] = ahead_pending && ahead_hit[i] &&
           (ahead_bucket[i/CfgWays] == tick_bucket[i/CfgWays]);
-      if (fwd_bank && fwd_vacate && same_place(vacate_loc, here)) begin
+      if (fwd_bank && fwd_vacate && vacate_here[i]) begin
         cmp_valid[i] = 1'b0;
       end
       for (int p = 0; p < 2; p++) begin
-        if (fwd_bank && fwd_place[p] && same_place(place_loc[p], here)) begin
+        if (fwd_bank && fwd_place[p] && place_here[p][i]) begin
           cmp_entry[i] = place_entry[p];
           cmp_valid[i] = 1'b1;
           ahead_reserved[i] = ahead_reserved[i] && fwd_after;

@@ -4,8 +4,8 @@ module mz_trig_place
   import mz_pkg::*;
   import mz_trig_pkg::*;
 (
-    input logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways,
-    input logic [InstrW-1:0] instr,
+    input logic [Banks-1:0][CfgWays-1:0] free_rows,
+    input logic [Banks-1:0][BucketW-1:0] bucket,
     input logic exclude,
     input logic own_bank,
     input logic [BucketW-1:0] own_bucket,
@@ -13,15 +13,13 @@ module mz_trig_place
     output logic found,
     output loc_t loc
 );
-  logic [Banks-1:0][BucketW-1:0] bucket;
   logic [Banks-1:0][CfgWays-1:0] free;
   logic [Banks-1:0][WayW:0] count;
 
   // Count the free ways of both buckets, the entry's own place counted free
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      bucket[b] = bucket_of(1'(b), instr);
-      free[b]   = free_ways[b][bucket[b]];
+      free[b] = free_rows[b];
       if (exclude && own_bank == 1'(b) && own_bucket == bucket[b]) begin
         free[b][own_way] = 1'b1;
       end

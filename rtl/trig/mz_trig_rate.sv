@@ -49,8 +49,16 @@ module mz_trig_rate
   logic [CfgSessions-1:0][15:0] tokens;
   logic [CfgSessions-1:0][15:0] elapsed;
   logic [CfgSessions-1:0] refill;
+  logic [CfgSessions-1:0] limited;
+  logic [CfgSessions-1:0] empty;
+  logic [CfgSessions-1:0] full;
+  logic kill_all_q;
+  logic [CfgSessions-1:0] kill_sess_q;
   logic [15:0] prescale;
   logic timer_pulse;
+  logic [CfgSessions-1:0] rate_load;
+  logic [15:0] rate_burst;
+  logic [15:0] rate_period;
 
   logic alloc_q;
   sid_t alloc_sid_q;
@@ -58,6 +66,10 @@ module mz_trig_rate
   logic free_q;
   sid_t free_sid_q;
   gen_t free_gen_q;
+  logic [CfgSessions-1:0][1:0] cur_step;
+  logic [CfgSessions-1:0][1:0] old_step;
+  logic [CfgSessions-1:0] alloc_old;
+  gen_t alloc_gen_step;
 
   // Register entries made and freed, which are decided deep in the update
   // unit. Each counts by its own generation, so an install between does no harm.
@@ -78,39 +90,71 @@ module mz_trig_rate
     free_gen_q  <= free_gen;
   end
 
-  // Count live entries by generation. Both counts take their changes as one
-  // small signed step, and an install adds the stepped current count to the
-  // stepped older one, so no two adders are chained.
+  // Classify each change as one small signed step per session. An install in
+  // the same cycle sets the generation that the step is counted against.
   always_ff @(posedge clk) begin
+    alloc_gen_step <= alloc_gen_q;
     for (int s = 0; s < CfgSessions; s++) begin
       logic alloc_here;
       logic free_here;
-      logic [1:0] cur_step;
-      logic [1:0] old_step;
+      gen_t counted_gen;
+      logic [1:0] cur_next;
+      logic [1:0] old_next;
+      counted_gen = cur_gen[s];
+      if (install_valid && install_sid == sid_t'(s)) begin
+        counted_gen = install_gen;
+      end
+      alloc_here = alloc_q && alloc_sid_q == sid_t'(s);
+      free_here  = free_q && free_sid_q == sid_t'(s);
+      cur_next   = {1'b0, alloc_here && alloc_gen_q == counted_gen};
+      old_next   = {1'b0, alloc_here && alloc_gen_q != counted_gen};
+      if (free_here && free_gen_q == counted_gen) begin
+        cur_next = cur_next - 1'b1;
+      end
+      if (free_here && free_gen_q != counted_gen) begin
+        old_next = old_next - 1'b1;
+      end
+      cur_step[s]  <= cur_next;
+      old_step[s]  <= old_next;
+      alloc_old[s] <= alloc_here && alloc_gen_q != counted_gen;
+    end
+
+    if (rst) begin
+      cur_step  <= '0;
+      old_step  <= '0;
+      alloc_old <= '0;
+    end
+  end
+
+  // Whether a count is zero after a signed two-bit step, without the adder
+  function automatic logic zero_after(input logic [UseW-1:0] count, input logic [1:0] step);
+    unique case (step)
+      2'b00:   return count == '0;
+      2'b01:   return count == '1;
+      2'b10:   return count == UseW'(2);
+      default: return count == UseW'(1);
+    endcase
+  endfunction
+
+  // Count live entries by generation. An install adds the stepped current
+  // count to the stepped older one. The zero tests come from the counts and
+  // steps, so they do not wait for the step adders.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
       logic [UseW-1:0] cur;
       logic [UseW-1:0] old;
       gen_t oldest;
-      alloc_here = alloc_q && alloc_sid_q == sid_t'(s);
-      free_here  = free_q && free_sid_q == sid_t'(s);
-      cur_step   = {1'b0, alloc_here && alloc_gen_q == cur_gen[s]};
-      old_step   = {1'b0, alloc_here && alloc_gen_q != cur_gen[s]};
-      if (free_here && free_gen_q == cur_gen[s]) begin
-        cur_step = cur_step - 1'b1;
-      end
-      if (free_here && free_gen_q != cur_gen[s]) begin
-        old_step = old_step - 1'b1;
-      end
-      cur = cur_count[s] + {{(UseW - 2) {cur_step[1]}}, cur_step};
-      old = old_count[s] + {{(UseW - 2) {old_step[1]}}, old_step};
+      cur = cur_count[s] + {{(UseW - 2) {cur_step[s][1]}}, cur_step[s]};
+      old = old_count[s] + {{(UseW - 2) {old_step[s][1]}}, old_step[s]};
       oldest = old_gen[s];
-      if (old_count[s] == '0 && alloc_here && alloc_gen_q != cur_gen[s]) begin
-        oldest = alloc_gen_q;
+      if (old_count[s] == '0 && alloc_old[s]) begin
+        oldest = alloc_gen_step;
       end
       if (install_valid && install_sid == sid_t'(s)) begin
         active[s] <= install_active;
         if (install_gen != cur_gen[s]) begin
-          if (cur != '0) begin
-            if (old == '0) begin
+          if (!zero_after(cur_count[s], cur_step[s])) begin
+            if (zero_after(old_count[s], old_step[s])) begin
               oldest = cur_gen[s];
             end
             old = old + cur;
@@ -156,10 +200,26 @@ module mz_trig_rate
     end
   end
 
-  // Count timer ticks to the next token, then add it a cycle later
+  // Register the rate settings of an install, a cycle ahead of their load
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      rate_load[s] <= install_valid && install_active && install_sid == sid_t'(s);
+    end
+    rate_burst  <= install_rate_burst;
+    rate_period <= install_rate_period;
+
+    if (rst) begin
+      rate_load <= '0;
+    end
+  end
+
+  // Count timer ticks to the next token, then add it a cycle later. The
+  // install loads every field of the bucket, so only refill is reset.
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
       logic [15:0] level;
+      logic up;
+      logic down;
       refill[s] <= 1'b0;
       if (timer_pulse && burst[s] != '0) begin
         if (elapsed[s] + 1'b1 >= period[s]) begin
@@ -169,28 +229,45 @@ module mz_trig_rate
           elapsed[s] <= elapsed[s] + 1'b1;
         end
       end
-      level = tokens[s];
-      if (refill[s] && tokens[s] != burst[s]) begin
-        level = tokens[s] + 1'b1;
-      end
-      if (consume_en && consume_sid == sid_t'(s) && tokens[s] != '0) begin
-        level = level - 1'b1;
+      // Add a token and take one. The sums are formed ahead and the take,
+      // which comes late, picks one. The flags mirror the compares of the
+      // count, so neither the refusal nor the step waits for a 16-bit compare.
+      up = refill[s] && !full[s];
+      down = consume_en && consume_sid == sid_t'(s) && !empty[s];
+      level = down ? (up ? tokens[s] : tokens[s] - 16'd1) : (up ? tokens[s] + 16'd1 : tokens[s]);
+      empty[s] <= tokens[s] == '0;
+      if (up && !down) begin
+        empty[s] <= tokens[s] == '1;
+        full[s]  <= tokens[s] == burst[s] - 16'd1;
+      end else if (down && !up) begin
+        empty[s] <= tokens[s] == 16'd1;
+        full[s]  <= tokens[s] == burst[s] + 16'd1;
       end
       tokens[s] <= level;
-      if (install_valid && install_active && install_sid == sid_t'(s)) begin
-        burst[s]   <= install_rate_burst;
-        period[s]  <= install_rate_period;
-        tokens[s]  <= install_rate_burst;
+      if (rate_load[s]) begin
+        burst[s]   <= rate_burst;
+        period[s]  <= rate_period;
+        tokens[s]  <= rate_burst;
         elapsed[s] <= '0;
+        limited[s] <= rate_burst != '0;
+        empty[s]   <= rate_burst == '0;
+        full[s]    <= 1'b1;
       end
     end
 
     if (rst) begin
-      burst   <= '0;
-      period  <= '0;
-      tokens  <= '0;
-      elapsed <= '0;
-      refill  <= '0;
+      refill <= '0;
+    end
+  end
+
+  // Register the kill switch, which comes from the register file
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      kill_all_q  <= 1'b0;
+      kill_sess_q <= '0;
+    end else begin
+      kill_all_q  <= kill_all;
+      kill_sess_q <= kill_sess;
     end
   end
 
@@ -199,9 +276,9 @@ module mz_trig_rate
     refuse = 1'b1;
     reason = RSN_SESSION;
     if (active[query_sid] && query_gen == cur_gen[query_sid]) begin
-      if (kill_all || kill_sess[query_sid]) begin
+      if (kill_all_q || kill_sess_q[query_sid]) begin
         reason = RSN_KILL;
-      end else if (burst[query_sid] != '0 && tokens[query_sid] == '0) begin
+      end else if (limited[query_sid] && empty[query_sid]) begin
         reason = RSN_RATE;
       end else begin
         refuse = 1'b0;

@@ -7,10 +7,10 @@ module mz_trig_table
     input logic clk,
     input logic rst,
 
-    // Row read, data one cycle later
+    // Row address load, then a read with data one cycle later
+    input logic row_load,
+    input logic [Banks-1:0][BucketW-1:0] row_next,
     input logic rd_en,
-    input logic [Banks-1:0][BucketW-1:0] rd_bucket,
-    input logic [Banks-1:0][BucketW-1:0] tick_bucket,
     output entry_t [BankCands-1:0] rd_entry,
     output logic [BankCands-1:0] rd_valid,
 
@@ -44,6 +44,7 @@ module mz_trig_table
 
       logic we;
       logic [BucketW-1:0] waddr;
+      (* keep *) logic [BucketW-1:0] read_row;
       entry_t wdata;
       logic [EntryW-1:0] rdata;
       logic [1:0] place_hit;
@@ -71,6 +72,14 @@ module mz_trig_table
         end
       end
 
+      // Give each way its own copy of the row address, because one register
+      // cannot drive the address pins of every bank macro within the clock
+      always_ff @(posedge clk) begin
+        if (row_load) begin
+          read_row <= row_next[b];
+        end
+      end
+
       mz_ram_1r1w #(
           .Depth(CfgBankBuckets),
           .Width(EntryW)
@@ -80,7 +89,7 @@ module mz_trig_table
           .waddr(waddr),
           .wdata(wdata),
           .re(rd_en),
-          .raddr(rd_bucket[b]),
+          .raddr(read_row),
           .rdata(rdata)
       );
 
@@ -88,16 +97,24 @@ module mz_trig_table
     end
   end
 
-  // Register the free ways of the rows a tick reads, away from the update address mux
+  // Register the free ways of the rows a tick reads. The lookup of each way
+  // has a row copy of its own, apart from the macro address copies.
   for (genvar b = 0; b < Banks; b++) begin : g_valid
     for (genvar w = 0; w < CfgWays; w++) begin : g_way
+      (* keep *) logic [BucketW-1:0] free_row;
       logic valid_q;
+
+      always_ff @(posedge clk) begin
+        if (row_load) begin
+          free_row <= row_next[b];
+        end
+      end
 
       always_ff @(posedge clk) begin
         if (rst) begin
           valid_q <= 1'b0;
         end else begin
-          valid_q <= !free_ways[b][tick_bucket[b]][w];
+          valid_q <= !free_ways[b][free_row][w];
         end
       end
 

@@ -167,6 +167,23 @@ module mz_trig_upd
   locmap_t map_rd;
 
   logic [CamW-1:0] drain_ptr;
+  logic [CfgCamEntries-1:0] drain_hot;
+  logic [CfgCamEntries-1:0][Banks-1:0][BucketW-1:0] cam_bucket;
+  logic [Banks-1:0][BucketW-1:0] drain_bucket;
+  logic [Banks-1:0][BucketW-1:0] drain_here;
+  logic [CfgCamEntries-1:0] drain_next_hot;
+  logic [Banks-1:0][BucketW-1:0] drain_ahead;
+  logic drain_valid;
+  logic shown_bank;
+  logic [Cands-1:0] old_hot;
+  logic old_row_now;
+  logic old_row_recent;
+  logic [CfgWays-1:0] scan_free;
+  logic shown_cam;
+  logic place_found;
+  loc_t place_pick;
+  logic [Banks-1:0][BucketW-1:0] place_bucket;
+  logic [Banks-1:0][CfgWays-1:0] place_free;
   logic drain_go;
 
   cmd_arm_w0_t cmd_head;
@@ -191,8 +208,20 @@ module mz_trig_upd
 
   // Show the update to the compare stage from the cycle after its entry
   // until its writes can be read back
-  assign fwd_bank = commit_ok && state inside {E_SHOW, E_COMMIT, E_MAP2};
-  assign fwd_cam = commit_ok && state inside {E_SHOW, E_COMMIT};
+  // Decode the states that show the update a cycle early, from the fixed
+  // order snoop, show, commit, second map write
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shown_bank <= 1'b0;
+      shown_cam  <= 1'b0;
+    end else begin
+      shown_bank <= state inside {E_SNOOP, E_SHOW, E_COMMIT};
+      shown_cam  <= state inside {E_SNOOP, E_SHOW};
+    end
+  end
+
+  assign fwd_bank = commit_ok && shown_bank;
+  assign fwd_cam = commit_ok && shown_cam;
   assign fwd_after = state == E_MAP2;
   assign fwd_place = commit_place;
   assign fwd_vacate = commit_vacate;
@@ -200,6 +229,26 @@ module mz_trig_upd
   // Entry at the old place as the read returns it
   assign fetched = old_loc.cam ? cam_entry[old_loc.cam_index] :
       rd_entry[CandW'(old_loc.bank)*CandW'(CfgWays)+CandW'(old_loc.way)];
+
+  // Apply a reservation to the entry at the old place, which is also held
+  // one-hot to pick the reservation without a decoder
+  function automatic entry_t reserved_old(input entry_t entry, input logic [Cands-1:0] hot,
+                                          input logic same_row, input reserve_t rsv);
+    entry_t result;
+    logic [FiresW-1:0] fires;
+    result = entry;
+    fires  = '0;
+    for (int i = 0; i < Cands; i++) begin
+      fires = fires | (hot[i] ? rsv.fires[i] : '0);
+    end
+    if (rsv.valid && (rsv.hit & hot) != '0 && same_row) begin
+      result.fires = fires;
+    end
+    return result;
+  endfunction
+
+  assign old_row_now = old_loc.cam || rsv_now.bucket[old_loc.bank] == old_loc.bucket;
+  assign old_row_recent = old_loc.cam || rsv_recent.bucket[old_loc.bank] == old_loc.bucket;
 
   // Place of one way of the rows read
   function automatic loc_t row_loc(input int unsigned index,
@@ -221,17 +270,44 @@ module mz_trig_upd
     end
   end
 
+  // Hash the entry to place ahead of the decision: the command's instrument
+  // as it is checked, or the drained entry's stored buckets while idle
+  always_ff @(posedge clk) begin
+    if (state == E_IDLE) begin
+      place_bucket <= drain_bucket;
+    end else if (state == E_CHECK) begin
+      for (int b = 0; b < Banks; b++) begin
+        place_bucket[b] <= bucket_of(1'(b), head.instr);
+      end
+    end
+  end
+
+  // Look the free ways of both buckets up two cycles ahead of the decision.
+  // No update commits between the row read and the decision.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Banks; b++) begin
+      place_free[b] <= free_ways[b][place_bucket[b]];
+    end
+  end
+
   // Place for an ARM, a MODIFY that moves or a drain move
   mz_trig_place u_place (
-      .free_ways(free_ways),
-      .instr(kind == K_DRAIN ? current.instr : new_entry.instr),
+      .free_rows(place_free),
+      .bucket(place_bucket),
       .exclude(kind == K_MODIFY && !old_loc.cam),
       .own_bank(old_loc.bank),
       .own_bucket(old_loc.bucket),
       .own_way(old_loc.way),
-      .found(pick_found),
-      .loc(pick_loc)
+      .found(place_found),
+      .loc(place_pick)
   );
+
+  // Register the pick, which the decision reads a cycle later. Its inputs
+  // hold from the row read on.
+  always_ff @(posedge clk) begin
+    pick_found <= place_found;
+    pick_loc   <= place_pick;
+  end
 
   // Location map
   mz_ram_1r1w #(
@@ -262,19 +338,47 @@ module mz_trig_upd
     map_wdata_q <= map_wdata;
   end
 
-  // Look for a CAM entry that fits a bucket again
+  // Keep the two buckets of every CAM entry, hashed as it is placed
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (place_en[p] && place_loc[p].cam) begin
+        for (int b = 0; b < Banks; b++) begin
+          cam_bucket[place_loc[p].cam_index][b] <= bucket_of(1'(b), place_entry[p].instr);
+        end
+      end
+    end
+  end
+
+  // Look for a CAM entry that fits a bucket again. The pointer has a one-hot
+  // copy, and the buckets of the entry it points at are held in a register,
+  // loaded with those of the next entry as the pointer moves on. A place
+  // commits two states before the scan resumes, so the register has reloaded.
+  assign drain_next_hot = {drain_hot[CfgCamEntries-2:0], drain_hot[CfgCamEntries-1]};
+
   always_comb begin
-    logic [InstrW-1:0] instr;
-    instr = cam_entry[drain_ptr].instr;
-    drain_go = cam_valid[drain_ptr] && ((free_ways[0][bucket_of(1'b0, instr)] != '0) ||
-                                        (free_ways[1][bucket_of(1'b1, instr)] != '0));
+    drain_here  = '0;
+    drain_ahead = '0;
+    drain_valid = 1'b0;
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      drain_here  = drain_here | (drain_hot[c] ? cam_bucket[c] : '0);
+      drain_ahead = drain_ahead | (drain_next_hot[c] ? cam_bucket[c] : '0);
+      drain_valid = drain_valid | (drain_hot[c] && cam_valid[c]);
+    end
+    drain_go = drain_valid && ((free_ways[0][drain_bucket[0]] != '0) ||
+        (free_ways[1][drain_bucket[1]] != '0));
+  end
+
+  always_ff @(posedge clk) begin
+    drain_bucket <= (state == E_IDLE && !drain_go) ? drain_ahead : drain_here;
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       drain_ptr <= '0;
+      drain_hot <= CfgCamEntries'(1);
     end else if (state == E_IDLE && !drain_go) begin
       drain_ptr <= (drain_ptr == CamW'(CfgCamEntries - 1)) ? '0 : drain_ptr + 1'b1;
+      drain_hot <= drain_next_hot;
     end
   end
 
@@ -362,7 +466,7 @@ module mz_trig_upd
   // alone, so that it gates no data register.
   always_ff @(posedge clk) begin
     if (snoop_on) begin
-      current <= reserved(current, old_loc, rsv_now);
+      current <= reserved_old(current, old_hot, old_row_now, rsv_now);
       scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
       for (int i = 0; i < BankCands; i++) begin
         row[i] <= reserved(row[i], row_loc(i, row_bucket), rsv_now);
@@ -438,6 +542,7 @@ module mz_trig_upd
           old_loc <= '0;
           old_loc.cam <= 1'b1;
           old_loc.cam_index <= drain_ptr;
+          old_hot <= {drain_hot, {BankCands{1'b0}}};
           state <= E_READ;
         end
       end
@@ -453,6 +558,9 @@ module mz_trig_upd
 
       E_CHECK: begin
         old_loc <= map_rd.loc;
+        old_hot <= Cands'(1) << cand_of(
+            map_rd.loc.cam, map_rd.loc.cam_index, map_rd.loc.bank, map_rd.loc.way
+        );
         new_entry.instr <= head.instr;
         new_entry.side <= head.side;
         new_entry.cond <= head.cond;
@@ -526,7 +634,14 @@ module mz_trig_upd
       E_FETCH: begin
         row <= fresh_row;
         if (!rows_new) begin
-          current <= reserved(reserved(fetched, old_loc, rsv_recent), old_loc, rsv_now);
+          current <= reserved_old(
+              reserved_old(
+                  fetched, old_hot, old_row_recent, rsv_recent
+              ),
+              old_hot,
+              old_row_now,
+              rsv_now
+          );
         end
         state <= E_DECIDE;
       end
@@ -556,7 +671,7 @@ module mz_trig_upd
             commit_place[0] <= pick_found;
             commit_vacate <= pick_found;
             commit_loc[0] <= pick_loc;
-            commit_entry[0] <= reserved(current, old_loc, rsv_now);
+            commit_entry[0] <= reserved_old(current, old_hot, old_row_now, rsv_now);
             commit_snoop <= 1'b1;
             commit_source <= old_loc;
             map1_data <= {1'b1, pick_loc};
@@ -614,25 +729,31 @@ module mz_trig_upd
         endcase
       end
 
-      // Two-stage scan: fetch a resident and hash it, then look at its other bucket
+      // Two-stage scan: fetch a resident, hash it and read the free ways of its
+      // other bucket, then decide. No update commits during the scan.
       E_SCAN: begin
         logic [CfgWays-1:0] other_free;
         loc_t own;
         loc_t dest;
         logic [CfgCamEntries-1:0] cam_free;
+        logic other_bank;
+        logic [BucketW-1:0] other_bucket;
+        other_bank   = scan < CandW'(CfgWays);
+        other_bucket = bucket_of(other_bank, row[scan].instr);
         scan_valid <= 1'b0;
         if (scan < CandW'(BankCands)) begin
           scan_resident <= reserved(row[scan], row_loc(int'(scan), row_bucket), rsv_now);
           scan_loc <= row_loc(int'(scan), row_bucket);
           scan_bank <= scan >= CandW'(CfgWays);
           scan_way <= WayW'((scan >= CandW'(CfgWays)) ? scan - CandW'(CfgWays) : scan);
-          scan_bucket <= bucket_of(scan < CandW'(CfgWays), row[scan].instr);
+          scan_bucket <= other_bucket;
+          scan_free <= free_ways[other_bank][other_bucket];
           scan_last <= scan == CandW'(BankCands - 1);
           scan_valid <= 1'b1;
           scan <= scan + 1'b1;
         end
 
-        other_free = free_ways[!scan_bank][scan_bucket];
+        other_free = scan_free;
         if (moving && !old_loc.cam && old_loc.bank == !scan_bank && old_loc.bucket == scan_bucket) begin
           other_free[old_loc.way] = 1'b1;
         end
@@ -696,7 +817,9 @@ module mz_trig_upd
       // Take the reservations of the last tick ahead. A MODIFY whose
       // trigger has lost its last fire to them changes nothing.
       E_SNOOP: begin
-        commit_ok <= !(kind == K_MODIFY && reserved(current, old_loc, rsv_now).fires == '0);
+        commit_ok <= !(kind == K_MODIFY && reserved_old(
+            current, old_hot, old_row_now, rsv_now
+        ).fires == '0);
         state <= E_SHOW;
       end
 

@@ -45,7 +45,7 @@ module mz_trig_use
   logic [InfoW-1:0] info_raw;
 
   logic report_q;
-  trg_t report_trg_q;
+  logic [OutFires-1:0] report_match;
   tmpl_t report_tmpl_q;
   logic hit_q;
   tmpl_t hit_tmpl_q;
@@ -98,8 +98,21 @@ module mz_trig_use
   end
 
   always_ff @(posedge clk) begin
-    report_trg_q  <= report_trg;
     report_tmpl_q <= report_tmpl;
+  end
+
+  // Give each group of eight entries its own copy of the reported trigger,
+  // because one register cannot drive every compare within the clock
+  for (genvar g = 0; g < OutFires; g += 8) begin : g_report
+    (* keep *) trg_t report_trg_q;
+
+    always_ff @(posedge clk) begin
+      report_trg_q <= report_trg;
+    end
+
+    for (genvar e = g; e < g + 8 && e < OutFires; e++) begin : g_entry
+      assign report_match[e] = out_valid[e] && (out_trg[e] == report_trg_q);
+    end
   end
 
   // Count a hit taken a cycle late, which keeps the ready of the session
@@ -173,10 +186,6 @@ module mz_trig_use
 
   // Pick a free entry for a fire out and the entry a report returns
   always_comb begin
-    logic [OutFires-1:0] report_match;
-    for (int e = 0; e < OutFires; e++) begin
-      report_match[e] = out_valid[e] && (out_trg[e] == report_trg_q);
-    end
     insert_onehot = first_set(~out_valid);
     remove_onehot = first_set(report_match);
   end
