@@ -21,7 +21,7 @@ module mz_tmr_cc
   localparam logic [31:0] WindowMax = 32'hffff_ffff;
 
   // Stage A: operands that need one add or compare
-  cc_action_e action_a;
+  logic [7:0] action_hot_a;
   logic [31:0] cwnd_a;
   logic [31:0] ssthresh_a;
   logic [31:0] bytes_acked_a;
@@ -53,7 +53,7 @@ module mz_tmr_cc
   assign cwnd_plus_mss = {1'b0, cwnd} + 33'(mss);
 
   always_ff @(posedge clk) begin
-    action_a <= action;
+    action_hot_a <= 8'(1) << action;
     cwnd_a <= cwnd;
     ssthresh_a <= ssthresh;
     bytes_acked_a <= bytes_acked;
@@ -123,12 +123,13 @@ module mz_tmr_cc
     cwnd_b <= cwnd_a;
     ssthresh_b <= ssthresh_a;
     bytes_acked_b <= bytes_acked_a;
-    unique case (action_a)
-      CC_SLOW_START: begin
+    // Take the action one-hot, so its decode does not wait in front of the sums
+    priority case (1'b1)
+      action_hot_a[CC_SLOW_START]: begin
         cwnd_b <= slow_start_sum[32] ? WindowMax : slow_start_sum[31:0];
         bytes_acked_b <= '0;
       end
-      CC_AVOID: begin
+      action_hot_a[CC_AVOID]: begin
         // Grow by one segment for every window of bytes acknowledged
         if (!avoid_diff[33]) begin
           cwnd_b <= cwnd_plus_mss_a;
@@ -137,7 +138,7 @@ module mz_tmr_cc
           bytes_acked_b <= bytes_sum_a[31:0];
         end
       end
-      CC_PARTIAL: begin
+      action_hot_a[CC_PARTIAL]: begin
         // An acknowledgment beyond the window deflates it to zero first
         if (cwnd_less_acked_a[32]) begin
           cwnd_b <= acked_ge_mss_a ? 32'(mss_a) : '0;
@@ -146,23 +147,25 @@ module mz_tmr_cc
         end
         bytes_acked_b <= '0;
       end
-      CC_FULL: begin
+      action_hot_a[CC_FULL]: begin
         cwnd_b <= ssthresh_a;
         bytes_acked_b <= '0;
       end
-      CC_INFLATE: begin
+      action_hot_a[CC_INFLATE]: begin
         cwnd_b <= cwnd_plus_mss_a;
         bytes_acked_b <= '0;
       end
-      CC_FAST_RTX: begin
+      action_hot_a[CC_FAST_RTX]: begin
         cwnd_b <= fast_sum[32] ? WindowMax : fast_sum[31:0];
         ssthresh_b <= ssthresh_new_a;
         bytes_acked_b <= '0;
       end
-      CC_TIMEOUT: begin
+      action_hot_a[CC_TIMEOUT]: begin
         cwnd_b <= 32'(mss_a);
         ssthresh_b <= ssthresh_new_a;
         bytes_acked_b <= '0;
+      end
+      action_hot_a[CC_NONE]: begin
       end
       default: begin
       end
