@@ -176,8 +176,9 @@ module mz_trig_upd
   logic drain_valid;
   logic shown_bank;
   logic [Cands-1:0] old_hot;
-  logic old_row_now;
-  logic old_row_recent;
+  logic old_cam;
+  logic old_bank;
+  logic [BucketW-1:0] old_bucket;
   logic [CfgWays-1:0] scan_free;
   logic shown_cam;
   logic place_found;
@@ -233,7 +234,8 @@ module mz_trig_upd
   // Apply a reservation to the entry at the old place, which is also held
   // one-hot to pick the reservation without a decoder
   function automatic entry_t reserved_old(input entry_t entry, input logic [Cands-1:0] hot,
-                                          input logic same_row, input reserve_t rsv);
+                                          input logic cam, input logic bank,
+                                          input logic [BucketW-1:0] bucket, input reserve_t rsv);
     entry_t result;
     logic [FiresW-1:0] fires;
     result = entry;
@@ -241,14 +243,15 @@ module mz_trig_upd
     for (int i = 0; i < Cands; i++) begin
       fires = fires | (hot[i] ? rsv.fires[i] : '0);
     end
-    if (rsv.valid && (rsv.hit & hot) != '0 && same_row) begin
+    if (rsv.valid && (rsv.hit & hot) != '0 && (cam || rsv.bucket[bank] == bucket)) begin
       result.fires = fires;
     end
     return result;
   endfunction
 
-  assign old_row_now = old_loc.cam || rsv_now.bucket[old_loc.bank] == old_loc.bucket;
-  assign old_row_recent = old_loc.cam || rsv_recent.bucket[old_loc.bank] == old_loc.bucket;
+  assign old_cam = old_loc.cam;
+  assign old_bank = old_loc.bank;
+  assign old_bucket = old_loc.bucket;
 
   // Place of one way of the rows read
   function automatic loc_t row_loc(input int unsigned index,
@@ -466,7 +469,7 @@ module mz_trig_upd
   // alone, so that it gates no data register.
   always_ff @(posedge clk) begin
     if (snoop_on) begin
-      current <= reserved_old(current, old_hot, old_row_now, rsv_now);
+      current <= reserved_old(current, old_hot, old_cam, old_bank, old_bucket, rsv_now);
       scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
       for (int i = 0; i < BankCands; i++) begin
         row[i] <= reserved(row[i], row_loc(i, row_bucket), rsv_now);
@@ -636,10 +639,12 @@ module mz_trig_upd
         if (!rows_new) begin
           current <= reserved_old(
               reserved_old(
-                  fetched, old_hot, old_row_recent, rsv_recent
+                  fetched, old_hot, old_cam, old_bank, old_bucket, rsv_recent
               ),
               old_hot,
-              old_row_now,
+              old_cam,
+              old_bank,
+              old_bucket,
               rsv_now
           );
         end
@@ -671,7 +676,9 @@ module mz_trig_upd
             commit_place[0] <= pick_found;
             commit_vacate <= pick_found;
             commit_loc[0] <= pick_loc;
-            commit_entry[0] <= reserved_old(current, old_hot, old_row_now, rsv_now);
+            commit_entry[0] <= reserved_old(
+                current, old_hot, old_cam, old_bank, old_bucket, rsv_now
+            );
             commit_snoop <= 1'b1;
             commit_source <= old_loc;
             map1_data <= {1'b1, pick_loc};
@@ -818,7 +825,7 @@ module mz_trig_upd
       // trigger has lost its last fire to them changes nothing.
       E_SNOOP: begin
         commit_ok <= !(kind == K_MODIFY && reserved_old(
-            current, old_hot, old_row_now, rsv_now
+            current, old_hot, old_cam, old_bank, old_bucket, rsv_now
         ).fires == '0);
         state <= E_SHOW;
       end
