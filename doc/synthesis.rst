@@ -917,3 +917,160 @@ What was not run
   after them.
 - The unit runs were each made on their unit's own changes, before the units
   were put together, so their figures can differ from the third run's.
+
+Trigger unit after the third run
+--------------------------------
+
+You reproduce these figures with ``make synth TOP=mz_trig NPROC=2``. The
+worst slack and the total negative slack are those of ``timing.txt`` (ideal
+clock, wires by fan-out), and the failing endpoints are the lines of
+``endpoints.txt``. Before is the RTL of the third run, after is the RTL as
+committed.
+
+==============================================  ===============  ===============
+Figure (``make synth TOP=mz_trig NPROC=2``)     Before           After
+==============================================  ===============  ===============
+Worst setup slack, ideal clock (ps)             -1,328.5         -46.7
+Total negative slack (ps)                       -221,510         -1,159
+Failing endpoints                               1,823            69
+Registers                                       45,267           46,883
+Area (um²)                                      68,764.2         69,519.7
+==============================================  ===============  ===============
+
+In the third run the unit failed by 1,402.5 ps, because the registered row
+address ``read_bucket`` drove the free-way lookups and the address pins of all
+96 bank macros behind one small inverter. Each of the eight bank ways now
+holds two copies of the row address, one for the address pins of its own 12
+macros and one for its free-way lookup. The copies carry the ``keep``
+attribute, because synthesis otherwise joins registers that load the same
+value. ``read_bucket`` itself now loads only ``tick_bucket``.
+
+The paths that surfaced next were fixed as follows:
+
+- The rate unit registers the rate settings of an install and loads them a
+  cycle later. The token bucket fields are no longer reset, because every
+  install loads them. A refill and a take form one step of -1, 0 or +1, and
+  the empty, full and limited flags are registers kept beside the counts, so
+  the refusal reads one bit per session. The kill switch is registered on
+  entry, so a kill refuses hits one cycle later than before.
+- Entries made and freed are classified per session in a stage of their own
+  and reach the generation counts two cycles after the update unit. The zero
+  tests of an install come from the counts and the steps, not from the step
+  adders.
+- The CAM drain keeps the two bucket indexes of every CAM entry, hashed as it
+  is placed, and a one-hot copy of its pointer. The buckets of the entry it
+  points at are held in a register.
+- The buckets of the entry to place are hashed as the command is checked (or
+  taken from the stored CAM buckets for a drain), the free ways of both
+  buckets are read two cycles ahead of the decision, and the pick of the bucket and way
+  is registered before the decision.
+- The compare stage takes the matches of the update's places against the
+  rows a tick reads, and the states that show the update, from registers
+  loaded a cycle ahead.
+- The update unit holds the place of the entry it changes one-hot as well,
+  which picks that entry's reservation without a decoder.
+- The fire report table has one copy of the reported trigger per group of
+  eight entries.
+
+No stage was added on the tick path. Tick to wire stays at 10 cycles
+(top_tick_to_wire and top_dr10_churn, limit 12), and top_tick_update_rate
+holds no tick.
+
+The unit still misses the clock in this report, by 46.7 ps at 69 endpoints.
+Each of these paths met the clock in an earlier run of this series:
+
+- the free ways of a resident's other bucket, read in the first scan stage
+  (-46.7 ps, 3 endpoints)
+- the template use counts, which take the arm and free strobes decoded from
+  the update state (-41.3 ps, 63 endpoints)
+- the head of the hit order, from the second select stage (-35.5 ps, 2
+  endpoints)
+- the stamp compare of a forwarded place (-14.8 ps, 1 endpoint)
+
+Synthesis sizes the netlist against its estimate of the layout, which meets
+the clock here with 6 ps to spare, so the slack of a path that did not change
+moves by up to about 50 ps between runs. The next changes would register the
+arm and free strobes before the use counts and hash the other buckets of the
+rows as they are fetched. Neither was made. The whole design was not
+synthesized again after the changes of these four units.
+
+Timer unit after the third run
+------------------------------
+
+You reproduce these figures with ``make synth TOP=mz_tmr NPROC=2``. The
+columns are as for the trigger unit. The third run of the whole design
+failed in this unit by 195.9 ps (62 endpoints), from ``s1_op`` to the stage 2
+differences. The unit alone met the clock before the change.
+
+==============================================  ===============  ===============
+Figure (``make synth TOP=mz_tmr NPROC=2``)      Before           After
+==============================================  ===============  ===============
+Worst setup slack, ideal clock (ps)             +9.7             +6.1
+Total negative slack (ps)                       0                0
+Failing endpoints                               0                0
+Registers                                       8,694            8,700
+Area (um²)                                      6,774.7          6,769.9
+==============================================  ===============  ===============
+
+The install is now decoded as the operation is issued, and the stage 2
+differences (acknowledged bytes, flight, RTT sample and keepalive age)
+subtract from both the installed word and the RAM word before the pick. The
+runs after that change missed by up to 38.5 ps at the RTT error and at the
+cwnd of the congestion stage, although neither had changed. The RTT error
+now subtracts both ways in carry-select adders and takes the borrow of one
+as the pick, and the cwnd sums of the congestion stage use the carry-select
+adder, with the action taken one-hot. The pipeline keeps its depth.
+
+Receive path after the third run
+--------------------------------
+
+You reproduce these figures with ``make synth TOP=mz_rx NPROC=2``. The third
+run of the whole design failed in this unit by 162.3 ps (9 endpoints), from
+the VLAN flag of the parser to the IP checksum pairs. The unit alone met the
+clock before the change.
+
+==============================================  ===============  ===============
+Figure (``make synth TOP=mz_rx NPROC=2``)       Before           After
+==============================================  ===============  ===============
+Worst setup slack, ideal clock (ps)             +41.6            +154.5
+Total negative slack (ps)                       0                0
+Failing endpoints                               0                0
+Registers                                       14,810           14,814
+Area (um²)                                      13,834.4         13,830.7
+==============================================  ===============  ===============
+
+The VLAN flag picked the alignment of the IP window in front of the checksum
+adders. The parser now passes the window in both alignments, the checksum
+unit adds the pairs of both and picks by the flag afterwards, and the place of
+each window in the IP header is registered as its beat is held. The ACK
+latency of ``unit_rx`` is unchanged.
+
+Ring manager after the third run
+--------------------------------
+
+You reproduce these figures with ``make synth TOP=mz_rtx NPROC=2``. The
+third run of the whole design failed in this unit by 32.3 ps (267
+endpoints), from the byte position of the resend stream to its held lines,
+and from the pop mark to the popped session. The unit alone met the clock
+before the change.
+
+==============================================  ===============  ===============
+Figure (``make synth TOP=mz_rtx NPROC=2``)      Before           After
+==============================================  ===============  ===============
+Worst setup slack, ideal clock (ps)             +32.2            +20.3
+Total negative slack (ps)                       0                0
+Failing endpoints                               0                0
+Registers                                       21,833           21,828
+Area (um²)                                      25,846.5         25,834.2
+==============================================  ===============  ===============
+
+The resend stream keeps its two-line test in a register, set with the byte
+position, so the beat handshake that steers the held lines no longer waits
+for the position adder. The descriptor queues encode the popped session from
+the one-hot pop mark after its register. The ring write packer tests for a
+full line on both starts before the start pick. A later run showed the
+length of a ring write burst near the clock, so the burst is sized for both
+takes (the page end needs no adder) and the compare picks one. The
+retransmit figures are unchanged: 199 cycles in top_fast_retransmit, 196 in
+top_dr9_multiburst, 198 in top_sr6_resend_1460 and 179 in
+top_gbn_three_drops (limit 220).
