@@ -962,8 +962,8 @@ The paths that surfaced next were fixed as follows:
   points at are held in a register.
 - The buckets of the entry to place are hashed as the command is checked (or
   taken from the stored CAM buckets for a drain), the free ways of both
-  buckets are read two cycles ahead of the decision, and the pick of the bucket and way
-  is registered before the decision.
+  buckets are read two cycles ahead of the decision, and the pick of the
+  bucket and way is registered before the decision.
 - The compare stage takes the matches of the update's places against the
   rows a tick reads, and the states that show the update, from registers
   loaded a cycle ahead.
