@@ -1,5 +1,18 @@
 // Transaction-level reference model
 
+// HOST_SEND message, queued until it starts, then sent in segments
+class mz_model_message;
+  logic            [127:0] word;
+  int                      sid;
+  mz_bytes_t               data;
+  bit                      started;
+  logic            [ 31:0] seq;
+  longint unsigned         rec_seq;
+  int                      wire_len;
+  // Payload bytes of its frames that left whole
+  int                      sent;
+endclass
+
 // Frame the model expects on MAC TX
 class mz_expect_frame;
   typedef enum {
@@ -11,6 +24,7 @@ class mz_expect_frame;
   kind_e                kind;
   int                   sid;
   int                   trg;
+  mz_model_message      message;
   logic          [31:0] seq;
   mz_bytes_t            data;
   // Bytes the comparison skips, one flag a byte
@@ -211,8 +225,12 @@ class mz_ref_model;
   // message longer than FIRE_WAIT_LIMIT, or the session's fire queue has this many places
   bit fire_stale[Sessions];
   int fire_queue_room[Sessions];
-  // The test predicts the handback of this session itself
-  bit manual_handback[Sessions];
+  // Messages of each session not yet started, and started ones with bytes still to leave
+  mz_model_message waiting[Sessions][$];
+  mz_model_message sending[Sessions][$];
+  // A handback that cuts a started message waits for its event, because only the wire
+  // tells how many bytes of the message left first; the reason, or -1
+  int cut_reason[Sessions];
   // The test has filled the event FIFO, so in-order payload of the session is dropped
   bit rx_no_room[Sessions];
   // The peer holds its window at this many bytes below one segment once a message has
@@ -253,7 +271,9 @@ class mz_ref_model;
     foreach (fire_stale[i]) begin
       fire_stale[i] = 1'b0;
       fire_queue_room[i] = -1;
-      manual_handback[i] = 1'b0;
+      cut_reason[i] = -1;
+      waiting[i].delete();
+      sending[i].delete();
       rx_no_room[i] = 1'b0;
       piece_limit[i] = 0;
       host_pending[i].delete();
@@ -413,6 +433,10 @@ class mz_ref_model;
   function void expect_handback(int sid, int reason, int partial_bytes);
     mz_model_session session = sessions[sid];
     mz_expect_event item = new();
+    while (waiting[sid].size() > 0) begin
+      mz_model_message message = waiting[sid].pop_front();
+      expect_done(message.word, 8'h0d, '0, '1, "HOST_SEND queued at handback");
+    end
     logic [127:0] head = '0;
     logic [127:0] tail = '0;
     logic [127:0] head_care = '0;
@@ -557,6 +581,9 @@ class mz_ref_model;
     session.cwnd = 10 * longint'(mss);
     session.segment_ends.delete();
     host_pending[sid].delete();
+    waiting[sid].delete();
+    sending[sid].delete();
+    cut_reason[sid] = -1;
     rx_no_room[sid] = 1'b0;
     foreach (session.counters[i]) session.counters[i] = 0;
     note($sformatf("install session %0d generation %0d", sid, next_generation));
@@ -973,7 +1000,7 @@ class mz_ref_model;
     int offset = int'(words[0][79:64]);
     int len = int'(words[0][95:80]);
     mz_model_session session;
-    mz_bytes_t message;
+    mz_model_message message;
     if (len == 0 || offset + len > mz_pkg::CfgHostBufBytes || words[0][15:8] != 1) begin
       expect_done(words[0], 8'h02, '0, '0, "HOST_SEND");
       return;
@@ -996,18 +1023,119 @@ class mz_ref_model;
       return;
     end
     host_pending[sid].push_back(int'(words[0][31:16]));
-    message = buffer_read(offset, len);
-    if (session.mode != mz_pkg::MODE_TCP) begin
-      message = mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, message);
-      session.rec_seq++;
+    message = new();
+    message.word = words[0];
+    message.sid = sid;
+    message.data = buffer_read(offset, len);
+    message.started = 1'b0;
+    message.wire_len = len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
+    message.sent = 0;
+    waiting[sid].push_back(message);
+    start_messages(sid);
+  endfunction
+
+  // A message starts when all of it fits the peer window, cwnd and the ring, or when
+  // nothing is unacknowledged and its first segment fits the peer window
+  function bit may_start(int sid, mz_model_message message);
+    mz_model_session session = sessions[sid];
+    longint outstanding = longint'(session.snd_nxt - session.snd_una);
+    longint window = longint'(session.peer_wnd) << session.peer_wscale;
+    longint floor = longint'(session.cwnd_floor) * session.mss;
+    longint congestion = (session.cwnd > floor) ? session.cwnd : floor;
+    longint ring_used = longint'(session.snd_nxt - session.ring_tail) + message.wire_len;
+    int first = (message.wire_len < session.mss) ? message.wire_len : session.mss;
+    if (outstanding + message.wire_len <= window && outstanding + message.wire_len <= congestion &&
+        ring_used <= (longint'(1) << session.ring_log2))
+      return 1'b1;
+    return outstanding == 0 && first <= window;
+  endfunction
+
+  // Start queued messages in order while the start rule holds; each takes its sequence and
+  // record numbers here
+  function void start_messages(int sid);
+    mz_model_session session = sessions[sid];
+    while (session.installed && waiting[sid].size() > 0 && may_start(sid, waiting[sid][0])) begin
+      mz_model_message message = waiting[sid].pop_front();
+      mz_bytes_t payload = message.data;
+      message.started = 1'b1;
+      message.seq = session.snd_nxt;
+      message.rec_seq = session.rec_seq;
+      if (session.mode != mz_pkg::MODE_TCP) begin
+        payload = mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, payload);
+        session.rec_seq++;
+      end
+      sending[sid].push_back(message);
+      note($sformatf("session %0d: message of %0d bytes starts at 0x%08x, record %0d", sid,
+                     message.data.size(), message.seq, message.rec_seq));
+      host_segments(sid, payload, message, $sformatf(
+                    "HOST_SEND of %0d bytes on session %0d", message.data.size(), sid));
+      expect_done(message.word, 8'h00, 64'(message.data.size()), '1, "HOST_SEND");
     end
-    host_segments(sid, message, $sformatf("HOST_SEND of %0d bytes on session %0d", len, sid));
-    expect_done(words[0], 8'h00, 64'(len), '1, "HOST_SEND");
+  endfunction
+
+  // A started message with bytes that have not left yet
+  function bit message_open(int sid);
+    foreach (sending[sid][i]) if (sending[sid][i].sent < sending[sid][i].wire_len) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A host segment left whole
+  function void frame_left(mz_expect_frame frame, int payload_bytes);
+    if (frame.message == null) return;
+    frame.message.sent += payload_bytes;
+    while (sending[frame.sid].size() > 0 &&
+           sending[frame.sid][0].sent >= sending[frame.sid][0].wire_len)
+      void'(sending[frame.sid].pop_front());
+  endfunction
+
+  // Hand a session back once its open message, if any, has stopped on the wire
+  function void hand_back(int sid, int reason);
+    if (!message_open(sid)) begin
+      expect_handback(sid, reason, 0);
+      return;
+    end
+    note($sformatf("session %0d: handback reason %0d waits for the cut message", sid, reason));
+    cut_reason[sid] = reason;
+    sessions[sid].installed = 1'b0;
+    sessions[sid].handed_back = 1'b1;
+  endfunction
+
+  // The HANDBACK event of a session has arrived: settle a cut message from the bytes that
+  // left. A started message of which no byte left is taken as not started, because the
+  // wire cannot show whether it took its numbers.
+  function void handback_seen(int sid);
+    mz_model_session session = sessions[sid];
+    bit settled = 1'b0;
+    int partial = 0;
+    int index = 0;
+    if (cut_reason[sid] < 0) return;
+    while (sending[sid].size() > 0) begin
+      mz_model_message message = sending[sid].pop_front();
+      forget_done(message.word[31:16]);
+      if (!settled) begin
+        settled = 1'b1;
+        partial = message.sent;
+        session.snd_nxt = message.seq + 32'(partial);
+        session.rec_seq = message.rec_seq;
+        if (partial > 0 && session.mode != mz_pkg::MODE_TCP) session.rec_seq++;
+        expect_done(message.word, 8'h0d, 64'(partial), '1, "HOST_SEND cut by the handback");
+      end else expect_done(message.word, 8'h0d, '0, '1, "HOST_SEND not started at the handback");
+    end
+    while (index < frames.size()) begin
+      if (frames[index].sid == sid && frames[index].message != null) frames.delete(index);
+      else index++;
+    end
+    while (session.segment_ends.size() > 0 &&
+           $signed(session.segment_ends[$] - session.snd_nxt) > 0)
+      void'(session.segment_ends.pop_back());
+    session.installed = 1'b1;
+    expect_handback(sid, cut_reason[sid], partial);
+    cut_reason[sid] = -1;
   endfunction
 
   // Message cut into segments of at most mss bytes, PSH on the last. Under a held small
   // window every segment after the first goes as persist pieces of the window and a rest.
-  function void host_segments(int sid, mz_bytes_t message, string text);
+  function void host_segments(int sid, mz_bytes_t message, mz_model_message owner, string text);
     mz_model_session session = sessions[sid];
     int position = 0;
     int segment_left = 0;
@@ -1033,6 +1161,7 @@ class mz_ref_model;
           (position == message.size()) ? (TcpFlagAck | TcpFlagPsh) : TcpFlagAck,
           text
       );
+      frame.message = owner;
       frames.push_back(frame);
       commit(sid, payload.size());
     end
@@ -1330,7 +1459,7 @@ class mz_ref_model;
       // Behind a started message that the peer window holds, the fire is refused at
       // once and never starts a frame (fires and messages meet only at boundaries)
       if (trigger.spec == mz_pkg::SPEC_HEADER &&
-          !(reason == 0 && host_pending[sid].size() > 0)) begin
+          !(reason == 0 && message_open(sid))) begin
         frame.abort = 1'b1;
         frame.abort_by_bytes = 56;
         frames.push_back(frame);
@@ -1405,8 +1534,7 @@ class mz_ref_model;
     if ((segment.flags & TcpFlagRst) != 0) begin
       longint unsigned offset = longint'(segment.seq - session.rcv_nxt);
       if (offset < (longint'(session.rcv_wnd) << session.own_wscale)) begin
-        if (manual_handback[sid]) session.installed = 1'b0;
-        else expect_handback(sid, 1, 0);
+        hand_back(sid, 1);
       end
       return;
     end
@@ -1419,6 +1547,7 @@ class mz_ref_model;
         early_ack_valid[sid] = 1'b1;
       end
       session.peer_wnd = segment.window;
+      start_messages(sid);
     end
     if (segment.seq == session.rcv_nxt && segment.ts_present) begin
       session.ts_recent = segment.ts_val;

@@ -250,6 +250,7 @@ class mz_scoreboard;
     if (sid >= 0) begin
       model.wire_ip_id[sid]++;
       sent_payloads[sid][segment.seq] = segment.payload;
+      model.frame_left(expected, segment.payload.size());
     end
     if (expected.kind == mz_expect_frame::KIND_FIRE) begin
       fire_frames.push_back(frame);
@@ -389,6 +390,7 @@ class mz_scoreboard;
     int key = event_key(item);
     int index = -1;
     if (item.etype == mz_pkg::EVT_RX && loose_rx.exists(key)) return 1'b1;
+    if (item.etype == mz_pkg::EVT_HANDBACK) model.handback_seen(key);
     foreach (model.events[i]) begin
       if (index < 0 && model.events[i].etype == item.etype && model.events[i].key == key) index = i;
     end

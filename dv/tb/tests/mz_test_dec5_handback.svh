@@ -13,30 +13,30 @@ class mz_test_dec5_handback extends mz_top_test;
     host_send(sid, 4096 * (sid - 26), bytes, 1'b0, tag);
   endtask
 
-  // The engine stopped a message part way: the model learns how far it got
-  task cut_model(int sid, int reason, int wire_bytes, logic [15:0] send_tag);
+  // The cut HOST_SEND and the HANDBACK, from the model, against the bytes the peer holds
+  task check_cut(int sid, logic [31:0] start, longint unsigned record, logic [15:0] send_tag);
     mz_peer_session peer = env.peer.by_sid(sid);
-    mz_model_session session = env.model.sessions[sid];
-    logic [31:0] start = session.snd_nxt - 32'(wire_bytes);
-    int partial = int'(peer.rcv_nxt - start);
-    logic [7:0] status;
-    logic [63:0] detail;
-    mz_pkg::cmd_send_t word = '0;
-    progress($sformatf("session %0d stopped after %0d of %0d bytes", sid, partial, wire_bytes));
-    env.model.forget_done(send_tag);
-    env.model.drop_expected(sid);
-    session.snd_nxt = peer.rcv_nxt;
-    env.model.manual_handback[sid] = 1'b0;
-    session.installed = 1'b1;
-    env.model.expect_handback(sid, reason, partial);
-    done_status(send_tag, status, detail);
-    check(status == 8'h0d, $sformatf("cut HOST_SEND completes with HANDED_BACK, saw 0x%02x", status
-          ));
-    word.opcode = mz_pkg::OP_HOST_SEND;
-    word.words = 8'd1;
-    word.tag = send_tag;
-    env.model.expect_done(word, mz_pkg::ST_HANDED_BACK, 64'(partial), '1, "cut HOST_SEND");
-    env.scoreboard.flush();
+    mz_event handed;
+    mz_event done;
+    for (int i = 0; i < 80000 && handed == null; i++) begin
+      foreach (env.host.event_log[j])
+        if (env.host.event_log[j].etype == mz_pkg::EVT_HANDBACK &&
+            int'(env.host.event_log[j].beats[0][21:16]) == sid)
+          handed = env.host.event_log[j];
+      if (handed == null) env.wait_cycles(1);
+    end
+    check(handed != null, $sformatf("HANDBACK of session %0d", sid));
+    wait_done(send_tag, done);
+    if (handed == null || done == null) return;
+    progress($sformatf("session %0d stopped after %0d bytes, HANDBACK partial_bytes %0d", sid,
+                       peer.rcv_nxt - start, handed.beats[1][111:96]));
+    check(handed.beats[1][111:96] == 16'(peer.rcv_nxt - start),
+          "partial_bytes counts the bytes the peer holds");
+    check(handed.beats[0][63:32] == peer.rcv_nxt, "HANDBACK snd_nxt ends at the last byte sent");
+    check(handed.beats[1][63:0] == record, $sformatf(
+          "HANDBACK rec_seq %0d counts the cut record, expected %0d", handed.beats[1][63:0], record));
+    check(done.beats[0][47:40] == mz_pkg::ST_HANDED_BACK && done.beats[0][127:64] == 64'(
+          peer.rcv_nxt - start), "cut HOST_SEND completes with HANDED_BACK and the bytes sent");
   endtask
 
   task body();
@@ -45,8 +45,6 @@ class mz_test_dec5_handback extends mz_top_test;
     mz_session_cfg drain_cfg = new(28);
     mz_session_cfg idle_cfg = new(29);
     logic [15:0] tag;
-    logic [7:0] status;
-    logic [63:0] detail;
     fin_cfg.rec_seq = 0;
     fin_cfg.mss = 1448;
     tls_session(fin_cfg, 6);
@@ -73,15 +71,17 @@ class mz_test_dec5_handback extends mz_top_test;
     check(env.peer.by_sid(26).rcv_nxt == fin_cfg.snd_nxt + 4022,
           "the whole record reached the peer");
 
-    // RST after the first segment: the engine stops at once
+    // RST after the first segment: the engine stops at once, and the record counts as consumed
     progress("RST during a three-segment TLS record");
-    env.model.manual_handback[27] = 1'b1;
-    start_message(27, 4000, tag);
-    for (int i = 0; i < 3000 && env.peer.by_sid(27).whole_segments == 0; i++) env.wait_cycles(1);
-    env.peer.send_rst(27);
-    env.wait_cycles(300);
-    cut_model(27, 1, 4022, tag);
-    wait_events(mz_pkg::EVT_HANDBACK, 2, 5000);
+    begin
+      logic [31:0] start = env.model.snd_nxt_of(27);
+      longint unsigned record = env.model.sessions[27].rec_seq + 1;
+      start_message(27, 4000, tag);
+      for (int i = 0; i < 3000 && env.peer.by_sid(27).whole_segments == 0; i++)
+        env.wait_cycles(1);
+      env.peer.send_rst(27);
+      check_cut(27, start, record, tag);
+    end
 
     // Host handback while the window holds the message: the drain limit ends it
     progress("host handback of a message stalled by the window, drain limit 50 ticks");
@@ -91,6 +91,7 @@ class mz_test_dec5_handback extends mz_top_test;
     for (int i = 0; i < 3000 && env.peer.by_sid(28).whole_segments < 2; i++) env.wait_cycles(1);
     begin
       logic [15:0] back;
+      logic [31:0] start = env.model.snd_nxt_of(28) - 32'd6000;
       mz_pkg::cmd_handback_t word = '0;
       back = env.host.take_tag();
       word.opcode = mz_pkg::OP_SESS_HANDBACK;
@@ -98,10 +99,10 @@ class mz_test_dec5_handback extends mz_top_test;
       word.tag = back;
       word.sid = 6'd28;
       env.host.command({word});
-      env.wait_cycles(80 * 575);
-      cut_model(28, 6, 6000, tag);
+      env.model.hand_back(28, mz_pkg::HB_DRAIN_LIMIT);
       env.model.expect_done(word, 8'h00, '0, '0, "SESS_HANDBACK");
       env.scoreboard.flush();
+      check_cut(28, start, env.model.sessions[28].rec_seq, tag);
     end
     wait_events(mz_pkg::EVT_HANDBACK, 3, 5000);
 
