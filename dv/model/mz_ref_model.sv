@@ -21,27 +21,27 @@ class mz_expect_frame;
     KIND_RAW
   } kind_e;
 
-  kind_e                kind;
-  int                   sid;
-  int                   trg;
-  mz_model_message      message;
-  logic          [31:0] seq;
-  mz_bytes_t            data;
+  kind_e                  kind;
+  int                     sid;
+  int                     trg;
+  mz_model_message        message;
+  logic            [31:0] seq;
+  mz_bytes_t              data;
   // Bytes the comparison skips, one flag a byte
-  bit                   skip           [$];
+  bit                     skip           [$];
   // The frame must end with the abort flag at or before this byte count
-  bit                   abort;
-  int                   abort_by_bytes;
-  int                   ip_offset;
-  int                   tcp_offset;
-  int                   payload_offset;
-  bit                   ts_on;
-  logic          [31:0] ts_offset;
+  bit                     abort;
+  int                     abort_by_bytes;
+  int                     ip_offset;
+  int                     tcp_offset;
+  int                     payload_offset;
+  bit                     ts_on;
+  logic            [31:0] ts_offset;
   // Recipe of a fire payload whose time fields are filled at comparison
-  bit                   timed;
-  mz_fire_recipe        recipe;
-  longint               earliest_cycle;
-  string                context_text;
+  bit                     timed;
+  mz_fire_recipe          recipe;
+  longint                 earliest_cycle;
+  string                  context_text;
 
   function void skip_range(int first, int count);
     while (skip.size() < data.size()) skip.push_back(1'b0);
@@ -274,7 +274,7 @@ class mz_ref_model;
       cut_reason[i] = -1;
       waiting[i].delete();
       sending[i].delete();
-      rx_no_room[i] = 1'b0;
+      rx_no_room[i]  = 1'b0;
       piece_limit[i] = 0;
       host_pending[i].delete();
     end
@@ -433,14 +433,14 @@ class mz_ref_model;
   function void expect_handback(int sid, int reason, int partial_bytes);
     mz_model_session session = sessions[sid];
     mz_expect_event item = new();
-    while (waiting[sid].size() > 0) begin
-      mz_model_message message = waiting[sid].pop_front();
-      expect_done(message.word, 8'h0d, '0, '1, "HOST_SEND queued at handback");
-    end
     logic [127:0] head = '0;
     logic [127:0] tail = '0;
     logic [127:0] head_care = '0;
     logic [127:0] tail_care = '0;
+    while (waiting[sid].size() > 0) begin
+      mz_model_message message = waiting[sid].pop_front();
+      expect_done(message.word, 8'h0d, '0, '1, "HOST_SEND queued at handback");
+    end
     head[7:0] = 8'h06;
     head[15:8] = 8'd2;
     head[21:16] = 6'(sid);
@@ -1054,7 +1054,9 @@ class mz_ref_model;
   // record numbers here
   function void start_messages(int sid);
     mz_model_session session = sessions[sid];
-    while (session.installed && waiting[sid].size() > 0 && may_start(sid, waiting[sid][0])) begin
+    while (session.installed && waiting[sid].size() > 0 && may_start(
+        sid, waiting[sid][0]
+    )) begin
       mz_model_message message = waiting[sid].pop_front();
       mz_bytes_t payload = message.data;
       message.started = 1'b1;
@@ -1065,8 +1067,13 @@ class mz_ref_model;
         session.rec_seq++;
       end
       sending[sid].push_back(message);
-      note($sformatf("session %0d: message of %0d bytes starts at 0x%08x, record %0d", sid,
-                     message.data.size(), message.seq, message.rec_seq));
+      note($sformatf(
+           "session %0d: message of %0d bytes starts at 0x%08x, record %0d",
+           sid,
+           message.data.size(),
+           message.seq,
+           message.rec_seq
+           ));
       host_segments(sid, payload, message, $sformatf(
                     "HOST_SEND of %0d bytes on session %0d", message.data.size(), sid));
       expect_done(message.word, 8'h00, 64'(message.data.size()), '1, "HOST_SEND");
@@ -1075,7 +1082,8 @@ class mz_ref_model;
 
   // A started message with bytes that have not left yet
   function bit message_open(int sid);
-    foreach (sending[sid][i]) if (sending[sid][i].sent < sending[sid][i].wire_len) return 1'b1;
+    for (int i = 0; i < sending[sid].size(); i++)
+    if (sending[sid][i].sent < sending[sid][i].wire_len) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1085,7 +1093,7 @@ class mz_ref_model;
     frame.message.sent += payload_bytes;
     while (sending[frame.sid].size() > 0 &&
            sending[frame.sid][0].sent >= sending[frame.sid][0].wire_len)
-      void'(sending[frame.sid].pop_front());
+    void'(sending[frame.sid].pop_front());
   endfunction
 
   // Hand a session back once its open message, if any, has stopped on the wire
@@ -1095,6 +1103,8 @@ class mz_ref_model;
       return;
     end
     note($sformatf("session %0d: handback reason %0d waits for the cut message", sid, reason));
+    // Drop the OK completions now, because the cut send completes before the HANDBACK event
+    for (int i = 0; i < sending[sid].size(); i++) forget_done(sending[sid][i].word[31:16]);
     cut_reason[sid] = reason;
     sessions[sid].installed = 1'b0;
     sessions[sid].handed_back = 1'b1;
@@ -1125,9 +1135,10 @@ class mz_ref_model;
       if (frames[index].sid == sid && frames[index].message != null) frames.delete(index);
       else index++;
     end
-    while (session.segment_ends.size() > 0 &&
-           $signed(session.segment_ends[$] - session.snd_nxt) > 0)
-      void'(session.segment_ends.pop_back());
+    while (session.segment_ends.size() > 0 && $signed(
+        session.segment_ends[$] - session.snd_nxt
+    ) > 0)
+    void'(session.segment_ends.pop_back());
     session.installed = 1'b1;
     expect_handback(sid, cut_reason[sid], partial);
     cut_reason[sid] = -1;
@@ -1458,8 +1469,7 @@ class mz_ref_model;
     if (reason >= 0) begin
       // Behind a started message that the peer window holds, the fire is refused at
       // once and never starts a frame (fires and messages meet only at boundaries)
-      if (trigger.spec == mz_pkg::SPEC_HEADER &&
-          !(reason == 0 && message_open(sid))) begin
+      if (trigger.spec == mz_pkg::SPEC_HEADER && !(reason == 0 && message_open(sid))) begin
         frame.abort = 1'b1;
         frame.abort_by_bytes = 56;
         frames.push_back(frame);
@@ -1542,7 +1552,9 @@ class mz_ref_model;
       if ($signed(segment.ack - session.snd_una) > 0 && $signed(session.snd_nxt - segment.ack) >= 0)
         acknowledge(sid, segment.ack);
       else if ($signed(segment.ack - session.snd_nxt) > 0) begin
-        // The test has not yet told the model about the frames this covers
+        // The test has not yet told the model about the frames past snd_nxt that this covers.
+        // Take what the model has sent at once, so that a held message can start behind it.
+        if (session.snd_nxt != session.snd_una) acknowledge(sid, session.snd_nxt);
         early_ack[sid] = segment.ack;
         early_ack_valid[sid] = 1'b1;
       end

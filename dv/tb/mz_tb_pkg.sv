@@ -88,6 +88,10 @@ package mz_tb_pkg;
   `include "tests/mz_test_drain_order.svh"
   `include "tests/mz_test_full_tick.svh"
   `include "tests/mz_test_drain_persist.svh"
+  `include "tests/mz_tls_send_test.svh"
+  `include "tests/mz_test_hs_window_shrink.svh"
+  `include "tests/mz_test_hs_between_arm_fire.svh"
+  `include "tests/mz_test_tls_host_send_line_rate.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -350,6 +354,18 @@ package mz_tb_pkg;
       end
       "tls_precompute_load": begin
         mz_test_tls_precompute_load test = new(env);
+        return test;
+      end
+      "hs_window_shrink": begin
+        mz_test_hs_window_shrink test = new(env);
+        return test;
+      end
+      "hs_between_arm_fire": begin
+        mz_test_hs_between_arm_fire test = new(env);
+        return test;
+      end
+      "tls_host_send_line_rate": begin
+        mz_test_tls_host_send_line_rate test = new(env);
         return test;
       end
       default: return null;

@@ -20,23 +20,30 @@ class mz_test_dec5_handback extends mz_top_test;
     mz_event done;
     for (int i = 0; i < 80000 && handed == null; i++) begin
       foreach (env.host.event_log[j])
-        if (env.host.event_log[j].etype == mz_pkg::EVT_HANDBACK &&
+      if (env.host.event_log[j].etype == mz_pkg::EVT_HANDBACK &&
             int'(env.host.event_log[j].beats[0][21:16]) == sid)
-          handed = env.host.event_log[j];
+        handed = env.host.event_log[j];
       if (handed == null) env.wait_cycles(1);
     end
     check(handed != null, $sformatf("HANDBACK of session %0d", sid));
     wait_done(send_tag, done);
     if (handed == null || done == null) return;
-    progress($sformatf("session %0d stopped after %0d bytes, HANDBACK partial_bytes %0d", sid,
-                       peer.rcv_nxt - start, handed.beats[1][111:96]));
+    progress($sformatf(
+             "session %0d stopped after %0d bytes, HANDBACK partial_bytes %0d",
+             sid,
+             peer.rcv_nxt - start,
+             handed.beats[1][111:96]
+             ));
     check(handed.beats[1][111:96] == 16'(peer.rcv_nxt - start),
           "partial_bytes counts the bytes the peer holds");
     check(handed.beats[0][63:32] == peer.rcv_nxt, "HANDBACK snd_nxt ends at the last byte sent");
     check(handed.beats[1][63:0] == record, $sformatf(
-          "HANDBACK rec_seq %0d counts the cut record, expected %0d", handed.beats[1][63:0], record));
-    check(done.beats[0][47:40] == mz_pkg::ST_HANDED_BACK && done.beats[0][127:64] == 64'(
-          peer.rcv_nxt - start), "cut HOST_SEND completes with HANDED_BACK and the bytes sent");
+          "HANDBACK rec_seq %0d counts the cut record, expected %0d", handed.beats[1][63:0], record
+          ));
+    check(
+        done.beats[0][47:40] == mz_pkg::ST_HANDED_BACK && done.beats[0][127:64] == 64'(
+          peer.rcv_nxt - start),
+        "cut HOST_SEND completes with HANDED_BACK and the bytes sent");
   endtask
 
   task body();
@@ -77,8 +84,7 @@ class mz_test_dec5_handback extends mz_top_test;
       logic [31:0] start = env.model.snd_nxt_of(27);
       longint unsigned record = env.model.sessions[27].rec_seq + 1;
       start_message(27, 4000, tag);
-      for (int i = 0; i < 3000 && env.peer.by_sid(27).whole_segments == 0; i++)
-        env.wait_cycles(1);
+      for (int i = 0; i < 3000 && env.peer.by_sid(27).whole_segments == 0; i++) env.wait_cycles(1);
       env.peer.send_rst(27);
       check_cut(27, start, record, tag);
     end

@@ -103,14 +103,199 @@ class mz_test_model_selfcheck extends mz_top_test;
       end
     end
 
-    // Every predicted frame to the capture
     check(env.model.frames.size() == 8, $sformatf(
           "8 frames predicted, saw %0d", env.model.frames.size()));
-    foreach (env.model.frames[i]) begin
-      env.pcap.write(env.model.frames[i].data, cycle);
+    emit(cycle);
+    host_messages(cycle);
+    check_capture();
+    run_checker("check_tls.py", {env.run_name, ".pcap ", env.run_name, ".keylog --allow-partial"});
+    run_checker("check_tshark.py", {env.run_name, ".pcap ", env.run_name, ".keylog"});
+  endtask
+
+  // Put every whole frame predicted so far on the capture, as the scoreboard would match it
+  function void emit(ref longint cycle);
+    while (env.model.frames.size() > 0) begin
+      mz_expect_frame frame = env.model.frames.pop_front();
+      if (frame.abort) continue;
+      env.pcap.write(frame.data, cycle);
+      env.model.frame_left(frame, frame.data.size() - frame.payload_offset);
       cycle += 100;
     end
-    check_capture();
-    check_records(1'b1);
-  endtask
+  endfunction
+
+  // Frame of the peer of a session to the engine
+  function void peer_frame(int sid, logic [7:0] flags, logic [31:0] ack, logic [15:0] window);
+    mz_model_session session = env.model.sessions[sid];
+    mz_frame frame = new();
+    mz_bytes_t empty;
+    frame.data = mz_build_frame(
+        session.src_mac,
+        session.dst_mac,
+        session.vlan_on,
+        session.vlan_tci,
+        8'h00,
+        16'h0100,
+        8'd64,
+        session.dst_ip,
+        session.src_ip,
+        session.dst_port,
+        session.src_port,
+        session.rcv_nxt,
+        ack,
+        flags,
+        window,
+        1'b0,
+        32'h0,
+        32'h0,
+        empty
+    );
+    env.model.rx_frame(frame);
+  endfunction
+
+  function void model_send(int sid, int offset, int len, logic [15:0] tag);
+    mz_pkg::cmd_send_t word = '0;
+    mz_bytes_t data;
+    for (int i = 0; i < len; i++) data.push_back(8'(i * 13 + sid));
+    env.model.buffer_write(offset, data);
+    word.opcode = mz_pkg::OP_HOST_SEND;
+    word.words = 8'd1;
+    word.tag = tag;
+    word.sid = 6'(sid);
+    word.hbuf_offset = 16'(offset);
+    word.len = 16'(len);
+    model_command({word});
+  endfunction
+
+  function void model_tick(logic [31:0] instr);
+    mz_tick item = make_tick(instr, 64'd42);
+    item.last_beat_cycle = mz_now();
+    env.model.tick(item);
+  endfunction
+
+  // Payload sizes of the frames of a session the model expects
+  function string sizes_of(int sid);
+    string text = "";
+    foreach (env.model.frames[i])
+    if (env.model.frames[i].sid == sid)
+      text = {
+        text,
+        $sformatf("%0d ", env.model.frames[i].data.size() - env.model.frames[i].payload_offset)
+      };
+    return text;
+  endfunction
+
+  // Expected event of a type and key, or null
+  function mz_expect_event expected(mz_pkg::evt_type_e etype, int key);
+    foreach (env.model.events[i])
+    if (env.model.events[i].etype == etype && env.model.events[i].key == key)
+      return env.model.events[i];
+    return null;
+  endfunction
+
+  // Host records around fires, a held message, a FIN and a RST, all on the model
+  function void host_messages(ref longint cycle);
+    mz_model_session tls128 = env.model.sessions[2];
+    mz_model_session tls256 = env.model.sessions[3];
+    mz_pkg::cmd_arm_w1_t price = '0;
+    mz_expect_event item;
+    logic [31:0] start;
+    longint unsigned record;
+
+    // A record that fits starts at once, in segments of at most mss
+    progress("record of 3,000 bytes on session 2");
+    record = tls128.rec_seq;
+    start  = tls128.snd_nxt;
+    model_send(2, 4096, 3000, 16'd100);
+    check(sizes_of(2) == "1448 1448 126 ", $sformatf(
+          "segments of 1448, 1448 and 126 bytes, saw %s", sizes_of(2)));
+    check(tls128.rec_seq == record + 1 && tls128.snd_nxt == start + 32'd3022,
+          "the record takes one record number and 3,022 bytes");
+    emit(cycle);
+
+    // A message that fits neither the window nor an idle session waits, and fires go ahead
+    progress("held record and fires ahead of it");
+    peer_frame(2, TcpFlagAck, tls128.snd_una, 16'd60);
+    start = tls128.snd_nxt;
+    model_send(2, 8192, 5000, 16'd101);
+    check(env.model.waiting[2].size() == 1 && env.model.frames.size() == 0,
+          "the 5,022-byte record waits for a window of 7,680 bytes");
+    price.price = 64'd0;
+    model_command({
+                  arm_word0(
+                      mz_pkg::OP_ARM,
+                      10,
+                      2,
+                      32'h00abc010,
+                      1'b1,
+                      mz_pkg::COND_ANY,
+                      4,
+                      mz_pkg::SPEC_HEADER,
+                      16'd102
+                  ),
+                  price
+                  });
+    model_tick(32'h00abc010);
+    check(
+        env.model.frames.size() == 1 && env.model.frames[0].seq == start &&
+              env.model.frames[0].recipe.rec_seq == record + 1,
+        "the fire goes ahead of the record");
+    emit(cycle);
+
+    // A fire refused by the window leaves its record to the held message
+    peer_frame(2, TcpFlagAck, tls128.snd_una, 16'd28);
+    model_tick(32'h00abc010);
+    check(env.model.frames.size() == 1 && env.model.frames[0].abort,
+          "the refused fire ends its frame with the abort flag");
+    check(tls128.rec_seq == record + 2, "the refused fire takes no record");
+    emit(cycle);
+    peer_frame(2, TcpFlagAck, tls128.snd_nxt, 16'hffff);
+    check(
+        env.model.waiting[2].size() == 0 && tls128.rec_seq == record + 3 &&
+              env.model.frames.size() == 4 && env.model.frames[0].seq == start + 32'd224,
+        "the held record starts behind the fire when the window opens");
+    emit(cycle);
+    model_tick(32'h00abc010);
+    check(env.model.frames.size() == 1 && env.model.frames[0].recipe.rec_seq == record + 3,
+          "the next fire takes the next record");
+    emit(cycle);
+
+    // FIN during a record: the record finishes before the handback
+    progress("FIN during a record on session 3");
+    start  = tls256.snd_nxt;
+    record = tls256.rec_seq;
+    model_send(3, 16384, 4000, 16'd103);
+    peer_frame(3, TcpFlagAck | TcpFlagFin, tls256.snd_una, 16'hffff);
+    item = expected(mz_pkg::EVT_HANDBACK, 3);
+    check(
+        item != null && item.beats[0][63:32] == start + 32'd4022 &&
+              item.beats[1][63:0] == record + 1 && item.beats[1][111:96] == 0,
+        "HANDBACK after FIN covers the whole record");
+    check(env.model.frames.size() == 3, "every segment of the record still goes");
+    emit(cycle);
+
+    // RST after the first segment: the cut record counts as consumed
+    progress("RST after the first segment of a record on session 2");
+    start  = tls128.snd_nxt;
+    record = tls128.rec_seq;
+    model_send(2, 24576, 4000, 16'd104);
+    begin
+      mz_expect_frame first = env.model.frames.pop_front();
+      env.pcap.write(first.data, cycle);
+      env.model.frame_left(first, first.data.size() - first.payload_offset);
+      cycle += 100;
+    end
+    peer_frame(2, TcpFlagAck | TcpFlagRst, tls128.snd_una, 16'hffff);
+    check(expected(mz_pkg::EVT_HANDBACK, 2) == null && !tls128.installed,
+          "the handback waits for the wire");
+    env.model.handback_seen(2);
+    item = expected(mz_pkg::EVT_HANDBACK, 2);
+    check(
+        item != null && item.beats[0][63:32] == start + 32'd1448 &&
+              item.beats[1][63:0] == record + 1 && item.beats[1][111:96] == 16'd1448,
+        "HANDBACK after RST reports 1,448 bytes sent and the record consumed");
+    item = expected(mz_pkg::EVT_DONE, 104);
+    check(item != null && item.beats[0][47:40] == 8'h0d && item.beats[0][127:64] == 64'd1448,
+          "the cut HOST_SEND completes with HANDED_BACK and 1,448 bytes");
+    check(env.model.frames.size() == 0, "the rest of the cut record is not expected");
+  endfunction
 endclass

@@ -1,0 +1,217 @@
+// TLS host sends at line rate across every session
+
+class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
+  localparam int Sessions = mz_pkg::CfgSessions;
+  localparam int Bytes = 1024;
+  localparam int Record = Bytes + 22;
+  // Messages a session may have open, below the queue depth of four
+  localparam int PerSession = 3;
+  localparam int Warmup = 2 * Sessions;
+  localparam int Measured = 256;
+  localparam int Messages = Warmup + Measured;
+  localparam int FireSessions = 8;
+  localparam int FireBody = 200;
+  localparam int TickGap = 500;
+
+  bit with_fires;
+  int issued;
+  int host_frames;
+  int idle_cycles;
+  int idle_before_fire;
+  int fires_sent;
+  longint measure_start;
+  longint measure_end;
+  longint wire_bytes;
+  bit measuring;
+  bit issuing;
+  bit finished;
+  int open_count[Sessions];
+  bit reserved[Sessions];
+  logic [15:0] tags[$];
+  int owner[$];
+
+  function new(mz_tb_env env);
+    string mode;
+    super.new(env, "tls_host_send_line_rate");
+    watchdog_cycles = 2000000;
+    with_fires = $value$plusargs("MODE=%s", mode) && mode == "fires";
+  endfunction
+
+  // Count idle port cycles while a host record waits, and sort frames by TCP payload
+  task monitor();
+    virtual mz_tb_axis_tx_if vif = env.mac_tx.vif;
+    bit in_frame = 1'b0;
+    int beat = 0;
+    int bytes = 0;
+    int total_length = 0;
+    int gap = 0;
+    while (!finished) begin
+      env.wait_cycles(1);
+      if (vif.tvalid && vif.tready) begin
+        // Take the IPv4 total length from bytes 16 and 17
+        if (beat == 2) total_length = {vif.tdata[7:0], vif.tdata[15:8]};
+        beat++;
+        bytes += $countones(vif.tkeep);
+        if (vif.tlast) begin
+          if (total_length - 40 == Record) host_frames++;
+          else if (gap > 0 && total_length - 40 == FireBody + 22) idle_before_fire += gap;
+          if (measuring) wire_bytes += bytes + 20;
+          in_frame = 1'b0;
+          beat = 0;
+          bytes = 0;
+          gap = 0;
+        end else in_frame = 1'b1;
+      end else if (measuring && !in_frame && vif.tready && !vif.tvalid && issued > host_frames) begin
+        idle_cycles++;
+        gap++;
+      end
+    end
+  endtask
+
+  // Free the queue places of completed sends
+  function void reap();
+    for (int j = 0; j < tags.size(); j++) begin
+      if (done_of(tags[j]) != null) begin
+        open_count[owner[j]]--;
+        tags.delete(j);
+        owner.delete(j);
+        j--;
+      end
+    end
+  endfunction
+
+  // Fire on an idle session now and then, holding its host sends back meanwhile so that the
+  // fire and the messages of that session never race for its numbers
+  task fire_source();
+    int round = 0;
+    while (issuing) begin
+      int k = round % FireSessions;
+      int sid = k * (Sessions / FireSessions);
+      mz_event outcome;
+      reserved[sid] = 1'b1;
+      while (issuing && open_count[sid] > 0) begin
+        env.wait_cycles(1);
+        reap();
+      end
+      if (!issuing) break;
+      fire_once(32'h00c70000 + 32'(k), 2000 + k, outcome);
+      reserved[sid] = 1'b0;
+      if (outcome == null) break;
+      fires_sent++;
+      env.wait_cycles(TickGap);
+      round++;
+    end
+  endtask
+
+  task body();
+    int cursor = 0;
+    bit ok;
+
+    // Every session TLS, keys as generated
+    for (int sid = 0; sid < Sessions; sid++) begin
+      mz_session_cfg cfg = new(sid);
+      cfg.mss = 1460;
+      open_tls(cfg, sid, 0);
+      open_count[sid] = 0;
+      reserved[sid]   = 1'b0;
+    end
+    progress($sformatf("%0d TLS sessions installed", Sessions));
+    if (with_fires) begin
+      for (int k = 0; k < FireSessions; k++) begin
+        load_order(100 + k, k * (Sessions / FireSessions), FireBody);
+        arm_ok(2000 + k, 100 + k, 32'h00c70000 + 32'(k), 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1,
+               mz_pkg::COND_ANY);
+      end
+    end
+    for (int sid = 0; sid < Sessions; sid++) write_buffer(Bytes * sid, pattern(Bytes, sid));
+    issued = 0;
+    host_frames = 0;
+    idle_cycles = 0;
+    idle_before_fire = 0;
+    fires_sent = 0;
+    wire_bytes = 0;
+    measuring = 1'b0;
+    issuing = 1'b1;
+    finished = 1'b0;
+    fork
+      monitor();
+    join_none
+
+    // Stop at once if a first record does not go
+    progress($sformatf(
+             "%0d records of %0d bytes on %0d sessions%s",
+             Messages,
+             Bytes,
+             Sessions,
+             with_fires ? ", with fires" : ""
+             ));
+    for (int i = 0; i < Messages; i++) begin
+      int sid = -1;
+      logic [15:0] tag;
+      while (sid < 0) begin
+        reap();
+        for (int k = 0; k < Sessions && sid < 0; k++) begin
+          int candidate = (cursor + k) % Sessions;
+          if (!reserved[candidate] && open_count[candidate] < PerSession) sid = candidate;
+        end
+        if (sid < 0) env.wait_cycles(1);
+      end
+      cursor = sid + 1;
+      host_send(sid, Bytes * sid, Bytes, 1'b0, tag);
+      tags.push_back(tag);
+      owner.push_back(sid);
+      open_count[sid]++;
+      issued++;
+      if (issued == 1) begin
+        send_done(tag, "first TLS HOST_SEND", ok);
+        if (!ok) begin
+          issuing  = 1'b0;
+          finished = 1'b1;
+          return;
+        end
+        if (with_fires)
+          fork
+            fire_source();
+          join_none
+      end
+      if (issued == Warmup) begin
+        measuring = 1'b1;
+        measure_start = mz_now();
+      end
+      if (i % 64 == 63)
+        progress($sformatf(
+                 "%0d records issued, %0d left whole, %0d fires", issued, host_frames, fires_sent));
+    end
+    issuing = 1'b0;
+    for (int i = 0; i < 100000 && host_frames < issued; i++) env.wait_cycles(1);
+    measuring   = 1'b0;
+    measure_end = mz_now();
+    check(host_frames == issued, $sformatf("%0d of %0d records left", host_frames, issued));
+    if (host_frames == issued) begin
+      real rate = real'(wire_bytes) * 8.0 / (real'(measure_end - measure_start) * 1.739);
+      progress($sformatf(
+               "%0d records measured over %0d cycles at %.2f Gb/s, %0d idle cycles while records waited, %0d of them before a fire frame, %0d fires",
+               Measured,
+               measure_end - measure_start,
+               rate,
+               idle_cycles,
+               idle_before_fire,
+               fires_sent
+               ));
+      $display("FIGURE %s %0d cycles limit 0",
+               with_fires ? "tls_host_send_idle_cycles_with_fires" : "tls_host_send_idle_cycles",
+               idle_cycles);
+    end
+    check(idle_cycles == 0, $sformatf("%0d idle cycles caused by the engine", idle_cycles));
+    if (with_fires) check(fires_sent >= 20, $sformatf("fires during the records, %0d", fires_sent));
+    for (int i = 0; i < 10000 && tags.size() > 0; i++) begin
+      env.wait_cycles(1);
+      reap();
+    end
+    check(tags.size() == 0, $sformatf("%0d sends never completed", tags.size()));
+    finished = 1'b1;
+    drain();
+    check_capture();
+    check_records(1'b1);
+  endtask
+endclass

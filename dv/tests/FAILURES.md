@@ -13,4 +13,4 @@ Test `sr3_slow_session` (seed 77), phase "24 ticks of 8 hits each behind a 60,00
 
 ## TLS HOST_SEND completes with NOT_READY
 
-Tests `pm4_rebuild_queue` (seed 75), `pm1_resend_acked_tls` (seed 82), `pm3_message_behind_abort_tls` (seed 84): every HOST_SEND on a TLS session installed with its keys completes with NOT_READY and sends nothing, so the TLS forms of these counterexamples cannot run. The guide (HOST_SEND and RAW_SEND) sends a TLS message as one record. Unit: the session table and the TLS path of the frame builder, which are still being built.
+Tests `pm4_rebuild_queue` (seed 75), `pm1_resend_acked_tls` (seed 82), `pm3_message_behind_abort_tls` (seed 84), `hs_window_shrink_aes128` (seed 101), `hs_window_shrink_aes256` (seed 102), `hs_between_arm_fire` (seed 103), `tls_host_send_line_rate` (seed 104) and `tls_host_send_line_rate_fires` (seed 105): every HOST_SEND on a TLS session installed with its keys completes with NOT_READY and sends nothing, so the TLS forms of these counterexamples cannot run. The guide (HOST_SEND and RAW_SEND) sends a TLS message as one record. Unit: the session table and the TLS path of the frame builder, which are still being built.
