@@ -439,7 +439,7 @@ class mz_ref_model;
     logic [127:0] tail_care = '0;
     while (waiting[sid].size() > 0) begin
       mz_model_message message = waiting[sid].pop_front();
-      expect_done(message.word, 8'h0d, '0, '1, "HOST_SEND queued at handback");
+      expect_done(message.word, 8'h0d, '0, '0, "HOST_SEND queued at handback");
     end
     head[7:0] = 8'h06;
     head[15:8] = 8'd2;
@@ -1129,7 +1129,7 @@ class mz_ref_model;
         session.rec_seq = message.rec_seq;
         if (partial > 0 && session.mode != mz_pkg::MODE_TCP) session.rec_seq++;
         expect_done(message.word, 8'h0d, 64'(partial), '1, "HOST_SEND cut by the handback");
-      end else expect_done(message.word, 8'h0d, '0, '1, "HOST_SEND not started at the handback");
+      end else expect_done(message.word, 8'h0d, '0, '0, "HOST_SEND not started at the handback");
     end
     while (index < frames.size()) begin
       if (frames[index].sid == sid && frames[index].message != null) frames.delete(index);
