@@ -231,6 +231,8 @@ class mz_ref_model;
   // A handback that cuts a started message waits for its event, because only the wire
   // tells how many bytes of the message left first; the reason, or -1
   int cut_reason[Sessions];
+  // Last beat of the RST that cut it, or -1 when the test gives no time
+  longint cut_cycle[Sessions];
   // The test has filled the event FIFO, so in-order payload of the session is dropped
   bit rx_no_room[Sessions];
   // The peer holds its window at this many bytes below one segment once a message has
@@ -272,6 +274,7 @@ class mz_ref_model;
       fire_stale[i] = 1'b0;
       fire_queue_room[i] = -1;
       cut_reason[i] = -1;
+      cut_cycle[i] = -1;
       waiting[i].delete();
       sending[i].delete();
       rx_no_room[i]  = 1'b0;
@@ -1096,8 +1099,18 @@ class mz_ref_model;
     void'(sending[frame.sid].pop_front());
   endfunction
 
+  // A segment of a cut message that starts this many cycles after the RST's last beat should
+  // not have started. The slack covers the receive checks, the session state lag and a frame
+  // start, none of which the guide bounds for a handback.
+  localparam int CutSlack = 32;
+
+  function bit started_after_cut(mz_expect_frame frame, longint first_cycle);
+    return frame.message != null && cut_reason[frame.sid] >= 0 && cut_cycle[frame.sid] >= 0 &&
+        first_cycle > cut_cycle[frame.sid] + CutSlack;
+  endfunction
+
   // Hand a session back once its open message, if any, has stopped on the wire
-  function void hand_back(int sid, int reason);
+  function void hand_back(int sid, int reason, longint at = -1);
     if (!message_open(sid)) begin
       expect_handback(sid, reason, 0);
       return;
@@ -1106,6 +1119,7 @@ class mz_ref_model;
     // Drop the OK completions now, because the cut send completes before the HANDBACK event
     for (int i = 0; i < sending[sid].size(); i++) forget_done(sending[sid][i].word[31:16]);
     cut_reason[sid] = reason;
+    cut_cycle[sid] = at;
     sessions[sid].installed = 1'b0;
     sessions[sid].handed_back = 1'b1;
   endfunction
@@ -1544,7 +1558,7 @@ class mz_ref_model;
     if ((segment.flags & TcpFlagRst) != 0) begin
       longint unsigned offset = longint'(segment.seq - session.rcv_nxt);
       if (offset < (longint'(session.rcv_wnd) << session.own_wscale)) begin
-        hand_back(sid, 1);
+        hand_back(sid, 1, mz_now());
       end
       return;
     end

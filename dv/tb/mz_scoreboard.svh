@@ -250,7 +250,14 @@ class mz_scoreboard;
     if (sid >= 0) begin
       model.wire_ip_id[sid]++;
       sent_payloads[sid][segment.seq] = segment.payload;
-      model.frame_left(expected, segment.payload.size());
+      if (model.started_after_cut(expected, frame.first_valid_cycle))
+        fail($sformatf(
+             "frame %0d for %s started %0d cycles after the RST that cut its message",
+             frame.index,
+             expected.context_text,
+             frame.first_valid_cycle - model.cut_cycle[sid]
+             ));
+      else model.frame_left(expected, segment.payload.size());
     end
     if (expected.kind == mz_expect_frame::KIND_FIRE) begin
       fire_frames.push_back(frame);

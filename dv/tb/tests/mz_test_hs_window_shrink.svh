@@ -79,6 +79,8 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     // The timeout resends the lost segment, and its ACK opens room for the third
     send_done(tag, "HOST_SEND of the three-segment record", ok, 60000);
     if (!ok) return;
+    for (int i = 0; i < 40000 && (peer.rcv_nxt != start + 32'(Record) || peer.held.size() > 0); i++)
+      env.wait_cycles(1);
     wait_rx_idle();
     check(peer.induced.size() == 1 && peer.induced[0] == lost, $sformatf(
           "the peer lost the segment at 0x%08x", lost));
@@ -88,6 +90,15 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     last = frames_at(sid, start + 32'(2 * Mss));
     resend_ack = peer_ack_of(sid, start + 32'(2 * Mss));
     check(last.size() == 1 && resend_ack != null, "third segment and the ACK of the resend seen");
+    if (last.size() == 1) begin
+      mz_segment answer = peer_segment_before(sid, last[0].first_valid_cycle);
+      logic [31:0] edge_seq = answer.ack + 32'(answer.window);
+      check($signed(edge_seq - (start + 32'(Record))) >= 0, $sformatf(
+            "third segment ends at 0x%08x, within the window edge 0x%08x announced before it",
+            start + 32'(Record),
+            edge_seq
+            ));
+    end
     if (last.size() == 1 && resend_ack != null && copies.size() == 2) begin
       mz_segment segment = mz_parse_frame(last[0].data);
       progress($sformatf(
