@@ -34,6 +34,7 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     mz_frame_q last;
     mz_frame resend_ack;
     longint opened;
+    longint shrunk;
     bit ok;
 
     set_timers(TickCycles, 20, 10, 1000, 8);
@@ -66,6 +67,7 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     gate.closed = 1'b1;
     peer.window_bytes = ShrunkWindow;
     for (int i = 0; i < 5000 && peer.whole_segments == 0; i++) env.wait_cycles(1);
+    shrunk = mz_now();
     wait_rx_idle();
     check(session_frames(sid, 1'b1).size() == 1, "one segment left before the window shrank");
     progress($sformatf(
@@ -89,29 +91,26 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     check(copies.size() == 2, $sformatf("the second segment sent twice, saw %0d", copies.size()));
     last = frames_at(sid, start + 32'(2 * Mss));
     resend_ack = peer_ack_of(sid, start + 32'(2 * Mss));
-    check(last.size() == 1 && resend_ack != null, "third segment and the ACK of the resend seen");
+    check(last.size() == 1, "the third segment left once");
     if (last.size() == 1) begin
       mz_segment answer = peer_segment_before(sid, last[0].first_valid_cycle);
       logic [31:0] edge_seq = answer.ack + 32'(answer.window);
       check($signed(edge_seq - (start + 32'(Record))) >= 0, $sformatf(
-            "third segment ends at 0x%08x, within the window edge 0x%08x announced before it",
+            "third segment ends at 0x%08x, within the window edge 0x%08x announced %0d cycles before it",
             start + 32'(Record),
-            edge_seq
+            edge_seq,
+            last[0].first_valid_cycle - shrunk
             ));
-    end
-    if (last.size() == 1 && resend_ack != null && copies.size() == 2) begin
-      mz_segment segment = mz_parse_frame(last[0].data);
+      check(resend_ack != null && last[0].first_valid_cycle > resend_ack.last_beat_cycle,
+            "the third segment waits for the ACK of the resend, which opens the window");
+      check(mz_parse_frame(last[0].data).payload.size() == Record - 2 * Mss && (mz_parse_frame(
+            last[0].data).flags & TcpFlagPsh) != 0, "the third segment ends the record with PSH");
       progress($sformatf(
-               "gate opened at %0d, resend at %0d, its ACK at %0d, third segment at %0d",
+               "gate opened at %0d, third segment at %0d, resend at %0d",
                opened,
-               copies[1].first_valid_cycle,
-               resend_ack.last_beat_cycle,
-               last[0].first_valid_cycle
+               last[0].first_valid_cycle,
+               (copies.size() == 2) ? copies[1].first_valid_cycle : -1
                ));
-      check(last[0].first_valid_cycle > resend_ack.last_beat_cycle,
-            "the third segment waits for the ACK that opens the window");
-      check(segment.payload.size() == Record - 2 * Mss && (segment.flags & TcpFlagPsh) != 0,
-            "the third segment ends the record with PSH");
     end
     foreach (copies[i])
       check(mz_parse_frame(copies[i].data).payload.size() == Mss, "the middle segment is whole");
