@@ -4,8 +4,10 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
   localparam int Sessions = mz_pkg::CfgSessions;
   localparam int Bytes = 1024;
   localparam int Record = Bytes + 22;
-  // Messages a session may have open, below the queue depth of four
+  // Messages a session may have open, below the queue depth of four, and in all. The total
+  // keeps the port busy while leaving each session idle now and then, so fires can find one.
   localparam int PerSession = 3;
+  localparam int InFlight = 32;
   localparam int Warmup = 2 * Sessions;
   localparam int Measured = 256;
   localparam int Messages = Warmup + Measured;
@@ -80,26 +82,28 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
     end
   endfunction
 
-  // Fire on an idle session now and then, holding its host sends back meanwhile so that the
-  // fire and the messages of that session never race for its numbers
+  // Fire now and then on a session with no send open, holding its host sends back meanwhile
+  // so that the fire and the messages of that session never race for its numbers
   task fire_source();
-    int round = 0;
     while (issuing) begin
-      int k = round % FireSessions;
-      int sid = k * (Sessions / FireSessions);
+      int k = -1;
+      int sid = 0;
       mz_event outcome;
-      reserved[sid] = 1'b1;
-      while (issuing && open_count[sid] > 0) begin
+      for (int j = 0; j < FireSessions && k < 0; j++) begin
+        sid = j * (Sessions / FireSessions);
+        if (open_count[sid] == 0) k = j;
+      end
+      if (k < 0) begin
         env.wait_cycles(1);
         reap();
+        continue;
       end
-      if (!issuing) break;
+      reserved[sid] = 1'b1;
       fire_once(32'h00c70000 + 32'(k), 2000 + k, outcome);
       reserved[sid] = 1'b0;
       if (outcome == null) break;
       fires_sent++;
       env.wait_cycles(TickGap);
-      round++;
     end
   endtask
 
@@ -150,17 +154,18 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
       logic [15:0] tag;
       while (sid < 0) begin
         reap();
-        for (int k = 0; k < Sessions && sid < 0; k++) begin
+        for (int k = 0; k < Sessions && sid < 0 && tags.size() < InFlight; k++) begin
           int candidate = (cursor + k) % Sessions;
           if (!reserved[candidate] && open_count[candidate] < PerSession) sid = candidate;
         end
         if (sid < 0) env.wait_cycles(1);
       end
       cursor = sid + 1;
+      // Count the send as open before its command goes, which takes cycles
+      open_count[sid]++;
       host_send(sid, Bytes * sid, Bytes, 1'b0, tag);
       tags.push_back(tag);
       owner.push_back(sid);
-      open_count[sid]++;
       issued++;
       if (issued == 1) begin
         send_done(tag, "first TLS HOST_SEND", ok);
