@@ -1,5 +1,18 @@
 // Transaction-level reference model
 
+// HOST_SEND message, queued until it starts, then sent in segments
+class mz_model_message;
+  logic            [127:0] word;
+  int                      sid;
+  mz_bytes_t               data;
+  bit                      started;
+  logic            [ 31:0] seq;
+  longint unsigned         rec_seq;
+  int                      wire_len;
+  // Payload bytes of its frames that left whole
+  int                      sent;
+endclass
+
 // Frame the model expects on MAC TX
 class mz_expect_frame;
   typedef enum {
@@ -8,26 +21,27 @@ class mz_expect_frame;
     KIND_RAW
   } kind_e;
 
-  kind_e                kind;
-  int                   sid;
-  int                   trg;
-  logic          [31:0] seq;
-  mz_bytes_t            data;
+  kind_e                  kind;
+  int                     sid;
+  int                     trg;
+  mz_model_message        message;
+  logic            [31:0] seq;
+  mz_bytes_t              data;
   // Bytes the comparison skips, one flag a byte
-  bit                   skip           [$];
+  bit                     skip           [$];
   // The frame must end with the abort flag at or before this byte count
-  bit                   abort;
-  int                   abort_by_bytes;
-  int                   ip_offset;
-  int                   tcp_offset;
-  int                   payload_offset;
-  bit                   ts_on;
-  logic          [31:0] ts_offset;
+  bit                     abort;
+  int                     abort_by_bytes;
+  int                     ip_offset;
+  int                     tcp_offset;
+  int                     payload_offset;
+  bit                     ts_on;
+  logic            [31:0] ts_offset;
   // Recipe of a fire payload whose time fields are filled at comparison
-  bit                   timed;
-  mz_fire_recipe        recipe;
-  longint               earliest_cycle;
-  string                context_text;
+  bit                     timed;
+  mz_fire_recipe          recipe;
+  longint                 earliest_cycle;
+  string                  context_text;
 
   function void skip_range(int first, int count);
     while (skip.size() < data.size()) skip.push_back(1'b0);
@@ -122,9 +136,6 @@ class mz_model_session;
   logic            [ 15:0] peer_wnd;
   logic            [ 15:0] rcv_wnd;
   longint unsigned         rec_seq;
-  // First sequence number and record of each TLS message, in send order
-  logic            [ 31:0] record_starts [              $];
-  longint unsigned         record_numbers[              $];
   logic            [255:0] key;
   logic            [ 95:0] iv;
   logic            [ 31:0] ts_offset;
@@ -133,10 +144,10 @@ class mz_model_session;
   logic            [  7:0] ttl;
   logic            [  7:0] tos;
   logic            [ 15:0] ip_id;
-  longint unsigned         counters      [mz_pkg::AppCtrs];
+  longint unsigned         counters    [mz_pkg::AppCtrs];
   longint                  cwnd;
   // Ends of unacknowledged segments, oldest first
-  logic            [ 31:0] segment_ends  [              $];
+  logic            [ 31:0] segment_ends[              $];
   // Start of the oldest segment not wholly acknowledged, where ring space ends
   logic            [ 31:0] ring_tail;
   int                      rate_tokens;
@@ -214,8 +225,14 @@ class mz_ref_model;
   // message longer than FIRE_WAIT_LIMIT, or the session's fire queue has this many places
   bit fire_stale[Sessions];
   int fire_queue_room[Sessions];
-  // The test predicts the handback of this session itself
-  bit manual_handback[Sessions];
+  // Messages of each session not yet started, and started ones with bytes still to leave
+  mz_model_message waiting[Sessions][$];
+  mz_model_message sending[Sessions][$];
+  // A handback that cuts a started message waits for its event, because only the wire
+  // tells how many bytes of the message left first; the reason, or -1
+  int cut_reason[Sessions];
+  // Last beat of the RST that cut it, or -1 when the test gives no time
+  longint cut_cycle[Sessions];
   // The test has filled the event FIFO, so in-order payload of the session is dropped
   bit rx_no_room[Sessions];
   // The peer holds its window at this many bytes below one segment once a message has
@@ -256,8 +273,11 @@ class mz_ref_model;
     foreach (fire_stale[i]) begin
       fire_stale[i] = 1'b0;
       fire_queue_room[i] = -1;
-      manual_handback[i] = 1'b0;
-      rx_no_room[i] = 1'b0;
+      cut_reason[i] = -1;
+      cut_cycle[i] = -1;
+      waiting[i].delete();
+      sending[i].delete();
+      rx_no_room[i]  = 1'b0;
       piece_limit[i] = 0;
       host_pending[i].delete();
     end
@@ -420,16 +440,10 @@ class mz_ref_model;
     logic [127:0] tail = '0;
     logic [127:0] head_care = '0;
     logic [127:0] tail_care = '0;
-    // A record counts as consumed only if a byte of it was sent, so the first
-    // message that starts at or after snd_nxt gives its record back
-    foreach (session.record_starts[i]) begin
-      if ($signed(session.record_starts[i] - session.snd_nxt) >= 0) begin
-        session.rec_seq = session.record_numbers[i];
-        break;
-      end
+    while (waiting[sid].size() > 0) begin
+      mz_model_message message = waiting[sid].pop_front();
+      expect_done(message.word, 8'h0d, '0, '0, "HOST_SEND queued at handback");
     end
-    session.record_starts.delete();
-    session.record_numbers.delete();
     head[7:0] = 8'h06;
     head[15:8] = 8'd2;
     head[21:16] = 6'(sid);
@@ -558,8 +572,6 @@ class mz_ref_model;
     session.peer_wnd = words[3][47:32];
     session.rcv_wnd = words[3][63:48];
     session.rec_seq = words[3][127:64];
-    session.record_starts.delete();
-    session.record_numbers.delete();
     session.key = {words[5], words[4]};
     session.iv = words[6][95:0];
     session.ts_offset = words[6][127:96];
@@ -572,6 +584,9 @@ class mz_ref_model;
     session.cwnd = 10 * longint'(mss);
     session.segment_ends.delete();
     host_pending[sid].delete();
+    waiting[sid].delete();
+    sending[sid].delete();
+    cut_reason[sid] = -1;
     rx_no_room[sid] = 1'b0;
     foreach (session.counters[i]) session.counters[i] = 0;
     note($sformatf("install session %0d generation %0d", sid, next_generation));
@@ -988,7 +1003,7 @@ class mz_ref_model;
     int offset = int'(words[0][79:64]);
     int len = int'(words[0][95:80]);
     mz_model_session session;
-    mz_bytes_t message;
+    mz_model_message message;
     if (len == 0 || offset + len > mz_pkg::CfgHostBufBytes || words[0][15:8] != 1) begin
       expect_done(words[0], 8'h02, '0, '0, "HOST_SEND");
       return;
@@ -1011,20 +1026,141 @@ class mz_ref_model;
       return;
     end
     host_pending[sid].push_back(int'(words[0][31:16]));
-    message = buffer_read(offset, len);
-    if (session.mode != mz_pkg::MODE_TCP) begin
-      message = mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, message);
-      session.record_starts.push_back(session.snd_nxt);
-      session.record_numbers.push_back(session.rec_seq);
-      session.rec_seq++;
+    message = new();
+    message.word = words[0];
+    message.sid = sid;
+    message.data = buffer_read(offset, len);
+    message.started = 1'b0;
+    message.wire_len = len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
+    message.sent = 0;
+    waiting[sid].push_back(message);
+    start_messages(sid);
+  endfunction
+
+  // A message starts when all of it fits the peer window, cwnd and the ring, or when
+  // nothing is unacknowledged and its first segment fits the peer window
+  function bit may_start(int sid, mz_model_message message);
+    mz_model_session session = sessions[sid];
+    longint outstanding = longint'(session.snd_nxt - session.snd_una);
+    longint window = longint'(session.peer_wnd) << session.peer_wscale;
+    longint floor = longint'(session.cwnd_floor) * session.mss;
+    longint congestion = (session.cwnd > floor) ? session.cwnd : floor;
+    longint ring_used = longint'(session.snd_nxt - session.ring_tail) + message.wire_len;
+    int first = (message.wire_len < session.mss) ? message.wire_len : session.mss;
+    if (outstanding + message.wire_len <= window && outstanding + message.wire_len <= congestion &&
+        ring_used <= (longint'(1) << session.ring_log2))
+      return 1'b1;
+    return outstanding == 0 && first <= window;
+  endfunction
+
+  // Start queued messages in order while the start rule holds; each takes its sequence and
+  // record numbers here
+  function void start_messages(int sid);
+    mz_model_session session = sessions[sid];
+    while (session.installed && waiting[sid].size() > 0 && may_start(
+        sid, waiting[sid][0]
+    )) begin
+      mz_model_message message = waiting[sid].pop_front();
+      mz_bytes_t payload = message.data;
+      message.started = 1'b1;
+      message.seq = session.snd_nxt;
+      message.rec_seq = session.rec_seq;
+      if (session.mode != mz_pkg::MODE_TCP) begin
+        payload = mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, payload);
+        session.rec_seq++;
+      end
+      sending[sid].push_back(message);
+      note($sformatf(
+           "session %0d: message of %0d bytes starts at 0x%08x, record %0d",
+           sid,
+           message.data.size(),
+           message.seq,
+           message.rec_seq
+           ));
+      host_segments(sid, payload, message, $sformatf(
+                    "HOST_SEND of %0d bytes on session %0d", message.data.size(), sid));
+      expect_done(message.word, 8'h00, 64'(message.data.size()), '1, "HOST_SEND");
     end
-    host_segments(sid, message, $sformatf("HOST_SEND of %0d bytes on session %0d", len, sid));
-    expect_done(words[0], 8'h00, 64'(len), '1, "HOST_SEND");
+  endfunction
+
+  // A started message with bytes that have not left yet
+  function bit message_open(int sid);
+    for (int i = 0; i < sending[sid].size(); i++)
+    if (sending[sid][i].sent < sending[sid][i].wire_len) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A host segment left whole
+  function void frame_left(mz_expect_frame frame, int payload_bytes);
+    if (frame.message == null) return;
+    frame.message.sent += payload_bytes;
+    while (sending[frame.sid].size() > 0 &&
+           sending[frame.sid][0].sent >= sending[frame.sid][0].wire_len)
+    void'(sending[frame.sid].pop_front());
+  endfunction
+
+  // A segment of a cut message that starts this many cycles after the RST's last beat should
+  // not have started. The slack covers the receive checks, the session state lag and a frame
+  // start, none of which the guide bounds for a handback.
+  localparam int CutSlack = 32;
+
+  function bit started_after_cut(mz_expect_frame frame, longint first_cycle);
+    return frame.message != null && cut_reason[frame.sid] >= 0 && cut_cycle[frame.sid] >= 0 &&
+        first_cycle > cut_cycle[frame.sid] + CutSlack;
+  endfunction
+
+  // Hand a session back once its open message, if any, has stopped on the wire
+  function void hand_back(int sid, int reason, longint at = -1);
+    if (!message_open(sid)) begin
+      expect_handback(sid, reason, 0);
+      return;
+    end
+    note($sformatf("session %0d: handback reason %0d waits for the cut message", sid, reason));
+    // Drop the OK completions now, because the cut send completes before the HANDBACK event
+    for (int i = 0; i < sending[sid].size(); i++) forget_done(sending[sid][i].word[31:16]);
+    cut_reason[sid] = reason;
+    cut_cycle[sid] = at;
+    sessions[sid].installed = 1'b0;
+    sessions[sid].handed_back = 1'b1;
+  endfunction
+
+  // The HANDBACK event of a session has arrived: settle a cut message from the bytes that
+  // left. A started message of which no byte left is taken as not started, because the
+  // wire cannot show whether it took its numbers.
+  function void handback_seen(int sid);
+    mz_model_session session = sessions[sid];
+    bit settled = 1'b0;
+    int partial = 0;
+    int index = 0;
+    if (cut_reason[sid] < 0) return;
+    while (sending[sid].size() > 0) begin
+      mz_model_message message = sending[sid].pop_front();
+      forget_done(message.word[31:16]);
+      if (!settled) begin
+        settled = 1'b1;
+        partial = message.sent;
+        session.snd_nxt = message.seq + 32'(partial);
+        session.rec_seq = message.rec_seq;
+        if (partial > 0 && session.mode != mz_pkg::MODE_TCP) session.rec_seq++;
+        expect_done(message.word, 8'h0d, 64'(partial), '1, "HOST_SEND cut by the handback");
+      end else expect_done(message.word, 8'h0d, '0, '0, "HOST_SEND not started at the handback");
+    end
+    while (index < frames.size()) begin
+      if (frames[index].sid == sid && frames[index].message != null) frames.delete(index);
+      else index++;
+    end
+    while (session.segment_ends.size() > 0 && $signed(
+        session.segment_ends[$] - session.snd_nxt
+    ) > 0)
+    void'(session.segment_ends.pop_back());
+    session.installed = 1'b1;
+    expect_handback(sid, cut_reason[sid], partial);
+    cut_reason[sid] = -1;
   endfunction
 
   // Message cut into segments of at most mss bytes, PSH on the last. Under a held small
   // window every segment after the first goes as persist pieces of the window and a rest.
-  function void host_segments(int sid, mz_bytes_t message, string text);
+  function void host_segments(int sid, mz_bytes_t message, mz_model_message owner, string text);
     mz_model_session session = sessions[sid];
     int position = 0;
     int segment_left = 0;
@@ -1050,6 +1186,7 @@ class mz_ref_model;
           (position == message.size()) ? (TcpFlagAck | TcpFlagPsh) : TcpFlagAck,
           text
       );
+      frame.message = owner;
       frames.push_back(frame);
       commit(sid, payload.size());
     end
@@ -1346,8 +1483,7 @@ class mz_ref_model;
     if (reason >= 0) begin
       // Behind a started message that the peer window holds, the fire is refused at
       // once and never starts a frame (fires and messages meet only at boundaries)
-      if (trigger.spec == mz_pkg::SPEC_HEADER &&
-          !(reason == 0 && host_pending[sid].size() > 0)) begin
+      if (trigger.spec == mz_pkg::SPEC_HEADER && !(reason == 0 && message_open(sid))) begin
         frame.abort = 1'b1;
         frame.abort_by_bytes = 56;
         frames.push_back(frame);
@@ -1422,8 +1558,7 @@ class mz_ref_model;
     if ((segment.flags & TcpFlagRst) != 0) begin
       longint unsigned offset = longint'(segment.seq - session.rcv_nxt);
       if (offset < (longint'(session.rcv_wnd) << session.own_wscale)) begin
-        if (manual_handback[sid]) session.installed = 1'b0;
-        else expect_handback(sid, 1, 0);
+        hand_back(sid, 1, mz_now());
       end
       return;
     end
@@ -1431,11 +1566,14 @@ class mz_ref_model;
       if ($signed(segment.ack - session.snd_una) > 0 && $signed(session.snd_nxt - segment.ack) >= 0)
         acknowledge(sid, segment.ack);
       else if ($signed(segment.ack - session.snd_nxt) > 0) begin
-        // The test has not yet told the model about the frames this covers
+        // The test has not yet told the model about the frames past snd_nxt that this covers.
+        // Take what the model has sent at once, so that a held message can start behind it.
+        if (session.snd_nxt != session.snd_una) acknowledge(sid, session.snd_nxt);
         early_ack[sid] = segment.ack;
         early_ack_valid[sid] = 1'b1;
       end
       session.peer_wnd = segment.window;
+      start_messages(sid);
     end
     if (segment.seq == session.rcv_nxt && segment.ts_present) begin
       session.ts_recent = segment.ts_val;
