@@ -620,6 +620,37 @@ one fire pool register (-43.5 ps).
        job builder (``u_build``) and the checks (``u_admit``) are modules of
        their own.
 
+Issued snd_nxt sampled with its carry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second TLS fire behind an aborted first started 4 cycles after the
+aborted frame's last beat, because ``pend`` held the session for two cycles
+after every frame event and the job builder waited out both. The job builder
+now adds the carry that has not yet reached the high half of the issued
+snd_nxt as it samples the session, and ``pend`` marks a session for the one
+cycle after the event again. The second frame now starts 3 cycles after the
+aborted one on both key sizes (top_tls_second_fire_abort).
+
+Both runs below are of ``make synth TOP=mz_sess NPROC=2`` in the same tool
+version, before and after the change.
+
+================================================  ============  ============
+Figure (``make synth TOP=mz_sess NPROC=2``)       Before        After
+================================================  ============  ============
+Worst setup slack, ideal clock (ps)               -146.0        -126.8
+Total negative slack (ps)                         -11,405.7     -3,578.3
+Endpoints with negative slack                     557           77
+Area (um²)                                        44,795.9      44,786.7
+Estimate of the layout                            met, 15 ps    met, 6 ps
+Slack into the builder's snd_nxt sample (ps)      620.8         206.8
+Slack into ``pend`` (ps)                          235.4         196.1
+Slack from ``pend`` into stage A (ps)             73.5          42.8
+================================================  ============  ============
+
+In both runs the worst path goes from ``a_valid`` through the stage B advance
+into the decoded session of stage A (``a_hot``), which the change does not
+touch.
+
 Arrays in flops
 ~~~~~~~~~~~~~~~
 

@@ -409,6 +409,7 @@ module mz_sess
       .ring_edge(ring_edge),
       .desc_avail(ring_stat.desc_avail),
       .iss_nxt(iss_nxt),
+      .nxt_carry(nxt_carry),
       .iss_ip_id(iss_ip_id),
       .iss_rec(iss_rec),
       .iss_ahead(iss_ahead),

@@ -90,7 +90,6 @@ module mz_sess_commit
   flight_t new_entry;
 
   logic [CfgSessions-1:0] touched;
-  logic [CfgSessions-1:0] touched_q;
   logic [CfgSessions-1:0] busy_q;
   logic [CfgSessions-1:0] busy_now;
   logic [1:0] undecided_now[CfgSessions];
@@ -187,16 +186,12 @@ module mz_sess_commit
     end
   end
 
-  // The high half of iss_nxt settles two cycles after the event, so the session
-  // stays marked for both
   always_ff @(posedge clk) begin
     if (rst) begin
-      touched_q <= '0;
-      pend <= '0;
+      pend   <= '0;
       busy_q <= '0;
     end else begin
-      touched_q <= touched;
-      pend <= touched | touched_q;
+      pend   <= touched;
       busy_q <= busy_now;
     end
   end

@@ -51,6 +51,7 @@ module mz_sess_sched
 
     // Issued numbers and frames in flight
     input seq_t iss_nxt[CfgSessions],
+    input logic [1:0] nxt_carry[CfgSessions],
     input logic [15:0] iss_ip_id[CfgSessions],
     input rec_t iss_rec[CfgSessions],
     input ctr_ahead_t iss_ahead[CfgSessions],
@@ -340,6 +341,7 @@ module mz_sess_sched
       .hdr_rdata(hdr_rdata),
       .ts_clock(ts_clock),
       .iss_nxt(iss_nxt),
+      .nxt_carry(nxt_carry),
       .iss_ip_id(iss_ip_id),
       .iss_rec(iss_rec),
       .iss_ahead(iss_ahead),
