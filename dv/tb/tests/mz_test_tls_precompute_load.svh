@@ -10,9 +10,39 @@ class mz_test_tls_precompute_load extends mz_top_test;
   // limit after a host send applies
   localparam int Limit = 160;
 
+  logic [31:0] group_instrs[Groups];
+
   function new(mz_tb_env env);
     super.new(env, "tls_precompute_load");
     watchdog_cycles = 1500000;
+  endfunction
+
+  // Give each group two buckets of its own with a way for every fire. Instruments
+  // 0x00e10000 to 0x00e1001f share eight bank 1 buckets, so their triggers fill the CAM
+  // and the last eight ARMs fail with TABLE_FULL. The holders sit in nearly every bank 0
+  // bucket, so one of them may share the group's bucket.
+  function void pick_instruments();
+    logic [31:0] candidate = 32'h00e10000;
+    foreach (group_instrs[group]) begin
+      bit taken;
+      do begin
+        candidate++;
+        taken = env.model.used_ways(0, env.model.bucket_of(0, candidate)) + env.model.used_ways(
+            1, env.model.bucket_of(1, candidate)) > 2 * mz_pkg::CfgWays - FiresPerGroup;
+        for (int j = 0; j < group; j++)
+        if (env.model.bucket_of(
+                0, candidate
+            ) == env.model.bucket_of(
+                0, group_instrs[j]
+            ) || env.model.bucket_of(
+                1, candidate
+            ) == env.model.bucket_of(
+                1, group_instrs[j]
+            ))
+          taken = 1'b1;
+      end while (taken);
+      group_instrs[group] = candidate;
+    end
   endfunction
 
   function mz_frame frame_of(int trg);
@@ -30,11 +60,13 @@ class mz_test_tls_precompute_load extends mz_top_test;
     logic [127:0] burst[$];
     logic [15:0] strobes[$];
     logic [1:0] resp;
+    logic [15:0] tags[$];
     int done_before = count_events(mz_pkg::EVT_DONE);
     foreach (ids[i]) begin
       mz_pkg::cmd_arm_w1_t w1 = '0;
       logic [127:0] words[$];
       logic [15:0] tag = env.host.take_tag();
+      tags.push_back(tag);
       words = {
         arm_word0(
             mz_pkg::OP_ARM,
@@ -62,6 +94,7 @@ class mz_test_tls_precompute_load extends mz_top_test;
       end
     end
     wait_events(mz_pkg::EVT_DONE, done_before + ids.size(), 40 * ids.size() + 5000);
+    foreach (tags[i]) expect_ok(tags[i], $sformatf("ARM of trigger %0d", ids[i]));
     env.scoreboard.flush();
   endtask
 
@@ -119,12 +152,13 @@ class mz_test_tls_precompute_load extends mz_top_test;
 
     // Fires of sessions A and B of a group in the order A B A B A B, so each session's
     // third fire needs the record that its first fire's commit released
+    pick_instruments();
     for (int group = 0; group < Groups; group++) begin
       for (int i = 0; i < FiresPerGroup; i++) begin
         int sid = 2 * group + i % 2;
         ids.push_back(FirstFireTrigger + FiresPerGroup * group + i);
         tmpls.push_back(TemplatesPerSession * sid + (group + i / 2) % TemplatesPerSession);
-        instrs.push_back(32'h00e10000 + 32'(group));
+        instrs.push_back(group_instrs[group]);
       end
     end
     arm_burst(ids, tmpls, instrs);
@@ -135,7 +169,7 @@ class mz_test_tls_precompute_load extends mz_top_test;
     // fires wait in the queue of eight
     progress("back-to-back fires on every session");
     for (int group = 0; group < Groups; group++) begin
-      mz_tick hit = make_tick(32'h00e10000 + 32'(group), 64'd1);
+      mz_tick hit = make_tick(group_instrs[group], 64'd1);
       int reported = FiresPerGroup * group + FiresPerGroup - 1;
       send_tick(hit);
       for (int i = 0; i < 5000 && fire_outcomes() < reported; i++) env.wait_cycles(1);
