@@ -694,7 +694,7 @@ A fire commits when its last beat leaves whole. Then, and only then, snd_nxt adv
 Host sends and raw frames
 =========================
 
-HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window, the ring and the segment descriptors. A segment that does not fit a small peer window is cut after a persist interval, as described under `Timers and congestion control`_. The sequence and record numbers of a message are assigned when it starts.
+HOST_SEND waits in its session's queue. A message starts when all of it fits the peer window, the congestion window (with its floor) and the ring, or when nothing of the session is unacknowledged and its first segment fits the peer window. Once started, each segment of at most ``mss`` bytes goes when it fits the peer window, the ring and the segment descriptors. The peer window is checked when the segment is issued to the frame builder, which can be a few frames before it starts on the port. A window that shrinks after that does not hold the segment back. If the peer drops it, it is resent like any lost segment. A segment that does not fit a small peer window is cut after a persist interval, as described under `Timers and congestion control`_. The sequence and record numbers of a message are assigned when it starts.
 
 On a TLS session the message is sent as one record of ``len + 22`` bytes: the five header bytes, the ciphertext of the message and its content type byte, and the 16-byte tag. The start rule and the cut into segments apply to these record bytes, so a segment can end inside the ciphertext or inside the tag, and the last segment can carry only part of the tag. The record takes the next record number when the message starts. snd_nxt advances by each segment as it commits, and the record number advances by one when the last segment of the record commits.
 
