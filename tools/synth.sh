@@ -59,8 +59,9 @@ TCL
 gatesyn "$outdir/report.tcl" 2>&1 | tee "$outdir/timing.txt"
 
 # Summary of area and slack
-estimate=$(grep -h 'FLOW-04[02]' "$outdir/synth.log" | head -n 1 || true)
+estimate=$(grep -h -E '^Note: \[FLOW-04[02]\]' "$outdir/synth.log" | head -n 1 || true)
 slack=$(awk '/^worst_slack_ps/ {print $2}' "$outdir/timing.txt")
+total=$(awk '/^total_negative_slack_ps/ {print $2}' "$outdir/timing.txt")
 area=$(grep -h -i 'design area\|chip area' "$outdir/timing.txt" "$outdir/area.txt" | head -n 1 || true)
 if [ -z "$slack" ] || [ -z "$estimate" ]; then
   echo "error: synthesis reports lack the slack or the estimate" >&2
@@ -71,5 +72,6 @@ fi
   echo "file list: $filelist"
   echo "area: $area"
   echo "worst setup slack at the slow corner, ideal clock (ps): $slack"
+  echo "total negative slack (ps): $total"
   echo "estimate of the layout: $estimate"
 } | tee "$outdir/summary.txt"
