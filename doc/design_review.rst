@@ -9,11 +9,11 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
    =====  ============================================================  ========  ============================================================  ========================================================
    ID     Failing case                                                  Severity  Fix                                                           Test or run
    =====  ============================================================  ========  ============================================================  ========================================================
-   DR-1   Two hits of one tick on one session: the second frame, built  High      Issued and committed copies of snd_nxt, record, IP ID and     top_dr1_second_fire (plain part passes; TLS part fails,
-          from committed state, repeats the first frame's sequence                counters. A follower is prepared in both variants and the     second fire 290 cycles), top_pm2_abort_follower and
-          number and order ID, or leaves a hole if the first aborts.              leader's checksum beat picks one. Aborts rewind the issued    _tls, top_pm3_message_behind_abort, unit_sess
-                                                                                  copy.                                                         and top_tls_second_fire_abort, failing with the second
-                                                                                                                                                frame 11 cycles after the aborted one
+   DR-1   Two hits of one tick on one session: the second frame, built  High      Issued and committed copies of snd_nxt, record, IP ID and     top_dr1_second_fire (plain and TLS),
+          from committed state, repeats the first frame's sequence                counters. A follower is prepared in both variants and the     top_pm2_abort_follower and _tls,
+          number and order ID, or leaves a hole if the first aborts.              leader's checksum beat picks one. Aborts rewind the issued    top_pm3_message_behind_abort, unit_sess,
+                                                                                  copy.                                                         top_tls_second_fire_abort (second frame 3 cycles after
+                                                                                                                                                the aborted one)
    DR-2   Two ticks two cycles apart on two fires=1 triggers: the       High      Every hit of a tick reserves its fire at the select stage;    top_dr2_two_ticks, top_sr2_move_sweep, unit_trig
           second tick fires a trigger that the first tick's queued                registered reservations mask the next tick.
           hits fire again, and a DISARM between them reports a false
@@ -22,10 +22,10 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
           slot matched on record number alone sends the old tag. A                load count; TMPL_LOAD invalidates; the first armed trigger    no host send (records checked with Python's
           template armed on an idle TLS session is never built.                   builds both current records.                                  cryptography); unit_ghash reloads and re-arms a
                                                                                                                                                 template. No top-level reload test yet.
-                                                                                                                                                top_tls_arm_to_fireable fails, because a hit 130 cycles
-                                                                                                                                                after an ARM takes 191 cycles to the wire.
-   DR-4   A second fire during a started 1,024-byte host message waits  Medium    The rebuild starts when a record is given to a frame that     top_dec4_tls_fires and top_pm4_rebuild_queue, both
-          about 70 cycles for the record rebuild.                                 can no longer abort.                                          failing: TLS host sends are not built
+                                                                                                                                                top_tls_arm_to_fireable finds the template fireable
+                                                                                                                                                before the bound and fails only on the TLS tick to wire
+   DR-4   A second fire during a started 1,024-byte host message waits  Medium    The rebuild starts when a record is given to a frame that     top_dec4_tls_fires, top_pm4_rebuild_queue
+          about 70 cycles for the record rebuild.                                 can no longer abort.
    DR-5   A host message larger than cwnd or the peer window on an      High      A message also starts when nothing is unacknowledged and its  top_zero_window
           idle session never starts.                                              first segment fits the peer window; segments then go as the
                                                                                   window allows; persist probes when nothing is in flight.
@@ -41,21 +41,21 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
    DR-10  Churn at 75% fill fills the 32-entry CAM at about 59% fill,   High      One-step displacement into the other bucket, and a            top_dr10_churn, unit_trig (no TABLE_FULL in 4,000
           so ARM reports TABLE_FULL below the fill the tick-to-wire               background CAM drain.                                         operations at 75% fill)
           target assumes.
-   DR-11  A six-level minimum tree over 40 stamps needs about 3 ns a    Medium    Two stages of all-pairs comparisons in groups of at most      make synth: not met, see doc/synthesis.rst
-          stage; reservation forwarding into the compare stage is a               seven; reservations registered and applied at the first
+   DR-11  A six-level minimum tree over 40 stamps needs about 3 ns a    Medium    Two stages of all-pairs comparisons in groups of at most      make synth: mz_trig has no failing endpoint in the
+          stage; reservation forwarding into the compare stage is a               seven; reservations registered and applied at the first       fourth run (doc/synthesis.rst)
           same-cycle path.                                                        select stage of the next tick.
    DR-12  Received payload fills the event FIFO, or DDR write stalls    Medium    A fire reserve in the event FIFO and one maximum fire         top_dr12_reserves
           fill the ring write FIFO, and a fire then has no bound.                 payload reserved in the ring write FIFO.
-   SR-1   The two variants of a second fire share one GHASH correction  High      Each variant has its own patched fields, GHASH correction     top_pm2_abort_follower_tls, top_dr1_second_fire (TLS
-          although their patched counters differ; when the first frame            and TCP sum.                                                  part fails on its timing)
+   SR-1   The two variants of a second fire share one GHASH correction  High      Each variant has its own patched fields, GHASH correction     top_pm2_abort_follower_tls, top_dr1_second_fire
+          although their patched counters differ; when the first frame            and TCP sum.
           aborts the second leaves with a wrong tag.
    SR-2   A trigger moved by the CAM drain just after a tick hit it     High      Reservations are tracked by trigger ID and applied to moves   top_sr2_move_sweep, top_dec2_moves
           keeps its old count and fires again.                                    and MODIFY as well as to ticks.
-   SR-3   A fire behind a host message blocked by the window leaves on  High      Refuse such a fire at once (PEER_WINDOW); the wait limit      top_dec3_fire_wait; top_sr3_slow_session fails (fires of
-          a price 40 ms old, and queued hits fill the hit queue and               applies to every queued fire (STALE); a full session fire     an idle session go stale behind another session's host
-          hold ticks for every session.                                           queue refuses hits (QUEUE_FULL).                              segment)
-   SR-4   The early rebuild of record r+2 overwrites record r's         High      The rebuild may start early, but its writes to record r's     top_pm4_rebuild_queue and top_dec4_tls_fires, failing:
-          keystream while a 256-byte fire still reads it, so the end              keystream and slots wait until the frame has read its last    TLS host sends are not built
+   SR-3   A fire behind a host message blocked by the window leaves on  High      Refuse such a fire at once (PEER_WINDOW); the wait limit      top_dec3_fire_wait, top_sr3_slow_session
+          a price 40 ms old, and queued hits fill the hit queue and               applies to every queued fire (STALE); a full session fire
+          hold ticks for every session.                                           queue refuses hits (QUEUE_FULL).
+   SR-4   The early rebuild of record r+2 overwrites record r's         High      The rebuild may start early, but its writes to record r's     top_pm4_rebuild_queue, top_dec4_tls_fires
+          keystream while a 256-byte fire still reads it, so the end              keystream and slots wait until the frame has read its last
           of the frame is encrypted with the wrong keystream.                     payload byte.
    SR-5   Keepalive fails while a started message waits for window      High      Keepalive failure stops the session at once; FIN and host     top_keepalive, top_sr5_handback_drain
           from a dead peer; the handback waits for the message                    request finish a started message only within
@@ -112,4 +112,36 @@ The rebuilt precompute engine of ``mz_ghash`` (doc/ghash_precompute.rst) was rev
                                                                                   the frame on r + 1 passes its checksum beat, at least 8
                                                                                   cycles after the release. The record compare at the
                                                                                   correction stays as a second guard.
+   =====  ============================================================  ========  ============================================================  ========================================================
+
+TLS host sends
+==============
+
+The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tls.rst) was reviewed before its integration by a reviewer who saw only the requirements, the architecture and that plan. The reviewer worked its cases segment by segment and recomputed the line-rate budget. Each case below was accepted, and the fix column says what the design does.
+
+.. table:: Review findings, TLS host sends
+
+   =====  ============================================================  ========  ============================================================  ========================================================
+   ID     Failing case                                                  Severity  Fix                                                           Test or run
+   =====  ============================================================  ========  ============================================================  ========================================================
+   HS-1   1,024-byte records on 64 sessions: only one record stages     High      The host-record GHASH splits every record over 8 Horner       unit_txb_tls (staging 129 of 206 cycles, no idle
+          at a time, so chains interleaved across sessions leave the              chains (block k on chain k mod 8, steps of H^8), so the       cycle), unit_ghash_hs, top_tls_host_send_line_rate
+          3-stage multiplier idle two cycles in three. Staging takes              blocks of one record enter at one per cycle, and the finish   (0 idle cycles)
+          about 232 to 245 cycles against 209 of wire time.                       starts right after the last block.
+   HS-2   A message starts at the checksum beat of fire F1 while a      Medium    A TLS segment is selected only when no frame of its session   unit_sess (fire during a started record, message behind
+          later hit of the same tick, F10, still waits in the trigger             can still abort, and a message reads the rewound issued       an aborting fire); top_hs_between_arm_fire. The hit
+          unit's hit queue. F10 then waits behind the whole record.               numbers. A hit still in the trigger unit's hit queue is not   still in the hit queue is listed in the README's known
+                                                                                  seen by the start rule. Not fixed.                            issues
+   HS-3   RST while segments of a record are issued but not started:   Medium    The session table marks the session stopped. The frame        unit_sess, unit_txb (drops while the frame on the wire
+          they leave after the stop, and HANDBACK reports too few                 builder starts no frame of a stopped session and reports      finishes), top_dec5_handback (RST phase), assertion
+          bytes. A reinstall could meet the old staged ciphertext.                its unstarted jobs as aborted, so the issued numbers          a_no_start_when_stopped
+                                                                                  rewind. HANDBACK waits for the drops and reports the bytes
+                                                                                  of frames that ended.
+   HS-4   A DDR error stops a session after its message took record r   Medium    A cut record counts as consumed only if a byte of it was      unit_sess (DDR error and RST before the first segment);
+          but before any byte left. HANDBACK reports r + 1, and the               sent. Otherwise HANDBACK reports r and the send completes     no top-level test
+          host's next record fails authentication at the peer.                    HANDED_BACK with 0 bytes.
+   HS-5   With a small ``mss`` or a persist cut, header bytes fall in   Medium    The sealing unit places header, ciphertext and tag bytes by   unit_txb_tls (header, blocks and tag split across
+          later segments and the tag spans three or more segments.                their position in the record in any segment. The length       segments)
+                                                                                  block goes in with the segment that holds the last
+                                                                                  ciphertext byte, and every tag is kept per session.
    =====  ============================================================  ========  ============================================================  ========================================================

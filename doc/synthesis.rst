@@ -59,6 +59,77 @@ path, because its net has no buffer tree before placement and its fan-out
 would set the worst path. The timing report after synthesis and the layout
 flow both time the reset.
 
+Fourth run, as committed
+------------------------
+
+This is the current figure of the whole design. After the third run, every unit's failing paths were fixed in the RTL and each unit was synthesized alone (sections below), and then ``make synth`` was run on the whole design at commit ``c65ed19``, with TLS host sends built. Later commits changed the session unit's job builder and commit pipeline (the issued ``snd_nxt`` is sampled with its pending carry); they were synthesized with ``make synth TOP=mz_sess`` only. The run took 16 minutes on 4 threads.
+
+================================================  ===================  ===================
+Figure                                            Third run            Fourth run
+================================================  ===================  ===================
+Cells                                             1,321,653            1,369,854
+Registers                                         248,834              260,162
+Area (um²)                                        not recorded         422,891.7
+Worst setup slack, ideal clock (ps)               -3,021.1             -189.2
+Total negative slack (ps)                         -4,116,969           -65,015
+Endpoints with negative slack                     4,830                1,193
+Estimate of the layout                            met, 18 ps to spare  met, 23 ps to spare
+================================================  ===================  ===================
+
+The design still misses 1,739 ps by 189 ps at the slow corner with an ideal clock. This is the second attempt at closing it, so the miss stands in the README's known issues with this figure. The synthesis estimate of the layout, which buffers the remaining high-fanout nets, meets the clock.
+
+.. table:: Failing endpoints per unit, fourth run
+
+   =========  ==========  ================  ================
+   Unit       Failing     Total negative    Worst slack (ps)
+              endpoints   slack (ps)
+   =========  ==========  ================  ================
+   mz_sess    1,043       -53,241           -189.2
+   mz_ghash   128         -10,686           -173.4
+   mz_tmr     20          -1,018            -120.3
+   mz_rtx     2           -66               -39.3
+   mz_trig    0           0                 met
+   mz_tmpl    0           0                 met
+   mz_txb     0           0                 met
+   mz_rx      0           0                 met
+   mz_aes     0           0                 met
+   mz_host    0           0                 met
+   =========  ==========  ================  ================
+
+The 20 worst paths, one for each pair of start and end register groups, and the fix each needs:
+
+.. table:: Worst paths, fourth run
+
+   ======  ===============================================  ===============================================  ========================================================
+   Slack   From                                             To                                               Fix
+   ======  ===============================================  ===============================================  ========================================================
+   -189.2  ``u_sess.u_sched.a_valid``                       ``u_sess.u_sched.a_hot``                         Register the stage-B advance and decode the hazard
+                                                                                                             session a stage earlier
+   -173.4  ``u_aes.u_keyexp.rk_waddr_q``                    ``u_ghash.u_pre.u_pow.key_wait``                 Register the hash key write and its session decode before
+                                                                                                             the per-session key store
+   -124.3  ``u_aes.u_keyexp.rk_waddr_q``                    ``u_ghash.u_pre.u_pow.pow_valid``                Same register as above
+   -120.3  ``u_tmr.u_state.c6``                             ``u_tmr.u_state.c7``                             Split the stage-7 sum over two stages of the sweep
+   -104.7  ``u_sess.u_sched.u_tsclk.state``                 ``u_sess.u_sched.u_tsclk.acc_sum``               Carry-save the timestamp accumulator
+   -103.3  ``u_sess.u_hsend.sel_started``                   ``u_sess.u_hsend.host_req``                      Register the started-message selection
+   -100.6  ``u_sess.frame_q.id``                            ``u_sess.u_commit.msg_com``                      Decode the frame's job one-hot when it is registered
+   -96.5   ``u_tmr.u_state.u_rtt.rttvar4_b``                ``u_tmr.u_state.u_rtt.rto_raw_c``                Carry-select the RTO sum
+   -95.3   ``u_sess.u_sched.u_tsclk.state``                 ``u_sess.u_sched.u_tsclk.state``                 Same as the accumulator above
+   -91.8   ``u_tmr.u_state.s2_cur``                         ``u_tmr.u_state.u_cc.cwnd_less_acked_a``         Subtract from both candidate words before the pick
+   -80.4   Timer state RAM read                             ``u_tmr.u_state.s2_ka_age``                      Register the read data before the keepalive age
+   -72.5   ``u_ghash.u_pre.u_chain.next``                   ``u_ghash.u_pre.u_pass.u_fin.count``             Take the finish count from a register
+   -72.0   ``u_sess.u_sched.a_valid``                       ``u_sess.u_sched.a_req``                         Same as the stage-B advance above
+   -62.0   ``u_sess.u_hsend.rr_ptr``                        ``u_sess.u_hsend.rr_ptr``                        Two-level round-robin pick over the 64 sessions
+   -47.4   ``u_sess.u_commit.used``                         ``u_sess.u_sched.a_req``                         Register the used count as a flag
+   -42.1   ``u_sess.u_sched.u_tsclk.ts_clock``              ``u_sess.u_sched.u_build.take_tsval``            Register the timestamp per session before the job build
+   -39.3   ``u_rtx.u_rd.cur_off``                           ``u_rtx.u_rd.arlen``                             Size both burst lengths before the pick
+   -35.3   ``u_ghash.u_pre.u_scan.match``                   ``u_ghash.u_pre.u_scan.match``                   Split the group scan over two stages
+   -34.8   ``u_sess.u_sched.a_valid``                       ``u_sess.u_sched.ack_pend``                      Same as the stage-B advance above
+   -32.4   ``u_sess.u_sched.u_tsclk.state``                 ``u_sess.u_sched.u_tsclk.acc_carry``             Same as the accumulator above
+   ======  ===============================================  ===============================================  ========================================================
+
+Several of these paths met in the unit runs, in which synthesis had less to do. The unit figures differ from run to run by up to about 150 ps, because synthesis spends spare time on area once its estimate of the layout meets the clock.
+
+
 Results
 -------
 
