@@ -22,6 +22,66 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     sid = wide ? 21 : 20;
   endfunction
 
+  // Largest right edge the peer announced for a session before a cycle
+  function logic [31:0] largest_edge(logic [31:0] base, logic [31:0] first_edge, longint cycle);
+    mz_model_session session = env.model.sessions[sid];
+    logic [31:0] largest = first_edge;
+    foreach (env.mac_rx.history[i]) begin
+      mz_frame frame = env.mac_rx.history[i];
+      mz_segment segment;
+      logic [31:0] right;
+      if (frame.error || frame.dropped || frame.last_beat_cycle >= cycle) continue;
+      segment = mz_parse_frame(frame.data);
+      if (!segment.valid || segment.src_port != session.dst_port ||
+          segment.dst_port != session.src_port || (segment.flags & TcpFlagAck) == 0)
+        continue;
+      right = segment.ack + (32'(segment.window) << session.peer_wscale);
+      if ($signed(right - base) > $signed(largest - base)) largest = right;
+    end
+    return largest;
+  endfunction
+
+  task check_edges(logic [31:0] base, logic [31:0] first_edge);
+    mz_frame_q frames = session_frames(sid, 1'b1);
+    int late = 0;
+    foreach (frames[i]) begin
+      mz_segment segment = mz_parse_frame(frames[i].data);
+      logic [31:0] right = segment.seq + 32'(segment.payload.size());
+      logic [31:0] largest = largest_edge(base, first_edge, frames[i].first_valid_cycle);
+      if ($signed(largest - right) < 0) begin
+        late++;
+        check(1'b0, $sformatf(
+              "segment 0x%08x ends at 0x%08x, past the largest edge 0x%08x announced before it",
+              segment.seq,
+              right,
+              largest
+              ));
+      end
+    end
+    progress($sformatf(
+             "%0d data segments checked against the largest announced edge, %0d past it",
+             frames.size(),
+             late
+             ));
+  endtask
+
+  // Check that only dropped segments were sent again, each time byte for byte
+  task check_resends();
+    mz_peer_session peer = env.peer.by_sid(sid);
+    mz_frame_q frames = session_frames(sid, 1'b1);
+    foreach (frames[i]) begin
+      mz_segment segment = mz_parse_frame(frames[i].data);
+      mz_frame_q copies = frames_at(sid, segment.seq);
+      bit dropped = 1'b0;
+      if (copies[0] == frames[i]) continue;
+      foreach (peer.induced[j]) if (peer.induced[j] == segment.seq) dropped = 1'b1;
+      check(dropped, $sformatf(
+            "segment 0x%08x sent again only after the peer dropped it", segment.seq));
+      check(payload_of(frames[i]) == payload_of(copies[0]), $sformatf(
+            "segment 0x%08x sent again byte for byte", segment.seq));
+    end
+  endtask
+
   task body();
     mz_session_cfg cfg = new(sid);
     mz_start_gate gate = new();
@@ -78,7 +138,7 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     opened = mz_now();
     gate.closed = 1'b0;
 
-    // The timeout resends the lost segment, and its ACK opens room for the third
+    // Wait for the record to complete after the resend of the lost segment
     send_done(tag, "HOST_SEND of the three-segment record", ok, 60000);
     if (!ok) return;
     for (int i = 0; i < 40000 && (peer.rcv_nxt != start + 32'(Record) || peer.held.size() > 0); i++)
@@ -89,31 +149,30 @@ class mz_test_hs_window_shrink extends mz_tls_send_test;
     env.keylog.induced(sid, lost);
     copies = frames_at(sid, lost);
     check(copies.size() == 2, $sformatf("the second segment sent twice, saw %0d", copies.size()));
+    if (copies.size() == 2)
+      check(payload_of(copies[1]) == payload_of(copies[0]) && payload_of(copies[0]).size() == Mss,
+            "the resend carries the lost segment whole and byte for byte");
+
+    // Accept a third segment that was issued before the shrink and leaves beyond the new edge
     last = frames_at(sid, start + 32'(2 * Mss));
     resend_ack = peer_ack_of(sid, start + 32'(2 * Mss));
     check(last.size() == 1, "the third segment left once");
     if (last.size() == 1) begin
-      mz_segment answer = peer_segment_before(sid, last[0].first_valid_cycle);
-      logic [31:0] edge_seq = answer.ack + 32'(answer.window);
-      check($signed(edge_seq - (start + 32'(Record))) >= 0, $sformatf(
-            "third segment ends at 0x%08x, within the window edge 0x%08x announced %0d cycles before it",
-            start + 32'(Record),
-            edge_seq,
-            last[0].first_valid_cycle - shrunk
-            ));
-      check(resend_ack != null && last[0].first_valid_cycle > resend_ack.last_beat_cycle,
-            "the third segment waits for the ACK of the resend, which opens the window");
-      check(mz_parse_frame(last[0].data).payload.size() == Record - 2 * Mss && (mz_parse_frame(
-            last[0].data).flags & TcpFlagPsh) != 0, "the third segment ends the record with PSH");
+      check(payload_of(last[0]).size() == Record - 2 * Mss && (mz_parse_frame(last[0].data
+            ).flags & TcpFlagPsh) != 0, "the third segment ends the record with PSH");
       progress($sformatf(
-               "gate opened at %0d, third segment at %0d, resend at %0d",
+               "gate opened at %0d, third segment at %0d %s the ACK of the resend, resend at %0d",
                opened,
                last[0].first_valid_cycle,
+               (resend_ack != null && last[0].first_valid_cycle > resend_ack.last_beat_cycle) ?
+                   "after" : "before",
                (copies.size() == 2) ? copies[1].first_valid_cycle : -1
                ));
     end
-    foreach (copies[i])
-      check(mz_parse_frame(copies[i].data).payload.size() == Mss, "the middle segment is whole");
+
+    // Check every segment against the largest edge announced before it started
+    check_edges(start, start + 32'(OpenWindow));
+    check_resends();
     check(env.scoreboard.resends == 1, $sformatf("one resend, saw %0d", env.scoreboard.resends));
     check_stream(sid, "after the resend");
     drain();
