@@ -233,6 +233,9 @@ class mz_ref_model;
   int cut_reason[Sessions];
   // Last beat of the RST that cut it, or -1 when the test gives no time
   longint cut_cycle[Sessions];
+  // Set from the stop of a handback until its event. The session is still installed while
+  // it is being handed back, so its frames are not taken and do not go out as RX_RAW.
+  bit stopping[Sessions];
   // The test has filled the event FIFO, so in-order payload of the session is dropped
   bit rx_no_room[Sessions];
   // The peer holds its window at this many bytes below one segment once a message has
@@ -275,6 +278,7 @@ class mz_ref_model;
       fire_queue_room[i] = -1;
       cut_reason[i] = -1;
       cut_cycle[i] = -1;
+      stopping[i] = 1'b0;
       waiting[i].delete();
       sending[i].delete();
       rx_no_room[i]  = 1'b0;
@@ -587,6 +591,7 @@ class mz_ref_model;
     waiting[sid].delete();
     sending[sid].delete();
     cut_reason[sid] = -1;
+    stopping[sid]   = 1'b0;
     rx_no_room[sid] = 1'b0;
     foreach (session.counters[i]) session.counters[i] = 0;
     note($sformatf("install session %0d generation %0d", sid, next_generation));
@@ -1111,6 +1116,7 @@ class mz_ref_model;
 
   // Hand a session back once its open message, if any, has stopped on the wire
   function void hand_back(int sid, int reason, longint at = -1);
+    stopping[sid] = 1'b1;
     if (!message_open(sid)) begin
       expect_handback(sid, reason, 0);
       return;
@@ -1132,6 +1138,7 @@ class mz_ref_model;
     bit settled = 1'b0;
     int partial = 0;
     int index = 0;
+    stopping[sid] = 1'b0;
     if (cut_reason[sid] < 0) return;
     while (sending[sid].size() > 0) begin
       mz_model_message message = sending[sid].pop_front();
@@ -1530,6 +1537,18 @@ class mz_ref_model;
             sessions[i].dst_ip == segment.src_ip && sessions[i].src_port == segment.dst_port &&
             sessions[i].dst_port == segment.src_port)
           sid = i;
+      end
+    end
+
+    // Ignore frames of a session that is being handed back
+    if (sid < 0 && segment.valid) begin
+      foreach (sessions[i]) begin
+        if (stopping[i] && sessions[i].src_ip == segment.dst_ip &&
+            sessions[i].dst_ip == segment.src_ip && sessions[i].src_port == segment.dst_port &&
+            sessions[i].dst_port == segment.src_port) begin
+          note($sformatf("frame of session %0d after its stop not taken", i));
+          return;
+        end
       end
     end
 
