@@ -34,7 +34,7 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
    DR-7   A reserved fire waits behind a started message while DISARM   High      Each template counts armed triggers plus unreported reserved  top_dr7_tmpl_in_use
           (lost) and TMPL_LOAD rewrite its template.                              fires; TMPL_LOAD is refused while that count is not zero.
    DR-8   A peer FIN cuts a three-segment TLS record after its first    High      On FIN and host request the started message is finished       top_rst_fin (plain TCP), top_sr5_handback_drain;
-          segment; the peer holds a partial record.                               first; on RST, retries and DDR error the HANDBACK reports     top_dec5_handback fails, TLS host sends not built
+          segment; the peer holds a partial record.                               first; on RST, retries and DDR error the HANDBACK reports     top_dec5_handback
                                                                                   the bytes sent and counts the record consumed.
    DR-9   A 1,448-byte resend read in two bursts starts on the first,   High      A segment read in several bursts starts at the first beat of  top_dr9_multiburst (193 cycles), top_sr6_resend_1460
           runs dry and aborts; the retry misses 220 cycles.                       its last burst (refined by SR-6).                             (197 cycles)
