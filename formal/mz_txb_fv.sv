@@ -539,8 +539,8 @@ module mz_txb_fv
                    u_txb.u_beat.pay_left == '0);
 
   a_inv_no_copy :
-  assert property (@(posedge clk) rst || (u_txb.u_ctl.u_copy_fifo.count == '0 &&
-                                          u_txb.u_ctl.inflight == '0));
+  assert property (@(posedge clk) rst || (u_txb.u_copy.u_fifo.count == '0 &&
+                                          u_txb.u_copy.inflight == '0));
 
   // Bytes left follow the beat count
   a_inv_bytes :
