@@ -35,7 +35,7 @@ The microarchitecture was reviewed before design work by reviewers who saw only 
           (lost) and TMPL_LOAD rewrite its template.                              fires; TMPL_LOAD is refused while that count is not zero.
    DR-8   A peer FIN cuts a three-segment TLS record after its first    High      On FIN and host request the started message is finished       top_rst_fin (plain TCP), top_sr5_handback_drain;
           segment; the peer holds a partial record.                               first; on RST, retries and DDR error the HANDBACK reports     top_dec5_handback
-                                                                                  the bytes sent and counts the record consumed.
+                                                                                  the bytes sent and counts the record consumed (HS-4).
    DR-9   A 1,448-byte resend read in two bursts starts on the first,   High      A segment read in several bursts starts at the first beat of  top_dr9_multiburst (193 cycles), top_sr6_resend_1460
           runs dry and aborts; the retry misses 220 cycles.                       its last burst (refined by SR-6).                             (197 cycles)
    DR-10  Churn at 75% fill fills the 32-entry CAM at about 59% fill,   High      One-step displacement into the other bucket, and a            top_dr10_churn, unit_trig (no TABLE_FULL in 4,000
@@ -132,7 +132,7 @@ The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tl
           later hit of the same tick, F10, still waits in the trigger             can still abort, and a message reads the rewound issued       an aborting fire); top_hs_between_arm_fire. The hit
           unit's hit queue. F10 then waits behind the whole record.               numbers. A hit still in the trigger unit's hit queue is not   still in the hit queue is listed in the README's known
                                                                                   seen by the start rule. Not fixed.                            issues
-   HS-3   RST while segments of a record are issued but not started:   Medium    The session table marks the session stopped. The frame        uunit_sess, unit_txb (drops while the frame on the wire
+   HS-3   RST while segments of a record are issued, not started:      Medium    The session table marks the session stopped. The frame        unit_sess, unit_txb (drops while the frame on the wire
           they leave after the stop, and HANDBACK reports too few                 builder starts no frame of a stopped session and reports      finishes), top_dec5_handback, assertion
           bytes. A reinstall could meet the old staged ciphertext.                its unstarted jobs as aborted, so the issued numbers          a_no_start_when_stopped
                                                                                   rewind. HANDBACK waits for the drops and reports the bytes
