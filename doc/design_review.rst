@@ -140,8 +140,8 @@ The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tl
    HS-4   A DDR error stops a session after its message took record r   Medium    A cut record counts as consumed only if a byte of it was      unit_sess (DDR error and RST before the first segment);
           but before any byte left. HANDBACK reports r + 1, and the               sent. Otherwise HANDBACK reports r and the send completes     no top-level test
           host's next record fails authentication at the peer.                    HANDED_BACK with 0 bytes.
-   HS-5   With a small ``mss`` or a persist cut, header bytes fall in   Medium    The sealing unit places header, ciphertext and tag bytes by   unit_txb_tls (header, blocks and tag split across
-          later segments and the tag spans three or more segments.                their position in the record in any segment. The length       segments)
-                                                                                  block goes in with the segment that holds the last
+   HS-5   With a small ``mss`` or a persist cut, header bytes fall in   Medium    The sealing unit places header, ciphertext and tag bytes by   unit_txb_tls (the header over two and five segments,
+          later segments and the tag spans three or more segments.                their position in the record in any segment. The length       blocks across segment starts, the tag over two, three
+                                                                                  block goes in with the segment that holds the last            and four segments)
                                                                                   ciphertext byte, and every tag is kept per session.
    =====  ============================================================  ========  ============================================================  ========================================================

@@ -32,7 +32,7 @@ Word k of a segment holds record bytes from ``16 * k - 11`` on, counted from the
                                     session's kept tag when the ciphertext ended in an earlier segment.
    ===============================  ============================================================================
 
-The last ciphertext block and the first tag bytes can share a word. That word is formed when the block is encrypted and held until the tag is known. The tag can be split over the last two segments. Its first bytes then leave with the end of the ciphertext, and the next segment of the session reads the rest from the kept tag.
+The last ciphertext block and the first tag bytes can share a word. That word is formed when the block is encrypted and held until the tag is known. The tag can be split over several segments, and the header too when ``mss`` is small. The first tag bytes then leave with the end of the ciphertext, and every later segment of the session reads its tag bytes from the kept tag.
 
 Only one segment is sealed at a time, in staging order. A segment that finishes a record holds the sealing unit until its tag has arrived, even when it carries no tag byte, so that the kept tag is written before any later segment of the session reads it.
 

@@ -147,7 +147,7 @@ def build(seed):
             scenario.sequential(index)
 
     # Records in several segments: blocks across segment starts, the header
-    # or the tag split over two segments, a segment of tag bytes alone
+    # or the tag split over two or more segments, segments of tag bytes alone
     scenario.phase("multi")
     cases = [
         (2881, [1448, 1448, 7]),
@@ -161,6 +161,10 @@ def build(seed):
         (1024, [536, 510]),
         (600, [311, 311]),
         (16, [21, 17]),
+        (16, [21, 8, 8, 1]),
+        (20, [30, 5, 5, 2]),
+        (1, [3, 2, 18]),
+        (1, [1, 1, 1, 1, 1, 18]),
     ]
     for length, cuts in cases:
         for key_bits in [128, 256]:
