@@ -132,7 +132,7 @@ The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tl
           later hit of the same tick, F10, still waits in the trigger             can still abort, and a message reads the rewound issued       an aborting fire); top_hs_between_arm_fire. The hit
           unit's hit queue. F10 then waits behind the whole record.               numbers. A hit still in the trigger unit's hit queue is not   still in the hit queue is listed in the README's known
                                                                                   seen by the start rule. Not fixed.                            issues
-   HS-3   RST while segments of a record are issued, not started:      Medium    The session table marks the session stopped. The frame        uunit_sess, unit_txb (drops while the frame on the wire
+   HS-3   RST while segments of a record are issued, not started:      Medium    The session table marks the session stopped. The frame         unit_sess, unit_txb (drops while the frame on the wire
           they leave after the stop, and HANDBACK reports too few                 builder starts no frame of a stopped session and reports      finishes), top_dec5_handback, assertion
           bytes. A reinstall could meet the old staged ciphertext.                its unstarted jobs as aborted, so the issued numbers          a_no_start_when_stopped
                                                                                   rewind. HANDBACK waits for the drops and reports the bytes
