@@ -132,11 +132,11 @@ The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tl
           later hit of the same tick, F10, still waits in the trigger             can still abort, and a message reads the rewound issued       an aborting fire); top_hs_between_arm_fire. The hit
           unit's hit queue. F10 then waits behind the whole record.               numbers. A hit still in the trigger unit's hit queue is not   still in the hit queue is listed in the README's known
                                                                                   seen by the start rule. Not fixed.                            issues
-   HS-3   RST while segments of a record are issued, not started:      Medium    The session table marks the session stopped. The frame         unit_sess, unit_txb (drops while the frame on the wire
-          they leave after the stop, and HANDBACK reports too few                 builder starts no frame of a stopped session and reports      finishes), top_dec5_handback, assertion
-          bytes. A reinstall could meet the old staged ciphertext.                its unstarted jobs as aborted, so the issued numbers          a_no_start_when_stopped
-                                                                                  rewind. HANDBACK waits for the drops and reports the bytes
-                                                                                  of frames that ended.
+   HS-3   RST while segments of a record are issued but not started:    Medium    The session table marks the session stopped. The frame        unit_sess, unit_txb (drops while the frame on the wire
+          they leave after the stop, and HANDBACK reports too few                 builder starts no frame of a stopped session and reports its  finishes), top_dec5_handback, assertion
+          bytes. A reinstall could meet the old staged ciphertext.                unstarted jobs as aborted, so the issued numbers rewind.      a_no_start_when_stopped
+                                                                                  HANDBACK waits for the drops and reports the bytes of frames
+                                                                                  that ended.
    HS-4   A DDR error stops a session after its message took record r   Medium    A cut record counts as consumed only if a byte of it was      unit_sess (DDR error and RST before the first segment);
           but before any byte left. HANDBACK reports r + 1, and the               sent. Otherwise HANDBACK reports r and the send completes     no top-level test
           host's next record fails authentication at the peer.                    HANDED_BACK with 0 bytes.
