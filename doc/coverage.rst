@@ -42,8 +42,8 @@ point of the checkers is reached at least once, except those listed in
 misses. A run that fails, a missing data file and a checker without cover data
 all fail the target. No line or branch is excluded.
 
-The last run (``make coverage``) hit 97.2% of the lines and 97.5% of the
-branches, and reached 3 of the 6 cover points. The three that it missed are the
+The last run (``make coverage``) hit 97.8% of the lines (8,607 of 8,805) and
+98.0% of the branches (5,154 of 5,260), and reached 3 of the 6 cover points. The three that it missed are the
 timer checker's backlog points, which stand in the known list.
 
 Assertions in Verilator
