@@ -52,6 +52,7 @@ module mz_ghash_pow
   pow_state_e pow_state;
   logic key_we;
   logic [SessW-1:0] key_sid;
+  logic [CfgSessions-1:0] key_hot;
   gblock_t key_h;
   logic [CfgSessions-1:0] key_wait;
   logic [CfgSessions-1:0] key_after;
@@ -104,9 +105,22 @@ module mz_ghash_pow
     inst_sid_q <= inst_sid;
   end
 
+  // Load the key write only with a new key, so that synthesis cannot merge its session
+  // with the key expander's round-key address, and decode the session as it is
+  // registered, because the wait and valid bits of every session read it
   always_ff @(posedge clk) begin
-    key_sid <= SessW'(key.done_sid);
-    key_h   <= byte_order(key.h);
+    if (key.done) begin
+      key_sid <= SessW'(key.done_sid);
+      key_h   <= byte_order(key.h);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      key_hot <= '0;
+    end else begin
+      key_hot <= key.done ? CfgSessions'(1) << key.done_sid : '0;
+    end
   end
 
   // Keep the newest key of every session, so a burst of installs can never
@@ -135,7 +149,7 @@ module mz_ghash_pow
       for (int s = 0; s < CfgSessions; s++) begin
         if (inst && inst_sid == SessW'(s)) begin
           key_wait[s] <= 1'b0;
-        end else if (key_we && key_sid == SessW'(s)) begin
+        end else if (key_hot[s]) begin
           key_wait[s] <= 1'b1;
         end else if (pow_state == P_READ && pow_sid == SessW'(s)) begin
           key_wait[s] <= 1'b0;
@@ -181,7 +195,7 @@ module mz_ghash_pow
       pow_valid <= '0;
     end else begin
       for (int s = 0; s < CfgSessions; s++) begin
-        if ((key_we && key_sid == SessW'(s)) || (inst && inst_sid == SessW'(s))) begin
+        if (key_hot[s] || (inst && inst_sid == SessW'(s))) begin
           pow_valid[s] <= 1'b0;
         end else if (pow_done && pow_sid == SessW'(s) && !key_wait[s] && !pow_void) begin
           pow_valid[s] <= 1'b1;
