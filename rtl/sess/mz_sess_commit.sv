@@ -459,10 +459,16 @@ module mz_sess_commit
   // the first dropped segment on, the count keeps the bytes of the message that
   // was cut, and cut_new marks that a later message lost its start too.
   logic seg_end;
+  logic [CfgSessions-1:0] seg_hot;
+  sid_t seg_sid;
+  logic seg_start;
+  logic seg_committed;
+  logic [15:0] seg_len;
   logic [15:0] seg_base;
+  logic [15:0] seg_next;
+  logic [15:0] msg_now;
 
-  assign seg_end  = frame_done.valid && used[done_idx] && done_entry.kind == JOB_HOST_SEG;
-  assign seg_base = done_entry.msg_start ? '0 : msg_com[done_entry.sid];
+  assign seg_end = frame_done.valid && used[done_idx] && done_entry.kind == JOB_HOST_SEG;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -482,13 +488,40 @@ module mz_sess_commit
     end
   end
 
+  // Register the segment end with its session decoded, and add its bytes a cycle
+  // later to the count as it stands then, so that ends in back-to-back cycles chain
   always_ff @(posedge clk) begin
-    if (inst_valid) begin
-      msg_com[inst_sid] <= '0;
-    end else if (seg_end && !cut_seen[done_entry.sid]) begin
-      msg_com[done_entry.sid] <= frame_done.committed ? seg_base + frame_done.pay_len : seg_base;
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (rst) begin
+        seg_hot[s] <= 1'b0;
+      end else begin
+        seg_hot[s] <= seg_end && done_entry.sid == sid_t'(s) && !cut_seen[s] &&
+            !(inst_valid && inst_sid == sid_t'(s));
+      end
+    end
+    seg_sid <= done_entry.sid;
+    seg_start <= done_entry.msg_start;
+    seg_committed <= frame_done.committed;
+    seg_len <= frame_done.pay_len;
+  end
+
+  assign seg_base = seg_start ? '0 : msg_com[seg_sid];
+  assign seg_next = seg_committed ? seg_base + seg_len : seg_base;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (inst_valid && inst_sid == sid_t'(s)) begin
+        msg_com[s] <= '0;
+      end else if (seg_hot[s]) begin
+        msg_com[s] <= seg_next;
+      end
     end
   end
+
+  // A dropped segment can end in the cycle after a sent one of its session, while
+  // the bytes of that one are still being added
+  assign msg_now = (seg_hot != '0 && seg_sid == done_entry.sid) ? seg_next :
+      msg_com[done_entry.sid];
 
   // Report fires, complete sends, broadcast commits
   always_ff @(posedge clk) begin
@@ -533,8 +566,7 @@ module mz_sess_commit
       fdone.detail <= 64'(done_entry.msg_total);
     end else begin
       fdone.status <= ST_HANDED_BACK;
-      fdone.detail <= (done_entry.msg_start || cut_new[done_entry.sid]) ? '0 :
-          64'(msg_com[done_entry.sid]);
+      fdone.detail <= (done_entry.msg_start || cut_new[done_entry.sid]) ? '0 : 64'(msg_now);
     end
 
     ctr.sid <= done_entry.sid;
