@@ -19,6 +19,9 @@ module mz_sess_tsclk
   localparam int unsigned StepW = 13;
   localparam int unsigned SecW = 48;
   localparam int unsigned NsW = 32;
+  localparam int unsigned LowW = StepW - 1;
+  localparam int unsigned HighW = NsW - LowW;
+  localparam logic [NsW-1:0] WrapFloor = 32'(NsPerSecond) - 32'(2 ** LowW - 1);
 
   typedef enum logic [2:0] {
     TS_SAMPLE,
@@ -37,7 +40,6 @@ module mz_sess_tsclk
   logic [SecW-1:0] sample_sec;
   logic [SecW-1:0] sample_sec_next;
   logic [NsW-1:0] sample_ns;
-  logic [NsW-1:0] sample_ns_wrap;
   logic [TotalW-1:0] sec_shifted;
   logic [NsBits-1:0] ns_bits;
   logic [TotalW-1:0] acc_sum;
@@ -50,14 +52,21 @@ module mz_sess_tsclk
   logic [MaxShift:0] mask;
 
   // Tracking
+  logic [NsW-1:0] ns_source;
   logic [SecW-1:0] sec_prev;
   logic [SecW-1:0] sec_prev_next;
   logic [NsW-1:0] ns_prev;
-  logic [NsW-1:0] ns_prev_wrap;
+  logic [HighW-1:0] ns_prev_high_next;
+  logic [LowW-1:0] ns_prev_wrap;
+  logic ns_prev_late;
   logic same_sec_q;
   logic next_sec_q;
-  logic [NsW:0] diff_q;
-  logic [NsW-1:0] wrap_q;
+  logic high_same_q;
+  logic high_next_q;
+  logic [LowW:0] diff_q;
+  logic ns_small_q;
+  logic wrap_late_q;
+  logic [LowW:0] wrap_q;
   logic step_valid;
   logic step_ok;
   logic [StepW-1:0] delta;
@@ -117,7 +126,6 @@ module mz_sess_tsclk
         sample_sec <= ptp_q[TotalW-1:NsW];
         sample_sec_next <= ptp_q[TotalW-1:NsW] + 1'b1;
         sample_ns <= ptp_q[NsW-1:0];
-        sample_ns_wrap <= 32'(NsPerSecond) - ptp_q[NsW-1:0];
         sec_shifted <= TotalW'(ptp_q[TotalW-1:NsW]);
         ns_bits <= NsPerSecond;
         acc_sum <= TotalW'(ptp_q[NsW-1:0]);
@@ -144,35 +152,48 @@ module mz_sess_tsclk
     endcase
   end
 
-  // Nanoseconds since the last cycle, in the same or in the next second
+  // Nanoseconds since the last cycle, in the same or in the next second. A step
+  // must stay below 2^12 ns, so each case is decided on the low 12 bits and an
+  // equality of the high bits, which keeps 32-bit adders off this stage.
+  assign ns_source = (state == TS_LOAD) ? sample_ns : ptp_q[NsW-1:0];
+
   always_ff @(posedge clk) begin
     if (state == TS_LOAD) begin
       sec_prev <= sample_sec;
       sec_prev_next <= sample_sec_next;
-      ns_prev <= sample_ns;
-      ns_prev_wrap <= sample_ns_wrap;
     end else begin
       sec_prev <= ptp_q[TotalW-1:NsW];
       sec_prev_next <= ptp_q[TotalW-1:NsW] + 1'b1;
-      ns_prev <= ptp_q[NsW-1:0];
-      ns_prev_wrap <= 32'(NsPerSecond) - ptp_q[NsW-1:0];
     end
-    same_sec_q <= ptp_q[TotalW-1:NsW] == sec_prev;
-    next_sec_q <= ptp_q[TotalW-1:NsW] == sec_prev_next;
-    diff_q <= {1'b0, ptp_q[NsW-1:0]} - {1'b0, ns_prev};
-    wrap_q <= ptp_q[NsW-1:0] + ns_prev_wrap;
+    ns_prev <= ns_source;
+    ns_prev_high_next <= ns_source[NsW-1:LowW] + 1'b1;
+    ns_prev_wrap <= LowW'(NsPerSecond) - ns_source[LowW-1:0];
+    ns_prev_late <= ns_source >= WrapFloor;
   end
 
-  // Check the step against the limit of the tracker
+  always_ff @(posedge clk) begin
+    same_sec_q <= ptp_q[TotalW-1:NsW] == sec_prev;
+    next_sec_q <= ptp_q[TotalW-1:NsW] == sec_prev_next;
+    high_same_q <= ptp_q[NsW-1:LowW] == ns_prev[NsW-1:LowW];
+    high_next_q <= ptp_q[NsW-1:LowW] == ns_prev_high_next;
+    diff_q <= {1'b0, ptp_q[LowW-1:0]} - {1'b0, ns_prev[LowW-1:0]};
+    ns_small_q <= ptp_q[NsW-1:LowW] == '0;
+    wrap_late_q <= ns_prev_late;
+    wrap_q <= {1'b0, ptp_q[LowW-1:0]} + {1'b0, ns_prev_wrap};
+  end
+
+  // Check the step against the limit of the tracker. A borrow out of the low
+  // bits needs the high bits one apart, and a step into the next second needs
+  // both times within 2^12 ns of the second's edge.
   always_comb begin
     step_ok = 1'b0;
     delta   = '0;
-    if (same_sec_q && !diff_q[NsW]) begin
-      step_ok = (diff_q[NsW-1:StepW-1] == '0);
-      delta   = StepW'(diff_q);
-    end else if (next_sec_q && diff_q[NsW]) begin
-      step_ok = (wrap_q[NsW-1:StepW-1] == '0);
-      delta   = StepW'(wrap_q);
+    if (same_sec_q) begin
+      step_ok = diff_q[LowW] ? high_next_q : high_same_q;
+      delta   = StepW'(diff_q[LowW-1:0]);
+    end else if (next_sec_q) begin
+      step_ok = ns_small_q && wrap_late_q && !wrap_q[LowW];
+      delta   = StepW'(wrap_q[LowW-1:0]);
     end
   end
 
