@@ -120,12 +120,14 @@ module mz_sess_sched
 
   logic [CfgSessions-1:0] a_hot;
   logic a_fire;
-  logic a_checked;
+  logic [CfgSessions-1:0] a_hazard;
+  logic [CfgSessions-1:0] c_hazard;
+  logic [CfgSessions-1:0] a_fire_hot;
+  logic [CfgSessions-1:0] c_fire_hot;
 
   logic c_valid;
   logic c_shadow;
   logic [CfgSessions-1:0] c_hot;
-  logic c_fire;
   flight_idx_t c_idx;
   check_t c_chk;
   logic c_ok;
@@ -144,6 +146,9 @@ module mz_sess_sched
   logic sel_raw;
   logic issue;
   job_req_t sel_req;
+  logic [CfgSessions-1:0] sel_hot;
+  logic [CfgSessions-1:0] ctrl_hot;
+  logic ctrl_ack;
   logic [CfgSessions-1:0] hazard;
   logic [CfgSessions-1:0] crowded;
   logic [CfgSessions-1:0] live;
@@ -164,15 +169,15 @@ module mz_sess_sched
       logic [2:0] ahead;
       und   = 3'(undecided[s]);
       ahead = 3'(fires_ahead[s]);
-      if (a_valid && a_hot[s] && a_fire) begin
+      if (a_fire_hot[s]) begin
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      if (c_valid && !c_shadow && c_hot[s] && c_fire) begin
+      if (c_fire_hot[s]) begin
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      hazard[s] = (a_valid && a_hot[s] && a_checked) || (c_valid && !c_shadow && c_hot[s]);
+      hazard[s] = a_hazard[s] || c_hazard[s];
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
       fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
@@ -196,6 +201,9 @@ module mz_sess_sched
       end
     end
   end
+
+  assign ctrl_hot = ctrl_ok & (~ctrl_ok + 1'b1);
+  assign ctrl_ack = (ack_pend & ctrl_hot) != '0;
 
   // Select the request of highest priority
   // A job waits in the spare entry while the frame builder holds the one ahead, so a
@@ -250,11 +258,26 @@ module mz_sess_sched
     end else if (sel_ctrl) begin
       sel_req.kind = JOB_CTRL;
       sel_req.sid = sid_t'(ctrl_pick);
-      sel_req.keepalive = !ack_pend[ctrl_pick];
+      sel_req.keepalive = !ctrl_ack;
     end else if (sel_host) begin
       sel_req = host_req;
     end else begin
       sel_req = raw_req;
+    end
+  end
+
+  // Decode the session of each request apart, so that the pick of a control segment
+  // reaches stage A without being encoded and decoded again
+  always_comb begin
+    sel_hot = '0;
+    if (sel_fire) begin
+      sel_hot = CfgSessions'(1) << fire_req.sid;
+    end else if (sel_resend) begin
+      sel_hot = CfgSessions'(1) << resend.rdy_sid;
+    end else if (sel_ctrl) begin
+      sel_hot = ctrl_hot;
+    end else if (sel_host) begin
+      sel_hot = CfgSessions'(1) << host_req.sid;
     end
   end
 
@@ -274,10 +297,10 @@ module mz_sess_sched
       probe_pend <= '0;
     end else begin
       if (issue && sel_ctrl) begin
-        if (ack_pend[ctrl_pick]) begin
-          ack_pend[ctrl_pick] <= 1'b0;
+        if (ctrl_ack) begin
+          ack_pend <= ack_pend & ~ctrl_hot;
         end else begin
-          probe_pend[ctrl_pick] <= 1'b0;
+          probe_pend <= probe_pend & ~ctrl_hot;
         end
       end
       if (ctrl_ack_valid) begin
@@ -313,11 +336,33 @@ module mz_sess_sched
   // session's hazard reads them
   always_ff @(posedge clk) begin
     if (issue) begin
-      a_req <= sel_req;
-      a_hot <= (sel_req.kind == JOB_RAW) ? '0 : CfgSessions'(1) << sel_req.sid;
+      a_req  <= sel_req;
+      a_hot  <= sel_hot;
       a_fire <= (sel_req.kind == JOB_FIRE);
-      a_checked <= (sel_req.kind == JOB_HOST_SEG) ||
-          (sel_req.kind == JOB_FIRE && sel_req.spec == SPEC_NONE);
+    end
+  end
+
+  // Hazard of every session, kept in registers of their own so that the request
+  // pick reads one flop a session. A checked job in stage A or C holds its session.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      a_hazard   <= '0;
+      c_hazard   <= '0;
+      a_fire_hot <= '0;
+      c_fire_hot <= '0;
+    end else begin
+      if (issue) begin
+        a_hazard <= ((sel_req.kind == JOB_HOST_SEG) ||
+                     (sel_req.kind == JOB_FIRE && sel_req.spec == SPEC_NONE)) ? sel_hot : '0;
+        a_fire_hot <= (sel_req.kind == JOB_FIRE) ? sel_hot : '0;
+      end
+      if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
+        c_hazard   <= b_to_c ? a_hot : '0;
+        c_fire_hot <= (b_to_c && a_fire) ? a_hot : '0;
+      end else if (c_advance) begin
+        c_hazard   <= '0;
+        c_fire_hot <= '0;
+      end
     end
   end
 
@@ -463,7 +508,6 @@ module mz_sess_sched
       c_chk <= b_chk;
       c_chk.job <= settle(resolve(b_job, res_valid, res_idx, res_abort));
       c_hot <= CfgSessions'(1) << a_req.sid;
-      c_fire <= (a_req.kind == JOB_FIRE);
       c_idx <= alloc_idx;
       if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
         c_chk.end_seq <= b_chk.alt_end;
