@@ -645,7 +645,7 @@ A TLS fire does not wait for its tag. The tag correction starts with the templat
 
 On this path beat 0 of a TLS fire comes 3 cycles after the limit of 12 cycles given above.
 
-The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed.
+The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. The engine prepares the next frame while the one ahead is on the wire, so a fire whose tick's last beat was accepted at least the tick-to-wire limit of 12 cycles before the cycle that follows that frame's last beat starts in that cycle, and the port does not idle between the two frames. Only a fire whose tick arrives later can leave idle cycles before its frame. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed.
 
 When a frame ends, the engine takes the next ready job in this priority: fire, resend, control segment (ACKs and probes), then host segments and raw frames in command order. This holds for a host segment or raw frame that is already prepared and waits for the port: a fire of another session goes ahead of it. A job of a session is prepared in two variants against at most one earlier frame of that session that has not passed its checksum beat; a further job of the session waits for that beat. A host message starts, and takes its sequence and record numbers, only when no fire of its session is before its checksum beat. A frame after a resend of its session waits for the resend to end, because a resend whose DDR data runs dry can abort at any beat.
 

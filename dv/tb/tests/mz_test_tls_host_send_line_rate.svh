@@ -14,12 +14,20 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
   localparam int FireSessions = 8;
   localparam int FireBody = 200;
   localparam int TickGap = 500;
+  // A fire is in time for the frame ahead when its tick's last beat was accepted at least
+  // the tick-to-wire limit of 12 cycles before the cycle after that frame's last beat
+  localparam int FireLead = 12;
 
   bit with_fires;
   int issued;
   int host_frames;
   int idle_cycles;
   int idle_before_fire;
+  int idle_timely;
+  int idle_late;
+  int fires_timely;
+  int fires_late;
+  longint fire_tick_cycle;
   int fires_sent;
   longint measure_start;
   longint measure_end;
@@ -47,17 +55,31 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
     int bytes = 0;
     int total_length = 0;
     int gap = 0;
+    longint last_end = 0;
+    longint prev_end = 0;
     while (!finished) begin
       env.wait_cycles(1);
       if (vif.tvalid && vif.tready) begin
+        if (beat == 0) prev_end = last_end;
         // Take the IPv4 total length from bytes 16 and 17
         if (beat == 2) total_length = {vif.tdata[7:0], vif.tdata[15:8]};
         beat++;
         bytes += $countones(vif.tkeep);
         if (vif.tlast) begin
           if (total_length - 40 == Record) host_frames++;
-          else if (gap > 0 && total_length - 40 == FireBody + 22) idle_before_fire += gap;
+          else if (total_length - 40 == FireBody + 22) begin
+            // Sort the fire by the lead of its tick over the end of the frame ahead
+            bit timely = (prev_end + 1 - fire_tick_cycle >= FireLead);
+            if (measuring && timely) fires_timely++;
+            else if (measuring) fires_late++;
+            if (gap > 0) begin
+              idle_before_fire += gap;
+              if (timely) idle_timely += gap;
+              else idle_late += gap;
+            end
+          end
           if (measuring) wire_bytes += bytes + 20;
+          last_end = mz_now();
           in_frame = 1'b0;
           beat = 0;
           bytes = 0;
@@ -99,7 +121,13 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
         continue;
       end
       reserved[sid] = 1'b1;
-      fire_once(32'h00c70000 + 32'(k), 2000 + k, outcome);
+      begin
+        mz_tick hit = make_tick(32'h00c70000 + 32'(k), 64'd1);
+        longint start = mz_now();
+        send_tick(hit);
+        fire_tick_cycle = hit.last_beat_cycle;
+        wait_outcome(2000 + k, start, outcome, 5000);
+      end
       reserved[sid] = 1'b0;
       if (outcome == null) break;
       fires_sent++;
@@ -132,6 +160,11 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
     host_frames = 0;
     idle_cycles = 0;
     idle_before_fire = 0;
+    idle_timely = 0;
+    idle_late = 0;
+    fires_timely = 0;
+    fires_late = 0;
+    fire_tick_cycle = 0;
     fires_sent = 0;
     wire_bytes = 0;
     measuring = 1'b0;
@@ -203,11 +236,34 @@ class mz_test_tls_host_send_line_rate extends mz_tls_send_test;
                idle_before_fire,
                fires_sent
                ));
-      $display("FIGURE %s %0d cycles limit 0",
-               with_fires ? "tls_host_send_idle_cycles_with_fires" : "tls_host_send_idle_cycles",
-               idle_cycles);
+      if (with_fires) begin
+        progress($sformatf(
+                 "%0d fires in time for the frame ahead with %0d idle cycles before them, %0d fires later than %0d cycles before its end with %0d",
+                 fires_timely,
+                 idle_timely,
+                 fires_late,
+                 FireLead,
+                 idle_late
+                 ));
+        // The idle cycles before a late fire are not limited here, because they follow from
+        // the tick-to-wire latency, which top_tls_tick_to_wire measures
+        $display("FIGURE tls_host_send_idle_cycles_before_timely_fires %0d cycles limit 0",
+                 idle_timely);
+        $display("FIGURE tls_host_send_idle_cycles_other %0d cycles limit 0",
+                 idle_cycles - idle_late - idle_timely);
+      end else begin
+        $display("FIGURE tls_host_send_idle_cycles %0d cycles limit 0", idle_cycles);
+      end
     end
-    check(idle_cycles == 0, $sformatf("%0d idle cycles caused by the engine", idle_cycles));
+    if (with_fires) begin
+      check(idle_timely == 0, $sformatf(
+            "%0d idle cycles before fires that arrived in time", idle_timely));
+      check(idle_cycles - idle_late == 0, $sformatf(
+            "%0d idle cycles caused by the engine", idle_cycles - idle_late));
+      check(fires_timely > 0, "fires in time for a frame ahead");
+    end else begin
+      check(idle_cycles == 0, $sformatf("%0d idle cycles caused by the engine", idle_cycles));
+    end
     if (with_fires) check(fires_sent >= 20, $sformatf("fires during the records, %0d", fires_sent));
     for (int i = 0; i < 10000 && tags.size() > 0; i++) begin
       env.wait_cycles(1);
