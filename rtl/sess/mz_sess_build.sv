@@ -13,7 +13,6 @@ module mz_sess_build
 
     // Session state, sampled for the request
     input seq_t iss_nxt[CfgSessions],
-    input logic [1:0] nxt_carry[CfgSessions],
     input logic [15:0] iss_ip_id[CfgSessions],
     input rec_t iss_rec[CfgSessions],
     input ctr_ahead_t iss_ahead[CfgSessions],
@@ -63,24 +62,11 @@ module mz_sess_build
   flight_idx_t take_lead_idx;
   lead_t take_lead;
 
-  // Add the carry that has not yet reached the high half of snd_nxt, so that the
-  // sample is whole one cycle after a frame event
-  function automatic seq_t settled_nxt(seq_t value, logic [1:0] carry);
-    seq_t result;
-    result = value;
-    case (carry)
-      2'b01:   result[31:16] = value[31:16] + 1'b1;
-      2'b11:   result[31:16] = value[31:16] - 1'b1;
-      default: ;
-    endcase
-    return result;
-  endfunction
-
   // Sample the session of the request
   always_ff @(posedge clk) begin
     hdr_q <= hdr_rdata;
     take_tsval <= ts_clock + hdr_rdata.ts_offset;
-    take_nxt <= settled_nxt(iss_nxt[a_req.sid], nxt_carry[a_req.sid]);
+    take_nxt <= iss_nxt[a_req.sid];
     take_ip_id <= iss_ip_id[a_req.sid];
     take_rec <= iss_rec[a_req.sid];
     take_ahead <= iss_ahead[a_req.sid];

@@ -160,6 +160,11 @@ module mz_sess_sched
   logic resend_live;
   logic host_first;
   logic copy_quiet;
+  logic a_copy;
+  logic c_copy;
+  logic out_copy;
+  logic spare_copy;
+  logic alloc_copy;
   logic host_room;
 
   // Stale window facts of a session in the pipeline
@@ -217,10 +222,8 @@ module mz_sess_sched
   // Take a host segment only when the ring write FIFO has room for its copy behind every
   // payload ahead of it, so that it never waits in the frame builder in front of a fire.
   // The TLS overhead keeps the test independent of the session's mode.
-  assign copy_quiet = !(a_valid && (a_req.kind == JOB_FIRE || a_req.kind == JOB_HOST_SEG)) &&
-      !(c_valid && !c_shadow && (c_chk.job.kind == JOB_FIRE || c_chk.job.kind == JOB_HOST_SEG)) &&
-      !(out_valid && (out_job.kind == JOB_FIRE || out_job.kind == JOB_HOST_SEG)) &&
-      !(spare_valid && (spare_job.kind == JOB_FIRE || spare_job.kind == JOB_HOST_SEG));
+  assign copy_quiet = !(a_valid && a_copy) && !(c_valid && !c_shadow && c_copy) &&
+      !(out_valid && out_copy) && !(spare_valid && spare_copy);
   assign host_room = copy_quiet && (17'(copy_room) >= 17'(host_req.len) + 17'(TlsOverhead));
 
   always_comb begin
@@ -339,6 +342,11 @@ module mz_sess_sched
       a_req  <= sel_req;
       a_hot  <= sel_hot;
       a_fire <= (sel_req.kind == JOB_FIRE);
+      a_copy <= (sel_req.kind == JOB_FIRE) || (sel_req.kind == JOB_HOST_SEG);
+    end
+    // Only a fire reads its tick, so the tick skips the request pick
+    if (issue) begin
+      a_req.tick <= fire_req.tick;
     end
   end
 
@@ -369,11 +377,14 @@ module mz_sess_sched
   // The job builder samples the session state of the job in stage A. The sample is
   // used in the next cycle only if no frame event touched the session in either cycle,
   // because the issued numbers and the views of the frames in flight lag such an event.
+  // A sample taken while the high half of snd_nxt still waits for its carry is not used
+  // either, which keeps the carry out of the sample.
   always_ff @(posedge clk) begin
     if (rst) begin
       a_fresh <= 1'b0;
     end else begin
-      a_fresh <= a_valid && !b_advance && (a_req.kind == JOB_RAW || !pend[a_req.sid]);
+      a_fresh <= a_valid && !b_advance &&
+          (a_req.kind == JOB_RAW || (!pend[a_req.sid] && !nxt_carry[a_req.sid][0]));
     end
   end
 
@@ -386,7 +397,6 @@ module mz_sess_sched
       .hdr_rdata(hdr_rdata),
       .ts_clock(ts_clock),
       .iss_nxt(iss_nxt),
-      .nxt_carry(nxt_carry),
       .iss_ip_id(iss_ip_id),
       .iss_rec(iss_rec),
       .iss_ahead(iss_ahead),
@@ -509,6 +519,7 @@ module mz_sess_sched
       c_chk.job <= settle(resolve(b_job, res_valid, res_idx, res_abort));
       c_hot <= CfgSessions'(1) << a_req.sid;
       c_idx <= alloc_idx;
+      c_copy <= a_copy;
       if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
         c_chk.end_seq <= b_chk.alt_end;
         c_chk.msg_end <= b_chk.alt_msg_end;
@@ -530,6 +541,7 @@ module mz_sess_sched
       c_chk.job, res_valid, res_idx, res_abort
   );
   assign alloc_checked = !(b_advance && b_to_out && a_req.kind == JOB_FIRE);
+  assign alloc_copy = (b_advance && b_to_out) ? a_copy : c_copy;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -552,17 +564,20 @@ module mz_sess_sched
 
   always_ff @(posedge clk) begin
     if (out_pop && spare_valid) begin
-      out_job <= settle(spare_job);
-      out_idx <= spare_idx;
+      out_job  <= settle(spare_job);
+      out_idx  <= spare_idx;
+      out_copy <= spare_copy;
     end else if (alloc_valid && (!out_valid || out_pop)) begin
-      out_job <= settle(alloc_job);
-      out_idx <= alloc_idx;
+      out_job  <= settle(alloc_job);
+      out_idx  <= alloc_idx;
+      out_copy <= alloc_copy;
     end else if (out_valid) begin
       out_job <= settle(out_job);
     end
     if (alloc_valid && out_valid && !out_pop) begin
-      spare_job <= settle(alloc_job);
-      spare_idx <= alloc_idx;
+      spare_job  <= settle(alloc_job);
+      spare_idx  <= alloc_idx;
+      spare_copy <= alloc_copy;
     end else if (spare_valid) begin
       spare_job <= settle(spare_job);
     end
