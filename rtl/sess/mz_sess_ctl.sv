@@ -115,6 +115,7 @@ module mz_sess_ctl
 
   logic [15:0] tick_cycles;
   logic [31:0] tick_count;
+  logic [15:0] timer_tick_q;
   logic [SessIdxW-1:0] sweep;
 
   logic [CfgSessions-1:0] stop_ready;
@@ -343,13 +344,18 @@ module mz_sess_ctl
     timer_hb_reason <= tmr_hb_reason;
   end
 
+  // Register the tick period on entry, because it is compared with a sum
+  always_ff @(posedge clk) begin
+    timer_tick_q <= timer_tick;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       tick_cycles <= '0;
       tick_count <= '0;
       sweep <= '0;
     end else begin
-      if (tick_cycles + 16'd1 >= timer_tick) begin
+      if (tick_cycles + 16'd1 >= timer_tick_q) begin
         tick_cycles <= '0;
         tick_count  <= tick_count + 1'b1;
       end else begin
