@@ -54,6 +54,7 @@ module mz_sess_chk
     input logic [RecBytesW-1:0] job_rec_off,
     input logic [RecBytesW-1:0] job_rec_len,
     input logic host_give_lost,
+    input logic used_count_ok,
 
     // HANDBACK events and the frames still in flight
     input logic hb_valid,
@@ -191,6 +192,10 @@ module mz_sess_chk
   assert property (@(posedge clk) disable iff (rst) !host_give_lost)
   else $error("mz_sess: record give of a host message overwritten before it went out");
 
+  a_used_count :
+  assert property (@(posedge clk) disable iff (rst) used_count_ok)
+  else $error("mz_sess: count of frames in flight differs from the entries in use");
+
   mz_hs_chk #(
       .Width(256),
       .Name ("mz_sess job")
@@ -296,6 +301,7 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .job_rec_off(job.rec_off),
     .job_rec_len(job.rec_len),
     .host_give_lost(u_give.host_give && u_give.fire_give && u_give.host_start),
+    .used_count_ok(32'(u_commit.used_count) == 32'($countones(u_commit.used))),
     .hb_valid(hb_evt_valid),
     .hb_sid(u_ctl.hb_sid),
     .flight_busy(flight_busy)

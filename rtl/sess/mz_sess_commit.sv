@@ -137,17 +137,23 @@ module mz_sess_commit
 
   // Free entry and room for what the frame will report
   always_comb begin
-    free_any   = 1'b0;
-    free_pick  = '0;
-    used_count = '0;
+    free_any  = 1'b0;
+    free_pick = '0;
     for (int i = FlightDepth - 1; i >= 0; i--) begin
       if (!used[i]) begin
         free_any  = 1'b1;
         free_pick = flight_idx_t'(i);
       end
     end
-    for (int i = 0; i < FlightDepth; i++) begin
-      used_count = used_count + CountW'(used[i]);
+  end
+
+  // Count the entries in use as they are taken and freed, so that the room check
+  // starts from a register
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      used_count <= '0;
+    end else begin
+      used_count <= used_count + CountW'(alloc_valid) - CountW'(frame_done.valid && used[done_idx]);
     end
   end
 
