@@ -40,6 +40,8 @@ module mz_sess_tsclk
   logic [SecW-1:0] sample_sec;
   logic [SecW-1:0] sample_sec_next;
   logic [NsW-1:0] sample_ns;
+  logic [HighW-1:0] sample_high_next;
+  logic load_q;
   logic [TotalW-1:0] sec_shifted;
   logic [NsBits-1:0] ns_bits;
   logic [TotalW-1:0] acc_sum;
@@ -69,9 +71,10 @@ module mz_sess_tsclk
   logic [LowW:0] wrap_q;
   logic step_valid;
   logic step_ok;
-  logic [StepW-1:0] delta;
   logic [MaxShift:0] rem;
   logic [MaxShift:0] rem_sum;
+  logic [MaxShift:0] rem_same;
+  logic [MaxShift:0] rem_wrap;
   logic carry_q;
   logic carry_valid;
 
@@ -124,7 +127,6 @@ module mz_sess_tsclk
         shift_q <= shift_in;
         mask <= (41'd1 << shift_in) - 1'b1;
         sample_sec <= ptp_q[TotalW-1:NsW];
-        sample_sec_next <= ptp_q[TotalW-1:NsW] + 1'b1;
         sample_ns <= ptp_q[NsW-1:0];
         sec_shifted <= TotalW'(ptp_q[TotalW-1:NsW]);
         ns_bits <= NsPerSecond;
@@ -135,6 +137,8 @@ module mz_sess_tsclk
         chunk_carry <= 1'b0;
       end
       TS_MULTIPLY: begin
+        sample_sec_next <= sample_sec + 1'b1;
+        sample_high_next <= sample_ns[NsW-1:LowW] + 1'b1;
         acc_sum <= acc_sum ^ acc_carry ^ addend;
         acc_carry <= ((acc_sum & acc_carry) | (acc_sum & addend) | (acc_carry & addend)) << 1;
         sec_shifted <= sec_shifted << 1;
@@ -142,9 +146,13 @@ module mz_sess_tsclk
         step <= step + 1'b1;
       end
       TS_RESOLVE: begin
-        // Resolve the carry-save sum one chunk a cycle
-        {chunk_carry, acc[chunk*ChunkW+:ChunkW]} <= {1'b0, acc_sum[chunk*ChunkW+:ChunkW]} +
-            {1'b0, acc_carry[chunk*ChunkW+:ChunkW]} + (ChunkW + 1)'(chunk_carry);
+        // Resolve the carry-save sum one chunk a cycle, lowest first, shifting both
+        // halves down and the result in from the top so that no chunk is indexed
+        {chunk_carry, acc[TotalW-1-:ChunkW]} <= {1'b0, acc_sum[ChunkW-1:0]} +
+            {1'b0, acc_carry[ChunkW-1:0]} + (ChunkW + 1)'(chunk_carry);
+        acc[TotalW-ChunkW-1:0] <= acc[TotalW-1:ChunkW];
+        acc_sum <= acc_sum >> ChunkW;
+        acc_carry <= acc_carry >> ChunkW;
         chunk <= chunk + 1'b1;
       end
       default: begin
@@ -155,18 +163,31 @@ module mz_sess_tsclk
   // Nanoseconds since the last cycle, in the same or in the next second. A step
   // must stay below 2^12 ns, so each case is decided on the low 12 bits and an
   // equality of the high bits, which keeps 32-bit adders off this stage.
-  assign ns_source = (state == TS_LOAD) ? sample_ns : ptp_q[NsW-1:0];
-
+  // Flag the load cycle a cycle ahead, because it steers every register below
   always_ff @(posedge clk) begin
-    if (state == TS_LOAD) begin
+    if (rst) begin
+      load_q <= 1'b0;
+    end else begin
+      load_q <= (state == TS_RESOLVE) && (chunk == 2'(Chunks - 1));
+    end
+  end
+
+  assign ns_source = load_q ? sample_ns : ptp_q[NsW-1:0];
+
+  // The next second is formed from the second of the cycle before, which is the same
+  // unless the second changed in that cycle, and then the compare of the same second
+  // decides. This keeps a 48-bit increment off the input register.
+  always_ff @(posedge clk) begin
+    if (load_q) begin
       sec_prev <= sample_sec;
       sec_prev_next <= sample_sec_next;
+      ns_prev_high_next <= sample_high_next;
     end else begin
       sec_prev <= ptp_q[TotalW-1:NsW];
-      sec_prev_next <= ptp_q[TotalW-1:NsW] + 1'b1;
+      sec_prev_next <= sec_prev + 1'b1;
+      ns_prev_high_next <= ptp_q[NsW-1:LowW] + 1'b1;
     end
     ns_prev <= ns_source;
-    ns_prev_high_next <= ns_source[NsW-1:LowW] + 1'b1;
     ns_prev_wrap <= LowW'(NsPerSecond) - ns_source[LowW-1:0];
     ns_prev_late <= ns_source >= WrapFloor;
   end
@@ -187,34 +208,34 @@ module mz_sess_tsclk
   // both times within 2^12 ns of the second's edge.
   always_comb begin
     step_ok = 1'b0;
-    delta   = '0;
     if (same_sec_q) begin
       step_ok = diff_q[LowW] ? high_next_q : high_same_q;
-      delta   = StepW'(diff_q[LowW-1:0]);
     end else if (next_sec_q) begin
       step_ok = ns_small_q && wrap_late_q && !wrap_q[LowW];
-      delta   = StepW'(wrap_q[LowW-1:0]);
     end
   end
 
   // Count the remainder up to the next tick of the clock. A step is below one
-  // tick, so at most one tick is carried per cycle.
-  assign rem_sum = rem + (MaxShift + 1)'(delta);
+  // tick, so at most one tick is carried per cycle. Both steps are added and
+  // tested side by side, and the second decides between them at the end.
+  assign rem_same = rem + (MaxShift + 1)'(diff_q[LowW-1:0]);
+  assign rem_wrap = rem + (MaxShift + 1)'(wrap_q[LowW-1:0]);
+  assign rem_sum  = same_sec_q ? rem_same : rem_wrap;
 
   always_ff @(posedge clk) begin
-    if (state == TS_LOAD) begin
+    if (load_q) begin
       rem <= acc[MaxShift:0] & mask;
       carry_q <= 1'b0;
     end else if (step_valid && step_ok) begin
       rem <= rem_sum & mask;
-      carry_q <= (rem_sum & ~mask) != '0;
+      carry_q <= same_sec_q ? ((rem_same & ~mask) != '0) : ((rem_wrap & ~mask) != '0);
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       ts_clock <= '0;
-    end else if (state == TS_LOAD) begin
+    end else if (load_q) begin
       ts_clock <= 32'(acc >> shift_q);
     end else if (carry_valid && carry_q) begin
       ts_clock <= ts_clock + 1'b1;
