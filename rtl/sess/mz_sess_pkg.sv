@@ -182,15 +182,20 @@ package mz_sess_pkg;
 
   // Step a record number by one in 16-bit pieces, each carried from the pieces below
   function automatic rec_t step_rec(rec_t value, logic down);
-    rec_t result;
+    rec_t up;
+    rec_t back;
     logic carry;
-    carry = 1'b1;
+    logic borrow;
+    carry  = 1'b1;
+    borrow = 1'b1;
+    // Form both steps from the value alone, so that the direction picks at the end
     for (int piece = 0; piece < RecW / 16; piece++) begin
-      result[piece*16+:16] = down ? value[piece*16+:16] - 16'(carry) :
-          value[piece*16+:16] + 16'(carry);
-      carry = carry && (value[piece*16+:16] == (down ? 16'h0000 : 16'hffff));
+      up[piece*16+:16] = value[piece*16+:16] + 16'(carry);
+      back[piece*16+:16] = value[piece*16+:16] - 16'(borrow);
+      carry = carry && (value[piece*16+:16] == 16'hffff);
+      borrow = borrow && (value[piece*16+:16] == 16'h0000);
     end
-    return result;
+    return down ? back : up;
   endfunction
 
   // Frame report on its way to the event stream
