@@ -46,7 +46,7 @@ module mz_sess_build
   } lead_t;
 
   sess_hdr_t hdr_q;
-  logic [31:0] take_tsval;
+  logic [31:0] take_clock;
   seq_t take_nxt;
   logic [15:0] take_ip_id;
   rec_t take_rec;
@@ -65,7 +65,7 @@ module mz_sess_build
   // Sample the session of the request
   always_ff @(posedge clk) begin
     hdr_q <= hdr_rdata;
-    take_tsval <= ts_clock + hdr_rdata.ts_offset;
+    take_clock <= ts_clock;
     take_nxt <= iss_nxt[a_req.sid];
     take_ip_id <= iss_ip_id[a_req.sid];
     take_rec <= iss_rec[a_req.sid];
@@ -108,7 +108,9 @@ module mz_sess_build
     b_job.sid = (a_req.kind == JOB_RAW) ? '0 : sid;
     b_job.hdr = hdr_q;
     b_job.ack = take_rcv_nxt;
-    b_job.tsval = take_tsval;
+    // Add the session's offset after the header register, because the header comes
+    // late out of its RAM
+    b_job.tsval = take_clock + hdr_q.ts_offset;
     b_job.tsecr = take_ts_recent;
     b_job.ip_id = take_ip_id;
     b_job.rec_seq = take_rec;
