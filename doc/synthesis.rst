@@ -130,6 +130,157 @@ The 20 worst paths, one for each pair of start and end register groups, and the 
 Several of these paths met in the unit runs, in which synthesis had less to do. The unit figures differ from run to run by up to about 150 ps, because synthesis spends spare time on area once its estimate of the layout meets the clock.
 
 
+Fifth run, unit by unit
+-----------------------
+
+The session and GHASH units were changed for the paths of the fourth run that start and end in them. Each unit was synthesized alone after each change with ``make synth TOP=mz_sess NPROC=2`` or ``make synth TOP=mz_ghash NPROC=2``, and the whole design was not synthesized again. In a unit run the unit is the top, so its inputs carry the 350 ps input delay of ``syn/mz_top.sdc``, and the timing report times the ``rst`` port, which has no buffer tree before placement. In the whole design these inputs come from registers of other units and of ``mz_top``. The worst slack and the total negative slack are those of ``timing.txt``, and the failing endpoints are the lines of ``endpoints.txt``. The run time is the wall time of the make call on a machine shared with other jobs.
+
+.. list-table:: Unit runs, fifth run
+   :header-rows: 1
+
+   * - Unit and run
+     - RTL
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+     - Of them from ``rst``
+     - Run time
+   * - ``mz_sess`` 1
+     - As committed before these changes
+     - -174.6
+     - -199,541.8
+     - 2,484
+     - 1,727
+     - 3 min 29 s
+   * - ``mz_sess`` 2
+     - Message count, timestamp step, scheduler hazards
+     - -221.9
+     - -82,780.8
+     - 1,077
+     - 0
+     - 8 min 12 s
+   * - ``mz_sess`` 3
+     - Fires in the pipeline per session
+     - -224.6
+     - -53,934.5
+     - 621
+     - 0
+     - 5 min 57 s
+   * - ``mz_sess`` 4
+     - Copy kinds per stage, tick from the fire request
+     - -133.0
+     - -3,603.2
+     - 80
+     - 0
+     - 5 min 11 s
+   * - ``mz_sess`` 5
+     - ``snd_nxt`` sampled after its carry
+     - -240.2
+     - -16,526.9
+     - 216
+     - 79
+     - 14 min 29 s
+   * - ``mz_sess`` 6
+     - Stages A and C load only when empty, tick period and flight count in registers, timestamp sum resolved by shifting
+     - -141.9
+     - -9,376.7
+     - 182
+     - 32
+     - 6 min 18 s
+   * - ``mz_sess`` 7
+     - Record step formed both ways, next second from the register
+     - -161.0
+     - -3,082.8
+     - 70
+     - 1
+     - 6 min 7 s
+   * - ``mz_sess`` 8
+     - Timestamp offset added after the header register, both remainder steps side by side
+     - -144.4
+     - -137,200.4
+     - 2,245
+     - 1,855
+     - 13 min 7 s
+   * - ``mz_ghash`` 1
+     - As committed before these changes
+     - -32.2
+     - -5,887.4
+     - 203
+     - 0
+     - 3 min 23 s
+   * - ``mz_ghash`` 2
+     - Hash key write registered
+     - +14.0
+     - 0
+     - 0
+     - 0
+     - 14 min 22 s
+
+The estimate of the layout met the clock in every run but ``mz_sess`` 6, 7 and 8, which it missed by 31, 43 and 64 ps. The runs show how far the slack of unchanged paths moves between runs. The path from ``u_commit.take_rec`` to ``iss_rec`` missed by 6.0 ps in run 2 and by 111.7 ps in run 6 with the same logic on that path, and the ``rst`` port failed 1,727 endpoints in run 1 and none in run 2.
+
+The paths of the fourth run and the unit runs were changed as follows.
+
+.. list-table:: Paths changed
+   :header-rows: 1
+
+   * - Path
+     - Slack before (ps)
+     - Change
+   * - ``u_sched.a_valid`` to ``a_hot``, ``a_req`` and ``ack_pend``
+     - -189.2, -72.0, -34.8 (fourth run)
+     - A request enters stage A only when A is empty, and stage C takes a job only when it is empty, so neither load waits for the checks of stage C. A job in A now takes three cycles instead of two when jobs follow back to back. The hazard of every session, the fires in stages A and C and the copy kind of each stage sit in registers of their own. The session of each request is decoded apart, the control pick stays one-hot, and the tick is loaded from the fire request without the pick.
+   * - ``u_aes.u_keyexp.rk_waddr_q`` to ``u_pow.key_wait`` and ``pow_valid``
+     - -173.4, -124.3 (fourth run)
+     - The key write is registered with its session decoded, and its session register loads only with a new key, so that synthesis no longer merges it with the round-key address of the key expander.
+   * - ``u_tsclk.state`` to ``acc_sum``, ``state`` and ``acc_carry``
+     - -104.7, -95.3, -32.4 (fourth run), -78.0 from ``chunk`` to ``acc`` (run 5)
+     - The carry-save sum is resolved by shifting both halves and the result, with no indexed chunk. The load cycle is flagged a cycle ahead.
+   * - ``u_tsclk.ptp_q`` to ``diff_q`` and ``wrap_q``
+     - -20.6, -36.5 (run 1)
+     - A step is decided on the low 12 bits with compares of the high bits, and the next second is formed from the register of the cycle before.
+   * - ``frame_q.id`` to ``u_commit.msg_com``
+     - -100.6 (fourth run), -161.6 on 679 endpoints (run 1)
+     - The end of a host segment is registered with its session decoded, and its bytes are added a cycle later. A completion in the cycle between reads the pending sum.
+   * - ``u_commit.used`` to ``u_sched.a_req`` and ``c_chk``
+     - -47.4 (fourth run), -79.2 (run 2)
+     - The count of frames in flight is kept in a register, and a checker assertion compares it with the entries in use.
+   * - ``u_sched.a_req`` to ``u_build.take_nxt``
+     - -133.0 (run 4)
+     - The builder samples ``snd_nxt`` only when no carry waits for its high half, so the sample needs no adder. A job of a session whose issued numbers changed two cycles earlier waits one cycle more.
+   * - ``cfg.timer_tick`` to ``u_ctl.tick_count``
+     - -42.1 (run 4)
+     - The tick period is registered on entry.
+   * - ``u_commit.take_rec`` to ``iss_rec``
+     - -111.7 (run 6)
+     - The record number is stepped up and down from the value alone, and the direction picks at the end.
+   * - The header RAM to ``u_build.take_tsval``
+     - -87.5 (run 7)
+     - The session's timestamp offset is added to the sampled clock after the header register, in the job build.
+   * - ``u_tsclk.same_sec_q`` to ``carry_q``
+     - -84.7 (run 7)
+     - The remainder is stepped by both kinds of step side by side, and the second decides at the end.
+
+Paths left
+~~~~~~~~~~
+
+The GHASH unit met the clock in its last run (``mz_ghash`` 2, +14.0 ps). The session unit still misses the clock in the last run (``mz_sess`` 8, the RTL as committed). Of its 2,245 failing endpoints 1,855 start at the ``rst`` port. The others are these:
+
+- The host-send unit, ``u_hsend`` (-144.4 ps, 25 endpoints), from its own state and from the ``tmr_req`` port.
+- The template setup and window edges of ``u_table`` (-85.3 ps from the install words of ``u_ctl``, and -57.1 ps on 323 endpoints from ``setup_valid``). These met or missed by less in earlier runs of the same logic.
+- The completion of a cut message in ``u_commit``, which reads the pending message count (-64.6 ps).
+- The stage C load from the request register (-58.0 ps) and the timestamp sum of the job build into the flight table and the output registers (-48.3 ps), which moved there from the header RAM when the offset was added after the header register.
+- The remainder of the timestamp clock into ``carry_q`` (-42.2 ps).
+
+These paths of the fourth run were not changed:
+
+- The started-message selection and the round-robin pick of host sends in ``u_hsend`` (-103.3 and -62.0 ps in the fourth run). In the unit runs the host-send unit missed by up to 161.0 ps, from its queue RAM and from the ``tmr_req`` port.
+- The finish count of ``u_pass`` (-72.5 ps) and the group scan of ``u_scan`` (-35.3 ps) in the fourth run. Both met in the unit runs of the GHASH unit.
+- The install session of the precompute engine (``u_pre.ev_inst_sid``) into the chain state (-29.4 ps in ``mz_ghash`` 1), which met in ``mz_ghash`` 2.
+- The drain limit of ``u_ctl`` (up to -27.3 ps) and the issued ``snd_nxt`` adders of ``u_commit`` (up to -12.6 ps) in earlier unit runs.
+- Paths from input ports of the unit (``hs.sid`` into ``u_hs.count``, -32.2 ps in ``mz_ghash`` 1), which carry the 350 ps input delay of a unit run.
+
+
+
 Results
 -------
 
