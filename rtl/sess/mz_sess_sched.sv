@@ -115,7 +115,6 @@ module mz_sess_sched
   logic b_to_c;
   logic b_to_out;
   logic b_advance;
-  logic c_load;
   job_t b_job;
   check_t b_chk;
 
@@ -175,7 +174,7 @@ module mz_sess_sched
       logic [2:0] ahead;
       und   = 3'(undecided[s]);
       ahead = 3'(fires_ahead[s]);
-      if (a_valid && a_fire_hot[s]) begin
+      if (a_fire_hot[s]) begin
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
@@ -183,7 +182,7 @@ module mz_sess_sched
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      hazard[s] = (a_valid && a_hazard[s]) || c_hazard[s];
+      hazard[s] = a_hazard[s] || c_hazard[s];
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
       fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
@@ -227,11 +226,8 @@ module mz_sess_sched
       !(out_valid && out_copy) && !(spare_valid && spare_copy);
   assign host_room = copy_quiet && (17'(copy_room) >= 17'(host_req.len) + 17'(TlsOverhead));
 
-  // A request enters stage A only when it is empty, so that the pick and the wide
-  // request register never wait for the advance of stage B. A job stays in A for at
-  // least two cycles anyway, because its session state is sampled a cycle before use.
   always_comb begin
-    issue = !a_valid;
+    issue = !a_valid || b_advance;
     sel_fire = 1'b0;
     sel_resend = 1'b0;
     sel_ctrl = 1'b0;
@@ -336,8 +332,6 @@ module mz_sess_sched
       a_valid <= 1'b0;
     end else if (issue) begin
       a_valid <= sel_fire || sel_resend || sel_ctrl || sel_host || sel_raw;
-    end else if (b_advance) begin
-      a_valid <= 1'b0;
     end
   end
 
@@ -370,7 +364,7 @@ module mz_sess_sched
                      (sel_req.kind == JOB_FIRE && sel_req.spec == SPEC_NONE)) ? sel_hot : '0;
         a_fire_hot <= (sel_req.kind == JOB_FIRE) ? sel_hot : '0;
       end
-      if (c_load) begin
+      if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
         c_hazard   <= b_to_c ? a_hot : '0;
         c_fire_hot <= (b_to_c && a_fire) ? a_hot : '0;
       end else if (c_advance) begin
@@ -428,15 +422,11 @@ module mz_sess_sched
     b_to_out = a_valid && b_ready && !checked_first;
     b_advance = 1'b0;
     if (b_to_c) begin
-      b_advance = !c_valid;
+      b_advance = !c_valid || c_advance;
     end else if (b_to_out) begin
       b_advance = out_free && alloc_ok && !(c_valid && !c_shadow && c_pass) &&
-          (!(a_req.kind == JOB_FIRE) || !c_valid);
+          (!(a_req.kind == JOB_FIRE) || !c_valid || c_advance);
     end
-    // Stage C takes a job only when it is empty, so that its load never waits for the
-    // checks of the job it holds
-    c_load = a_valid && b_ready && !c_valid &&
-        (checked_first || (a_req.kind == JOB_FIRE && out_free && alloc_ok));
   end
 
   // Stage C: window, cwnd, ring and descriptor checks
@@ -516,7 +506,7 @@ module mz_sess_sched
         c_valid  <= 1'b0;
         c_shadow <= 1'b0;
       end
-      if (c_load) begin
+      if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
         c_valid  <= 1'b1;
         c_shadow <= b_to_out;
       end
@@ -524,7 +514,7 @@ module mz_sess_sched
   end
 
   always_ff @(posedge clk) begin
-    if (c_load) begin
+    if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
       c_chk <= b_chk;
       c_chk.job <= settle(resolve(b_job, res_valid, res_idx, res_abort));
       c_hot <= CfgSessions'(1) << a_req.sid;
