@@ -201,6 +201,13 @@ The session and GHASH units were changed for the paths of the fourth run that st
      - 2,245
      - 1,855
      - 13 min 7 s
+   * - ``mz_sess`` 9
+     - Stages A and C take a job in the cycle their job leaves again
+     - -179.7
+     - -17,763.3
+     - 430
+     - 153
+     - 10 min 8 s
    * - ``mz_ghash`` 1
      - As committed before these changes
      - -32.2
@@ -216,7 +223,7 @@ The session and GHASH units were changed for the paths of the fourth run that st
      - 0
      - 14 min 22 s
 
-The estimate of the layout met the clock in every run but ``mz_sess`` 6, 7 and 8, which it missed by 31, 43 and 64 ps. The runs show how far the slack of unchanged paths moves between runs. The path from ``u_commit.take_rec`` to ``iss_rec`` missed by 6.0 ps in run 2 and by 111.7 ps in run 6 with the same logic on that path, and the ``rst`` port failed 1,727 endpoints in run 1 and none in run 2.
+The estimate of the layout met the clock in every run but ``mz_sess`` 6, 7 and 8, which it missed by 31, 43 and 64 ps. In run 9 it met the clock with 35 ps to spare. The runs show how far the slack of unchanged paths moves between runs. The path from ``u_commit.take_rec`` to ``iss_rec`` missed by 6.0 ps in run 2 and by 111.7 ps in run 6 with the same logic on that path, and the ``rst`` port failed 1,727 endpoints in run 1 and none in run 2.
 
 The paths of the fourth run and the unit runs were changed as follows.
 
@@ -228,7 +235,7 @@ The paths of the fourth run and the unit runs were changed as follows.
      - Change
    * - ``u_sched.a_valid`` to ``a_hot``, ``a_req`` and ``ack_pend``
      - -189.2, -72.0, -34.8 (fourth run)
-     - A request enters stage A only when A is empty, and stage C takes a job only when it is empty, so neither load waits for the checks of stage C. A job in A now takes three cycles instead of two when jobs follow back to back. The hazard of every session, the fires in stages A and C and the copy kind of each stage sit in registers of their own. The session of each request is decoded apart, the control pick stays one-hot, and the tick is loaded from the fire request without the pick.
+     - The hazard of every session, the fires in stages A and C and the copy kind of each stage sit in registers of their own. The session of each request is decoded apart, the control pick stays one-hot, and the tick is loaded from the fire request without the pick. Runs 6 to 8 also loaded stages A and C only when they were empty, so that neither load waited for the checks of stage C. That change was taken back, because the extra cycles delayed the second fire after an aborted first from 3 to 5 cycles (``top_tls_second_fire_abort``, limit 3).
    * - ``u_aes.u_keyexp.rk_waddr_q`` to ``u_pow.key_wait`` and ``pow_valid``
      - -173.4, -124.3 (fourth run)
      - The key write is registered with its session decoded, and its session register loads only with a new key, so that synthesis no longer merges it with the round-key address of the key expander.
@@ -263,13 +270,14 @@ The paths of the fourth run and the unit runs were changed as follows.
 Paths left
 ~~~~~~~~~~
 
-The GHASH unit met the clock in its last run (``mz_ghash`` 2, +14.0 ps). The session unit still misses the clock in the last run (``mz_sess`` 8, the RTL as committed). Of its 2,245 failing endpoints 1,855 start at the ``rst`` port. The others are these:
+The GHASH unit met the clock in its last run (``mz_ghash`` 2, +14.0 ps). The session unit still misses the clock in its last run (``mz_sess`` 9, the RTL as committed). Of its 430 failing endpoints 153 start at the ``rst`` port. The others are these:
 
-- The host-send unit, ``u_hsend`` (-144.4 ps, 25 endpoints), from its own state and from the ``tmr_req`` port.
-- The template setup and window edges of ``u_table`` (-85.3 ps from the install words of ``u_ctl``, and -57.1 ps on 323 endpoints from ``setup_valid``). These met or missed by less in earlier runs of the same logic.
-- The completion of a cut message in ``u_commit``, which reads the pending message count (-64.6 ps).
-- The stage C load from the request register (-58.0 ps) and the timestamp sum of the job build into the flight table and the output registers (-48.3 ps), which moved there from the header RAM when the offset was added after the header register.
-- The remainder of the timestamp clock into ``carry_q`` (-42.2 ps).
+- The stage-B advance of the scheduler into the stage C registers and the stage C hazards (-179.7 ps on 91 endpoints of ``c_chk``, -88.3 ps on 127 endpoints of ``c_hazard`` and ``c_fire_hot``), from the session states of ``u_ctl`` through the checks of stage C. Loading stage C only when it is empty removed these paths in runs 6 to 8, but cost the second fire after an aborted first two cycles, so the stage C checks must be shortened instead.
+- The host-send unit, ``u_hsend`` (-92.2 ps, 44 endpoints).
+- The template setup of ``u_table`` from the install words of ``u_ctl`` (-89.8 ps) and its window edges (-0.2 ps).
+- The remainder of the timestamp clock into ``carry_q`` (-16.9 ps).
+
+In run 8 the completion of a cut message in ``u_commit`` (-64.6 ps) and the timestamp sum of the job build into the flight table and the output registers (-48.3 ps) also missed. They met in run 9.
 
 These paths of the fourth run were not changed:
 
