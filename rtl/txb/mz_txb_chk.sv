@@ -52,7 +52,22 @@ module mz_txb_chk
     input logic seal_idle,
     input logic seal_queue_empty,
     input logic seal_tag_wait,
-    input sid_t seal_sid
+    input sid_t seal_sid,
+    input logic ks_req,
+    input sid_t ks_sid,
+    input logic ks_slot,
+    input mz_aes_pkg::ks_block_t ks_block,
+    input logic ks_fill,
+    input sid_t ks_fill_sid,
+    input logic ks_fill_slot,
+    input mz_aes_pkg::ks_block_t ks_fill_block,
+    input rec_t ks_fill_rec,
+    input logic fire_reading,
+    input logic [1:0] job_load,
+    input logic job_use_alt,
+    input rec_t job_rec,
+    input rec_t job_alt_rec,
+    input logic head
 );
   localparam int unsigned MaxStaged = 2048;
 
@@ -207,6 +222,54 @@ module mz_txb_chk
   a_hbuf_addr_held :
   assert property (@(posedge clk) disable iff (rst) hbuf_req |-> !$isunknown(hbuf_addr))
   else $error("mz_txb: host buffer address unknown");
+
+  // Record held by every keystream block, from the buffer's write reports
+  localparam int unsigned KsBlocks = KsBlocksPerRecord;
+  rec_t ks_held_rec[CfgSessions][2][KsBlocks];
+  logic ks_held[CfgSessions][2][KsBlocks];
+  rec_t fire_rec[2];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          for (int b = 0; b < KsBlocks; b++) begin
+            ks_held[s][k][b] <= 1'b0;
+          end
+        end
+      end
+    end else if (ks_fill && 32'(ks_fill_block) < KsBlocks) begin
+      ks_held[ks_fill_sid][ks_fill_slot][ks_fill_block] <= 1'b1;
+      ks_held_rec[ks_fill_sid][ks_fill_slot][ks_fill_block] <= ks_fill_rec;
+    end
+  end
+
+  // Record of each job slot, in the variant that the slot took
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      if (job_load[i]) begin
+        fire_rec[i] <= job_use_alt ? job_alt_rec : job_rec;
+      end
+    end
+  end
+
+  // A fire reads the keystream of its own record, in the slot of that record
+  a_ks_own_record :
+  assert property (@(posedge clk) disable iff (rst) fire_reading && ks_req |->
+      ks_slot == fire_rec[head][0] && ks_held[ks_sid][ks_slot][ks_block] &&
+      ks_held_rec[ks_sid][ks_slot][ks_block] == fire_rec[head])
+  else
+    $error(
+        "mz_txb: fire of record %0d reads keystream of record %0d",
+        fire_rec[head],
+        ks_held_rec[ks_sid][ks_slot][ks_block]
+    );
+
+  // and no block of that slot is rewritten while the fire is on
+  a_ks_not_rewritten :
+  assert property (@(posedge clk) disable iff (rst) fire_reading && ks_fill |->
+      !(ks_fill_sid == ks_sid && ks_fill_slot == fire_rec[head][0]))
+  else $error("mz_txb: keystream of a fire rewritten while it is read");
 endmodule
 
 bind mz_txb mz_txb_chk u_mz_txb_chk (
@@ -259,5 +322,20 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .seal_idle(seal_idle),
     .seal_queue_empty(u_seal.req_empty),
     .seal_tag_wait(u_seal.tag_wait),
-    .seal_sid(u_seal.sid)
+    .seal_sid(u_seal.sid),
+    .ks_req(ks_fire.req),
+    .ks_sid(ks_fire.sid),
+    .ks_slot(ks_fire.slot),
+    .ks_block(ks_fire.block),
+    .ks_fill(ks_fire.fill),
+    .ks_fill_sid(ks_fire.fill_sid),
+    .ks_fill_slot(ks_fire.fill_slot),
+    .ks_fill_block(ks_fire.fill_block),
+    .ks_fill_rec(ks_fire.fill_rec),
+    .fire_reading(tls_active),
+    .job_load(slot_load),
+    .job_use_alt(u_ctl.use_alt),
+    .job_rec(job.rec_seq),
+    .job_alt_rec(job.alt_rec_seq),
+    .head(head)
 );
