@@ -122,10 +122,16 @@ module mz_trig_fv
   always_comb begin
     cfg.ready = 1'b1;
     cfg.enable = 1'b1;
+`ifdef MZ_FV_RACE
+    cfg.kill_all = 1'b0;
+    cfg.kill_sess = '0;
+    cfg.timer_tick = '1;
+`else
     cfg.kill_all = kill_all;
     cfg.kill_sess = kill_sess;
-    cfg.tod_offset = '0;
     cfg.timer_tick = timer_tick;
+`endif
+    cfg.tod_offset = '0;
     cfg.rto_init = '0;
     cfg.rto_min = '0;
     cfg.rto_max = '0;
@@ -220,6 +226,16 @@ module mz_trig_fv
       assume (cmd_kind != 2'd3);
     end
   end
+
+`ifdef MZ_FV_RACE
+  // Race runs: two triggers and two prices
+  always_comb begin
+    assume (tick_price[2:1] == 2'b00 && cmd_price[2:1] == 2'b00);
+    if (cmd_valid) begin
+      assume (cmd_trg[2:1] == watch_id[2:1]);
+    end
+  end
+`endif
 
   // Session table, template store and installs
   cmd_install_w0_t install_head;
@@ -407,8 +423,28 @@ module mz_trig_fv
   c_disarm_lost :
   cover property (@(posedge clk) !rst && watch_disarm_done && done.detail[1:0] == 2'(DISARM_LOST));
 
+  c_disarm_after_hit :
+  cover property (@(posedge clk) !rst && watch_disarm_done && fired != '0);
+
+  c_modify_after_hit :
+  cover property (@(posedge clk) !rst && done_take && done_pend.opcode == OP_MODIFY &&
+                  done_pend.trg == watch && done.status == ST_OK && fired != '0);
+
   c_disarm_won_after_hit :
   cover property (@(posedge clk) !rst && watch_disarm_done && fired != '0 &&
                   done.detail[1:0] == 2'(DISARM_WON));
+`endif
+`ifdef MZ_FV_REACH_DISARM
+  // Reach run: a DISARM of the watched trigger completes after its hit
+  a_reach_disarm_after_hit :
+  assert property (@(posedge clk) rst || !(watch_disarm_done && fired != '0));
+`endif
+
+`ifdef MZ_FV_REACH_MODIFY
+  // Reach run: a MODIFY of the watched trigger completes after its hit
+  a_reach_modify_after_hit :
+  assert property (@(posedge clk) rst || !(done_take && done_pend.opcode == OP_MODIFY &&
+                                           done_pend.trg == watch && done.status == ST_OK &&
+                                           fired != '0));
 `endif
 endmodule
