@@ -120,15 +120,15 @@ module mz_trig_fv
 
   // Registers
   always_comb begin
-    cfg.ready = 1'b1;
+    cfg.ready  = 1'b1;
     cfg.enable = 1'b1;
 `ifdef MZ_FV_RACE
-    cfg.kill_all = 1'b0;
-    cfg.kill_sess = '0;
+    cfg.kill_all   = 1'b0;
+    cfg.kill_sess  = '0;
     cfg.timer_tick = '1;
 `else
-    cfg.kill_all = kill_all;
-    cfg.kill_sess = kill_sess;
+    cfg.kill_all   = kill_all;
+    cfg.kill_sess  = kill_sess;
     cfg.timer_tick = timer_tick;
 `endif
     cfg.tod_offset = '0;
