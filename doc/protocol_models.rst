@@ -13,8 +13,12 @@ requests they are about can collide.
 Running the models
 ------------------
 
-You run both models with ``make model``, which calls ``model/run.sh``. The
-script needs the Debian package ``rumur`` and a C compiler. For each model it
+You run the models with ``make model``, which calls ``model/run.sh``. The
+message model runs twice: as written (``mz_proto``) and in a second
+configuration with lost frames (``mz_proto_loss``), which the script makes
+from the same file by changing its constants, as described under `Runs with
+a lost frame`_. The script needs the Debian package ``rumur`` and a C
+compiler. For each run it
 generates the verifier, compiles it with ``cc -O2 -mcx16 -pthread``, runs it
 and prints every 200th progress line, the hit count of every cover point
 and one result line. The last line
@@ -30,11 +34,15 @@ runs past its time limit.
    mz_proto: cover "persist send into a small window" hit 6314 times
    ...
    mz_proto: PASS, 6501232 states explored, 175 s
+   ...
+   mz_proto_loss: PASS, 1949155 states explored, 266 s
+   ...
    mz_commit: PASS, 104526 states explored, 14 s
-   model: 2 passed, 0 failed
+   model: 3 passed, 0 failed
 
-Everything the script writes goes to ``build/model/`` (generated C,
-verifiers and the full log of each run). Two environment variables change
+Everything the script writes goes to ``build/model/`` (the second
+configuration's model file, generated C, verifiers and the full log of each
+run). Two environment variables change
 its defaults:
 
 .. list-table::
@@ -81,6 +89,16 @@ less time, and the state counts do not change.
      - 855,259
      - 14 s
      - No error, liveness proved
+   * - ``mz_proto_loss``
+     - 1,949,155
+     - 9,230,377
+     - 266 s
+     - No error, no deadlock, liveness proved, every cover point hit
+
+The second configuration was measured alone, with the same verifier
+options, at a load average of about 80. At that load a whole ``make
+model`` run did not pass: ``mz_proto`` ran past its limit of 300 s,
+``mz_commit`` passed in 84 s, and the state counts were those above.
 
 The shipped models include the fixes listed under `Counterexamples and test
 cases`_.
@@ -235,13 +253,14 @@ What the message model leaves out
   earlier generation and the busy status of SESS_INSTALL are not checked.
 * One tick, two triggers with a count of one each, and one host message of
   two units. Repeated fires of one trigger are checked in the commit model.
-* No frame is lost on the wire. The peer drops a segment that arrives
-  ahead of a gap, and the retransmit timer can expire whenever data is in
-  flight, which covers the resends a loss causes. A lost frame would also
-  free its wire slot early, and that is not covered.
-* The ring holds two units, so a fire and the message are never in flight
-  together, and a segment is resent only while at most one other segment
-  is in flight.
+* In the run as written no frame is lost on the wire. The peer drops a
+  segment that arrives ahead of a gap, and the retransmit timer can expire
+  whenever data is in flight, which covers the resends a loss causes. Lost
+  frames are in the second configuration, below.
+* In the run as written the ring holds two units, so a fire and the message
+  are never in flight together, and a segment is resent only while at most
+  one other segment is in flight. The second configuration has a ring of
+  three units.
 * The peer changes its window at most twice, closes or shrinks it only
   while the engine holds data that it can block, and acknowledges part of
   a segment at most once.
@@ -260,6 +279,32 @@ What the message model leaves out
   pipeline are in the commit model instead.
 * RAW_SEND, received payload, non-session frames, MODIFY and the kill
   switch.
+
+Runs with a lost frame
+~~~~~~~~~~~~~~~~~~~~~~
+
+The second configuration sets ``LOSSES`` to 1, ``RING_UNITS`` and
+``WINDOW_MAX`` to 3, and ``TRIGGERS`` to 1. In each run one frame may be
+lost at any step, either a frame on its way to the peer (data or probe),
+which frees its wire slot at once, or an ACK on its way to the engine. With
+a ring and a peer window of three units, the fire and the two-unit message
+can be in flight together, so resends, ring writes and partial
+acknowledgments meet segments of both kinds. Two cover points show it: a
+fire sent while message data is unacknowledged, and a message segment sent
+while the fire is unacknowledged. A third, a run that ends after a lost
+frame, shows that losses are recovered. In the run as written these three
+hold trivially.
+
+To stay within the time limit, the second configuration leaves out:
+
+* the second trigger, so the DISARM races the only fire, and a fire queue of
+  two entries is never full;
+* every handback cause but the host's request. The request drains a
+  started message, and the retry limit, an RST or a keepalive failure can
+  still end the drain, but a FIN, a DDR error and a handback on exhausted
+  retries, on an RST or on a keepalive failure outside a drain are checked
+  only in the run as written;
+* a second lost frame, and the loss of an RST or FIN.
 
 Commit model
 ------------

@@ -17,6 +17,8 @@ const
   CONTENT_LIMIT: 3;
   WINDOW_CHANGES: 2;
   PARTIAL_ACKS: 1;
+  LOSSES: 0;
+  TRIGGER_MASKS: 3;
   DUPACK_THRESHOLD: 1;
 
 type
@@ -176,6 +178,7 @@ var
   cause: reason_t;
   window_changes_left: 0..WINDOW_CHANGES;
   partial_acks_left: 0..PARTIAL_ACKS;
+  losses_left: 0..LOSSES;
 
   host: host_t;
   peer: peer_t;
@@ -546,6 +549,21 @@ begin
   return session.nxt + units <= session.written + RING_UNITS;
 end;
 
+-- Units in flight that belong to a host message, or to a fire
+function message_in_flight(): boolean;
+begin
+  return exists q: seq_t do
+    q >= session.una & q < session.nxt & (history[q].part = 1 | !history[q].last)
+  end;
+end;
+
+function fire_in_flight(): boolean;
+begin
+  return exists q: seq_t do
+    q >= session.una & q < session.nxt & history[q].part = 0 & history[q].last
+  end;
+end;
+
 function message_left(): units_t;
 begin
   return MESSAGE_UNITS - session.msg_sent;
@@ -658,6 +676,11 @@ end;
 -- the drain in any run.
 assume "handback cause" cause != R_DRAIN_LIMIT;
 
+-- Runs with a lost frame keep to the host's own request, which drains a
+-- started message and lets the retry limit, an RST or a keepalive failure
+-- end the drain, so that they stay short.
+assume "causes of runs with losses" LOSSES = 0 | cause = R_HOST;
+
 ruleset why: reason_t do
 startstate "reset"
 begin
@@ -684,6 +707,7 @@ begin
   endif;
   window_changes_left := WINDOW_CHANGES;
   partial_acks_left := PARTIAL_ACKS;
+  losses_left := LOSSES;
 
   undefine host;
   host.state := H_OWN;
@@ -868,7 +892,7 @@ end;
 
 -- One tick hits any subset of the armed triggers and reserves a fire for
 -- each hit at once, in arming order.
-ruleset mask: 1..3 do
+ruleset mask: 1..TRIGGER_MASKS do
   rule "tick hits triggers"
     ticks_left > 0
   ==>
@@ -945,6 +969,7 @@ begin
     cover session.nxt + 1 <= session.una + RING_UNITS "ring space held by a partly acknowledged segment";
     refuse_head_fire(F_RING);
   else
+    cover RING_UNITS < 3 | message_in_flight() "fire sent with message data in flight";
     undefine v;
     v.kind := V_FIRED;
     v.trigger := t;
@@ -992,7 +1017,7 @@ begin
     undefine session.msg_rec;
     event_plain(V_SEND_DONE);
     if session.state = E_DRAIN then
-      cover session.reason = R_FIN "FIN drain finishes the started record";
+      cover LOSSES > 0 | session.reason = R_FIN "FIN drain finishes the started record";
       stop_session(session.reason);
     endif;
   endif;
@@ -1022,6 +1047,7 @@ rule "host message segment"
   to_peer_count < WIRE_SLOTS
 ==>
 begin
+  cover RING_UNITS < 3 | fire_in_flight() "message sent with a fire in flight";
   send_message_part(message_left());
 end;
 
@@ -1412,6 +1438,27 @@ ruleset n: 0..WIRE_SLOTS-1 do
   endruleset;
 endruleset;
 
+-- One frame of a run may be lost, on either wire. A lost data frame frees
+-- its wire slot at once and is recovered by a resend. A lost ACK is covered
+-- by a later one, or by a resend that the peer acknowledges again.
+ruleset n: 0..WIRE_SLOTS-1 do
+  rule "frame to the peer lost"
+    n < to_peer_count & losses_left > 0
+  ==>
+  begin
+    losses_left := losses_left - 1;
+    take_segment(n);
+  end;
+endruleset;
+
+rule "ACK to the engine lost"
+  to_engine_count > 0 & losses_left > 0 & to_engine[0].kind = P_ACK
+==>
+begin
+  losses_left := losses_left - 1;
+  take_reply();
+end;
+
 -- The peer closes its window, shrinks it to one unit or opens it in full.
 -- It closes or shrinks it only while the engine holds data that the window
 -- can block.
@@ -1481,4 +1528,5 @@ rule "run ends"
   run_ended()
 ==>
 begin
+  cover LOSSES = 0 | losses_left = 0 "run with a lost frame";
 end;

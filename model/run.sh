@@ -7,7 +7,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build="$root/build/model"
 threads=${MODEL_THREADS:-2}
 limit=${MODEL_TIME_LIMIT:-300}
-models=(mz_proto mz_commit)
+models=(mz_proto mz_proto_loss mz_commit)
 
 # Check the tools
 if ! command -v rumur > /dev/null 2>&1; then
@@ -25,8 +25,33 @@ mkdir -p "$build"
 passed=0
 failed=0
 
+# Second configuration of the message model: one lost frame, a ring and a
+# window of three units so that a fire and a message are in flight together,
+# and one trigger
+loss_settings=(
+  's/^  LOSSES: 0;$/  LOSSES: 1;/'
+  's/^  RING_UNITS: 2;$/  RING_UNITS: 3;/'
+  's/^  WINDOW_MAX: 2;$/  WINDOW_MAX: 3;/'
+  's/^  TRIGGERS: 2;$/  TRIGGERS: 1;/'
+  's/^  TRIGGER_MASKS: 3;$/  TRIGGER_MASKS: 1;/'
+  '/cover .*"ring space held by a partly acknowledged segment";$/d'
+)
+cp "$root/model/mz_proto.m" "$build/mz_proto_loss.m"
+for setting in "${loss_settings[@]}"; do
+  before=$(md5sum < "$build/mz_proto_loss.m")
+  sed -i "$setting" "$build/mz_proto_loss.m"
+  if [ "$(md5sum < "$build/mz_proto_loss.m")" = "$before" ]; then
+    echo "mz_proto_loss: setting $setting found nothing to change"
+    echo "model: 0 passed, ${#models[@]} failed"
+    exit 1
+  fi
+done
+
 for name in "${models[@]}"; do
   source="$root/model/$name.m"
+  if [ ! -f "$source" ]; then
+    source="$build/$name.m"
+  fi
   log="$build/$name.log"
   echo "$name: generating the verifier ($threads threads)"
   if ! rumur --quiet --threads "$threads" --deadlock-detection stuck \
