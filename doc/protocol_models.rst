@@ -293,7 +293,8 @@ acknowledgments meet segments of both kinds. Two cover points show it: a
 fire sent while message data is unacknowledged, and a message segment sent
 while the fire is unacknowledged. A third, a run that ends after a lost
 frame, shows that losses are recovered. In the run as written these three
-hold trivially.
+hold trivially. The second configuration reported no error, so it adds no
+test case.
 
 To stay within the time limit, the second configuration leaves out:
 
