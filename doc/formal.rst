@@ -13,20 +13,21 @@ Jobs
 
 .. table:: Formal jobs
 
-   ===================  =======  ================================================================================  ================  ==================  =========
-   Job                  Unit     Property                                                                          Engine            Mode                Run time
-   ===================  =======  ================================================================================  ================  ==================  =========
-   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``      bounded, 28 cycles  828 s
-   ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                         ``abc bmc3``      bounded, 11 cycles  114 s
-   ``sess_rec``         mz_sess  A record number is never used for two records                                     ``abc bmc3``      bounded, 11 cycles  62 s
-   ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                 ``abc bmc3``      bounded, 10 cycles  71 s
-   ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring    ``smtbmc yices``  k-induction, k = 4  2 s
-   ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment         ``abc bmc3``      bounded, 10 cycles  187 s
-   ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                 ``abc bmc3``      bounded, 22 cycles  133 s
-   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                   ``smtbmc yices``  k-induction, k = 3  4 s
-   ===================  =======  ================================================================================  ================  ==================  =========
+   ===================  =======  ================================================================================  ===================  ====================  ========
+   Job                  Unit     Property                                                                          Engine               Mode                  Run time
+   ===================  =======  ================================================================================  ===================  ====================  ========
+   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``         bounded, 28 cycles    828 s
+   ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                         ``abc bmc3``         bounded, 11 cycles    114 s
+   ``sess_rec``         mz_sess  A record number is never used for two records                                     ``abc bmc3``         bounded, 11 cycles    62 s
+   ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                 ``abc bmc3``         bounded, 10 cycles    71 s
+   ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring    ``smtbmc yices``     k-induction, k = 4    2 s
+   ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment         ``abc bmc3``         bounded, 10 cycles    187 s
+   ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                 ``abc bmc3``         bounded, 22 cycles    133 s
+   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                   ``smtbmc yices``     k-induction, k = 3    4 s
+   ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record             ``smtbmc bitwuzla``  bounded, 12 cycles    128 s
+   ===================  =======  ================================================================================  ===================  ====================  ========
 
-Every job passed in the last run. The run times were taken on the development machine, which was shared with other jobs at the time, and the whole set took 11 minutes before ``rtx_ring_hold`` was added. A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
+Every job passed in its last run. The run times were taken on the development machine, which was shared with other jobs at the time, and the whole set took 11 minutes before ``rtx_ring_hold`` and ``aes_ks_nonce`` were added. ``aes_ks_nonce`` was timed alone, at a load average of about 80 on 8 cores, and the other jobs were not run again with it, so no time of the whole set with it is given. A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
 
 Trigger fires and DISARM
 ========================
@@ -39,13 +40,19 @@ The harness ``mz_trig_fv`` watches one trigger ID, chosen freely by the solver a
 
 The granted count is cumulative, so a MODIFY adds its new count to what earlier armings granted. This matches the rule that fires reserved before a MODIFY are not taken from its new count, but it means that the bound is tight only for the fires of one arming. The fires are credited when the command is taken, because a hit of a new arming may leave the unit before the DONE of the ARM does.
 
-Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 14 cycles to complete, because it reads the rows in a cycle that no tick uses and enters the tick order between two ticks. A cover run (``MZ_FV_COVER``) reaches the first hit of the watched trigger after 19 cycles. The cover runs for a second hit and for a DISARM that completes after a hit were not finished on the current RTL. Before the update path was rebuilt they were reached after 20 and 27 cycles, and the DISARM path is now about 4 cycles longer. The run of 28 cycles therefore covers one ARM and its first ticks, but most likely no DISARM or MODIFY that meets them. The same assertions in the trigger checker cover those races in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``).
+Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 14 cycles to complete, because it reads the rows in a cycle that no tick uses and enters the tick order between two ticks. A cover run (``MZ_FV_COVER``, ``smtbmc yices``) reaches the first hit of the watched trigger after 19 cycles and its second hit after 21. No DISARM or MODIFY of the watched trigger that completes after one of its hits was found within the depths that could be run:
+
+* Reach runs with the job's own inputs, each asserting that no such completion happens (``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY``, ``abc bmc3``), passed 30 and 29 cycles before they were stopped. The 30th cycle took 12 minutes of solver time.
+* With the narrowing of ``MZ_FV_RACE`` (commands on the watched trigger and one other, prices 0 and 1, no kill and no rate timer tick) and the RAM contents set to zero at reset, the DISARM reach run passed 26 cycles, and the 26th took 4 minutes of solver time.
+* A cover run of the two races (``c_disarm_after_hit`` and ``c_modify_after_hit``) with the narrowing of ``MZ_FV_RACE``, on ``smtbmc yices``, passed 31 cycles without reaching either, in 55 minutes, before it was stopped.
+
+These runs were made on the development machine at a load average of about 80 on 8 cores. The run of 28 cycles therefore covers one ARM and its first ticks, and no DISARM or MODIFY that completes after a hit of the same trigger. These races are checked only by the same assertions in the trigger checker, in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``).
 
 The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run, on the RTL as committed, passed after 828 s on a shared machine, 439 s of it in the solver, and the job's time limit is 1,800 s.
 
 To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and the CAM and to make every price condition true or false.
 
-Left out: sequences longer than 28 cycles, and with them most DISARM and MODIFY races, moves from the CAM into bucket ways after a DISARM, and the rate limiter past its first timer tick.
+Left out: sequences longer than 28 cycles, and with them every DISARM and MODIFY that completes after a hit of the same trigger, moves from the CAM into bucket ways after a DISARM, and the rate limiter past its first timer tick.
 
 Sequence and record numbers
 ===========================
@@ -111,7 +118,63 @@ For fires, host segments and raw frames no unbounded proof exists yet. In a tria
 
 Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), and the contents of the frame.
 
+Unbounded proofs
+================
+
+Two jobs close by k-induction (``rtx_ring_addr`` and ``txb_tvalid_ctrl``). The bounded jobs were tried as follows, on the development machine at a load average of about 80 on 8 cores.
+
+.. table:: k-induction on the bounded jobs
+
+   ==================  ================================  ===============================================================
+   Job                 Tried                             Outcome
+   ==================  ================================  ===============================================================
+   ``rtx_ring_hold``   ``smtbmc yices``, k = 4           The induction step fails on ``a_head_oldest``. Closing it needs
+                                                         invariants that tie every queue entry and the head register to
+                                                         the reference list of the harness, which are not written.
+   ``aes_ks_nonce``    ``abc pdr``, 10 minutes           Not decided. An induction proof needs invariants that tie the
+                                                         pending, hold and record tables of the buffer to the slot
+                                                         status seen by the session table and to the rebuilds in flight.
+   ``sess_seq``,       ``smtbmc yices``, k = 4           The induction step fails on ``a_seq_contiguous``,
+   ``sess_rec``,       (7, 7 and 5 minutes)              ``a_rec_in_order`` and ``a_ring_room``. Closing it needs
+   ``sess_ring``                                         invariants that tie the issued and committed copies of every
+                                                         session to the job queue, the frame model of the harness and
+                                                         the started message, which are not written.
+   ``trig_fires``      ``smtbmc yices``, k = 4           The induction step fails on ``a_fires_bound``. Closing it needs
+                       (5 minutes)                       invariants that tie the fire counts of the entries, the
+                                                         registered reservations and the hit queue to the granted and
+                                                         fired counts of the harness, which are not written.
+   ``txb_tvalid``      ``smtbmc yices``, k = 4           The induction step fails on ``a_tvalid_in_frame``. The
+                       (1 minute)                        invariants of ``txb_tvalid_ctrl`` do not cover fires, host
+                                                         segments and raw frames, as described under `MAC tvalid`_.
+   ==================  ================================  ===============================================================
+
+Record nonce
+============
+
+A TLS record is encrypted with the keystream of its session key and its record number, so the nonce property has three parts, each checked where its state lives:
+
+* The record number. ``sess_rec`` shows that the committed frames of a session take record numbers in order, one each, so two committed frames of one install never share a number. A frame that aborts ends at or before its checksum beat, before its first byte of ciphertext, so its number may be used again.
+* The keystream slot. ``aes_ks_nonce`` proves on the keystream buffer (``mz_aes_ksbuf``) that every block a fire reads was written for the fire's session, the session's current generation and the fire's record, and that the slot is not written again until the fire's last read has returned.
+* The read. The checker of the frame builder asserts in simulation that every keystream read of a fire names the slot of the record of the variant that the frame took (``a_ks_own_record``), that the buffer last reported writing that very record into the block (from its write reports on ``ks_fire``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
+
+The harness ``mz_aes_ksbuf_fv`` contains the real buffer and models of its neighbours:
+
+* The session table installs only a session that is handed back, with a new generation and record numbers that start near zero or near the wrap, hands sessions back, and gives record numbers in order, at most one a cycle. A host message takes its record when it starts, which it does only when no fire of its session is before its checksum beat. A fire gives its record at its checksum beat, with the hold.
+* The frame builder reads one fire at a time. A fire starts on its session's next record only when the session table has seen that slot built with that record and not cleared since. It reads any blocks of the slot, then passes its checksum beat or aborts, and reports its last read (``read_done``) only after every read has returned.
+* The cipher pipeline takes at most two rebuilds, stamps each with the generation of its session at the take, and writes its blocks in order with rising block numbers and a last block. It may leave out blocks other than the watched one, which only makes a rebuild faster than the real pipeline.
+
+One block (session, slot and block number) is watched, chosen freely by the solver and then held. The properties are:
+
+* ``a_ks_record``: when a fire reads the watched block, the last write into it was for the fire's record, under the current generation of the session.
+* ``a_ks_held``: the watched block is not written while a fire that reads its slot is under way.
+
+The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+
+Left out: the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The join of the three parts is not proved. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
+
 Running the proofs
 ==================
 
-``make formal`` runs every job in turn. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``. Add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and the engine ``smtbmc yices``, and the run shows how deep each one is reached.
+``make formal`` runs the jobs side by side, ``NPROC`` at a time. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``. Add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and the engine ``smtbmc yices`` (``smtbmc bitwuzla`` for ``aes_ks_nonce``), and the run shows how deep each one is reached.
+
+The trigger harness has three more defines for reach runs, which are not jobs of their own. ``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY`` each add an assertion that no DISARM or MODIFY of the watched trigger completes after one of its hits, so a bounded run that fails shows the first such race in its trace. ``MZ_FV_RACE`` narrows the inputs as described under `Trigger fires and DISARM`_.
