@@ -270,6 +270,42 @@ module mz_txb_chk
   assert property (@(posedge clk) disable iff (rst) fire_reading && ks_fill |->
       !(ks_fill_sid == ks_sid && ks_fill_slot == fire_rec[head][0]))
   else $error("mz_txb: keystream of a fire rewritten while it is read");
+
+  // Kind of every frame between the beat generator and the port
+  localparam int unsigned PortFrames = 4;
+  job_kind_e port_kind[PortFrames];
+  logic [1:0] port_wr;
+  logic [1:0] port_rd;
+  logic [15:0] port_beat;
+  logic port_take;
+
+  assign port_take = mac_tvalid && mac_tready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      port_wr   <= '0;
+      port_rd   <= '0;
+      port_beat <= '0;
+    end else begin
+      if (gen_first) begin
+        port_kind[port_wr] <= frame_kind;
+        port_wr <= port_wr + 1'b1;
+      end
+      if (port_take) begin
+        port_beat <= mac_tlast ? '0 : port_beat + 1'b1;
+        if (mac_tlast) begin
+          port_rd <= port_rd + 1'b1;
+        end
+      end
+    end
+  end
+
+  // An aborted fire ends by its checksum beat, before any ciphertext, so
+  // that its record number can be used again
+  a_fire_abort_before_cipher :
+  assert property (@(posedge clk) disable iff (rst)
+      port_take && mac_tuser && port_kind[port_rd] == JOB_FIRE |-> port_beat <= 16'd6)
+  else $error("mz_txb: fire aborted at beat %0d, after its checksum beat", port_beat);
 endmodule
 
 bind mz_txb mz_txb_chk u_mz_txb_chk (
