@@ -153,7 +153,7 @@ Record nonce
 
 A TLS record is encrypted with the keystream of its session key and its record number, so the nonce property has three parts, each checked where its state lives:
 
-* The record number. ``sess_rec`` shows that the committed frames of a session take record numbers in order, one each, so two committed frames of one install never share a number. A frame that aborts ends at or before its checksum beat, before its first byte of ciphertext, so its number may be used again.
+* The record number. ``sess_rec`` shows that the committed frames of a session take record numbers in order, one each, so two committed frames of one install never share a number. A fire that aborts ends at or before its checksum beat, before its first byte of ciphertext, so its number may be used again. The checker of the frame builder asserts this in simulation (``a_fire_abort_before_cipher``), and no proof covers it.
 * The keystream slot. ``aes_ks_nonce`` proves on the keystream buffer (``mz_aes_ksbuf``) that every block a fire reads was written for the fire's session, the session's current generation and the fire's record, and that the slot is not written again until the fire's last read has returned.
 * The read. The checker of the frame builder asserts in simulation that every keystream read of a fire names the slot of the record of the variant that the frame took (``a_ks_own_record``), that the buffer last reported writing that very record into the block (from its write reports on ``ks_fire``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
 
