@@ -42,7 +42,7 @@ The granted count is cumulative, so a MODIFY adds its new count to what earlier 
 
 Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 14 cycles to complete, because it reads the rows in a cycle that no tick uses and enters the tick order between two ticks. A cover run (``MZ_FV_COVER``, ``smtbmc yices``) reaches the first hit of the watched trigger after 19 cycles and its second hit after 21. No DISARM or MODIFY of the watched trigger that completes after one of its hits was found within the depths that could be run:
 
-* Reach runs with the job's own inputs, each asserting that no such completion happens (``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY``, ``abc bmc3``), passed 30 and 29 cycles before they were stopped. The 30th cycle took 12 minutes of solver time.
+* Reach runs with the job's own inputs, each asserting that no such completion happens (``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY``, ``abc bmc3``), passed 30 and 29 cycles before they were stopped. The 30th cycle took 8 minutes of solver time.
 * With the narrowing of ``MZ_FV_RACE`` (commands on the watched trigger and one other, prices 0 and 1, no kill and no rate timer tick) and the RAM contents set to zero at reset, the DISARM reach run passed 26 cycles, and the 26th took 4 minutes of solver time.
 * A cover run of the two races (``c_disarm_after_hit`` and ``c_modify_after_hit``) with the narrowing of ``MZ_FV_RACE``, on ``smtbmc yices``, passed 33 cycles without reaching either, in 69 minutes, before it was stopped.
 
