@@ -44,7 +44,7 @@ Ticks, commands, installs, bindings and reports are free, with these assumptions
 
 * Reach runs with the job's own inputs, each asserting that no such completion happens (``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY``, ``abc bmc3``), passed 30 and 29 cycles before they were stopped. The 30th cycle took 8 minutes of solver time.
 * With the narrowing of ``MZ_FV_RACE`` (commands on the watched trigger and one other, prices 0 and 1, no kill and no rate timer tick) and the RAM contents set to zero at reset, the DISARM reach run passed 26 cycles, and the 26th took 4 minutes of solver time.
-* A cover run of the two races (``c_disarm_after_hit`` and ``c_modify_after_hit``) with the narrowing of ``MZ_FV_RACE``, on ``smtbmc yices``, passed 33 cycles without reaching either, in 69 minutes, before it was stopped.
+* A cover run of the two races (``c_disarm_after_hit`` and ``c_modify_after_hit``) with the narrowing of ``MZ_FV_RACE``, on ``smtbmc yices``, passed 34 cycles without reaching either (or ``c_disarm_lost``), and reached its time limit of 90 minutes in the 35th.
 
 These runs were made on the development machine at a load average of about 80 on 8 cores. The run of 28 cycles therefore covers one ARM and its first ticks, and no DISARM or MODIFY that completes after a hit of the same trigger. These races are checked only by the same assertions in the trigger checker, in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``).
 
