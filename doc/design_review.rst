@@ -128,10 +128,12 @@ The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tl
           at a time, so chains interleaved across sessions leave the              chains (block k on chain k mod 8, steps of H^8), so the       cycle), unit_ghash_hs, top_tls_host_send_line_rate
           3-stage multiplier idle two cycles in three. Staging takes              blocks of one record enter at one per cycle, and the finish   (0 idle cycles)
           about 232 to 245 cycles against 209 of wire time.                       starts right after the last block.
-   HS-2   A message starts at the checksum beat of fire F1 while a      Medium    A TLS segment is selected only when no frame of its session   unit_sess (fire during a started record, message behind
-          later hit of the same tick, F10, still waits in the trigger             can still abort, and a message reads the rewound issued       an aborting fire); top_hs_between_arm_fire. The hit
-          unit's hit queue. F10 then waits behind the whole record.               numbers. A hit still in the trigger unit's hit queue is not   still in the hit queue is listed in the README's known
-                                                                                  seen by the start rule. Not fixed.                            issues
+   HS-2   A message starts at the checksum beat of fire F1 while a      Medium    The trigger unit gives the session table the sessions with a  top_hs2_start_order (tick and TLS message start swept
+          later hit of the same tick, F10, still waits in the trigger             hit from its select stage to its output register, and the     over 13 cycles around the boundary), assertions
+          unit's hit queue. F10 then waits behind the whole record.               fire queue adds its own. A message start is confirmed three   a_start_confirmed and a_hit_session_named
+                                                                                  cycles after it is decided and held while its session has a
+                                                                                  hit on its way, so every hit of a tick taken by the decision
+                                                                                  goes first. Fixed.
    HS-3   RST while segments of a record are issued but not started:    Medium    The session table marks the session stopped. The frame        unit_sess, unit_txb (drops while the frame on the wire
           they leave after the stop, and HANDBACK reports too few                 builder starts no frame of a stopped session and reports its  finishes), top_dec5_handback, assertion
           bytes. A reinstall could meet the old staged ciphertext.                unstarted jobs as aborted, so the issued numbers rewind.      a_no_start_when_stopped

@@ -91,6 +91,7 @@ package mz_tb_pkg;
   `include "tests/mz_tls_send_test.svh"
   `include "tests/mz_test_hs_window_shrink.svh"
   `include "tests/mz_test_hs_between_arm_fire.svh"
+  `include "tests/mz_test_hs2_start_order.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
 
   // Test by name
@@ -362,6 +363,10 @@ package mz_tb_pkg;
       end
       "hs_between_arm_fire": begin
         mz_test_hs_between_arm_fire test = new(env);
+        return test;
+      end
+      "hs2_start_order": begin
+        mz_test_hs2_start_order test = new(env);
         return test;
       end
       "tls_host_send_line_rate": begin

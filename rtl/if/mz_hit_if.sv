@@ -18,6 +18,8 @@ interface mz_hit_if;
   // Refusals decided in the trigger unit (rate, kill, session)
   logic refuse;
   refuse_reason_e reason;
+  // Sessions with a hit from the select stage to the output register
+  logic [CfgSessions-1:0] busy;
 
   modport src(
       output valid,
@@ -33,6 +35,7 @@ interface mz_hit_if;
       output tick_last,
       output refuse,
       output reason,
+      output busy,
       input ready
   );
   modport dst(
@@ -49,6 +52,7 @@ interface mz_hit_if;
       input tick_last,
       input refuse,
       input reason,
+      input busy,
       output ready
   );
   modport mon(
@@ -65,6 +69,7 @@ interface mz_hit_if;
       input tick_last,
       input refuse,
       input reason,
+      input busy,
       input ready
   );
 endinterface

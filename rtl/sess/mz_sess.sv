@@ -104,6 +104,7 @@ module mz_sess
   logic c_ref_valid;
   refusal_t c_ref;
   logic c_ref_ready;
+  logic [CfgSessions-1:0] fire_sessions;
 
   // Frames in flight
   seq_t iss_nxt[CfgSessions];
@@ -320,6 +321,8 @@ module mz_sess
       .wake2_sid(tmr_req.cwnd_sid),
       .wake3_valid(ring_stat.edge_valid),
       .wake3_sid(ring_stat.edge_sid),
+      .hit_busy(hit.busy),
+      .fire_busy(fire_sessions),
       .persist_valid(tmr_persist_valid),
       .persist_sid(tmr_req.sid),
       .host_valid(host_valid),
@@ -374,7 +377,8 @@ module mz_sess
       .hit_ref(hit_ref),
       .pool_ref_valid(pool_ref_valid),
       .pool_ref(pool_ref),
-      .pool_ref_ready(pool_ref_ready)
+      .pool_ref_ready(pool_ref_ready),
+      .fire_sessions(fire_sessions)
   );
 
   mz_sess_sched u_sched (

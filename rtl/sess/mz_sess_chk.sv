@@ -58,7 +58,11 @@ module mz_sess_chk
     // HANDBACK events and the frames still in flight
     input logic hb_valid,
     input sid_t hb_sid,
-    input logic [CfgSessions-1:0] flight_busy
+    input logic [CfgSessions-1:0] flight_busy,
+
+    // Message starts against hits on their way
+    input logic start_take,
+    input logic start_held
 );
   localparam int unsigned SessIdxW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
 
@@ -187,6 +191,12 @@ module mz_sess_chk
       job_rec_seq == rec_of_msg[job_sid[SessIdxW-1:0]])
   else $error("mz_sess: TLS segment of session %0d out of order in its record", job_sid);
 
+  // A message start is never taken while it waits for its confirmation or a hit of
+  // its session is on its way
+  a_start_confirmed :
+  assert property (@(posedge clk) disable iff (rst) start_take |-> !start_held)
+  else $error("mz_sess: message start taken before its confirmation");
+
   a_host_give_kept :
   assert property (@(posedge clk) disable iff (rst) !host_give_lost)
   else $error("mz_sess: record give of a host message overwritten before it went out");
@@ -298,5 +308,7 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .host_give_lost(u_give.host_give && u_give.fire_give && u_give.host_start),
     .hb_valid(hb_evt_valid),
     .hb_sid(u_ctl.hb_sid),
-    .flight_busy(flight_busy)
+    .flight_busy(flight_busy),
+    .start_take(u_hsend.host_take && u_hsend.host_req.msg_start),
+    .start_held(u_hsend.start_hold || u_hsend.confirm_wait != '0)
 );

@@ -47,7 +47,10 @@ module mz_sess_fire
     output refusal_t hit_ref,
     output logic pool_ref_valid,
     output refusal_t pool_ref,
-    input logic pool_ref_ready
+    input logic pool_ref_ready,
+
+    // Sessions with a hit registered on entry or waiting in the pool
+    output logic [CfgSessions-1:0] fire_sessions
 );
   typedef struct packed {
     trg_t trg;
@@ -387,6 +390,15 @@ module mz_sess_fire
     };
     if (!doom_gone[doom_pick]) begin
       pool_ref.reason = doom_stale[doom_pick] ? RSN_STALE : RSN_PEER_WINDOW;
+    end
+  end
+
+  always_comb begin
+    fire_sessions = hit_valid ? hit_session : '0;
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      if (valid[i]) begin
+        fire_sessions = fire_sessions | entry_session[i];
+      end
     end
   end
 

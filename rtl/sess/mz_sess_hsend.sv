@@ -33,6 +33,11 @@ module mz_sess_hsend
     input logic wake3_valid,
     input sid_t wake3_sid,
 
+    // Sessions with a hit between the trigger unit's select stage and the
+    // fire pool; a message of such a session does not start
+    input logic [CfgSessions-1:0] hit_busy,
+    input logic [CfgSessions-1:0] fire_busy,
+
     // Persist expiry with a window under the next segment
     input logic persist_valid,
     input sid_t persist_sid,
@@ -89,6 +94,7 @@ module mz_sess_hsend
   typedef enum logic [2:0] {
     EV_IDLE,
     EV_READ,
+    EV_SEL,
     EV_FORM,
     EV_OFFER,
     EV_WAIT
@@ -126,10 +132,23 @@ module mz_sess_hsend
   logic [$bits(send_entry_t)-1:0] ram_rword;
   send_entry_t ram_rdata;
 
+  localparam int unsigned ConfirmDelay = 3;
+  localparam int unsigned GroupSize = (CfgSessions < 8) ? CfgSessions : 8;
+  localparam int unsigned GroupCount = CfgSessions / GroupSize;
+  localparam int unsigned MemberW = (GroupSize > 1) ? $clog2(GroupSize) : 1;
+
   logic [CfgSessions-1:0] pending;
+  logic [CfgSessions-1:0] pending_q;
+  logic [CfgSessions-1:0] rr_mask;
+  logic [CfgSessions-1:0] rr_req;
+  logic [GroupCount-1:0] group_any;
+  logic [GroupCount-1:0][MemberW-1:0] group_first;
   logic [SessIdxW-1:0] rr_ptr;
   logic pick_any;
   logic [SessIdxW-1:0] pick;
+  logic start_hold;
+  logic host_offer;
+  logic [1:0] confirm_wait;
   sid_t ev_sid;
   logic [15:0] seg_len;
   logic [15:0] seg_full;
@@ -137,6 +156,11 @@ module mz_sess_hsend
   logic [15:0] seg_sent;
   logic seg_tls;
   logic [15:0] seg_len_msg;
+  logic seg_start;
+  logic seg_cut;
+  logic [HbufAddrW-1:0] seg_offset;
+  tag_t seg_tag;
+  order_t seg_order;
   logic sel_started;
   logic [15:0] sel_left;
   logic [15:0] sel_total;
@@ -207,23 +231,64 @@ module mz_sess_hsend
     end
   end
 
-  // Round-robin pick of the next session with host data
-  always_comb begin
-    pick_any = 1'b0;
-    pick = '0;
-    for (int s = CfgSessions - 1; s >= 0; s--) begin
-      if (pending[s] && SessIdxW'(s) < rr_ptr) begin
-        pick_any = 1'b1;
-        pick = SessIdxW'(s);
-      end
-    end
-    for (int s = CfgSessions - 1; s >= 0; s--) begin
-      if (pending[s] && SessIdxW'(s) >= rr_ptr) begin
-        pick_any = 1'b1;
-        pick = SessIdxW'(s);
+  // Register the pending sessions and the round-robin mask. A session picked
+  // from a stale bit is checked again before its entry is read.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pending_q <= '0;
+      rr_mask   <= '1;
+    end else begin
+      pending_q <= pending;
+      for (int s = 0; s < CfgSessions; s++) begin
+        rr_mask[s] <= SessIdxW'(s) >= rr_ptr;
       end
     end
   end
+
+  // Round-robin pick in two levels, a group of eight and a member
+  assign rr_req = ((pending_q & rr_mask) != '0) ? (pending_q & rr_mask) : pending_q;
+
+  always_comb begin
+    for (int g = 0; g < GroupCount; g++) begin
+      group_any[g]   = rr_req[g*GroupSize+:GroupSize] != '0;
+      group_first[g] = '0;
+      for (int m = GroupSize - 1; m >= 0; m--) begin
+        if (rr_req[g*GroupSize+m]) begin
+          group_first[g] = MemberW'(m);
+        end
+      end
+    end
+    pick_any = group_any != '0;
+    pick = '0;
+    for (int g = GroupCount - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        pick = SessIdxW'(g * GroupSize) + SessIdxW'(group_first[g]);
+      end
+    end
+  end
+
+  // Confirm a message start three cycles after its offer, and hold it while a hit of
+  // its session is on its way. A hit is named here from the fourth cycle after its
+  // tick's last beat, so every tick taken up to the cycle of the decision goes first.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_hold <= 1'b0;
+    end else begin
+      start_hold <= hit_busy[ev_sid] || fire_busy[ev_sid];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      confirm_wait <= '0;
+    end else if (ev_state == EV_FORM) begin
+      confirm_wait <= 2'(ConfirmDelay);
+    end else if (confirm_wait != '0) begin
+      confirm_wait <= confirm_wait - 1'b1;
+    end
+  end
+
+  assign host_valid = host_offer && !(host_req.msg_start && (start_hold || confirm_wait != '0));
 
   // Sample the evaluated session while its queue entry is read, so that the
   // segment is sized from registers
@@ -242,27 +307,51 @@ module mz_sess_hsend
     sel_order <= msg_order[ev_sid];
   end
 
+  // Register the started message or the queue entry, whichever goes next
+  always_ff @(posedge clk) begin
+    if (ev_state == EV_SEL) begin
+      seg_start <= !sel_started;
+      seg_total <= sel_started ? sel_left : ram_rdata.wire_len;
+      seg_sent <= sel_started ? sel_sent : '0;
+      seg_tls <= sel_started ? sel_tls : ram_rdata.tls;
+      seg_len_msg <= sel_started ? sel_total : ram_rdata.len;
+      seg_offset <= sel_started ? sel_offset : ram_rdata.offset;
+      seg_tag <= sel_started ? sel_tag : ram_rdata.tag;
+      seg_order <= sel_started ? sel_order : ram_rdata.order;
+      seg_cut <= sel_started && sel_persist;
+    end
+  end
+
   // Size the next segment. After a persist expiry the next segment of a
   // started message is cut to a small window, and its rest goes next.
   always_comb begin
-    seg_total = sel_started ? sel_left : ram_rdata.wire_len;
-    seg_sent = sel_started ? sel_sent : '0;
-    seg_tls = sel_started ? sel_tls : ram_rdata.tls;
-    seg_len_msg = sel_started ? sel_total : ram_rdata.len;
     seg_full = (seg_total > sel_mss) ? sel_mss : seg_total;
-    if (sel_started && sel_rest != '0) begin
+    if (!seg_start && sel_rest != '0) begin
       seg_full = sel_rest;
     end
     seg_len = seg_full;
-    if (sel_started && sel_persist && sel_wnd != '0 && sel_wnd < 32'(seg_full)) begin
+    if (seg_cut && sel_wnd != '0 && sel_wnd < 32'(seg_full)) begin
       seg_len = 16'(sel_wnd);
     end
+  end
+
+  // Register the persist expiry, whose window test reads a session's window
+  logic persist_q_valid;
+  sid_t persist_q_sid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      persist_q_valid <= 1'b0;
+    end else begin
+      persist_q_valid <= persist_valid;
+    end
+    persist_q_sid <= persist_sid;
   end
 
   // A wake during the evaluation keeps a failed segment from blocking, because
   // the check may have used the state from before the wake
   assign ev_wake = (wake_valid && wake_sid == ev_sid) || (wake2_valid && wake2_sid == ev_sid) ||
-      (wake3_valid && wake3_sid == ev_sid) || (persist_valid && persist_sid == ev_sid);
+      (wake3_valid && wake3_sid == ev_sid) || (persist_q_valid && persist_q_sid == ev_sid);
 
   always_ff @(posedge clk) begin
     if (rst || ev_state == EV_IDLE) begin
@@ -278,7 +367,7 @@ module mz_sess_hsend
       ev_state <= EV_IDLE;
       ev_sid <= '0;
       rr_ptr <= '0;
-      host_valid <= 1'b0;
+      host_offer <= 1'b0;
     end else begin
       case (ev_state)
         EV_IDLE: begin
@@ -289,12 +378,17 @@ module mz_sess_hsend
           end
         end
         EV_READ: begin
-          if (fl_state == FL_IDLE) begin
-            ev_state <= EV_FORM;
+          if (!pending[ev_sid]) begin
+            ev_state <= EV_IDLE;
+          end else if (fl_state == FL_IDLE) begin
+            ev_state <= EV_SEL;
           end
         end
+        EV_SEL: begin
+          ev_state <= EV_FORM;
+        end
         EV_FORM: begin
-          host_valid <= 1'b1;
+          host_offer <= 1'b1;
           host_req <= '0;
           ev_full <= seg_full;
           host_req.kind <= JOB_HOST_SEG;
@@ -308,26 +402,20 @@ module mz_sess_hsend
             host_req.rec_off <= RecBytesW'(seg_sent);
             host_req.rec_len <= RecBytesW'(seg_len_msg);
           end
-          if (sel_started) begin
-            host_req.hbuf_offset <= sel_offset;
-            host_req.tag <= sel_tag;
-            host_order <= sel_order;
-          end else begin
-            host_req.hbuf_offset <= ram_rdata.offset;
-            host_req.tag <= ram_rdata.tag;
-            host_req.msg_start <= 1'b1;
-            host_order <= ram_rdata.order;
-          end
+          host_req.hbuf_offset <= seg_offset;
+          host_req.tag <= seg_tag;
+          host_req.msg_start <= seg_start;
+          host_order <= seg_order;
           host_req.msg_last <= (seg_total <= seg_len);
           ev_state <= EV_OFFER;
         end
         EV_OFFER: begin
           // Withdraw an offer whose session stopped or got new window facts
           if (host_take) begin
-            host_valid <= 1'b0;
+            host_offer <= 1'b0;
             ev_state   <= EV_WAIT;
           end else if (!pending[ev_sid] || (wake_valid && wake_sid == ev_sid)) begin
-            host_valid <= 1'b0;
+            host_offer <= 1'b0;
             ev_state   <= EV_IDLE;
           end
         end
@@ -399,9 +487,9 @@ module mz_sess_hsend
       if (wake3_valid) begin
         msg_blocked[wake3_sid] <= 1'b0;
       end
-      if (persist_valid) begin
-        msg_blocked[persist_sid] <= 1'b0;
-        persist_go[persist_sid]  <= 1'b1;
+      if (persist_q_valid) begin
+        msg_blocked[persist_q_sid] <= 1'b0;
+        persist_go[persist_q_sid]  <= 1'b1;
       end
       if (inst_valid) begin
         msg_started[inst_sid] <= 1'b0;

@@ -407,6 +407,7 @@ module mz_trig
       .out_tick(out_tick),
       .out_first(out_first),
       .out_last(out_last),
+      .busy_sessions(hit.busy),
       .query_trg(query_trg),
       .query_match(wait_match)
   );

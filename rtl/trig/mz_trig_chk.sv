@@ -31,6 +31,8 @@ module mz_trig_chk
     input logic retire_full,
     input logic hit_first,
     input logic hit_last,
+    input logic hit_named,
+    input logic select_named,
 
     // Commands for the fire count and DISARM outcome checks
     input logic cmd_valid,
@@ -245,6 +247,16 @@ module mz_trig_chk
   cover property (@(posedge clk) disable iff (rst) beat0_take ##2 read_upd);
   c_tick_sees_update :
   cover property (@(posedge clk) disable iff (rst) read_tick && fwd_bank);
+
+  // The session set names every hit from the cycle after its select stage to its
+  // handshake with the session table
+  a_hit_session_named :
+  assert property (@(posedge clk) disable iff (rst) hit_valid |-> hit_named)
+  else $error("mz_trig: hit on the session table of a session missing from the session set");
+
+  a_select_session_named :
+  assert property (@(posedge clk) disable iff (rst) select_fire |=> select_named)
+  else $error("mz_trig: hit of the select stage missing from the session set a cycle later");
 endmodule
 
 bind mz_trig mz_trig_chk u_mz_trig_chk (
@@ -288,6 +300,8 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .retire_full(retire_full),
     .hit_first(hit.tick_first),
     .hit_last(hit.tick_last),
+    .hit_named(hit.busy[$clog2(CfgSessions)'(hit.sid)]),
+    .select_named((hit.busy & u_order.in_sessions_q) == u_order.in_sessions_q),
     .cmd_valid(cmd.valid),
     .cmd_ready(cmd.ready),
     .cmd_word0(cmd.words[0]),

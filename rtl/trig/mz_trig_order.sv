@@ -26,6 +26,9 @@ module mz_trig_order
     output logic out_first,
     output logic out_last,
 
+    // Sessions with a hit in a slot or in the output register
+    output logic [CfgSessions-1:0] busy_sessions,
+
     // Hits of one trigger still inside the unit
     input trg_t query_trg,
     output logic [HitSlots*Cands:0] query_match
@@ -36,6 +39,12 @@ module mz_trig_order
   logic [HitSlots-1:0][Cands-1:0] slot_rem;
   logic [HitSlots-1:0] slot_valid;
   logic [HitSlots-1:0] slot_started;
+  logic [HitSlots-1:0][CfgSessions-1:0] slot_sessions;
+  logic [CfgSessions-1:0] in_sessions;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CfgSessions-1:0] in_sessions_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SlotW-1:0] head;
   logic [SlotW-1:0] tail;
 
@@ -174,6 +183,35 @@ module mz_trig_order
       sel1_win  <= group_win;
       sel1_any  <= group_any;
       sel1_rec  <= group_rec;
+    end
+  end
+
+  // Sessions of a tick's hits, kept until its slot empties
+  always_comb begin
+    in_sessions = '0;
+    for (int i = 0; i < Cands; i++) begin
+      if (in_hit[i]) begin
+        in_sessions = in_sessions | (CfgSessions'(1) << in_rec[i].sid);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_slot) begin
+      slot_sessions[tail] <= in_sessions;
+    end
+    in_sessions_q <= in_valid ? in_sessions : '0;
+  end
+
+  always_comb begin
+    busy_sessions = '0;
+    for (int s = 0; s < HitSlots; s++) begin
+      if (slot_valid[s]) begin
+        busy_sessions = busy_sessions | slot_sessions[s];
+      end
+    end
+    if (out_valid) begin
+      busy_sessions = busy_sessions | (CfgSessions'(1) << out_rec.sid);
     end
   end
 

@@ -854,6 +854,7 @@ module tb_sess;
     rst = 1'b1;
     cmd.valid = 1'b0;
     hit.valid = 1'b0;
+    hit.busy = '0;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     repeat (3) @(posedge clk);
