@@ -144,7 +144,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x040    KEEPALIVE_PROBES      RW      5           Unanswered probes before handback
    0x044    PERSIST               RW      200,000     First persist interval, timer ticks
    0x048    FIRE_WAIT_LIMIT       RW      2,000       Longest wait of a fire in its session's queue, cycles
-   0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback, timer ticks
+   0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback and have it acknowledged, timer ticks
    0x050    TS_SHIFT              RW      20          TCP timestamp unit as 2^TS_SHIFT nanoseconds, 12 to 40; values outside act as the nearest
    0x060    IRQ_STATUS            RW1C    0           [0] event, [1] command error, [2] DDR error, [3] receive drop
    0x064    IRQ_ENABLE            RW      0           Same bits as IRQ_STATUS
@@ -765,7 +765,7 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. If the message cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. When the handback finds a started message or a frame of the session in flight, the drain ends once the last byte of the message has left in a frame that committed and the peer has acknowledged every byte of the session (snd_una equals snd_nxt). A segment that the peer loses meanwhile is resent as any lost segment. Otherwise the drain ends at once. The HOST_SEND completes with OK when its last byte has left, before the HANDBACK event. If the drain cannot end within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. The bytes from ``snd_una`` to ``snd_nxt`` of the HANDBACK event are then unacknowledged, and you can resend them from the ring, where each byte lies at ``ring_base + (seq mod ring size)``. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
 
 For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once. Every frame of the session that has not started by then is dropped without a beat, whether it is a host segment, a fire, a control segment or a resend. A dropped fire is reported as REFUSED with reason SESSION. Acknowledgments and windows that arrive after the stop are not taken, so ``snd_una``, ``rcv_nxt``, ``ts_recent`` and ``peer_wnd`` in the HANDBACK event are those of the stop. The other fields are taken after the frame on the wire has ended:
 

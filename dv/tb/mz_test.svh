@@ -591,6 +591,25 @@ virtual class mz_top_test extends mz_test;
     mz_tick item = new(instr, side, price, qty);
     return item;
   endfunction
+
+  // A FIN or host drain that meets a started message ends once the peer has acknowledged
+  // every byte, while the model predicts HANDBACK as the drain begins. Wait for that
+  // prediction, then take the peer's frames during the drain as the session's own and
+  // expect snd_una at the end of what was sent.
+  task expect_drain_ack(int sid, int limit = 20000);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      foreach (env.model.events[i]) begin
+        mz_expect_event item = env.model.events[i];
+        if (item.etype == mz_pkg::EVT_HANDBACK && item.key == sid) begin
+          item.beats[0][95:64] = env.model.sessions[sid].snd_nxt;
+          env.model.stopping[sid] = 1'b1;
+          return;
+        end
+      end
+      env.wait_cycles(1);
+    end
+    check(1'b0, $sformatf("the model predicts the HANDBACK of session %0d", sid));
+  endtask
 endclass
 
 // Table filling shared by the fill and churn tests

@@ -60,9 +60,11 @@ module mz_sess_chk
     input sid_t hb_sid,
     input logic [CfgSessions-1:0] flight_busy,
 
-    // Message starts against hits on their way
+    // Message starts against hits on their way, and the drain end
     input logic start_take,
-    input logic start_held
+    input logic start_held,
+    input logic drain_hold,
+    input sid_t drain_sid
 );
   localparam int unsigned SessIdxW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
 
@@ -197,6 +199,26 @@ module mz_sess_chk
   assert property (@(posedge clk) disable iff (rst) start_take |-> !start_held)
   else $error("mz_sess: message start taken before its confirmation");
 
+  // A drain that met a started message holds until the peer has every byte or
+  // the limit passes
+  logic drain_held;
+  sid_t drain_held_sid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_held <= 1'b0;
+    end else begin
+      drain_held <= drain_hold;
+    end
+    drain_held_sid <= drain_sid;
+  end
+
+  a_drain_waits_for_ack :
+  assert property (@(posedge clk) disable iff (rst)
+      drain_held |-> state[SessIdxW'(drain_held_sid)] == SESS_DRAIN)
+  else
+    $error("mz_sess: drain of session %0d ended before the peer acknowledged it", drain_held_sid);
+
   a_host_give_kept :
   assert property (@(posedge clk) disable iff (rst) !host_give_lost)
   else $error("mz_sess: record give of a host message overwritten before it went out");
@@ -310,5 +332,11 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .hb_sid(u_ctl.hb_sid),
     .flight_busy(flight_busy),
     .start_take(u_hsend.host_take && u_hsend.host_req.msg_start),
-    .start_held(u_hsend.start_hold || u_hsend.confirm_wait != '0)
+    .start_held(u_hsend.start_hold || u_hsend.confirm_wait != '0),
+    .drain_hold(u_ctl.state[u_ctl.sweep] == SESS_DRAIN && u_ctl.drain_msg[u_ctl.sweep] &&
+                !u_ctl.all_acked[u_ctl.sweep] &&
+                $signed(
+        u_ctl.tick_count - u_ctl.deadline[u_ctl.sweep]
+    ) < 0 && !(u_ctl.timer_hb_valid && u_ctl.timer_hb_sid == sid_t'(u_ctl.sweep))),
+    .drain_sid(sid_t'(u_ctl.sweep))
 );

@@ -112,6 +112,9 @@ module mz_sess_ctl
   tag_t hb_tag[CfgSessions];
   handback_reason_e hb_reason[CfgSessions];
   logic [31:0] deadline[CfgSessions];
+  // A drain that met a started message waits until the peer holds all of it
+  logic [CfgSessions-1:0] drain_msg;
+  logic [CfgSessions-1:0] all_acked;
 
   logic [15:0] tick_cycles;
   logic [31:0] tick_count;
@@ -359,6 +362,13 @@ module mz_sess_ctl
     end
   end
 
+  // Sessions whose every committed byte is acknowledged
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      all_acked[s] <= snd_una[s] == com_nxt[s];
+    end
+  end
+
   // Pick a stopped session with nothing left on the wire
   always_comb begin
     stop_any   = 1'b0;
@@ -382,6 +392,7 @@ module mz_sess_ctl
       end
       installed_once <= '0;
       hb_cmd <= '0;
+      drain_msg <= '0;
     end else begin
       // Install
       if (inst_valid) begin
@@ -398,6 +409,7 @@ module mz_sess_ctl
           state[host_hb_sid] <= SESS_DRAIN;
           hb_reason[host_hb_sid] <= HB_HOST;
           deadline[host_hb_sid] <= drain_end;
+          drain_msg[host_hb_sid] <= msg_started[host_hb_sid] || flight_busy[host_hb_sid];
         end
       end
 
@@ -408,6 +420,7 @@ module mz_sess_ctl
             state[timer_hb_sid] <= SESS_DRAIN;
             hb_reason[timer_hb_sid] <= HB_FIN;
             deadline[timer_hb_sid] <= drain_end;
+            drain_msg[timer_hb_sid] <= msg_started[timer_hb_sid] || flight_busy[timer_hb_sid];
           end
         end else if (state[timer_hb_sid] != SESS_STOP) begin
           state[timer_hb_sid] <= SESS_STOP;
@@ -415,10 +428,13 @@ module mz_sess_ctl
         end
       end
 
-      // Drain sweep: stop once the message has left or the limit passes. The last
-      // segment is issued before it leaves, and a stopped session drops it.
+      // Drain sweep: stop once the message has left and, if one was started at the
+      // handback, once the peer has acknowledged every byte, or when the limit passes.
+      // A lost last segment is resent meanwhile, so the peer never holds part of a
+      // record.
       if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
-        if (!msg_started[sweep] && !flight_busy[sweep]) begin
+        if (!msg_started[sweep] && !flight_busy[sweep] && (!drain_msg[sweep] || all_acked[sweep]))
+        begin
           state[sweep] <= SESS_STOP;
         end else if ($signed(tick_count - deadline[sweep]) >= 0) begin
           state[sweep] <= SESS_STOP;

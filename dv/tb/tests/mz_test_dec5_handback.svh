@@ -72,9 +72,13 @@ class mz_test_dec5_handback extends mz_top_test;
     for (int i = 0; i < 3000 && env.peer.by_sid(26).whole_segments == 0; i++) env.wait_cycles(1);
     env.peer.send_fin(26);
     expect_ok(tag, "HOST_SEND cut by FIN");
-    wait_events(mz_pkg::EVT_HANDBACK, 1, 5000);
+    expect_drain_ack(26);
+    env.wait_cycles(500);
+    check(count_events(mz_pkg::EVT_HANDBACK) == 0,
+          "no HANDBACK before the peer acknowledges the record");
     env.peer.suspend_acks(26, 1'b0);
     env.peer.flush_acks();
+    wait_events(mz_pkg::EVT_HANDBACK, 1, 5000);
     check(env.peer.by_sid(26).rcv_nxt == fin_cfg.snd_nxt + 4022,
           "the whole record reached the peer");
 

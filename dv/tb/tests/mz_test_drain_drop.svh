@@ -53,17 +53,8 @@ class mz_test_drain_drop extends mz_recovery_test;
     env.model.expect_done(word, mz_pkg::ST_OK, '0, '0, "SESS_HANDBACK");
     env.scoreboard.flush();
 
-    // The peer goes silent once it holds all but the last segment, so that no ACK of this
-    // session meets the HANDBACK event
-    for (
-        int i = 0;
-        i < 100000 && $signed(peer.rcv_nxt - (start + 32'((segments - 1) * Mss))) < 0;
-        i++
-    )
-      env.wait_cycles(1);
-    env.peer.suspend_acks(sid, 1'b1);
-
-    // The message finishes, its lost segment resent, before the HANDBACK event
+    // The message finishes, its lost segment resent, and the peer acknowledges all of it
+    // before the HANDBACK event
     wait_handback(sid, 100000, handed);
     sent = done_of(send_tag);
     check(sent != null && sent.beats[0][47:40] == 8'h00, $sformatf(

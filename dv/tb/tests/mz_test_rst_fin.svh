@@ -76,6 +76,11 @@ class mz_test_rst_fin extends mz_tcp_test;
     check(env.peer.by_sid(49).whole_segments == 1, "the window holds the second segment");
     env.peer.send_fin(49);
     expect_ok(tag, "HOST_SEND finished after the FIN");
+    expect_drain_ack(49);
+    env.wait_cycles(500);
+    check(handback_event(49) == null, "no HANDBACK before the peer acknowledges the message");
+    env.peer.suspend_acks(49, 1'b0);
+    env.peer.flush_acks();
     wait_handback(49, 5000, handed);
     begin
       mz_frame_q last = frames_at(49, closing.snd_nxt + 2000);

@@ -158,15 +158,14 @@ class mz_test_sr5_handback_drain extends mz_race_test;
     env.wait_cycles(DrainLimit * TickCycles / 2);
     check(handback_event(47) == null, "no HANDBACK while the message drains");
 
-    // The session drains until the message ends; the peer stays silent, so snd_una holds
+    // The session drains until the peer has acknowledged the whole message
     forget_handback(47);
     env.model.sessions[47].installed = 1'b1;
-    env.peer.suspend_acks(47, 1'b1);
     env.peer.set_window(47, 4000);
+    expect_ok(tag, "HOST_SEND finished after the FIN");
     wait_rx_idle();
     env.model.expect_handback(47, mz_pkg::HB_FIN, 0);
     env.scoreboard.flush();
-    expect_ok(tag, "HOST_SEND finished after the FIN");
     wait_events(mz_pkg::EVT_HANDBACK, 3, 5000);
     check_stream(47, "message finished after the FIN");
 

@@ -1171,6 +1171,16 @@ module tb_sess;
     repeat (50) @(posedge clk);
     expect_message("record finished after FIN", 1, first, 978, 1'b1, 500, nxt, 16'h0400, 64'd101,
                    next);
+    // The drain ends only once the peer has acknowledged the whole record
+    repeat (100) @(posedge clk);
+    foreach (events[i]) begin
+      evt_handback_b0_t b0;
+      b0 = events[i].beats[0];
+      if (b0.etype == EVT_HANDBACK && b0.sid == 1)
+        fail("HANDBACK before the record was acknowledged");
+    end
+    ack(1, nxt + 32'd1000, 32'd1000, PeerSeq);
+    repeat (150) @(posedge clk);
     expect_handback(1, HB_FIN, nxt + 32'd1000, 64'd102, 16'd0, 1'b1);
     expect_give(1, 64'd101, 1'b0);
     check_gives("AES-256 session");
