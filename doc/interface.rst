@@ -737,6 +737,8 @@ A session segment is processed in this order:
 * Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once, as a control segment. On an idle port its first beat follows the segment's last beat within 200 cycles. If the event FIFO has no room for the payload's whole event outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
 * FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
 
+A session is stopped from the moment it stops (at once for RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT, at the end of its drain for HOST and FIN) until its HANDBACK event. The receive path learns of the stop within three cycles. From then on, payload and FIN of the session are dropped: no RX event is sent, no acknowledgment is queued, no counter moves and ``rcv_nxt`` stays. The peer sends that data again after you take the session back. Payload delivered before the receive path learned of the stop is counted, so ``rcv_nxt`` in the HANDBACK event always ends at the last RX event of the session.
+
 An ACK for received data rides on the next segment the session sends, or goes as a pure ACK, as described under `Timers and congestion control`_.
 
 Timers and congestion control

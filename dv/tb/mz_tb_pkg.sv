@@ -93,6 +93,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_hs_between_arm_fire.svh"
   `include "tests/mz_test_hs2_start_order.svh"
   `include "tests/mz_test_drain_lost_tail.svh"
+  `include "tests/mz_test_stopped_rx.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
 
   // Test by name
@@ -372,6 +373,10 @@ package mz_tb_pkg;
       end
       "drain_lost_tail": begin
         mz_test_drain_lost_tail test = new(env);
+        return test;
+      end
+      "stopped_rx": begin
+        mz_test_stopped_rx test = new(env);
         return test;
       end
       "tls_host_send_line_rate": begin

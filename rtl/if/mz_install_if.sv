@@ -10,7 +10,9 @@ interface mz_install_if;
   gen_t gen;
   logic active;
   logic [CmdMaxWords-1:0][AxiDataW-1:0] words;
+  // Sessions stopped and waiting for their HANDBACK event
+  logic [CfgSessions-1:0] stop;
 
-  modport src(output valid, output sid, output gen, output active, output words);
-  modport dst(input valid, input sid, input gen, input active, input words);
+  modport src(output valid, output sid, output gen, output active, output words, output stop);
+  modport dst(input valid, input sid, input gen, input active, input words, input stop);
 endinterface

@@ -355,6 +355,7 @@ module mz_rx_ack
   logic [31:0] s3_peer_scaled;
   logic [OutBeatsW:0] s3_rx_beats;
   logic [OutBeatsW:0] s3_raw_beats;
+  logic s3_stopped;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -393,6 +394,7 @@ module mz_rx_ack
     s3_peer_scaled <= c2_peer_scaled;
     s3_rx_beats <= c2_rx_beats;
     s3_raw_beats <= c2_raw_beats;
+    s3_stopped <= install.stop[SessIdxW'(s2_sid)];
   end
 
   // Stage 3: classify and decide
@@ -402,6 +404,7 @@ module mz_rx_ack
   logic raw;
   logic rst_flag;
   logic accept;
+  logic live;
   logic ack_flag;
   logic una_move;
   logic dup;
@@ -432,6 +435,10 @@ module mz_rx_ack
   assign dup = ack_flag && s3_ack_same && (s3_pay_len == '0) && s3_wnd_same && s3_outstanding;
   assign has_payload = (s3_pay_len != '0);
 
+  // Payload of a stopped session is neither delivered nor answered, so that
+  // rcv_nxt stays as HANDBACK reports it and the host receives it again
+  assign live = accept && !rst_flag && !s3_stopped;
+
   // Room left for events, counting the one decided in the last cycle. Each
   // test is one signed sum, so that a single carry chain decides it.
   assign rx_room_left = (PendW + 2)'(room_beats) - (PendW + 2)'(pending_beats)
@@ -443,13 +450,12 @@ module mz_rx_ack
 
   // Describe the event by the candidate, which does not wait for the room
   // test. The reader never uses a description that it does not deliver.
-  assign rx_candidate = accept && !rst_flag && has_payload && s3_in_order && s3_stored;
+  assign rx_candidate = live && has_payload && s3_in_order && s3_stored;
   assign deliver_rx = rx_candidate && room_rx;
   assign deliver_raw = raw && room_raw && s3_stored;
-  assign no_room = (accept && !rst_flag && has_payload && s3_in_order && !deliver_rx)
-      || (raw && !deliver_raw);
-  assign out_of_order = accept && !rst_flag && has_payload && !s3_in_order;
-  assign fin = accept && !rst_flag && s3_flags[TcpFin] && s3_in_order && (!has_payload || deliver_rx);
+  assign no_room = (live && has_payload && s3_in_order && !deliver_rx) || (raw && !deliver_raw);
+  assign out_of_order = live && has_payload && !s3_in_order;
+  assign fin = live && s3_flags[TcpFin] && s3_in_order && (!has_payload || deliver_rx);
 
   always_comb begin
     next_state = s3_state;

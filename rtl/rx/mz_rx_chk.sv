@@ -35,7 +35,11 @@ module mz_rx_chk
     input logic held_we,
     input logic seg_we,
     input logic commit_held,
-    input logic txcommit_valid
+    input logic txcommit_valid,
+
+    // Stopped sessions, and the session of each segment's facts
+    input logic [CfgSessions-1:0] install_stop,
+    input sid_t ack_sid
 );
   // Handshake of the event stream
   mz_hs_chk #(
@@ -125,6 +129,21 @@ module mz_rx_chk
       evt_valid && in_event && beats_left != 8'd0 && beats_left < 8'd254 |-> evt_last == (beats_left == 8'd1))
   else $error("mz_rx: event length differs from its head");
 
+  // A segment's facts leave two cycles after its session's stop is sampled
+  logic [CfgSessions-1:0] stop_d1;
+  logic [CfgSessions-1:0] stop_d2;
+
+  always_ff @(posedge clk) begin
+    stop_d1 <= install_stop;
+    stop_d2 <= stop_d1;
+  end
+
+  a_no_delivery_when_stopped :
+  assert property (@(posedge clk) disable iff (rst) ack_valid && ack_in_order |-> !stop_d2[$clog2(
+      CfgSessions
+  )'(ack_sid)])
+  else $error("mz_rx: payload delivered for stopped session %0d", ack_sid);
+
   a_event_head_not_last :
   assert property (@(posedge clk) disable iff (rst) evt_valid && !in_event |-> !evt_last)
   else $error("mz_rx: event without payload");
@@ -156,5 +175,7 @@ bind mz_rx mz_rx_chk u_mz_rx_chk (
     .held_we(u_ack.held_we),
     .seg_we(u_ack.seg_we),
     .commit_held(u_ack.commit_held),
-    .txcommit_valid(txcommit.valid)
+    .txcommit_valid(txcommit.valid),
+    .install_stop(install.stop),
+    .ack_sid(ackupd.sid)
 );

@@ -85,6 +85,7 @@ module mz_sess_ctl
   typedef enum logic [2:0] {
     HB_IDLE,
     HB_FLUSH,
+    HB_SETTLE,
     HB_FORM,
     HB_EVENT,
     HB_BCAST,
@@ -513,8 +514,13 @@ module mz_sess_ctl
             hb_rec_used <= sel_started && sel_tls && sel_sent != '0;
           end
           if (!flush_req && !flush_busy) begin
-            hb_state <= HB_FORM;
+            hb_state <= HB_SETTLE;
           end
+        end
+        // Wait one more cycle, so that payload the receive path delivered before it
+        // saw the stop has reached rcv_nxt
+        HB_SETTLE: begin
+          hb_state <= HB_FORM;
         end
         HB_FORM: begin
           hb_evt_valid <= 1'b1;
@@ -547,6 +553,17 @@ module mz_sess_ctl
   end
 
   assign flush_sid = hb_sid;
+
+  // Stopped sessions for the receive path
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (rst) begin
+        install.stop[s] <= 1'b0;
+      end else begin
+        install.stop[s] <= (state[s] == SESS_STOP);
+      end
+    end
+  end
 
   // Broadcast installs and handbacks after the table is written
   always_ff @(posedge clk) begin

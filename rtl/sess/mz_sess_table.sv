@@ -70,6 +70,7 @@ module mz_sess_table
 
   // Receive facts, registered on entry
   logic ack_valid;
+  logic ack_rcv_valid;
   sid_t ack_sid;
   logic ack_una_valid;
   seq_t ack_una;
@@ -162,12 +163,17 @@ module mz_sess_table
   end
 
   // Register the receive facts. A session that has stopped keeps the facts of
-  // its stop for the HANDBACK event, while its frame on the wire finishes.
+  // its stop for the HANDBACK event, while its frame on the wire finishes. The
+  // receive path can still deliver payload for a few cycles after the stop,
+  // and rcv_nxt follows every delivery so that HANDBACK counts it.
   always_ff @(posedge clk) begin
     if (rst) begin
       ack_valid <= 1'b0;
+      ack_rcv_valid <= 1'b0;
     end else begin
       ack_valid <= ackupd.valid && !ackupd.rst && state[ackupd.sid] != SESS_STOP;
+      ack_rcv_valid <= ackupd.valid && !ackupd.rst &&
+          (state[ackupd.sid] != SESS_STOP || ackupd.data_in_order);
     end
     ack_sid <= ackupd.sid;
     ack_una_valid <= ackupd.una_valid;
@@ -184,12 +190,16 @@ module mz_sess_table
       peer_wnd[inst_sid]  <= 32'(w3.peer_wnd) << w0.peer_wscale;
       rcv_nxt[inst_sid]   <= w3.rcv_nxt;
       ts_recent[inst_sid] <= w1.ts_recent;
-    end else if (ack_valid) begin
+    end else begin
+      if (ack_rcv_valid) begin
+        rcv_nxt[ack_sid] <= ack_rcv_nxt;
+      end
       // A window update can come without new data acknowledged
-      rcv_nxt[ack_sid]   <= ack_rcv_nxt;
-      ts_recent[ack_sid] <= ack_ts_recent;
-      snd_una[ack_sid]   <= ack_una;
-      peer_wnd[ack_sid]  <= ack_wnd;
+      if (ack_valid) begin
+        ts_recent[ack_sid] <= ack_ts_recent;
+        snd_una[ack_sid]   <= ack_una;
+        peer_wnd[ack_sid]  <= ack_wnd;
+      end
     end
   end
 

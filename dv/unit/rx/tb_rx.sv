@@ -329,6 +329,8 @@ module tb_rx;
   } sess_m_t;
 
   sess_m_t sess[Sessions];
+  // Sessions the session table has stopped, waiting for their HANDBACK
+  bit stopped_m[Sessions];
 
   typedef struct {
     int sid;
@@ -500,7 +502,9 @@ module tb_rx;
     if (in_order && f.ts_visible) s.ts_recent = f.ts_val;
     deliver = 1'b0;
     if (has_payload) begin
-      if (!in_order) begin
+      if (stopped_m[sid]) begin
+        // Payload of a stopped session is dropped without a count or an answer
+      end else if (!in_order) begin
         a.out_of_order = 1'b1;
         exp_ooo++;
       end else if (room_for(event_beats(f.payload.size())) && stored(f)) begin
@@ -515,7 +519,7 @@ module tb_rx;
       end
     end
     a.in_order = deliver;
-    a.fin = f.flags[TcpFin] && in_order && (!has_payload || deliver);
+    a.fin = !stopped_m[sid] && f.flags[TcpFin] && in_order && (!has_payload || deliver);
     a.snd_una = s.snd_una;
     a.peer_wnd = 32'(s.peer_wnd) << s.peer_wscale;
     a.rcv_nxt = s.rcv_nxt;
@@ -679,6 +683,7 @@ module tb_rx;
     install.gen = '0;
     install.active = 1'b0;
     install.words = '0;
+    install.stop = '0;
     txcommit.valid = 1'b0;
     txcommit.sid = '0;
     txcommit.kind = JOB_FIRE;
@@ -1064,6 +1069,29 @@ module tb_rx;
     wait_idle();
   endtask
 
+  // A stopped session takes ACKs but delivers no payload, and then
+  // delivers from the same rcv_nxt once the stop is lifted
+  task automatic stop_phase();
+    $display("[%0d] stop: payload of a stopped session is not delivered", cycle);
+    wait_idle();
+    stopped_m[4] = 1'b1;
+    install.stop[4] <= 1'b1;
+    repeat (4) @(posedge clk);
+    send(seg(4, 8'h18, 40));
+    send(seg(4, 8'h19, 100));
+    begin
+      frame_c late = seg(4, 8'h18, 30);
+      late.seq = late.seq + 32'd500;
+      send(late);
+    end
+    wait_idle();
+    stopped_m[4] = 1'b0;
+    install.stop[4] <= 1'b0;
+    repeat (4) @(posedge clk);
+    send(seg(4, 8'h18, 24));
+    wait_idle();
+  endtask
+
   initial begin
     int frames;
     if (!$value$plusargs("frames=%d", frames)) frames = 600;
@@ -1087,6 +1115,7 @@ module tb_rx;
     room_phase();
     overflow_phase();
     handback_phase();
+    stop_phase();
     random_phase(200, 1, 90);
 
     // Drain and check
