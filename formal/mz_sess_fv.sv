@@ -42,6 +42,8 @@ module mz_sess_fv
     input logic hit_tick_last,
     input logic hit_refuse,
     input logic [3:0] hit_reason,
+    // Sessions the trigger unit names as having a hit on its way, free
+    input logic [CfgSessions-1:0] hit_busy,
     input logic [CfgSessions-1:0] install_block,
 
     // Receive path and timers
@@ -266,6 +268,7 @@ module mz_sess_fv
     hit.tick_last = hit_tick_last;
     hit.refuse = hit_refuse;
     hit.reason = refuse_reason_e'(hit_reason);
+    hit.busy = hit_busy;
     gen.install_block = install_block;
     gen.stamp_next = '0;
   end

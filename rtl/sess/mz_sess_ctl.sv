@@ -116,6 +116,7 @@ module mz_sess_ctl
   // A drain that met a started message waits until the peer holds all of it
   logic [CfgSessions-1:0] drain_msg;
   logic [CfgSessions-1:0] all_acked;
+  logic [CfgSessions-1:0] drain_done;
 
   logic [15:0] tick_cycles;
   logic [31:0] tick_count;
@@ -363,10 +364,13 @@ module mz_sess_ctl
     end
   end
 
-  // Sessions whose every committed byte is acknowledged
+  // Sessions whose every committed byte is acknowledged, and drains that may end. A
+  // drain end seen a cycle late is safe, because the handback still waits for every
+  // frame in flight.
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
-      all_acked[s] <= snd_una[s] == com_nxt[s];
+      all_acked[s]  <= snd_una[s] == com_nxt[s];
+      drain_done[s] <= !msg_started[s] && !flight_busy[s] && (!drain_msg[s] || all_acked[s]);
     end
   end
 
@@ -434,8 +438,7 @@ module mz_sess_ctl
       // A lost last segment is resent meanwhile, so the peer never holds part of a
       // record.
       if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
-        if (!msg_started[sweep] && !flight_busy[sweep] && (!drain_msg[sweep] || all_acked[sweep]))
-        begin
+        if (drain_done[sweep]) begin
           state[sweep] <= SESS_STOP;
         end else if ($signed(tick_count - deadline[sweep]) >= 0) begin
           state[sweep] <= SESS_STOP;

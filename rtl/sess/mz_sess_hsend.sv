@@ -146,9 +146,17 @@ module mz_sess_hsend
   logic [SessIdxW-1:0] rr_ptr;
   logic pick_any;
   logic [SessIdxW-1:0] pick;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic start_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic host_offer;
+  logic seg_issued;
   logic [1:0] confirm_wait;
+  logic [1:0] wait_next;
+  logic hold_next;
+  logic start_next;
+  logic start_block;
   sid_t ev_sid;
   logic [15:0] seg_len;
   logic [15:0] seg_full;
@@ -270,25 +278,32 @@ module mz_sess_hsend
   // Confirm a message start three cycles after its offer, and hold it while a hit of
   // its session is on its way. A hit is named here from the fourth cycle after its
   // tick's last beat, so every tick taken up to the cycle of the decision goes first.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      start_hold <= 1'b0;
-    end else begin
-      start_hold <= hit_busy[ev_sid] || fire_busy[ev_sid];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      confirm_wait <= '0;
-    end else if (ev_state == EV_FORM) begin
-      confirm_wait <= 2'(ConfirmDelay);
+  always_comb begin
+    hold_next  = hit_busy[ev_sid] || fire_busy[ev_sid];
+    start_next = (ev_state == EV_FORM) ? seg_start : host_req.msg_start;
+    if (ev_state == EV_FORM) begin
+      wait_next = 2'(ConfirmDelay);
     end else if (confirm_wait != '0) begin
-      confirm_wait <= confirm_wait - 1'b1;
+      wait_next = confirm_wait - 1'b1;
+    end else begin
+      wait_next = '0;
     end
   end
 
-  assign host_valid = host_offer && !(host_req.msg_start && (start_hold || confirm_wait != '0));
+  // Register the hold of the offer as well, so that the scheduler reads a flop
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      start_hold   <= 1'b0;
+      confirm_wait <= '0;
+      start_block  <= 1'b0;
+    end else begin
+      start_hold   <= hold_next;
+      confirm_wait <= wait_next;
+      start_block  <= start_next && (hold_next || wait_next != '0);
+    end
+  end
+
+  assign host_valid = host_offer && !start_block;
 
   // Sample the evaluated session while its queue entry is read, so that the
   // segment is sized from registers
@@ -428,6 +443,31 @@ module mz_sess_hsend
     end
   end
 
+  // Progress of the started message. These registers hold data only and take no reset,
+  // so that reset stays off their enables.
+  assign seg_issued = ev_state == EV_WAIT && host_res_valid && host_res_ok;
+
+  always_ff @(posedge clk) begin
+    if (seg_issued) begin
+      if (host_req.msg_start) begin
+        msg_tag[ev_sid]   <= host_req.tag;
+        msg_order[ev_sid] <= host_order;
+        msg_total[ev_sid] <= host_req.msg_total;
+        msg_tls[ev_sid]   <= host_req.tls;
+      end
+      msg_rest[ev_sid] <= ev_full - host_req.len;
+      // A TLS segment names the start of its message, the frame builder
+      // finds its bytes from the record offset
+      if (!host_req.tls) begin
+        msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
+      end else begin
+        msg_offset[ev_sid] <= host_req.hbuf_offset;
+      end
+      msg_left[ev_sid] <= host_req.msg_len - host_req.len;
+      msg_sent[ev_sid] <= ev_sent + host_req.len;
+    end
+  end
+
   // Message progress and blocking
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -444,26 +484,12 @@ module mz_sess_hsend
       end
 
       // Segment issued: start or advance the message
-      if (ev_state == EV_WAIT && host_res_valid && host_res_ok) begin
+      if (seg_issued) begin
         if (host_req.msg_start) begin
           rd_ptr[ev_sid] <= rd_ptr[ev_sid] + 1'b1;
-          msg_tag[ev_sid] <= host_req.tag;
-          msg_order[ev_sid] <= host_order;
-          msg_total[ev_sid] <= host_req.msg_total;
-          msg_tls[ev_sid] <= host_req.tls;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
-        msg_rest[ev_sid] <= ev_full - host_req.len;
-        persist_go[ev_sid] <= 1'b0;
-        // A TLS segment names the start of its message, the frame builder
-        // finds its bytes from the record offset
-        if (!host_req.tls) begin
-          msg_offset[ev_sid] <= host_req.hbuf_offset + HbufAddrW'(host_req.len);
-        end else begin
-          msg_offset[ev_sid] <= host_req.hbuf_offset;
-        end
-        msg_left[ev_sid] <= host_req.msg_len - host_req.len;
-        msg_sent[ev_sid] <= ev_sent + host_req.len;
+        persist_go[ev_sid]  <= 1'b0;
       end
       if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
         msg_blocked[ev_sid] <= 1'b1;

@@ -67,6 +67,8 @@ module mz_sess_table
   logic [31:0] setup_wnd;
   logic [31:0] setup_ring;
   logic [31:0] setup_floor;
+  logic [23:0] setup_floor_lo;
+  logic [23:0] setup_floor_hi;
 
   // Receive facts, registered on entry
   logic ack_valid;
@@ -155,12 +157,16 @@ module mz_sess_table
     end else begin
       setup_valid <= inst_valid;
     end
-    setup_sid   <= inst_sid;
-    setup_nxt   <= w2.snd_nxt;
-    setup_wnd   <= 32'(w3.peer_wnd) << w0.peer_wscale;
-    setup_ring  <= 32'd1 << w7.ring_log2[4:0];
-    setup_floor <= 32'(w0.cwnd_floor) * 32'(w0.mss);
+    setup_sid <= inst_sid;
+    setup_nxt <= w2.snd_nxt;
+    setup_wnd <= 32'(w3.peer_wnd) << w0.peer_wscale;
+    setup_ring <= 32'd1 << w7.ring_log2[4:0];
+    setup_floor_lo <= 24'(w0.cwnd_floor) * 24'(w0.mss[7:0]);
+    setup_floor_hi <= 24'(w0.cwnd_floor) * 24'(w0.mss[15:8]);
   end
+
+  // Split the floor product in two halves of the mss, added after the register
+  assign setup_floor = 32'(setup_floor_lo) + (32'(setup_floor_hi) << 8);
 
   // Register the receive facts. A session that has stopped keeps the facts of
   // its stop for the HANDBACK event, while its frame on the wire finishes. The
