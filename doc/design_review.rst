@@ -130,7 +130,7 @@ The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tl
           about 232 to 245 cycles against 209 of wire time.                       starts right after the last block.
    HS-2   A message starts at the checksum beat of fire F1 while a      Medium    The trigger unit gives the session table the sessions with a  top_hs2_start_order (tick and TLS message start swept
           later hit of the same tick, F10, still waits in the trigger             hit from its select stage to its output register, and the     over 13 cycles around the boundary), assertions
-          unit's hit queue. F10 then waits behind the whole record.               fire queue adds its own. A message start is confirmed three   a_start_confirmed and a_hit_session_named
+          unit's hit queue. F10 then waits behind the whole record.               fire queue adds its own. A message start is confirmed four    a_start_confirmed and a_hit_session_named
                                                                                   cycles after it is decided and held while its session has a
                                                                                   hit on its way, so every hit of a tick taken by the decision
                                                                                   goes first. Fixed.

@@ -712,7 +712,7 @@ All three segments carry record r, and PSH is set on segment 3 only.
 
 Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
-The start of a message is decided in the cycle *d* in which the session table forms its first segment, and confirmed in cycle *d* + 4, the first cycle in which the segment can be taken for the frame builder. A hit is seen by the start rule from the fourth cycle after its tick's last beat is accepted until its fire is taken for the frame builder, wherever it waits in between (in the trigger unit's hit queue or in the session's fire queue). A start is held in every cycle from its confirmation on in which a hit of its session is seen. A hit whose tick's last beat is accepted in or before the cycle of the decision therefore always fires ahead of the message. A later hit fires ahead of it only if it is seen while the start is still held, and otherwise waits behind the whole message. On an idle engine the decision comes 13 cycles after the last beat of the HOST_SEND command is accepted on the command window, so a tick whose last beat is accepted up to 13 cycles after that beat fires first.
+The start of a message is decided in the cycle *d* in which the session table reads the message from its session's queue, and confirmed in cycle *d* + 4, the first cycle in which its first segment can be taken for the frame builder. A hit is seen by the start rule from the fourth cycle after its tick's last beat is accepted until its fire is taken for the frame builder, wherever it waits in between (in the trigger unit's hit queue or in the session's fire queue). A start is held in every cycle from its confirmation on in which a hit of its session is seen. A hit whose tick's last beat is accepted in or before the cycle of the decision therefore always fires ahead of the message. A later hit fires ahead of it only if it is seen while the start is still held, and otherwise waits behind the whole message. On an idle engine the decision comes 11 cycles after the last beat of the HOST_SEND command is accepted on the command window, so a tick whose last beat is accepted up to 11 cycles after that beat fires first.
 
 Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Raw frames queue up to 4 as well. A fifth RAW_SEND completes with BUSY. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
 

@@ -275,13 +275,13 @@ module mz_sess_hsend
     end
   end
 
-  // Confirm a message start three cycles after its offer, and hold it while a hit of
-  // its session is on its way. A hit is named here from the fourth cycle after its
-  // tick's last beat, so every tick taken up to the cycle of the decision goes first.
+  // Confirm a message start four cycles after its queue entry is read, and hold it while
+  // a hit of its session is on its way. A hit is named here from the fourth cycle after
+  // its tick's last beat, so every tick taken up to the cycle of the read goes first.
   always_comb begin
     hold_next  = hit_busy[ev_sid] || fire_busy[ev_sid];
     start_next = (ev_state == EV_FORM) ? seg_start : host_req.msg_start;
-    if (ev_state == EV_FORM) begin
+    if (ev_state == EV_READ) begin
       wait_next = 2'(ConfirmDelay);
     end else if (confirm_wait != '0) begin
       wait_next = confirm_wait - 1'b1;

@@ -13,7 +13,7 @@ class mz_test_hs2_start_order extends mz_tls_send_test;
   // Interface guide, "Host sends and raw frames": on an idle engine, a hit goes ahead
   // of the message when its tick's last beat is accepted no later than StartBound
   // cycles after the HOST_SEND word
-  localparam int StartBound = 13;
+  localparam int StartBound = 11;
   localparam int Span = 6;
 
   function new(mz_tb_env env);
