@@ -409,11 +409,9 @@ module mz_sess_ctl
       // Host request, a cycle after its decode: finish a started message first
       if (host_hb_valid) begin
         hb_cmd[host_hb_sid] <= 1'b1;
-        hb_tag[host_hb_sid] <= host_hb_tag;
         if (state[host_hb_sid] == SESS_ACTIVE) begin
           state[host_hb_sid] <= SESS_DRAIN;
           hb_reason[host_hb_sid] <= HB_HOST;
-          deadline[host_hb_sid] <= drain_end;
           drain_msg[host_hb_sid] <= msg_started[host_hb_sid] || flight_busy[host_hb_sid];
         end
       end
@@ -424,7 +422,6 @@ module mz_sess_ctl
           if (state[timer_hb_sid] == SESS_ACTIVE) begin
             state[timer_hb_sid] <= SESS_DRAIN;
             hb_reason[timer_hb_sid] <= HB_FIN;
-            deadline[timer_hb_sid] <= drain_end;
             drain_msg[timer_hb_sid] <= msg_started[timer_hb_sid] || flight_busy[timer_hb_sid];
           end
         end else if (state[timer_hb_sid] != SESS_STOP) begin
@@ -451,6 +448,20 @@ module mz_sess_ctl
         state[hb_sid]  <= SESS_FREE;
         hb_cmd[hb_sid] <= 1'b0;
       end
+    end
+  end
+
+  // Handback tags and drain deadlines hold data only and take no reset, so that reset
+  // stays off their enables
+  always_ff @(posedge clk) begin
+    if (host_hb_valid) begin
+      hb_tag[host_hb_sid] <= host_hb_tag;
+      if (state[host_hb_sid] == SESS_ACTIVE) begin
+        deadline[host_hb_sid] <= drain_end;
+      end
+    end
+    if (timer_hb_valid && timer_hb_reason == HB_FIN && state[timer_hb_sid] == SESS_ACTIVE) begin
+      deadline[timer_hb_sid] <= drain_end;
     end
   end
 
