@@ -144,7 +144,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x040    KEEPALIVE_PROBES      RW      5           Unanswered probes before handback
    0x044    PERSIST               RW      200,000     First persist interval, timer ticks
    0x048    FIRE_WAIT_LIMIT       RW      2,000       Longest wait of a fire in its session's queue, cycles
-   0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback, timer ticks
+   0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback and have it acknowledged, timer ticks
    0x050    TS_SHIFT              RW      20          TCP timestamp unit as 2^TS_SHIFT nanoseconds, 12 to 40; values outside act as the nearest
    0x060    IRQ_STATUS            RW1C    0           [0] event, [1] command error, [2] DDR error, [3] receive drop
    0x064    IRQ_ENABLE            RW      0           Same bits as IRQ_STATUS
@@ -712,6 +712,8 @@ All three segments carry record r, and PSH is set on segment 3 only.
 
 Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
+The start of a message is decided in the cycle *d* in which the session table reads the message from its session's queue, and confirmed in cycle *d* + 4, the first cycle in which its first segment can be taken for the frame builder. A hit is seen by the start rule from the fourth cycle after its tick's last beat is accepted until its fire is taken for the frame builder, wherever it waits in between (in the trigger unit's hit queue or in the session's fire queue). A start is held in every cycle from its confirmation on in which a hit of its session is seen. A hit whose tick's last beat is accepted in or before the cycle of the decision therefore always fires ahead of the message. A later hit fires ahead of it only if it is seen while the start is still held, and otherwise waits behind the whole message. On an idle engine the decision comes 11 cycles after the last beat of the HOST_SEND command is accepted on the command window, so a tick whose last beat is accepted up to 11 cycles after that beat fires first.
+
 Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Raw frames queue up to 4 as well. A fifth RAW_SEND completes with BUSY. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
 
 Retransmission
@@ -734,6 +736,8 @@ A session segment is processed in this order:
 * The acknowledgment number: if it lies after snd_una and not after the committed snd_nxt, snd_una moves to it, descriptors of fully acknowledged segments are freed, and RTT and congestion state are updated. If it equals snd_una, carries no payload, does not change the window and data is outstanding, it counts as a duplicate ACK. The window field, scaled by ``peer_wscale``, becomes the peer window. TSval becomes ``ts_recent`` when the segment is in order.
 * Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once, as a control segment. On an idle port its first beat follows the segment's last beat within 200 cycles. If the event FIFO has no room for the payload's whole event outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
 * FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
+
+A session is stopped from the moment it stops (at once for RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT, at the end of its drain for HOST and FIN) until its HANDBACK event. The receive path learns of the stop within three cycles. From then on, payload and FIN of the session are dropped: no RX event is sent, no acknowledgment is queued, no counter moves and ``rcv_nxt`` stays. The peer sends that data again after you take the session back. Payload delivered before the receive path learned of the stop is counted, so ``rcv_nxt`` in the HANDBACK event always ends at the last RX event of the session.
 
 An ACK for received data rides on the next segment the session sends, or goes as a pure ACK, as described under `Timers and congestion control`_.
 
@@ -763,7 +767,7 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. A drain ends when the last byte of the started message has left in a frame that committed. Its HOST_SEND then completes with OK before the HANDBACK event. If the message cannot finish within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. When the handback finds a started message or a frame of the session in flight, the drain ends once the last byte of the message has left in a frame that committed and the peer has acknowledged every byte of the session (snd_una equals snd_nxt). A segment that the peer loses meanwhile is resent as any lost segment. Otherwise the drain ends at once. The HOST_SEND completes with OK when its last byte has left, before the HANDBACK event. If the drain cannot end within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. The bytes from ``snd_una`` to ``snd_nxt`` of the HANDBACK event are then unacknowledged, and you can resend them from the ring, where each byte lies at ``ring_base + (seq mod ring size)``. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
 
 For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once. Every frame of the session that has not started by then is dropped without a beat, whether it is a host segment, a fire, a control segment or a resend. A dropped fire is reported as REFUSED with reason SESSION. Acknowledgments and windows that arrive after the stop are not taken, so ``snd_una``, ``rcv_nxt``, ``ts_recent`` and ``peer_wnd`` in the HANDBACK event are those of the stop. The other fields are taken after the frame on the wire has ended:
 

@@ -85,6 +85,7 @@ module mz_sess_ctl
   typedef enum logic [2:0] {
     HB_IDLE,
     HB_FLUSH,
+    HB_SETTLE,
     HB_FORM,
     HB_EVENT,
     HB_BCAST,
@@ -112,6 +113,10 @@ module mz_sess_ctl
   tag_t hb_tag[CfgSessions];
   handback_reason_e hb_reason[CfgSessions];
   logic [31:0] deadline[CfgSessions];
+  // A drain that met a started message waits until the peer holds all of it
+  logic [CfgSessions-1:0] drain_msg;
+  logic [CfgSessions-1:0] all_acked;
+  logic [CfgSessions-1:0] drain_done;
 
   logic [15:0] tick_cycles;
   logic [31:0] tick_count;
@@ -365,6 +370,16 @@ module mz_sess_ctl
     end
   end
 
+  // Sessions whose every committed byte is acknowledged, and drains that may end. A
+  // drain end seen a cycle late is safe, because the handback still waits for every
+  // frame in flight.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      all_acked[s]  <= snd_una[s] == com_nxt[s];
+      drain_done[s] <= !msg_started[s] && !flight_busy[s] && (!drain_msg[s] || all_acked[s]);
+    end
+  end
+
   // Pick a stopped session with nothing left on the wire
   always_comb begin
     stop_any   = 1'b0;
@@ -388,6 +403,7 @@ module mz_sess_ctl
       end
       installed_once <= '0;
       hb_cmd <= '0;
+      drain_msg <= '0;
     end else begin
       // Install
       if (inst_valid) begin
@@ -399,11 +415,10 @@ module mz_sess_ctl
       // Host request, a cycle after its decode: finish a started message first
       if (host_hb_valid) begin
         hb_cmd[host_hb_sid] <= 1'b1;
-        hb_tag[host_hb_sid] <= host_hb_tag;
         if (state[host_hb_sid] == SESS_ACTIVE) begin
           state[host_hb_sid] <= SESS_DRAIN;
           hb_reason[host_hb_sid] <= HB_HOST;
-          deadline[host_hb_sid] <= drain_end;
+          drain_msg[host_hb_sid] <= msg_started[host_hb_sid] || flight_busy[host_hb_sid];
         end
       end
 
@@ -413,7 +428,7 @@ module mz_sess_ctl
           if (state[timer_hb_sid] == SESS_ACTIVE) begin
             state[timer_hb_sid] <= SESS_DRAIN;
             hb_reason[timer_hb_sid] <= HB_FIN;
-            deadline[timer_hb_sid] <= drain_end;
+            drain_msg[timer_hb_sid] <= msg_started[timer_hb_sid] || flight_busy[timer_hb_sid];
           end
         end else if (state[timer_hb_sid] != SESS_STOP) begin
           state[timer_hb_sid] <= SESS_STOP;
@@ -421,10 +436,12 @@ module mz_sess_ctl
         end
       end
 
-      // Drain sweep: stop once the message has left or the limit passes. The last
-      // segment is issued before it leaves, and a stopped session drops it.
+      // Drain sweep: stop once the message has left and, if one was started at the
+      // handback, once the peer has acknowledged every byte, or when the limit passes.
+      // A lost last segment is resent meanwhile, so the peer never holds part of a
+      // record.
       if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
-        if (!msg_started[sweep] && !flight_busy[sweep]) begin
+        if (drain_done[sweep]) begin
           state[sweep] <= SESS_STOP;
         end else if ($signed(tick_count - deadline[sweep]) >= 0) begin
           state[sweep] <= SESS_STOP;
@@ -437,6 +454,20 @@ module mz_sess_ctl
         state[hb_sid]  <= SESS_FREE;
         hb_cmd[hb_sid] <= 1'b0;
       end
+    end
+  end
+
+  // Handback tags and drain deadlines hold data only and take no reset, so that reset
+  // stays off their enables
+  always_ff @(posedge clk) begin
+    if (host_hb_valid) begin
+      hb_tag[host_hb_sid] <= host_hb_tag;
+      if (state[host_hb_sid] == SESS_ACTIVE) begin
+        deadline[host_hb_sid] <= drain_end;
+      end
+    end
+    if (timer_hb_valid && timer_hb_reason == HB_FIN && state[timer_hb_sid] == SESS_ACTIVE) begin
+      deadline[timer_hb_sid] <= drain_end;
     end
   end
 
@@ -503,8 +534,13 @@ module mz_sess_ctl
             hb_rec_used <= sel_started && sel_tls && sel_sent != '0;
           end
           if (!flush_req && !flush_busy) begin
-            hb_state <= HB_FORM;
+            hb_state <= HB_SETTLE;
           end
+        end
+        // Wait one more cycle, so that payload the receive path delivered before it
+        // saw the stop has reached rcv_nxt
+        HB_SETTLE: begin
+          hb_state <= HB_FORM;
         end
         HB_FORM: begin
           hb_evt_valid <= 1'b1;
@@ -537,6 +573,17 @@ module mz_sess_ctl
   end
 
   assign flush_sid = hb_sid;
+
+  // Stopped sessions for the receive path
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (rst) begin
+        install.stop[s] <= 1'b0;
+      end else begin
+        install.stop[s] <= (state[s] == SESS_STOP);
+      end
+    end
+  end
 
   // Broadcast installs and handbacks after the table is written
   always_ff @(posedge clk) begin
