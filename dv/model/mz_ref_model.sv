@@ -11,6 +11,17 @@ class mz_model_message;
   int                      wire_len;
   // Payload bytes of its frames that left whole
   int                      sent;
+  longint                  written_cycle;
+endclass
+
+// Fire that passed the checks at the hit and waits for its place against a queued message
+class mz_model_fire;
+  int            trg;
+  int            sid;
+  int            tmpl;
+  mz_pkg::spec_e spec;
+  int unsigned   generation;
+  mz_tick        tick;
 endclass
 
 // Frame the model expects on MAC TX
@@ -80,6 +91,16 @@ class mz_value_history;
     end
   endfunction
 
+  // Largest value, as a distance from a base, current at some point from a cycle on
+  function logic [31:0] widest_since(logic [31:0] base, longint first);
+    logic [31:0] widest = '0;
+    foreach (values[i]) begin
+      longint ended = (i + 1 < values.size()) ? cycles[i+1] : mz_now();
+      if (ended >= first && values[i] - base > widest) widest = values[i] - base;
+    end
+    return widest;
+  endfunction
+
   // The value was current at some point between two cycles
   function bit held(logic [31:0] value, longint first, longint last);
     foreach (values[i]) begin
@@ -146,6 +167,13 @@ class mz_model_session;
   logic            [ 15:0] ip_id;
   longint unsigned         counters    [mz_pkg::AppCtrs];
   longint                  cwnd;
+  // NewReno state: slow-start threshold, bytes counted in congestion avoidance, duplicate
+  // ACKs in a row, and the recovery point while in recovery
+  longint                  ssthresh;
+  longint                  acked_bytes;
+  int                      dup_acks;
+  bit                      in_recovery;
+  logic            [ 31:0] recover;
   // Ends of unacknowledged segments, oldest first
   logic            [ 31:0] segment_ends[              $];
   // Start of the oldest segment not wholly acknowledged, where ring space ends
@@ -218,6 +246,8 @@ class mz_ref_model;
   // Acknowledgment and TSecr values over time, because a frame carries those of its build cycle
   mz_value_history rcv_nxt_history[Sessions];
   mz_value_history ts_recent_history[Sessions];
+  // Right edge of the peer window, snd_una plus the scaled window, over time
+  mz_value_history window_edge[Sessions];
   // Acknowledgment numbers that arrived before the model predicted the data they cover
   logic [31:0] early_ack[Sessions];
   bit early_ack_valid[Sessions];
@@ -228,6 +258,14 @@ class mz_ref_model;
   // Messages of each session not yet started, and started ones with bytes still to leave
   mz_model_message waiting[Sessions][$];
   mz_model_message sending[Sessions][$];
+  // Fires that hit while a message of the session waited; the wire decides which went first
+  mz_model_fire deferred[Sessions][$];
+  // A message that left against the start rule, for the scoreboard
+  string start_violations[$];
+  // Fires that waited for the wire to order them against a message, and how each ended
+  int deferred_fires;
+  int fires_before_message;
+  int messages_before_fire;
   // A handback that cuts a started message waits for its event, because only the wire
   // tells how many bytes of the message left first; the reason, or -1
   int cut_reason[Sessions];
@@ -281,14 +319,16 @@ class mz_ref_model;
       stopping[i] = 1'b0;
       waiting[i].delete();
       sending[i].delete();
+      deferred[i].delete();
       rx_no_room[i]  = 1'b0;
       piece_limit[i] = 0;
       host_pending[i].delete();
     end
     foreach (rcv_nxt_history[i]) begin
-      rcv_nxt_history[i]   = new();
+      rcv_nxt_history[i] = new();
       ts_recent_history[i] = new();
-      early_ack_valid[i]   = 1'b0;
+      window_edge[i] = new();
+      early_ack_valid[i] = 1'b0;
     end
     foreach (sessions[i]) begin
       sessions[i] = new();
@@ -321,6 +361,10 @@ class mz_ref_model;
     predicted_fires = 0;
     predicted_refusals = 0;
     place_settled = 1'b0;
+    start_violations.delete();
+    deferred_fires = 0;
+    fires_before_message = 0;
+    messages_before_fire = 0;
   endfunction
 
   function void note(string text);
@@ -575,6 +619,8 @@ class mz_ref_model;
     early_ack_valid[sid] = 1'b0;
     session.peer_wnd = words[3][47:32];
     session.rcv_wnd = words[3][63:48];
+    window_edge[sid] = new();
+    window_edge[sid].set(words[2][127:96] + (32'(words[3][47:32]) << peer_wscale));
     session.rec_seq = words[3][127:64];
     session.key = {words[5], words[4]};
     session.iv = words[6][95:0];
@@ -586,10 +632,15 @@ class mz_ref_model;
     session.ip_id = words[7][79:64];
     wire_ip_id[sid] = words[7][79:64];
     session.cwnd = 10 * longint'(mss);
+    session.ssthresh = longint'(1) << 40;
+    session.acked_bytes = 0;
+    session.dup_acks = 0;
+    session.in_recovery = 1'b0;
     session.segment_ends.delete();
     host_pending[sid].delete();
     waiting[sid].delete();
     sending[sid].delete();
+    deferred[sid].delete();
     cut_reason[sid] = -1;
     stopping[sid]   = 1'b0;
     rx_no_room[sid] = 1'b0;
@@ -612,6 +663,7 @@ class mz_ref_model;
       expect_done(words[0], 8'h04, '0, '0, "SESS_HANDBACK");
       return;
     end
+    start_messages(sid);
     expect_handback(sid, 0, 0);
     expect_done(words[0], 8'h00, '0, '0, "SESS_HANDBACK");
   endfunction
@@ -1038,8 +1090,10 @@ class mz_ref_model;
     message.started = 1'b0;
     message.wire_len = len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
     message.sent = 0;
+    message.written_cycle = mz_now();
+    // The message starts only once dispatched, which the ports do not show, so it waits here
+    // until the wire shows it or a fire (see resolve_frame)
     waiting[sid].push_back(message);
-    start_messages(sid);
   endfunction
 
   // A message starts when all of it fits the peer window, cwnd and the ring, or when
@@ -1058,13 +1112,160 @@ class mz_ref_model;
     return outstanding == 0 && first <= window;
   endfunction
 
-  // Start queued messages in order while the start rule holds; each takes its sequence and
-  // record numbers here
+  // Start queued messages in order while the start rule holds, behind every fire that hit
+  // before them
   function void start_messages(int sid);
     mz_model_session session = sessions[sid];
+    settle_fires(sid);
     while (session.installed && waiting[sid].size() > 0 && may_start(
         sid, waiting[sid][0]
-    )) begin
+    ))
+    start_message(sid);
+  endfunction
+
+  // Take every deferred fire of a session as gone ahead of the waiting messages
+  function void settle_fires(int sid);
+    while (deferred[sid].size() > 0) begin
+      mz_model_fire item = deferred[sid].pop_front();
+      fire_head(item);
+    end
+  endfunction
+
+  // Settle every session at the end of a run: fires first, then messages that may start
+  function void settle_all();
+    foreach (sessions[i]) start_messages(i);
+  endfunction
+
+  // Record bytes of a waiting message as they would go on the wire if it started now
+  function mz_bytes_t message_bytes(int sid, mz_model_message message);
+    mz_model_session session = sessions[sid];
+    if (session.mode == mz_pkg::MODE_TCP) return message.data;
+    return mz_tls_record(session.mode, session.key, session.iv, session.rec_seq, message.data);
+  endfunction
+
+  // The wire shows a frame of a session that no prediction covers. Decide from it whether
+  // the oldest deferred fire or the oldest waiting message went first, until a frame of
+  // the session is predicted. A frame that starts the message's bytes at snd_nxt is the
+  // message; anything else is the fire.
+  function void resolve_frame(int sid, mz_bytes_t payload, bit aborted, logic [31:0] seq);
+    mz_model_session session = sessions[sid];
+    for (int round = 0; round < 64; round++) begin
+      bit has_fire = deferred[sid].size() > 0;
+      bit has_message = session.installed && waiting[sid].size() > 0;
+      bit is_message = 1'b0;
+      foreach (frames[i]) if (frames[i].sid == sid) return;
+      if (!has_fire && !has_message) return;
+      if (has_message && !aborted && seq == session.snd_nxt && payload.size() > 0) begin
+        mz_bytes_t bytes = message_bytes(sid, waiting[sid][0]);
+        is_message = payload.size() <= bytes.size();
+        for (int i = 0; is_message && i < payload.size(); i++)
+        is_message = (payload[i] == bytes[i]);
+      end
+      if (has_message && (is_message || !has_fire)) begin
+        if (has_fire) messages_before_fire++;
+        check_start(sid, waiting[sid][0]);
+        start_message(sid);
+      end else begin
+        if (has_message) fires_before_message++;
+        fire_head(deferred[sid].pop_front());
+      end
+    end
+  endfunction
+
+  // A FIRED or REFUSED event of a deferred fire arrived before any frame decided its place.
+  // The fire went first if its outcome now matches the event, otherwise the message did.
+  function void resolve_outcome(int trg, bit fired, int reason, logic [31:0] seq);
+    int sid = -1;
+    for (int i = 0; i < Sessions; i++)
+    for (int j = 0; j < deferred[i].size(); j++) if (sid < 0 && deferred[i][j].trg == trg) sid = i;
+    if (sid < 0) return;
+    for (int round = 0; round < 64 && deferred[sid].size() > 0; round++) begin
+      mz_model_fire item = deferred[sid][0];
+      if (item.trg == trg && waiting[sid].size() > 0 && sessions[sid].installed) begin
+        int now_reason = head_reason(sid, item.tmpl);
+        bit agrees = fired ? (now_reason < 0 && seq == sessions[sid].snd_nxt) :
+            (now_reason == reason);
+        if (!agrees) begin
+          messages_before_fire++;
+          check_start(sid, waiting[sid][0]);
+          start_message(sid);
+          continue;
+        end
+      end
+      void'(deferred[sid].pop_front());
+      if (waiting[sid].size() > 0) fires_before_message++;
+      fire_head(item);
+      if (item.trg == trg) return;
+    end
+  endfunction
+
+  // The DONE of a message that the model still holds arrived: it has started
+  function void resolve_done(logic [15:0] tag);
+    for (int i = 0; i < Sessions; i++)
+    for (int j = 0; j < waiting[i].size(); j++) begin
+      if (waiting[i][j].word[31:16] == tag) begin
+        settle_fires(i);
+        while (waiting[i].size() > 0 && waiting[i][0].word[31:16] != tag) start_message(i);
+        if (waiting[i].size() > 0) start_message(i);
+        return;
+      end
+    end
+  endfunction
+
+  // A message the wire shows started must have met the start rule
+  function void check_start(int sid, mz_model_message message);
+    if (!may_start(sid, message))
+      start_violations.push_back($sformatf(
+                                 "session %0d: message of %0d bytes (tag %0d) started at 0x%08x against the start rule: snd_una 0x%08x, peer window %0d, cwnd %0d, floor %0d, ring tail 0x%08x",
+                                 sid,
+                                 message.data.size(),
+                                 message.word[31:16],
+                                 sessions[sid].snd_nxt,
+                                 sessions[sid].snd_una,
+                                 longint'(sessions[sid].peer_wnd) << sessions[sid].peer_wscale,
+                                 sessions[sid].cwnd,
+                                 sessions[sid].cwnd_floor * sessions[sid].mss,
+                                 sessions[sid].ring_tail
+                                 ));
+  endfunction
+
+  // A host segment that left whole must have fitted the peer window at some point since its
+  // message was written, the ring behind the oldest segment not wholly acknowledged, and the
+  // descriptors. The model's acknowledgments run ahead of the engine's, so each bound here
+  // is one the engine must also have met.
+  function string segment_fault(mz_expect_frame frame, int payload_bytes);
+    mz_model_session session = sessions[frame.sid];
+    logic [31:0] end_seq = frame.seq + 32'(payload_bytes);
+    longint since = (frame.message != null) ? frame.message.written_cycle : frame.earliest_cycle;
+    logic [31:0] base = session.snd_una - 32'h4000_0000;
+    logic [31:0] edge_distance = window_edge[frame.sid].widest_since(base, since);
+    int in_use = 0;
+    if ($signed(end_seq - (base + edge_distance)) > 0)
+      return $sformatf(
+          "segment 0x%08x-0x%08x passes every peer window edge since its message was written (widest 0x%08x)",
+          frame.seq,
+          end_seq,
+          base + edge_distance
+      );
+    if (longint'(end_seq - session.ring_tail) > (longint'(1) << session.ring_log2))
+      return $sformatf(
+          "segment 0x%08x-0x%08x passes the ring room behind 0x%08x",
+          frame.seq,
+          end_seq,
+          session.ring_tail
+      );
+    foreach (session.segment_ends[i]) if ($signed(session.segment_ends[i] - end_seq) <= 0) in_use++;
+    if (in_use > mz_pkg::CfgDescPerSession)
+      return $sformatf(
+          "segment 0x%08x-0x%08x is one of %0d unacknowledged segments", frame.seq, end_seq, in_use
+      );
+    return "";
+  endfunction
+
+  // Start the oldest waiting message; it takes its sequence and record numbers here
+  function void start_message(int sid);
+    mz_model_session session = sessions[sid];
+    begin
       mz_model_message message = waiting[sid].pop_front();
       mz_bytes_t payload = message.data;
       message.started = 1'b1;
@@ -1194,6 +1395,9 @@ class mz_ref_model;
           text
       );
       frame.message = owner;
+      // Decided by the wire, so the frame may have been built from the write on
+      if (owner != null && owner.written_cycle < frame.earliest_cycle)
+        frame.earliest_cycle = owner.written_cycle;
       frames.push_back(frame);
       commit(sid, payload.size());
     end
@@ -1251,8 +1455,60 @@ class mz_ref_model;
     end
   endfunction
 
+  function longint max_of(longint first, longint second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // Third duplicate ACK enters recovery, later ones each add a segment
+  function void duplicate_ack(int sid);
+    mz_model_session session = sessions[sid];
+    longint flight = longint'(session.snd_nxt - session.snd_una);
+    session.dup_acks++;
+    if (session.in_recovery) session.cwnd += session.mss;
+    else if (session.dup_acks == 3) begin
+      session.ssthresh = max_of(flight / 2, 2 * longint'(session.mss));
+      session.cwnd = session.ssthresh + 3 * longint'(session.mss);
+      session.in_recovery = 1'b1;
+      session.recover = session.snd_nxt;
+      note($sformatf("session %0d: fast retransmit, cwnd %0d", sid, session.cwnd));
+    end
+  endfunction
+
+  // A resend of snd_una outside recovery is a timeout
+  function void resend_seen(int sid, logic [31:0] seq);
+    mz_model_session session = sessions[sid];
+    longint flight = longint'(session.snd_nxt - session.snd_una);
+    if (session.in_recovery || seq != session.snd_una || session.dup_acks >= 3) return;
+    session.ssthresh = max_of(flight / 2, 2 * longint'(session.mss));
+    session.cwnd = session.mss;
+    session.acked_bytes = 0;
+    note($sformatf("session %0d: timeout resend, ssthresh %0d", sid, session.ssthresh));
+  endfunction
+
   function void acknowledge(int sid, logic [31:0] ack);
     mz_model_session session = sessions[sid];
+    longint acked = longint'(ack - session.snd_una);
+
+    // NewReno window by byte counting
+    session.dup_acks = 0;
+    if (session.in_recovery) begin
+      if ($signed(ack - session.recover) >= 0) begin
+        session.cwnd = session.ssthresh;
+        session.in_recovery = 1'b0;
+        session.acked_bytes = 0;
+      end else begin
+        session.cwnd -= acked;
+        if (acked >= session.mss) session.cwnd += session.mss;
+      end
+    end else if (session.cwnd < session.ssthresh)
+      session.cwnd += (acked < session.mss) ? acked : longint'(session.mss);
+    else begin
+      session.acked_bytes += acked;
+      if (session.acked_bytes >= session.cwnd) begin
+        session.acked_bytes -= session.cwnd;
+        session.cwnd += session.mss;
+      end
+    end
     session.snd_una = ack;
     while (session.segment_ends.size() > 0 && $signed(
         session.segment_ends[0] - session.snd_una
@@ -1421,14 +1677,7 @@ class mz_ref_model;
     mz_model_trigger trigger = triggers[trg];
     int sid = trigger.sid;
     mz_model_session session = sessions[sid];
-    mz_model_template entry = templates[trigger.tmpl];
-    mz_fire_recipe recipe;
-    mz_expect_frame frame;
-    mz_bytes_t payload;
-    int len;
-    longint in_flight;
-    logic [31:0] outstanding;
-    int reason = -1;
+    mz_model_fire item = new();
     string text = $sformatf("trigger %0d on %s", trg, tick_item.describe());
 
     // Checks at the hit
@@ -1459,17 +1708,62 @@ class mz_ref_model;
       return;
     end
 
+    // A fire goes ahead of a message not yet dispatched and behind one that started. Which
+    // of the two a waiting message is, only the wire tells.
+    item.trg = trg;
+    item.sid = sid;
+    item.tmpl = trigger.tmpl;
+    item.spec = trigger.spec;
+    item.generation = trigger.generation;
+    item.tick = tick_item;
+    if (waiting[sid].size() > 0 || deferred[sid].size() > 0) begin
+      note($sformatf("fire of trigger %0d waits for its place against a queued message", trg));
+      deferred[sid].push_back(item);
+      deferred_fires++;
+      return;
+    end
+    fire_head(item);
+  endfunction
+
+  // First check at the head of the session that fails, or -1
+  function int head_reason(int sid, int tmpl);
+    mz_model_session session = sessions[sid];
+    mz_model_template entry = templates[tmpl];
+    int len = entry.len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
+    logic [31:0] outstanding = session.snd_nxt - session.snd_una;
+    longint in_flight = longint'(outstanding) + len;
+    longint floor = longint'(session.cwnd_floor) * session.mss;
+    if (in_flight > (longint'(session.peer_wnd) << session.peer_wscale)) return 0;
+    if (in_flight > ((session.cwnd > floor) ? session.cwnd : floor)) return 1;
+    if (longint'(session.snd_nxt - session.ring_tail) + len > (longint'(1) << session.ring_log2))
+      return 2;
+    if (session.segment_ends.size() >= mz_pkg::CfgDescPerSession) return 8;
+    return -1;
+  endfunction
+
+  function void fire_head(mz_model_fire item);
+    int trg = item.trg;
+    mz_tick tick_item = item.tick;
+    int sid = item.sid;
+    int tmpl = item.tmpl;
+    mz_model_session session = sessions[sid];
+    mz_model_template entry = templates[tmpl];
+    mz_fire_recipe recipe;
+    mz_expect_frame frame;
+    mz_bytes_t payload;
+    int len;
+    int reason = -1;
+    string text = $sformatf("trigger %0d on %s", trg, tick_item.describe());
+
+    // A handback or reinstall since the hit
+    if (!session.installed || item.generation != session.generation) begin
+      expect_refused(trg, sid, tmpl, 5, text);
+      return;
+    end
+
     // Checks at the head of the session
     len = entry.len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
-    outstanding = session.snd_nxt - session.snd_una;
-    in_flight = longint'(outstanding) + len;
-    if (in_flight > (longint'(session.peer_wnd) << session.peer_wscale)) reason = 0;
-    else if (in_flight > ((session.cwnd > longint'(session.cwnd_floor) * session.mss) ?
-                          session.cwnd : longint'(session.cwnd_floor) * session.mss))
-      reason = 1;
-    else if (longint'(session.snd_nxt - session.ring_tail) + len > (longint'(1) << session.ring_log2))
-      reason = 2;
-    else if (session.segment_ends.size() >= mz_pkg::CfgDescPerSession) reason = 8;
+    reason = head_reason(sid, tmpl);
 
     recipe = new();
     recipe.body = entry.body;
@@ -1490,16 +1784,16 @@ class mz_ref_model;
     if (reason >= 0) begin
       // Behind a started message that the peer window holds, the fire is refused at
       // once and never starts a frame (fires and messages meet only at boundaries)
-      if (trigger.spec == mz_pkg::SPEC_HEADER && !(reason == 0 && message_open(sid))) begin
+      if (item.spec == mz_pkg::SPEC_HEADER && !(reason == 0 && message_open(sid))) begin
         frame.abort = 1'b1;
         frame.abort_by_bytes = 56;
         frames.push_back(frame);
       end
-      expect_refused(trg, sid, trigger.tmpl, reason, text);
+      expect_refused(trg, sid, tmpl, reason, text);
       return;
     end
 
-    expect_fired(trg, sid, trigger.tmpl, (session.mode == mz_pkg::MODE_TCP) ? 0 : session.rec_seq,
+    expect_fired(trg, sid, tmpl, (session.mode == mz_pkg::MODE_TCP) ? 0 : session.rec_seq,
                  session.snd_nxt, len, text);
     frames.push_back(frame);
     commit(sid, len);
@@ -1577,11 +1871,15 @@ class mz_ref_model;
     if ((segment.flags & TcpFlagRst) != 0) begin
       longint unsigned offset = longint'(segment.seq - session.rcv_nxt);
       if (offset < (longint'(session.rcv_wnd) << session.own_wscale)) begin
+        start_messages(sid);
         hand_back(sid, 1, mz_now());
       end
       return;
     end
     if ((segment.flags & TcpFlagAck) != 0) begin
+      if (segment.ack == session.snd_una && segment.payload.size() == 0 &&
+          segment.window == session.peer_wnd && session.snd_nxt != session.snd_una)
+        duplicate_ack(sid);
       if ($signed(segment.ack - session.snd_una) > 0 && $signed(session.snd_nxt - segment.ack) >= 0)
         acknowledge(sid, segment.ack);
       else if ($signed(segment.ack - session.snd_nxt) > 0) begin
@@ -1592,7 +1890,7 @@ class mz_ref_model;
         early_ack_valid[sid] = 1'b1;
       end
       session.peer_wnd = segment.window;
-      start_messages(sid);
+      window_edge[sid].set(session.snd_una + (32'(session.peer_wnd) << session.peer_wscale));
     end
     if (segment.seq == session.rcv_nxt && segment.ts_present) begin
       session.ts_recent = segment.ts_val;
@@ -1626,7 +1924,10 @@ class mz_ref_model;
       rcv_nxt_history[sid].set(session.rcv_nxt);
     end
     if ((segment.flags & TcpFlagFin) != 0 && segment.seq + segment.payload.size() == session.rcv_nxt)
+    begin
+      start_messages(sid);
       expect_handback(sid, 2, 0);
+    end
   endfunction
 
   // A completion arrived; its send no longer holds a queue place

@@ -7,6 +7,7 @@ class mz_scoreboard;
   int frames_aborted_ok;
   int frames_unexpected;
   int acks_seen;
+  int host_segments_checked;
   int events_matched;
   int events_unexpected;
   int mismatches;
@@ -35,6 +36,7 @@ class mz_scoreboard;
     frames_aborted_ok = 0;
     frames_unexpected = 0;
     acks_seen = 0;
+    host_segments_checked = 0;
     events_matched = 0;
     events_unexpected = 0;
     mismatches = 0;
@@ -69,6 +71,7 @@ class mz_scoreboard;
       if (match_event(pending_events[index])) pending_events.delete(index);
       else index++;
     end
+    while (model.start_violations.size() > 0) fail(model.start_violations.pop_front());
   endfunction
 
   function void fail(string text);
@@ -199,6 +202,15 @@ class mz_scoreboard;
     // An abort may come before the addresses and ports (any beat up to the checksum
     // beat), so take the oldest expected abort whose first bytes it carries
     if (sid < 0 && frame.aborted) index = short_abort_of(frame);
+    // A frame that no prediction covers settles a fire against a queued message
+    if (sid >= 0 && index < 0 && !(!frame.aborted && sent_payloads.exists(
+            sid
+        ) && sent_payloads[sid].exists(
+            segment.seq
+        ))) begin
+      model.resolve_frame(sid, segment.payload, frame.aborted, segment.seq);
+      foreach (model.frames[i]) if (index < 0 && model.frames[i].sid == sid) index = i;
+    end
     if (sid >= 0 && !frame.aborted && is_resend(frame, segment, sid, index)) return 1'b1;
     if (index < 0) return 1'b0;
     expected = model.frames[index];
@@ -247,6 +259,12 @@ class mz_scoreboard;
            expected.data.size()
            ));
     compare_bytes(frame, expected, expected.data.size());
+    if (expected.kind == mz_expect_frame::KIND_HOST) begin
+      string fault = model.segment_fault(expected, segment.payload.size());
+      host_segments_checked++;
+      if (fault != "")
+        fail($sformatf("frame %0d for %s: %s", frame.index, expected.context_text, fault));
+    end
     if (sid >= 0) begin
       model.wire_ip_id[sid]++;
       sent_payloads[sid][segment.seq] = segment.payload;
@@ -287,6 +305,7 @@ class mz_scoreboard;
     if (!sent_payloads.exists(sid) || !sent_payloads[sid].exists(segment.seq)) return 1'b0;
     if (index >= 0 && model.frames[index].seq == segment.seq) return 1'b0;
     resends++;
+    model.resend_seen(sid, segment.seq);
     if (sent_payloads[sid][segment.seq] != segment.payload)
       fail($sformatf(
            "resend of session %0d seq 0x%08x differs from the first copy", sid, segment.seq));
@@ -401,6 +420,20 @@ class mz_scoreboard;
     foreach (model.events[i]) begin
       if (index < 0 && model.events[i].etype == item.etype && model.events[i].key == key) index = i;
     end
+    // An outcome or completion that no prediction covers settles a deferred fire or message
+    if (index < 0) begin
+      case (item.etype)
+        mz_pkg::EVT_FIRED:
+        model.resolve_outcome(key, 1'b1, -1, (item.beats.size() > 1) ? item.beats[1][111:80] : '0);
+        mz_pkg::EVT_REFUSED: model.resolve_outcome(key, 1'b0, int'(item.beats[0][39:36]), '0);
+        mz_pkg::EVT_DONE: model.resolve_done(16'(key));
+        default: ;
+      endcase
+      foreach (model.events[i]) begin
+        if (index < 0 && model.events[i].etype == item.etype && model.events[i].key == key)
+          index = i;
+      end
+    end
     if (index < 0) return 1'b0;
     if (!event_matches(item, model.events[index])) begin
       mz_event shown = new();
@@ -469,6 +502,8 @@ class mz_scoreboard;
   // Nothing may stay expected at the end
   function void final_check();
     flush();
+    model.settle_all();
+    flush();
     foreach (pending_frames[i]) begin
       frames_unexpected++;
       fail($sformatf(
@@ -500,6 +535,11 @@ class mz_scoreboard;
     $display(
         "scoreboard: %0d frames matched, %0d aborted as expected, %0d control frames, %0d events matched, %0d mismatches",
         frames_matched, frames_aborted_ok, acks_seen, events_matched, mismatches);
+    $display(
+        "scoreboard: %0d fires ordered by the wire against a queued message, %0d went first, %0d after the message",
+        model.deferred_fires, model.fires_before_message, model.messages_before_fire);
+    $display("scoreboard: %0d host segments checked against the window, ring and descriptors",
+             host_segments_checked);
   endfunction
 endclass
 

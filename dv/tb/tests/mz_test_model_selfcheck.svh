@@ -150,6 +150,7 @@ class mz_test_model_selfcheck extends mz_top_test;
         empty
     );
     env.model.rx_frame(frame);
+    env.model.settle_all();
   endfunction
 
   function void model_send(int sid, int offset, int len, logic [15:0] tag);
@@ -164,12 +165,15 @@ class mz_test_model_selfcheck extends mz_top_test;
     word.hbuf_offset = 16'(offset);
     word.len = 16'(len);
     model_command({word});
+    // No wire decides the order here, so queued messages start as soon as they may
+    env.model.settle_all();
   endfunction
 
   function void model_tick(logic [31:0] instr);
     mz_tick item = make_tick(instr, 64'd42);
     item.last_beat_cycle = mz_now();
     env.model.tick(item);
+    env.model.settle_all();
   endfunction
 
   // Payload sizes of the frames of a session the model expects
