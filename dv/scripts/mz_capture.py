@@ -56,7 +56,7 @@ def read_keylog(path):
                 session = TlsSession(int(sid), random.lower(), suite, (sip, int(sport)),
                                      (dip, int(dport)), int(rec), int(snd), int(rcv))
                 sessions[session.sid] = session
-                by_random[session.client_random] = session
+                by_random.setdefault(session.client_random, []).append(session)
                 continue
             match = INDUCED_RE.match(line)
             if match:
@@ -68,10 +68,12 @@ def read_keylog(path):
             if not match:
                 raise CheckError(f"{path}:{number}: unparsed key log line: {line}")
             label, random, secret = match.groups()
-            session = by_random.get(random.lower())
-            if session is None:
+            # Installs that reuse a generated session share its client random
+            owners = by_random.get(random.lower())
+            if not owners:
                 raise CheckError(f"{path}:{number}: secret for unknown client random")
-            session.secrets[label] = bytes.fromhex(secret)
+            for session in owners:
+                session.secrets[label] = bytes.fromhex(secret)
     for sid, seq in induced:
         if sid in sessions:
             sessions[sid].induced.append(seq)
