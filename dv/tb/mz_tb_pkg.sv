@@ -92,6 +92,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_hs_window_shrink.svh"
   `include "tests/mz_test_hs_between_arm_fire.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
+  `include "tests/mz_test_random.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -366,6 +367,10 @@ package mz_tb_pkg;
       end
       "tls_host_send_line_rate": begin
         mz_test_tls_host_send_line_rate test = new(env);
+        return test;
+      end
+      "random": begin
+        mz_test_random test = new(env);
         return test;
       end
       default: return null;

@@ -1,0 +1,723 @@
+// Random traffic on fixed seeds
+
+// One step of the random traffic
+class mz_random_step;
+  typedef enum {
+    STEP_TICKS,
+    STEP_HOST_SEND,
+    STEP_RAW_SEND,
+    STEP_ARM,
+    STEP_DISARM,
+    STEP_MODIFY,
+    STEP_TMPL_LOAD,
+    STEP_KILL,
+    STEP_REINSTALL,
+    STEP_WAIT
+  } kind_e;
+
+  rand kind_e       kind;
+  rand int unsigned session;
+  rand int unsigned length;
+  rand int unsigned count;
+  rand int unsigned choice;
+  rand int unsigned pause;
+  // Weights of the step kinds, set by the test's mode
+  int               weight     [kind_e];
+  int               sessions;
+  int               max_length;
+  mz_bytes_t        data;
+
+  constraint c_kind {
+    kind dist {
+      STEP_TICKS     := weight[STEP_TICKS],
+      STEP_HOST_SEND := weight[STEP_HOST_SEND],
+      STEP_RAW_SEND  := weight[STEP_RAW_SEND],
+      STEP_ARM       := weight[STEP_ARM],
+      STEP_DISARM    := weight[STEP_DISARM],
+      STEP_MODIFY    := weight[STEP_MODIFY],
+      STEP_TMPL_LOAD := weight[STEP_TMPL_LOAD],
+      STEP_KILL      := weight[STEP_KILL],
+      STEP_REINSTALL := weight[STEP_REINSTALL],
+      STEP_WAIT      := weight[STEP_WAIT]
+    };
+  }
+  constraint c_ranges {
+    session < sessions;
+    length inside {[1 : max_length]};
+    count inside {[1 : 6]};
+    choice < 1000;
+    pause inside {[0 : 600]};
+  }
+
+  function new();
+    weight[STEP_TICKS] = 30;
+    weight[STEP_HOST_SEND] = 30;
+    weight[STEP_RAW_SEND] = 5;
+    weight[STEP_ARM] = 5;
+    weight[STEP_DISARM] = 0;
+    weight[STEP_MODIFY] = 0;
+    weight[STEP_TMPL_LOAD] = 0;
+    weight[STEP_KILL] = 0;
+    weight[STEP_REINSTALL] = 0;
+    weight[STEP_WAIT] = 10;
+    sessions = 1;
+    max_length = 1;
+  endfunction
+
+  // Size and fill the payload after the fields are chosen
+  function void post_randomize();
+    data.delete();
+    for (int i = 0; i < length; i++) data.push_back(8'($urandom));
+  endfunction
+endclass
+
+class mz_test_random extends mz_tls_send_test;
+  localparam int Instruments = 24;
+  localparam int MessageBase = 16384;
+  localparam int TemplateSlot = 256;
+  localparam int TriggersPerSession = 48;
+  // Queued fires the engine holds in all, and per session (the guide, Limits)
+  localparam int FiresInAll = 8;
+  localparam int FiresPerSession = 4;
+
+  string mode;
+  int sessions;
+  int steps;
+  mz_session_cfg configs[int];
+  logic [31:0] instruments[Instruments];
+  // Host sends in flight: tag, buffer range and session
+  int send_tags[$];
+  int send_offsets[$];
+  int send_lengths[$];
+  int send_sessions[$];
+  int raw_tags[$];
+  int next_offset;
+  int next_port;
+  int reinstalls;
+  int installs[int];
+  int handbacks[3];
+  int arms;
+  int disarms;
+  int modifies;
+  int template_loads;
+  int kills;
+  bit kill_all_on;
+  logic [63:0] kill_mask;
+  int fill_ids[$];
+  int network_changes;
+  // Triggers the test armed, by session
+  int armed[int][$];
+  // Outcomes the test waits for: FIRED and REFUSED events expected so far
+  int outcomes_expected;
+  // Serializes ticks against table commands and register writes
+  semaphore table_lock;
+  bit traffic_done;
+  int host_sends;
+  int raw_sends;
+  int ticks_sent;
+  int hits_sent;
+
+  function new(mz_tb_env env);
+    super.new(env, "random");
+    watchdog_cycles = 3000000;
+    table_lock = new(1);
+  endfunction
+
+  function int outcomes_seen();
+    return count_events(mz_pkg::EVT_FIRED) + count_events(mz_pkg::EVT_REFUSED);
+  endfunction
+
+  function bit done_seen(int tag);
+    foreach (env.host.event_log[i]) begin
+      mz_event item = env.host.event_log[i];
+      if (item.etype == mz_pkg::EVT_DONE && int'(item.beats[0][31:16]) == tag) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Drop completed sends from the books
+  function void retire_sends();
+    int index = 0;
+    while (index < send_tags.size()) begin
+      if (done_seen(send_tags[index])) begin
+        send_tags.delete(index);
+        send_offsets.delete(index);
+        send_lengths.delete(index);
+        send_sessions.delete(index);
+      end else index++;
+    end
+    index = 0;
+    while (index < raw_tags.size()) begin
+      if (done_seen(raw_tags[index])) raw_tags.delete(index);
+      else index++;
+    end
+  endfunction
+
+  function int sends_of(int sid);
+    int count = 0;
+    foreach (send_sessions[i]) if (send_sessions[i] == sid) count++;
+    return count;
+  endfunction
+
+  // A buffer range that no send in flight uses, or -1
+  function int buffer_range(int len);
+    int size = (len + 15) / 16 * 16;
+    int offset = next_offset;
+    if (offset + size > mz_pkg::CfgHostBufBytes) offset = MessageBase;
+    foreach (send_offsets[i]) begin
+      if (offset < send_offsets[i] + send_lengths[i] && send_offsets[i] < offset + size) return -1;
+    end
+    next_offset = offset + size;
+    return offset;
+  endfunction
+
+  // Session settings of one install
+  function mz_session_cfg session_config(int sid, int mode_choice);
+    mz_session_cfg cfg = new(sid);
+    cfg.mss = (mode == "net") ? $urandom_range(1460, 400) : $urandom_range(1460, 536);
+    cfg.ts_on = $urandom_range(1);
+    cfg.vlan_on = ($urandom_range(3) == 0);
+    cfg.peer_wscale = 7;
+    cfg.peer_wnd = 16'hffff;
+    cfg.own_wscale = 7;
+    cfg.rcv_wnd = 16'd1024;
+    // A high floor keeps cwnd out of the outcome where the mode does not test it
+    cfg.cwnd_floor = (mode == "net") ? 4 : 200;
+    cfg.local_port = 16'(next_port);
+    next_port++;
+    cfg.snd_nxt = $urandom;
+    cfg.rcv_nxt = $urandom;
+    cfg.ip_id = 16'($urandom);
+    cfg.ts_offset = $urandom;
+    cfg.ring_log2 = 20;
+    cfg.ring_base = 40'h00_0010_0000 * 40'(sid + 1);
+    if (mode == "churn" && $urandom_range(3) == 0) begin
+      cfg.rate_burst  = $urandom_range(4, 1);
+      cfg.rate_period = $urandom_range(2000, 500);
+    end
+    // The tshark check builds a prologue record for every record number before the first
+    cfg.rec_seq = (mode_choice == 0) ? 0 : longint'($urandom_range(250));
+    return cfg;
+  endfunction
+
+  // Install a session in plain TCP (0), AES-128 (1) or AES-256 (2). Generated session keys
+  // alternate between the suites, and each install goes in the key log under its own
+  // number so that the capture checks tell installs of one session apart.
+  task open_random(int sid, int mode_choice, output logic [7:0] status);
+    mz_session_cfg cfg = session_config(sid, mode_choice);
+    int index = (sid & ~1) | ((mode_choice == 2) ? 1 : 0);
+    logic [15:0] tag;
+    logic [63:0] detail;
+    if (!installs.exists(sid)) installs[sid] = 0;
+    cfg.sid = sid + mz_pkg::CfgSessions * installs[sid];
+    if (mode_choice == 0) log_plain(cfg);
+    else tls_session(cfg, index);
+    cfg.sid = sid;
+    installs[sid]++;
+    configs[sid] = cfg;
+    install(cfg, tag);
+    done_status(tag, status, detail);
+  endtask
+
+  // Template with random length and fields, placed in the session's slot
+  task load_random(int tmpl, int sid, output logic [7:0] status);
+    int len = $urandom_range(256, 16);
+    mz_patch_cfg patches[$];
+    logic [15:0] tag;
+    logic [63:0] detail;
+    mz_bytes_t body;
+    for (int i = 0; i < len; i++) body.push_back(8'h20 + 8'($urandom_range(94)));
+    if (len >= 64 && $urandom_range(1)) order_patches(len, patches);
+    else begin
+      patches.push_back(mz_patch(0, 4, mz_pkg::PATCH_BIN_CTR, $urandom_range(1)));
+      if (len >= 12) patches.push_back(mz_patch(4, 8, mz_pkg::PATCH_TICK_BIN, $urandom_range(5)));
+    end
+    template_load(tmpl, sid, body, patches, TemplateSlot * (tmpl % 64), tag);
+    done_status(tag, status, detail);
+  endtask
+
+  // Trigger of a session on a random instrument, under the table lock
+  task arm_random(int sid, int trg, output logic [7:0] status);
+    logic [15:0] tag;
+    logic [63:0] detail;
+    int tmpl = 2 * sid + $urandom_range(1);
+    int instr = $urandom_range(Instruments - 1);
+    mz_pkg::cond_e cond = mz_pkg::cond_e'($urandom_range(5));
+    arm(trg, tmpl, instruments[instr], 1'b1, cond, 64'sd0, $urandom_range(30, 1),
+        mz_pkg::spec_e'($urandom_range(1)), tag);
+    done_status(tag, status, detail);
+  endtask
+
+  // Hits a tick on an instrument would make now, by session
+  function void hits_of(logic [31:0] instr, longint price, ref int per_session[int], ref int total);
+    foreach (env.model.triggers[i]) begin
+      mz_model_trigger trigger = env.model.triggers[i];
+      if (trigger.armed && trigger.fires > 0 && trigger.instr == instr && trigger.side &&
+          env.model.condition_met(
+              trigger, price
+          )) begin
+        total++;
+        if (per_session.exists(trigger.sid)) per_session[trigger.sid]++;
+        else per_session[trigger.sid] = 1;
+      end
+    end
+  endfunction
+
+  // A burst of ticks back to back at the feed rate, each on its own instrument. The burst
+  // makes at most as many hits as the engine queues, so no fire is refused for room.
+  task tick_burst(int count, int first = -1);
+    int per_session[int];
+    int total = 0;
+    int used[int];
+    mz_tick burst[$];
+    table_lock.get();
+    for (int i = 0; i < count; i++) begin
+      int instr = (i == 0 && first >= 0) ? first : $urandom_range(Instruments - 1);
+      longint price = longint'($urandom_range(200)) - 100;
+      int trial_session[int] = per_session;
+      int trial_total = total;
+      bit fits = 1'b1;
+      if (used.exists(instr)) continue;
+      hits_of(instruments[instr], price, trial_session, trial_total);
+      if (trial_total > FiresInAll) fits = 1'b0;
+      foreach (trial_session[sid]) if (trial_session[sid] > FiresPerSession) fits = 1'b0;
+      if (!fits) continue;
+      used[instr] = 1;
+      per_session = trial_session;
+      total = trial_total;
+      burst.push_back(make_tick(instruments[instr], price, 1'b1, longint'($urandom_range(1000))));
+    end
+    foreach (burst[i]) begin
+      burst[i].feed_time = 32'(mz_now());
+      env.feed.pending.put(burst[i]);
+    end
+    ticks_sent += burst.size();
+    hits_sent += total;
+    outcomes_expected += total;
+    for (
+        int i = 0;
+        i < 30000 && (outcomes_seen() < outcomes_expected || env.feed.pending.num() > 0);
+        i++
+    )
+      env.wait_cycles(1);
+    check(outcomes_seen() >= outcomes_expected, $sformatf(
+          "%0d fire outcomes after the burst, saw %0d", outcomes_expected, outcomes_seen()));
+    outcomes_expected = outcomes_seen();
+    table_lock.put();
+  endtask
+
+  task host_message(mz_random_step step);
+    int sid = step.session;
+    int len = step.length;
+    int offset;
+    logic [15:0] tag;
+    if (!configs.exists(sid)) return;
+    if (configs[sid].mode != mz_pkg::MODE_TCP && len > 16384) len = 16384;
+    retire_sends();
+    if (sends_of(sid) >= 3) return;
+    offset = buffer_range(len);
+    if (offset < 0) return;
+    while (step.data.size() > len) void'(step.data.pop_back());
+    write_buffer(offset, step.data);
+    host_send(sid, offset, len, 1'b0, tag);
+    send_tags.push_back(tag);
+    send_offsets.push_back(offset);
+    send_lengths.push_back(len);
+    send_sessions.push_back(sid);
+    host_sends++;
+    // Most sends meet a tick on one of the session's own triggers straight away
+    if (step.choice % 4 != 0) tick_burst(step.count, session_instrument(sid));
+  endtask
+
+  // Instrument of an armed trigger of a session, or -1
+  function int session_instrument(int sid);
+    int found[$];
+    for (int i = 0; i < Instruments; i++) begin
+      for (int trg = sid * TriggersPerSession; trg < (sid + 1) * TriggersPerSession; trg++) begin
+        if (env.model.triggers[trg].armed && env.model.triggers[trg].instr == instruments[i]) begin
+          found.push_back(i);
+          break;
+        end
+      end
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(found.size()-1)];
+  endfunction
+
+  // ARP-like frame of random length, so that no one takes it for a session segment
+  task raw_frame(mz_random_step step);
+    int len = 14 + step.length % 1505;
+    int offset;
+    logic [15:0] tag;
+    mz_bytes_t frame = step.data;
+    retire_sends();
+    if (raw_tags.size() >= 3) return;
+    while (frame.size() < len) frame.push_back(8'($urandom));
+    while (frame.size() > len) void'(frame.pop_back());
+    for (int i = 0; i < 6; i++) frame[i] = 8'hff;
+    frame[12] = 8'h08;
+    frame[13] = 8'h06;
+    offset = buffer_range(len);
+    if (offset < 0) return;
+    write_buffer(offset, frame);
+    host_send(0, offset, len, 1'b1, tag);
+    raw_tags.push_back(tag);
+    send_tags.push_back(tag);
+    send_offsets.push_back(offset);
+    send_lengths.push_back(len);
+    send_sessions.push_back(-1);
+    raw_sends++;
+  endtask
+
+  // Trigger commands wait for every send ahead of them, and ticks wait for the command
+  task table_step(mz_random_step step);
+    logic [7:0] status;
+    int sid = step.session;
+    if (!configs.exists(sid)) return;
+    table_lock.get();
+    case (step.kind)
+      mz_random_step::STEP_ARM: begin
+        int trg = sid * TriggersPerSession + step.choice % TriggersPerSession;
+        if (!env.model.triggers[trg].armed) arm_random(sid, trg, status);
+        arms++;
+      end
+      mz_random_step::STEP_DISARM: begin
+        logic [15:0] tag;
+        logic [63:0] detail;
+        int trg = pick_trigger(step.choice);
+        disarm(trg, tag);
+        done_status(tag, status, detail);
+        disarms++;
+      end
+      mz_random_step::STEP_MODIFY: begin
+        logic [15:0] tag;
+        logic [63:0] detail;
+        int trg = pick_trigger(step.choice);
+        int tmpl = 2 * sid + $urandom_range(1);
+        modify(trg, tmpl, instruments[$urandom_range(Instruments-1)], 1'b1,
+               mz_pkg::cond_e'($urandom_range(5)), longint'($urandom_range(100)) - 50,
+               $urandom_range(30, 1), mz_pkg::spec_e'($urandom_range(1)), tag);
+        done_status(tag, status, detail);
+        modifies++;
+      end
+      mz_random_step::STEP_TMPL_LOAD: begin
+        // Mostly templates that no trigger uses; the model predicts TMPL_IN_USE for the rest
+        int tmpl = 2 * sid + step.choice % 2;
+        load_random(tmpl, sid, status);
+        template_loads++;
+      end
+      mz_random_step::STEP_KILL: kill_step(step);
+      mz_random_step::STEP_REINSTALL: handback_step(step);
+      default: ;
+    endcase
+    table_lock.put();
+  endtask
+
+  // A trigger of the test's sessions, armed or not, or a filler trigger
+  function int pick_trigger(int choice);
+    if (fill_ids.size() > 0 && choice % 4 == 0) return fill_ids[$urandom_range(fill_ids.size()-1)];
+    return $urandom_range(sessions - 1) * TriggersPerSession + choice % TriggersPerSession;
+  endfunction
+
+  // Set or clear a session's kill bit or the global kill
+  task kill_step(mz_random_step step);
+    if (step.choice % 3 == 0) begin
+      kill_all_on = !kill_all_on;
+      write_reg(12'h008, kill_all_on ? 32'h3 : 32'h1);
+    end else begin
+      kill_mask[step.session] = !kill_mask[step.session];
+      write_reg(12'h010, kill_mask[31:0]);
+      write_reg(12'h014, kill_mask[63:32]);
+    end
+    kills++;
+    // Let the write reach the engine before the next tick
+    env.wait_cycles(8);
+  endtask
+
+  // Hand a session back by RST, FIN or SESS_HANDBACK, and install it again in another mode
+  task handback_step(mz_random_step step);
+    int sid = step.session;
+    int kind = step.choice % 3;
+    int old_mode = int'(configs[sid].mode);
+    int new_mode = (old_mode + 1 + step.choice % 2) % 3;
+    logic [7:0] status;
+    logic [15:0] tag;
+    logic [63:0] detail;
+    int handbacks_before = count_events(mz_pkg::EVT_HANDBACK);
+    // Only the wire tells the model when a message started, so let every queued one start
+    for (
+        int i = 0;
+        i < 40000 && (env.model.waiting[sid].size() > 0 || sends_of(sid) > 0 && kind == 0);
+        i += 10
+    ) begin
+      retire_sends();
+      env.wait_cycles(10);
+    end
+    if (env.model.waiting[sid].size() > 0) return;
+    case (kind)
+      0: begin
+        handback(sid, tag);
+        done_status(tag, status, detail);
+        check(status == 8'h00, $sformatf("SESS_HANDBACK of session %0d", sid));
+      end
+      1: env.peer.send_rst(sid);
+      default: env.peer.send_fin(sid);
+    endcase
+    wait_events(mz_pkg::EVT_HANDBACK, handbacks_before + 1, 300000);
+    for (int i = 0; i < 400000 && sends_of(sid) > 0; i += 10) begin
+      retire_sends();
+      env.wait_cycles(10);
+    end
+    handbacks[kind]++;
+    open_random(sid, new_mode, status);
+    check(status == 8'h00, $sformatf("session %0d installed again in mode %0d", sid, new_mode));
+    reinstalls++;
+  endtask
+
+  task setup();
+    logic [7:0] status;
+    for (int i = 0; i < Instruments; i++) instruments[i] = 32'h00c0_0000 + 32'(i * 977);
+    if (mode == "net") begin
+      env.ddr.set_read_latency(100, 160);
+      env.mac_tx.stall_percent = 10;
+      env.ddr.ready_stall_percent = 10;
+      // Timer ticks of 0.1 us bring timeouts and persist probes into the run
+      set_timers(58, 400, 200, 20000, 8);
+      write_reg(12'h044, 32'd300);
+    end
+    // A fire waits behind a started message of its session for as long as the port needs
+    write_reg(12'h048, 32'd1000000);
+    for (int sid = 0; sid < sessions; sid++) begin
+      open_random(sid, sid % 3, status);
+      check(status == 8'h00, $sformatf("session %0d installed", sid));
+      load_random(2 * sid, sid, status);
+      check(status == 8'h00, $sformatf("template %0d loaded", 2 * sid));
+      load_random(2 * sid + 1, sid, status);
+      check(status == 8'h00, $sformatf("template %0d loaded", 2 * sid + 1));
+      for (int i = 0; i < 4; i++) begin
+        int trg = sid * TriggersPerSession + i;
+        arm_random(sid, trg, status);
+        check(status == 8'h00, $sformatf("trigger %0d armed", trg));
+      end
+    end
+  endtask
+
+  // Fill the trigger table to 75% with triggers on instruments that no tick carries,
+  // armed in long command bursts
+  task fill_table();
+    logic [127:0] burst[$];
+    logic [15:0] strb[$];
+    logic [1:0] resp;
+    int target = mz_pkg::CfgTriggers * 3 / 4 - sessions * 4;
+    int done_before = count_events(mz_pkg::EVT_DONE);
+    for (
+        int trg = sessions * TriggersPerSession;
+        fill_ids.size() < target && trg < mz_pkg::CfgTriggers;
+        trg++
+    )
+      fill_ids.push_back(trg);
+    progress($sformatf("filling the trigger table with %0d triggers", fill_ids.size()));
+    foreach (fill_ids[i]) begin
+      mz_pkg::cmd_arm_w1_t w1 = '0;
+      logic [127:0] words[$];
+      logic [15:0] tag = env.host.take_tag();
+      w1.price = 64'd1;
+      words = {
+        arm_word0(
+            mz_pkg::OP_ARM,
+            fill_ids[i],
+            $urandom_range(
+                2 * sessions - 1
+            ),
+            {
+              8'h5a, 24'($urandom)
+            },
+            1'b0,
+            mz_pkg::COND_EQ,
+            1,
+            mz_pkg::SPEC_HEADER,
+            tag
+        ),
+        w1
+      };
+      env.model.command(words);
+      burst.push_back(words[0]);
+      burst.push_back(words[1]);
+      strb.push_back(16'hffff);
+      strb.push_back(16'hffff);
+      if (burst.size() == 128 || i == fill_ids.size() - 1) begin
+        env.host.write_window(20'h00000, burst, strb, resp);
+        check(resp == 2'b00, "command burst accepted");
+        burst.delete();
+        strb.delete();
+      end
+    end
+    wait_events(mz_pkg::EVT_DONE, done_before + fill_ids.size(), 60 * fill_ids.size() + 5000);
+    env.scoreboard.flush();
+  endtask
+
+  // Change the exchange's behaviour on a few sessions, with ticks held so that no fire
+  // meets a window change
+  task network_step();
+    table_lock.get();
+    for (int n = 0; n < 3; n++) begin
+      int sid = $urandom_range(sessions - 1);
+      mz_peer_session peer = env.peer.by_sid(sid);
+      if (peer == null || !configs.exists(sid)) continue;
+      case ($urandom_range(
+          4
+      ))
+        0: begin
+          peer.ack_delayed = !peer.ack_delayed;
+          peer.ack_every   = $urandom_range(4, 2);
+        end
+        1: begin
+          // Drop a few of the next data segments
+          repeat ($urandom_range(
+              2, 1
+          ))
+          peer.drop_list.push_back(peer.data_segments + $urandom_range(4));
+          peer.drop_list.sort();
+        end
+        2: env.peer.reorder_next = 1'b1;
+        3: begin
+          // Close the window for a while, or open it again
+          if (peer.window_bytes == 0) env.peer.set_window(sid, 32'hffff << peer.wscale);
+          else if (sid % 2 == 1) env.peer.set_window(sid, 0);
+        end
+        default: begin
+          env.peer.suspend_acks(sid, 1'b1);
+          env.wait_cycles($urandom_range(3000, 500));
+          env.peer.suspend_acks(sid, 1'b0);
+          env.peer.flush_acks();
+        end
+      endcase
+      network_changes++;
+    end
+    env.mac_tx.stall_percent = $urandom_range(30);
+    env.ddr.ready_stall_percent = $urandom_range(20);
+    for (int i = 0; i < 2000 && env.mac_rx.backlog() > 0; i++) env.wait_cycles(1);
+    env.wait_cycles(64);
+    table_lock.put();
+  endtask
+
+  // Reset the engine in mid-traffic, then bring every session up again
+  task reset_in_traffic();
+    bit ready;
+    logic [7:0] status;
+    progress("reset in mid-traffic");
+    foreach (env.peer.sessions[i]) env.peer.sessions[i].ack_suspended = 1'b1;
+    for (int i = 0; i < 2000 && env.mac_rx.backlog() > 0; i++) env.wait_cycles(1);
+    for (int i = 0; i < 5000 && !env.mac_tx.vif.in_frame; i++) env.wait_cycles(1);
+    env.apply_reset(8);
+    env.peer.sessions.delete();
+    send_tags.delete();
+    send_offsets.delete();
+    send_lengths.delete();
+    send_sessions.delete();
+    raw_tags.delete();
+    outcomes_expected = 0;
+    kill_all_on = 1'b0;
+    kill_mask = '0;
+    configs.delete();
+    env.wait_ready(ready);
+    check(ready, "engine ready after the reset in mid-traffic");
+    write_reg(12'h008, 32'h1);
+    setup();
+  endtask
+
+  task traffic();
+    mz_random_step step = new();
+    step.sessions   = sessions;
+    step.max_length = (mode == "mix") ? 4000 : 2000;
+    if (mode == "churn") begin
+      step.weight[mz_random_step::STEP_ARM] = 12;
+      step.weight[mz_random_step::STEP_DISARM] = 10;
+      step.weight[mz_random_step::STEP_MODIFY] = 10;
+      step.weight[mz_random_step::STEP_TMPL_LOAD] = 6;
+      step.weight[mz_random_step::STEP_KILL] = 4;
+      step.weight[mz_random_step::STEP_HOST_SEND] = 15;
+    end
+    if (mode == "sessions") step.weight[mz_random_step::STEP_REINSTALL] = 8;
+    for (int i = 0; i < steps; i++) begin
+      if (!step.randomize()) begin
+        check(1'b0, "random step");
+        break;
+      end
+      case (step.kind)
+        mz_random_step::STEP_TICKS: tick_burst(step.count);
+        mz_random_step::STEP_HOST_SEND: host_message(step);
+        mz_random_step::STEP_RAW_SEND: raw_frame(step);
+        mz_random_step::STEP_WAIT: env.wait_cycles(step.pause);
+        default: table_step(step);
+      endcase
+      if (mode == "reset" && i == steps / 2) reset_in_traffic();
+      if (mode == "net" && i % 40 == 20) network_step();
+      if (i % 50 == 49)
+        progress($sformatf(
+                 "step %0d: %0d ticks, %0d hits, %0d host sends, %0d raw frames",
+                 i + 1,
+                 ticks_sent,
+                 hits_sent,
+                 host_sends,
+                 raw_sends
+                 ));
+    end
+  endtask
+
+  // Wait for every send to complete
+  task finish_sends();
+    for (int i = 0; i < 200000 && send_tags.size() > 0; i += 100) begin
+      retire_sends();
+      env.wait_cycles(100);
+    end
+    retire_sends();
+    check(send_tags.size() == 0, $sformatf("%0d sends never completed", send_tags.size()));
+  endtask
+
+  task body();
+    if (!$value$plusargs("MODE=%s", mode)) mode = "mix";
+    if (!$value$plusargs("SESSIONS=%d", sessions)) sessions = 12;
+    if (!$value$plusargs("STEPS=%d", steps)) steps = 300;
+    next_offset = MessageBase;
+    next_port   = 30000;
+    progress($sformatf("mode %s, %0d sessions, %0d steps", mode, sessions, steps));
+    setup();
+    if (mode == "churn") fill_table();
+    traffic();
+    finish_sends();
+    env.peer.flush_acks();
+    drain();
+    progress($sformatf(
+             "%0d ticks, %0d hits, %0d host sends, %0d raw frames, %0d FIRED, %0d REFUSED",
+             ticks_sent,
+             hits_sent,
+             host_sends,
+             raw_sends,
+             count_events(
+                 mz_pkg::EVT_FIRED
+             ),
+             count_events(
+                 mz_pkg::EVT_REFUSED
+             )
+             ));
+    progress($sformatf(
+             "%0d ARM, %0d DISARM, %0d MODIFY, %0d TMPL_LOAD, %0d kill changes, %0d network changes",
+             arms,
+             disarms,
+             modifies,
+             template_loads,
+             kills,
+             network_changes
+             ));
+    progress($sformatf(
+             "%0d handbacks by SESS_HANDBACK, %0d by RST, %0d by FIN, %0d installs again",
+             handbacks[0],
+             handbacks[1],
+             handbacks[2],
+             reinstalls
+             ));
+    check_capture();
+    check_records(1'b1);
+  endtask
+endclass
