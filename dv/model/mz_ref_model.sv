@@ -248,6 +248,10 @@ class mz_ref_model;
   mz_value_history ts_recent_history[Sessions];
   // Right edge of the peer window, snd_una plus the scaled window, over time
   mz_value_history window_edge[Sessions];
+  // cwnd over time
+  mz_value_history cwnd_history[Sessions];
+  // Cycle in which each segment, by its end, was wholly acknowledged
+  longint acked_at[Sessions][logic [31:0]];
   // Acknowledgment numbers that arrived before the model predicted the data they cover
   logic [31:0] early_ack[Sessions];
   bit early_ack_valid[Sessions];
@@ -328,6 +332,7 @@ class mz_ref_model;
       rcv_nxt_history[i] = new();
       ts_recent_history[i] = new();
       window_edge[i] = new();
+      cwnd_history[i] = new();
       early_ack_valid[i] = 1'b0;
     end
     foreach (sessions[i]) begin
@@ -632,6 +637,9 @@ class mz_ref_model;
     session.ip_id = words[7][79:64];
     wire_ip_id[sid] = words[7][79:64];
     session.cwnd = 10 * longint'(mss);
+    cwnd_history[sid] = new();
+    cwnd_history[sid].set(32'(session.cwnd));
+    acked_at[sid].delete();
     session.ssthresh = longint'(1) << 40;
     session.acked_bytes = 0;
     session.dup_acks = 0;
@@ -1147,7 +1155,8 @@ class mz_ref_model;
   // the oldest deferred fire or the oldest waiting message went first, until a frame of
   // the session is predicted. A frame that starts the message's bytes at snd_nxt is the
   // message; anything else is the fire.
-  function void resolve_frame(int sid, mz_bytes_t payload, bit aborted, logic [31:0] seq);
+  function void resolve_frame(int sid, mz_bytes_t payload, bit aborted, logic [31:0] seq,
+                              longint first_beat);
     mz_model_session session = sessions[sid];
     for (int round = 0; round < 64; round++) begin
       bit has_fire = deferred[sid].size() > 0;
@@ -1163,7 +1172,7 @@ class mz_ref_model;
       end
       if (has_message && (is_message || !has_fire)) begin
         if (has_fire) messages_before_fire++;
-        check_start(sid, waiting[sid][0]);
+        check_start(sid, waiting[sid][0], first_beat);
         start_message(sid);
       end else begin
         if (has_message) fires_before_message++;
@@ -1187,7 +1196,7 @@ class mz_ref_model;
             (now_reason == reason);
         if (!agrees) begin
           messages_before_fire++;
-          check_start(sid, waiting[sid][0]);
+          check_start(sid, waiting[sid][0], mz_now());
           start_message(sid);
           continue;
         end
@@ -1212,9 +1221,32 @@ class mz_ref_model;
     end
   endfunction
 
+  // The start rule held at some point since the write, as far as the wire shows. The
+  // engine may have started the message well before its first frame, so the check takes
+  // the widest window edge and the largest cwnd since the write.
+  function bit could_start(int sid, mz_model_message message);
+    mz_model_session session = sessions[sid];
+    logic [31:0] base = session.snd_una - 32'h4000_0000;
+    logic [31:0] right_edge = base + window_edge[sid].widest_since(base, message.written_cycle);
+    longint outstanding = longint'(session.snd_nxt - session.snd_una);
+    longint floor = longint'(session.cwnd_floor) * session.mss;
+    longint largest = longint'(cwnd_history[sid].widest_since(0, message.written_cycle));
+    longint congestion = (largest > floor) ? largest : floor;
+    longint ring_used = longint'(session.snd_nxt - session.ring_tail) + message.wire_len;
+    int first = (message.wire_len < session.mss) ? message.wire_len : session.mss;
+    if ($signed(
+            right_edge - (session.snd_nxt + 32'(message.wire_len))
+        ) >= 0 && outstanding + message.wire_len <= congestion &&
+            ring_used <= (longint'(1) << session.ring_log2))
+      return 1'b1;
+    return outstanding == 0 && $signed(right_edge - (session.snd_nxt + 32'(first))) >= 0;
+  endfunction
+
   // A message the wire shows started must have met the start rule
-  function void check_start(int sid, mz_model_message message);
-    if (!may_start(sid, message))
+  function void check_start(int sid, mz_model_message message, longint first_beat);
+    // A test that tells the model of a message only after it left gives no state to check
+    if (first_beat < message.written_cycle) return;
+    if (!could_start(sid, message))
       start_violations.push_back($sformatf(
                                  "session %0d: message of %0d bytes (tag %0d) started at 0x%08x against the start rule: snd_una 0x%08x, peer window %0d, cwnd %0d, floor %0d, ring tail 0x%08x",
                                  sid,
@@ -1233,13 +1265,16 @@ class mz_ref_model;
   // message was written, the ring behind the oldest segment not wholly acknowledged, and the
   // descriptors. The model's acknowledgments run ahead of the engine's, so each bound here
   // is one the engine must also have met.
-  function string segment_fault(mz_expect_frame frame, int payload_bytes);
+  function string segment_fault(mz_expect_frame frame, int payload_bytes, longint first_beat);
     mz_model_session session = sessions[frame.sid];
     logic [31:0] end_seq = frame.seq + 32'(payload_bytes);
     longint since = (frame.message != null) ? frame.message.written_cycle : frame.earliest_cycle;
     logic [31:0] base = session.snd_una - 32'h4000_0000;
     logic [31:0] edge_distance = window_edge[frame.sid].widest_since(base, since);
     int in_use = 0;
+    // A test that tells the model of a message only after its frames left has no window
+    // history to check them against
+    if (first_beat < since) return "";
     if ($signed(end_seq - (base + edge_distance)) > 0)
       return $sformatf(
           "segment 0x%08x-0x%08x passes every peer window edge since its message was written (widest 0x%08x)",
@@ -1472,6 +1507,7 @@ class mz_ref_model;
       session.recover = session.snd_nxt;
       note($sformatf("session %0d: fast retransmit, cwnd %0d", sid, session.cwnd));
     end
+    cwnd_history[sid].set(32'(session.cwnd));
   endfunction
 
   // A resend of snd_una outside recovery is a timeout
@@ -1482,6 +1518,7 @@ class mz_ref_model;
     session.ssthresh = max_of(flight / 2, 2 * longint'(session.mss));
     session.cwnd = session.mss;
     session.acked_bytes = 0;
+    cwnd_history[sid].set(32'(session.cwnd));
     note($sformatf("session %0d: timeout resend, ssthresh %0d", sid, session.ssthresh));
   endfunction
 
@@ -1509,11 +1546,14 @@ class mz_ref_model;
         session.cwnd += session.mss;
       end
     end
+    cwnd_history[sid].set(32'(session.cwnd));
     session.snd_una = ack;
     while (session.segment_ends.size() > 0 && $signed(
         session.segment_ends[0] - session.snd_una
-    ) <= 0)
-    session.ring_tail = session.segment_ends.pop_front();
+    ) <= 0) begin
+      acked_at[sid][session.segment_ends[0]] = mz_now();
+      session.ring_tail = session.segment_ends.pop_front();
+    end
     if (session.segment_ends.size() == 0) session.ring_tail = session.snd_una;
   endfunction
 
@@ -1890,7 +1930,8 @@ class mz_ref_model;
         early_ack_valid[sid] = 1'b1;
       end
       session.peer_wnd = segment.window;
-      window_edge[sid].set(session.snd_una + (32'(session.peer_wnd) << session.peer_wscale));
+      // The edge the peer gave, even for an ACK of frames the model has not predicted yet
+      window_edge[sid].set(segment.ack + (32'(segment.window) << session.peer_wscale));
     end
     if (segment.seq == session.rcv_nxt && segment.ts_present) begin
       session.ts_recent = segment.ts_val;

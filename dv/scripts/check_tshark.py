@@ -124,6 +124,8 @@ def main():
     parser.add_argument("pcap")
     parser.add_argument("keylog")
     parser.add_argument("--keep", help="keep the merged capture at this path")
+    parser.add_argument("--late-acks", action="store_true",
+                        help="the peer also held its ACKs, so resends beyond the induced losses are expected")
     args = parser.parse_args()
 
     tshark = shutil.which("tshark")
@@ -206,7 +208,9 @@ def main():
             flagged.setdefault(session.sid, []).append(int(seq))
         if length and int(length) > 0:
             data_frames[session.sid] = data_frames.get(session.sid, 0) + 1
-        if outer:
+        # A resent copy carries records tshark has already decrypted once, and it does not
+        # decrypt them again. The testbench compares every resend with its first copy.
+        if outer and not (retrans or fast):
             records = outer.split(",")
             opaque[session.sid] = opaque.get(session.sid, 0) + len(records)
             inner_types = [value for value in inner.split(",") if value]
@@ -226,7 +230,7 @@ def main():
             if clear != seen:
                 failures.append(f"session {sid}: {seen - clear} records did not decrypt")
         for seq in flagged.get(sid, []):
-            if seq not in session.induced:
+            if seq not in session.induced and not args.late_acks:
                 failures.append(f"session {sid}: retransmission of seq {seq} was not induced by the test")
         for seq in session.induced:
             if seq not in flagged.get(sid, []):

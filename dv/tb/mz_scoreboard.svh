@@ -208,7 +208,7 @@ class mz_scoreboard;
         ) && sent_payloads[sid].exists(
             segment.seq
         ))) begin
-      model.resolve_frame(sid, segment.payload, frame.aborted, segment.seq);
+      model.resolve_frame(sid, segment.payload, frame.aborted, segment.seq, frame.first_beat_cycle);
       foreach (model.frames[i]) if (index < 0 && model.frames[i].sid == sid) index = i;
     end
     if (sid >= 0 && !frame.aborted && is_resend(frame, segment, sid, index)) return 1'b1;
@@ -260,7 +260,7 @@ class mz_scoreboard;
            ));
     compare_bytes(frame, expected, expected.data.size());
     if (expected.kind == mz_expect_frame::KIND_HOST) begin
-      string fault = model.segment_fault(expected, segment.payload.size());
+      string fault = model.segment_fault(expected, segment.payload.size(), frame.first_beat_cycle);
       host_segments_checked++;
       if (fault != "")
         fail($sformatf("frame %0d for %s: %s", frame.index, expected.context_text, fault));
@@ -300,12 +300,28 @@ class mz_scoreboard;
     return -1;
   endfunction
 
+  localparam int ResendSlack = 1000;
+
   // A resend repeats a payload sent before, byte for byte, with fresh headers
   function bit is_resend(mz_frame frame, mz_segment segment, int sid, int index);
     if (!sent_payloads.exists(sid) || !sent_payloads[sid].exists(segment.seq)) return 1'b0;
     if (index >= 0 && model.frames[index].seq == segment.seq) return 1'b0;
     resends++;
     model.resend_seen(sid, segment.seq);
+    // A resend whose read was issued before the ACK reached the engine may still go out.
+    // The slack covers the ACK's path, a DDR read of 160 cycles and a frame ahead on the port.
+    if (model.acked_at[sid].exists(
+            segment.seq + 32'(segment.payload.size())
+        ) && frame.first_valid_cycle -
+            model.acked_at[sid][segment.seq+32'(segment.payload.size())] > ResendSlack)
+      fail($sformatf(
+           "resend of session %0d seq 0x%08x at cycle %0d, %0d cycles after the peer acknowledged all of it at cycle %0d",
+           sid,
+           segment.seq,
+           frame.first_valid_cycle,
+           frame.first_valid_cycle - model.acked_at[sid][segment.seq+32'(segment.payload.size())],
+           model.acked_at[sid][segment.seq+32'(segment.payload.size())]
+           ));
     if (sent_payloads[sid][segment.seq] != segment.payload)
       fail($sformatf(
            "resend of session %0d seq 0x%08x differs from the first copy", sid, segment.seq));
@@ -538,8 +554,9 @@ class mz_scoreboard;
     $display(
         "scoreboard: %0d fires ordered by the wire against a queued message, %0d went first, %0d after the message",
         model.deferred_fires, model.fires_before_message, model.messages_before_fire);
-    $display("scoreboard: %0d host segments checked against the window, ring and descriptors",
-             host_segments_checked);
+    $display(
+        "scoreboard: %0d host segments checked against the window, ring and descriptors, %0d resends",
+        host_segments_checked, resends);
   endfunction
 endclass
 

@@ -32,8 +32,9 @@ class mz_test_pm4_rebuild_queue extends mz_race_test;
              ));
     write_buffer(16384 + 2048 * (index % 4), pattern(MessageLen, index));
     send_tick(pair);
+    // The model starts the message once the wire shows it, behind the pair's fires
+    message_seq = env.model.snd_nxt_of(Sid);
     host_send(Sid, 16384 + 2048 * (index % 4), MessageLen, 1'b0, tag);
-    message_seq = env.model.snd_nxt_of(Sid) - 32'(wire_len(MessageLen));
 
     // Wait for the message's first segment on the wire
     for (int i = 0; i < 5000 && started < 0; i++) begin

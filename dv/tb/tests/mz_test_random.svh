@@ -72,7 +72,7 @@ class mz_random_step;
 endclass
 
 class mz_test_random extends mz_tls_send_test;
-  localparam int Instruments = 24;
+  localparam int MaxInstruments = 128;
   localparam int MessageBase = 16384;
   localparam int TemplateSlot = 256;
   localparam int TriggersPerSession = 48;
@@ -84,7 +84,9 @@ class mz_test_random extends mz_tls_send_test;
   int sessions;
   int steps;
   mz_session_cfg configs[int];
-  logic [31:0] instruments[Instruments];
+  logic [31:0] instruments[MaxInstruments];
+  // Instruments in use, two for every session
+  int instrument_count;
   // Host sends in flight: tag, buffer range and session
   int send_tags[$];
   int send_offsets[$];
@@ -121,6 +123,24 @@ class mz_test_random extends mz_tls_send_test;
     super.new(env, "random");
     watchdog_cycles = 3000000;
     table_lock = new(1);
+  endfunction
+
+  // Completion of a command that may wait behind long host sends
+  task late_done_status(logic [15:0] tag, output logic [7:0] status, output logic [63:0] detail);
+    mz_event done;
+    wait_done(tag, done, 200000);
+    status = 8'hff;
+    detail = '0;
+    if (done != null) begin
+      status = done.beats[0][47:40];
+      detail = done.beats[0][127:64];
+    end
+  endtask
+
+  // A closed peer window holds a queued message, and every table command behind it
+  function bit window_closed();
+    foreach (env.peer.sessions[i]) if (env.peer.sessions[i].window_bytes == 0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function int outcomes_seen();
@@ -171,6 +191,13 @@ class mz_test_random extends mz_tls_send_test;
     return offset;
   endfunction
 
+  // Under network faults every fourth session carries host sends alone, with a low cwnd
+  // floor, so that NewReno decides when its messages start. The other sessions keep a high
+  // floor, because a fire's congestion check meets ACKs in flight.
+  function bit host_only(int sid);
+    return mode == "net" && sid % 4 == 3;
+  endfunction
+
   // Session settings of one install
   function mz_session_cfg session_config(int sid, int mode_choice);
     mz_session_cfg cfg = new(sid);
@@ -182,7 +209,7 @@ class mz_test_random extends mz_tls_send_test;
     cfg.own_wscale = 7;
     cfg.rcv_wnd = 16'd1024;
     // A high floor keeps cwnd out of the outcome where the mode does not test it
-    cfg.cwnd_floor = (mode == "net") ? 4 : 200;
+    cfg.cwnd_floor = host_only(sid) ? 2 : 200;
     cfg.local_port = 16'(next_port);
     next_port++;
     cfg.snd_nxt = $urandom;
@@ -216,7 +243,7 @@ class mz_test_random extends mz_tls_send_test;
     installs[sid]++;
     configs[sid] = cfg;
     install(cfg, tag);
-    done_status(tag, status, detail);
+    late_done_status(tag, status, detail);
   endtask
 
   // Template with random length and fields, placed in the session's slot
@@ -233,7 +260,7 @@ class mz_test_random extends mz_tls_send_test;
       if (len >= 12) patches.push_back(mz_patch(4, 8, mz_pkg::PATCH_TICK_BIN, $urandom_range(5)));
     end
     template_load(tmpl, sid, body, patches, TemplateSlot * (tmpl % 64), tag);
-    done_status(tag, status, detail);
+    late_done_status(tag, status, detail);
   endtask
 
   // Trigger of a session on a random instrument, under the table lock
@@ -241,11 +268,11 @@ class mz_test_random extends mz_tls_send_test;
     logic [15:0] tag;
     logic [63:0] detail;
     int tmpl = 2 * sid + $urandom_range(1);
-    int instr = $urandom_range(Instruments - 1);
+    int instr = $urandom_range(instrument_count - 1);
     mz_pkg::cond_e cond = mz_pkg::cond_e'($urandom_range(5));
     arm(trg, tmpl, instruments[instr], 1'b1, cond, 64'sd0, $urandom_range(30, 1),
         mz_pkg::spec_e'($urandom_range(1)), tag);
-    done_status(tag, status, detail);
+    late_done_status(tag, status, detail);
   endtask
 
   // Hits a tick on an instrument would make now, by session
@@ -272,7 +299,7 @@ class mz_test_random extends mz_tls_send_test;
     mz_tick burst[$];
     table_lock.get();
     for (int i = 0; i < count; i++) begin
-      int instr = (i == 0 && first >= 0) ? first : $urandom_range(Instruments - 1);
+      int instr = (i == 0 && first >= 0) ? first : $urandom_range(instrument_count - 1);
       longint price = longint'($urandom_range(200)) - 100;
       int trial_session[int] = per_session;
       int trial_total = total;
@@ -332,7 +359,7 @@ class mz_test_random extends mz_tls_send_test;
   // Instrument of an armed trigger of a session, or -1
   function int session_instrument(int sid);
     int found[$];
-    for (int i = 0; i < Instruments; i++) begin
+    for (int i = 0; i < instrument_count; i++) begin
       for (int trg = sid * TriggersPerSession; trg < (sid + 1) * TriggersPerSession; trg++) begin
         if (env.model.triggers[trg].armed && env.model.triggers[trg].instr == instruments[i]) begin
           found.push_back(i);
@@ -373,12 +400,12 @@ class mz_test_random extends mz_tls_send_test;
   task table_step(mz_random_step step);
     logic [7:0] status;
     int sid = step.session;
-    if (!configs.exists(sid)) return;
+    if (!configs.exists(sid) || window_closed()) return;
     table_lock.get();
     case (step.kind)
       mz_random_step::STEP_ARM: begin
         int trg = sid * TriggersPerSession + step.choice % TriggersPerSession;
-        if (!env.model.triggers[trg].armed) arm_random(sid, trg, status);
+        if (!env.model.triggers[trg].armed && !host_only(sid)) arm_random(sid, trg, status);
         arms++;
       end
       mz_random_step::STEP_DISARM: begin
@@ -386,7 +413,7 @@ class mz_test_random extends mz_tls_send_test;
         logic [63:0] detail;
         int trg = pick_trigger(step.choice);
         disarm(trg, tag);
-        done_status(tag, status, detail);
+        late_done_status(tag, status, detail);
         disarms++;
       end
       mz_random_step::STEP_MODIFY: begin
@@ -394,10 +421,10 @@ class mz_test_random extends mz_tls_send_test;
         logic [63:0] detail;
         int trg = pick_trigger(step.choice);
         int tmpl = 2 * sid + $urandom_range(1);
-        modify(trg, tmpl, instruments[$urandom_range(Instruments-1)], 1'b1,
+        modify(trg, tmpl, instruments[$urandom_range(instrument_count-1)], 1'b1,
                mz_pkg::cond_e'($urandom_range(5)), longint'($urandom_range(100)) - 50,
                $urandom_range(30, 1), mz_pkg::spec_e'($urandom_range(1)), tag);
-        done_status(tag, status, detail);
+        late_done_status(tag, status, detail);
         modifies++;
       end
       mz_random_step::STEP_TMPL_LOAD: begin
@@ -457,7 +484,7 @@ class mz_test_random extends mz_tls_send_test;
     case (kind)
       0: begin
         handback(sid, tag);
-        done_status(tag, status, detail);
+        late_done_status(tag, status, detail);
         check(status == 8'h00, $sformatf("SESS_HANDBACK of session %0d", sid));
       end
       1: env.peer.send_rst(sid);
@@ -472,11 +499,16 @@ class mz_test_random extends mz_tls_send_test;
     open_random(sid, new_mode, status);
     check(status == 8'h00, $sformatf("session %0d installed again in mode %0d", sid, new_mode));
     reinstalls++;
+    // Every install carries data, so that the capture checks see it
+    table_lock.put();
+    host_message(step);
+    table_lock.get();
   endtask
 
   task setup();
     logic [7:0] status;
-    for (int i = 0; i < Instruments; i++) instruments[i] = 32'h00c0_0000 + 32'(i * 977);
+    instrument_count = 2 * sessions;
+    for (int i = 0; i < instrument_count; i++) instruments[i] = 32'h00c0_0000 + 32'(i * 977);
     if (mode == "net") begin
       env.ddr.set_read_latency(100, 160);
       env.mac_tx.stall_percent = 10;
@@ -494,7 +526,7 @@ class mz_test_random extends mz_tls_send_test;
       check(status == 8'h00, $sformatf("template %0d loaded", 2 * sid));
       load_random(2 * sid + 1, sid, status);
       check(status == 8'h00, $sformatf("template %0d loaded", 2 * sid + 1));
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < (host_only(sid) ? 0 : 4); i++) begin
         int trg = sid * TriggersPerSession + i;
         arm_random(sid, trg, status);
         check(status == 8'h00, $sformatf("trigger %0d armed", trg));
@@ -510,6 +542,12 @@ class mz_test_random extends mz_tls_send_test;
     logic [1:0] resp;
     int target = mz_pkg::CfgTriggers * 3 / 4 - sessions * 4;
     int done_before = count_events(mz_pkg::EVT_DONE);
+    int fill_templates[$];
+    // Fillers on the templates of plain sessions only, or of every session
+    for (int tmpl = 0; tmpl < 2 * sessions; tmpl++)
+      if (!$test$plusargs("FILL_PLAIN") || configs[tmpl/2].mode == mz_pkg::MODE_TCP)
+        fill_templates.push_back(tmpl);
+    void'($value$plusargs("FILL_COUNT=%d", target));
     for (
         int trg = sessions * TriggersPerSession;
         fill_ids.size() < target && trg < mz_pkg::CfgTriggers;
@@ -526,9 +564,9 @@ class mz_test_random extends mz_tls_send_test;
         arm_word0(
             mz_pkg::OP_ARM,
             fill_ids[i],
-            $urandom_range(
-                2 * sessions - 1
-            ),
+            fill_templates[$urandom_range(
+                fill_templates.size()-1
+            )],
             {
               8'h5a, 24'($urandom)
             },
@@ -575,14 +613,18 @@ class mz_test_random extends mz_tls_send_test;
           // Drop a few of the next data segments
           repeat ($urandom_range(
               2, 1
-          ))
-          peer.drop_list.push_back(peer.data_segments + $urandom_range(4));
+          )) begin
+            int segment = peer.data_segments + $urandom_range(4);
+            if (!(segment inside {peer.drop_list})) peer.drop_list.push_back(segment);
+          end
           peer.drop_list.sort();
         end
         2: env.peer.reorder_next = 1'b1;
         3: begin
           // Close the window for a while, or open it again
-          if (peer.window_bytes == 0) env.peer.set_window(sid, 32'hffff << peer.wscale);
+          // Sessions without fires take any window; the others a closed or a full one
+          if (host_only(sid)) env.peer.set_window(sid, $urandom_range(40000, 3000));
+          else if (peer.window_bytes == 0) env.peer.set_window(sid, 32'hffff << peer.wscale);
           else if (sid % 2 == 1) env.peer.set_window(sid, 0);
         end
         default: begin
@@ -596,8 +638,9 @@ class mz_test_random extends mz_tls_send_test;
     end
     env.mac_tx.stall_percent = $urandom_range(30);
     env.ddr.ready_stall_percent = $urandom_range(20);
+    // Let the change and the descriptors it frees reach the engine before the next tick
     for (int i = 0; i < 2000 && env.mac_rx.backlog() > 0; i++) env.wait_cycles(1);
-    env.wait_cycles(64);
+    env.wait_cycles(300);
     table_lock.put();
   endtask
 
@@ -665,6 +708,23 @@ class mz_test_random extends mz_tls_send_test;
     end
   endtask
 
+  // A lost segment at the end of a session's traffic comes back only with a timeout, so wait
+  // until the peer holds every byte the engine committed
+  task wait_delivered();
+    int behind = 0;
+    for (int i = 0; i < 400000; i += 100) begin
+      behind = 0;
+      foreach (env.peer.sessions[j]) begin
+        mz_peer_session  peer = env.peer.sessions[j];
+        mz_model_session session = env.model.sessions[peer.sid];
+        if (session.installed && !peer.closed && peer.rcv_nxt != session.snd_nxt) behind++;
+      end
+      if (behind == 0) break;
+      env.wait_cycles(100);
+    end
+    check(behind == 0, $sformatf("%0d sessions with bytes the peer never received", behind));
+  endtask
+
   // Wait for every send to complete
   task finish_sends();
     for (int i = 0; i < 200000 && send_tags.size() > 0; i += 100) begin
@@ -681,11 +741,21 @@ class mz_test_random extends mz_tls_send_test;
     if (!$value$plusargs("STEPS=%d", steps)) steps = 300;
     next_offset = MessageBase;
     next_port   = 30000;
+    kill_mask   = '0;
+    kill_all_on = 1'b0;
     progress($sformatf("mode %s, %0d sessions, %0d steps", mode, sessions, steps));
     setup();
     if (mode == "churn") fill_table();
     traffic();
+    // Open every window and let every ACK go, so that every send can complete
+    foreach (env.peer.sessions[i]) begin
+      mz_peer_session peer = env.peer.sessions[i];
+      env.peer.suspend_acks(peer.sid, 1'b0);
+      if (peer.window_bytes == 0) env.peer.set_window(peer.sid, 32'hffff << peer.wscale);
+    end
+    env.peer.flush_acks();
     finish_sends();
+    wait_delivered();
     env.peer.flush_acks();
     drain();
     progress($sformatf(
@@ -717,7 +787,20 @@ class mz_test_random extends mz_tls_send_test;
              handbacks[2],
              reinstalls
              ));
+    // Losses the peer made on purpose, under the key log number of the session's install
+    foreach (env.peer.sessions[i]) begin
+      mz_peer_session peer = env.peer.sessions[i];
+      int logged_sid = peer.sid + mz_pkg::CfgSessions * (installs[peer.sid] - 1);
+      foreach (peer.induced[j]) env.keylog.induced(logged_sid, peer.induced[j]);
+    end
     check_capture();
-    check_records(1'b1);
+    // A reset cuts the record on the wire, which never finishes
+    run_checker(
+        "check_tls.py", {
+        env.run_name, ".pcap ", env.run_name, ".keylog", (mode == "reset") ? " --allow-partial" : ""
+        });
+    run_checker(
+        "check_tshark.py", {
+        env.run_name, ".pcap ", env.run_name, ".keylog", (mode == "net") ? " --late-acks" : ""});
   endtask
 endclass
