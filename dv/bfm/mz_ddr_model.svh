@@ -37,6 +37,8 @@ class mz_ddr_model;
 
   // Optional per-burst latency list, taken in order before the random range
   int read_latency_script[$];
+  // Longest read latency given so far
+  int longest_read_latency;
 
   mz_ddr_burst write_addr_queue[$];
   mz_ddr_burst write_resp_queue[$];
@@ -54,6 +56,7 @@ class mz_ddr_model;
     this.vif = vif;
     read_latency_min = 100;
     read_latency_max = 160;
+    longest_read_latency = 0;
     write_latency_min = 10;
     write_latency_max = 30;
     read_gap_percent = 10;
@@ -210,6 +213,7 @@ class mz_ddr_model;
         end
         if (read_latency_script.size() > 0) latency = read_latency_script.pop_front();
         else latency = $urandom_range(read_latency_max, read_latency_min);
+        if (latency > longest_read_latency) longest_read_latency = latency;
         // Data offered from due_cycle is taken one cycle later
         burst.due_cycle = cycle + latency - 1;
         burst.error = 1'b0;

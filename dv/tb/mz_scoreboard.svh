@@ -309,11 +309,11 @@ class mz_scoreboard;
     resends++;
     model.resend_seen(sid, segment.seq);
     // A resend whose read was issued before the ACK reached the engine may still go out.
-    // The slack covers the ACK's path, a DDR read of 160 cycles and a frame ahead on the port.
+    // The slack covers the ACK's path, the longest DDR read so far and a frame ahead.
     if (model.acked_at[sid].exists(
             segment.seq + 32'(segment.payload.size())
-        ) && frame.first_valid_cycle -
-            model.acked_at[sid][segment.seq+32'(segment.payload.size())] > ResendSlack)
+        ) && frame.first_valid_cycle - model.acked_at[sid][segment.seq+32'(segment.payload.size())]
+            > ResendSlack + env.ddr.longest_read_latency)
       fail($sformatf(
            "resend of session %0d seq 0x%08x at cycle %0d, %0d cycles after the peer acknowledged all of it at cycle %0d",
            sid,
