@@ -25,7 +25,6 @@ module mz_tmr_cc
   logic [31:0] cwnd_a;
   logic [31:0] ssthresh_a;
   logic [31:0] bytes_acked_a;
-  logic [31:0] acked_a;
   logic [15:0] mss_a;
   logic [FloorW-1:0] floor_a;
   logic acked_ge_mss_a;
@@ -34,6 +33,8 @@ module mz_tmr_cc
   logic [32:0] bytes_sum_a;
   logic [31:0] cwnd_plus_mss_a;
   logic [17:0] mss3_a;
+  logic [32:0] slow_start_step_a;
+  logic [32:0] partial_step_a;
   logic [31:0] mss2;
   logic [32:0] cwnd_less_acked;
   logic [32:0] cwnd_plus_mss;
@@ -49,15 +50,30 @@ module mz_tmr_cc
   );
 
   assign mss2 = 32'(mss) << 1;
-  assign cwnd_less_acked = {1'b0, cwnd} - {1'b0, acked};
-  assign cwnd_plus_mss = {1'b0, cwnd} + 33'(mss);
+
+  mz_tmr_add #(
+      .Width(33)
+  ) u_less_acked_sub (
+      .a({1'b0, cwnd}),
+      .b(~{1'b0, acked}),
+      .carry_in(1'b1),
+      .sum(cwnd_less_acked)
+  );
+
+  mz_tmr_add #(
+      .Width(33)
+  ) u_plus_mss_add (
+      .a({1'b0, cwnd}),
+      .b(33'(mss)),
+      .carry_in(1'b0),
+      .sum(cwnd_plus_mss)
+  );
 
   always_ff @(posedge clk) begin
     action_hot_a <= 8'(1) << action;
     cwnd_a <= cwnd;
     ssthresh_a <= ssthresh;
     bytes_acked_a <= bytes_acked;
-    acked_a <= acked;
     mss_a <= mss;
     floor_a <= floor;
     acked_ge_mss_a <= acked >= 32'(mss);
@@ -66,10 +82,11 @@ module mz_tmr_cc
     bytes_sum_a <= bytes_sum;
     cwnd_plus_mss_a <= cwnd_plus_mss[32] ? WindowMax : cwnd_plus_mss[31:0];
     mss3_a <= 18'(mss) + (18'(mss) << 1);
+    slow_start_step_a <= (acked >= 32'(mss)) ? 33'(mss) : {1'b0, acked};
+    partial_step_a <= (acked >= 32'(mss)) ? 33'(mss) : 33'd0;
   end
 
-  // Stage B: the window the action asks for
-  logic [31:0] cwnd_b;
+  // Stage B: the window sums
   logic [31:0] cwnd_old_b;
   logic [31:0] ssthresh_b;
   logic [31:0] bytes_acked_b;
@@ -79,13 +96,12 @@ module mz_tmr_cc
   logic [32:0] fast_sum;
   logic [33:0] avoid_diff;
 
-  // Form the window sums with carry-select adders, which fit the stage with
-  // the pick of the action behind them
+  // Form the window sums with carry-select adders
   mz_tmr_add #(
       .Width(33)
   ) u_slow_start_add (
       .a({1'b0, cwnd_a}),
-      .b(acked_ge_mss_a ? 33'(mss_a) : {1'b0, acked_a}),
+      .b(slow_start_step_a),
       .carry_in(1'b0),
       .sum(slow_start_sum)
   );
@@ -94,7 +110,7 @@ module mz_tmr_cc
       .Width(33)
   ) u_partial_add (
       .a({1'b0, cwnd_less_acked_a[31:0]}),
-      .b(acked_ge_mss_a ? 33'(mss_a) : 33'd0),
+      .b(partial_step_a),
       .carry_in(1'b0),
       .sum(partial_sum)
   );
@@ -117,70 +133,110 @@ module mz_tmr_cc
       .sum(avoid_diff)
   );
 
+  // Register every candidate with its saturation, so the pick of the action
+  // takes a stage of its own
+  logic [7:0] action_hot_b;
+  logic [31:0] ssthresh_new_b;
+  logic [31:0] mss_b;
+  logic [31:0] cwnd_plus_mss_b;
+  logic [31:0] slow_start_b;
+  logic [31:0] partial_b;
+  logic [31:0] deflated_b;
+  logic partial_over_b;
+  logic [31:0] fast_b;
+  logic avoid_grow_b;
+  logic [31:0] avoid_bytes_b;
+  logic [31:0] bytes_sum_b;
+
   always_ff @(posedge clk) begin
+    action_hot_b <= action_hot_a;
     cwnd_old_b <= cwnd_a;
     floor_b <= floor_a;
-    cwnd_b <= cwnd_a;
     ssthresh_b <= ssthresh_a;
     bytes_acked_b <= bytes_acked_a;
-    // Take the action one-hot, so its decode does not wait in front of the sums
+    ssthresh_new_b <= ssthresh_new_a;
+    mss_b <= 32'(mss_a);
+    cwnd_plus_mss_b <= cwnd_plus_mss_a;
+    slow_start_b <= slow_start_sum[32] ? WindowMax : slow_start_sum[31:0];
+    partial_b <= partial_sum[32] ? WindowMax : partial_sum[31:0];
+    deflated_b <= acked_ge_mss_a ? 32'(mss_a) : '0;
+    partial_over_b <= cwnd_less_acked_a[32];
+    fast_b <= fast_sum[32] ? WindowMax : fast_sum[31:0];
+    avoid_grow_b <= !avoid_diff[33];
+    avoid_bytes_b <= avoid_diff[32] ? WindowMax : avoid_diff[31:0];
+    bytes_sum_b <= bytes_sum_a[31:0];
+  end
+
+  // Stage C: the window the action asks for
+  logic [31:0] cwnd_c;
+  logic [31:0] cwnd_old_c;
+  logic [31:0] ssthresh_c;
+  logic [31:0] bytes_acked_c;
+  logic [FloorW-1:0] floor_c;
+
+  always_ff @(posedge clk) begin
+    cwnd_old_c <= cwnd_old_b;
+    floor_c <= floor_b;
+    cwnd_c <= cwnd_old_b;
+    ssthresh_c <= ssthresh_b;
+    bytes_acked_c <= bytes_acked_b;
     priority case (1'b1)
-      action_hot_a[CC_SLOW_START]: begin
-        cwnd_b <= slow_start_sum[32] ? WindowMax : slow_start_sum[31:0];
-        bytes_acked_b <= '0;
+      action_hot_b[CC_SLOW_START]: begin
+        cwnd_c <= slow_start_b;
+        bytes_acked_c <= '0;
       end
-      action_hot_a[CC_AVOID]: begin
+      action_hot_b[CC_AVOID]: begin
         // Grow by one segment for every window of bytes acknowledged
-        if (!avoid_diff[33]) begin
-          cwnd_b <= cwnd_plus_mss_a;
-          bytes_acked_b <= avoid_diff[32] ? WindowMax : avoid_diff[31:0];
+        if (avoid_grow_b) begin
+          cwnd_c <= cwnd_plus_mss_b;
+          bytes_acked_c <= avoid_bytes_b;
         end else begin
-          bytes_acked_b <= bytes_sum_a[31:0];
+          bytes_acked_c <= bytes_sum_b;
         end
       end
-      action_hot_a[CC_PARTIAL]: begin
+      action_hot_b[CC_PARTIAL]: begin
         // An acknowledgment beyond the window deflates it to zero first
-        if (cwnd_less_acked_a[32]) begin
-          cwnd_b <= acked_ge_mss_a ? 32'(mss_a) : '0;
+        if (partial_over_b) begin
+          cwnd_c <= deflated_b;
         end else begin
-          cwnd_b <= partial_sum[32] ? WindowMax : partial_sum[31:0];
+          cwnd_c <= partial_b;
         end
-        bytes_acked_b <= '0;
+        bytes_acked_c <= '0;
       end
-      action_hot_a[CC_FULL]: begin
-        cwnd_b <= ssthresh_a;
-        bytes_acked_b <= '0;
+      action_hot_b[CC_FULL]: begin
+        cwnd_c <= ssthresh_b;
+        bytes_acked_c <= '0;
       end
-      action_hot_a[CC_INFLATE]: begin
-        cwnd_b <= cwnd_plus_mss_a;
-        bytes_acked_b <= '0;
+      action_hot_b[CC_INFLATE]: begin
+        cwnd_c <= cwnd_plus_mss_b;
+        bytes_acked_c <= '0;
       end
-      action_hot_a[CC_FAST_RTX]: begin
-        cwnd_b <= fast_sum[32] ? WindowMax : fast_sum[31:0];
-        ssthresh_b <= ssthresh_new_a;
-        bytes_acked_b <= '0;
+      action_hot_b[CC_FAST_RTX]: begin
+        cwnd_c <= fast_b;
+        ssthresh_c <= ssthresh_new_b;
+        bytes_acked_c <= '0;
       end
-      action_hot_a[CC_TIMEOUT]: begin
-        cwnd_b <= 32'(mss_a);
-        ssthresh_b <= ssthresh_new_a;
-        bytes_acked_b <= '0;
+      action_hot_b[CC_TIMEOUT]: begin
+        cwnd_c <= mss_b;
+        ssthresh_c <= ssthresh_new_b;
+        bytes_acked_c <= '0;
       end
-      action_hot_a[CC_NONE]: begin
+      action_hot_b[CC_NONE]: begin
       end
       default: begin
       end
     endcase
   end
 
-  // Stage C: never below the floor
+  // Stage D: never below the floor
   logic [31:0] cwnd_floored;
 
-  assign cwnd_floored = (cwnd_b > 32'(floor_b)) ? cwnd_b : 32'(floor_b);
+  assign cwnd_floored = (cwnd_c > 32'(floor_c)) ? cwnd_c : 32'(floor_c);
 
   always_ff @(posedge clk) begin
     cwnd_out <= cwnd_floored;
-    ssthresh_out <= ssthresh_b;
-    bytes_acked_out <= bytes_acked_b;
-    changed <= cwnd_floored != cwnd_old_b;
+    ssthresh_out <= ssthresh_c;
+    bytes_acked_out <= bytes_acked_c;
+    changed <= cwnd_floored != cwnd_old_c;
   end
 endmodule

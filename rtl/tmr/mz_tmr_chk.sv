@@ -197,6 +197,6 @@ bind mz_tmr mz_tmr_chk u_mz_tmr_chk (
     .inst_count(inst_count),
     .issue(u_state.issue),
     .issue_sid(u_state.op0.sid),
-    .retire(u_state.c7_valid),
-    .retire_sid(u_state.c7.sid)
+    .retire(u_state.c8_valid),
+    .retire_sid(u_state.c8.sid)
 );

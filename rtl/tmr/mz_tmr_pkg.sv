@@ -19,7 +19,7 @@ package mz_tmr_pkg;
   // Queue depths and the state pipeline length from read to write
   localparam int unsigned InQueueDepth = 4;
   localparam int unsigned ReqDepth = 16;
-  localparam int unsigned PipeDepth = 8;
+  localparam int unsigned PipeDepth = 10;
 
   // Keepalive age held below the serial-number horizon
   localparam logic [TickW-1:0] MaxAge = 32'h7fff_ffff;

@@ -125,10 +125,22 @@ module mz_tmr_rtt
   logic [RttvarW-1:0] rttvar4_c;
   logic [RawW-1:0] rto_raw_c;
 
+  logic [RawW-1:0] rto_raw_sum;
+
+  // A zero RTTVAR term enters as the carry, so no select waits in front of the sum
+  mz_tmr_add #(
+      .Width(RawW)
+  ) u_rto_add (
+      .a(RawW'(srtt8_b >> 3)),
+      .b(RawW'(rttvar4_b)),
+      .carry_in(rttvar4_b == '0),
+      .sum(rto_raw_sum)
+  );
+
   always_ff @(posedge clk) begin
     srtt8_c   <= srtt8_b;
     rttvar4_c <= rttvar4_b;
-    rto_raw_c <= RawW'(srtt8_b >> 3) + ((rttvar4_b == '0) ? RawW'(1) : RawW'(rttvar4_b));
+    rto_raw_c <= rto_raw_sum;
   end
 
   // Stage D: clamp to the configured bounds

@@ -96,10 +96,10 @@ module mz_tmr_state
   idx_t ram_waddr;
   logic [StateW-1:0] ram_wdata;
   logic pipe_we;
-  logic c7_valid;
+  logic c8_valid;
   // The arithmetic controls end at stage 6 and are left for synthesis to trim
   /* verilator lint_off UNUSEDSIGNAL */
-  carry_t c7;
+  carry_t c8;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
@@ -117,8 +117,8 @@ module mz_tmr_state
   end
 
   assign ram_we = init_busy || pipe_we;
-  assign ram_waddr = init_busy ? init_addr : idx_t'(c7.sid);
-  assign ram_wdata = init_busy ? '0 : StateW'(c7.st);
+  assign ram_waddr = init_busy ? init_addr : idx_t'(c8.sid);
+  assign ram_wdata = init_busy ? '0 : StateW'(c8.st);
 
   mz_ram_1r1w #(
       .Depth(Sessions),
@@ -137,7 +137,7 @@ module mz_tmr_state
   // Stage 0: pick one operation whose session is not in the pipeline
   // ---------------------------------------------------------------------------
 
-  // An operation writes its session's word eight cycles after the pick. One
+  // An operation writes its session's word ten cycles after the pick. One
   // on a session still in flight waits, so no stage needs a bypass.
 
   logic [Sessions-1:0] busy;
@@ -236,7 +236,7 @@ module mz_tmr_state
       for (int s = 0; s < Sessions; s++) begin
         if (issued_valid && idx_t'(issued_op.sid) == idx_t'(s)) begin
           busy[s] <= 1'b1;
-        end else if (c7_valid && idx_t'(c7.sid) == idx_t'(s)) begin
+        end else if (c8_valid && idx_t'(c8.sid) == idx_t'(s)) begin
           busy[s] <= 1'b0;
         end
       end
@@ -247,21 +247,31 @@ module mz_tmr_state
   // Stage 1: current state and first-level differences
   // ---------------------------------------------------------------------------
 
+  logic rd_valid;
+  tmr_op_t rd_op;
+  logic rd_install;
   tmr_state_t s1_cur;
   tmr_state_t s1_word;
   tmr_state_t fresh;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      rd_valid <= 1'b0;
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= issued_valid;
+      rd_valid <= issued_valid;
+      s1_valid <= rd_valid;
     end
   end
 
+  // Register the RAM read data before any arithmetic, because the macro
+  // delivers it late in the cycle
   always_ff @(posedge clk) begin
-    s1_op <= issued_op;
-    s1_install <= issued_install;
+    rd_op <= issued_op;
+    rd_install <= issued_install;
+    s1_op <= rd_op;
+    s1_install <= rd_install;
+    s1_word <= tmr_state_t'(ram_rdata);
   end
 
   // Build a new session word at install; a handback clears it
@@ -282,8 +292,7 @@ module mz_tmr_state
     end
   end
 
-  assign s1_word = tmr_state_t'(ram_rdata);
-  assign s1_cur  = s1_install ? fresh : s1_word;
+  assign s1_cur = s1_install ? fresh : s1_word;
 
   logic s2_valid;
   tmr_op_t s2_op;
@@ -630,19 +639,7 @@ module mz_tmr_state
   carry_t c4;
   carry_t c5;
   carry_t c6;
-  carry_t c6_next;
   carry_t c7_next;
-
-  // Take the window results when they leave the last arithmetic stage
-  always_comb begin
-    c6_next = c5;
-    if (c5.cc_take) begin
-      c6_next.st.cwnd = cc_cwnd;
-      c6_next.st.ssthresh = cc_ssthresh;
-      c6_next.st.bytes_acked = cc_bytes_acked;
-      c6_next.cwnd_changed = cc_changed;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -662,11 +659,11 @@ module mz_tmr_state
     c3 <= d2;
     c4 <= c3;
     c5 <= c4;
-    c6 <= c6_next;
+    c6 <= c5;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: new timeout and deadlines
+  // Stage 6: new timeout and the interval of each timer
   // ---------------------------------------------------------------------------
 
   logic [31:0] rto_next;
@@ -676,8 +673,18 @@ module mz_tmr_state
   assign rto_armed = c6.rto_reset ? rto_next :
       (c6.rtx_arm == ARM_BACKOFF) ? c6.rto_backoff : c6.st.rto_cur;
 
+  // The deadline sums wait for stage 7, so the timeout pick and the sums take
+  // one stage each
   always_comb begin
     c7_next = c6;
+
+    // Take the window results when they leave the last arithmetic stage
+    if (c6.cc_take) begin
+      c7_next.st.cwnd = cc_cwnd;
+      c7_next.st.ssthresh = cc_ssthresh;
+      c7_next.st.bytes_acked = cc_bytes_acked;
+      c7_next.cwnd_changed = cc_changed;
+    end
 
     if (c6.rtt_take) begin
       c7_next.st.rtt_seen = 1'b1;
@@ -689,11 +696,8 @@ module mz_tmr_state
 
     unique case (c6.rtx_arm)
       ARM_STOP: c7_next.st.rtx_armed = 1'b0;
-      ARM_START, ARM_BACKOFF: begin
-        c7_next.st.rtx_armed = 1'b1;
-        c7_next.st.rtx_deadline = c6.now + rto_armed;
-      end
-      default:  ;
+      ARM_START, ARM_BACKOFF: c7_next.st.rtx_armed = 1'b1;
+      default: ;
     endcase
 
     // The interval goes back to PERSIST once a segment fits the window
@@ -706,24 +710,20 @@ module mz_tmr_state
       ARM_START: begin
         c7_next.st.persist_armed = 1'b1;
         c7_next.st.persist_intvl = c6.persist_start;
-        c7_next.st.persist_deadline = c6.now + c6.persist_start;
       end
-      ARM_BACKOFF: begin
-        c7_next.st.persist_intvl = c6.persist_backoff;
-        c7_next.st.persist_deadline = c6.now + c6.persist_backoff;
-      end
-      default:  ;
+      ARM_BACKOFF: c7_next.st.persist_intvl = c6.persist_backoff;
+      default: ;
     endcase
 
     unique case (c6.delack_arm)
-      ARM_STOP: c7_next.st.delack_armed = 1'b0;
-      ARM_START: begin
-        c7_next.st.delack_armed = 1'b1;
-        c7_next.st.delack_deadline = c6.now + tmr_time_t'(set.delack);
-      end
-      default:  ;
+      ARM_STOP:  c7_next.st.delack_armed = 1'b0;
+      ARM_START: c7_next.st.delack_armed = 1'b1;
+      default:   ;
     endcase
   end
+
+  logic   c7_valid;
+  carry_t c7;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -738,30 +738,91 @@ module mz_tmr_state
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: write back and queue requests
+  // Stage 7: deadlines
+  // ---------------------------------------------------------------------------
+
+  tmr_time_t rtx_deadline;
+  tmr_time_t persist_deadline;
+  tmr_time_t delack_deadline;
+  carry_t c8_next;
+
+  mz_tmr_add #(
+      .Width(TickW)
+  ) u_rtx_deadline (
+      .a(c7.now),
+      .b(c7.st.rto_cur),
+      .carry_in(1'b0),
+      .sum(rtx_deadline)
+  );
+
+  mz_tmr_add #(
+      .Width(TickW)
+  ) u_persist_deadline (
+      .a(c7.now),
+      .b(c7.st.persist_intvl),
+      .carry_in(1'b0),
+      .sum(persist_deadline)
+  );
+
+  mz_tmr_add #(
+      .Width(TickW)
+  ) u_delack_deadline (
+      .a(c7.now),
+      .b(tmr_time_t'(set.delack)),
+      .carry_in(1'b0),
+      .sum(delack_deadline)
+  );
+
+  always_comb begin
+    c8_next = c7;
+    if (c7.rtx_arm == ARM_START || c7.rtx_arm == ARM_BACKOFF) begin
+      c8_next.st.rtx_deadline = rtx_deadline;
+    end
+    if (c7.persist_arm == ARM_START || c7.persist_arm == ARM_BACKOFF) begin
+      c8_next.st.persist_deadline = persist_deadline;
+    end
+    if (c7.delack_arm == ARM_START) begin
+      c8_next.st.delack_deadline = delack_deadline;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      c8_valid <= 1'b0;
+    end else begin
+      c8_valid <= c7_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c8 <= c8_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: write back and queue requests
   // ---------------------------------------------------------------------------
 
   logic cancel;
 
   // A visit that finds a request queue full does nothing and is retried on
   // the next tick
-  assign cancel = c7.visit && ((c7.tmr_push && tmr_full) || (c7.rtx_push && rtx_full));
-  assign pipe_we = c7_valid && c7.write && !cancel;
-  assign tmr_push = pipe_we && c7.tmr_push;
-  assign tmr_push_data = c7.tmr_req;
-  assign rtx_push = pipe_we && c7.rtx_push;
-  assign rtx_push_data = c7.rtx_req;
+  assign cancel = c8.visit && ((c8.tmr_push && tmr_full) || (c8.rtx_push && rtx_full));
+  assign pipe_we = c8_valid && c8.write && !cancel;
+  assign tmr_push = pipe_we && c8.tmr_push;
+  assign tmr_push_data = c8.tmr_req;
+  assign rtx_push = pipe_we && c8.rtx_push;
+  assign rtx_push_data = c8.rtx_req;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       cwnd_valid <= 1'b0;
     end else begin
-      cwnd_valid <= pipe_we && c7.cwnd_changed;
+      cwnd_valid <= pipe_we && c8.cwnd_changed;
     end
   end
 
   always_ff @(posedge clk) begin
-    cwnd_sid <= c7.sid;
-    cwnd <= c7.st.cwnd;
+    cwnd_sid <= c8.sid;
+    cwnd <= c8.st.cwnd;
   end
 endmodule

@@ -32,12 +32,26 @@ module mz_tmr_sweep
   always_ff @(posedge clk) begin
     if (rst) begin
       cycle_count <= '0;
-      now <= '0;
     end else if (tick) begin
       cycle_count <= '0;
-      now <= now + 1'b1;
     end else begin
       cycle_count <= cycle_count + 1'b1;
+    end
+  end
+
+  // Advance the time a cycle after the tick, so the compare and the
+  // increment take a stage each
+  logic tick_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tick_q <= 1'b0;
+      now <= '0;
+    end else begin
+      tick_q <= tick;
+      if (tick_q) begin
+        now <= now + 1'b1;
+      end
     end
   end
 
