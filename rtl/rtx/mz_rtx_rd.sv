@@ -183,7 +183,10 @@ module mz_rtx_rd
   logic rd_drop;
   logic [12:0] to_page;
   logic [15:0] take_bytes;
-  logic [8:0] burst_lines;
+  logic page_short;
+  logic [7:0] page_arlen;
+  logic [8:0] left_lines;
+  logic [7:0] left_arlen;
   logic [OutW-1:0] outstanding;
   logic ar_fire;
   logic r_fire;
@@ -206,8 +209,14 @@ module mz_rtx_rd
   // bytes may already hold newer data
   assign rd_drop = (rd_state == RD_WAIT_WT) && !cur_fresh && !ack_gap[SeqW-1];
   assign to_page = 13'd4096 - {1'b0, cur_off[11:0]};
-  assign take_bytes = ({3'b000, to_page} < cur_left) ? {3'b000, to_page} : cur_left;
-  assign burst_lines = 9'((17'(cur_off[3:0]) + 17'(take_bytes) + 17'd15) >> 4);
+  assign page_short = {3'b000, to_page} < cur_left;
+  assign take_bytes = page_short ? {3'b000, to_page} : cur_left;
+
+  // Size the burst to the page end and to the segment end, then pick. The
+  // page burst ends on a line boundary, so its length is the inverted line.
+  assign page_arlen = ~cur_off[11:4];
+  assign left_lines = 9'((17'(cur_off[3:0]) + 17'(cur_left) + 17'd15) >> 4);
+  assign left_arlen = 8'(left_lines - 1'b1);
   assign ar_fire = arvalid && arready;
   assign aq_pop = (rd_state == RD_IDLE) && !aq_empty;
 
@@ -259,7 +268,7 @@ module mz_rtx_rd
       cur_line <= '0;
     end else if (rd_state == RD_BURST) begin
       araddr <= cur_base | {cur_off[DdrAddrW-1:4], 4'h0};
-      arlen  <= 8'(burst_lines - 1'b1);
+      arlen  <= page_short ? page_arlen : left_arlen;
       take_q <= take_bytes;
     end else if (ar_fire) begin
       cur_off  <= (cur_off + DdrAddrW'(take_q)) & cur_mask;
