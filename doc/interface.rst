@@ -609,7 +609,7 @@ The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the
 
 * Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one and every byte of a message that has started, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
-* Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. ``ring_tail`` is the start of the oldest segment that is not wholly acknowledged, or snd_una when none is in flight, because a partly acknowledged segment keeps its whole ring space until its last byte is acknowledged.
+* Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. Each ACK that advances snd_una sets ``ring_tail`` to snd_una when nothing is left in flight, and otherwise to ``snd_una - 1,460`` (the largest segment payload) if that is past the present ``ring_tail``. The segment that holds snd_una therefore keeps its whole ring space until its last byte is acknowledged. ``ring_tail`` is snd_nxt after SESS_INSTALL and never moves back.
 * Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
 * Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places or all 8.
 
@@ -717,7 +717,7 @@ Each session queues up to 4 messages that have not completed; a further HOST_SEN
 Retransmission
 ==============
 
-Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind the oldest segment not wholly acknowledged (the RING check). Host messages wait for the same room. The ring space behind an acknowledgment is released once the descriptors it frees are, about 4 cycles per segment, and until then the RING check counts the older space. While any resend read of a session is outstanding, from the request until the last line of the read has arrived from DDR, the RING check keeps counting from the first byte of the segment being read, even if that segment is acknowledged in the meantime. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
+Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind ``ring_tail`` (the RING check). Host messages wait for the same room. The ring space that an ACK releases is seen by every tick whose last beat comes 8 or more cycles after the ACK frame's last beat, whatever number of segments the ACK frees. While any resend read of a session is outstanding, from the request until the last line of the read has arrived from DDR, the RING check keeps counting from the first byte of the segment being read, even if that segment is acknowledged in the meantime. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
 The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
 

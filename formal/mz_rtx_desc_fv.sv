@@ -271,9 +271,9 @@ module mz_rtx_desc_fv
   seq_t floor_gap;
   seq_t read_gap;
 
-  assign floor_valid = u_desc.floor_valid && !u_desc.resetting[u_desc.floor_sid[0]];
-  assign floor_sid = u_desc.floor_sid[0];
-  assign floor_seq = u_desc.floor_seq;
+  assign floor_valid = u_desc.u3_valid && !(|(u_desc.u3_hot & u_desc.resetting)) && !u_desc.u3_held;
+  assign floor_sid = u_desc.u3_sid[0];
+  assign floor_seq = u_desc.u3_tail;
   assign floor_gap = floor_seq - ref_floor[floor_sid];
   assign read_gap = floor_seq - read_seq[floor_sid];
 

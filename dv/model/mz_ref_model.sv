@@ -1251,14 +1251,22 @@ class mz_ref_model;
     end
   endfunction
 
+  // Largest segment payload, held behind the ACK while anything is in flight
+  localparam int unsigned ring_reserve = (mz_pkg::MaxMss > mz_pkg::MaxFirePayload) ?
+      mz_pkg::MaxMss : mz_pkg::MaxFirePayload;
+
   function void acknowledge(int sid, logic [31:0] ack);
     mz_model_session session = sessions[sid];
+    logic [31:0] less = ack - ring_reserve;
     session.snd_una = ack;
     while (session.segment_ends.size() > 0 && $signed(
         session.segment_ends[0] - session.snd_una
     ) <= 0)
-    session.ring_tail = session.segment_ends.pop_front();
-    if (session.segment_ends.size() == 0) session.ring_tail = session.snd_una;
+    void'(session.segment_ends.pop_front());
+    // Ring space ends at the ACK when nothing is in flight, and otherwise one
+    // largest segment before it, never moving back
+    if (session.snd_una == session.snd_nxt) session.ring_tail = session.snd_una;
+    else if ($signed(less - session.ring_tail) > 0) session.ring_tail = less;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -81,6 +81,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_resend_partial_ack.svh"
   `include "tests/mz_test_gbn_three_drops.svh"
   `include "tests/mz_test_persist_small_window.svh"
+  `include "tests/mz_test_ring_ack_room.svh"
   `include "tests/mz_test_drain_drop.svh"
   `include "tests/mz_test_tick_update_rate.svh"
   `include "tests/mz_test_template_rules.svh"
@@ -286,6 +287,10 @@ package mz_tb_pkg;
       end
       "persist_small_window": begin
         mz_test_persist_small_window test = new(env);
+        return test;
+      end
+      "ring_ack_room": begin
+        mz_test_ring_ack_room test = new(env);
         return test;
       end
       "drain_drop": begin

@@ -3,7 +3,8 @@
 // Each head descriptor is also held in flops, so a resend and the
 // acknowledgment drain never wait on the RAM. The drain frees at most one
 // descriptor per cycle; a cumulative ACK over many segments takes that many
-// pops, during which desc_avail stays conservative and the ring edge waits.
+// pops, during which desc_avail stays conservative. The ring edge does not
+// wait for the drain.
 module mz_rtx_desc
   import mz_pkg::*;
 #(
@@ -361,69 +362,179 @@ module mz_rtx_desc
   // Ring edges
   // ---------------------------------------------------------------------------
 
-  // The edge is one ring size past the first byte of the oldest segment that
-  // is not wholly acknowledged, so a resend never finds its acknowledged part
-  // overwritten. It moves only while the head is settled and no resend read
-  // of the session is outstanding, and it may lag, which only holds frames.
+  // The ring tail is where a session's ring space ends. It is the acknowledged
+  // point when that point is the end of the last committed segment, and
+  // otherwise the acknowledged point less the largest segment, because the
+  // segment that holds it must keep its whole ring space for a resend. It
+  // never moves back. An acknowledgment takes a fixed path to the edge,
+  // whatever number of segments it frees, and the descriptors drain behind it.
+  localparam seq_t TailReserve = SeqW'((MaxMss > MaxFirePayload) ? MaxMss : MaxFirePayload);
+
+  seq_t tail[Sessions];
+  seq_t last_end[Sessions];
   logic [Sessions-1:0] edge_dirty;
-  logic [Sessions-1:0] hold_q;
-  logic [Sessions-1:0] edge_ready;
-  logic edge_any;
+  logic [Sessions-1:0] refresh_pick;
+  logic refresh_any;
+
+  // Stage 1: the acknowledgment, or a refresh of a session whose edge waits
+  logic u1_valid;
+  logic u1_ack;
+  logic [Sessions-1:0] u1_hot;
+  logic [SidIdxW-1:0] u1_sid;
+  seq_t u1_una;
+
+  assign refresh_any  = |(edge_dirty & ~rd_hold);
+  assign refresh_pick = first_one(edge_dirty & ~rd_hold);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      u1_valid <= 1'b0;
+      u1_ack   <= 1'b0;
+      u1_hot   <= '0;
+    end else begin
+      u1_valid <= una_valid || refresh_any;
+      u1_ack   <= una_valid;
+      for (int s = 0; s < Sessions; s++) begin
+        u1_hot[s] <= una_valid ? una_sid[SidIdxW-1:0] == SidIdxW'(s) : refresh_pick[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    u1_sid <= una_valid ? una_sid[SidIdxW-1:0] : encode(refresh_pick);
+    u1_una <= una_seq;
+  end
+
+  // Stage 2: read the session's tail, last end and ring size
+  logic u2_valid;
+  logic u2_ack;
+  logic [Sessions-1:0] u2_hot;
+  logic [SidIdxW-1:0] u2_sid;
+  seq_t u2_una;
+  seq_t u2_less;
+  seq_t u2_tail;
+  seq_t u2_last;
+  seq_t u2_mask;
+  logic u2_forward;
+  logic u3_valid;
+  logic [SidIdxW-1:0] u3_sid;
+  seq_t u3_tail;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      u2_valid <= 1'b0;
+    end else begin
+      u2_valid <= u1_valid && !(|(u1_hot & resetting));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    seq_t tail_pick;
+    seq_t last_pick;
+    seq_t mask_pick;
+    tail_pick = '0;
+    last_pick = '0;
+    mask_pick = '0;
+    for (int s = 0; s < Sessions; s++) begin
+      tail_pick = tail_pick | (u1_hot[s] ? tail[s] : '0);
+      last_pick = last_pick | (u1_hot[s] ? last_end[s] : '0);
+      mask_pick = mask_pick | (u1_hot[s] ? SeqW'(ring_mask[s]) : '0);
+    end
+    u2_ack <= u1_ack;
+    u2_hot <= u1_hot;
+    u2_sid <= u1_sid;
+    u2_una <= u1_una;
+    u2_less <= u1_una - TailReserve;
+    u2_tail <= tail_pick;
+    u2_last <= last_pick;
+    u2_mask <= mask_pick;
+    // The stage ahead writes this session's tail in this cycle
+    u2_forward <= u2_valid && u2_sid == u1_sid;
+  end
+
+  // Stage 3: the new tail
+  seq_t tail_now;
+  seq_t tail_next;
+  seq_t less_gap;
+  logic [Sessions-1:0] u3_hot;
+  seq_t u3_mask;
+
+  // An ACK at the end of the last segment registered is on a segment
+  // boundary. One past it may cover a segment whose push is still on its way.
+  assign tail_now = (u2_forward && u3_valid) ? u3_tail : u2_tail;
+  assign less_gap = u2_less - tail_now;
+  assign tail_next = !u2_ack ? tail_now : (u2_una == u2_last) ? u2_una :
+      !less_gap[SeqW-1] ? u2_less : tail_now;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      u3_valid <= 1'b0;
+    end else begin
+      u3_valid <= u2_valid && !(|(u2_hot & resetting));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    u3_hot  <= u2_hot;
+    u3_sid  <= u2_sid;
+    u3_tail <= tail_next;
+    u3_mask <= u2_mask;
+  end
+
+  // Write the tail at once, so only the next operation needs the forward
+  logic [Sessions-1:0] tail_write;
+
+  assign tail_write = (u2_valid && !(|(u2_hot & resetting))) ? u2_hot : '0;
+
+  // Stage 4: the edge, one ring size past the tail. A session with a resend
+  // read outstanding keeps its old edge and is refreshed when the read ends.
+  logic u3_held;
   logic edge_out;
-  logic [Sessions-1:0] edge_pick;
-  logic edge_pick_valid;
-  logic [Sessions-1:0] edge_pick_hot;
-  logic floor_valid;
-  sid_t floor_sid;
-  seq_t floor_seq;
-  seq_t floor_mask;
 
-  assign edge_ready = edge_dirty & ~head_settling & ~rd_hold;
+  assign u3_held = |(u3_hot & rd_hold);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      edge_out <= 1'b0;
+    end else begin
+      edge_out <= u3_valid && !(|(u3_hot & resetting)) && !u3_held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    edge_sid <= sid_t'(u3_sid);
+    edge_seq <= u3_tail + u3_mask + 1'b1;
+  end
+
   assign edge_valid = edge_out && !resetting[edge_sid[SidIdxW-1:0]];
-
-  assign edge_any   = |edge_ready;
-  assign edge_pick  = first_one(edge_ready);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       edge_dirty <= '0;
-      hold_q <= '0;
-      edge_pick_valid <= 1'b0;
-      floor_valid <= 1'b0;
-      edge_out <= 1'b0;
     end else begin
-      // An install drops the edges of the session still in the pipeline
-      hold_q <= rd_hold;
-      edge_pick_valid <= edge_any && !(|(edge_pick & resetting));
-      floor_valid <= edge_pick_valid && !(|(edge_pick_hot & resetting));
-      edge_out <= floor_valid && !resetting[floor_sid[SidIdxW-1:0]];
       for (int s = 0; s < Sessions; s++) begin
-        if (edge_pick[s]) begin
-          edge_dirty[s] <= 1'b0;
-        end
-        if (resetting[s] || push_load[s] || refill_load[s] || (hold_q[s] && !rd_hold[s]) ||
-            (una_valid && una_sid[SidIdxW-1:0] == SidIdxW'(s))) begin
+        if (resetting[s] || (u3_valid && u3_hot[s] && u3_held)) begin
           edge_dirty[s] <= 1'b1;
+        end else if (!una_valid && refresh_pick[s]) begin
+          edge_dirty[s] <= 1'b0;
         end
       end
     end
   end
 
-  // Select the floor, then add the ring size
   always_ff @(posedge clk) begin
-    seq_t floor_pick;
-    seq_t mask_pick;
-    floor_pick = '0;
-    mask_pick  = '0;
     for (int s = 0; s < Sessions; s++) begin
-      floor_pick = floor_pick | (edge_pick_hot[s] ? (head_valid[s] ? head_seq[s] : una[s]) : '0);
-      mask_pick  = mask_pick | (edge_pick_hot[s] ? SeqW'(ring_mask[s]) : '0);
+      if (resetting[s]) begin
+        tail[s] <= reset_una_q;
+        last_end[s] <= reset_una_q;
+      end else begin
+        if (tail_write[s]) begin
+          tail[s] <= tail_next;
+        end
+        if (pushing[s]) begin
+          last_end[s] <= push_desc_q[DescW-1-:SeqW];
+        end
+      end
     end
-    edge_pick_hot <= edge_pick;
-    floor_sid <= sid_t'(encode(edge_pick_hot));
-    floor_seq <= floor_pick;
-    floor_mask <= mask_pick;
-    edge_sid <= floor_sid;
-    edge_seq <= floor_seq + floor_mask + 1'b1;
   end
 endmodule

@@ -519,11 +519,22 @@ module tb_rtx;
     resend.rd_done = 1'b0;
     read_out[sid]  = 1'b0;
     repeat (20) tick();
-    if (ring_edge[sid] != first + 1000 + seq_t'(ring_size[sid])) begin
-      $error("tb_rtx: edge 0x%0h after the read, expected 0x%0h", ring_edge[sid],
-             first + 1000 + seq_t'(ring_size[sid]));
-      errors++;
+    // With segments still in flight the tail stays one largest segment behind
+    // the ACK, and never before the segment start it held
+    begin
+      seq_t less;
+      seq_t tail_expected;
+      less = first + 1000 - seq_t'((MaxMss > MaxFirePayload) ? MaxMss : MaxFirePayload);
+      tail_expected = ($signed(less - first) > 0) ? less : first;
+      if (ring_edge[sid] != tail_expected + seq_t'(ring_size[sid])) begin
+        $error("tb_rtx: edge 0x%0h after the read, expected 0x%0h", ring_edge[sid],
+               tail_expected + seq_t'(ring_size[sid]));
+        errors++;
+      end
     end
+    // Free room past the reserve before the next segment
+    ack_to(sid, first + 3000);
+    repeat (20) tick();
     send_to_edge(sid, 1000);
     ack_to(sid, snd_nxt[sid]);
     repeat (20) tick();
