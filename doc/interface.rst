@@ -744,7 +744,7 @@ The engine keeps the RFC 6298 retransmission timer. One segment per round trip i
 
 Congestion control is NewReno (RFC 6582) with slow start and congestion avoidance by byte counting (RFC 5681). The congestion window starts at ten segments, and the window used for the congestion check never falls below ``cwnd_floor * mss``. The third duplicate ACK outside recovery sets ssthresh to max(flight / 2, 2 * mss), resends the segment at snd_una and sets cwnd to ssthresh + 3 * mss. Each further duplicate ACK in recovery adds mss. A partial ACK resends the next segment and takes the newly acknowledged bytes off cwnd, adding mss back when at least mss was acknowledged. An ACK at or beyond the recovery point sets cwnd to ssthresh and ends recovery. A timeout sets ssthresh the same way and cwnd to one segment.
 
-A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. The persist timer starts when the peer window closes, or becomes smaller than the next segment, while nothing is in flight, and otherwise when the last byte in flight is acknowledged with the window still too small. It starts at the window change even when no segment waits yet. Its first interval is ``PERSIST`` timer ticks, and the interval doubles after every probe or persist send up to ``RTO_MAX``. When the window is zero, each interval ends with a probe while a segment waits, until the window opens. When the window is not zero but smaller than the next segment of a started message, the interval ends with a persist send of the part of that segment that fits the window, at least one byte and never past the window. The rest of the segment is then the next segment. The interval goes back to ``PERSIST`` when a segment fits the window again. A message that has not started waits for the start rule of `Host sends and raw frames`_ and sends no persist segment. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Retransmission and the persist timer keep running while a handback drains a started message. Every interval is at most 2^31 - 1 timer ticks.
+A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. A host segment that fits the peer window is sent whatever the window is against ``mss``, so a short last segment goes into a window between its length and ``mss`` at once. The persist timer runs only while the next host segment of the session does not fit the peer window and nothing of the session is in flight. It starts at the first timer tick at which both hold, and it stops when a segment with payload is sent or when the window reaches ``mss``. Its first interval is ``PERSIST`` timer ticks, and the interval doubles after every probe or persist send up to ``RTO_MAX``. When the window is zero, each interval ends with a probe while a segment waits, until the window opens. When the window is not zero but smaller than the next segment of a started message, the interval ends with a persist send of the part of that segment that fits the window, at least one byte and never past the window. The rest of the segment is then the next segment. The interval goes back to ``PERSIST`` when a segment fits the window again. A message that has not started waits for the start rule of `Host sends and raw frames`_ and sends no persist segment. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Retransmission and the persist timer keep running while a handback drains a started message. Every interval is at most 2^31 - 1 timer ticks.
 
 Handback
 ========

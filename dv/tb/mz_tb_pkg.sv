@@ -82,6 +82,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_gbn_three_drops.svh"
   `include "tests/mz_test_persist_small_window.svh"
   `include "tests/mz_test_ring_ack_room.svh"
+  `include "tests/mz_test_persist_short_last.svh"
   `include "tests/mz_test_drain_drop.svh"
   `include "tests/mz_test_tick_update_rate.svh"
   `include "tests/mz_test_template_rules.svh"
@@ -291,6 +292,10 @@ package mz_tb_pkg;
       end
       "ring_ack_room": begin
         mz_test_ring_ack_room test = new(env);
+        return test;
+      end
+      "persist_short_last": begin
+        mz_test_persist_short_last test = new(env);
         return test;
       end
       "drain_drop": begin

@@ -14,6 +14,9 @@ interface mz_tmr_req_if;
   sid_t cwnd_sid;
   logic [31:0] cwnd;
 
+  // Sessions whose next host segment was held back by its checks
+  logic [CfgSessions-1:0] persist_hold;
+
   modport src(
       output valid,
       output sid,
@@ -22,7 +25,8 @@ interface mz_tmr_req_if;
       output cwnd_valid,
       output cwnd_sid,
       output cwnd,
-      input ready
+      input ready,
+      input persist_hold
   );
   modport dst(
       input valid,
@@ -32,6 +36,7 @@ interface mz_tmr_req_if;
       input cwnd_valid,
       input cwnd_sid,
       input cwnd,
-      output ready
+      output ready,
+      output persist_hold
   );
 endinterface

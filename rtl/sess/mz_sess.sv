@@ -206,6 +206,7 @@ module mz_sess
   end
 
   assign tmr_req.ready = init_done;
+  assign tmr_req.persist_hold = msg_blocked;
   assign tmr_hb_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_HANDBACK;
   assign tmr_ack_valid = tmr_req.valid && init_done && tmr_req.kind == TMR_ACK_NOW;
   // A persist expiry probes a zero window and lets a segment into a small one

@@ -253,6 +253,17 @@ module mz_tmr
   // Time base, state pipeline and request queues
   // ---------------------------------------------------------------------------
 
+  // Register the held sessions, which come from the session table
+  logic [Sessions-1:0] hold_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= tmr_req.persist_hold[Sessions-1:0];
+    end
+  end
+
   tmr_time_t now;
   logic visit_valid;
   sid_t visit_sid;
@@ -303,6 +314,7 @@ module mz_tmr
       .visit_valid(visit_valid),
       .visit_sid(visit_sid),
       .visit_take(visit_take),
+      .hold(hold_q),
       .tmr_room(tmr_count <= ReqCountW'(RoomLimit)),
       .tmr_full(tmr_full),
       .rtx_room(rtx_count <= ReqCountW'(RoomLimit)),

@@ -25,6 +25,7 @@ module mz_tmr_state
     input logic visit_valid,
     input sid_t visit_sid,
     output logic visit_take,
+    input logic [CfgSessions-1:0] hold,
 
     input logic tmr_room,
     input logic tmr_full,
@@ -295,7 +296,10 @@ module mz_tmr_state
   assign s1_cur = s1_install ? fresh : s1_word;
 
   logic s2_valid;
+  // The install fields are taken at stage 1 only
+  /* verilator lint_off UNUSEDSIGNAL */
   tmr_op_t s2_op;
+  /* verilator lint_on UNUSEDSIGNAL */
   tmr_state_t s2_cur;
   logic [31:0] s2_acked;
   logic s2_past_recover;
@@ -314,6 +318,7 @@ module mz_tmr_state
   logic s2_retries_out;
   logic s2_probes_out;
   logic s2_short_wnd;
+  logic s2_hold;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -347,6 +352,7 @@ module mz_tmr_state
     s2_retries_out <= ({1'b0, s1_cur.backoff} + 1'b1) >= {1'b0, set.retry_limit};
     s2_probes_out <= s1_cur.ka_probes >= set.keepalive_probes;
     s2_short_wnd <= s1_op.ack.peer_wnd < 32'(s1_cur.mss);
+    s2_hold <= hold[idx_t'(s1_op.sid)];
   end
 
   // ---------------------------------------------------------------------------
@@ -387,9 +393,6 @@ module mz_tmr_state
 
     unique case (s2_op.kind)
       TMR_OP_INSTALL: begin
-        if (s2_op.inst.active && s2_op.inst.short_wnd) begin
-          d2.persist_arm = ARM_START;
-        end
       end
 
       TMR_OP_DDR_ERR: begin
@@ -468,16 +471,12 @@ module mz_tmr_state
             end
           end
 
-          // Persist while nothing is in flight and the window is under one segment
-          if (s2_short_wnd && idle_after) begin
-            if (!s2_cur.persist_armed) begin
-              d2.persist_arm = ARM_START;
-              d2.st.persist_fired = 1'b0;
-            end
-          end else if (s2_short_wnd) begin
-            d2.persist_arm = ARM_STOP;
-          end else begin
+          // Persist stops while anything is in flight, and a window of a
+          // whole segment ends it. A visit starts it.
+          if (!s2_short_wnd) begin
             d2.persist_arm = ARM_RESET;
+          end else if (!idle_after) begin
+            d2.persist_arm = ARM_STOP;
           end
 
           // Acknowledge every second in-order segment at once
@@ -577,6 +576,13 @@ module mz_tmr_state
             d2.delack_arm = ARM_STOP;
             d2.tmr_push = 1'b1;
             d2.tmr_req.kind = TMR_ACK_NOW;
+          end
+
+          // Persist runs while the next segment is held back by a window
+          // under one segment and nothing is in flight
+          if (!s2_cur.persist_armed && s2_hold && s2_cur.short_wnd && s2_flight == '0) begin
+            d2.persist_arm = ARM_START;
+            d2.st.persist_fired = 1'b0;
           end
 
           // Hold an idle session's keepalive age inside the serial horizon

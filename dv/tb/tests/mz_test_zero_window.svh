@@ -17,7 +17,7 @@ class mz_test_zero_window extends mz_tcp_test;
     mz_session_cfg shrunk = new(52);
     logic [15:0] tag;
     mz_event done;
-    longint closed;
+    longint queued;
     write_reg(12'h020, TickCycles);
     write_reg(12'h044, Persist);
     write_reg(12'h02c, RtoMax);
@@ -39,8 +39,9 @@ class mz_test_zero_window extends mz_tcp_test;
     wait_rx_idle();
     env.peer.set_window(50, 0);
     wait_rx_idle();
-    closed = env.mac_rx.history[$].last_beat_cycle;
+    // The persist timer starts once a segment waits, so the probes count from the HOST_SEND
     send_message(50, 1024, 800, 2, tag);
+    queued = mz_now();
     begin
       longint start = mz_now();
       longint interval = Persist;
@@ -68,10 +69,10 @@ class mz_test_zero_window extends mz_tcp_test;
                 interval * TickCycles
                 ));
         end else begin
-          longint first = probes[0].first_valid_cycle - closed;
-          progress($sformatf("first probe %0d cycles after the window closed", first));
+          longint first = probes[0].first_valid_cycle - queued;
+          progress($sformatf("first probe %0d cycles after the HOST_SEND", first));
           check(first >= Persist * TickCycles - Slack && first <= Persist * TickCycles + Slack,
-                "first probe one persist interval after the window closed");
+                "first probe one persist interval after the HOST_SEND");
         end
       end
     end

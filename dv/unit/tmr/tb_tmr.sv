@@ -40,6 +40,11 @@ module tb_tmr;
       .rtx_req(rtx_req)
   );
 
+  // Sessions whose next segment the session table would hold back
+  logic [Sessions-1:0] hold_bits = '0;
+
+  assign tmr_req.persist_hold = hold_bits;
+
   tmr_model model;
   model_cfg_t mcfg;
   int errors = 0;
@@ -239,6 +244,12 @@ module tb_tmr;
   function automatic int sid_of(int sid);
     return sid % Sessions;
   endfunction
+
+  // Hold or release a session's next segment, in the design and the model
+  task automatic set_hold(int sid, bit held);
+    hold_bits[sid]  = held;
+    model.hold[sid] = held;
+  endtask
 
   task automatic slot();
     forever begin
@@ -529,6 +540,7 @@ module tb_tmr;
   task automatic phase_persist();
     $display("tb_tmr: phase persist probes");
     do_install(sid_of(5), 1000, 0, 32'd5000, 16'd0);
+    set_hold(sid_of(5), 1'b1);
     wait_ticks(8 + 16 + 32 + 64 + 3);
     do_segment(sid_of(5), 1'b0, 32'd5000, 32'd4096, 1'b0, 1'b0, 1'b0, 1'b0);
     wait_ticks(200);
@@ -538,6 +550,7 @@ module tb_tmr;
     wait_ticks(10);
     do_segment(sid_of(5), 1'b1, 32'd5010, 32'd0, 1'b0, 1'b0, 1'b0, 1'b0);
     wait_ticks(10);
+    set_hold(sid_of(5), 1'b0);
     drain(2);
     do_release(sid_of(5));
   endtask
@@ -596,7 +609,9 @@ module tb_tmr;
     do_install(sid, 1000, 0, 32'd7000, 16'd65535);
     persist_ticks[sid].delete();
     do_send(sid, 1000);
-    // Everything acknowledged with 300 bytes of window: PERSIST ticks, then a cut segment
+    // Everything acknowledged with 300 bytes of window and a segment held: PERSIST
+    // ticks from the next visit, then a cut segment
+    set_hold(sid, 1'b1);
     do_segment(sid, 1'b1, 32'd8000, 32'd300, 1'b0, 1'b0, 1'b0, 1'b0);
     start = tb_now;
     wait_ticks(10);
@@ -607,11 +622,12 @@ module tb_tmr;
     do_segment(sid, 1'b1, 32'd8300, 32'd65535, 1'b0, 1'b0, 1'b0, 1'b0);
     do_segment(sid, 1'b1, 32'd8300, 32'd200, 1'b0, 1'b0, 1'b0, 1'b0);
     wait_ticks(10);
+    set_hold(sid, 1'b0);
     drain(2);
     if (persist_ticks[sid].size() != 3) begin
       $error("tb_tmr: persist: %0d expiries, expected 3", persist_ticks[sid].size());
       errors++;
-    end else if (persist_ticks[sid][0] - start > 8 + 1 ||
+    end else if (persist_ticks[sid][0] - start > 8 + 2 ||
                  persist_ticks[sid][1] - persist_ticks[sid][0] < 16 ||
                  persist_ticks[sid][2] - persist_ticks[sid][1] < 8) begin
       $error("tb_tmr: persist: expiries at ticks %0d, %0d, %0d after %0d", persist_ticks[sid][0],

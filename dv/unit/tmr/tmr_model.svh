@@ -79,9 +79,12 @@ class tmr_model;
   exp_rtx_t exp_rtx[$];
   exp_cwnd_t exp_cwnd[$];
   longint now;
+  // Sessions whose next segment the session table holds back
+  bit hold[];
 
   function new(int sessions);
     sess = new[sessions];
+    hold = new[sessions];
     foreach (sess[s]) begin
       sess[s] = new();
     end
@@ -204,10 +207,10 @@ class tmr_model;
     s.timed = 0;
     s.delack_count = 0;
     s.delack_on = 0;
-    s.persist_on = s.short_wnd;
+    s.persist_on = 0;
     s.persist_fired = 0;
-    s.persist_intvl = cfg.persist;
-    s.persist_deadline = now + cfg.persist;
+    s.persist_intvl = 0;
+    s.persist_deadline = 0;
     s.ka_start = now;
     s.ka_probes = 0;
   endfunction
@@ -326,18 +329,11 @@ class tmr_model;
     end
 
     // The persist interval restarts from PERSIST only once the window reaches a segment
-    if (s.short_wnd && s.nxt == s.una) begin
-      if (!s.persist_on) begin
-        if (s.persist_intvl == 0) s.persist_intvl = cfg.persist;
-        s.persist_on = 1;
-        s.persist_fired = 0;
-        s.persist_deadline = now + s.persist_intvl;
-      end
-    end else if (s.short_wnd) begin
-      s.persist_on = 0;
-    end else begin
+    if (!s.short_wnd) begin
       s.persist_on = 0;
       s.persist_intvl = 0;
+    end else if (s.nxt != s.una) begin
+      s.persist_on = 0;
     end
 
     if (in_order) begin
@@ -416,5 +412,13 @@ class tmr_model;
       s.delack_on = 0;
     end
     if (!ka_due && age > MaxAge) s.ka_start = now - MaxAge;
+
+    // Persist starts at a visit that finds a held segment, a short window and nothing in flight
+    if (!s.persist_on && hold[sid] && s.short_wnd && s.nxt == s.una) begin
+      if (s.persist_intvl == 0) s.persist_intvl = cfg.persist;
+      s.persist_on = 1;
+      s.persist_fired = 0;
+      s.persist_deadline = now + s.persist_intvl;
+    end
   endfunction
 endclass
