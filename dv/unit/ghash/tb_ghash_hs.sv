@@ -12,7 +12,15 @@ module tb_ghash_hs;
   // lane, the cycle before the tag and a last block that waits for it. At 67
   // blocks a record, that is 67 of every 77 cycles.
   localparam int unsigned FinishLimit = 10;
-  localparam int unsigned RateLimit = 87;
+
+  // Floor from the host-send line rate target. A 1,024-byte TLS message is
+  // one record of 1,025 plaintext bytes, so it hashes 65 ciphertext blocks,
+  // the AAD block and the length block, 67 in all. Its shortest frame is
+  // 1,100 bytes (14 Ethernet, 20 IPv4, 20 TCP, 1,046 payload), which with 20
+  // bytes of preamble and gap takes 1,120 * 8 / 25 Gb/s * 575 MHz = 206
+  // cycles on the line. 67 blocks in 206 cycles is 32.5, so the unit must take
+  // at least 33 blocks in every 100 cycles offered.
+  localparam int unsigned RateLimit = 33;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
