@@ -83,6 +83,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_persist_small_window.svh"
   `include "tests/mz_test_ring_ack_room.svh"
   `include "tests/mz_test_persist_short_last.svh"
+  `include "tests/mz_test_tls_short_stream.svh"
   `include "tests/mz_test_drain_drop.svh"
   `include "tests/mz_test_tick_update_rate.svh"
   `include "tests/mz_test_template_rules.svh"
@@ -296,6 +297,10 @@ package mz_tb_pkg;
       end
       "persist_short_last": begin
         mz_test_persist_short_last test = new(env);
+        return test;
+      end
+      "tls_short_stream": begin
+        mz_test_tls_short_stream test = new(env);
         return test;
       end
       "drain_drop": begin
