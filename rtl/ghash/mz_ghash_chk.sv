@@ -180,7 +180,7 @@ bind mz_ghash mz_ghash_chk u_chk (
     .inst_sid(install.sid),
     .fin_push(u_pre.u_pass.fin_store),
     .fin_full(u_pre.u_pass.u_fin.full),
-    .slot_we(u_pre.w2_keep),
+    .slot_we(u_pre.u_slots.w2_keep),
     .slot_valid(slot_valid),
     .row_req(tmpl.row_req),
     .ks_req(ks_pre.req)

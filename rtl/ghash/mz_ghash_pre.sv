@@ -9,20 +9,12 @@ module mz_ghash_pre
     localparam int unsigned SlotAddrW = TmplIdxW + 1,
     localparam int unsigned GroupW = (CfgTemplates < 32) ? CfgTemplates : 32,
     localparam int unsigned Groups = CfgTemplates / GroupW,
-    localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
-    localparam int unsigned MemberW = (GroupW > 1) ? $clog2(GroupW) : 1,
     localparam int unsigned PowAddrW = $clog2(CfgSessions * Powers),
     localparam int unsigned HsPowAddrW = SessW + HsChainW,
-    localparam int unsigned RecSlots = 2 * CfgSessions,
-    localparam int unsigned RecSlotW = SessW + 1,
     localparam int unsigned ListDepth = 8,
     localparam int unsigned ListCountW = $clog2(ListDepth + 1),
     localparam int unsigned OwedW = 5,
-    localparam int unsigned WantW = 4,
-    localparam int unsigned PickMembers = (RecSlots < 8) ? RecSlots : 8,
-    localparam int unsigned PickGroups = RecSlots / PickMembers,
-    localparam int unsigned PickMemberW = $clog2(PickMembers),
-    localparam int unsigned PickGroupW = (PickGroups > 1) ? $clog2(PickGroups) : 1
+    localparam int unsigned WantW = 4
 ) (
     input logic clk,
     input logic rst,
@@ -85,15 +77,10 @@ module mz_ghash_pre
   logic ev_load;
   logic [TmplIdxW-1:0] ev_load_tmpl;
   logic [SessW-1:0] ev_load_sid;
-  blk_desc_t ev_load_desc;
   logic [TmplLenW-1:0] ev_load_len;
   logic [TmplIdxW-1:0] ev_load_tmpl_q;
   logic [BodyBlocks-1:0] ev_load_blocks;
   blk_desc_t ev_load_desc_q;
-  logic [BodyBlocks-1:0] ev_load_blocks_q;
-  logic [BodyBlocks-1:0][BlkCountW-1:0] ev_load_below;
-  logic [BlkCountW-1:0] ev_load_count;
-  logic [TmplLenW-1:0] ev_load_len_q;
   logic desc_we;
   logic [TmplIdxW-1:0] desc_waddr;
   logic [BodyBlocks-1:0] desc_blocks;
@@ -112,38 +99,12 @@ module mz_ghash_pre
   logic [CfgTemplates-1:0][SessW-1:0] tmpl_sid;
   logic [CfgTemplates-1:0][LoadW-1:0] load_count;
   logic [CfgTemplates-1:0] part_valid;
-  logic [CfgTemplates-1:0] busy_q;
-  logic [CfgTemplates-1:0] arm_pend;
-  logic [CfgTemplates-1:0] clear_mask;
   logic [2*CfgTemplates-1:0] slot_built;
-  logic [CfgTemplates-1:0] paired;
-  logic [CfgTemplates-1:0] clear_both;
-  logic clear_apply;
-  logic clear_apply_slot;
+  logic [CfgTemplates-1:0] busy_q;
   logic [CfgTemplates-1:0] inst_mask;
   logic inst_apply;
 
   // Build requests and contexts
-  logic [RecSlots-1:0] build_req;
-  logic [RecSlots-1:0] build_cand;
-  logic [PickGroups-1:0] pick_group_any;
-  logic [PickGroups-1:0][PickMemberW-1:0] pick_group_low;
-  logic [PickGroupW-1:0] pick_group;
-  logic [RecSlotW-1:0] build_pick;
-  logic build_pick_any;
-  logic [RecSlotW-1:0] build_pick_q;
-  logic build_pick_valid_q;
-  logic [GroupIdxW-1:0] arm_group;
-  logic [GroupW-1:0] arm_match;
-  logic [GroupW-1:0] arm_lowest;
-  logic [MemberW-1:0] arm_member;
-  logic arm_take;
-  logic arm_take_q;
-  logic [GroupIdxW-1:0] arm_group_q;
-  logic [GroupW-1:0] arm_lowest_q;
-  logic [TmplIdxW-1:0] arm_tmpl_q;
-  logic arm_q;
-  logic [SessW-1:0] arm_sid_q;
 
   logic [BuildContexts-1:0] ctx_busy;
   logic [BuildContexts-1:0] ctx_killed;
@@ -160,7 +121,6 @@ module mz_ghash_pre
   logic [BuildContexts-1:0] ctx_release;
   logic [BuildContexts-1:0] scan_pend;
   logic [BuildContexts-1:0][OwedW-1:0] owed;
-  logic free_any;
   logic [CtxW-1:0] free_ctx;
   logic start_valid;
   logic start_capture;
@@ -211,23 +171,8 @@ module mz_ghash_pre
   logic pass_slot_drop;
   logic [SlotAddrW-1:0] slot_waddr_pass;
   slot_t slot_wdata_pass;
-  logic w1_any;
-  logic w1_keep;
-  logic w1_count_ok;
-  logic w1_bumped;
-  logic w1_busy;
-  logic w2_keep_next;
-  logic [CfgTemplates-1:0] clear_both_q;
-  logic [TmplIdxW-1:0] w1_tmpl;
-  logic [CtxW-1:0] w1_ctx;
-  logic w1_slot;
-  logic [SlotAddrW-1:0] w1_addr;
-  slot_t w1_data;
   logic w2_any;
-  logic w2_keep;
   logic [CtxW-1:0] w2_ctx;
-  logic [Groups-1:0] w2_group;
-  logic [2*GroupW-1:0] w2_member;
   logic load_apply;
   logic [Groups-1:0] load_group;
   logic [2*GroupW-1:0] load_member;
@@ -326,57 +271,19 @@ module mz_ghash_pre
     ev_load_tmpl_q <= ev_load_tmpl;
   end
 
-  // Compact the patched-block list over two stages, then write it to the
-  // descriptor RAMs. A block is entry k when k patched blocks lie below it.
-  // The two halves of the body are counted side by side.
-  always_ff @(posedge clk) begin
-    logic [BlkCountW-1:0] low;
-    logic [BlkCountW-1:0] high;
-    low  = '0;
-    high = '0;
-    for (int b = 0; b < BodyBlocks / 2; b++) begin
-      ev_load_below[b] <= low;
-      if (blocks_counted(low) && ev_load_blocks[b]) begin
-        low = low + 1'b1;
-      end
-    end
-    for (int b = BodyBlocks / 2; b < BodyBlocks; b++) begin
-      ev_load_below[b] <= counted_sum(low, high);
-      if (blocks_counted(high) && ev_load_blocks[b]) begin
-        high = high + 1'b1;
-      end
-    end
-    ev_load_count <= counted_sum(low, high);
-    ev_load_blocks_q <= ev_load_blocks;
-    ev_load_len_q <= ev_load_len;
-  end
-
-  always_comb begin
-    ev_load_desc.len   = ev_load_len_q;
-    ev_load_desc.count = ev_load_count;
-    ev_load_desc.index = '0;
-    for (int b = 0; b < BodyBlocks; b++) begin
-      for (int k = 0; k < MaxPatchedBlocks; k++) begin
-        if (ev_load_blocks_q[b] && ev_load_below[b] == BlkCountW'(k)) begin
-          ev_load_desc.index[k] = ev_load_desc.index[k] | BlkIdxW'(b);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      desc_we <= 1'b0;
-    end else begin
-      desc_we <= load_apply;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ev_load_desc_q <= ev_load_desc;
-    desc_blocks <= ev_load_blocks_q;
-    desc_waddr <= ev_load_tmpl_q;
-  end
+  // Patched-block list of a loaded template
+  mz_ghash_blist u_blist (
+      .clk(clk),
+      .rst(rst),
+      .load_blocks(ev_load_blocks),
+      .load_len(ev_load_len),
+      .load_tmpl(ev_load_tmpl_q),
+      .load_apply(load_apply),
+      .desc_we(desc_we),
+      .desc_waddr(desc_waddr),
+      .desc_load(ev_load_desc_q),
+      .desc_blocks(desc_blocks)
+  );
 
   // Predecoded template index: its group, and its member in the group on the
   // given slot
@@ -387,19 +294,6 @@ module mz_ghash_pre
   function automatic logic [2*GroupW-1:0] member_onehot(input logic [TmplIdxW-1:0] tmpl_index,
                                                         input logic slot);
     return (2 * GroupW)'(1) << {tmpl_index % TmplIdxW'(GroupW), slot};
-  endfunction
-
-  // The block list keeps the first MaxPatchedBlocks patched blocks
-  function automatic logic blocks_counted(input logic [BlkCountW-1:0] below);
-    return below < BlkCountW'(MaxPatchedBlocks);
-  endfunction
-
-  function automatic logic [BlkCountW-1:0] counted_sum(input logic [BlkCountW-1:0] low,
-                                                       input logic [BlkCountW-1:0] high);
-    logic [BlkCountW:0] total;
-    total = {1'b0, low} + {1'b0, high};
-    return (total > (BlkCountW + 1)'(MaxPatchedBlocks)) ? BlkCountW'(MaxPatchedBlocks)
-        : BlkCountW'(total);
   endfunction
 
   // A slot is ready for reads only when its newest rebuild is written. The
@@ -495,79 +389,17 @@ module mz_ghash_pre
   // Session compares against every template get a cycle of their own
   always_ff @(posedge clk) begin
     if (rst) begin
-      clear_apply <= 1'b0;
-      inst_apply  <= 1'b0;
+      inst_apply <= 1'b0;
     end else begin
-      clear_apply <= ev_clear;
-      inst_apply  <= ev_inst;
+      inst_apply <= ev_inst;
     end
   end
 
   always_ff @(posedge clk) begin
-    clear_apply_slot <= ev_clear_slot;
     for (int t = 0; t < CfgTemplates; t++) begin
-      clear_mask[t] <= tmpl_sid[t] == ev_clear_sid;
-      inst_mask[t]  <= tmpl_sid[t] == ev_inst_sid;
+      inst_mask[t] <= tmpl_sid[t] == ev_inst_sid;
     end
   end
-
-  always_comb begin
-    clear_both = busy_q & ~tmpl_busy;
-    if (inst_apply) begin
-      clear_both = clear_both | inst_mask;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      clear_both_q <= '0;
-    end else begin
-      clear_both_q <= clear_both;
-    end
-  end
-
-  // Slot writes take three stages, so that no stage both selects one of 512
-  // templates and fans out to all of them: the finish registered with its
-  // load count and armed state looked up, then its checks and the predecoded
-  // index, then the write and the set. A load in the first stage is caught by
-  // its bump, and a disarm in the second by the registered clear that blocks
-  // the set.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      w1_any  <= 1'b0;
-      w1_keep <= 1'b0;
-      w2_any  <= 1'b0;
-      w2_keep <= 1'b0;
-    end else begin
-      w1_any  <= pass_slot_we;
-      w1_keep <= pass_slot_we && !pass_slot_drop && !ctx_killed[pass_slot_ctx];
-      w2_any  <= w1_any;
-      w2_keep <= w2_keep_next;
-    end
-  end
-
-  assign w2_keep_next = w1_keep && !ctx_killed[w1_ctx] && w1_count_ok && !w1_bumped && w1_busy
-      && !(ev_load && ev_load_tmpl == w1_tmpl) && !(load_apply && ev_load_tmpl_q == w1_tmpl);
-
-  always_ff @(posedge clk) begin
-    w1_tmpl <= pass_slot_tmpl;
-    w1_ctx <= pass_slot_ctx;
-    w1_count_ok <= load_count[pass_slot_tmpl] == pass_slot_load;
-    w1_bumped <= load_apply && ev_load_tmpl_q == pass_slot_tmpl;
-    w1_busy <= tmpl_busy[pass_slot_tmpl];
-    w1_slot <= ctx_slot[pass_slot_ctx];
-    w1_addr <= slot_waddr_pass;
-    w1_data <= slot_wdata_pass;
-    w2_ctx <= w1_ctx;
-    w2_group <= group_onehot(w1_tmpl);
-    w2_member <= member_onehot(w1_tmpl, w1_slot);
-  end
-
-  // The slot RAM registers the write per macro column, which stands for the
-  // third stage
-  assign slot_we = w2_keep_next;
-  assign slot_waddr = w1_addr;
-  assign slot_wdata = w1_data;
 
   // Predecoded template and session events
   always_ff @(posedge clk) begin
@@ -583,238 +415,87 @@ module mz_ghash_pre
     load_member <= member_onehot(ev_load_tmpl, 1'b0);
   end
 
-  // Slot table: a finish sets one bit, loads, disarms, clears and installs
-  // clear theirs, and a clear wins over a set in the same cycle
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      slot_built <= '0;
-    end else begin
-      for (int t = 0; t < CfgTemplates; t++) begin
-        logic [1:0] bits;
-        bits = slot_built[2*t+:2];
-        if (w2_keep && w2_group[t/GroupW] && !clear_both_q[t]) begin
-          bits = bits | w2_member[2*(t%GroupW)+:2];
-        end
-        if (clear_apply && clear_mask[t]) begin
-          bits[clear_apply_slot] = 1'b0;
-        end
-        if (clear_both[t] || (load_apply && load_group[t/GroupW] && load_member[2*(t%GroupW)])) begin
-          bits = '0;
-        end
-        slot_built[2*t+:2] <= bits;
-      end
-    end
-  end
-
-  // A newly armed or loaded template turns fireable on both records at once,
-  // because a second fire is prepared on both and the session table checks
-  // only the record it issues. Once paired, a slot being rebuilt leaves the
-  // other one fireable.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      paired <= '0;
-    end else begin
-      for (int t = 0; t < CfgTemplates; t++) begin
-        if (clear_both[t] || (load_apply && load_group[t/GroupW] && load_member[2*(t%GroupW)])) begin
-          paired[t] <= 1'b0;
-        end else if (slot_built[2*t+:2] == 2'b11) begin
-          paired[t] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < CfgTemplates; t++) begin
-      slot_valid[2*t]   = slot_built[2*t] && (paired[t] || slot_built[2*t+1]);
-      slot_valid[2*t+1] = slot_built[2*t+1] && (paired[t] || slot_built[2*t]);
-    end
-  end
-
-  // Newly armed templates ask for builds of both records of their session,
-  // or their template part does when it is written
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      arm_pend <= '0;
-    end else begin
-      for (int t = 0; t < CfgTemplates; t++) begin
-        arm_pend[t] <= (arm_pend[t] || (tmpl_busy[t] && !busy_q[t])) && tmpl_busy[t]
-            && !(arm_take_q && arm_group_q == GroupIdxW'(t / GroupW) && arm_lowest_q[t%GroupW]);
-      end
-    end
-  end
-
-  // Pick one pending template of the group, then look it up a cycle later.
-  // The group stays while it has picks, so the pick in flight is masked.
-  assign arm_match  = arm_pend[GroupW*arm_group+:GroupW] & ~(arm_take_q ? arm_lowest_q : '0);
-  assign arm_lowest = arm_match & (~arm_match + 1'b1);
-
-  always_comb begin
-    arm_member = '0;
-    for (int i = 0; i < GroupW; i++) begin
-      if (arm_lowest[i]) begin
-        arm_member = arm_member | MemberW'(i);
-      end
-    end
-  end
-
-  assign arm_take = arm_match != '0;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      arm_group <= '0;
-      arm_take_q <= 1'b0;
-      arm_q <= 1'b0;
-    end else begin
-      arm_take_q <= arm_take;
-      arm_q <= arm_take_q && tmpl_loaded[arm_tmpl_q] && part_valid[arm_tmpl_q];
-      if (!arm_take) begin
-        arm_group <= (Groups > 1) ? arm_group + 1'b1 : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    arm_group_q <= arm_group;
-    arm_lowest_q <= arm_lowest;
-    arm_tmpl_q <= TmplIdxW'(arm_group) * TmplIdxW'(GroupW) + TmplIdxW'(arm_member);
-    arm_sid_q <= tmpl_sid[arm_tmpl_q];
-  end
-
-  // Build requests wait here until a context is free
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      build_req <= '0;
-    end else begin
-      if (start_valid && !start_capture) begin
-        build_req[{start_sid, start_slot}] <= 1'b0;
-      end
-      if (arm_q) begin
-        build_req[{arm_sid_q, 1'b0}] <= 1'b1;
-        build_req[{arm_sid_q, 1'b1}] <= 1'b1;
-      end
-      if (p2_keep) begin
-        build_req[{p2_sid, 1'b0}] <= 1'b1;
-        build_req[{p2_sid, 1'b1}] <= 1'b1;
-      end
-      if (ev_clear) begin
-        build_req[{ev_clear_sid, ev_clear_slot}] <= !free_any;
-      end
-      if (ev_inst && !ev_inst_active) begin
-        build_req[{ev_inst_sid, 1'b0}] <= 1'b0;
-        build_req[{ev_inst_sid, 1'b1}] <= 1'b0;
-      end
-    end
-  end
-
-  // Pick a waiting build whose record is in the buffer, a cycle ahead
-  always_comb begin
-    for (int s = 0; s < CfgSessions; s++) begin
-      build_cand[2*s+:2] = build_req[2*s+:2] & ks_ready[s] & {2{sess_ok[s]}};
-    end
-  end
-
-  assign build_pick_any = build_cand != '0;
-
-  // Lowest requesting slot of each group of eight, then the lowest group
-  always_comb begin
-    for (int g = 0; g < PickGroups; g++) begin
-      pick_group_any[g] = build_cand[PickMembers*g+:PickMembers] != '0;
-      pick_group_low[g] = '0;
-      for (int i = PickMembers - 1; i >= 0; i--) begin
-        if (build_cand[PickMembers*g+i]) begin
-          pick_group_low[g] = PickMemberW'(i);
-        end
-      end
-    end
-    pick_group = '0;
-    for (int g = PickGroups - 1; g >= 0; g--) begin
-      if (pick_group_any[g]) begin
-        pick_group = PickGroupW'(g);
-      end
-    end
-    build_pick = RecSlotW'(pick_group) * RecSlotW'(PickMembers)
-        + RecSlotW'(pick_group_low[pick_group]);
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      build_pick_valid_q <= 1'b0;
-    end else begin
-      build_pick_valid_q <= build_pick_any && !start_read_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    build_pick_q <= build_pick;
-  end
-
-  // A clear starts a capture build at once, otherwise a waiting build starts
-  always_comb begin
-    free_any = 1'b0;
-    free_ctx = '0;
-    for (int c = BuildContexts - 1; c >= 0; c--) begin
-      if (!ctx_busy[c]) begin
-        free_any = 1'b1;
-        free_ctx = CtxW'(c);
-      end
-    end
-  end
-
-  always_comb begin
-    start_capture = ev_clear && free_any;
-    start_valid = start_capture;
-    start_sid = ev_clear_sid;
-    start_slot = ev_clear_slot;
-    if (!start_capture && !start_read_q && build_pick_valid_q && free_any
-        && build_cand[build_pick_q]
-        && !(ev_clear && ev_clear_sid == build_pick_q[RecSlotW-1:1])
-        && !(ev_inst && ev_inst_sid == build_pick_q[RecSlotW-1:1])) begin
-      start_valid = 1'b1;
-      start_sid   = build_pick_q[RecSlotW-1:1];
-      start_slot  = build_pick_q[0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      start_read_q <= 1'b0;
-    end else begin
-      start_read_q <= start_valid && !start_capture;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    start_ctx_q <= free_ctx;
-  end
-
-  // Record numbers of the built slots, for builds that read the buffer
-  mz_ram_1r1w #(
-      .Depth(RecSlots),
-      .Width(RecW)
-  ) u_rec (
+  // Slot table of the armed templates
+  mz_ghash_slots u_slots (
       .clk(clk),
-      .we(built_current),
-      .waddr({ev_built_sid, ev_built_slot}),
-      .wdata(ev_built_rec),
-      .re(start_valid && !start_capture),
-      .raddr({start_sid, start_slot}),
-      .rdata(rec_rdata)
+      .rst(rst),
+      .tmpl_busy(tmpl_busy),
+      .busy_q(busy_q),
+      .tmpl_sid(tmpl_sid),
+      .load_count(load_count),
+      .ev_clear(ev_clear),
+      .ev_clear_sid(ev_clear_sid),
+      .ev_clear_slot(ev_clear_slot),
+      .inst_apply(inst_apply),
+      .inst_mask(inst_mask),
+      .ev_load(ev_load),
+      .ev_load_tmpl(ev_load_tmpl),
+      .ev_load_tmpl_q(ev_load_tmpl_q),
+      .load_apply(load_apply),
+      .load_group(load_group),
+      .load_member(load_member),
+      .ctx_killed(ctx_killed),
+      .ctx_slot(ctx_slot),
+      .pass_slot_we(pass_slot_we),
+      .pass_slot_drop(pass_slot_drop),
+      .pass_slot_ctx(pass_slot_ctx),
+      .pass_slot_tmpl(pass_slot_tmpl),
+      .pass_slot_load(pass_slot_load),
+      .slot_waddr_pass(slot_waddr_pass),
+      .slot_wdata_pass(slot_wdata_pass),
+      .slot_we(slot_we),
+      .slot_waddr(slot_waddr),
+      .slot_wdata(slot_wdata),
+      .slot_valid(slot_valid),
+      .slot_built(slot_built),
+      .w2_any(w2_any),
+      .w2_ctx(w2_ctx)
   );
 
-  // Clears and installs void the builds of their record or session. A
-  // context is freed once its scan has ended and every listed template is
-  // written, even when its chain is not complete, so that builds of short
-  // templates hold it only as long as their own chain steps.
-  always_comb begin
-    for (int c = 0; c < BuildContexts; c++) begin
-      ctx_kill[c] = (ev_clear && ctx_sid[c] == ev_clear_sid && ctx_slot[c] == ev_clear_slot)
-          || (ev_inst && ctx_sid[c] == ev_inst_sid);
-      ctx_release[c] = ctx_busy[c] && ctx_quiet[c] && !scan_pend[c] && owed[c] == '0
-          && !(scan_out && scan_ctx == CtxW'(c)) && !(desc_q && desc_ctx_q == CtxW'(c))
-          && !(start_valid && free_ctx == CtxW'(c));
-    end
-  end
+  // Build requests and starts
+  mz_ghash_start u_start (
+      .clk(clk),
+      .rst(rst),
+      .tmpl_busy(tmpl_busy),
+      .busy_q(busy_q),
+      .tmpl_loaded(tmpl_loaded),
+      .part_valid(part_valid),
+      .tmpl_sid(tmpl_sid),
+      .p2_keep(p2_keep),
+      .p2_sid(p2_sid),
+      .ev_inst(ev_inst),
+      .ev_inst_sid(ev_inst_sid),
+      .ev_inst_active(ev_inst_active),
+      .ev_clear(ev_clear),
+      .ev_clear_sid(ev_clear_sid),
+      .ev_clear_slot(ev_clear_slot),
+      .built_current(built_current),
+      .ev_built_sid(ev_built_sid),
+      .ev_built_slot(ev_built_slot),
+      .ev_built_rec(ev_built_rec),
+      .ks_ready(ks_ready),
+      .sess_ok(sess_ok),
+      .ctx_busy(ctx_busy),
+      .ctx_quiet(ctx_quiet),
+      .ctx_sid(ctx_sid),
+      .ctx_slot(ctx_slot),
+      .scan_pend(scan_pend),
+      .owed(owed),
+      .scan_out(scan_out),
+      .scan_ctx(scan_ctx),
+      .desc_q(desc_q),
+      .desc_ctx_q(desc_ctx_q),
+      .start_valid(start_valid),
+      .start_capture(start_capture),
+      .start_sid(start_sid),
+      .start_slot(start_slot),
+      .free_ctx(free_ctx),
+      .start_read_q(start_read_q),
+      .start_ctx_q(start_ctx_q),
+      .rec_rdata(rec_rdata),
+      .ctx_kill(ctx_kill),
+      .ctx_release(ctx_release)
+  );
 
   mz_ghash_chain u_chain (
       .clk(clk),

@@ -22,6 +22,9 @@ rtl/ghash/mz_ghash_chain.sv
 rtl/ghash/mz_ghash_scan.sv
 rtl/ghash/mz_ghash_part.sv
 rtl/ghash/mz_ghash_pass.sv
+rtl/ghash/mz_ghash_blist.sv
+rtl/ghash/mz_ghash_slots.sv
+rtl/ghash/mz_ghash_start.sv
 rtl/ghash/mz_ghash_pre.sv
 rtl/ghash/mz_ghash_fix.sv
 rtl/ghash/mz_ghash_hs.sv
