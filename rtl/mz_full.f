@@ -60,6 +60,9 @@ rtl/trig/mz_trig_order.sv
 rtl/trig/mz_trig_place.sv
 rtl/trig/mz_trig_rate.sv
 rtl/trig/mz_trig_table.sv
+rtl/trig/mz_trig_drain.sv
+rtl/trig/mz_trig_map.sv
+rtl/trig/mz_trig_target.sv
 rtl/trig/mz_trig_upd.sv
 rtl/trig/mz_trig_use.sv
 rtl/trig/mz_trig_count.sv

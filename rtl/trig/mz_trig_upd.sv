@@ -79,8 +79,6 @@ module mz_trig_upd
 
     output stamp_t stamp_next
 );
-  localparam int unsigned MapW = $bits(locmap_t);
-
   typedef enum logic [4:0] {
     E_INIT,
     E_IDLE,
@@ -158,22 +156,13 @@ module mz_trig_upd
   logic map_we;
   logic [TrgIdxW-1:0] map_waddr;
   locmap_t map_wdata;
-  logic map_we_q;
-  logic [TrgIdxW-1:0] map_waddr_q;
-  locmap_t map_wdata_q;
   logic map_re;
   logic [TrgIdxW-1:0] map_raddr;
-  logic [MapW-1:0] map_raw;
   locmap_t map_rd;
 
   logic [CamW-1:0] drain_ptr;
   logic [CfgCamEntries-1:0] drain_hot;
-  logic [CfgCamEntries-1:0][Banks-1:0][BucketW-1:0] cam_bucket;
   logic [Banks-1:0][BucketW-1:0] drain_bucket;
-  logic [Banks-1:0][BucketW-1:0] drain_here;
-  logic [CfgCamEntries-1:0] drain_next_hot;
-  logic [Banks-1:0][BucketW-1:0] drain_ahead;
-  logic drain_valid;
   logic shown_bank;
   logic [Cands-1:0] old_hot;
   logic old_cam;
@@ -181,10 +170,6 @@ module mz_trig_upd
   logic [BucketW-1:0] old_bucket;
   logic [CfgWays-1:0] scan_free;
   logic shown_cam;
-  logic place_found;
-  loc_t place_pick;
-  logic [Banks-1:0][BucketW-1:0] place_bucket;
-  logic [Banks-1:0][CfgWays-1:0] place_free;
   logic drain_go;
 
   cmd_arm_w0_t cmd_head;
@@ -196,7 +181,6 @@ module mz_trig_upd
   assign cmd_head = cmd_arm_w0_t'(cmd_words[0]);
   assign cmd_price = cmd_arm_w1_t'(cmd_words[1]);
   assign cmd_disarm = cmd_disarm_t'(cmd_words[0]);
-  assign map_rd = locmap_t'(map_raw);
 
   // Command fields this unit has no use for
   assign unused_fields = ^{head, cmd_price.reserved, cmd_disarm.reserved, cmd_disarm.tag, cmd_disarm.opcode};
@@ -273,117 +257,49 @@ module mz_trig_upd
     end
   end
 
-  // Hash the entry to place ahead of the decision: the command's instrument
-  // as it is checked, or the drained entry's stored buckets while idle
-  always_ff @(posedge clk) begin
-    if (state == E_IDLE) begin
-      place_bucket <= drain_bucket;
-    end else if (state == E_CHECK) begin
-      for (int b = 0; b < Banks; b++) begin
-        place_bucket[b] <= bucket_of(1'(b), head.instr);
-      end
-    end
-  end
-
-  // Look the free ways of both buckets up two cycles ahead of the decision.
-  // No update commits between the row read and the decision.
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < Banks; b++) begin
-      place_free[b] <= free_ways[b][place_bucket[b]];
-    end
-  end
-
   // Place for an ARM, a MODIFY that moves or a drain move
-  mz_trig_place u_place (
-      .free_rows(place_free),
-      .bucket(place_bucket),
+  mz_trig_target u_target (
+      .clk(clk),
+      .idle(state == E_IDLE),
+      .check(state == E_CHECK),
+      .instr(head.instr),
+      .drain_bucket(drain_bucket),
+      .free_ways(free_ways),
       .exclude(kind == K_MODIFY && !old_loc.cam),
       .own_bank(old_loc.bank),
       .own_bucket(old_loc.bucket),
       .own_way(old_loc.way),
-      .found(place_found),
-      .loc(place_pick)
+      .pick_found(pick_found),
+      .pick_loc(pick_loc)
   );
-
-  // Register the pick, which the decision reads a cycle later. Its inputs
-  // hold from the row read on.
-  always_ff @(posedge clk) begin
-    pick_found <= place_found;
-    pick_loc   <= place_pick;
-  end
 
   // Location map
-  mz_ram_1r1w #(
-      .Depth(CfgTriggers),
-      .Width(MapW)
-  ) u_map (
+  mz_trig_map u_map (
       .clk(clk),
-      .we(map_we_q),
-      .waddr(map_waddr_q),
-      .wdata(map_wdata_q),
+      .rst(rst),
+      .we(map_we),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
       .re(map_re),
       .raddr(map_raddr),
-      .rdata(map_raw)
+      .rdata(map_rd)
   );
 
-  // Register map writes, because the address fans out to every macro. A
-  // lookup comes at least two cycles after the last write, so it sees it.
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      map_we_q <= 1'b0;
-    end else begin
-      map_we_q <= map_we;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    map_waddr_q <= map_waddr;
-    map_wdata_q <= map_wdata;
-  end
-
-  // Keep the two buckets of every CAM entry, hashed as it is placed
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      if (place_en[p] && place_loc[p].cam) begin
-        for (int b = 0; b < Banks; b++) begin
-          cam_bucket[place_loc[p].cam_index][b] <= bucket_of(1'(b), place_entry[p].instr);
-        end
-      end
-    end
-  end
-
-  // Look for a CAM entry that fits a bucket again. The pointer has a one-hot
-  // copy, and the buckets of the entry it points at are held in a register,
-  // loaded with those of the next entry as the pointer moves on. A place
-  // commits two states before the scan resumes, so the register has reloaded.
-  assign drain_next_hot = {drain_hot[CfgCamEntries-2:0], drain_hot[CfgCamEntries-1]};
-
-  always_comb begin
-    drain_here  = '0;
-    drain_ahead = '0;
-    drain_valid = 1'b0;
-    for (int c = 0; c < CfgCamEntries; c++) begin
-      drain_here  = drain_here | (drain_hot[c] ? cam_bucket[c] : '0);
-      drain_ahead = drain_ahead | (drain_next_hot[c] ? cam_bucket[c] : '0);
-      drain_valid = drain_valid | (drain_hot[c] && cam_valid[c]);
-    end
-    drain_go = drain_valid && ((free_ways[0][drain_bucket[0]] != '0) ||
-        (free_ways[1][drain_bucket[1]] != '0));
-  end
-
-  always_ff @(posedge clk) begin
-    drain_bucket <= (state == E_IDLE && !drain_go) ? drain_ahead : drain_here;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      drain_ptr <= '0;
-      drain_hot <= CfgCamEntries'(1);
-    end else if (state == E_IDLE && !drain_go) begin
-      drain_ptr <= (drain_ptr == CamW'(CfgCamEntries - 1)) ? '0 : drain_ptr + 1'b1;
-      drain_hot <= drain_next_hot;
-    end
-  end
+  // CAM drain
+  mz_trig_drain u_drain (
+      .clk(clk),
+      .rst(rst),
+      .idle(state == E_IDLE),
+      .place_en(place_en),
+      .place_loc(place_loc),
+      .place_entry(place_entry),
+      .cam_valid(cam_valid),
+      .free_ways(free_ways),
+      .drain_ptr(drain_ptr),
+      .drain_hot(drain_hot),
+      .drain_bucket(drain_bucket),
+      .drain_go(drain_go)
+  );
 
   // Control outputs of the current state
   always_comb begin
