@@ -375,6 +375,7 @@ module mz_rtx_desc
   logic [Sessions-1:0] edge_dirty;
   logic [Sessions-1:0] refresh_pick;
   logic refresh_any;
+  logic [Sessions-1:0] hold_q;
 
   // Stage 1: the acknowledgment, or a refresh of a session whose edge waits
   logic u1_valid;
@@ -383,8 +384,18 @@ module mz_rtx_desc
   logic [SidIdxW-1:0] u1_sid;
   seq_t u1_una;
 
-  assign refresh_any  = |(edge_dirty & ~rd_hold);
-  assign refresh_pick = first_one(edge_dirty & ~rd_hold);
+  // Pick refreshes on the registered holds. A refresh that meets a new hold
+  // is stopped before its edge leaves and waits again.
+  assign refresh_any  = |(edge_dirty & ~hold_q);
+  assign refresh_pick = first_one(edge_dirty & ~hold_q);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= rd_hold;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -513,7 +524,7 @@ module mz_rtx_desc
       edge_dirty <= '0;
     end else begin
       for (int s = 0; s < Sessions; s++) begin
-        if (resetting[s] || (u3_valid && u3_hot[s] && u3_held)) begin
+        if (resetting[s] || (u3_valid && u3_hot[s] && rd_hold[s])) begin
           edge_dirty[s] <= 1'b1;
         end else if (!una_valid && refresh_pick[s]) begin
           edge_dirty[s] <= 1'b0;
