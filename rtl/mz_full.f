@@ -60,6 +60,9 @@ rtl/trig/mz_trig_order.sv
 rtl/trig/mz_trig_place.sv
 rtl/trig/mz_trig_rate.sv
 rtl/trig/mz_trig_table.sv
+rtl/trig/mz_trig_drain.sv
+rtl/trig/mz_trig_map.sv
+rtl/trig/mz_trig_target.sv
 rtl/trig/mz_trig_upd.sv
 rtl/trig/mz_trig_use.sv
 rtl/trig/mz_trig_count.sv
@@ -109,6 +112,9 @@ rtl/ghash/mz_ghash_chain.sv
 rtl/ghash/mz_ghash_scan.sv
 rtl/ghash/mz_ghash_part.sv
 rtl/ghash/mz_ghash_pass.sv
+rtl/ghash/mz_ghash_blist.sv
+rtl/ghash/mz_ghash_slots.sv
+rtl/ghash/mz_ghash_start.sv
 rtl/ghash/mz_ghash_pre.sv
 rtl/rtx/mz_rtx.sv
 rtl/rtx/mz_rtx_desc.sv

@@ -1490,6 +1490,10 @@ class mz_ref_model;
     end
   endfunction
 
+  // Largest segment payload, held behind the ACK while anything is in flight
+  localparam int unsigned ring_reserve = (mz_pkg::MaxMss > mz_pkg::MaxFirePayload) ?
+      mz_pkg::MaxMss : mz_pkg::MaxFirePayload;
+
   function longint max_of(longint first, longint second);
     return (first > second) ? first : second;
   endfunction
@@ -1552,9 +1556,14 @@ class mz_ref_model;
         session.segment_ends[0] - session.snd_una
     ) <= 0) begin
       acked_at[sid][session.segment_ends[0]] = mz_now();
-      session.ring_tail = session.segment_ends.pop_front();
+      void'(session.segment_ends.pop_front());
     end
-    if (session.segment_ends.size() == 0) session.ring_tail = session.snd_una;
+
+    // Ring space ends at the ACK when nothing is in flight, and otherwise one
+    // largest segment before it, never moving back
+    if (session.snd_una == session.snd_nxt) session.ring_tail = session.snd_una;
+    else if ($signed(ack - ring_reserve - session.ring_tail) > 0)
+      session.ring_tail = ack - ring_reserve;
   endfunction
 
   // ---------------------------------------------------------------------------
