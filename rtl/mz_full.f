@@ -39,6 +39,7 @@ rtl/if/mz_rxevt_if.sv
 rtl/if/mz_stat_if.sv
 rtl/if/mz_tag_if.sv
 rtl/if/mz_tmr_req_if.sv
+rtl/if/mz_prep_if.sv
 rtl/if/mz_tpl_rd_if.sv
 rtl/if/mz_txcommit_if.sv
 rtl/common/mz_fifo.sv
@@ -68,6 +69,7 @@ rtl/tmpl/mz_tmpl_ctr.sv
 rtl/tmpl/mz_tmpl_fix.sv
 rtl/tmpl/mz_tmpl_load.sv
 rtl/tmpl/mz_tmpl_patch.sv
+rtl/tmpl/mz_tmpl_prep.sv
 rtl/tmpl/mz_tmpl_store.sv
 rtl/tmpl/mz_tmpl_stream.sv
 rtl/tmpl/mz_tmpl_tod.sv
@@ -78,6 +80,7 @@ rtl/sess/mz_sess_commit.sv
 rtl/sess/mz_sess_ctl.sv
 rtl/sess/mz_sess_evt.sv
 rtl/sess/mz_sess_give.sv
+rtl/sess/mz_sess_prep.sv
 rtl/sess/mz_sess_fire.sv
 rtl/sess/mz_sess_hsend.sv
 rtl/sess/mz_sess_sched.sv

@@ -35,8 +35,6 @@ interface mz_job_if;
   spec_e spec;
   trg_t trg;
   tmpl_t tmpl;
-  tick_t tick;
-  ctr_ahead_t ctr_ahead;
   rec_t rec_seq;
 
   // Host segment, raw frame and resend sources
@@ -50,6 +48,13 @@ interface mz_job_if;
   logic [RecBytesW-1:0] rec_off;
   logic [RecBytesW-1:0] rec_len;
 
+  // Prepare IDs of a fire's two variants, and the count of requests of each
+  // ID that the frame waits for
+  prep_id_t prep_id;
+  prep_round_t prep_round;
+  prep_id_t prep_alt_id;
+  prep_round_t prep_alt_round;
+
   // Second variant of a job that follows a fire still before its checksum
   // beat: used in place of seq, ip_id, rec_seq and ctr_ahead when the frame
   // alt_lead_id ends aborted
@@ -58,7 +63,6 @@ interface mz_job_if;
   seq_t alt_seq;
   logic [15:0] alt_ip_id;
   rec_t alt_rec_seq;
-  ctr_ahead_t alt_ctr_ahead;
 
   // Verdict for a speculative frame, due before its checksum beat
   logic go_valid;
@@ -103,20 +107,21 @@ interface mz_job_if;
       output spec,
       output trg,
       output tmpl,
-      output tick,
-      output ctr_ahead,
       output rec_seq,
       output hbuf_offset,
       output rtx_slot,
       output pay_sum,
       output rec_off,
       output rec_len,
+      output prep_id,
+      output prep_round,
+      output prep_alt_id,
+      output prep_alt_round,
       output alt_valid,
       output alt_lead_id,
       output alt_seq,
       output alt_ip_id,
       output alt_rec_seq,
-      output alt_ctr_ahead,
       output go_valid,
       output go_id,
       output go_ok,
@@ -153,20 +158,21 @@ interface mz_job_if;
       input spec,
       input trg,
       input tmpl,
-      input tick,
-      input ctr_ahead,
       input rec_seq,
       input hbuf_offset,
       input rtx_slot,
       input pay_sum,
       input rec_off,
       input rec_len,
+      input prep_id,
+      input prep_round,
+      input prep_alt_id,
+      input prep_alt_round,
       input alt_valid,
       input alt_lead_id,
       input alt_seq,
       input alt_ip_id,
       input alt_rec_seq,
-      input alt_ctr_ahead,
       input go_valid,
       input go_id,
       input go_ok,

@@ -1,14 +1,15 @@
 // Patched template payload for a fire, from the template unit to the frame builder
 
-// req_ready is registered, and a request patches the time of day of the PTP
-// time three cycles before it was taken. Info is a one-cycle pulse exactly six cycles after the request was taken, and the
-// payload of up to two taken requests follows in order: it is valid from the
-// cycle after its info pulse, or after the previous payload's last beat if
-// that is later, and its beats follow back to back while data_ready is high. A request with
-// req_tls also opens its GHASH correction, and fix_taken pulses with the
-// request's ID one cycle after the request, so its tag and sum come exactly
-// mz_ghash_pkg::FixLatency cycles after that pulse. The cycle after a TLS
-// request is taken, req_ready is low.
+// A request names the prepare ID of the fire variant that the frame uses, and
+// is taken only after the ID's latest preparation has been reported taken
+// (prep_taken). req_ready is registered. Info is a one-cycle pulse for each
+// taken request in order, once the ID's payload facts are in. The payload of
+// up to two taken requests follows in order: it is valid from the cycle after
+// its info pulse, or after the previous payload's last beat if that is later,
+// and its beats follow back to back while data_ready is high. prep_taken
+// pulses one cycle after a preparation was taken (mz_prep_if), and for a TLS
+// variant its tag and sum come exactly mz_ghash_pkg::FixLatency cycles after
+// that pulse.
 
 interface mz_tpl_rd_if;
   import mz_pkg::*;
@@ -16,14 +17,9 @@ interface mz_tpl_rd_if;
   // Request
   logic req_valid;
   logic req_ready;
+  prep_id_t req_id;
   tmpl_t req_tmpl;
   sid_t req_sid;
-  tick_t req_tick;
-  ctr_ahead_t req_ctr_ahead;
-  logic req_tls;
-  rec_t req_rec;
-  job_id_t req_id;
-  logic req_alt;
 
   // Length, plaintext payload sum and counter use, ahead of the data
   logic info_valid;
@@ -42,20 +38,16 @@ interface mz_tpl_rd_if;
   // Drop what is left of the oldest taken request's payload (an aborted fire)
   logic data_flush;
 
-  // Patched blocks of a TLS fire taken by the GHASH unit
-  logic fix_taken;
-  job_id_t fix_id;
+  // Preparation taken, and whether it opened a GHASH correction
+  logic prep_taken;
+  prep_id_t prep_id;
+  logic prep_tls;
 
   modport src(
       input req_valid,
+      input req_id,
       input req_tmpl,
       input req_sid,
-      input req_tick,
-      input req_ctr_ahead,
-      input req_tls,
-      input req_rec,
-      input req_id,
-      input req_alt,
       output req_ready,
       output info_valid,
       output info_len,
@@ -68,19 +60,15 @@ interface mz_tpl_rd_if;
       output last,
       input data_ready,
       input data_flush,
-      output fix_taken,
-      output fix_id
+      output prep_taken,
+      output prep_id,
+      output prep_tls
   );
   modport dst(
       output req_valid,
+      output req_id,
       output req_tmpl,
       output req_sid,
-      output req_tick,
-      output req_ctr_ahead,
-      output req_tls,
-      output req_rec,
-      output req_id,
-      output req_alt,
       input req_ready,
       input info_valid,
       input info_len,
@@ -93,7 +81,8 @@ interface mz_tpl_rd_if;
       input last,
       output data_ready,
       output data_flush,
-      input fix_taken,
-      input fix_id
+      input prep_taken,
+      input prep_id,
+      input prep_tls
   );
 endinterface

@@ -511,6 +511,15 @@ package mz_pkg;
   localparam int unsigned JobIdW = 4;
   typedef logic [JobIdW-1:0] job_id_t;
 
+  // Fire prepare buffers. An ID is given again only PrepLife cycles after its
+  // last request was taken, when no result of that request is still on the way.
+  localparam int unsigned PrepIds = 4;
+  localparam int unsigned PrepIdW = $clog2(PrepIds);
+  typedef logic [PrepIdW-1:0] prep_id_t;
+  localparam int unsigned PrepRoundW = 2;
+  typedef logic [PrepRoundW-1:0] prep_round_t;
+  localparam int unsigned PrepLife = 12;
+
   typedef logic [AppCtrs-1:0] ctr_mask_t;
   typedef logic [AppCtrs-1:0][1:0] ctr_ahead_t;
 
