@@ -14,6 +14,7 @@ module mz_tmpl
     mz_done_if.src done,
     mz_hbuf_rd_if.reader hbuf,
     mz_bind_if.src binding,
+    mz_prep_if.dst prep,
     mz_tpl_rd_if.src tpl_rd,
     mz_ctr_if.dst ctr,
     mz_install_if.dst install,
@@ -81,10 +82,22 @@ module mz_tmpl
   logic [FireSlots-1:0] alloc_slot;
   tmpl_t alloc_tmpl;
   logic [TmplLenW-1:0] alloc_len;
-  logic fill_valid;
-  logic [FireSlots-1:0] fill_slot;
-  fire_slot_t fill_data;
+  logic stream_fill_valid;
+  logic [FireSlots-1:0] stream_fill_slot;
+  fire_slot_t stream_fill_data;
   logic slot_done;
+
+  // Preparations
+  prep_tag_t prep_tag;
+  logic fill_valid;
+  prep_tag_t fill_tag;
+  fire_slot_t fill_data;
+  logic info_valid;
+  prep_tag_t info_tag;
+  logic [TmplLenW-1:0] info_len;
+  logic [15:0] info_sum;
+  ctr_mask_t info_ctr_mask;
+  logic [TodW-1:0] info_tod;
 
   // TLS: rows for the precompute, patched blocks for the correction
   logic stream_rd_en;
@@ -271,13 +284,14 @@ module mz_tmpl
       .clk(clk),
       .rst(rst),
       .init_done(init_done),
-      .req_valid(tpl_rd.req_valid),
-      .req_ready(tpl_rd.req_ready),
-      .req_tmpl(tpl_rd.req_tmpl),
-      .req_sid(tpl_rd.req_sid),
-      .req_tick(tpl_rd.req_tick),
-      .req_ctr_ahead(tpl_rd.req_ctr_ahead),
-      .req_tls(tpl_rd.req_tls),
+      .req_valid(prep.valid),
+      .req_ready(prep.ready),
+      .req_tmpl(prep.tmpl),
+      .req_sid(prep.sid),
+      .req_tick(prep.tick),
+      .req_ctr_ahead(prep.ctr_ahead),
+      .req_tls(prep.tls),
+      .req_tag(prep_tag),
       .tod_ok(tod_ok),
       .tod_bcd(tod_bcd),
       .ctr_rd_en(ctr_rd_en),
@@ -288,20 +302,45 @@ module mz_tmpl
       .desc_rd_en(desc_fire_en),
       .desc_rd_addr(desc_fire_addr),
       .desc_rdata(desc_rdata),
-      .info_valid(tpl_rd.info_valid),
-      .info_len(tpl_rd.info_len),
-      .info_sum(tpl_rd.info_sum),
-      .info_ctr_mask(tpl_rd.info_ctr_mask),
-      .info_tod_bcd(tpl_rd.info_tod_bcd),
+      .info_valid(info_valid),
+      .info_tag(info_tag),
+      .info_len(info_len),
+      .info_sum(info_sum),
+      .info_ctr_mask(info_ctr_mask),
+      .info_tod_bcd(info_tod),
+      .fill_valid(fill_valid),
+      .fill_tag(fill_tag),
+      .fill_data(fill_data),
+      .early_value(early_value)
+  );
+
+  mz_tmpl_prep u_prep (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .prep_accept(prep.valid && prep.ready),
+      .prep_id(prep.id),
+      .prep_tmpl(prep.tmpl),
+      .prep_tls(prep.tls),
+      .prep_tag(prep_tag),
+      .fill_valid(fill_valid),
+      .fill_tag(fill_tag),
+      .fill_data(fill_data),
+      .info_in_valid(info_valid),
+      .info_in_tag(info_tag),
+      .info_in_len(info_len),
+      .info_in_sum(info_sum),
+      .info_in_ctr_mask(info_ctr_mask),
+      .info_in_tod(info_tod),
+      .tpl_rd(tpl_rd),
       .alloc_valid(alloc_valid),
       .alloc_slot(alloc_slot),
       .alloc_tmpl(alloc_tmpl),
       .alloc_len(alloc_len),
-      .fill_valid(fill_valid),
-      .fill_slot(fill_slot),
-      .fill_data(fill_data),
-      .slot_done(slot_done),
-      .early_value(early_value)
+      .stream_fill_valid(stream_fill_valid),
+      .stream_fill_slot(stream_fill_slot),
+      .stream_fill_data(stream_fill_data),
+      .slot_done(slot_done)
   );
 
   mz_tmpl_stream u_stream (
@@ -311,9 +350,9 @@ module mz_tmpl
       .alloc_slot(alloc_slot),
       .alloc_tmpl(alloc_tmpl),
       .alloc_len(alloc_len),
-      .fill_valid(fill_valid),
-      .fill_slot(fill_slot),
-      .fill_data(fill_data),
+      .fill_valid(stream_fill_valid),
+      .fill_slot(stream_fill_slot),
+      .fill_data(stream_fill_data),
       .slot_done(slot_done),
       .row_rd_en(stream_rd_en),
       .row_rd_addr(stream_rd_addr),
@@ -374,12 +413,12 @@ module mz_tmpl
   mz_tmpl_fix u_fix (
       .clk(clk),
       .rst(rst),
-      .req_accept(tpl_rd.req_valid && tpl_rd.req_ready),
-      .req_tls(tpl_rd.req_tls),
-      .req_tmpl(tpl_rd.req_tmpl),
-      .req_rec(tpl_rd.req_rec),
-      .req_id(tpl_rd.req_id),
-      .req_alt(tpl_rd.req_alt),
+      .req_accept(prep.valid && prep.ready),
+      .req_tls(prep.tls),
+      .req_tmpl(prep.tmpl),
+      .req_rec(prep.rec),
+      .req_id(job_id_t'(prep.id)),
+      .req_alt(prep.alt),
       .desc_rdata(desc_rdata),
       .early_value(early_value),
       .final_value(fill_data.value),
@@ -389,8 +428,6 @@ module mz_tmpl
       .load_row_data(row_wr_data),
       .load_desc_write(desc_load_req && desc_load_we && desc_load_gnt),
       .load_desc_addr(desc_load_addr),
-      .gh_fix(gh_fix),
-      .fix_taken(tpl_rd.fix_taken),
-      .fix_id(tpl_rd.fix_id)
+      .gh_fix(gh_fix)
   );
 endmodule

@@ -24,12 +24,18 @@ module mz_tmpl_chk
     input logic [$clog2(CommitDepth+1)-1:0] commit_count,
     input logic fire_desc_valid,
     input logic fire_desc_loaded,
-    input logic req_tls,
+    input logic prep_valid,
+    input logic prep_ready,
+    input logic prep_tls,
+    input logic prep_taken,
+    input logic req_ready_any,
+    input logic [FireSlots-1:0] entry_wait,
+    input prep_id_t entry_id[FireSlots],
+    input prep_id_t prep_id,
     input logic fix_valid,
     input logic fix_ready
 );
   localparam int unsigned Lanes = MacDataW / 8;
-  localparam int unsigned InfoLatency = 6;
 
   logic [3:0] info_owed;
   logic [3:0] frames_owed;
@@ -59,7 +65,8 @@ module mz_tmpl_chk
   // Nothing moves before the descriptors are cleared
   a_quiet_until_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |->
-      !cmd_ready && !req_ready && !done_valid && !info_valid && !data_valid && !bind_valid)
+      !cmd_ready && !req_ready && !prep_ready && !done_valid && !info_valid && !data_valid &&
+      !bind_valid)
   else $error("mz_tmpl: transfer offered before init_done");
 
   a_bind_with_done :
@@ -79,7 +86,7 @@ module mz_tmpl_chk
   assert property (@(posedge clk) disable iff (rst) data_valid |-> ((keep & (keep + 1'b1)) == '0))
   else $error("mz_tmpl: keep not contiguous from lane 0");
 
-  // Every accepted request gets one info pulse after a fixed latency, then one payload
+  // Every accepted request gets one info pulse, then one payload
   always_ff @(posedge clk) begin
     if (rst) begin
       info_owed   <= '0;
@@ -91,10 +98,27 @@ module mz_tmpl_chk
     end
   end
 
-  a_info_latency :
-  assert property (@(posedge clk) disable iff (rst)
-      req_valid && req_ready |-> ##InfoLatency info_valid)
-  else $error("mz_tmpl: info not %0d cycles after the request", InfoLatency);
+  // Every preparation is reported on the next cycle
+  a_prep_taken :
+  assert property (@(posedge clk) disable iff (rst) prep_valid && prep_ready |=> prep_taken)
+  else $error("mz_tmpl: preparation taken without its report");
+
+  a_prep_report :
+  assert property (@(posedge clk) disable iff (rst) prep_taken |-> $past(prep_valid && prep_ready))
+  else $error("mz_tmpl: preparation reported but not taken");
+
+  // An ID is not prepared again while a taken payload request still waits
+  // for its payload facts
+  for (genvar k = 0; k < FireSlots; k++) begin : g_entry
+    a_prep_entry_busy :
+    assert property (@(posedge clk) disable iff (rst)
+        prep_valid && prep_ready |-> !(entry_wait[k] && (entry_id[k] == prep_id)))
+    else $error("mz_tmpl: ID prepared again while its payload request waits");
+  end
+
+  a_req_ready_stable :
+  assert property (@(posedge clk) disable iff (rst) req_ready |-> req_ready_any)
+  else $error("mz_tmpl: payload request taken without a free stream slot");
 
   a_info_owed :
   assert property (@(posedge clk) disable iff (rst) info_valid |-> info_owed != '0)
@@ -121,12 +145,12 @@ module mz_tmpl_chk
   assert property (@(posedge clk) disable iff (rst) fire_desc_valid |-> fire_desc_loaded)
   else $error("mz_tmpl: fire on a template that is not loaded");
 
-  // A TLS request opens its correction on the next cycle, and the GHASH unit
-  // takes it there, because the blocks follow at a fixed distance
+  // A TLS preparation opens its correction on the next cycle, and the GHASH
+  // unit takes it there, because the blocks follow at a fixed distance
   a_fix_opens :
   assert property (@(posedge clk) disable iff (rst)
-      req_valid && req_ready && req_tls |-> ##1 fix_valid)
-  else $error("mz_tmpl: TLS request without its GHASH correction");
+      prep_valid && prep_ready && prep_tls |-> ##1 fix_valid)
+  else $error("mz_tmpl: TLS preparation without its GHASH correction");
 
   a_fix_taken :
   assert property (@(posedge clk) disable iff (rst) fix_valid |-> fix_ready)
@@ -134,8 +158,8 @@ module mz_tmpl_chk
 
   a_tls_spacing :
   assert property (@(posedge clk) disable iff (rst)
-      req_valid && req_ready && req_tls |=> !req_ready)
-  else $error("mz_tmpl: request taken right after a TLS request");
+      prep_valid && prep_ready && prep_tls |=> !prep_ready)
+  else $error("mz_tmpl: preparation taken right after a TLS preparation");
 
   a_commit_room :
   assert property (@(posedge clk) disable iff (rst) commit_count <= ($clog2(
@@ -165,7 +189,17 @@ bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
     .commit_count(u_ctr.queue_count),
     .fire_desc_valid(u_patch.s2_valid),
     .fire_desc_loaded(u_patch.s2_desc.loaded),
-    .req_tls(tpl_rd.req_tls),
+    .prep_valid(prep.valid),
+    .prep_ready(prep.ready),
+    .prep_tls(prep.tls),
+    .prep_taken(tpl_rd.prep_taken),
+    .req_ready_any(u_prep.outstanding < 2'(FireSlots)),
+    .entry_wait({
+      (u_prep.to_info == 2'd2) || ((u_prep.to_info != '0) && (u_prep.info_ptr == 1'b1)),
+      (u_prep.to_info == 2'd2) || ((u_prep.to_info != '0) && (u_prep.info_ptr == 1'b0))
+    }),
+    .entry_id(u_prep.req_id_q),
+    .prep_id(prep.id),
     .fix_valid(gh_fix.valid),
     .fix_ready(gh_fix.ready)
 );

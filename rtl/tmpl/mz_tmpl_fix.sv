@@ -30,9 +30,7 @@ module mz_tmpl_fix
     input logic load_desc_write,
     input logic [DescAddrW-1:0] load_desc_addr,
 
-    mz_gh_fix_if.src gh_fix,
-    output logic fix_taken,
-    output job_id_t fix_id
+    mz_gh_fix_if.src gh_fix
 );
   localparam int unsigned BlkW = BlockIdxW;
   localparam int unsigned BlockBytes = MaxPatchedBlocks * 16;
@@ -116,8 +114,10 @@ module mz_tmpl_fix
   end
 
   assign gh_fix.valid = f1_valid;
-  assign fix_taken = f1_valid && gh_fix.ready;
-  assign fix_id = gh_fix.id;
+
+  // The GHASH unit takes every other cycle, and a TLS request holds the next one off
+  logic unused_ready;
+  assign unused_ready = gh_fix.ready;
 
   // Stage 2: patch list held, then the field byte under each block byte
   typedef struct packed {

@@ -16,6 +16,7 @@ module mz_tmpl_patch
     input tick_t req_tick,
     input ctr_ahead_t req_ctr_ahead,
     input logic req_tls,
+    input prep_tag_t req_tag,
 
     // Time of day, and whether the next cycle's is good
     input logic tod_ok,
@@ -31,45 +32,37 @@ module mz_tmpl_patch
     output logic [DescAddrW-1:0] desc_rd_addr,
     input tmpl_desc_t desc_rdata,
 
-    // Info, a one-cycle pulse for each request in order
+    // Payload facts, a one-cycle pulse for each request in order
     output logic info_valid,
+    output prep_tag_t info_tag,
     output logic [TmplLenW-1:0] info_len,
     output logic [15:0] info_sum,
     output ctr_mask_t info_ctr_mask,
     output logic [TodW-1:0] info_tod_bcd,
 
-    // Fire slots of the payload stream
-    output logic alloc_valid,
-    output logic [FireSlots-1:0] alloc_slot,
-    output tmpl_t alloc_tmpl,
-    output logic [TmplLenW-1:0] alloc_len,
+    // Field values of the request
     output logic fill_valid,
-    output logic [FireSlots-1:0] fill_slot,
+    output prep_tag_t fill_tag,
     output fire_slot_t fill_data,
-    input logic slot_done,
 
     // Field values before SUM8, in step with fill_data, for the TLS correction
     output field_t [MaxPatches-1:0] early_value
 );
   localparam int unsigned CtrIdxW = (AppCtrs > 1) ? $clog2(AppCtrs) : 1;
-  localparam int unsigned OutstandW = $clog2(FireSlots + 1);
   localparam int unsigned Sum8Words = 2 * MaxPatches;
   localparam int unsigned ByteTreeIn = 32;
 
   logic accept;
-  logic [OutstandW-1:0] outstanding;
-  logic [FireSlots-1:0] next_slot;
 
   // Stage registers
   logic s1_valid;
-  logic [FireSlots-1:0] s1_slot;
-  tmpl_t s1_tmpl;
+  prep_tag_t s1_tag;
   tick_t s1_tick;
   ctr_ahead_t s1_ahead;
   logic [TodW-1:0] s1_tod;
 
   logic s2_valid;
-  logic [FireSlots-1:0] s2_slot;
+  prep_tag_t s2_tag;
   tmpl_desc_t s2_desc;
   logic [MaxPatches-1:0][FieldBytes-1:0] s2_cut_mask;
   logic [MaxPatches-1:0] s2_high_even;
@@ -77,7 +70,7 @@ module mz_tmpl_patch
   logic [TodW-1:0] s2_tod;
 
   logic s3_valid;
-  logic [FireSlots-1:0] s3_slot;
+  prep_tag_t s3_tag;
   tmpl_desc_t s3_desc;
   field_t [MaxPatches-1:0] s3_value;
   logic [MaxPatches-1:0][7:0] s3_byte_sum;
@@ -91,27 +84,24 @@ module mz_tmpl_patch
   logic [23:0] s4_sum;
   logic [Sum8Words-1:0][15:0] s4_sum8_words;
   logic [TodW-1:0] s4_tod;
+  prep_tag_t s4_tag;
 
   logic s5_valid;
   logic [TmplLenW-1:0] s5_len;
   ctr_mask_t s5_ctr_mask;
   logic [23:0] s5_sum;
   logic [TodW-1:0] s5_tod;
+  prep_tag_t s5_tag;
 
-  // Accept while a slot is free and the time of day is known. A TLS request
-  // holds the next cycle off, because its GHASH correction takes every other
-  // cycle.
-  logic [OutstandW-1:0] outstanding_next;
-
+  // Accept while the time of day is known. A TLS request holds the next cycle
+  // off, because its GHASH correction takes every other cycle.
   assign accept = req_valid && req_ready;
-  assign outstanding_next = outstanding + OutstandW'(accept) - OutstandW'(slot_done);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       req_ready <= 1'b0;
     end else begin
-      req_ready <= init_done && !ctr_busy && tod_ok &&
-          (outstanding_next < OutstandW'(FireSlots)) && !(accept && req_tls);
+      req_ready <= init_done && !ctr_busy && tod_ok && !(accept && req_tls);
     end
   end
 
@@ -120,17 +110,9 @@ module mz_tmpl_patch
   assign desc_rd_en = accept;
   assign desc_rd_addr = req_tmpl[DescAddrW-1:0];
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      outstanding <= '0;
-      next_slot   <= FireSlots'(1);
-    end else begin
-      outstanding <= outstanding_next;
-      if (accept) begin
-        next_slot <= {next_slot[FireSlots-2:0], next_slot[FireSlots-1]};
-      end
-    end
-  end
+  // Templates above the configured count are refused at load
+  logic unused_tmpl;
+  assign unused_tmpl = ^req_tmpl;
 
   // Stage 0: request registered while the RAMs read
   always_ff @(posedge clk) begin
@@ -139,8 +121,7 @@ module mz_tmpl_patch
     end else begin
       s1_valid <= accept;
     end
-    s1_slot  <= next_slot;
-    s1_tmpl  <= req_tmpl;
+    s1_tag   <= req_tag;
     s1_tick  <= req_tick;
     s1_ahead <= req_ctr_ahead;
     s1_tod   <= tod_bcd;
@@ -205,7 +186,7 @@ module mz_tmpl_patch
     end else begin
       s2_valid <= s1_valid;
     end
-    s2_slot <= s1_slot;
+    s2_tag  <= s1_tag;
     s2_desc <= desc_rdata;
     for (int j = 0; j < MaxPatches; j++) begin
       for (int b = 0; b < FieldBytes; b++) begin
@@ -251,7 +232,7 @@ module mz_tmpl_patch
     end else begin
       s3_valid <= s2_valid;
     end
-    s3_slot  <= s2_slot;
+    s3_tag   <= s2_tag;
     s3_desc  <= s2_desc;
     s3_value <= s2_value;
     s3_tod   <= s2_tod;
@@ -320,11 +301,7 @@ module mz_tmpl_patch
 
   assign early_value = s3_value;
   assign fill_valid  = s3_valid;
-  assign fill_slot   = s3_slot;
-  assign alloc_valid = s1_valid;
-  assign alloc_slot  = s1_slot;
-  assign alloc_tmpl  = s1_tmpl;
-  assign alloc_len   = desc_rdata.len;
+  assign fill_tag    = s3_tag;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -336,6 +313,7 @@ module mz_tmpl_patch
     s4_ctr_mask <= s3_desc.ctr_mask;
     s4_sum <= field_total;
     s4_tod <= s3_tod;
+    s4_tag <= s3_tag;
     for (int i = 0; i < MaxPatches; i++) begin
       logic [31:0] aligned;
       if (!(s3_desc.patch_valid[i] && (s3_desc.patch[i].kind == PATCH_SUM8))) begin
@@ -366,6 +344,7 @@ module mz_tmpl_patch
     s5_ctr_mask <= s4_ctr_mask;
     s5_sum <= total;
     s5_tod <= s4_tod;
+    s5_tag <= s4_tag;
   end
 
   // Stage 5: folded sum out
@@ -379,5 +358,6 @@ module mz_tmpl_patch
     info_ctr_mask <= s5_ctr_mask;
     info_sum <= fold16(s5_sum);
     info_tod_bcd <= s5_tod;
+    info_tag <= s5_tag;
   end
 endmodule

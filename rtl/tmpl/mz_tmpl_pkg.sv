@@ -63,6 +63,13 @@ package mz_tmpl_pkg;
 
   localparam int unsigned CtrWordW = $bits(ctr_word_t);
 
+  // Prepare ID and the count of its requests, so that the results of a
+  // replaced request are not written
+  typedef struct packed {
+    prep_id_t id;
+    prep_round_t round;
+  } prep_tag_t;
+
   // Patched field values of one fire, held while its payload streams
   typedef struct packed {
     logic [TmplLenW-1:0] len;

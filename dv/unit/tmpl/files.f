@@ -9,6 +9,7 @@ rtl/if/mz_done_if.sv
 rtl/if/mz_hbuf_rd_if.sv
 rtl/if/mz_install_if.sv
 rtl/if/mz_stat_if.sv
+rtl/if/mz_prep_if.sv
 rtl/if/mz_tpl_rd_if.sv
 rtl/if/mz_gh_tmpl_if.sv
 rtl/if/mz_gh_fix_if.sv
@@ -31,6 +32,7 @@ rtl/tmpl/mz_tmpl_ctr.sv
 rtl/tmpl/mz_tmpl_store.sv
 rtl/tmpl/mz_tmpl_load.sv
 rtl/tmpl/mz_tmpl_patch.sv
+rtl/tmpl/mz_tmpl_prep.sv
 rtl/tmpl/mz_tmpl_stream.sv
 rtl/tmpl/mz_tmpl_fix.sv
 rtl/tmpl/mz_tmpl.sv

@@ -26,6 +26,19 @@ module tb_tmpl;
   mz_install_if install ();
   mz_gh_tmpl_if gh_tmpl ();
   mz_gh_fix_if gh_fix ();
+  mz_prep_if prep ();
+
+  // Requests as the driver offers them: each is prepared under the next
+  // prepare ID and then asked for by that ID
+  logic req_valid;
+  logic req_ready;
+  tmpl_t req_tmpl;
+  sid_t req_sid;
+  tick_t req_tick;
+  ctr_ahead_t req_ctr_ahead;
+  logic req_tls;
+  rec_t req_rec;
+  logic req_alt;
 
   // Half of the requests are TLS fires, whose patched blocks are checked against
   // the model's payload. Precompute row reads run in some phases.
@@ -42,6 +55,7 @@ module tb_tmpl;
       .done(done),
       .hbuf(hbuf),
       .binding(binding),
+      .prep(prep),
       .tpl_rd(tpl_rd),
       .ctr(ctr),
       .install(install),
@@ -50,6 +64,56 @@ module tb_tmpl;
   );
 
   always #1 clk = ~clk;
+
+  // Prepare IDs in turn. An ID is used again only once the payload facts of
+  // its last request are in.
+  typedef struct {
+    prep_id_t id;
+    tmpl_t tmpl;
+    sid_t sid;
+  } tb_prep_t;
+
+  prep_id_t prep_next = '0;
+  int prep_busy = 0;
+  tb_prep_t prep_wait_q[$];
+
+  assign prep.valid = req_valid && (prep_busy < PrepIds);
+  assign prep.id = prep_next;
+  assign prep.sid = req_sid;
+  assign prep.tmpl = req_tmpl;
+  assign prep.tick = req_tick;
+  assign prep.ctr_ahead = req_ctr_ahead;
+  assign prep.tls = req_tls;
+  assign prep.rec = req_rec;
+  assign prep.alt = req_alt;
+  assign req_ready = prep.ready && (prep_busy < PrepIds);
+
+  // The count and the next ID change after the edge, so that the request
+  // offered in this cycle is the one the design takes
+  always @(posedge clk) begin
+    if (rst) begin
+      prep_next <= '0;
+      prep_busy <= 0;
+      prep_wait_q.delete();
+    end else begin
+      if (tpl_rd.req_valid && tpl_rd.req_ready) void'(prep_wait_q.pop_front());
+      if (prep.valid && prep.ready) begin
+        prep_wait_q.push_back('{id: prep.id, tmpl: prep.tmpl, sid: prep.sid});
+        prep_next <= prep_next + 1'b1;
+      end
+      prep_busy <= prep_busy + int'(prep.valid && prep.ready) - int'(tpl_rd.info_valid);
+    end
+  end
+
+  // Ask for the oldest preparation once it has been reported taken
+  always @(negedge clk) begin
+    tpl_rd.req_valid <= (prep_wait_q.size() != 0) && !rst;
+    if (prep_wait_q.size() != 0) begin
+      tpl_rd.req_id   <= prep_wait_q[0].id;
+      tpl_rd.req_tmpl <= prep_wait_q[0].tmpl;
+      tpl_rd.req_sid  <= prep_wait_q[0].sid;
+    end
+  end
 
   tmpl_model model = new(CfgSessions, CfgTemplates, CfgHostBufBytes);
   int errors = 0;
@@ -87,8 +151,8 @@ module tb_tmpl;
     repeat (MaxCycles) @(posedge clk);
     $display("ERROR: watchdog after %0d cycles", MaxCycles);
     $display("tb_tmpl: req_valid %b req_ready %b queued %0d owed %0d/%0d data_valid %b ready %b",
-             tpl_rd.req_valid, tpl_rd.req_ready, fire_q.size(), info_q.size(), data_q.size(),
-             tpl_rd.data_valid, tpl_rd.data_ready);
+             req_valid, req_ready, fire_q.size(), info_q.size(), data_q.size(), tpl_rd.data_valid,
+             tpl_rd.data_ready);
     $display("tb_tmpl: init_done %b cmd valid %b ready %b done valid %b ready %b", init_done,
              cmd.valid, cmd.ready, done.valid, done.ready);
     $display("TEST FAILED");
@@ -201,9 +265,20 @@ module tb_tmpl;
   tb_fire_t data_q[$];
   int beat_idx = 0;
 
+  // Payload requests taken and not yet ended
+  int pay_taken = 0;
+  always @(posedge clk) begin
+    if (rst) begin
+      pay_taken = 0;
+    end else begin
+      if (tpl_rd.req_valid && tpl_rd.req_ready) pay_taken++;
+      if (tpl_rd.data_flush || (tpl_rd.data_valid && tpl_rd.data_ready && tpl_rd.last)) pay_taken--;
+    end
+  end
+
   // Flush a request before any of its payload is taken, as an aborted fire does
   always @(negedge clk) begin
-    if (!rst && flush_pct > 0 && data_q.size() > 0 && beat_idx == 0 && $urandom_range(
+    if (!rst && flush_pct > 0 && pay_taken > 0 && beat_idx == 0 && $urandom_range(
             1, 100
         ) <= flush_pct) begin
       tpl_rd.data_flush <= 1'b1;
@@ -283,21 +358,21 @@ module tb_tmpl;
   always @(posedge clk) begin
     if (!rst) begin
       // Requests see commits of earlier cycles only
-      if (tpl_rd.req_valid && tpl_rd.req_ready) begin
+      if (req_valid && req_ready) begin
         tb_tick_t tick;
         int ahead[2];
         tb_fire_t expected;
-        tick.instr = tpl_rd.req_tick.instr;
-        tick.side = tpl_rd.req_tick.side;
-        tick.price = tpl_rd.req_tick.price;
-        tick.qty = tpl_rd.req_tick.qty;
-        tick.feed_seq = tpl_rd.req_tick.feed_seq;
-        tick.feed_time = tpl_rd.req_tick.feed_time;
-        ahead[0] = tpl_rd.req_ctr_ahead[0];
-        ahead[1] = tpl_rd.req_ctr_ahead[1];
+        tick.instr = req_tick.instr;
+        tick.side = req_tick.side;
+        tick.price = req_tick.price;
+        tick.qty = req_tick.qty;
+        tick.feed_seq = req_tick.feed_seq;
+        tick.feed_time = req_tick.feed_time;
+        ahead[0] = req_ctr_ahead[0];
+        ahead[1] = req_ctr_ahead[1];
         expected = model.fire(
-          int'(tpl_rd.req_tmpl),
-          int'(tpl_rd.req_sid),
+          int'(req_tmpl),
+          int'(req_sid),
           tick,
           ahead,
           tmpl_model::tod_bcd(
@@ -305,9 +380,9 @@ module tb_tmpl;
         );
         info_q.push_back(expected);
         data_q.push_back(expected);
-        if (tpl_rd.req_tls)
-          fix_q.push_back('{cycle: cycle, id: tpl_rd.req_id, alt: tpl_rd.req_alt,
-                          tmpl: tpl_rd.req_tmpl, rec: tpl_rd.req_rec, fire: expected});
+        if (req_tls)
+          fix_q.push_back('{cycle: cycle, id: job_id_t'(prep.id), alt: req_alt, tmpl: req_tmpl,
+                          rec: req_rec, fire: expected});
         accept_cycle.push_back((data_q.size() == 1) ? cycle : -1);
         if (expected.tod[47:24] == 24'h235959) tod_last_second++;
         if (expected.tod[47:24] == 24'h000000) tod_first_second++;
@@ -466,11 +541,11 @@ module tb_tmpl;
     install.gen = '0;
     install.active = 0;
     install.words = '0;
-    tpl_rd.req_valid = 0;
-    tpl_rd.req_tmpl = '0;
-    tpl_rd.req_sid = '0;
-    tpl_rd.req_tick = '0;
-    tpl_rd.req_ctr_ahead = '0;
+    req_valid = 0;
+    req_tmpl = '0;
+    req_sid = '0;
+    req_tick = '0;
+    req_ctr_ahead = '0;
     cfg.tod_offset = 0;
     cfg.ready = 1;
     cfg.enable = 1;
@@ -621,37 +696,36 @@ module tb_tmpl;
   fire_req_t fire_q[$];
 
   bit req_taken;
-  always @(posedge clk) req_taken <= tpl_rd.req_valid && tpl_rd.req_ready;
+  always @(posedge clk) req_taken <= req_valid && req_ready;
 
   // Request fields the payload does not depend on
   always @(negedge clk) begin
-    if (!tpl_rd.req_valid || req_taken) begin
-      tpl_rd.req_tls <= 1'($urandom());
-      tpl_rd.req_rec <= rec_t'({$urandom(), $urandom()});
-      tpl_rd.req_id  <= job_id_t'($urandom());
-      tpl_rd.req_alt <= 1'($urandom());
+    if (!req_valid || req_taken) begin
+      req_tls <= 1'($urandom());
+      req_rec <= rec_t'({$urandom(), $urandom()});
+      req_alt <= 1'($urandom());
     end
   end
 
   initial begin
     forever begin
       @(negedge clk);
-      if (!tpl_rd.req_valid || req_taken) begin
+      if (!req_valid || req_taken) begin
         if (fire_q.size() != 0 && !rst) begin
           automatic fire_req_t req = fire_q.pop_front();
-          tpl_rd.req_valid <= 1;
-          tpl_rd.req_tmpl <= tmpl_t'(req.tmpl);
-          tpl_rd.req_sid <= sid_t'(model.tmpl_sid[req.tmpl]);
-          tpl_rd.req_tick.instr <= req.tick.instr;
-          tpl_rd.req_tick.side <= side_e'(req.tick.side);
-          tpl_rd.req_tick.price <= req.tick.price;
-          tpl_rd.req_tick.qty <= req.tick.qty;
-          tpl_rd.req_tick.feed_seq <= req.tick.feed_seq;
-          tpl_rd.req_tick.feed_time <= req.tick.feed_time;
-          tpl_rd.req_ctr_ahead[0] <= 2'(req.ahead[0]);
-          tpl_rd.req_ctr_ahead[1] <= 2'(req.ahead[1]);
+          req_valid <= 1;
+          req_tmpl <= tmpl_t'(req.tmpl);
+          req_sid <= sid_t'(model.tmpl_sid[req.tmpl]);
+          req_tick.instr <= req.tick.instr;
+          req_tick.side <= side_e'(req.tick.side);
+          req_tick.price <= req.tick.price;
+          req_tick.qty <= req.tick.qty;
+          req_tick.feed_seq <= req.tick.feed_seq;
+          req_tick.feed_time <= req.tick.feed_time;
+          req_ctr_ahead[0] <= 2'(req.ahead[0]);
+          req_ctr_ahead[1] <= 2'(req.ahead[1]);
         end else begin
-          tpl_rd.req_valid <= 0;
+          req_valid <= 0;
         end
       end
     end
@@ -679,7 +753,7 @@ module tb_tmpl;
 
   task automatic drain_fires();
     int waited = 0;
-    while ((fire_q.size() != 0 || tpl_rd.req_valid || data_q.size() != 0 || info_q.size() != 0) &&
+    while ((fire_q.size() != 0 || req_valid || data_q.size() != 0 || info_q.size() != 0) &&
            waited < 20000) begin
       @(negedge clk);
       waited++;
@@ -1049,7 +1123,7 @@ module tb_tmpl;
       @(negedge clk);
       rst <= 1;
       fire_q.delete();
-      tpl_rd.req_valid <= 0;
+      req_valid <= 0;
       cycles(3);
       info_q.delete();
       data_q.delete();
