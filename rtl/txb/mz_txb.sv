@@ -191,6 +191,7 @@ module mz_txb
   logic verdict_valid;
   logic verdict_ok;
   logic kill;
+  logic hold_abort;
   logic copy_block;
   logic pay_valid;
   logic [MacDataW-1:0] pay_data;
@@ -289,6 +290,7 @@ module mz_txb
       .verdict_valid(verdict_valid),
       .verdict_ok(verdict_ok),
       .kill(kill),
+      .hold_abort(hold_abort),
       .pay_valid(pay_valid),
       .pay_data(pay_data),
       .pay_pop(pay_pop),
@@ -397,6 +399,7 @@ module mz_txb
       .verdict_valid(verdict_valid),
       .verdict_ok(verdict_ok),
       .kill(kill),
+      .hold_abort(hold_abort),
       .copy_block(copy_block),
       .pay_valid(pay_valid),
       .pay_data(pay_data),

@@ -25,6 +25,7 @@ module mz_txb_beat
     input logic verdict_valid,
     input logic verdict_ok,
     input logic kill,
+    input logic hold_abort,
     input logic copy_block,
 
     // Payload, byte 0 in lane 0
@@ -138,7 +139,8 @@ module mz_txb_beat
 
   assign at_csum = (idx == BeatIdxW'(CsumBeat));
   assign verdict_no = spec_wait && verdict_valid && !verdict_ok;
-  assign abort_verdict = fire && (idx <= BeatIdxW'(CsumBeat)) && verdict_no;
+  assign abort_verdict = fire && verdict_no &&
+      ((idx == BeatIdxW'(CsumBeat)) || ((idx < BeatIdxW'(CsumBeat)) && !hold_abort));
   assign abort_late_verdict = fire && spec_wait && at_csum && !verdict_valid;
   assign abort_kill = fire && at_csum && kill;
   assign abort_info = fire && at_csum && (!tcp_ready || (need_pay && !pay_valid));

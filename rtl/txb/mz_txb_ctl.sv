@@ -70,6 +70,7 @@ module mz_txb_ctl
     output logic verdict_valid,
     output logic verdict_ok,
     output logic kill,
+    output logic hold_abort,
     output logic pay_valid,
     output logic [MacDataW-1:0] pay_data,
     input logic pay_pop,
@@ -130,13 +131,27 @@ module mz_txb_ctl
   localparam int unsigned TagLead = mz_ghash_pkg::FixLatency - 6;
   logic [Slots-1:0] tls_q;
   logic rec_slot_q[Slots];
-  logic [Slots-1:0] fix_seen;
+  prep_id_t pid_q[Slots];
   logic [Slots-1:0] tag_got;
   localparam int unsigned AgeW = $clog2(mz_ghash_pkg::FixLatency + 1);
-  logic [Slots-1:0][AgeW-1:0] fix_age;
   logic [127:0] tag_q[Slots];
-  logic [Slots-1:0] tag_match;
+  logic [Slots-1:0] tag_take;
+  logic [Slots-1:0] tag_now;
   logic pt_done;
+
+  // Prepare IDs: preparations seen, the age of the latest, and its tag and
+  // sum once they are in
+  prep_round_t prep_seen[PrepIds];
+  logic [PrepIds-1:0] prep_fix;
+  logic [PrepIds-1:0][AgeW-1:0] prep_age;
+  logic [PrepIds-1:0] prep_done;
+  logic [PrepIds-1:0] prep_arrive;
+  logic [PrepIds-1:0] prep_stale;
+  logic [127:0] prep_tag[PrepIds];
+  logic [15:0] prep_sum[PrepIds];
+  prep_id_t job_pid;
+  logic job_prepared;
+  prep_id_t take_pid[Slots];
 
   // Outcome of each job's frame, known at its checksum beat or its end
   logic [JobIds-1:0] lead_known;
@@ -160,10 +175,62 @@ module mz_txb_ctl
     end
   end
 
-  assign alt_wait  = job.alt_valid && !lead_known[job.alt_lead_id] && !lead_doomed;
-  assign use_alt   = job.alt_valid && (lead_aborted[job.alt_lead_id] || lead_doomed);
-  assign job_seq   = use_alt ? job.alt_seq : job.seq;
+  assign alt_wait = job.alt_valid && !lead_known[job.alt_lead_id] && !lead_doomed;
+  assign use_alt = job.alt_valid && (lead_aborted[job.alt_lead_id] || lead_doomed);
+  assign job_seq = use_alt ? job.alt_seq : job.seq;
   assign job_ip_id = use_alt ? job.alt_ip_id : job.ip_id;
+
+  // A fire is taken once the latest requests of both its variants have been
+  // taken, which keeps the pick of the variant off the handshake
+  assign job_pid = use_alt ? job.prep_alt_id : job.prep_id;
+  assign job_prepared = (prep_seen[job.prep_id] == job.prep_round) &&
+      (!job.alt_valid || (prep_seen[job.prep_alt_id] == job.prep_alt_round));
+
+  // Only the slot parity of the second variant's record is needed here
+  logic unused_alt_rec;
+  assign unused_alt_rec = ^job.alt_rec_seq[RecW-1:1];
+
+  always_comb begin
+    for (int p = 0; p < PrepIds; p++) begin
+      prep_arrive[p] = tag.valid && (tag.id == job_id_t'(p)) && prep_fix[p] && !prep_done[p] &&
+          (prep_age[p] == AgeW'(mz_ghash_pkg::FixLatency - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int p = 0; p < PrepIds; p++) begin
+        prep_seen[p] <= '0;
+      end
+      prep_fix  <= '0;
+      prep_done <= '0;
+    end else begin
+      for (int p = 0; p < PrepIds; p++) begin
+        if (tpl_rd.prep_taken && (tpl_rd.prep_id == prep_id_t'(p))) begin
+          prep_seen[p] <= prep_seen[p] + 1'b1;
+          prep_fix[p]  <= tpl_rd.prep_tls;
+          prep_done[p] <= 1'b0;
+        end else if (prep_arrive[p]) begin
+          prep_done[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PrepIds; p++) begin
+      if (tpl_rd.prep_taken && (tpl_rd.prep_id == prep_id_t'(p))) begin
+        prep_age[p] <= '0;
+      end else if (prep_age[p] != '1) begin
+        prep_age[p] <= prep_age[p] + 1'b1;
+      end
+      if (prep_arrive[p]) begin
+        prep_tag[p]   <= tag.gcm_tag;
+        prep_sum[p]   <= tag.tcp_sum;
+        prep_stale[p] <= tag.stale;
+      end
+    end
+  end
 
   // Accept jobs into the tail slot, a second variant once its lead is decided
   logic accept;
@@ -172,20 +239,16 @@ module mz_txb_ctl
 
   assign job_fire = (job.kind == JOB_FIRE);
   assign job_staged = (job.kind == JOB_HOST_SEG) || (job.kind == JOB_RAW);
-  assign job.ready = init_done && !occ[tail] && !alt_wait && (!job_fire || tpl_rd.req_ready) &&
-      (!job_staged || stage_req_ready);
+  assign job.ready = init_done && !occ[tail] && !alt_wait &&
+      (!job_fire || (tpl_rd.req_ready && job_prepared)) && (!job_staged || stage_req_ready);
   assign accept = job.valid && job.ready;
 
-  // Request the template payload with the job
-  assign tpl_rd.req_valid = job.valid && init_done && !occ[tail] && !alt_wait && job_fire;
+  // Request the prepared payload with the job
+  assign tpl_rd.req_valid = job.valid && init_done && !occ[tail] && !alt_wait && job_fire &&
+      job_prepared;
+  assign tpl_rd.req_id = job_pid;
   assign tpl_rd.req_tmpl = job.tmpl;
   assign tpl_rd.req_sid = job.sid;
-  assign tpl_rd.req_tick = job.tick;
-  assign tpl_rd.req_ctr_ahead = use_alt ? job.alt_ctr_ahead : job.ctr_ahead;
-  assign tpl_rd.req_tls = (job.mode != MODE_TCP);
-  assign tpl_rd.req_rec = use_alt ? job.alt_rec_seq : job.rec_seq;
-  assign tpl_rd.req_id = job.id;
-  assign tpl_rd.req_alt = use_alt;
 
   // Stage host segments and raw frames. A TLS segment is realigned by the
   // offset of its first byte from a ciphertext block boundary, and the
@@ -235,9 +298,9 @@ module mz_txb_ctl
       end else if (tpl_rd.info_valid && (info_slot == 1'(i)) && !tls_q[i]) begin
         slot_sum_load[i] = 1'b1;
         slot_sum[i] = tpl_rd.info_sum;
-      end else if (tag_match[i] && !tag.stale) begin
+      end else if (tag_take[i] && !(tag_now[i] ? tag.stale : prep_stale[take_pid[i]])) begin
         slot_sum_load[i] = 1'b1;
-        slot_sum[i] = tag.tcp_sum;
+        slot_sum[i] = tag_now[i] ? tag.tcp_sum : prep_sum[take_pid[i]];
       end else if (stage_done_valid && (stage_done_slot == 1'(i)) && (kind_q[i] == JOB_HOST_SEG)) begin
         slot_sum_load[i] = 1'b1;
         slot_sum[i] = stage_done_sum;
@@ -249,7 +312,7 @@ module mz_txb_ctl
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       slot_late_load[i] = (tpl_rd.info_valid && (info_slot == 1'(i)) && !tls_q[i]) ||
-          (tag_match[i] && !tag.stale);
+          (tag_take[i] && tag_now[i] && !slot_load[i] && !tag.stale);
       slot_late_sum[i] = tls_q[i] ? tag.tcp_sum : tpl_rd.info_sum;
     end
   end
@@ -330,6 +393,19 @@ module mz_txb_ctl
     end
   end
 
+  // A fire that fails its verdict early runs to its checksum beat while a fire
+  // of its session waits behind it, so that the follower's variant for the
+  // abort is prepared by the time the port is free
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      hold_abort <= 1'b0;
+    end else begin
+      hold_abort <= (occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
+                     (sid_q[!head] == sid_q[head])) ||
+          (job.valid && job_fire && (job.sid == sid_q[head]));
+    end
+  end
+
   // Drop the template data of an aborted fire, unless a TLS record has
   // already taken all of it
   assign tpl_rd.data_flush = head_end && head_abort && frame_fire && !pt_done;
@@ -342,32 +418,32 @@ module mz_txb_ctl
     end
   end
 
-  // Tags return by job ID at a fixed distance from their corrections. The
-  // distance is checked too, because the ID of a fire refused early can be
-  // reused by the next job while its tag is still on the way.
+  // Tags return by prepare ID at a fixed distance from their corrections. A
+  // TLS fire takes its tag from the ID's buffer when it is taken, or as it
+  // arrives. The ID is not prepared again before the tag is in.
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
-      tag_match[i] = tag.valid && occ[i] && tls_q[i] && fix_seen[i] && !tag_got[i] &&
-          (tag.id == id_q[i]) && (fix_age[i] == AgeW'(mz_ghash_pkg::FixLatency - 1));
+      take_pid[i] = slot_load[i] ? job_pid : pid_q[i];
+      if (slot_load[i]) begin
+        tag_now[i] = prep_arrive[job_pid];
+        tag_take[i] = job_fire && (job.mode != MODE_TCP) &&
+            (prep_done[job_pid] || prep_arrive[job_pid]);
+      end else begin
+        tag_now[i]  = prep_arrive[pid_q[i]];
+        tag_take[i] = occ[i] && tls_q[i] && !tag_got[i] && prep_arrive[pid_q[i]];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      fix_seen <= '0;
-      tag_got  <= '0;
+      tag_got <= '0;
     end else begin
       for (int i = 0; i < Slots; i++) begin
         if (slot_load[i]) begin
-          fix_seen[i] <= 1'b0;
-          tag_got[i]  <= 1'b0;
-        end else begin
-          if (tpl_rd.fix_taken && occ[i] && tls_q[i] && (tpl_rd.fix_id == id_q[i])) begin
-            fix_seen[i] <= 1'b1;
-          end
-          if (tag_match[i]) begin
-            tag_got[i] <= 1'b1;
-          end
+          tag_got[i] <= tag_take[i];
+        end else if (tag_take[i]) begin
+          tag_got[i] <= 1'b1;
         end
       end
     end
@@ -375,13 +451,8 @@ module mz_txb_ctl
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (slot_load[i] || !fix_seen[i]) begin
-        fix_age[i] <= '0;
-      end else if (fix_age[i] != '1) begin
-        fix_age[i] <= fix_age[i] + 1'b1;
-      end
-      if (tag_match[i]) begin
-        tag_q[i] <= tag.gcm_tag;
+      if (tag_take[i]) begin
+        tag_q[i] <= tag_now[i] ? tag.gcm_tag : prep_tag[take_pid[i]];
       end
     end
   end
@@ -561,7 +632,8 @@ module mz_txb_ctl
       JOB_FIRE: begin
         // A TLS fire starts once its tag and sum will be in by the checksum beat
         startable = startable && ring_ok_q[head] &&
-            (!tls_q[head] || tag_got[head] || (fix_seen[head] && (fix_age[head] >= AgeW'(TagLead))));
+            (!tls_q[head] || tag_got[head] ||
+             (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead))));
       end
       JOB_HOST_SEG: startable = startable && staged[head] && ring_ok_q[head];
       JOB_RAW: startable = startable && staged[head] && stage_pay_valid;
@@ -689,6 +761,7 @@ module mz_txb_ctl
         spec_q[i] <= job.spec;
         rtx_slot_q[i] <= job.rtx_slot;
         tls_q[i] <= job_fire && (job.mode != MODE_TCP);
+        pid_q[i] <= job_pid;
         rec_slot_q[i] <= use_alt ? job.alt_rec_seq[0] : job.rec_seq[0];
         ctr_mask_q[i] <= '0;
         tod_q[i] <= '0;

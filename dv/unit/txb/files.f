@@ -7,6 +7,7 @@ rtl/if/mz_cfg_if.sv
 rtl/if/mz_stat_if.sv
 rtl/if/mz_job_if.sv
 rtl/if/mz_frame_done_if.sv
+rtl/if/mz_prep_if.sv
 rtl/if/mz_tpl_rd_if.sv
 rtl/if/mz_hbuf_rd_if.sv
 rtl/if/mz_ring_wr_if.sv
@@ -34,4 +35,5 @@ rtl/txb/mz_txb_ctl.sv
 rtl/txb/mz_txb_tls.sv
 rtl/txb/mz_txb.sv
 rtl/txb/mz_txb_chk.sv
+rtl/txb/mz_txb_prep_chk.sv
 dv/unit/txb/tb_txb.sv

@@ -55,8 +55,9 @@ module tb_txb;
   assign tag.gcm_tag = '0;
   assign tag.tcp_sum = '0;
   assign tag.stale = 1'b0;
-  assign tpl_rd.fix_taken = 1'b0;
-  assign tpl_rd.fix_id = '0;
+  assign tpl_rd.prep_taken = 1'b0;
+  assign tpl_rd.prep_tls = 1'b0;
+  assign tpl_rd.prep_id = '0;
   mz_axis_if #(
       .DataW(MacDataW),
       .UserW(1)
@@ -740,7 +741,8 @@ module tb_txb;
     job.alt_seq = j.alt_seq;
     job.alt_ip_id = j.alt_ip_id;
     job.alt_rec_seq = '0;
-    job.alt_ctr_ahead = '0;
+    job.prep_alt_id = '0;
+    job.prep_alt_round = '0;
     job.src_port = j.src_port;
     job.dst_port = j.dst_port;
     job.seq = j.alt_valid ? j.primary_seq : j.seq;
@@ -754,8 +756,8 @@ module tb_txb;
     job.spec = j.spec_header ? SPEC_HEADER : SPEC_NONE;
     job.trg = '0;
     job.tmpl = tmpl_t'(j.tmpl);
-    job.tick = '0;
-    job.ctr_ahead = '0;
+    job.prep_id = '0;
+    job.prep_round = '0;
     job.rec_seq = j.rec_seq;
     job.hbuf_offset = 16'(j.hbuf_offset);
     job.rtx_slot = 4'(j.rtx_slot);
