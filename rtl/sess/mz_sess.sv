@@ -18,6 +18,7 @@ module mz_sess
     mz_gen_if.dst gen,
     mz_fire_rpt_if.src fire_rpt,
     mz_job_if.src job,
+    mz_prep_if.src prep,
     mz_frame_done_if.dst frame_done,
     mz_ctr_if.src ctr,
     mz_txcommit_if.src txcommit,
@@ -95,6 +96,12 @@ module mz_sess
   logic fire_valid;
   job_req_t fire_req;
   logic fire_take;
+  logic prep_early_ok;
+  prep_id_t prep_early_id;
+  logic prep_pair_ok;
+  logic prep_hit;
+  logic prep_spec_valid;
+  prep_id_t prep_spec_id;
   logic ref_room;
   logic hit_ref_valid;
   refusal_t hit_ref;
@@ -366,6 +373,12 @@ module mz_sess
       .ks_built_sid(gh_rdy.ks_built_sid),
       .ks_built_slot(gh_rdy.ks_built_slot),
       .ks_built_rec(gh_rdy.ks_built_rec),
+      .prep_early_ok(prep_early_ok),
+      .prep_early_id(prep_early_id),
+      .prep_pair_ok(prep_pair_ok),
+      .prep_hit(prep_hit),
+      .prep_spec_valid(prep_spec_valid),
+      .prep_spec_id(prep_spec_id),
       .fire_valid(fire_valid),
       .fire_req(fire_req),
       .fire_take(fire_take),
@@ -600,7 +613,6 @@ module mz_sess
   assign job.spec = out_job.spec;
   assign job.trg = out_job.trg;
   assign job.tmpl = out_job.tmpl;
-  assign job.tick = out_job.tick;
   assign job.rec_seq = out_job.rec_seq;
   assign job.hbuf_offset = out_job.hbuf_offset;
   assign job.rtx_slot = out_job.rtx_slot;
@@ -613,16 +625,42 @@ module mz_sess
   assign job.alt_ip_id = out_job.alt_ip_id;
   assign job.alt_rec_seq = out_job.alt_rec_seq;
 
-  // The template unit sees a commit from the cycle after its counter pulse, while the
-  // job stopped counting it a cycle earlier, so count it once more in that cycle
-  always_comb begin
-    for (int c = 0; c < AppCtrs; c++) begin
-      logic unseen;
-      unseen = ctr.valid && ctr.sid == out_job.sid && ctr.inc_mask[c];
-      job.ctr_ahead[c] = out_job.ctr_ahead[c] + 2'(unseen);
-      job.alt_ctr_ahead[c] = out_job.alt_ctr_ahead[c] + 2'(unseen);
-    end
-  end
+  // Prepare IDs of the fires
+  mz_sess_prep u_prep (
+      .clk(clk),
+      .rst(rst),
+      .early_ok(prep_early_ok),
+      .early_id(prep_early_id),
+      .pair_ok(prep_pair_ok),
+      .hit_arrive(prep_hit),
+      .hit_sid(hit.sid),
+      .hit_tmpl(hit.tmpl),
+      .hit_tick(hit.tick),
+      .spec_valid(prep_spec_valid),
+      .spec_id(prep_spec_id),
+      .take(fire_take),
+      .take_req(fire_req),
+      .iss_rec(iss_rec),
+      .iss_ahead(iss_ahead),
+      .sess_tls(sess_tls),
+      .alloc_valid(alloc_valid),
+      .alloc_idx(alloc_idx),
+      .alloc_job(alloc_job),
+      .refuse(c_ref_valid && c_ref_ready),
+      .ctr_commit_valid(ctr_commit_valid),
+      .ctr_commit_sid(ctr_commit_sid),
+      .ctr_commit_mask(ctr_commit_mask),
+      .ctr_valid(ctr.valid),
+      .ctr_sid(ctr.sid),
+      .ctr_inc_mask(ctr.inc_mask),
+      .job_take(job.valid && job.ready && (out_job.kind == JOB_FIRE)),
+      .job_idx(out_idx),
+      .job_prep_id(job.prep_id),
+      .job_prep_round(job.prep_round),
+      .job_prep_alt_id(job.prep_alt_id),
+      .job_prep_alt_round(job.prep_alt_round),
+      .prep(prep)
+  );
 
   // TLS sessions and the slot of the next record each one issues
   always_comb begin

@@ -143,6 +143,9 @@ module mz_sess_build
     b_job.msg_len = a_req.msg_len;
     b_job.msg_total = a_req.msg_total;
     b_job.tag = a_req.tag;
+    b_job.early = a_req.early;
+    b_job.early_pair = a_req.early_pair;
+    b_job.early_id = a_req.early_id;
     b_job.tcp_flags = 8'(1 << TcpAck);
     b_job.seq = take_nxt;
     case (a_req.kind)

@@ -36,6 +36,15 @@ module mz_sess_fire
     input logic ks_built_slot,
     input rec_t ks_built_rec,
 
+    // Prepare IDs left for the next fire, and the ID of a hit prepared as it
+    // entered
+    input logic prep_early_ok,
+    input prep_id_t prep_early_id,
+    input logic prep_pair_ok,
+    output logic prep_hit,
+    input logic prep_spec_valid,
+    input prep_id_t prep_spec_id,
+
     // Oldest ready fire to the builder
     output logic fire_valid,
     output job_req_t fire_req,
@@ -352,10 +361,34 @@ module mz_sess_fire
     end
   end
 
+  // A fire that is its session's next frame on its own is prepared as it is
+  // taken. Any other fire needs two IDs for its two variants.
+  logic offer_single;
+  logic offer_spec;
+  logic offer_early;
+
+  // Prepare a speculative hit as it arrives on the issued numbers of its
+  // session: its only variant when the session is idle, and the variant for
+  // an abort of the frame ahead when it follows one
+  assign prep_hit = hit.valid && hit.ready && !hit.refuse && (hit.spec == SPEC_HEADER) &&
+      fire_go[hit.sid];
+
+  assign offer_single = pool_any ? (built_one[pool_pick] &&
+                                    ((entry_session[pool_pick] & go_single) != '0)) :
+      (hit_one && ((hit_session & go_single) != '0));
+  assign offer_spec = !pool_any && prep_spec_valid;
+  assign offer_early = (offer_single && prep_early_ok || offer_spec) &&
+      ((pool_any ? entry[pool_pick].spec : hit_entry.spec) == SPEC_HEADER);
+
   // Offer the oldest ready pool entry, else the hit itself
   always_comb begin
-    fire_valid = pool_any || hit_direct;
+    // Whether the fire is on its own is left out of the offer, which is on the
+    // scheduler's critical path, so a waiting fire is offered with two free IDs
+    fire_valid = (pool_any || hit_direct) && (prep_pair_ok || (offer_spec && prep_early_ok));
     fire_req = '0;
+    fire_req.early = offer_early && (offer_single || prep_early_ok);
+    fire_req.early_pair = !offer_single;
+    fire_req.early_id = offer_spec ? prep_spec_id : prep_early_id;
     fire_req.kind = JOB_FIRE;
     if (pool_any) begin
       fire_req.sid = entry[pool_pick].sid;

@@ -73,6 +73,9 @@ package mz_sess_pkg;
     logic [15:0] rtx_sum;
     logic [3:0] rtx_slot;
     logic keepalive;
+    logic early;
+    logic early_pair;
+    prep_id_t early_id;
   } job_req_t;
 
   // Job as built, with its second variant and its bookkeeping
@@ -112,6 +115,9 @@ package mz_sess_pkg;
     logic [15:0] msg_len;
     logic [15:0] msg_total;
     tag_t tag;
+    logic early;
+    logic early_pair;
+    prep_id_t early_id;
   } job_t;
 
   // Frame between its job and its end on the wire

@@ -195,6 +195,7 @@ module mz_top
   mz_job_if job ();
   mz_frame_done_if frame_done ();
   mz_tpl_rd_if tpl_rd ();
+  mz_prep_if prep ();
   mz_ctr_if ctr ();
   mz_txcommit_if txcommit ();
   mz_ackupd_if ackupd ();
@@ -411,6 +412,7 @@ module mz_top
       .done(done_tmpl),
       .hbuf(hbuf_tmpl),
       .binding(bind_tmpl),
+      .prep(prep),
       .tpl_rd(tpl_rd),
       .ctr(ctr),
       .install(install),
@@ -433,6 +435,7 @@ module mz_top
       .gen(gen),
       .fire_rpt(fire_rpt),
       .job(job),
+      .prep(prep),
       .frame_done(frame_done),
       .ctr(ctr),
       .txcommit(txcommit),

@@ -27,6 +27,7 @@ rtl/if/mz_rtx_req_if.sv
 rtl/if/mz_rxevt_if.sv
 rtl/if/mz_stat_if.sv
 rtl/if/mz_tmr_req_if.sv
+rtl/if/mz_prep_if.sv
 rtl/if/mz_tpl_rd_if.sv
 rtl/if/mz_txcommit_if.sv
 rtl/common/mz_fifo.sv
@@ -52,8 +53,10 @@ rtl/sess/mz_sess_build.sv
 rtl/sess/mz_sess_commit.sv
 rtl/sess/mz_sess_evt.sv
 rtl/sess/mz_sess_give.sv
+rtl/sess/mz_sess_prep.sv
 rtl/sess/mz_sess.sv
 rtl/chk/mz_hs_chk.sv
 rtl/chk/mz_fifo_chk.sv
 rtl/sess/mz_sess_chk.sv
+rtl/sess/mz_sess_prep_chk.sv
 dv/unit/sess/tb_sess.sv

@@ -25,6 +25,7 @@ module tb_sess;
   mz_gen_if gen ();
   mz_fire_rpt_if fire_rpt ();
   mz_job_if job ();
+  mz_prep_if prep ();
   mz_frame_done_if frame_done ();
   mz_ctr_if ctr ();
   mz_txcommit_if txcommit ();
@@ -60,6 +61,7 @@ module tb_sess;
       .gen(gen),
       .fire_rpt(fire_rpt),
       .job(job),
+      .prep(prep),
       .frame_done(frame_done),
       .ctr(ctr),
       .txcommit(txcommit),
@@ -301,6 +303,9 @@ module tb_sess;
   localparam logic [31:0] PeerSeq = 32'h2000;
 
   assign job.ready = !busy && !hold_builder;
+
+  // The template unit takes every preparation, with a free cycle after a TLS one
+  always @(posedge clk) prep.ready <= !rst && !(prep.valid && prep.ready && prep.tls);
   // The frame builder model copies no payload, so its ring write FIFO never fills
   assign job.copy_room = 16'hffff;
 
