@@ -73,6 +73,12 @@ package mz_tb_pkg;
   `include "tests/mz_test_sr5_handback_drain.svh"
   `include "tests/mz_test_sr6_resend_1460.svh"
   `include "tests/mz_test_tls_tick_to_wire_variants.svh"
+  `include "tests/mz_test_ht1_first_build.svh"
+  `include "tests/mz_test_ht1_three_hits.svh"
+  `include "tests/mz_test_ht2_stalled_session.svh"
+  `include "tests/mz_test_ht3_four_rows.svh"
+  `include "tests/mz_test_ht5_send_time.svh"
+  `include "tests/mz_test_second_fire_short.svh"
   `include "tests/mz_test_tls_second_fire_abort.svh"
   `include "tests/mz_test_tls_arm_to_fireable.svh"
   `include "tests/mz_test_rearm_after_host_send.svh"
@@ -366,6 +372,30 @@ package mz_tb_pkg;
       end
       "tls_host_send_line_rate": begin
         mz_test_tls_host_send_line_rate test = new(env);
+        return test;
+      end
+      "ht1_first_build": begin
+        mz_test_ht1_first_build test = new(env);
+        return test;
+      end
+      "ht1_three_hits": begin
+        mz_test_ht1_three_hits test = new(env);
+        return test;
+      end
+      "ht2_stalled_session": begin
+        mz_test_ht2_stalled_session test = new(env);
+        return test;
+      end
+      "ht3_four_rows": begin
+        mz_test_ht3_four_rows test = new(env);
+        return test;
+      end
+      "ht5_send_time": begin
+        mz_test_ht5_send_time test = new(env);
+        return test;
+      end
+      "second_fire_short": begin
+        mz_test_second_fire_short test = new(env);
         return test;
       end
       default: return null;
