@@ -145,3 +145,68 @@ The plan for TLS host sends between ``mz_sess`` and ``mz_txb`` (doc/host_send_tl
                                                                                   block goes in with the segment that holds the last            and four segments)
                                                                                   ciphertext byte, and every tag is kept per session.
    =====  ============================================================  ========  ============================================================  ========================================================
+
+Fire prepare buffers
+====================
+
+The change that starts a fire's patch and tag correction at its hit (doc/fire_prepare.rst) was reviewed in two steps. The cases HT-1 to HT-5 were found in a review of the architecture's hit-time start by a reviewer who saw only the requirements and the plan. The plan of the prepare buffers was then reviewed before its RTL by a reviewer who had no part in it, working the first fire, the second fire and the second fire after an aborted first cycle by cycle (HP-1 to HP-6), and read the revised plan once more (HP-7 and HP-8). Each case was accepted, and the fix column says what the design does.
+
+.. table:: Review findings, fire prepare buffers
+
+   =====  ============================================================  ========  ============================================================  ========================================================
+   ID     Failing case                                                  Severity  Fix                                                           Test or run
+   =====  ============================================================  ========  ============================================================  ========================================================
+   HT-1   A hit during the first build of a template reads a stale      High      IDs are given only to a fire that goes on at once as its      top_ht1_first_build (hits 5 to 80 cycles after the ARM),
+          slot, and three hits of one tick on one session get two IDs             session's next frame, whose slot the fire pool found valid.   top_ht1_three_hits (first aborted and all committing,
+          for three records.                                                      A follower of one undecided frame gets one ID a variant, and  records contiguous, every record decrypts)
+                                                                                  a later fire waits with no ID. Each request is checked
+                                                                                  against its job's record and counters at allocation and sent
+                                                                                  again on a mismatch.
+   HT-2   A session with a started message and a zero window collects   High      Fires behind a started message stay in the pool with no ID,   top_ht2_stalled_session (neighbour fires in 12 cycles)
+          fires that hold IDs, and holds every other session's ticks.             and those behind a blocked message are refused at once. A
+                                                                                  fire is offered to the scheduler only when its IDs are free.
+   HT-3   A template patching all four rows needs four template reads   Medium    The patched blocks of every template sit in a store of their  top_ht3_four_rows (12 cycles)
+          at fire time.                                                           own in mz_tmpl_fix, read whole in one cycle.
+   HT-4   A message start confirmed while the tick's hit of its         Medium    The confirmation belongs to the session set of the trigger    None. A top-level sweep of the tick across the message
+          session is in the compare stage puts the fire behind the                unit and the message start in the session table. No change    start was tried and dropped: a host record is staged
+          whole record.                                                           here.                                                         before its first beat, so the order cannot be judged
+                                                                                                                                                from the wire without the confirmation cycle of the
+                                                                                                                                                specification.
+   HT-5   send_time patched at the hit is old when the fire waits       Medium    A fire that waits holds no ID and is prepared when the        top_ht5_send_time fails and is a known issue: send_time
+          behind a frame or a message.                                            scheduler takes it. The scheduler takes it into the job       lies within the specification's bound, but a fire taken
+                                                                                  queue as soon as the port's next frame is known, which can    into the job queue behind a host record keeps the time
+                                                                                  be a whole frame before its first beat.                       of its take, up to a frame time before its first beat.
+   HP-1   The plan gave two rules for releasing an ID. Under one, an    High      One rule: both IDs of a fire are released when the frame      top_ht1_three_hits, top_dec4_tls_fires,
+          ID is given again while the frame that uses it still waits              builder takes its job, which copies or awaits the ID's        top_tls_tick_to_wire; assertion a_prep_owned of
+          for the port, and the frame sends another fire's tag.                   results, and an ID is given again only PrepLife cycles after  mz_sess_prep_chk
+                                                                                  its last request.
+   HP-2   A frame that aborts before it takes its tag never releases    High      Release is at the job's take, whatever the frame then does.   top_tls_second_fire_abort, top_ht1_three_hits
+          its ID, and a fire without an ID blocks the scheduler.                  A fire is offered only when its IDs are free, so no job
+                                                                                  waits for one.
+   HP-3   An ID given in the cycle after the hit enters the pool makes  Medium    The request is written as the hit enters the session table    top_tls_tick_to_wire and top_tls_tick_to_wire_variants
+          the request one cycle late, and beat 0 misses cycle 12.                 and presented in the next cycle (P = 5).                      (12 cycles); assertion a_prep_spec_next of
+                                                                                                                                                mz_sess_prep_chk
+   HP-4   The variant for an abort of the frame ahead is prepared       Medium    A follower's hit is prepared as it enters on the issued       top_tls_second_fire_abort (2 cycles after the aborted
+          last, so the second frame starts late after an aborted                  numbers, which are those of the abort variant. At allocation  frame)
+          first.                                                                  the abort variant is requested first.
+   HP-5   A third fire of one tick starts late behind an aborted        Medium    A frame that fails its verdict runs to its checksum beat      top_ht1_third_after_abort fails (12 cycles against 3)
+          second frame, because the abort ends the second frame early.            while a fire of its session waits behind it. The third fire   and is a known issue
+                                                                                  still needs record r + 2 for the commit outcome, whose slot
+                                                                                  is rebuilt only after the first frame's checksum beat, so it
+                                                                                  waits for the second frame's outcome.
+   HP-7   The hold of a doomed frame was stated twice, differently. A   Medium    One rule, in the frame builder: a doomed fire runs to its     top_ht1_third_after_abort fails (12 cycles against 3)
+          third fire of one tick, still in the scheduler when the                 checksum beat while a fire of its session is in the frame     and is a known issue
+          second frame's verdict fails before its first beat, starts 7            builder or on the job port. A rule keyed to the whole
+          cycles after that frame's only beat.                                    session was not built, because the third fire cannot be
+                                                                                  taken before the second frame's outcome anyway: its commit
+                                                                                  variant needs record r + 2, whose slot is rebuilt only after
+                                                                                  the first frame's checksum beat.
+   HP-8   If the payload stream read an ID's field values while it      Low       The payload request copies the ID's field values into the     unit_tmpl, unit_tmpl_rinit; assertion a_prep_entry_busy
+          streams, an ID given again after its release would change a             stream slot as soon as they are in, one or two cycles after   of mz_tmpl_chk
+          frame's fields in flight.                                               the take. A released ID also waits 6 cycles, so that the
+                                                                                  payload facts of its last request reach the frame before a
+                                                                                  new request can replace them.
+   HP-6   A reset that clears a free list leaves no free ID.            Low       Reset marks every ID free and clears every round, request     unit_sess_rinit; no top-level fire right after a reset
+                                                                                  and drain count.
+   =====  ============================================================  ========  ============================================================  ========================================================
+

@@ -95,7 +95,7 @@ Priorities 3 and 4 take turns when only one lane is left. Fire corrections are n
 
 A chain step of a context is requested when the context holds KS[j] and Y[j-1] and has no product in flight. When the product returns it is written to Y[j], and in the same cycle it is XORed with KS[j+1] and offered as the next step, so a chain that wins its lane at once advances one step every 4 cycles. The context knows the return from a count of its grants rather than from the lane's valid and tag, and the checker asserts that the two agree (``a_chain_return``). A chain that loses the lane is offered again from the stored Y[j]. One chain fills one lane slot in four, and the chains of up to four contexts (both records of two sessions, or one record of four sessions) are interleaved on the chain request. The finishes and template parts fill the other lane. Both lanes are busy every cycle only while four chains and enough finishes or template parts wait. With one record to build, the chain is bound by the multiplier latency and not by the lanes.
 
-A fire correction takes both lanes on two cycles and so delays a waiting chain step by at most two cycles. Corrections come from jobs, and the session table prepares at most one job and its second variant ahead of the frame on the wire, so at most two corrections fall in one frame time. With the shortest TLS frames (12 beats and the gap) on the wire throughout, a 16-step chain loses at most about 22 cycles.
+A fire correction takes both lanes on two cycles and so delays a waiting chain step by at most two cycles. Corrections come from the four prepare IDs of the session table (doc/fire_prepare.rst), one for every fire that will be its session's next frame and one for each variant of a follower, plus requests that are replaced or dropped. A tick that hits several idle sessions starts one every other cycle. The loss below was worked out for two corrections a frame and has not been measured again with the prepare IDs. With the shortest TLS frames (12 beats and the gap) on the wire throughout, a 16-step chain loses at most about 22 cycles.
 
 Keystream capture
 =================
@@ -175,10 +175,12 @@ Two triggers of one TLS session on templates A and B hit one tick. Both template
    ==================  =======================================================================================
    Cycle               Step
    ==================  =======================================================================================
-   4                   Both hits read ``ready_all`` bits of their slots. All valid.
-   5 to 12             A's correction on slot (A, r), then B's two variants on (B, r) and (B, r + 1), one
-                       every other cycle.
-   at most 11          First frame starts.
+   4 and 6             The hits read ``ready_all`` bits of their slots as they enter the session table.
+                       All valid.
+   5 to 11             A's correction on slot (A, r) from cycle 5, B's variant on (B, r) for an abort
+                       of A from cycle 7, and its variant on (B, r + 1) once B's job is allocated,
+                       about cycle 11 (doc/fire_prepare.rst).
+   12                  First frame starts.
    first beat 6        A passes its checksum beat. Record r is given, and its rebuild is queued but held.
    last beat L         First frame ends. Its last payload byte was read a few cycles earlier, which releases
                        the rebuild of r + 2 in slot r[0]. The slot bits of that slot are cleared 5 cycles after

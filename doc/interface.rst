@@ -622,7 +622,7 @@ With ``spec = header`` a fire starts its frame as soon as the trigger hits, befo
 
 Tick to wire is measured from the cycle in which the tick's last beat is accepted to the cycle in which the frame's first beat is valid on ``m_axis_tx``. It is at most 12 cycles with ``spec = header`` on an idle port, in any session mode, with the table 75% full.
 
-A TLS fire does not wait for its tag. The tag correction starts with the template request, in parallel with the patching of the fields, and the frame starts at a fixed distance from that request, chosen so that the tag and the TCP payload sum are in by the checksum beat when the MAC takes a beat every cycle. The table gives the cycles of a TLS fire on an idle port, counted from the tick's last beat. A plain fire on the same path has beat 0 valid in cycle 10 and its payload sum in cycle 14.
+A TLS fire does not wait for its tag. Its template request and tag correction start when its hit enters the session table, and the frame starts at a fixed distance from that request, chosen so that the tag and the TCP payload sum are in by the checksum beat when the MAC takes a beat every cycle. The table gives the cycles of a TLS fire on an idle port, counted from the tick's last beat. A plain fire on the same path has beat 0 valid in cycle 10.
 
 .. table:: Cycles of a TLS fire
 
@@ -630,20 +630,20 @@ A TLS fire does not wait for its tag. The tag correction starts with the templat
    Cycle  Step
    =====  ========================================================================================
    0      The tick's last beat is accepted
-   4      The oldest hit reaches the session table
-   8      The frame builder takes the job and requests the template. The descriptor, the session's counters and the template's patched blocks are read
-   9      The field values are formed, and the GHASH correction is opened with the template and record
-   10     The field byte under every byte of the patched blocks is found, and the precompute slot's valid bit is looked up
-   11     Every field, SUM8 included, is placed in the patched blocks, and the precompute slot and the hash key powers are read
-   12     The patched blocks reach the GHASH unit, their ciphertext is formed and the first two products are issued
-   13     The other two products are issued, and the patched ciphertext is added to the slot's sum
-   15     Beat 0 is valid on ``m_axis_tx``
-   18     The tag is formed from the four products and the slot's tag base
-   19     The tag and the TCP payload sum reach the frame builder
-   21     Beat 6, with the TCP checksum, is valid when the MAC has taken every beat at once
+   4      The oldest hit reaches the session table, which writes its template request from the session's issued record and counters
+   5      The template unit takes the request. The descriptor, the session's counters and the template's patched blocks are read
+   6      The field values are formed, and the GHASH correction is opened with the template and record
+   7      The field byte under every byte of the patched blocks is found, and the precompute slot's valid bit is looked up
+   8      Every field, SUM8 included, is placed in the patched blocks, and the precompute slot and the hash key powers are read. The frame builder takes the job
+   9      The patched blocks reach the GHASH unit, their ciphertext is formed and the first two products are issued
+   10     The other two products are issued, and the patched ciphertext is added to the slot's sum
+   12     Beat 0 is valid on ``m_axis_tx``
+   15     The tag is formed from the four products and the slot's tag base
+   16     The tag and the TCP payload sum reach the frame builder
+   18     Beat 6, with the TCP checksum, is valid when the MAC has taken every beat at once
    =====  ========================================================================================
 
-On this path beat 0 of a TLS fire comes 3 cycles after the limit of 12 cycles given above.
+A fire that waits for the port, behind a started message or for its precompute slot is prepared in the same way when it is chosen as the next job, and its frame starts at least 7 cycles after that. A fire frame that fails a check before its checksum beat ends at once, or at its checksum beat while a fire of its session waits behind it.
 
 The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed.
 
