@@ -2,7 +2,9 @@
 
 class mz_test_ht1_three_hits extends mz_top_test;
   function new(mz_tb_env env);
-    super.new(env, "ht1_three_hits");
+    // The single case runs under a name of its own, so that its capture files
+    // stay apart from those of the full test
+    super.new(env, $test$plusargs("SECOND_ABORTED") ? "ht1_third_after_abort" : "ht1_three_hits");
     watchdog_cycles = 400000;
   endfunction
 
