@@ -14,6 +14,7 @@ require_tool = @command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) is not on
 SIM_RUN = $(SIM_EXE) sim -f {filelist} --top {top} --seed {seed} {plusargs}
 SIM_COMPILE = $(SIM_EXE) sim --lint-only -f {filelist} --top {top}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
+SIM_CACHE = --cache {dir}
 SIM_ERROR_PATTERN = ^(ERROR|FATAL):|concurrent assertion failed
 
 # Design rule check of the whole design, macro models kept as boxes
