@@ -2,7 +2,8 @@
 """Test runner for dv/tests.list."""
 
 import argparse
-import concurrent.futures
+import heapq
+import json
 import os
 import re
 import shlex
@@ -116,15 +117,23 @@ def read_known(path):
 
 
 def command_for(test, settings):
+    plusargs = list(test.plusargs)
+    # A runner that shares the folder with another keeps the captures apart
+    capture_dir = getattr(settings, "capture_dir", "")
+    if capture_dir:
+        Path(capture_dir).mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+OUT={capture_dir}/{test.name}_s{test.seed}")
     command = settings.sim_run.format(
         filelist=test.filelist,
         top=test.top,
         seed=test.seed,
-        plusargs=" ".join(test.plusargs),
+        plusargs=" ".join(shlex.quote(plusarg) for plusarg in plusargs),
     )
     if "random_init" in test.flags:
         module = test.flags["random_init"] or "mz_top"
         command += " " + settings.random_init.format(seed=test.seed, module=module)
+    if settings.cache:
+        command += " " + settings.cache
     return shlex.split(command)
 
 
@@ -178,6 +187,93 @@ def run_one(test, settings, out_dir, lock):
         elif not saw_pass:
             reason = f"no '{PASS_LINE}' line"
     return Result(test, not reason, reason, seconds, log_path, figures)
+
+
+def expected_seconds(test, durations):
+    """Seconds of the last run of this test, or its time-out when none was kept."""
+    return durations.get(test.key, float(test.timeout))
+
+
+def testbench_of(test):
+    return (test.filelist, test.top)
+
+
+def run_all(items, work, jobs, weight, report_done, group=None):
+    """Run work(item) on jobs threads, heaviest first, and return the results.
+
+    Where group(item) gives a key, the first item of that key runs alone, so
+    that it fills the simulator's build cache before the others read it.
+    Items of other keys fill the idle threads meanwhile.
+    """
+    groups = {}
+    for index, item in enumerate(items):
+        key = group(item) if group else None
+        groups.setdefault(index if key is None else key, []).append(item)
+    ready = []
+    waiting = {}
+    order = 0
+    for members in groups.values():
+        members = sorted(members, key=weight)
+        leader = members[0]
+        heapq.heappush(ready, (-weight(leader), order, leader))
+        waiting[order] = members[1:]
+        order += 1
+
+    condition = threading.Condition()
+    running = 0
+    results = []
+    errors = []
+
+    def worker():
+        nonlocal running, order
+        while True:
+            with condition:
+                while not ready and running:
+                    condition.wait()
+                if not ready or errors:
+                    condition.notify_all()
+                    return
+                _, number, item = heapq.heappop(ready)
+                running += 1
+            try:
+                result = work(item)
+            except Exception as error:  # noqa: BLE001
+                with condition:
+                    running -= 1
+                    errors.append(error)
+                    ready.clear()
+                    condition.notify_all()
+                return
+            with condition:
+                running -= 1
+                results.append(result)
+                for member in waiting.pop(number, []):
+                    heapq.heappush(ready, (-weight(member), order, member))
+                    order += 1
+                report_done(result, len(results))
+                condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if errors:
+        raise errors[0]
+    return results
+
+
+def read_durations(path):
+    try:
+        return {key: float(value) for key, value in json.loads(Path(path).read_text()).items()}
+    except (OSError, ValueError, AttributeError):
+        return {}
+
+
+def write_durations(path, results, durations):
+    kept = dict(durations)
+    kept.update({result.test.key: round(result.seconds, 1) for result in results})
+    Path(path).write_text(json.dumps(kept, indent=1, sort_keys=True) + "\n")
 
 
 def figure_status(value, limit):
@@ -247,6 +343,8 @@ def main():
     parser.add_argument("--only", action="append", default=[], help="run only this test (repeatable)")
     parser.add_argument("--sim-run", default=os.environ.get("MZ_SIM_RUN", ""))
     parser.add_argument("--random-init", default=os.environ.get("MZ_SIM_RANDOM_INIT", ""))
+    parser.add_argument("--cache", default=os.environ.get("MZ_SIM_CACHE", ""),
+                        help="simulator option template that keeps builds in {dir}")
     parser.add_argument("--error-pattern", default=os.environ.get("MZ_SIM_ERROR_PATTERN", ""))
     args = parser.parse_args()
 
@@ -275,32 +373,36 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    out_dir = Path(args.out)
+    (out_dir / "logs").mkdir(parents=True, exist_ok=True)
+    cache_dir = (out_dir / "cache").resolve()
     settings = argparse.Namespace(
         sim_run=args.sim_run,
         random_init=args.random_init,
         error_re=re.compile(args.error_pattern),
         root=args.root,
+        cache=args.cache.format(dir=shlex.quote(str(cache_dir))) if args.cache else "",
     )
-    out_dir = Path(args.out)
-    (out_dir / "logs").mkdir(parents=True, exist_ok=True)
     print(f"Running {len(tests)} tests on {args.jobs} jobs, logs in {out_dir / 'logs'}", flush=True)
 
     lock = threading.Lock()
-    results = []
-    done = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, test, settings, out_dir, lock) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            done += 1
-            with lock:
-                status = "PASS" if result.passed else "FAIL"
-                detail = "" if result.passed else f": {result.reason}"
-                print(f"{status}    {result.test.key} ({result.seconds:.1f} s) [{done}/{len(tests)}]{detail}",
-                      flush=True)
-                for name, value, unit, limit in result.figures:
-                    print(f"        FIGURE {name} {value} {unit} limit {limit}", flush=True)
+    durations_path = out_dir / "durations.json"
+    durations = read_durations(durations_path)
+
+    def show(result, done):
+        with lock:
+            show_unlocked(result, done)
+
+    def show_unlocked(result, done):
+        status = "PASS" if result.passed else "FAIL"
+        detail = "" if result.passed else f": {result.reason}"
+        print(f"{status}    {result.test.key} ({result.seconds:.1f} s) [{done}/{len(tests)}]{detail}", flush=True)
+        for name, value, unit, limit in result.figures:
+            print(f"        FIGURE {name} {value} {unit} limit {limit}", flush=True)
+
+    results = run_all(tests, lambda test: run_one(test, settings, out_dir, lock), args.jobs,
+                      lambda test: expected_seconds(test, durations), show, testbench_of)
+    write_durations(durations_path, results, durations)
 
     failed = report(results, known, out_dir, all_names)
     return 1 if failed else 0
