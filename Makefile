@@ -29,6 +29,7 @@ export NPROC FLOW_HOME MZ_SLOW_CELL_LIBS MZ_FAST_CELL_LIBS MZ_MACRO_LIBS MZ_DONT
 # Test runner settings, read from the environment by the runners
 export MZ_SIM_RUN := $(SIM_RUN)
 export MZ_SIM_RANDOM_INIT := $(SIM_RANDOM_INIT)
+export MZ_SIM_CACHE := $(SIM_CACHE)
 export MZ_SIM_COMPILE := $(SIM_COMPILE)
 export MZ_SIM_ERROR_PATTERN := $(SIM_ERROR_PATTERN)
 
@@ -53,40 +54,46 @@ help:
 	@echo "  clean      remove build/"
 	@echo "Tools and versions: tools/README.rst"
 
-# Lint every build, then the full build with its checkers, then formatting
+# Lint every build and the full build with its checkers, each check a job of
+# its own, and check the formatting of every source
+LINT_BUILDS := $(BUILDS) full_chk
+LINT_CHECKS := format $(foreach build,$(LINT_BUILDS),verilator-$(build) slang-$(build))
+lint_lists = $(if $(filter full_chk,$(1)),$(MACRO_MODELS) -f $(FULL_F) -f $(CHECKER_F),$(MACRO_MODELS) -f rtl/mz_$(1).f)
+
+.PHONY: $(addprefix lint-,$(LINT_CHECKS))
+
 lint:
 	@mkdir -p build/lint
-	@failed=0; \
-	echo "lint: formatter check of $(words $(FORMAT_SOURCES)) files"; \
-	command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }; \
-	for file in $(FORMAT_SOURCES); do \
-	  if ! $(VERIBLE_FORMAT) --verify_convergence $$file > build/lint/format.sv 2> build/lint/format.log; then \
-	    cat build/lint/format.log; echo "lint: formatter could not read $$file"; failed=1; \
-	  elif ! cmp -s $$file build/lint/format.sv; then \
-	    diff -u $$file build/lint/format.sv | head -n 20; echo "lint: $$file is not formatted"; failed=1; \
-	  fi; \
-	done; \
-	test $$failed -eq 0 && echo "lint: formatter check passed"; \
-	for build in $(BUILDS) full_chk; do \
-	  case $$build in \
-	    full_chk) lists="$(MACRO_MODELS) -f $(FULL_F) -f $(CHECKER_F)" ;; \
-	    *) lists="$(MACRO_MODELS) -f rtl/mz_$$build.f" ;; \
-	  esac; \
-	  echo "lint: Verilator on $$build"; \
-	  if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) $$lists \
-	       > build/lint/verilator_$$build.log 2>&1; then \
-	    echo "lint: Verilator on $$build passed"; \
-	  else \
-	    cat build/lint/verilator_$$build.log; echo "lint: Verilator on $$build FAILED"; failed=1; \
-	  fi; \
-	  echo "lint: slang on $$build"; \
-	  if $(SLANG) --top $(TOP) -f $(SLANG_ARGS) $$lists > build/lint/slang_$$build.log 2>&1; then \
-	    echo "lint: slang on $$build passed"; \
-	  else \
-	    cat build/lint/slang_$$build.log; echo "lint: slang on $$build FAILED"; failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	@$(MAKE) --no-print-directory -k -j $(NPROC) -O $(addprefix lint-,$(LINT_CHECKS)) \
+	  && echo "lint: passed" || { echo "lint: FAILED"; exit 1; }
+
+lint-format:
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) is not on PATH"; exit 1; }
+	@echo "lint: formatter check of $(words $(FORMAT_SOURCES)) files"
+	@rm -rf build/lint/format && mkdir -p build/lint/format
+	@printf '%s\n' $(FORMAT_SOURCES) | xargs -P $(NPROC) -I{} bash -c 'out=build/lint/format/$$(echo {} | tr / _); \
+	  if ! $(VERIBLE_FORMAT) --verify_convergence {} > $$out 2> $$out.log; then \
+	    cat $$out.log; echo "lint: formatter could not read {}"; exit 1; \
+	  elif ! cmp -s {} $$out; then \
+	    diff -u {} $$out | head -n 20; echo "lint: {} is not formatted"; exit 1; \
+	  fi' && echo "lint: formatter check passed"
+
+$(addprefix lint-verilator-,$(LINT_BUILDS)): lint-verilator-%:
+	@echo "lint: Verilator on $*"
+	@if $(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) $(call lint_lists,$*) \
+	     > build/lint/verilator_$*.log 2>&1; then \
+	  echo "lint: Verilator on $* passed"; \
+	else \
+	  cat build/lint/verilator_$*.log; echo "lint: Verilator on $* FAILED"; exit 1; \
+	fi
+
+$(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
+	@echo "lint: slang on $*"
+	@if $(SLANG) --top $(TOP) -f $(SLANG_ARGS) $(call lint_lists,$*) > build/lint/slang_$*.log 2>&1; then \
+	  echo "lint: slang on $* passed"; \
+	else \
+	  cat build/lint/slang_$*.log; echo "lint: slang on $* FAILED"; exit 1; \
+	fi
 
 test:
 	$(PYTHON) dv/scripts/run_tests.py --list dv/tests.list --known dv/known_issues.list \
