@@ -2,7 +2,6 @@
 """Run the mutants of the mutant table."""
 
 import argparse
-import concurrent.futures
 import os
 import shlex
 import shutil
@@ -130,33 +129,56 @@ def main():
         random_init=os.environ.get("MZ_SIM_RANDOM_INIT", ""),
         error_re=run_tests.re.compile(error_pattern),
         root=str(root),
+        cache="",
     )
     out_dir = Path(args.out).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
 
-    # Check each named test on the unmutated design first
-    baseline = {}
-    for name in sorted({row["test"] for row in rows if row["test"] in tests_by_name}):
-        test = tests_by_name[name]
-        result = run_test(root, test, settings, out_dir / "baseline")
-        baseline[name] = result.passed
-        print(f"baseline {test.key}: {'passes' if result.passed else 'FAILS: ' + result.reason}", flush=True)
+    # Check each named test on the unmutated design first, all at once
+    baseline_tests = [tests_by_name[name] for name in sorted({row["test"] for row in rows})
+                      if name in tests_by_name]
+    baseline_settings = run_tests.argparse.Namespace(**vars(settings))
+    baseline_settings.capture_dir = str(out_dir / "baseline" / "captures")
+    cache_template = os.environ.get("MZ_SIM_CACHE", "")
+    if cache_template:
+        cache_dir = out_dir / "baseline" / "cache"
+        baseline_settings.cache = cache_template.format(dir=shlex.quote(str(cache_dir)))
+    print(f"Checking {len(baseline_tests)} tests on the unmutated design on {args.jobs} jobs", flush=True)
 
+    def show_baseline(result, done):
+        with PRINT_LOCK:
+            print(f"baseline {result.test.key}: {'passes' if result.passed else 'FAILS: ' + result.reason}",
+                  flush=True)
+
+    baseline_results = run_tests.run_all(
+        baseline_tests,
+        lambda test: run_test(root, test, baseline_settings, out_dir / "baseline"),
+        args.jobs,
+        lambda test: float(test.timeout),
+        show_baseline,
+        run_tests.testbench_of,
+    )
+    baseline = {result.test.name: result.passed for result in baseline_results}
+
+    # Run the mutants of the longest tests first
     print(f"Running {len(rows)} mutants on {args.jobs} jobs", flush=True)
     verdicts = {}
-    lock = threading.Lock()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {
-            pool.submit(judge, row, root, tests_by_name, settings, compile_template, out_dir, baseline): row
-            for row in rows
-        }
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            verdict, detail = future.result()
-            verdicts[row["id"]] = (verdict, detail)
-            with lock:
-                print(f"{row['id']} {verdict:11} {row['file']}:{row['line']} {row['operator']} ({detail})",
-                      flush=True)
+
+    def judge_row(row):
+        return row, judge(row, root, tests_by_name, settings, compile_template, out_dir, baseline)
+
+    def show_verdict(outcome, done):
+        row, (verdict, detail) = outcome
+        verdicts[row["id"]] = (verdict, detail)
+        with PRINT_LOCK:
+            print(f"{row['id']} {verdict:11} {row['file']}:{row['line']} {row['operator']} ({detail}) "
+                  f"[{done}/{len(rows)}]", flush=True)
+
+    def row_weight(row):
+        test = tests_by_name.get(row["test"])
+        return float(test.timeout) if test else 0.0
+
+    run_tests.run_all(rows, judge_row, args.jobs, row_weight, show_verdict)
 
     lines = ["id\tverdict\tdetail\ttable_status"]
     counts = {}
