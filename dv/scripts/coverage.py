@@ -2,7 +2,6 @@
 """Line and branch coverage of the top-level tests under Verilator."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
@@ -47,12 +46,16 @@ def build(test, out_dir, jobs):
 def run(test, binary, out_dir, error_re):
     data = out_dir / "data" / f"{test.name}_s{test.seed}.dat"
     log_path = out_dir / "logs" / f"{test.name}_s{test.seed}.log"
+    # Keep the captures apart from those of the other runners
+    capture_dir = out_dir / "captures"
+    capture_dir.mkdir(parents=True, exist_ok=True)
     command = [
         str(binary),
         f"+verilator+seed+{test.seed}",
         "+verilator+rand+reset+2",
         f"+verilator+coverage+file+{data}",
         *test.plusargs,
+        f"+OUT={capture_dir}/{test.name}_s{test.seed}",
     ]
     reason = ""
     with open(log_path, "w") as log:
@@ -103,26 +106,31 @@ def summarize(info_path):
     return per_file, (lines_hit, lines_total), (branches_hit, branches_total)
 
 
-def read_cover_points(data_files):
-    """Sum the hits of every cover property in rtl/ over all runs and instances."""
+def in_scope(name):
+    """Cover points count in the design's checkers and in the testbench's cover module."""
+    path = "/" + os.path.relpath(name)
+    return "/rtl/" in path or "/dv/tb/" in path
+
+
+def read_cover_points(data):
+    """Hits of every cover property of one run, summed over instances."""
     points = {}
-    for data in data_files:
-        for raw in data.read_text(errors="replace").splitlines():
-            if not raw.startswith("C '"):
-                continue
-            fields_text, _, count = raw[3:].rpartition("' ")
-            fields = {}
-            for item in fields_text.split("\x01"):
-                key, _, value = item.partition("\x02")
-                if key:
-                    fields[key] = value
-            if not fields.get("page", "").startswith("v_user"):
-                continue
-            name = fields.get("f", "")
-            if "/rtl/" not in "/" + os.path.relpath(name):
-                continue
-            point = (os.path.relpath(name), int(fields.get("l", "0")), fields.get("o", ""))
-            points[point] = points.get(point, 0) + int(count)
+    for raw in data.read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        fields_text, _, count = raw[3:].rpartition("' ")
+        fields = {}
+        for item in fields_text.split("\x01"):
+            key, _, value = item.partition("\x02")
+            if key:
+                fields[key] = value
+        if not fields.get("page", "").startswith("v_user"):
+            continue
+        name = fields.get("f", "")
+        if not in_scope(name):
+            continue
+        point = (fields.get("o", "") or "cover", os.path.relpath(name), int(fields.get("l", "0")))
+        points[point] = points.get(point, 0) + int(count)
     return points
 
 
@@ -173,27 +181,32 @@ def main():
                 return 1
             binaries[key] = binary
 
+    # Run the longest tests first, so that no long run starts last
     failures = 0
     data_files = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run, test, binaries[(test.filelist, test.top)], out_dir, error_re): test
-                   for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            data, reason, log_path = future.result()
-            if reason:
-                failures += 1
-                print(f"coverage: {test.key} FAILED: {reason} ({log_path})", flush=True)
-            else:
-                data_files.append(data)
-                print(f"coverage: {test.key} passed", flush=True)
+
+    def run_test(test):
+        return test, run(test, binaries[(test.filelist, test.top)], out_dir, error_re)
+
+    def show(outcome, done):
+        nonlocal failures
+        test, (data, reason, log_path) = outcome
+        if reason:
+            failures += 1
+            print(f"coverage: {test.key} FAILED: {reason} ({log_path}) [{done}/{len(tests)}]", flush=True)
+        else:
+            data_files.append((test, data))
+            print(f"coverage: {test.key} passed [{done}/{len(tests)}]", flush=True)
+
+    run_tests.run_all(tests, run_test, args.jobs, lambda test: float(test.timeout), show)
     if failures:
         print(f"coverage: {failures} runs failed, so the coverage is not measured")
         return 1
 
     info = out_dir / "coverage.info"
-    subprocess.run([VERILATOR_COVERAGE, "--write-info", str(info), *map(str, data_files)], check=True)
-    subprocess.run([VERILATOR_COVERAGE, "--annotate", str(out_dir / "annotated"), *map(str, data_files)],
+    data_paths = sorted(str(data) for _, data in data_files)
+    subprocess.run([VERILATOR_COVERAGE, "--write-info", str(info), *data_paths], check=True)
+    subprocess.run([VERILATOR_COVERAGE, "--annotate", str(out_dir / "annotated"), *data_paths],
                    check=True, stdout=subprocess.DEVNULL)
     per_file, lines, branches = summarize(info)
     if not per_file:
@@ -209,27 +222,46 @@ def main():
                   f"target {TARGET_PERCENT:.0f}%")
     (out_dir / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
-    # Every cover property of the checkers must be reached by some run
-    points = read_cover_points(data_files)
+    # Report every cover point by name, with the runs that reached it
+    points = {}
+    reached_by = {}
+    for test, data in data_files:
+        for point, count in read_cover_points(data).items():
+            points[point] = points.get(point, 0) + count
+            if count:
+                reached_by.setdefault(point, []).append(test.name)
     if not points:
-        print("coverage: the data holds no cover point of rtl/, so the cover points cannot be checked")
+        print("coverage: the data holds no cover point, so the cover points cannot be checked")
         return 1
-    missed = sorted(point for point, count in points.items() if count == 0)
-    cover_report = [f"{file}:{line} {comment or 'cover'} {points[(file, line, comment)]}"
-                    for file, line, comment in sorted(points)]
-    (out_dir / "cover_points.txt").write_text("\n".join(cover_report) + "\n")
-    print(f"coverage: {len(points) - len(missed)} of {len(points)} cover points reached")
     known_points = run_tests.read_known(args.known_points)
     unknown_missed = []
-    for file, line, comment in missed:
-        reason = known_points.get(comment)
-        if reason is not None:
-            print(f"coverage: cover point {file}:{line} {comment} not reached, a known issue: {reason}")
+    cover_report = [f"{'point':32} {'hits':>9}  {'status':10} {'where':36} reached by"]
+    for point in sorted(points):
+        name, file, line = point
+        count = points[point]
+        if count:
+            status = "reached"
+        elif name in known_points:
+            status = "known miss"
         else:
-            print(f"coverage: cover point {file}:{line} {comment} NOT reached")
-            unknown_missed.append((file, line, comment))
-    for name in sorted(set(known_points) - {comment for _, _, comment in missed}):
-        print(f"coverage: known issue now reached or gone: cover point {name} (listed in {args.known_points})")
+            status = "MISSED"
+            unknown_missed.append(point)
+        tests_text = " ".join(sorted(reached_by.get(point, []))) or "-"
+        cover_report.append(f"{name:32} {count:9}  {status:10} {file + ':' + str(line):36} {tests_text}")
+    (out_dir / "cover_points.txt").write_text("\n".join(cover_report) + "\n")
+    for text in cover_report:
+        print("coverage: " + text[:100])
+    reached = sum(1 for count in points.values() if count)
+    print(f"coverage: {reached} of {len(points)} cover points reached ({out_dir / 'cover_points.txt'})")
+    for name, file, line in unknown_missed:
+        print(f"coverage: cover point {name} ({file}:{line}) NOT reached")
+    for name, file, line in sorted(point for point in points if not points[point] and point[0] in known_points):
+        print(f"coverage: cover point {name} not reached, a known miss: {known_points[name]}")
+    names = {name for name, _, _ in points}
+    for name in sorted(set(known_points) - names):
+        print(f"coverage: known miss {name} names no cover point (listed in {args.known_points})")
+    for name in sorted(set(known_points) & {name for (name, _, _), count in points.items() if count}):
+        print(f"coverage: known miss {name} is now reached (listed in {args.known_points})")
 
     met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT and not unknown_missed
     print(f"FIGURE line_coverage {line_percent:.1f} percent limit >={TARGET_PERCENT:.0f}")
