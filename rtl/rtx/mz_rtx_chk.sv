@@ -35,7 +35,9 @@ module mz_rtx_chk
     input seq_t seg_seq,
     input logic [DdrAddrW-1:0] seg_base,
     input logic [DdrAddrW-1:0] seg_mask,
-    input logic [15:0] burst_bytes
+    input logic [15:0] burst_bytes,
+    input logic rd_split,
+    input logic [DdrAddrW-1:0] rd_next_off
 );
   // Payload copies are never refused: the frame builder checked room first
   a_ring_wr_accepted :
@@ -142,6 +144,12 @@ module mz_rtx_chk
   a_r_limit :
   assert property (@(posedge clk) disable iff (rst) r_outstanding <= 6'd16)
   else $error("mz_rtx: more than 16 reads outstanding");
+
+  // A resend read in two bursts, split at the ring end or at a 4 KiB boundary
+  c_resend_ring_wrap :
+  cover property (@(posedge clk) disable iff (rst) rd_split && rd_next_off == '0);
+  c_resend_page_cross :
+  cover property (@(posedge clk) disable iff (rst) rd_split && rd_next_off != '0);
 endmodule
 
 bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
@@ -172,5 +180,7 @@ bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
     .seg_seq(u_wr.hdr_seq),
     .seg_base(u_wr.ring_base[u_wr.hdr_sid[SidIdxW-1:0]]),
     .seg_mask(u_wr.ring_mask[u_wr.hdr_sid[SidIdxW-1:0]]),
-    .burst_bytes(u_wr.take_q)
+    .burst_bytes(u_wr.take_q),
+    .rd_split(u_rd.ar_fire && u_rd.cur_left != u_rd.take_q),
+    .rd_next_off((u_rd.cur_off + DdrAddrW'(u_rd.take_q)) & u_rd.cur_mask)
 );

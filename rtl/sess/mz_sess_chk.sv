@@ -58,7 +58,8 @@ module mz_sess_chk
     // HANDBACK events and the frames still in flight
     input logic hb_valid,
     input sid_t hb_sid,
-    input logic [CfgSessions-1:0] flight_busy
+    input logic [CfgSessions-1:0] flight_busy,
+    input logic msg_start_held
 );
   localparam int unsigned SessIdxW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
 
@@ -223,6 +224,53 @@ module mz_sess_chk
       .ready(done_ready),
       .data (done_data)
   );
+
+  // Sample the installed session, whose mode is written one edge after the install
+  logic  inst_q;
+  sid_t  inst_sid_q;
+  mode_e inst_mode;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      inst_q <= 1'b0;
+    end else begin
+      inst_q <= inst_valid;
+    end
+    inst_sid_q <= inst_sid;
+  end
+
+  assign inst_mode = mode[inst_sid_q[SessIdxW-1:0]];
+
+  // Every session mode installed
+  c_install_tcp :
+  cover property (@(posedge clk) disable iff (rst) inst_q && inst_mode == MODE_TCP);
+  c_install_aes128 :
+  cover property (@(posedge clk) disable iff (rst) inst_q && inst_mode == MODE_AES128);
+  c_install_aes256 :
+  cover property (@(posedge clk) disable iff (rst) inst_q && inst_mode == MODE_AES256);
+
+  // Every session mode fired, seen at its FIRED event
+  evt_fired_b0_t fired;
+  logic fired_evt;
+  mode_e fired_mode;
+
+  assign fired = evt_fired_b0_t'(evt_data[EvtDataW-1:0]);
+  assign fired_evt = evt_valid && evt_ready && fired.etype == EVT_FIRED;
+  assign fired_mode = mode[fired.sid[SessIdxW-1:0]];
+
+  logic unused_fired;
+  assign unused_fired = ^fired;
+
+  c_fire_tcp :
+  cover property (@(posedge clk) disable iff (rst) fired_evt && fired_mode == MODE_TCP);
+  c_fire_aes128 :
+  cover property (@(posedge clk) disable iff (rst) fired_evt && fired_mode == MODE_AES128);
+  c_fire_aes256 :
+  cover property (@(posedge clk) disable iff (rst) fired_evt && fired_mode == MODE_AES256);
+
+  // A host message start held back for a hit queued on its session
+  c_msg_start_held :
+  cover property (@(posedge clk) disable iff (rst) msg_start_held);
 endmodule
 
 bind mz_sess mz_sess_chk u_mz_sess_chk (
@@ -298,5 +346,7 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .host_give_lost(u_give.host_give && u_give.fire_give && u_give.host_start),
     .hb_valid(hb_evt_valid),
     .hb_sid(u_ctl.hb_sid),
-    .flight_busy(flight_busy)
+    .flight_busy(flight_busy),
+    // No message-start confirmation exists yet to show a held start
+    .msg_start_held(1'b0)
 );

@@ -26,7 +26,8 @@ module mz_tmpl_chk
     input logic fire_desc_loaded,
     input logic req_tls,
     input logic fix_valid,
-    input logic fix_ready
+    input logic fix_ready,
+    input tmpl_desc_t fire_desc
 );
   localparam int unsigned Lanes = MacDataW / 8;
   localparam int unsigned InfoLatency = 6;
@@ -142,6 +143,36 @@ module mz_tmpl_chk
       CommitDepth + 1
   ))'(CommitDepth))
   else $error("mz_tmpl: counter commit queue overflow");
+
+  // Every patch field kind applied to a fired frame
+  localparam int unsigned PatchKinds = int'(PATCH_TICK_BIN) + 1;
+
+  logic [PatchKinds-1:0] kind_fired;
+
+  always_comb begin
+    kind_fired = '0;
+    for (int j = 0; j < MaxPatches; j++) begin
+      for (int k = 0; k < PatchKinds; k++) begin
+        if (fire_desc_valid && fire_desc.patch_valid[j] && fire_desc.patch[j].kind == patch_kind_e'(k)) begin
+          kind_fired[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic unused_fire_desc;
+  assign unused_fire_desc = ^fire_desc;
+
+  c_patch_bin_ctr :
+  cover property (@(posedge clk) disable iff (rst) kind_fired[3'(PATCH_BIN_CTR)]);
+  c_patch_ascii_ctr :
+  cover property (@(posedge clk) disable iff (rst) kind_fired[3'(PATCH_ASCII_CTR)]);
+  c_patch_bcd_time :
+  cover property (@(posedge clk) disable iff (rst) kind_fired[3'(PATCH_BCD_TIME)]);
+  c_patch_sum8 :
+  cover property (@(posedge clk) disable iff (rst) kind_fired[3'(PATCH_SUM8)]);
+  c_patch_tick_bin :
+  cover property (@(posedge clk) disable iff (rst) kind_fired[3'(PATCH_TICK_BIN)]);
 endmodule
 
 bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
@@ -167,5 +198,6 @@ bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
     .fire_desc_loaded(u_patch.s2_desc.loaded),
     .req_tls(tpl_rd.req_tls),
     .fix_valid(gh_fix.valid),
-    .fix_ready(gh_fix.ready)
+    .fix_ready(gh_fix.ready),
+    .fire_desc(u_patch.s2_desc)
 );

@@ -52,7 +52,9 @@ module mz_txb_chk
     input logic seal_idle,
     input logic seal_queue_empty,
     input logic seal_tag_wait,
-    input sid_t seal_sid
+    input sid_t seal_sid,
+    input logic job_alt_valid,
+    input logic job_use_alt
 );
   localparam int unsigned MaxStaged = 2048;
 
@@ -207,6 +209,16 @@ module mz_txb_chk
   a_hbuf_addr_held :
   assert property (@(posedge clk) disable iff (rst) hbuf_req |-> !$isunknown(hbuf_addr))
   else $error("mz_txb: host buffer address unknown");
+
+  // Both outcomes of a fire prepared in two variants
+  logic variant_take;
+
+  assign variant_take = job_valid && job_ready && job_kind == JOB_FIRE && job_alt_valid;
+
+  c_variant_lead_commits :
+  cover property (@(posedge clk) disable iff (rst) variant_take && !job_use_alt);
+  c_variant_lead_aborts :
+  cover property (@(posedge clk) disable iff (rst) variant_take && job_use_alt);
 endmodule
 
 bind mz_txb mz_txb_chk u_mz_txb_chk (
@@ -259,5 +271,7 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .seal_idle(seal_idle),
     .seal_queue_empty(u_seal.req_empty),
     .seal_tag_wait(u_seal.tag_wait),
-    .seal_sid(u_seal.sid)
+    .seal_sid(u_seal.sid),
+    .job_alt_valid(job.alt_valid),
+    .job_use_alt(u_ctl.use_alt)
 );
