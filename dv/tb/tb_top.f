@@ -18,4 +18,5 @@ dv/bfm/mz_tb_axi_host_if.sv
 dv/bfm/mz_tb_axi_ddr_if.sv
 dv/bfm/mz_tb_ctl_if.sv
 dv/tb/mz_tb_pkg.sv
+dv/tb/mz_tb_cov.sv
 dv/tb/tb_top.sv

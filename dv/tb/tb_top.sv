@@ -156,6 +156,20 @@ module tb_top;
       .m_axi_ddr_rready(ddr.rready)
   );
 
+  // Cover points at the ports
+  mz_tb_cov u_cov (
+      .clk(clk),
+      .rst(rst),
+      .evt_tdata(evt.tdata),
+      .evt_tlast(evt.tlast),
+      .evt_tvalid(evt.tvalid),
+      .evt_tready(evt.tready),
+      .tx_tlast(tx.tlast),
+      .tx_tuser(tx.tuser),
+      .tx_tvalid(tx.tvalid),
+      .tx_tready(tx.tready)
+  );
+
   // Run the test named by +TEST
   initial begin
     mz_tb_pkg::mz_tb_env env;
