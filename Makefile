@@ -136,13 +136,18 @@ pnr:
 	$(EQUIV_CHECK) $(TOP) $(LAYOUT_F) $(PNR_DIR)/signoff/$(TOP)_routed.v $(PNR_DIR)/equivalence $(PNR_DIR)/synth/stages
 	@echo "pnr: passed"
 
-# Run every proof at once, at most NPROC at a time, and report each
+# Run every proof at once, at most FORMAL_JOBS at a time and the longest time
+# limit first, so that the longest proof does not start last, and report each
+FORMAL_JOBS ?= $(NPROC)
+
 formal:
 	@ls formal/*.sby > /dev/null 2>&1 || { echo "error: no formal/*.sby to run"; exit 1; }
 	@mkdir -p build/formal
 	@rm -f build/formal/*.result
-	@for job in formal/*.sby; do echo "$$(basename $$job .sby)"; done | \
-	  xargs -P $(NPROC) -I{} bash -c 'echo "formal: {} started"; \
+	@for job in formal/*.sby; do \
+	  echo "$$(awk '$$1 == "timeout" {print $$2}' $$job) $$(basename $$job .sby)"; \
+	done | sort -k1,1nr -k2 | awk '{print $$NF}' | \
+	  xargs -P $(FORMAL_JOBS) -I{} bash -c 'echo "formal: {} started"; \
 	    if (cd formal && $(SBY) -f --prefix ../build/formal/{} {}.sby) > build/formal/{}.log 2>&1; \
 	    then echo passed > build/formal/{}.result; echo "formal: {} passed"; \
 	    else echo failed > build/formal/{}.result; tail -n 20 build/formal/{}.log; echo "formal: {} FAILED"; fi' ; \
