@@ -5,14 +5,17 @@ Coverage
 Line and branch coverage is measured with Verilator on the top-level tests of
 ``dv/tests.list`` that carry the ``coverage`` flag, with the bound checkers
 compiled in and their assertions on. Tests in ``dv/known_issues.list`` are
-left out. Files under ``rtl/`` count, the checkers included.
+left out. Files under ``rtl/`` count, the checkers included. The cover points
+of the test plan are ``cover property`` statements in the bound checkers and
+in the testbench's cover module (``dv/tb/mz_tb_cov.sv``), and their hits are
+read from the coverage data of every run.
 
 Running it
 ==========
 
 You run ``make coverage`` from the top of the repository. It builds the
-testbench once, runs every flagged test on its seed and merges the data into
-``build/coverage/``:
+testbench once, runs every flagged test on its seed, the longest first, and
+merges the data into ``build/coverage/``:
 
 .. list-table::
    :header-rows: 1
@@ -22,29 +25,196 @@ testbench once, runs every flagged test on its seed and merges the data into
    * - ``summary.txt``
      - Lines and branches hit per file, and the totals
    * - ``cover_points.txt``
-     - Hits of every ``cover property`` of the checkers, summed over runs and instances
+     - Every cover point by name with its hits, its status and the tests that reached it
    * - ``annotated/``
      - The sources with the count of each line
    * - ``logs/``
      - One log per run
+   * - ``captures/``
+     - The frames and key logs of each run, kept apart from those of ``make test``
 
 The build takes most of the time. Set ``MZ_COVERAGE_CXX_OPT=-O0`` to compile
 the testbench without optimization, which shortens the build on a loaded
-machine and does not change what is counted.
+machine and does not change what is counted. You can pass ``--list`` with a
+shorter test list and ``--out`` with another folder to ``dv/scripts/coverage.py``
+to check a few cover points without disturbing the full run.
 
 Pass criteria
 =============
 
 ``make coverage`` passes when every run passes with its assertions on, at
 least 90% of the lines and 90% of the branches are hit, and every cover
-point of the checkers is reached at least once, except those listed in
+point is reached at least once, except those listed in
 ``dv/coverage_known.list`` with their reasons, which are reported as known
-misses. A run that fails, a missing data file and a checker without cover data
-all fail the target. No line or branch is excluded.
+misses. A run that fails, a missing data file and data without cover points
+all fail the target. No line or branch is excluded. A known miss that is
+reached, or that names no cover point, is reported so that the list can be
+corrected.
 
-The last run (``make coverage``) hit 97.8% of the lines (8,607 of 8,805) and
-98.0% of the branches (5,154 of 5,260), and reached 3 of the 6 cover points. The three that it missed are the
-timer checker's backlog points, which stand in the known list.
+Cover points
+============
+
+Each point is counted at the place where the event is visible. Points on the
+event stream and the MAC port are in the testbench, and the others are in the
+checker of the unit that decides the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Points
+     - Where
+     - Reached when
+   * - ``c_install_tcp``, ``c_install_aes128``, ``c_install_aes256``
+     - ``mz_sess_chk``
+     - A SESS_INSTALL of that mode is written to the session table
+   * - ``c_fire_tcp``, ``c_fire_aes128``, ``c_fire_aes256``
+     - ``mz_sess_chk``
+     - A FIRED event leaves the session unit for a session of that mode
+   * - ``c_refused_<reason>``, one for each of the nine reasons
+     - ``mz_tb_cov``
+     - A REFUSED event with that reason is taken from the event stream
+   * - ``c_handback_<reason>``, one for each of the seven reasons
+     - ``mz_tb_cov``
+     - A HANDBACK event with that reason is taken from the event stream
+   * - ``c_patch_<kind>``, one for each of the five field kinds
+     - ``mz_tmpl_chk``
+     - A fired frame is patched with a field of that kind
+   * - ``c_abort_beat0`` to ``c_abort_beat6``
+     - ``mz_tb_cov``
+     - A frame ends with ``tuser`` on that beat, beat 6 being the checksum beat
+   * - ``c_variant_lead_commits``, ``c_variant_lead_aborts``
+     - ``mz_txb_chk``
+     - A fire prepared in two variants is taken after its lead frame committed, or after it aborted
+   * - ``c_resend_ring_wrap``, ``c_resend_page_cross``
+     - ``mz_rtx_chk``
+     - A resend is read in two bursts, split at the ring end, or at a 4 KiB boundary inside the ring
+   * - ``c_msg_start_held``
+     - ``mz_sess_chk``
+     - A host message start is held back for a hit queued on its session
+   * - ``c_ack_backlog``, ``c_commit_backlog``, ``c_inst_backlog``
+     - ``mz_tmr_chk``
+     - Two acknowledgments, frame commits or installs wait in the timer unit's input queue at once
+   * - ``c_tick_held``, ``c_update_after_tick``, ``c_tick_sees_update``
+     - ``mz_trig_chk``
+     - The trigger unit holds a tick, or a table update meets a tick in the compare pipeline
+
+``c_msg_start_held`` is tied off in the bind of ``mz_sess_chk`` because the
+session unit has no message-start confirmation yet. The signal that confirms
+a start must be connected there when it exists.
+
+Results
+=======
+
+The last complete run of ``make coverage`` was made before the cover points
+above were added, and hit 97.8% of the lines (8,607 of 8,805) and 98.0% of
+the branches (5,154 of 5,260). The checkers' new lines count in the next run.
+
+The cover points were then checked in the simulator on every run of the
+coverage list, with a copy of the sources in which each ``cover property``
+printed its name when it matched. That run passed all 70 tests and reached
+34 of the 45 points, and the table gives the tests that reached each one.
+Those runs start from reset values, while the coverage runs start from random
+register values, so a point that only one test reaches can differ there.
+``make coverage`` reads the same points from the Verilator data and reports
+them with their tests in ``cover_points.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reached by
+   * - ``c_refused_peer_window``
+     - ``top_dec3_fire_wait``, ``top_dr1_second_fire`` and 11 more
+   * - ``c_refused_cwnd``
+     - none (known miss)
+   * - ``c_refused_ring``
+     - ``top_resend_partial_ack_tls``
+   * - ``c_refused_rate``
+     - ``top_rate_limit``
+   * - ``c_refused_kill``
+     - ``top_kill_switch``
+   * - ``c_refused_session``
+     - ``top_ddr_error``, ``top_dr6_generation``, ``top_stale_session``
+   * - ``c_refused_stale``
+     - ``top_dec3_fire_wait``, ``top_sr3_slow_session``
+   * - ``c_refused_queue_full``
+     - ``top_dec3_fire_wait``, ``top_sr3_slow_session``
+   * - ``c_refused_desc``
+     - none (known miss)
+   * - ``c_handback_host``
+     - ``top_dr6_generation``, ``top_drain_drop`` and 5 more
+   * - ``c_handback_rst``
+     - ``top_dec5_handback``, ``top_rst_fin``
+   * - ``c_handback_fin``
+     - ``top_dec5_handback``, ``top_rst_fin``, ``top_sr5_handback_drain``
+   * - ``c_handback_retries``
+     - ``top_rto_backoff``
+   * - ``c_handback_keepalive``
+     - ``top_dec5_handback``, ``top_keepalive``, ``top_sr5_handback_drain``
+   * - ``c_handback_ddr_error``
+     - ``top_ddr_error``
+   * - ``c_handback_drain_limit``
+     - ``top_dec5_handback``, ``top_sr5_handback_drain``
+   * - ``c_abort_beat0``
+     - ``top_dr1_second_fire``, ``top_hs_between_arm_fire`` and 4 more
+   * - ``c_abort_beat1``
+     - none (known miss)
+   * - ``c_abort_beat2``
+     - ``top_dr1_second_fire``, ``top_late_abort`` and 4 more
+   * - ``c_abort_beat3``
+     - none (known miss)
+   * - ``c_abort_beat4``
+     - none (known miss)
+   * - ``c_abort_beat5``
+     - none (known miss)
+   * - ``c_abort_beat6``
+     - none (known miss)
+   * - ``c_resend_ring_wrap``
+     - ``top_dr9_multiburst``, ``top_ring_wrap_race``
+   * - ``c_resend_page_cross``
+     - ``top_dec6_resend``, ``top_dr9_multiburst`` and 2 more
+   * - ``c_install_tcp``
+     - ``top_ddr_error``, ``top_dec2_moves`` and 50 more
+   * - ``c_install_aes128``
+     - ``top_dec4_tls_fires``, ``top_dec5_handback`` and 14 more
+   * - ``c_install_aes256``
+     - ``top_dec4_tls_fires``, ``top_dec5_handback`` and 11 more
+   * - ``c_fire_tcp``
+     - ``top_ddr_error``, ``top_dec2_moves`` and 28 more
+   * - ``c_fire_aes128``
+     - ``top_dec4_tls_fires``, ``top_dr1_second_fire`` and 10 more
+   * - ``c_fire_aes256``
+     - ``top_dec4_tls_fires``, ``top_dr1_second_fire`` and 7 more
+   * - ``c_msg_start_held``
+     - none (known miss)
+   * - ``c_patch_bin_ctr``
+     - ``top_ddr_error``, ``top_dec2_moves`` and 39 more
+   * - ``c_patch_ascii_ctr``
+     - ``top_ddr_error``, ``top_dec2_moves`` and 38 more
+   * - ``c_patch_bcd_time``
+     - ``top_ddr_error``, ``top_dec2_moves`` and 39 more
+   * - ``c_patch_sum8``
+     - ``top_ddr_error``, ``top_dec2_moves`` and 39 more
+   * - ``c_patch_tick_bin``
+     - ``top_ddr_error``, ``top_dec2_moves`` and 38 more
+   * - ``c_ack_backlog``
+     - none (known miss)
+   * - ``c_commit_backlog``
+     - none (known miss)
+   * - ``c_inst_backlog``
+     - none (known miss)
+   * - ``c_tick_held``
+     - ``top_sr3_slow_session``
+   * - ``c_update_after_tick``
+     - ``top_disarm_race``, ``top_dr2_two_ticks`` and 3 more
+   * - ``c_tick_sees_update``
+     - ``top_disarm_race``, ``top_dr2_two_ticks`` and 3 more
+   * - ``c_variant_lead_commits``
+     - ``top_dec4_tls_fires``, ``top_dr1_second_fire`` and 13 more
+   * - ``c_variant_lead_aborts``
+     - ``top_dr1_second_fire``, ``top_pm2_abort_follower`` and 2 more
 
 Assertions in Verilator
 =======================
