@@ -67,7 +67,8 @@ module mz_txb_chk
     input logic job_use_alt,
     input rec_t job_rec,
     input rec_t job_alt_rec,
-    input logic head
+    input logic head,
+    input logic job_alt_valid
 );
   localparam int unsigned MaxStaged = 2048;
 
@@ -306,6 +307,16 @@ module mz_txb_chk
   assert property (@(posedge clk) disable iff (rst)
       port_take && mac_tuser && port_kind[port_rd] == JOB_FIRE |-> port_beat <= 16'd6)
   else $error("mz_txb: fire aborted at beat %0d, after its checksum beat", port_beat);
+
+  // Both outcomes of a fire prepared in two variants
+  logic variant_take;
+
+  assign variant_take = job_valid && job_ready && job_kind == JOB_FIRE && job_alt_valid;
+
+  c_variant_lead_commits :
+  cover property (@(posedge clk) disable iff (rst) variant_take && !job_use_alt);
+  c_variant_lead_aborts :
+  cover property (@(posedge clk) disable iff (rst) variant_take && job_use_alt);
 endmodule
 
 bind mz_txb mz_txb_chk u_mz_txb_chk (
@@ -373,5 +384,6 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .job_use_alt(u_ctl.use_alt),
     .job_rec(job.rec_seq),
     .job_alt_rec(job.alt_rec_seq),
-    .head(head)
+    .head(head),
+    .job_alt_valid(job.alt_valid)
 );
