@@ -169,11 +169,10 @@ The change that starts a fire's patch and tag correction at its hit (doc/fire_pr
                                                                                   fire is offered to the scheduler only when its IDs are free.
    HT-3   A template patching all four rows needs four template reads   Medium    The patched blocks of every template sit in a store of their  top_ht3_four_rows (12 cycles)
           at fire time.                                                           own in mz_tmpl_fix, read whole in one cycle.
-   HT-4   A message start confirmed while the tick's hit of its         Medium    The confirmation belongs to the session set of the trigger    None. A top-level sweep of the tick across the message
-          session is in the compare stage puts the fire behind the                unit and the message start in the session table. No change    start was tried and dropped: a host record is staged
-          whole record.                                                           here.                                                         before its first beat, so the order cannot be judged
-                                                                                                                                                from the wire without the confirmation cycle of the
-                                                                                                                                                specification.
+   HT-4   A message start confirmed while the tick's hit of its         Medium    The trigger unit names the sessions with a hit on its way,    top_hs2_start_order (tick swept across the message
+          session is in the compare stage puts the fire behind the                and a message start is confirmed four cycles after it is      start over 13 cycles), cover point c_msg_start_held
+          whole record.                                                           decided and held while its session has a hit on its way       of mz_sess_chk
+                                                                                  (HS-2). Fixed.
    HT-5   send_time patched at the hit is old when the fire waits       Medium    A fire that waits holds no ID and is prepared when the        top_ht5_send_time fails and is a known issue: send_time
           behind a frame or a message.                                            scheduler takes it. The scheduler takes it into the job       lies within the specification's bound, but a fire taken
                                                                                   queue as soon as the port's next frame is known, which can    into the job queue behind a host record keeps the time

@@ -382,6 +382,9 @@ def main():
         error_re=re.compile(args.error_pattern),
         root=args.root,
         cache=args.cache.format(dir=shlex.quote(str(cache_dir))) if args.cache else "",
+        # Give every run its own capture, because the seeds of one test, and tests
+        # that share a testbench mode, run side by side
+        capture_dir=str(out_dir / "captures"),
     )
     print(f"Running {len(tests)} tests on {args.jobs} jobs, logs in {out_dir / 'logs'}", flush=True)
 
