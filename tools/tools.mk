@@ -16,6 +16,9 @@ SIM_COMPILE = $(SIM_EXE) sim --lint-only -f {filelist} --top {top}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 SIM_ERROR_PATTERN = ^(ERROR|FATAL):|concurrent assertion failed
 
+# Gate-level runs of a netlist with the cell models, timing checks off
+GATE_SIM_RUN = $(SIM_EXE) sim -nospecify -f {filelist} --top {top} --seed {seed} {plusargs}
+
 # Design rule check of the whole design, macro models kept as boxes
 ELAB_MACROS = $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
 ELAB_LINT = $(SYN_EXE) lint --top $(TOP) --rules chip --no-latches --portable $(ELAB_MACROS) -f $(FULL_F)
