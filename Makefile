@@ -46,6 +46,8 @@ help:
 	@echo "  model      protocol models (model/run.sh)"
 	@echo "  synth      full-size synthesis at the ASAP7 slow corner, reports in build/synth/"
 	@echo "  pnr        layout-size synthesis, place and route, sign-off and equivalence in build/pnr/"
+	@echo "  gate-test  fire_basic on the layout-size synthesized netlist, results in build/gate/"
+	@echo "  gate-reset the same netlist from unknown state through reset, results in build/gate/"
 	@echo "  formal     SymbiYosys over formal/*.sby, results in build/formal/"
 	@echo "  coverage   line and branch coverage of the top-level tests in build/coverage/"
 	@echo "  mutants    mutation runs of scripts/mutants/table.tsv in build/mutants/"
@@ -107,27 +109,96 @@ synth:
 	$(call require_tool,$(SYN_EXE))
 	$(SYNTH) $(TOP) $(FULL_F) $(SDC) build/synth
 
-# Layout size: synthesis, the stock flow, sign-off checks, equivalence
-PNR_DIR := build/pnr
+# Layout size: synthesis, the stock flow, sign-off checks, equivalence. The
+# block is laid out unit by unit (PNR_UNITS), each from the same settings and
+# constraints, and PNR_UNITS=mz_top takes it whole.
+PNR_UNITS ?= mz_host mz_txb mz_tmr mz_rx mz_tmpl mz_rtx mz_aes mz_ghash mz_trig mz_sess
+PNR_TOP ?= $(TOP)
+PNR_DIR := build/pnr/$(PNR_TOP)
 PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
   DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/$(LAYOUT_CONFIG) \
+  MZ_LAYOUT_TOP=$(PNR_TOP) \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
-  MZ_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(TOP).v \
+  MZ_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_TOP).v \
   NUM_CORES=$(NPROC)
+
+# Each step writes its wall-clock seconds to the unit's times/ folder, and the
+# report script reads them with the flow's own figures.
+PNR_TIMES := $(PNR_DIR)/times
+pnr_timed = start=$$(date +%s); $(2); echo $$(( $$(date +%s) - start )) > $(PNR_TIMES)/$(1).txt
+
+.PHONY: pnr-unit pnr-synth pnr-flow pnr-signoff pnr-report pnr-equiv
 
 pnr:
 	$(call require_tool,$(SYN_EXE))
 	$(call require_tool,$(PNR_EXE))
 	$(call require_tool,$(EQ_EXE))
-	$(SYNTH) $(TOP) $(LAYOUT_F) $(SDC) $(PNR_DIR)/synth
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || { echo "pnr: $$unit FAILED"; exit 1; }; \
+	done
+	@echo "pnr: passed ($(PNR_UNITS))"
+
+pnr-unit:
+	rm -rf $(PNR_TIMES)
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-flow
+	@$(MAKE) --no-print-directory pnr-signoff
+	@$(MAKE) --no-print-directory pnr-equiv
+	@$(MAKE) --no-print-directory pnr-report
+	@echo "pnr: $(PNR_TOP) passed"
+
+pnr-synth:
+	@mkdir -p $(PNR_TIMES)
+	@{ git rev-parse HEAD; git status --porcelain -- rtl | sed 's/^/changed: /'; } > $(PNR_DIR)/rtl_commit.txt
+	@echo "pnr: synthesis of $(PNR_TOP) from $(LAYOUT_F) at the RTL of $$(head -n 1 $(PNR_DIR)/rtl_commit.txt)"
+	@$(call pnr_timed,synthesis,$(SYNTH) $(PNR_TOP) $(LAYOUT_F) $(SDC) $(PNR_DIR)/synth)
+
+pnr-flow:
+	@mkdir -p $(PNR_TIMES)
+	@test -f $(PNR_DIR)/synth/$(PNR_TOP).v || { echo "pnr: no netlist, run make pnr-synth first"; exit 1; }
 	rm -rf $(PNR_DIR)/flow
-	$(PNR_FLOW) $(PNR_FLOW_ARGS) 2>&1 | tee $(PNR_DIR)/flow.log
+	@echo "pnr: layout flow of $(PNR_TOP) on $(NPROC) cores, log in $(PNR_DIR)/flow.log"
+	@$(call pnr_timed,flow,$(PNR_FLOW) $(PNR_FLOW_ARGS) 2>&1 | tee $(PNR_DIR)/flow.log)
+
+pnr-signoff:
+	@mkdir -p $(PNR_TIMES)
 	rm -rf $(PNR_DIR)/signoff
-	$(PNR_SIGNOFF) MZ_SIGNOFF_DIR=$(CURDIR)/$(PNR_DIR)/signoff MZ_PHYSICAL_CELLS="$(PHYSICAL_CELLS)"
-	@grep -qx passed $(PNR_DIR)/signoff/result.txt || { cat $(PNR_DIR)/signoff/result.txt; echo "pnr: sign-off FAILED"; exit 1; }
-	$(EQUIV_CHECK) $(TOP) $(LAYOUT_F) $(PNR_DIR)/signoff/$(TOP)_routed.v $(PNR_DIR)/equivalence $(PNR_DIR)/synth/stages
-	@echo "pnr: passed"
+	@$(call pnr_timed,signoff,$(PNR_SIGNOFF) MZ_SIGNOFF_DIR=$(CURDIR)/$(PNR_DIR)/signoff MZ_PHYSICAL_CELLS="$(PHYSICAL_CELLS)" > $(PNR_DIR)/signoff.log 2>&1)
+	@grep '^signoff:' $(PNR_DIR)/signoff.log
+	@grep -qx passed $(PNR_DIR)/signoff/result.txt || { echo "pnr: sign-off of $(PNR_TOP) FAILED"; exit 1; }
+
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --pnr $(PNR_DIR) --top $(PNR_TOP) --out $(PNR_DIR)/figures.txt
+
+pnr-equiv:
+	@mkdir -p $(PNR_TIMES)
+	@$(call pnr_timed,equivalence,$(EQUIV_CHECK) $(PNR_TOP) $(LAYOUT_F) $(PNR_DIR)/signoff/$(PNR_TOP)_routed.v $(PNR_DIR)/equivalence $(PNR_DIR)/synth/stages)
+
+# Gate level: the layout-size synthesized netlist with the cell models, in
+# one plain fire test and one start from unknown state through reset
+GATE_DIR := build/gate
+GATE_NETLIST := build/pnr/$(TOP)/synth/$(TOP).v
+
+.PHONY: gate-test gate-reset
+
+$(GATE_NETLIST):
+	$(call require_tool,$(SYN_EXE))
+	$(SYNTH) $(TOP) $(LAYOUT_F) $(SDC) build/pnr/$(TOP)/synth
+
+$(GATE_DIR)/%.f: dv/gate/tb_gate_%.f $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	@{ for model in $(MZ_CELL_MODELS); do echo "-v $$model"; done; \
+	   echo "-f $<"; echo "$(GATE_NETLIST)"; } > $@
+
+gate-test: $(GATE_DIR)/fire.f
+	MZ_SIM_RUN='$(GATE_SIM_RUN)' $(PYTHON) dv/scripts/run_tests.py --list dv/gate/tests.list \
+	  --known /dev/null --jobs 1 --out $(GATE_DIR)/fire --only gate_fire_basic
+
+gate-reset: $(GATE_DIR)/reset.f
+	MZ_SIM_RUN='$(GATE_SIM_RUN)' $(PYTHON) dv/scripts/run_tests.py --list dv/gate/tests.list \
+	  --known /dev/null --jobs 1 --out $(GATE_DIR)/reset --only gate_reset_x
 
 # Run every proof at once, at most NPROC at a time, and report each
 formal:

@@ -20,3 +20,7 @@ MZ_MACRO_LEFS = $(foreach macro,$(MZ_MACROS),$(ASAP7_DIR)/lef/$(macro).lef)
 
 # Cells the platform keeps out of designs
 MZ_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Cell models for gate-level simulation, with bodies for the physical cells
+MZ_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+                 $(ASAP7_DIR)/verilog/stdcell/empty.v

@@ -1,8 +1,10 @@
 # Layout-size flow settings for ASAP7
 
+# The whole block, or one unit of it named by MZ_LAYOUT_TOP
+MZ_LAYOUT_TOP ?= mz_top
 export PLATFORM = asap7
-export DESIGN_NAME = mz_top
-export DESIGN_NICKNAME = mz_top
+export DESIGN_NAME = $(MZ_LAYOUT_TOP)
+export DESIGN_NICKNAME = $(MZ_LAYOUT_TOP)
 
 MZ_SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 include $(MZ_SYN_DIR)/asap7.mk

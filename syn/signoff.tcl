@@ -37,17 +37,24 @@ foreach net [[ord::get_db_block] getNets] {
 puts "signoff: unrouted signal nets $unrouted"
 if { $unrouted > 0 } { lappend failures "$unrouted unrouted nets" }
 
-# Count the router's remaining violations
+# Count the router's remaining violations. The router writes its report
+# even when it is clean, so a missing report fails.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if { [file exists $drc_file] } {
   set handle [open $drc_file]
   set violations [regexp -all -line {^\s*violation type:} [read $handle]]
   close $handle
+  puts "signoff: router violations $violations"
+  if { $violations > 0 } { lappend failures "$violations router violations" }
 } else {
-  set violations 0
+  puts "signoff: no router violation report"
+  lappend failures "no router violation report (5_route_drc.rpt)"
 }
-puts "signoff: router violations $violations"
-if { $violations > 0 } { lappend failures "$violations router violations" }
+
+# Find ports without input or output delays, and endpoints without timing
+set findings [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops]
+puts "signoff: constraint findings [expr { $findings ? "present" : "none" }]"
+if { $findings } { lappend failures "ports or endpoints without constraints (see the sign-off log)" }
 
 # Write the routed netlist without fill and tap cells for the equivalence check
 write_verilog -remove_cells $::env(MZ_PHYSICAL_CELLS) $out_dir/$::env(DESIGN_NAME)_routed.v
