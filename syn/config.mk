@@ -18,7 +18,10 @@ export SDC_FILE = $(MZ_SYN_DIR)/mz_top.sdc
 export ADDITIONAL_LEFS = $(MZ_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(MZ_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Keep channels of 10 um between macros, because a register-file macro has
+# over 200 pins on one 34 um edge. A 2 um halo left the router hundreds of
+# spacing faults in the channels.
+export MACRO_PLACE_HALO = 5 5
 
 # Slow corner for optimization, both corners for sign-off
 export CORNER = WC

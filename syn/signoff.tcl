@@ -37,8 +37,8 @@ foreach net [[ord::get_db_block] getNets] {
 puts "signoff: unrouted signal nets $unrouted"
 if { $unrouted > 0 } { lappend failures "$unrouted unrouted nets" }
 
-# Count the router's remaining violations. The router writes its report
-# even when it is clean, so a missing report fails.
+# Count the router's remaining violations. The flow always asks the router
+# for this report, so a missing one fails.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if { [file exists $drc_file] } {
   set handle [open $drc_file]
