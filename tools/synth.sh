@@ -30,10 +30,19 @@ for pattern in ${MZ_DONT_USE:-}; do
   dont_use_args+=(--dont-use "$pattern")
 done
 
+# Keep every macro for the equivalence check of a layout, which pairs macros
+# by name. Without it a macro whose outputs fold to constants is dropped, and
+# the reference still has it.
+rule_args=()
+if [ "${MZ_KEEP_MACROS:-0}" = 1 ]; then
+  rule_args+=(--keep-macros)
+fi
+
 echo "synthesis: $top from $filelist into $outdir"
 MZ_SDC_STAGE=synth gatesyn --top "$top" \
   "${lib_args[@]}" \
   "${dont_use_args[@]}" \
+  "${rule_args[@]}" \
   --sdc "$sdc" \
   --reset rst \
   --same-polarity \

@@ -25,6 +25,7 @@ ELAB_LINT = $(SYN_EXE) lint --top $(TOP) --rules chip --no-latches --portable $(
 
 # Synthesis and equivalence hooks
 SYNTH = tools/synth.sh
+PNR_SYNTH = MZ_KEEP_MACROS=1 tools/synth.sh
 EQUIV_CHECK = tools/eqcheck.sh
 
 # Stock layout flow run by the router
