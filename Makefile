@@ -153,7 +153,7 @@ pnr-synth:
 	@mkdir -p $(PNR_TIMES)
 	@{ git rev-parse HEAD; git status --porcelain -- rtl | sed 's/^/changed: /'; } > $(PNR_DIR)/rtl_commit.txt
 	@echo "pnr: synthesis of $(PNR_TOP) from $(LAYOUT_F) at the RTL of $$(head -n 1 $(PNR_DIR)/rtl_commit.txt)"
-	@$(call pnr_timed,synthesis,$(SYNTH) $(PNR_TOP) $(LAYOUT_F) $(SDC) $(PNR_DIR)/synth)
+	@$(call pnr_timed,synthesis,$(PNR_SYNTH) $(PNR_TOP) $(LAYOUT_F) $(SDC) $(PNR_DIR)/synth)
 
 pnr-flow:
 	@mkdir -p $(PNR_TIMES)
