@@ -20,7 +20,7 @@ STAGES = [
     "5_1_grt",
     "5_2_route",
     "5_3_fillcell",
-    "6_1_merge",
+    "6_1_fill",
     "6_report",
 ]
 STEPS = ["synthesis", "flow", "signoff", "equivalence"]
