@@ -117,8 +117,11 @@ PNR_TOP ?= $(TOP)
 PNR_DIR := build/pnr/$(PNR_TOP)
 PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
   DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+PNR_LEF_DIR := build/pnr/lef
+PNR_REGFILE_LEFS = $(foreach lef,$(MZ_MACRO_LEFS),$(if $(findstring /fakeregfile_,$(lef)),$(PNR_LEF_DIR)/$(notdir $(lef))))
 PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/$(LAYOUT_CONFIG) \
   MZ_LAYOUT_TOP=$(PNR_TOP) \
+  MZ_LAYOUT_LEF_DIR=$(CURDIR)/$(PNR_LEF_DIR) \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow \
   MZ_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_TOP).v \
   NUM_CORES=$(NPROC)
@@ -155,7 +158,12 @@ pnr-synth:
 	@echo "pnr: synthesis of $(PNR_TOP) from $(LAYOUT_F) at the RTL of $$(head -n 1 $(PNR_DIR)/rtl_commit.txt)"
 	@$(call pnr_timed,synthesis,$(PNR_SYNTH) $(PNR_TOP) $(LAYOUT_F) $(SDC) $(PNR_DIR)/synth)
 
-pnr-flow:
+# Register-file abstracts for the router, made from the platform's own
+$(PNR_LEF_DIR)/%.lef: $(ASAP7_DIR)/lef/%.lef scripts/regfile_abstract.py
+	@mkdir -p $(PNR_LEF_DIR)
+	$(PYTHON) scripts/regfile_abstract.py $< $@
+
+pnr-flow: $(PNR_REGFILE_LEFS)
 	@mkdir -p $(PNR_TIMES)
 	@test -f $(PNR_DIR)/synth/$(PNR_TOP).v || { echo "pnr: no netlist, run make pnr-synth first"; exit 1; }
 	rm -rf $(PNR_DIR)/flow

@@ -15,12 +15,13 @@ export SYNTH_NETLIST_FILES = $(MZ_NETLIST)
 export SDC_FILE = $(MZ_SYN_DIR)/mz_top.sdc
 
 # Macros
-export ADDITIONAL_LEFS = $(MZ_MACRO_LEFS)
+# Register-file abstracts come from the caller's folder, with their M4
+# blockage over the pins (scripts/regfile_abstract.py)
+export ADDITIONAL_LEFS = $(foreach lef,$(MZ_MACRO_LEFS),$(if $(findstring /fakeregfile_,$(lef)),$(MZ_LAYOUT_LEF_DIR)/$(notdir $(lef)),$(lef)))
 export ADDITIONAL_LIBS = $(MZ_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 # Keep channels of 10 um between macros, because a register-file macro has
-# over 200 pins on one 34 um edge. A 2 um halo left the router hundreds of
-# spacing faults in the channels.
+# over 200 pins on one 34 um edge
 export MACRO_PLACE_HALO = 5 5
 
 # Slow corner for optimization, both corners for sign-off
