@@ -126,10 +126,11 @@ PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/$(LAYOUT_CONFIG) \
   MZ_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(PNR_TOP).v \
   NUM_CORES=$(NPROC)
 
-# Each step writes its wall-clock seconds to the unit's times/ folder, and the
-# report script reads them with the flow's own figures.
+# Each step writes its wall-clock seconds to the unit's times/ folder, also
+# when it fails, and the report script reads them with the flow's figures.
 PNR_TIMES := $(PNR_DIR)/times
-pnr_timed = start=$$(date +%s); $(2); echo $$(( $$(date +%s) - start )) > $(PNR_TIMES)/$(1).txt
+pnr_timed = start=$$(date +%s); status=0; $(2) || status=$$?; \
+  echo $$(( $$(date +%s) - start )) > $(PNR_TIMES)/$(1).txt; exit $$status
 
 .PHONY: pnr-unit pnr-synth pnr-flow pnr-signoff pnr-report pnr-equiv
 
@@ -154,7 +155,7 @@ pnr-unit:
 
 pnr-synth:
 	@mkdir -p $(PNR_TIMES)
-	@{ git rev-parse HEAD; git status --porcelain -- rtl | sed 's/^/changed: /'; } > $(PNR_DIR)/rtl_commit.txt
+	@{ git log -1 --format=%H -- rtl; git status --porcelain -- rtl | sed 's/^/changed: /'; } > $(PNR_DIR)/rtl_commit.txt
 	@echo "pnr: synthesis of $(PNR_TOP) from $(LAYOUT_F) at the RTL of $$(head -n 1 $(PNR_DIR)/rtl_commit.txt)"
 	@$(call pnr_timed,synthesis,$(PNR_SYNTH) $(PNR_TOP) $(LAYOUT_F) $(SDC) $(PNR_DIR)/synth)
 

@@ -51,10 +51,11 @@ if { [file exists $drc_file] } {
   lappend failures "no router violation report (5_route_drc.rpt)"
 }
 
-# Find ports without input or output delays, and endpoints without timing
-set findings [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops]
-puts "signoff: constraint findings [expr { $findings ? "present" : "none" }]"
-if { $findings } { lappend failures "ports or endpoints without constraints (see the sign-off log)" }
+# Find ports without a minimum or maximum delay, and endpoints without
+# timing. The check returns 1 when it finds nothing.
+set clean [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops]
+puts "signoff: constraint findings [expr { $clean ? "none" : "present" }]"
+if { !$clean } { lappend failures "ports or endpoints without constraints (see the sign-off log)" }
 
 # Write the routed netlist without fill and tap cells for the equivalence check
 write_verilog -remove_cells $::env(MZ_PHYSICAL_CELLS) $out_dir/$::env(DESIGN_NAME)_routed.v
