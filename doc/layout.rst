@@ -108,7 +108,7 @@ changed ``rtl/`` (``rtl_commit.txt``). The machine was shared and heavily
 loaded (a load average of 70 to 100 on 8 cores) during every run, so the
 run times are long for the design sizes.
 
-``mz_host`` is the only unit taken through every step. Its layout has no
+``mz_host`` was taken through every step. Its layout has no
 router violation, no unrouted net and no unconstrained port, its routed
 netlist is equivalent to the RTL, and it meets setup at both corners, but it
 misses hold at BC by 6.5 ps. These are the figures of ``make pnr-unit
@@ -154,6 +154,34 @@ Equivalence                       157
 ================================  =========
 
 The stage logs of the flow add up to 1,026 s of its 1,419 s.
+
+``mz_txb`` went through the same flow, settings and abstracts, but for the
+hold repair margin, which was added after its clock tree was built. Its
+layout has no router violation (3,233 after the first pass), no unrouted
+net and no unconstrained port, and meets setup, but misses hold at both
+corners on paths from its input ports:
+
+==============================================  ===================
+Figure (``mz_txb``)                             Value
+==============================================  ===================
+Cells after synthesis, macros kept              35,770
+Standard cells and macros                       61,611 and 4
+Cell and macro area (um²)                       8,512.0
+Die area (um²)                                  14,830.4
+Utilization                                     61.6%
+Worst setup slack at WC and BC (ps)             +34.7 and +557.0
+Worst hold slack at WC and BC (ps)              -54.5 and -62.1
+Synthesis, flow and sign-off (s)                73, 2,106 and 82
+==============================================  ===================
+
+The worst hold path starts at the input ``resend.data[62]``, whose minimum
+delay of 40 ps is taken from the ideal clock edge, and ends at a register
+that the clock tree reaches 217 ps later. The flow's hold repair found
+5,745 such endpoints after the clock tree and stopped at its buffer limit
+after 8,544 buffers. In the whole block these inputs come from registers
+of other units on the same clock tree, so the unit's minimum input delay
+leaves out the launching clock's own latency. The fix belongs in the
+port delays of the unit runs, and it was not made.
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
