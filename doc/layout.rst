@@ -171,7 +171,8 @@ Die area (um²)                                  14,830.4
 Utilization                                     61.6%
 Worst setup slack at WC and BC (ps)             +34.7 and +557.0
 Worst hold slack at WC and BC (ps)              -54.5 and -62.1
-Synthesis, flow and sign-off (s)                73, 2,106 and 82
+Equivalence of the routed netlist with the RTL  proved
+Synthesis, flow, sign-off, equivalence (s)      73, 2,106, 82 and 705
 ==============================================  ===================
 
 The worst hold path starts at the input ``resend.data[62]``, whose minimum
