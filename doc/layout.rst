@@ -184,6 +184,29 @@ of other units on the same clock tree, so the unit's minimum input delay
 leaves out the launching clock's own latency. The fix belongs in the
 port delays of the unit runs, and it was not made.
 
+``mz_tmr`` had the hold repair margin from global routing on, but not
+during clock tree synthesis. Its layout is clean (1,017 router violations
+after the first pass, none at the end), meets setup, and misses hold at BC
+on a register-to-register path with 14 ps of clock skew
+(``u_state.c4`` to ``u_state.c5``):
+
+==============================================  ===================
+Figure (``mz_tmr``)                             Value
+==============================================  ===================
+Cells after synthesis, macros kept              24,593
+Standard cells and macros                       43,474 and 10
+Cell and macro area (um²)                       8,231.3
+Die area (um²)                                  15,911.6
+Utilization                                     55.4%
+Worst setup slack at WC and BC (ps)             +187.8 and +881.2
+Worst hold slack at WC and BC (ps)              +16.1 and -14.1
+Synthesis, flow and sign-off (s)                59, 2,005 and 25
+==============================================  ===================
+
+In ``mz_host`` and ``mz_tmr`` hold is met at WC and missed at BC. The flow
+optimizes at WC (``CORNER = WC``), and its hold repair did not close the
+fast corner. The 20 ps margin did not close it in ``mz_tmr``.
+
 Earlier attempts
 ~~~~~~~~~~~~~~~~
 
