@@ -108,11 +108,42 @@ changed ``rtl/`` (``rtl_commit.txt``). The machine was shared and heavily
 loaded (a load average of 70 to 100 on 8 cores) during every run, so the
 run times are long for the design sizes.
 
-``mz_host`` was taken through every step. Its layout has no
-router violation, no unrouted net and no unconstrained port, its routed
-netlist is equivalent to the RTL, and it meets setup at both corners, but it
-misses hold at BC by 6.5 ps. These are the figures of ``make pnr-unit
-PNR_TOP=mz_host NPROC=4`` (``figures.txt``):
+Four units were taken through every step. ``mz_rx`` passes sign-off. The
+other three have clean layouts and meet setup, but miss hold.
+
+==============  ==========  ==========  ==========  ==========  ===========  ============  ===========
+Unit            Setup WC    Hold WC     Setup BC    Hold BC     Router       Equivalence   Sign-off
+                (ps)        (ps)        (ps)        (ps)        violations
+==============  ==========  ==========  ==========  ==========  ===========  ============  ===========
+``mz_rx``       +256.9      +45.5       +849.7      +1.7        0            see below     passed
+``mz_host``     +90.7       +32.9       +702.4      -6.5        0            proved        failed
+``mz_tmr``      +187.8      +16.1       +881.2      -14.1       0            proved        failed
+``mz_txb``      +34.7       -54.5       +557.0      -62.1       0            proved        failed
+==============  ==========  ==========  ==========  ==========  ===========  ============  ===========
+
+Every one of them has no unrouted net and no port or endpoint without
+constraints. ``mz_rx`` was laid out with the settings above. The
+``mz_host`` row is of its run without the hold repair margin (attempt 4).
+With the margin (attempt 5) it met setup by 90.3 ps at WC and 680.5 ps at
+BC, met hold at WC by 21.5 ps and missed it at BC by 11.4 ps. ``mz_tmr``
+had the margin only from global routing on, and ``mz_txb`` not at all,
+because the margin was added while they ran.
+
+``mz_rx`` (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
+
+==============================================  ===================
+Figure (``mz_rx``)                              Value
+==============================================  ===================
+Cells after synthesis, macros kept              32,971
+Standard cells and macros                       58,824 and 16
+Cell and macro area (um²)                       11,394.9
+Die area (um²)                                  22,112.9
+Utilization                                     54.5%
+Router violations after the first pass, final   2,471, 0
+Synthesis, flow and sign-off (s)                97, 2,205 and 21
+==============================================  ===================
+
+``mz_host``, attempt 4 (``make pnr-unit PNR_TOP=mz_host NPROC=4``, ``figures.txt``):
 
 ==============================================  ===================
 Figure (``mz_host``)                            Value
@@ -205,7 +236,8 @@ Synthesis, flow and sign-off (s)                59, 2,005 and 25
 
 In ``mz_host`` and ``mz_tmr`` hold is met at WC and missed at BC. The flow
 optimizes at WC (``CORNER = WC``), and its hold repair did not close the
-fast corner. The 20 ps margin did not close it in ``mz_tmr``.
+fast corner. The 20 ps margin did not close it in ``mz_tmr`` or
+``mz_host``, and ``mz_rx`` met hold at BC with it by 1.7 ps only.
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
@@ -223,6 +255,7 @@ estimated from the global route. The router counts are those of its passes.
 2   mz_txb     5 um halo, M4 blockage beside the pins      +19.0      -86.1      6,006 to 2,824 in 2 passes, stopped
 3   mz_host    macros kept in synthesis                    +102.7     +0.4       4,131 to 1,860 in 3 passes (capped)
 4   mz_host    register-file abstracts of the layout       +59.7      +0.0       1,806 to 0 in 6 passes
+5   mz_host    20 ps hold repair margin                    see above  see above  0 at the end
 ==  =========  ==========================================  =========  =========  ==================================
 
 Attempt 3 was rerun from its global route with the router capped at three
@@ -290,10 +323,12 @@ burst-length FIFO of the ring writer (``mz_rtx_wr``).
 What was not run
 ----------------
 
-- No unit was laid out to a clean route, so the sign-off checks, the
-  extracted timing at WC and BC and ``figures.txt`` of ``make pnr-report``
-  exist for no unit.
-- ``mz_tmr`` was placed once and stopped before routing. ``mz_rx``,
-  ``mz_rtx``, ``mz_tmpl`` and ``mz_aes`` were synthesized but not placed,
-  and ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were neither.
-- The whole block was not laid out.
+- ``mz_tmpl`` and ``mz_aes`` were synthesized but not placed, and
+  ``mz_rtx``, ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not laid out
+  with the settings above, so ``make pnr`` over all of ``PNR_UNITS`` has not
+  passed. The whole block was not laid out.
+- The equivalence check of ``mz_host`` after attempt 5 was not run, because
+  its sign-off failed first.
+- The unit runs time their input ports against an ideal launching clock,
+  which is the cause of the ``mz_txb`` hold misses. The port delays of the
+  unit runs were not changed.

@@ -30,8 +30,7 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Repair hold with 20 ps to spare, because extraction after detailed routing
-# takes a few picoseconds from the hold slack at BC
+# Hold repair margin
 export HOLD_SLACK_MARGIN = 20
 
 # Floorplan and placement
