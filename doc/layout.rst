@@ -115,7 +115,7 @@ other three have clean layouts and meet setup, but miss hold.
 Unit            Setup WC    Hold WC     Setup BC    Hold BC     Router       Equivalence   Sign-off
                 (ps)        (ps)        (ps)        (ps)        violations
 ==============  ==========  ==========  ==========  ==========  ===========  ============  ===========
-``mz_rx``       +256.9      +45.5       +849.7      +1.7        0            see below     passed
+``mz_rx``       +256.9      +45.5       +849.7      +1.7        0            no result     passed
 ``mz_host``     +90.7       +32.9       +702.4      -6.5        0            proved        failed
 ``mz_tmr``      +187.8      +16.1       +881.2      -14.1       0            proved        failed
 ``mz_txb``      +34.7       -54.5       +557.0      -62.1       0            proved        failed
@@ -142,6 +142,10 @@ Utilization                                     54.5%
 Router violations after the first pass, final   2,471, 0
 Synthesis, flow and sign-off (s)                97, 2,205 and 21
 ==============================================  ===================
+
+The equivalence check of the routed ``mz_rx`` was still searching after
+1,080 s of its 3,600 s budget when these figures were written, so it has
+no result here and ``make pnr-unit PNR_TOP=mz_rx`` has not passed.
 
 ``mz_host``, attempt 4 (``make pnr-unit PNR_TOP=mz_host NPROC=4``, ``figures.txt``):
 
@@ -328,7 +332,7 @@ What was not run
   with the settings above, so ``make pnr`` over all of ``PNR_UNITS`` has not
   passed. The whole block was not laid out.
 - The equivalence check of ``mz_host`` after attempt 5 was not run, because
-  its sign-off failed first.
+  its sign-off failed first, and that of ``mz_rx`` had not ended.
 - The unit runs time their input ports against an ideal launching clock,
   which is the cause of the ``mz_txb`` hold misses. The port delays of the
   unit runs were not changed.
