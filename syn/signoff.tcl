@@ -37,17 +37,25 @@ foreach net [[ord::get_db_block] getNets] {
 puts "signoff: unrouted signal nets $unrouted"
 if { $unrouted > 0 } { lappend failures "$unrouted unrouted nets" }
 
-# Count the router's remaining violations
+# Count the router's remaining violations. The flow always asks the router
+# for this report, so a missing one fails.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if { [file exists $drc_file] } {
   set handle [open $drc_file]
   set violations [regexp -all -line {^\s*violation type:} [read $handle]]
   close $handle
+  puts "signoff: router violations $violations"
+  if { $violations > 0 } { lappend failures "$violations router violations" }
 } else {
-  set violations 0
+  puts "signoff: no router violation report"
+  lappend failures "no router violation report (5_route_drc.rpt)"
 }
-puts "signoff: router violations $violations"
-if { $violations > 0 } { lappend failures "$violations router violations" }
+
+# Find ports without a minimum or maximum delay, and endpoints without
+# timing. The check returns 1 when it finds nothing.
+set clean [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops]
+puts "signoff: constraint findings [expr { $clean ? "none" : "present" }]"
+if { !$clean } { lappend failures "ports or endpoints without constraints (see the sign-off log)" }
 
 # Write the routed netlist without fill and tap cells for the equivalence check
 write_verilog -remove_cells $::env(MZ_PHYSICAL_CELLS) $out_dir/$::env(DESIGN_NAME)_routed.v
