@@ -381,6 +381,7 @@ module mz_rtx_rd
   logic beat_fire;
   logic dry_now;
   logic drop_line;
+  logic cut_short;
   logic [1:0] held_after_drop;
   logic [2*DdrDataW-1:0] pair;
   logic [5:0] pos_after;
@@ -409,6 +410,10 @@ module mz_rtx_rd
   assign pos_fired = (pos_after >= 6'(LineBytes)) ? 5'(pos_after - 6'(LineBytes)) : 5'(pos_after);
   assign left_fired = (bytes_left > 16'd8) ? bytes_left - 16'd8 : 16'd0;
   assign drop_line = beat_fire && pos_after >= 6'(LineBytes);
+
+  // The frame builder may end the frame in the cycle that takes the last
+  // beat, so count that beat before calling the frame short
+  assign cut_short = bytes_left != 16'd0 && !(beat_fire && resend.last);
   assign held_after_drop = held - 2'(drop_line);
   assign ram_re = out_active && (3'(held_after_drop) + 3'(fetch_pending)) < 3'd3 &&
       fetch_line < lines_total[out_slot] && fetch_line < lines_rcvd[out_slot];
@@ -565,7 +570,7 @@ module mz_rtx_rd
           if (resend.rd_done && reading[i] && out_slot == SlotW'(i)) begin
             reading[i] <= 1'b0;
             // A frame that ended before its last byte ran dry
-            if (bytes_left != 16'd0) begin
+            if (cut_short) begin
               rdy_sent[i]  <= 1'b0;
               wait_full[i] <= 1'b1;
             end else begin
