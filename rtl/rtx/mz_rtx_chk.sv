@@ -2,7 +2,10 @@
 
 module mz_rtx_chk
   import mz_pkg::*;
-(
+#(
+    parameter  int unsigned Slots = 2,
+    localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1
+) (
     input logic clk,
     input logic rst,
 
@@ -35,7 +38,17 @@ module mz_rtx_chk
     input seq_t seg_seq,
     input logic [DdrAddrW-1:0] seg_base,
     input logic [DdrAddrW-1:0] seg_mask,
-    input logic [15:0] burst_bytes
+    input logic [15:0] burst_bytes,
+
+    // Resend slots
+    input logic slot_alloc,
+    input logic [SlotW-1:0] alloc_slot,
+    input seq_t alloc_end,
+    input seq_t alloc_acked,
+    input logic stream_last,
+    input logic [SlotW-1:0] stream_slot,
+    input logic offer,
+    input logic [SlotW-1:0] offer_slot
 );
   // Payload copies are never refused: the frame builder checked room first
   a_ring_wr_accepted :
@@ -142,6 +155,37 @@ module mz_rtx_chk
   a_r_limit :
   assert property (@(posedge clk) disable iff (rst) r_outstanding <= 6'd16)
   else $error("mz_rtx: more than 16 reads outstanding");
+
+  // A resend read takes the oldest segment that is not wholly acknowledged
+  seq_t alloc_gap;
+
+  assign alloc_gap = alloc_acked - alloc_end;
+
+  a_alloc_unacked :
+  assert property (@(posedge clk) disable iff (rst) slot_alloc |-> alloc_gap[SeqW-1])
+  else $error("mz_rtx: resend read of a segment wholly below snd_una");
+
+  // Mark a slot whose every byte has left in a frame
+  logic [Slots-1:0] streamed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      streamed <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        if (slot_alloc && alloc_slot == SlotW'(i)) begin
+          streamed[i] <= 1'b0;
+        end else if (stream_last && stream_slot == SlotW'(i)) begin
+          streamed[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Only a frame cut before its last byte offers its slot again
+  a_offer_once :
+  assert property (@(posedge clk) disable iff (rst) offer |-> !streamed[offer_slot])
+  else $error("mz_rtx: resend offered again after all of it was sent");
 endmodule
 
 bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
@@ -172,5 +216,13 @@ bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
     .seg_seq(u_wr.hdr_seq),
     .seg_base(u_wr.ring_base[u_wr.hdr_sid[SidIdxW-1:0]]),
     .seg_mask(u_wr.ring_mask[u_wr.hdr_sid[SidIdxW-1:0]]),
-    .burst_bytes(u_wr.take_q)
+    .burst_bytes(u_wr.take_q),
+    .slot_alloc(u_rd.req_alloc),
+    .alloc_slot(u_rd.free_slot),
+    .alloc_end(u_rd.req_seq + SeqW'(u_rd.req_len)),
+    .alloc_acked(u_rd.acked[u_rd.req_sid[SidIdxW-1:0]]),
+    .stream_last(u_rd.beat_fire && resend.last),
+    .stream_slot(u_rd.out_slot),
+    .offer(resend.rdy_valid && resend.rdy_ready),
+    .offer_slot(u_rd.shown_slot)
 );
