@@ -80,6 +80,7 @@ package mz_tb_pkg;
   `include "tests/mz_recovery_test.svh"
   `include "tests/mz_test_resend_partial_ack.svh"
   `include "tests/mz_test_gbn_three_drops.svh"
+  `include "tests/mz_test_rto_resend_once.svh"
   `include "tests/mz_test_persist_small_window.svh"
   `include "tests/mz_test_ring_ack_room.svh"
   `include "tests/mz_test_persist_short_last.svh"
@@ -286,6 +287,10 @@ package mz_tb_pkg;
       end
       "gbn_three_drops": begin
         mz_test_gbn_three_drops test = new(env);
+        return test;
+      end
+      "rto_resend_once": begin
+        mz_test_rto_resend_once test = new(env);
         return test;
       end
       "persist_small_window": begin
