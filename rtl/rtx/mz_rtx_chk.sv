@@ -43,7 +43,8 @@ module mz_rtx_chk
     // Resend slots
     input logic slot_alloc,
     input logic [SlotW-1:0] alloc_slot,
-    input seq_t alloc_end,
+    input seq_t alloc_seq,
+    input logic [15:0] alloc_len,
     input seq_t alloc_acked,
     input logic stream_last,
     input logic [SlotW-1:0] stream_slot,
@@ -159,7 +160,7 @@ module mz_rtx_chk
   // A resend read takes the oldest segment that is not wholly acknowledged
   seq_t alloc_gap;
 
-  assign alloc_gap = alloc_acked - alloc_end;
+  assign alloc_gap = alloc_acked - alloc_seq - 32'(alloc_len);
 
   a_alloc_unacked :
   assert property (@(posedge clk) disable iff (rst) slot_alloc |-> alloc_gap[SeqW-1])
@@ -219,7 +220,8 @@ bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
     .burst_bytes(u_wr.take_q),
     .slot_alloc(u_rd.req_alloc),
     .alloc_slot(u_rd.free_slot),
-    .alloc_end(u_rd.req_seq + SeqW'(u_rd.req_len)),
+    .alloc_seq(u_rd.req_seq),
+    .alloc_len(u_rd.req_len),
     .alloc_acked(u_rd.acked[u_rd.req_sid[SidIdxW-1:0]]),
     .stream_last(u_rd.beat_fire && resend.last),
     .stream_slot(u_rd.out_slot),
