@@ -468,7 +468,7 @@ module mz_rtx_desc
   seq_t tail_next;
   seq_t less_gap;
   logic [Sessions-1:0] u3_hot;
-  seq_t u3_mask;
+  seq_t u3_size;
 
   // An ACK at the end of the last segment registered is on a segment
   // boundary. One past it may cover a segment whose push is still on its way.
@@ -489,7 +489,8 @@ module mz_rtx_desc
     u3_hot  <= u2_hot;
     u3_sid  <= u2_sid;
     u3_tail <= tail_next;
-    u3_mask <= u2_mask;
+    // Take the ring size here, so the edge needs one adder
+    u3_size <= u2_mask + 1'b1;
   end
 
   // Write the tail at once, so only the next operation needs the forward
@@ -514,7 +515,7 @@ module mz_rtx_desc
 
   always_ff @(posedge clk) begin
     edge_sid <= sid_t'(u3_sid);
-    edge_seq <= u3_tail + u3_mask + 1'b1;
+    edge_seq <= u3_tail + u3_size;
   end
 
   assign edge_valid = edge_out && !resetting[edge_sid[SidIdxW-1:0]];
