@@ -286,13 +286,14 @@ module mz_top
   assign s_axi_rid = axi.rid;
   assign s_axi_rdata = axi.rdata;
   assign s_axi_rresp = axi.rresp;
-  assign s_axi_rlast = axi.rlast;
+  // Qualify each last flag with its valid, because the storage behind it is not reset
+  assign s_axi_rlast = axi.rlast && s_axi_rvalid;
   assign s_axi_rvalid = axi.rvalid && !unit_rst;
   assign axi.rready = s_axi_rready;
 
   assign m_axis_evt_tdata = evt_out.tdata;
   assign m_axis_evt_tkeep = evt_out.tkeep;
-  assign m_axis_evt_tlast = evt_out.tlast;
+  assign m_axis_evt_tlast = evt_out.tlast && m_axis_evt_tvalid;
   assign m_axis_evt_tvalid = evt_out.tvalid && !unit_rst;
   assign evt_out.tready = m_axis_evt_tready;
 
@@ -305,7 +306,7 @@ module mz_top
 
   assign m_axis_tx_tdata = mac_tx.tdata;
   assign m_axis_tx_tkeep = mac_tx.tkeep;
-  assign m_axis_tx_tlast = mac_tx.tlast;
+  assign m_axis_tx_tlast = mac_tx.tlast && m_axis_tx_tvalid;
   assign m_axis_tx_tuser = mac_tx.tuser[0];
   assign m_axis_tx_tvalid = mac_tx.tvalid && !unit_rst;
   assign mac_tx.tready = m_axis_tx_tready;
@@ -326,7 +327,7 @@ module mz_top
   assign ddr.awready = m_axi_ddr_awready;
   assign m_axi_ddr_wdata = ddr.wdata;
   assign m_axi_ddr_wstrb = ddr.wstrb;
-  assign m_axi_ddr_wlast = ddr.wlast;
+  assign m_axi_ddr_wlast = ddr.wlast && m_axi_ddr_wvalid;
   assign m_axi_ddr_wvalid = ddr.wvalid && !unit_rst;
   assign ddr.wready = m_axi_ddr_wready;
   assign ddr.bid = m_axi_ddr_bid;
