@@ -44,6 +44,7 @@ module mz_sess_fv
     input logic [3:0] hit_reason,
     // Sessions the trigger unit names as having a hit on its way, free
     input logic [CfgSessions-1:0] hit_busy,
+    input logic prep_ready,
     input logic [CfgSessions-1:0] install_block,
 
     // Receive path and timers
@@ -118,6 +119,7 @@ module mz_sess_fv
   mz_gen_if gen ();
   mz_fire_rpt_if fire_rpt ();
   mz_job_if job ();
+  mz_prep_if prep ();
   mz_frame_done_if frame_done ();
   mz_ctr_if ctr ();
   mz_txcommit_if txcommit ();
@@ -146,6 +148,7 @@ module mz_sess_fv
       .gen(gen),
       .fire_rpt(fire_rpt),
       .job(job),
+      .prep(prep),
       .frame_done(frame_done),
       .ctr(ctr),
       .txcommit(txcommit),
@@ -269,6 +272,7 @@ module mz_sess_fv
     hit.refuse = hit_refuse;
     hit.reason = refuse_reason_e'(hit_reason);
     hit.busy = hit_busy;
+    prep.ready = prep_ready;
     gen.install_block = install_block;
     gen.stamp_next = '0;
   end

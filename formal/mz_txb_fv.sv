@@ -186,8 +186,8 @@ module mz_txb_fv
     job.spec = spec_e'(job_spec);
     job.trg = '0;
     job.tmpl = '0;
-    job.tick = '0;
-    job.ctr_ahead = '0;
+    job.prep_id = '0;
+    job.prep_round = '0;
     job.rec_seq = '0;
     job.hbuf_offset = job_hbuf_offset;
     job.rtx_slot = job_rtx_slot;
@@ -197,7 +197,8 @@ module mz_txb_fv
     job.alt_seq = '0;
     job.alt_ip_id = '0;
     job.alt_rec_seq = '0;
-    job.alt_ctr_ahead = '0;
+    job.prep_alt_id = '0;
+    job.prep_alt_round = '0;
     job.go_valid = go_valid;
     job.go_id = go_id;
     job.go_ok = go_ok;
@@ -251,8 +252,9 @@ module mz_txb_fv
     tpl_rd.data = '0;
     tpl_rd.keep = '1;
     tpl_rd.last = (tpl_left[0] == BeatsW'(1));
-    tpl_rd.fix_taken = 1'b0;
-    tpl_rd.fix_id = '0;
+    tpl_rd.prep_taken = 1'b0;
+    tpl_rd.prep_id = '0;
+    tpl_rd.prep_tls = 1'b0;
   end
 
   always_ff @(posedge clk) begin
