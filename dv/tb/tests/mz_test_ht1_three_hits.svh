@@ -1,10 +1,16 @@
 // Three hits of one tick on one TLS session
 
 class mz_test_ht1_three_hits extends mz_top_test;
+  // Name the single case apart, so that its capture files stay apart from
+  // those of the full test
+  static function string case_name();
+    return $test$plusargs("SECOND_ABORTED") ? "ht1_third_after_abort" : "ht1_three_hits";
+  endfunction
+
+  // Pass the name through a function, because a conditional in the argument
+  // list of super.new does not build in Verilator 5.052
   function new(mz_tb_env env);
-    // The single case runs under a name of its own, so that its capture files
-    // stay apart from those of the full test
-    super.new(env, $test$plusargs("SECOND_ABORTED") ? "ht1_third_after_abort" : "ht1_three_hits");
+    super.new(env, case_name());
     watchdog_cycles = 400000;
   endfunction
 
