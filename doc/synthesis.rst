@@ -62,7 +62,7 @@ flow both time the reset.
 Fourth run, as committed
 ------------------------
 
-This is the current figure of the whole design. After the third run, every unit's failing paths were fixed in the RTL and each unit was synthesized alone (sections below), and then ``make synth`` was run on the whole design at commit ``c65ed19``, with TLS host sends built. Later commits changed the session unit's job builder and commit pipeline (the issued ``snd_nxt`` is sampled with its pending carry); they were synthesized with ``make synth TOP=mz_sess`` only. The run took 16 minutes on 4 threads.
+This was the figure of the whole design until the sixth run below. After the third run, every unit's failing paths were fixed in the RTL and each unit was synthesized alone (sections below), and then ``make synth`` was run on the whole design at commit ``c65ed19``, with TLS host sends built. Later commits changed the session unit's job builder and commit pipeline (the issued ``snd_nxt`` is sampled with its pending carry); they were synthesized with ``make synth TOP=mz_sess`` only. The run took 16 minutes on 4 threads.
 
 ================================================  ===================  ===================
 Figure                                            Third run            Fourth run
@@ -287,6 +287,67 @@ These paths of the fourth run were not changed:
 - The drain limit of ``u_ctl`` (up to -27.3 ps) and the issued ``snd_nxt`` adders of ``u_commit`` (up to -12.6 ps) in earlier unit runs.
 - Paths from input ports of the unit (``hs.sid`` into ``u_hs.count``, -32.2 ps in ``mz_ghash`` 1), which carry the 350 ps input delay of a unit run.
 
+
+
+Sixth run, merged design
+------------------------
+
+After the fifth run the hit-time start of fires (prepare IDs in ``u_sess.u_prep``, per-ID buffers in the template unit and the frame builder), the message-start confirmation and drain end in the session unit, the timer and ring-manager pipeline changes and the module splits were merged. ``make synth NPROC=4`` was then run on the whole design at commit ``7a7291a``. Two later commits are not in it: the resend reader fix with the registered ring size of ``mz_rtx_desc`` (``make synth TOP=mz_rtx`` meets the clock by 0.1 ps) and the last flags of the output streams qualified with their valid in ``mz_top``.
+
+================================================  ===================
+Figure                                            Sixth run
+================================================  ===================
+Cells                                             1,429,697
+Registers                                         273,724
+Area (um²)                                        431,567.8
+Worst setup slack, ideal clock (ps)               -301.9
+Total negative slack (ps)                         -221,307
+Endpoints with negative slack                     1,968
+Estimate of the layout                            missed by 158 ps
+================================================  ===================
+
+This is the third attempt at closing the clock, and the design misses 1,739 ps at the slow corner. The miss stands in the README's known issues with this figure. The fourth run's -189.2 ps is the best whole-design figure so far, of RTL without the hit-time start.
+
+.. table:: Failing endpoints per unit, sixth run
+
+   =========  ==========  ================  ================
+   Unit       Failing     Total negative    Worst slack (ps)
+              endpoints   slack (ps)
+   =========  ==========  ================  ================
+   mz_sess    1,723       -209,966          -301.9
+   mz_trig    128         -7,286            -177.2
+   mz_ghash   11          -661              -125.7
+   mz_rtx     10          -299              -91.2
+   mz_txb     28          -1,527            -77.4
+   mz_tmr     18          -530              -73.8
+   mz_tmpl    49          -1,026            -55.5
+   mz_rx      1           -15               -15.2
+   mz_aes     0           0                 met
+   mz_host    0           0                 met
+   =========  ==========  ================  ================
+
+Most of the new negative slack is in the prepare-ID logic of the session unit. The job allocation of the scheduler and the session states of ``u_ctl`` reach the request and release registers of ``u_prep`` in one cycle. Registering the release at the job's take, and the session state that the give reads, are the first fixes for a fourth attempt.
+
+.. table:: Worst paths, sixth run
+
+   ======  ===========================================  ===========================================
+   Slack   From                                         To
+   ======  ===========================================  ===========================================
+   -301.9  ``u_sess.u_sched.out_job``                   ``u_sess.u_prep.req``
+   -261.9  ``u_sess.u_ctl.state``                       ``u_sess.u_prep.req``
+   -244.9  ``u_sess.u_ctl.state``                       ``u_sess.u_prep.want``
+   -217.2  ``u_sess.u_sched.u_build``                   ``u_sess.u_sched.spare_job``
+   -216.6  ``u_sess.u_sched.u_build``                   ``u_sess.u_sched.out_job``
+   -198.5  ``u_sess.u_sched.u_build``                   ``u_sess.u_sched.c_chk``
+   -196.6  ``u_sess.u_ctl.state``                       ``u_sess.u_prep.out_id``
+   -179.2  ``u_sess.u_ctl.state``                       ``u_sess.u_prep.flight_prep``
+   -177.2  ``u_sess.u_fire.hit_entry``                  ``u_trig.u_use.use_count``
+   -169.0  ``u_trig.u_upd.scan``                        ``u_trig.u_upd.scan_free``
+   -125.7  ``u_ghash.u_pre.u_pow``                      ``u_ghash.u_pre.u_pow``
+   -112.1  ``u_sess.frame_q.id``                        ``u_sess.u_prep.req``
+   -101.1  ``u_sess.u_ctl.timer_hb_sid``                ``u_sess.u_ctl.drain_msg``
+   -96.5   ``u_sess.u_ctl.sweep``                       ``u_sess.u_ctl.state``
+   ======  ===========================================  ===========================================
 
 
 Results
