@@ -2,15 +2,6 @@
 
 Each case gives the stimulus, the outcome the interface guide requires, what the design did, and the unit it most likely comes from. A case is removed when its test passes.
 
-## TLS tick to wire
-
-Tests `tls_tick_to_wire` (seed 27), `tls_tick_to_wire_variants` (seed 88) and `tls_arm_to_fireable` (seed 90).
-
-* Stimulus: a tick that hits one trigger with spec=header on an idle TLS session, table 75% full, AES-128 and AES-256, with and without 802.1Q and timestamps.
-* Expected: beat 0 of the frame within 12 cycles of the tick's last beat (the guide, The fire path).
-* Seen: 15 cycles on every variant. A plain session's fire takes 10.
-* Unit: the template request and GHASH correction start when the frame builder takes the job (session table, template unit and frame builder).
-
 ## Hits refused with QUEUE_FULL on idle sessions
 
 Test `full_tick` (seed 97).
@@ -20,23 +11,41 @@ Test `full_tick` (seed 97).
 * Seen: 8 hits are REFUSED with QUEUE_FULL.
 * Unit: the session table's fire pool refuses a hit when it is full.
 
-## Idle cycles before fires during TLS host sends
+## Third fire of a tick after an aborted second
 
-Test `tls_host_send_line_rate_fires` (seed 105).
+Test `ht1_third_after_abort` (seed 124).
 
-* Stimulus: 1,024-byte HOST_SENDs on 64 TLS sessions at the 25 Gb/s MAC rate, with 118 fires on sessions that have no send open.
-* Expected: a fire whose tick's last beat is accepted at least 12 cycles before the cycle after the last beat of the frame ahead starts in that cycle, and no other idle cycle is caused by the engine while host records wait (the guide, The fire path).
-* Seen: 170 idle cycles in the measured window, all before fire frames. Every one of the 86 fires in that window came in time.
-* Unit: the frame builder has two job slots. While a host frame is on the wire the other slot holds the next staged host segment, so the fire waits in the session unit, is taken into the slot that the ending frame frees, and starts once its template and tag are ready.
+* Stimulus: three hits of one tick on one idle TLS session, where the second frame fails its peer-window check with spec=header and is aborted.
+* Expected: the third frame starts within 3 cycles of the aborted second frame's last beat (the guide, The fire path).
+* Seen: 12 cycles.
+* Unit: session table. The third fire's variant for a committed second frame needs record r + 2, whose slot is rebuilt only after the first frame's checksum beat, so the fire is taken only once the second frame has aborted.
 
-## Resend loop after a timeout
+## send_time of a fire that waited behind a host record
 
-Test `random_net` (seed 221).
+Test `ht5_send_time` (seed 125).
 
-* Stimulus: random traffic with network faults. Session 3 is plain TCP with a ``cwnd_floor`` of 2 and carries host sends only. The peer drops the last segment of a message (seq 0xe48a39db, 506 bytes), the next message's first segment (616 bytes) arrives, and the peer answers it with a duplicate ACK for 0xe48a39db. The segment is resent after the timeout and the peer acknowledges everything up to 0xe48a3e3d in cycle 30892.
-* Expected: snd_una moves to 0xe48a3e3d, which is the recovery point, recovery ends and nothing of the segment is resent (the guide, Retransmission and Timers and congestion control).
-* Seen: the segment at 0xe48a39db is resent about 10 cycles after every ACK of the peer, 351 times until the end of the run at cycle 84669, while later messages of the session go out and are acknowledged up to 0xe48a5770. The resends are byte for byte the first copy.
-* Unit: acknowledgment handling in the session table or the retransmission unit after a timeout.
+* Stimulus: a tick on a TLS session while a 1,024-byte host record of the session is on the wire, with a template that patches send_time.
+* Expected: send_time is the PTP time of the frame's first beat within the specification's bound, and the fire is prepared a few cycles before that beat.
+* Seen: send_time lies within the bound, but the fire is prepared when the scheduler takes it into the job queue, up to a frame time before its first beat.
+* Unit: session table and frame builder (the time at which a waiting fire is prepared).
+
+## Fires of a short TLS template at the line time
+
+Test `tls_short_stream` (seed 95).
+
+* Stimulus: ticks 21 cycles apart, the line time of the frame, each hitting a trigger of a 16-byte TLS template on one session.
+* Expected: one fire every 21 cycles and no refusal.
+* Seen: one fire every 36 cycles, and 5 of 23 are refused with QUEUE_FULL.
+* Unit: not isolated. The cipher unit rebuilds 18 keystream blocks for every record whatever the length of the armed templates, and the share of that rebuild against the fire preparation was not measured.
+
+## Random mix, seed 201, in the coverage build
+
+Test `random_mix` (seed 201), as ``make coverage`` runs it. The simulator of ``make coverage`` draws different random traffic from the same seed, and under ``make test`` the seed passes.
+
+* Stimulus: random mix of fires and host sends on 12 sessions, 200 steps.
+* Expected: frame 157, for trigger 482 on the tick instr=0x00c0393f side=ask px=-78 qty=165 seq=95, has 249 bytes (reference model).
+* Seen: 209 bytes. The scoreboard stops the run at that frame.
+* Unit: not analysed yet, so the model is not ruled out.
 
 ## Specification questions
 
