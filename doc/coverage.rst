@@ -99,18 +99,24 @@ checker of the unit that decides the event.
      - ``mz_trig_chk``
      - The trigger unit holds a tick, or a table update meets a tick in the compare pipeline
 
-``c_msg_start_held`` is tied off in the bind of ``mz_sess_chk`` because the
-session unit has no message-start confirmation yet. The signal that confirms
-a start must be connected there when it exists.
+``c_msg_start_held`` counts a cycle in which a host message is offered and its
+start is held only because a hit of its session is on its way, after the
+confirmation delay has passed.
 
 Results
 =======
 
-The last complete run of ``make coverage`` was made before the cover points
-above were added, and hit 97.8% of the lines (8,607 of 8,805) and 98.0% of
-the branches (5,154 of 5,260). The checkers' new lines count in the next run.
+The last run of ``make coverage``, on the merged design with the random tests,
+ran 91 tests. One of them, the random mix on seed 201, failed in this simulator
+(it is now a known issue), so the step reported no figure. The data of the
+other 90 runs, read with the same functions of ``dv/scripts/coverage.py``, hit
+98.1% of the lines (9,275 of 9,455) and 98.3% of the branches (5,535 of 5,632),
+and reached 35 of the 45 cover points. The ten points not reached are those of
+``dv/coverage_known.list``. ``c_msg_start_held`` was reached by
+``top_hs2_start_order``, the TLS forms of ``top_pm3_message_behind_abort`` and
+five of the six random runs.
 
-The cover points were then checked in the simulator on every run of the
+Before that run, the cover points were checked in the simulator on every run of the
 coverage list, with a copy of the sources in which each ``cover property``
 printed its name when it matched. That run passed all 70 tests and reached
 34 of the 45 points, and the table gives the tests that reached each one.
@@ -188,7 +194,7 @@ them with their tests in ``cover_points.txt``.
    * - ``c_fire_aes256``
      - ``top_dec4_tls_fires``, ``top_dr1_second_fire`` and 7 more
    * - ``c_msg_start_held``
-     - none (known miss)
+     - ``top_hs2_start_order``, ``top_pm3_message_behind_abort`` and the random runs (``make coverage``)
    * - ``c_patch_bin_ctr``
      - ``top_ddr_error``, ``top_dec2_moves`` and 39 more
    * - ``c_patch_ascii_ctr``
