@@ -42,7 +42,7 @@ SLANG_ARGS := lint/slang.f
 help:
 	@echo "Targets:"
 	@echo "  lint       formatter check, Verilator -Wall and slang on the full, layout and formal builds"
-	@echo "  test       every test of dv/tests.list on $(NPROC) jobs, results in build/test/"
+	@echo "  test       every test of dv/tests.list on $(NPROC) jobs, results in build/test/ (TESTS=... picks some)"
 	@echo "  elab       design rule check of the full build (latches, loops, drivers)"
 	@echo "  model      protocol models (model/run.sh)"
 	@echo "  synth      full-size synthesis at the ASAP7 slow corner, reports in build/synth/"
@@ -97,9 +97,12 @@ $(addprefix lint-slang-,$(LINT_BUILDS)): lint-slang-%:
 	  cat build/lint/slang_$*.log; echo "lint: slang on $* FAILED"; exit 1; \
 	fi
 
+# TESTS selects tests by name (make test TESTS="unit_sess top_fire_basic")
+TESTS ?=
+
 test:
 	$(PYTHON) dv/scripts/run_tests.py --list dv/tests.list --known dv/known_issues.list \
-	  --jobs $(NPROC) --out build/test
+	  --jobs $(NPROC) --out build/test $(addprefix --only ,$(TESTS))
 
 elab:
 	$(call require_tool,$(SYN_EXE))
