@@ -259,6 +259,9 @@ class mz_ref_model;
   // message longer than FIRE_WAIT_LIMIT, or the session's fire queue has this many places
   bit fire_stale[Sessions];
   int fire_queue_room[Sessions];
+  // The kill switch of the session was set while its next fire frame was on the wire, and
+  // the frame must end with the abort flag on this beat; -1 when not
+  int late_kill_beat[Sessions];
   // Messages of each session not yet started, and started ones with bytes still to leave
   mz_model_message waiting[Sessions][$];
   mz_model_message sending[Sessions][$];
@@ -318,6 +321,7 @@ class mz_ref_model;
     foreach (fire_stale[i]) begin
       fire_stale[i] = 1'b0;
       fire_queue_room[i] = -1;
+      late_kill_beat[i] = -1;
       cut_reason[i] = -1;
       cut_cycle[i] = -1;
       stopping[i] = 1'b0;
@@ -1839,6 +1843,15 @@ class mz_ref_model;
         frames.push_back(frame);
       end
       expect_refused(trg, sid, tmpl, reason, text);
+      return;
+    end
+
+    // A kill seen before the checksum beat refuses a fire that passed every other check
+    if (item.spec == mz_pkg::SPEC_HEADER && late_kill_beat[sid] >= 0) begin
+      frame.abort = 1'b1;
+      frame.abort_by_bytes = 8 * (late_kill_beat[sid] + 1);
+      frames.push_back(frame);
+      expect_refused(trg, sid, tmpl, 4, {text, ", killed on the wire"});
       return;
     end
 

@@ -106,6 +106,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_stopped_rx.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
   `include "tests/mz_test_random.svh"
+  `include "tests/mz_test_abort_beat.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -436,6 +437,10 @@ package mz_tb_pkg;
       end
       "random": begin
         mz_test_random test = new(env);
+        return test;
+      end
+      "abort_beat": begin
+        mz_test_abort_beat test = new(env);
         return test;
       end
       default: return null;
