@@ -55,6 +55,7 @@ def run(test, binary, out_dir, error_re):
         "+verilator+rand+reset+2",
         f"+verilator+coverage+file+{data}",
         *test.plusargs,
+        f"+SEED={test.seed}",
         f"+OUT={capture_dir}/{test.name}_s{test.seed}",
     ]
     reason = ""

@@ -117,7 +117,8 @@ def read_known(path):
 
 
 def command_for(test, settings):
-    plusargs = list(test.plusargs)
+    # Tests that draw their own traffic take the seed as a plusarg, so both simulators agree
+    plusargs = list(test.plusargs) + [f"+SEED={test.seed}"]
     # A runner that shares the folder with another keeps the captures apart
     capture_dir = getattr(settings, "capture_dir", "")
     if capture_dir:
