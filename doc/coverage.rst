@@ -222,6 +222,58 @@ them with their tests in ``cover_points.txt``.
    * - ``c_variant_lead_aborts``
      - ``top_dr1_second_fire``, ``top_pm2_abort_follower`` and 2 more
 
+Aborts and refusals
+===================
+
+The abort tests (``top_abort_beat`` and its TLS and follower forms) hold one
+beat of a speculative fire frame at the MAC for 64 cycles and set the kill
+switch during the hold, so that the next beat is the first one offered after
+the kill. The beat before the target is held, from beat 0 for an abort on
+beat 1 to beat 5 for an abort on the checksum beat, on a session without and
+one with 802.1Q and timestamps. The follower form sends one tick to two
+triggers of one session, the older one too long for the peer window. After
+every abort the test checks that one REFUSED event and no FIRED event follow,
+that no ring write is issued, that ``TX_ABORTS`` and ``REFUSALS`` move by one
+and ``TX_FRAMES`` and ``FIRES`` do not, and that the next fire leaves with the
+sequence number, record, IP identification and counters of the aborted one.
+The capture goes through scapy, AESGCM and tshark.
+
+The reference model takes a kill that a test sets while a frame is on the
+wire as a condition the test states, as it does for a stale or a full fire
+queue. The test tells the model the beat that the kill reached
+(``late_kill_beat``), and the model then refuses the fire with KILL and
+expects its frame to end with the abort flag by that beat.
+
+The random test draws all of its traffic from its own generator, seeded by
+the ``+SEED`` plusarg that both test runners pass, so that the simulator and
+the coverage build draw the same traffic. Every third session (under network
+faults, session 9 in place of session 7) is a refusal session. It has a cwnd
+floor of two segments, an unscaled peer window and one trigger, template and
+instrument of its own that the other steps leave alone. Its role, in turn, is
+a cwnd of ten segments of 100 to 160 bytes, a 4 KiB ring or a rate bucket of
+one to three fires. With ``+DESC_ROLE`` (``top_random_refuse``) the roles also
+take 32 descriptors in a 1 MiB ring. A refusal step waits until
+the session has nothing queued, unacknowledged or predicted, and then runs
+one of:
+
+* ticks with acknowledgments held until the role's check refuses one (CWND,
+  RING or DESC), or ticks each acknowledged until the bucket is empty (RATE),
+  kept two timer ticks and 200 cycles clear of the bucket's refill edges;
+* a peer window opened to between half and twice the segment;
+* the kill bit or the global kill set ahead of the tick;
+* the kill bit set 0 to 24 cycles after the tick starts. The guide gives no
+  latency from the register write to the late kill check, so the wire decides
+  between a refusal at the hit, an abort by the checksum beat and a whole
+  frame, and the model replays the tick with that decision.
+
+Every seed ends with the count of each refusal reason and of aborted frames,
+runs refusal steps for any of PEER_WINDOW, CWND, RING, RATE, KILL, the abort
+and, with the descriptor role, DESC that it has not reached, and fails if one
+is still missing. The
+other sessions keep the cwnd floor of 200 segments and the full or closed
+windows of the earlier random runs, because their ticks meet acknowledgments
+in flight, whose order against a fire's checks the model does not bound.
+
 Assertions in Verilator
 =======================
 

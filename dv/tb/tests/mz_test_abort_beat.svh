@@ -4,20 +4,20 @@
 // is offered, because the sink's ready is registered
 class mz_abort_hold extends mz_tx_hold;
   mz_mac_tx_sink sink;
-  int beat;
+  int held_beat;
   int cycles;
   int count;
 
-  function new(mz_mac_tx_sink sink, int beat, int cycles);
+  function new(mz_mac_tx_sink sink, int held_beat, int cycles);
     this.sink = sink;
-    this.beat = beat;
+    this.held_beat = held_beat;
     this.cycles = cycles;
     count = 0;
   endfunction
 
-  function bit hold(int at);
-    if (at != beat || count >= cycles) return 1'b0;
-    if (sink.current == null) return beat == 0;
+  function bit hold(int beat);
+    if (beat != held_beat || count >= cycles) return 1'b0;
+    if (sink.current == null) return held_beat == 0;
     count++;
     return 1'b1;
   endfunction

@@ -1,5 +1,33 @@
 // Random traffic on fixed seeds
 
+// Traffic generator of its own, so that every simulator draws the same traffic from a seed
+class mz_prng;
+  longint unsigned state;
+
+  function new(longint unsigned seed);
+    state = seed ^ 64'h9e37_79b9_7f4a_7c15;
+    if (state == 0) state = 64'h1;
+  endfunction
+
+  // xorshift64*
+  function int unsigned word();
+    longint unsigned product;
+    state   = state ^ (state >> 12);
+    state   = state ^ (state << 25);
+    state   = state ^ (state >> 27);
+    product = state * 64'h2545_f491_4f6c_dd1d;
+    return product[63:32];
+  endfunction
+
+  // A number from low to high, bounds in either order, as $urandom_range takes them
+  function int unsigned range(int unsigned first, int unsigned second = 0);
+    int unsigned low = (first < second) ? first : second;
+    int unsigned high = (first < second) ? second : first;
+    longint unsigned span = longint'(high) - longint'(low) + 1;
+    return low + int'(longint'(word()) % span);
+  endfunction
+endclass
+
 // One step of the random traffic
 class mz_random_step;
   typedef enum {
@@ -12,42 +40,21 @@ class mz_random_step;
     STEP_TMPL_LOAD,
     STEP_KILL,
     STEP_REINSTALL,
-    STEP_WAIT
+    STEP_WAIT,
+    STEP_REFUSE
   } kind_e;
 
-  rand kind_e       kind;
-  rand int unsigned session;
-  rand int unsigned length;
-  rand int unsigned count;
-  rand int unsigned choice;
-  rand int unsigned pause;
+  kind_e       kind;
+  int unsigned session;
+  int unsigned length;
+  int unsigned count;
+  int unsigned choice;
+  int unsigned pause;
   // Weights of the step kinds, set by the test's mode
-  int               weight     [kind_e];
-  int               sessions;
-  int               max_length;
-  mz_bytes_t        data;
-
-  constraint c_kind {
-    kind dist {
-      STEP_TICKS     := weight[STEP_TICKS],
-      STEP_HOST_SEND := weight[STEP_HOST_SEND],
-      STEP_RAW_SEND  := weight[STEP_RAW_SEND],
-      STEP_ARM       := weight[STEP_ARM],
-      STEP_DISARM    := weight[STEP_DISARM],
-      STEP_MODIFY    := weight[STEP_MODIFY],
-      STEP_TMPL_LOAD := weight[STEP_TMPL_LOAD],
-      STEP_KILL      := weight[STEP_KILL],
-      STEP_REINSTALL := weight[STEP_REINSTALL],
-      STEP_WAIT      := weight[STEP_WAIT]
-    };
-  }
-  constraint c_ranges {
-    session < sessions;
-    length inside {[1 : max_length]};
-    count inside {[1 : 6]};
-    choice < 1000;
-    pause inside {[0 : 600]};
-  }
+  int          weight     [kind_e];
+  int          sessions;
+  int          max_length;
+  mz_bytes_t   data;
 
   function new();
     weight[STEP_TICKS] = 30;
@@ -60,14 +67,28 @@ class mz_random_step;
     weight[STEP_KILL] = 0;
     weight[STEP_REINSTALL] = 0;
     weight[STEP_WAIT] = 10;
+    weight[STEP_REFUSE] = 0;
     sessions = 1;
     max_length = 1;
   endfunction
 
-  // Size and fill the payload after the fields are chosen
-  function void post_randomize();
+  // Draw the kind by weight, then the fields, then the payload
+  function void draw(mz_prng prng);
+    int total = 0;
+    int pick;
+    foreach (weight[kind_index]) total += weight[kind_index];
+    pick = int'(prng.range(total - 1));
+    foreach (weight[kind_index]) begin
+      if (pick >= 0 && pick < weight[kind_index]) kind = kind_index;
+      pick -= weight[kind_index];
+    end
+    session = prng.range(sessions - 1);
+    length  = prng.range(max_length, 1);
+    count   = prng.range(6, 1);
+    choice  = prng.range(999);
+    pause   = prng.range(600);
     data.delete();
-    for (int i = 0; i < length; i++) data.push_back(8'($urandom));
+    for (int i = 0; i < length; i++) data.push_back(8'(prng.word()));
   endfunction
 endclass
 
@@ -79,7 +100,28 @@ class mz_test_random extends mz_tls_send_test;
   // Queued fires the engine holds in all, and per session (the guide, Limits)
   localparam int FiresInAll = 8;
   localparam int FiresPerSession = 4;
+  // Refusal sessions and the check their role fails first with acknowledgments held:
+  // cwnd of 10 segments of 100 to 160 bytes, a 4 KiB ring, or 32 descriptors. A body of at
+  // least 160 bytes reaches the cwnd and ring limits before the 32nd segment (4,096 / 160
+  // is below 26), and 32 bodies of at most 278 bytes fit cwnd 10 x 1,460.
+  localparam int RoleCwnd = 0;
+  localparam int RoleRing = 1;
+  localparam int RoleDesc = 2;
+  localparam int RoleRate = 3;
+  localparam int RefusalBodyMin = 160;
+  localparam int RefusalTrigger = TriggersPerSession - 1;
+  // Fires of one run with acknowledgments held, more than the 32 descriptors
+  localparam int RunFires = 36;
+  // Reasons the test must reach on every seed
+  localparam int Reasons = 9;
 
+  mz_prng prng;
+  // REFUSED events by reason and refusal steps by action
+  int refusal_steps[4];
+  // Data segments the peer had received on a session when it was last installed
+  int data_at_install[int];
+  bit desc_role;
+  int late_aborts;
   string mode;
   int sessions;
   int steps;
@@ -120,9 +162,13 @@ class mz_test_random extends mz_tls_send_test;
   int hits_sent;
 
   function new(mz_tb_env env);
+    int seed;
     super.new(env, "random");
     watchdog_cycles = 3000000;
     table_lock = new(1);
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    prng = new(longint'(seed));
+    desc_role = $test$plusargs("DESC_ROLE");
   endfunction
 
   // Completion of a command that may wait behind long host sends
@@ -191,6 +237,37 @@ class mz_test_random extends mz_tls_send_test;
     return offset;
   endfunction
 
+  // Every third session tests the head checks, with a trigger, template and instrument
+  // of its own that the other steps leave alone
+  function bit refusal_session(int sid);
+    // Under network faults session 7 carries host sends alone, so session 9 takes its place
+    if (mode == "net" && sid == 9) return 1'b1;
+    return sid % 3 == 1 && !host_only(sid);
+  endfunction
+
+  // Roles go round the refusal sessions in order. The descriptor role runs only with
+  // +DESC_ROLE, in a test of its own, because the engine refuses a fire with DESC when 30
+  // segments are unacknowledged against the guide's 32, and that failure would take every
+  // seed out of the suite.
+  function int role_of(int sid);
+    int index = 0;
+    for (int other = 0; other < sid; other++) if (refusal_session(other)) index++;
+    if (desc_role) return index % 4;
+    return (index % 3 == 2) ? RoleRate : index % 3;
+  endfunction
+
+  function logic [31:0] refusal_instrument(int sid);
+    return 32'h00e0_0000 + 32'(sid);
+  endfunction
+
+  task refusal_trigger(int sid, output logic [7:0] status);
+    logic [15:0] tag;
+    logic [63:0] detail;
+    arm(sid * TriggersPerSession + RefusalTrigger, 2 * sid, refusal_instrument(sid), 1'b1,
+        mz_pkg::COND_ANY, 64'sd0, 255, mz_pkg::SPEC_HEADER, tag);
+    late_done_status(tag, status, detail);
+  endtask
+
   // Under network faults every fourth session carries host sends alone, with a low cwnd
   // floor, so that NewReno decides when its messages start. The other sessions keep a high
   // floor, because a fire's congestion check meets ACKs in flight.
@@ -201,9 +278,9 @@ class mz_test_random extends mz_tls_send_test;
   // Session settings of one install
   function mz_session_cfg session_config(int sid, int mode_choice);
     mz_session_cfg cfg = new(sid);
-    cfg.mss = (mode == "net") ? $urandom_range(1460, 400) : $urandom_range(1460, 536);
-    cfg.ts_on = $urandom_range(1);
-    cfg.vlan_on = ($urandom_range(3) == 0);
+    cfg.mss = (mode == "net") ? prng.range(1460, 400) : prng.range(1460, 536);
+    cfg.ts_on = prng.range(1);
+    cfg.vlan_on = (prng.range(3) == 0);
     cfg.peer_wscale = 7;
     cfg.peer_wnd = 16'hffff;
     cfg.own_wscale = 7;
@@ -212,18 +289,42 @@ class mz_test_random extends mz_tls_send_test;
     cfg.cwnd_floor = host_only(sid) ? 2 : 200;
     cfg.local_port = 16'(next_port);
     next_port++;
-    cfg.snd_nxt = $urandom;
-    cfg.rcv_nxt = $urandom;
-    cfg.ip_id = 16'($urandom);
-    cfg.ts_offset = $urandom;
+    cfg.snd_nxt = prng.word();
+    cfg.rcv_nxt = prng.word();
+    cfg.ip_id = 16'(prng.word());
+    cfg.ts_offset = prng.word();
     cfg.ring_log2 = 20;
     cfg.ring_base = 40'h00_0010_0000 * 40'(sid + 1);
-    if (mode == "churn" && $urandom_range(3) == 0) begin
-      cfg.rate_burst  = $urandom_range(4, 1);
-      cfg.rate_period = $urandom_range(2000, 500);
+    if (mode == "churn" && prng.range(3) == 0) begin
+      cfg.rate_burst  = prng.range(4, 1);
+      cfg.rate_period = prng.range(2000, 500);
+    end
+    if (refusal_session(sid)) begin
+      // A host's own settings: a floor of two segments and an unscaled window
+      cfg.cwnd_floor = 2;
+      cfg.peer_wscale = 0;
+      cfg.peer_wnd = 16'hffff;
+      cfg.rate_burst = 0;
+      cfg.rate_period = 0;
+      cfg.ring_log2 = 20;
+      case (role_of(
+          sid
+      ))
+        RoleCwnd: cfg.mss = prng.range(160, 100);
+        RoleRing: begin
+          cfg.mss = 1460;
+          cfg.ring_log2 = 12;
+        end
+        RoleDesc: cfg.mss = 1460;
+        default: begin
+          cfg.mss = prng.range(1460, 536);
+          cfg.rate_burst = prng.range(3, 1);
+          cfg.rate_period = prng.range(300, 100);
+        end
+      endcase
     end
     // The tshark check builds a prologue record for every record number before the first
-    cfg.rec_seq = (mode_choice == 0) ? 0 : longint'($urandom_range(250));
+    cfg.rec_seq = (mode_choice == 0) ? 0 : longint'(prng.range(250));
     return cfg;
   endfunction
 
@@ -244,20 +345,29 @@ class mz_test_random extends mz_tls_send_test;
     configs[sid] = cfg;
     install(cfg, tag);
     late_done_status(tag, status, detail);
+    data_at_install[sid] = env.peer.by_sid(sid).data_segments;
+    // The rate bucket's period counts from the install, which the DONE follows closely
+    if (cfg.rate_burst != 0) begin
+      foreach (env.host.event_log[i]) begin
+        mz_event item = env.host.event_log[i];
+        if (item.etype == mz_pkg::EVT_DONE && item.beats[0][31:16] == tag)
+          env.model.sessions[sid].rate_cycle = item.cycle;
+      end
+    end
   endtask
 
   // Template with random length and fields, placed in the session's slot
-  task load_random(int tmpl, int sid, output logic [7:0] status);
-    int len = $urandom_range(256, 16);
+  task load_random(int tmpl, int sid, output logic [7:0] status, input int shortest = 16);
+    int len = prng.range(256, shortest);
     mz_patch_cfg patches[$];
     logic [15:0] tag;
     logic [63:0] detail;
     mz_bytes_t body;
-    for (int i = 0; i < len; i++) body.push_back(8'h20 + 8'($urandom_range(94)));
-    if (len >= 64 && $urandom_range(1)) order_patches(len, patches);
+    for (int i = 0; i < len; i++) body.push_back(8'h20 + 8'(prng.range(94)));
+    if (len >= 64 && prng.range(1)) order_patches(len, patches);
     else begin
-      patches.push_back(mz_patch(0, 4, mz_pkg::PATCH_BIN_CTR, $urandom_range(1)));
-      if (len >= 12) patches.push_back(mz_patch(4, 8, mz_pkg::PATCH_TICK_BIN, $urandom_range(5)));
+      patches.push_back(mz_patch(0, 4, mz_pkg::PATCH_BIN_CTR, prng.range(1)));
+      if (len >= 12) patches.push_back(mz_patch(4, 8, mz_pkg::PATCH_TICK_BIN, prng.range(5)));
     end
     template_load(tmpl, sid, body, patches, TemplateSlot * (tmpl % 64), tag);
     late_done_status(tag, status, detail);
@@ -267,11 +377,12 @@ class mz_test_random extends mz_tls_send_test;
   task arm_random(int sid, int trg, output logic [7:0] status);
     logic [15:0] tag;
     logic [63:0] detail;
-    int tmpl = 2 * sid + $urandom_range(1);
-    int instr = $urandom_range(instrument_count - 1);
-    mz_pkg::cond_e cond = mz_pkg::cond_e'($urandom_range(5));
-    arm(trg, tmpl, instruments[instr], 1'b1, cond, 64'sd0, $urandom_range(30, 1),
-        mz_pkg::spec_e'($urandom_range(1)), tag);
+    int tmpl = 2 * sid + prng.range(1);
+    int instr = prng.range(instrument_count - 1);
+    mz_pkg::cond_e cond = mz_pkg::cond_e'(prng.range(5));
+    int fires = prng.range(30, 1);
+    mz_pkg::spec_e spec = mz_pkg::spec_e'(prng.range(1));
+    arm(trg, tmpl, instruments[instr], 1'b1, cond, 64'sd0, fires, spec, tag);
     late_done_status(tag, status, detail);
   endtask
 
@@ -299,8 +410,8 @@ class mz_test_random extends mz_tls_send_test;
     mz_tick burst[$];
     table_lock.get();
     for (int i = 0; i < count; i++) begin
-      int instr = (i == 0 && first >= 0) ? first : $urandom_range(instrument_count - 1);
-      longint price = longint'($urandom_range(200)) - 100;
+      int instr = (i == 0 && first >= 0) ? first : prng.range(instrument_count - 1);
+      longint price = longint'(prng.range(200)) - 100;
       int trial_session[int] = per_session;
       int trial_total = total;
       bit fits = 1'b1;
@@ -312,7 +423,7 @@ class mz_test_random extends mz_tls_send_test;
       used[instr] = 1;
       per_session = trial_session;
       total = trial_total;
-      burst.push_back(make_tick(instruments[instr], price, 1'b1, longint'($urandom_range(1000))));
+      burst.push_back(make_tick(instruments[instr], price, 1'b1, longint'(prng.range(1000))));
     end
     foreach (burst[i]) begin
       burst[i].feed_time = 32'(mz_now());
@@ -333,12 +444,12 @@ class mz_test_random extends mz_tls_send_test;
     table_lock.put();
   endtask
 
-  task host_message(mz_random_step step);
+  task host_message(mz_random_step step, bit any_session = 1'b0);
     int sid = step.session;
     int len = step.length;
     int offset;
     logic [15:0] tag;
-    if (!configs.exists(sid)) return;
+    if (!configs.exists(sid) || refusal_session(sid) && !any_session) return;
     if (configs[sid].mode != mz_pkg::MODE_TCP && len > 16384) len = 16384;
     retire_sends();
     if (sends_of(sid) >= 3) return;
@@ -368,7 +479,7 @@ class mz_test_random extends mz_tls_send_test;
       end
     end
     if (found.size() == 0) return -1;
-    return found[$urandom_range(found.size()-1)];
+    return found[prng.range(found.size()-1)];
   endfunction
 
   // ARP-like frame of random length, so that no one takes it for a session segment
@@ -379,7 +490,7 @@ class mz_test_random extends mz_tls_send_test;
     mz_bytes_t frame = step.data;
     retire_sends();
     if (raw_tags.size() >= 3) return;
-    while (frame.size() < len) frame.push_back(8'($urandom));
+    while (frame.size() < len) frame.push_back(8'(prng.word()));
     while (frame.size() > len) void'(frame.pop_back());
     for (int i = 0; i < 6; i++) frame[i] = 8'hff;
     frame[12] = 8'h08;
@@ -401,6 +512,16 @@ class mz_test_random extends mz_tls_send_test;
     logic [7:0] status;
     int sid = step.session;
     if (!configs.exists(sid) || window_closed()) return;
+    // Refusal sessions keep their own trigger, template and instrument
+    if (refusal_session(
+            sid
+        ) && step.kind != mz_random_step::STEP_KILL && step.kind != mz_random_step::STEP_REINSTALL)
+      return;
+    if ((step.kind == mz_random_step::STEP_DISARM || step.kind == mz_random_step::STEP_MODIFY) &&
+        refusal_session(
+            pick_trigger(step.choice, 1'b0) / TriggersPerSession
+        ))
+      return;
     table_lock.get();
     case (step.kind)
       mz_random_step::STEP_ARM: begin
@@ -420,10 +541,13 @@ class mz_test_random extends mz_tls_send_test;
         logic [15:0] tag;
         logic [63:0] detail;
         int trg = pick_trigger(step.choice);
-        int tmpl = 2 * sid + $urandom_range(1);
-        modify(trg, tmpl, instruments[$urandom_range(instrument_count-1)], 1'b1,
-               mz_pkg::cond_e'($urandom_range(5)), longint'($urandom_range(100)) - 50,
-               $urandom_range(30, 1), mz_pkg::spec_e'($urandom_range(1)), tag);
+        int tmpl = 2 * sid + prng.range(1);
+        int instr = prng.range(instrument_count - 1);
+        mz_pkg::cond_e cond = mz_pkg::cond_e'(prng.range(5));
+        longint price = longint'(prng.range(100)) - 50;
+        int fires = prng.range(30, 1);
+        mz_pkg::spec_e spec = mz_pkg::spec_e'(prng.range(1));
+        modify(trg, tmpl, instruments[instr], 1'b1, cond, price, fires, spec, tag);
         late_done_status(tag, status, detail);
         modifies++;
       end
@@ -441,9 +565,13 @@ class mz_test_random extends mz_tls_send_test;
   endtask
 
   // A trigger of the test's sessions, armed or not, or a filler trigger
-  function int pick_trigger(int choice);
-    if (fill_ids.size() > 0 && choice % 4 == 0) return fill_ids[$urandom_range(fill_ids.size()-1)];
-    return $urandom_range(sessions - 1) * TriggersPerSession + choice % TriggersPerSession;
+  function int pick_trigger(int choice, bit take = 1'b1);
+    if (fill_ids.size() > 0 && choice % 4 == 0) begin
+      if (!take) return 0;
+      return fill_ids[prng.range(fill_ids.size()-1)];
+    end
+    if (!take) return (choice / 4 % sessions) * TriggersPerSession;
+    return (choice / 4 % sessions) * TriggersPerSession + choice % TriggersPerSession;
   endfunction
 
   // Set or clear a session's kill bit or the global kill
@@ -505,6 +633,312 @@ class mz_test_random extends mz_tls_send_test;
     table_lock.get();
   endtask
 
+  // The session has nothing queued, unacknowledged, predicted or on its way, so that a tick
+  // meets settled window, congestion, ring and descriptor state
+  task wait_quiet(int sid, output bit quiet);
+    quiet = 1'b0;
+    for (int i = 0; i < 40000 && !quiet; i += 10) begin
+      mz_model_session session = env.model.sessions[sid];
+      quiet = session.installed && !env.model.stopping[sid] && env.model.waiting[sid].size() == 0 &&
+          !env.model.message_open(sid) && env.model.deferred[sid].size() == 0 &&
+          session.snd_una == session.snd_nxt && env.mac_rx.backlog() == 0;
+      foreach (env.model.frames[j]) if (env.model.frames[j].sid == sid) quiet = 1'b0;
+      if (!quiet) env.wait_cycles(10);
+    end
+    // A fire's window check uses the state of four cycles earlier (the guide, Where requests
+    // meet), and an ACK takes a few cycles through the receive path before that
+    if (quiet) env.wait_cycles(64);
+  endtask
+
+  // The tick is clear of the rate bucket's refill edges, which the guide places to within one
+  // timer tick of the period counted from the install. The model counts from the install's
+  // DONE, so the guard adds the cycles from the install to its event.
+  task rate_guard(int sid);
+    mz_model_session session = env.model.sessions[sid];
+    longint period = longint'(session.rate_period) * env.model.timer_tick;
+    longint guard = 2 * longint'(env.model.timer_tick) + 200;
+    if (session.rate_burst == 0 || period <= 4 * guard) return;
+    for (int i = 0; i < 4 * guard; i++) begin
+      longint phase = (mz_now() - session.rate_cycle) % period;
+      if (phase >= guard && phase <= period - guard) return;
+      env.wait_cycles(1);
+    end
+  endtask
+
+  // One tick on the session's refusal trigger; the reason, -1 for FIRED, -2 for nothing
+  task refusal_tick(int sid, output int reason);
+    int trg = sid * TriggersPerSession + RefusalTrigger;
+    longint price = longint'(prng.range(200)) - 100;
+    longint qty = longint'(prng.range(1000));
+    mz_tick hit = make_tick(refusal_instrument(sid), price, 1'b1, qty);
+    mz_event outcome;
+    send_tick(hit);
+    ticks_sent++;
+    hits_sent++;
+    outcomes_expected++;
+    wait_outcome(trg, hit.last_beat_cycle, outcome, 20000);
+    outcomes_expected = outcomes_seen();
+    reason = -2;
+    if (outcome == null) return;
+    reason = (outcome.etype == mz_pkg::EVT_FIRED) ? -1 : int'(outcome.beats[0][39:36]);
+    env.wait_cycles(40);
+    if (reason >= 0) settle_refused_frame(sid, hit.last_beat_cycle);
+    settle_short_aborts(sid);
+    env.scoreboard.flush();
+  endtask
+
+  // Ticks with acknowledgments held until the role's head check refuses one; a rate-limited
+  // session takes its ticks with every fire acknowledged until the bucket is empty
+  task head_run(int sid);
+    mz_peer_session peer = env.peer.by_sid(sid);
+    int role = role_of(sid);
+    int goal = (role == RoleCwnd) ? mz_pkg::RSN_CWND : (role == RoleRing) ? mz_pkg::RSN_RING :
+        (role == RoleDesc) ? mz_pkg::RSN_DESC : mz_pkg::RSN_RATE;
+    int reason = -1;
+    int count = 0;
+    int in_flight;
+    int bytes;
+    if (role != RoleRate) env.peer.suspend_acks(sid, 1'b1);
+    for (int i = 0; i < RunFires && reason != goal && reason > -2; i++) begin
+      if (role == RoleRate) begin
+        bit quiet;
+        wait_quiet(sid, quiet);
+        if (!quiet) break;
+        rate_guard(sid);
+      end
+      refusal_tick(sid, reason);
+      count++;
+    end
+    in_flight = env.model.sessions[sid].segment_ends.size();
+    bytes = int'(env.model.sessions[sid].snd_nxt - env.model.sessions[sid].snd_una);
+    env.peer.suspend_acks(sid, 1'b0);
+    env.peer.set_window(sid, peer.window_bytes);
+    progress($sformatf(
+             "session %0d: %0d ticks with %s, last outcome %0d with %0d segments (%0d bytes) unacknowledged in the model",
+             sid,
+             count,
+             (role == RoleRate) ? "every fire acknowledged" : "acknowledgments held",
+             reason,
+             in_flight,
+             bytes
+             ));
+  endtask
+
+  // A peer window opened partly: the fire fits it or not
+  task window_run(int sid);
+    mz_peer_session peer = env.peer.by_sid(sid);
+    int len = env.model.templates[2*sid].len + ((configs[sid].mode == mz_pkg::MODE_TCP) ? 0 : 22);
+    int window = prng.range(2 * len, len / 2);
+    int reason;
+    env.peer.set_window(sid, window);
+    for (int i = 0; i < 2000 && env.mac_rx.backlog() > 0; i++) env.wait_cycles(1);
+    env.wait_cycles(64);
+    refusal_tick(sid, reason);
+    env.peer.set_window(sid, 16'hffff);
+    progress($sformatf(
+             "session %0d: window %0d bytes against a %0d-byte segment, outcome %0d",
+             sid,
+             window,
+             len,
+             reason
+             ));
+  endtask
+
+  // The session's kill bit or the global kill set ahead of the tick
+  task kill_run(int sid);
+    bit all = prng.range(1);
+    logic [63:0] mask = kill_mask;
+    int reason;
+    mask[sid] = 1'b1;
+    if (all) write_reg(12'h008, 32'h3);
+    else begin
+      write_reg(12'h010, mask[31:0]);
+      write_reg(12'h014, mask[63:32]);
+    end
+    env.wait_cycles(16);
+    refusal_tick(sid, reason);
+    write_reg(12'h008, kill_all_on ? 32'h3 : 32'h1);
+    write_reg(12'h010, kill_mask[31:0]);
+    write_reg(12'h014, kill_mask[63:32]);
+    env.wait_cycles(16);
+  endtask
+
+  // The session's kill bit set a few cycles after the tick, while its frame may be on the
+  // wire. The guide bounds no latency from the register write to the late kill check, so the
+  // wire decides among a refusal at the hit, an abort by the checksum beat and a whole frame,
+  // and the model replays the tick with that decision.
+  task late_kill_run(int sid);
+    int trg = sid * TriggersPerSession + RefusalTrigger;
+    int delay = prng.range(24);
+    logic [63:0] mask = kill_mask;
+    logic [11:0] addr = (sid < 32) ? 12'h010 : 12'h014;
+    longint price = longint'(prng.range(200)) - 100;
+    mz_tick hit = make_tick(refusal_instrument(sid), price, 1'b1, 100);
+    mz_event outcome;
+    mz_frame_q frames;
+    string decided;
+    mask[sid] = 1'b1;
+    env.model_ticks = 1'b0;
+    fork
+      send_tick(hit);
+      begin
+        env.wait_cycles(delay);
+        env.host.write_reg(addr, (sid < 32) ? mask[31:0] : mask[63:32]);
+      end
+    join
+    ticks_sent++;
+    hits_sent++;
+    wait_outcome(trg, hit.last_beat_cycle, outcome, 20000);
+    env.wait_cycles(60);
+    env.host.write_reg(addr, (sid < 32) ? kill_mask[31:0] : kill_mask[63:32]);
+    frames = frames_since(sid, hit.last_beat_cycle);
+    if (outcome != null && outcome.etype == mz_pkg::EVT_REFUSED &&
+        outcome.beats[0][39:36] == mz_pkg::RSN_KILL && frames.size() > 0 && frames[0].aborted) begin
+      env.model.late_kill_beat[sid] = (frames[0].size() - 1) / 8;
+      env.model.tick(hit);
+      env.model.late_kill_beat[sid] = -1;
+      late_aborts++;
+      decided = $sformatf("aborted on beat %0d", (frames[0].size() - 1) / 8);
+    end else if (outcome != null && outcome.etype == mz_pkg::EVT_REFUSED &&
+                 outcome.beats[0][39:36] == mz_pkg::RSN_KILL) begin
+      logic [63:0] current = env.model.kill_mask;
+      env.model.kill_mask = mask;
+      env.model.tick(hit);
+      env.model.kill_mask = current;
+      decided = "refused at the hit";
+    end else begin
+      env.model.tick(hit);
+      decided = (outcome != null && outcome.etype == mz_pkg::EVT_FIRED) ? "left whole" :
+          "refused for another reason";
+    end
+    env.model_ticks = 1'b1;
+    settle_short_aborts(sid);
+    env.scoreboard.flush();
+    outcomes_expected = outcomes_seen();
+    progress($sformatf("session %0d: kill %0d cycles into the tick, %s", sid, delay, decided));
+  endtask
+
+  // One refusal step on a refusal session, with ticks held off the other sessions
+  task refusal_step(int sid, int action);
+    int trg = sid * TriggersPerSession + RefusalTrigger;
+    bit quiet;
+    logic [7:0] status;
+    if (!configs.exists(sid) || !refusal_session(sid)) return;
+    table_lock.get();
+    wait_quiet(sid, quiet);
+    if (quiet && !(env.model.triggers[trg].armed &&
+                   env.model.triggers[trg].generation == env.model.sessions[sid].generation)) begin
+      // A reinstall or spent fires left the trigger unarmed
+      if (env.model.triggers[trg].armed) begin
+        logic [15:0] tag;
+        logic [63:0] detail;
+        disarm(trg, tag);
+        late_done_status(tag, status, detail);
+      end
+      refusal_trigger(sid, status);
+      quiet = (status == 8'h00);
+    end
+    if (quiet) begin
+      refusal_steps[action]++;
+      case (action)
+        0: head_run(sid);
+        1: window_run(sid);
+        2: kill_run(sid);
+        default: late_kill_run(sid);
+      endcase
+    end
+    table_lock.put();
+  endtask
+
+  // A refusal session picked by a step
+  function int refusal_sid(int choice);
+    int found[$];
+    for (int sid = 0; sid < sessions; sid++) if (refusal_session(sid)) found.push_back(sid);
+    if (found.size() == 0) return -1;
+    return found[choice%found.size()];
+  endfunction
+
+  // The capture checks want data on every install, so a session that has sent none gets a
+  // short message
+  task data_for_idle_sessions();
+    foreach (configs[sid]) begin
+      mz_peer_session peer = env.peer.by_sid(sid);
+      mz_random_step  step;
+      if (peer == null || peer.data_segments != data_at_install[sid]) continue;
+      step = new();
+      step.sessions = sessions;
+      step.max_length = 200;
+      step.draw(prng);
+      step.session = sid;
+      step.choice  = 0;
+      progress($sformatf(
+               "session %0d: a message of %0d bytes, its install has sent no data", sid, step.length
+               ));
+      host_message(step, 1'b1);
+    end
+  endtask
+
+  // Count the refusal reasons and aborts, and run refusal steps for any the seed has not
+  // reached, so that every seed reaches each
+  task refusal_coverage();
+    int reasons[Reasons];
+    int wanted[$] = '{
+        mz_pkg::RSN_PEER_WINDOW,
+        mz_pkg::RSN_CWND,
+        mz_pkg::RSN_RING,
+        mz_pkg::RSN_RATE,
+        mz_pkg::RSN_KILL
+    };
+    if (desc_role) wanted.push_back(mz_pkg::RSN_DESC);
+    for (int round = 0; round < 3; round++) begin
+      bit missing = 1'b0;
+      count_reasons(reasons);
+      if (env.mac_tx.aborted_frames == 0) missing = 1'b1;
+      foreach (wanted[i]) if (reasons[wanted[i]] == 0) missing = 1'b1;
+      if (!missing) break;
+      progress("refusal steps for the reasons not reached yet");
+      for (int sid = 0; sid < sessions; sid++) begin
+        if (!refusal_session(sid)) continue;
+        refusal_step(sid, 0);
+        refusal_step(sid, 1);
+        refusal_step(sid, 2);
+        refusal_step(sid, 3);
+      end
+    end
+    count_reasons(reasons);
+    foreach (reasons[i]) progress($sformatf("REFUSED with %s: %0d", reason_name(i), reasons[i]));
+    progress($sformatf(
+             "aborted frames: %0d, %0d of them by a kill on the wire",
+             env.mac_tx.aborted_frames,
+             late_aborts
+             ));
+    progress($sformatf(
+             "refusal steps: %0d head runs, %0d windows, %0d kills, %0d kills on the wire",
+             refusal_steps[0],
+             refusal_steps[1],
+             refusal_steps[2],
+             refusal_steps[3]
+             ));
+    foreach (wanted[i])
+      check(reasons[wanted[i]] > 0, $sformatf(
+            "the seed reaches a REFUSED with %s", reason_name(wanted[i])));
+    check(env.mac_tx.aborted_frames > 0, "the seed reaches an aborted frame");
+  endtask
+
+  function string reason_name(int reason);
+    mz_pkg::refuse_reason_e value = mz_pkg::refuse_reason_e'(reason);
+    return value.name();
+  endfunction
+
+  function void count_reasons(ref int reasons[Reasons]);
+    foreach (reasons[i]) reasons[i] = 0;
+    foreach (env.host.event_log[i]) begin
+      mz_event item = env.host.event_log[i];
+      int reason = int'(item.beats[0][39:36]);
+      if (item.etype == mz_pkg::EVT_REFUSED && reason < Reasons) reasons[reason]++;
+    end
+  endfunction
+
   task setup();
     logic [7:0] status;
     instrument_count = 2 * sessions;
@@ -520,12 +954,17 @@ class mz_test_random extends mz_tls_send_test;
     // A fire waits behind a started message of its session for as long as the port needs
     write_reg(12'h048, 32'd1000000);
     for (int sid = 0; sid < sessions; sid++) begin
-      open_random(sid, sid % 3, status);
+      open_random(sid, refusal_session(sid) ? sid / 3 % 3 : sid % 3, status);
       check(status == 8'h00, $sformatf("session %0d installed", sid));
-      load_random(2 * sid, sid, status);
+      load_random(2 * sid, sid, status, refusal_session(sid) ? RefusalBodyMin : 16);
       check(status == 8'h00, $sformatf("template %0d loaded", 2 * sid));
       load_random(2 * sid + 1, sid, status);
       check(status == 8'h00, $sformatf("template %0d loaded", 2 * sid + 1));
+      if (refusal_session(sid)) begin
+        refusal_trigger(sid, status);
+        check(status == 8'h00, $sformatf("refusal trigger of session %0d armed", sid));
+        continue;
+      end
       for (int i = 0; i < (host_only(sid) ? 0 : 4); i++) begin
         int trg = sid * TriggersPerSession + i;
         arm_random(sid, trg, status);
@@ -559,17 +998,15 @@ class mz_test_random extends mz_tls_send_test;
       mz_pkg::cmd_arm_w1_t w1 = '0;
       logic [127:0] words[$];
       logic [15:0] tag = env.host.take_tag();
+      int tmpl = fill_templates[prng.range(fill_templates.size()-1)];
+      logic [31:0] instr = {8'h5a, 24'(prng.word())};
       w1.price = 64'd1;
       words = {
         arm_word0(
             mz_pkg::OP_ARM,
             fill_ids[i],
-            fill_templates[$urandom_range(
-                fill_templates.size()-1
-            )],
-            {
-              8'h5a, 24'($urandom)
-            },
+            tmpl,
+            instr,
             1'b0,
             mz_pkg::COND_EQ,
             1,
@@ -599,22 +1036,22 @@ class mz_test_random extends mz_tls_send_test;
   task network_step();
     table_lock.get();
     for (int n = 0; n < 3; n++) begin
-      int sid = $urandom_range(sessions - 1);
+      int sid = prng.range(sessions - 1);
       mz_peer_session peer = env.peer.by_sid(sid);
       if (peer == null || !configs.exists(sid)) continue;
-      case ($urandom_range(
+      case (prng.range(
           4
       ))
         0: begin
           peer.ack_delayed = !peer.ack_delayed;
-          peer.ack_every   = $urandom_range(4, 2);
+          peer.ack_every   = prng.range(4, 2);
         end
         1: begin
           // Drop a few of the next data segments
-          repeat ($urandom_range(
+          repeat (prng.range(
               2, 1
           )) begin
-            int segment = peer.data_segments + $urandom_range(4);
+            int segment = peer.data_segments + prng.range(4);
             if (!(segment inside {peer.drop_list})) peer.drop_list.push_back(segment);
           end
           peer.drop_list.sort();
@@ -623,21 +1060,21 @@ class mz_test_random extends mz_tls_send_test;
         3: begin
           // Close the window for a while, or open it again
           // Sessions without fires take any window; the others a closed or a full one
-          if (host_only(sid)) env.peer.set_window(sid, $urandom_range(40000, 3000));
+          if (host_only(sid)) env.peer.set_window(sid, prng.range(40000, 3000));
           else if (peer.window_bytes == 0) env.peer.set_window(sid, 32'hffff << peer.wscale);
           else if (sid % 2 == 1) env.peer.set_window(sid, 0);
         end
         default: begin
           env.peer.suspend_acks(sid, 1'b1);
-          env.wait_cycles($urandom_range(3000, 500));
+          env.wait_cycles(prng.range(3000, 500));
           env.peer.suspend_acks(sid, 1'b0);
           env.peer.flush_acks();
         end
       endcase
       network_changes++;
     end
-    env.mac_tx.stall_percent = $urandom_range(30);
-    env.ddr.ready_stall_percent = $urandom_range(20);
+    env.mac_tx.stall_percent = prng.range(30);
+    env.ddr.ready_stall_percent = prng.range(20);
     // Let the change and the descriptors it frees reach the engine before the next tick
     for (int i = 0; i < 2000 && env.mac_rx.backlog() > 0; i++) env.wait_cycles(1);
     env.wait_cycles(300);
@@ -682,16 +1119,15 @@ class mz_test_random extends mz_tls_send_test;
       step.weight[mz_random_step::STEP_HOST_SEND] = 15;
     end
     if (mode == "sessions") step.weight[mz_random_step::STEP_REINSTALL] = 8;
+    step.weight[mz_random_step::STEP_REFUSE] = 4;
     for (int i = 0; i < steps; i++) begin
-      if (!step.randomize()) begin
-        check(1'b0, "random step");
-        break;
-      end
+      step.draw(prng);
       case (step.kind)
         mz_random_step::STEP_TICKS: tick_burst(step.count);
         mz_random_step::STEP_HOST_SEND: host_message(step);
         mz_random_step::STEP_RAW_SEND: raw_frame(step);
         mz_random_step::STEP_WAIT: env.wait_cycles(step.pause);
+        mz_random_step::STEP_REFUSE: refusal_step(refusal_sid(step.choice), step.count % 4);
         default: table_step(step);
       endcase
       if (mode == "reset" && i == steps / 2) reset_in_traffic();
@@ -747,6 +1183,8 @@ class mz_test_random extends mz_tls_send_test;
     setup();
     if (mode == "churn") fill_table();
     traffic();
+    refusal_coverage();
+    data_for_idle_sessions();
     // Open every window and let every ACK go, so that every send can complete
     foreach (env.peer.sessions[i]) begin
       mz_peer_session peer = env.peer.sessions[i];
