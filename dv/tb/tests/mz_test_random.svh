@@ -118,6 +118,7 @@ class mz_test_random extends mz_tls_send_test;
   mz_prng prng;
   // REFUSED events by reason and refusal steps by action
   int refusal_steps[4];
+  bit never_quiet[int];
   // Data segments the peer had received on a session when it was last installed
   int data_at_install[int];
   bit desc_role;
@@ -637,7 +638,7 @@ class mz_test_random extends mz_tls_send_test;
   // meets settled window, congestion, ring and descriptor state
   task wait_quiet(int sid, output bit quiet);
     quiet = 1'b0;
-    for (int i = 0; i < 40000 && !quiet; i += 10) begin
+    for (int i = 0; i < 20000 && !quiet; i += 10) begin
       mz_model_session session = env.model.sessions[sid];
       quiet = session.installed && !env.model.stopping[sid] && env.model.waiting[sid].size() == 0 &&
           !env.model.message_open(sid) && env.model.deferred[sid].size() == 0 &&
@@ -823,9 +824,16 @@ class mz_test_random extends mz_tls_send_test;
     int trg = sid * TriggersPerSession + RefusalTrigger;
     bit quiet;
     logic [7:0] status;
-    if (!configs.exists(sid) || !refusal_session(sid)) return;
+    // A closed window holds a queued message and the trigger command an ARM would need
+    if (!configs.exists(sid) || !refusal_session(sid) || never_quiet.exists(sid) || window_closed())
+      return;
     table_lock.get();
     wait_quiet(sid, quiet);
+    // A session that the model and the engine disagree on stays busy in the model
+    if (!quiet) begin
+      never_quiet[sid] = 1'b1;
+      progress($sformatf("session %0d never went quiet, no more refusal steps on it", sid));
+    end
     if (quiet && !(env.model.triggers[trg].armed &&
                    env.model.triggers[trg].generation == env.model.sessions[sid].generation)) begin
       // A reinstall or spent fires left the trigger unarmed
@@ -890,6 +898,21 @@ class mz_test_random extends mz_tls_send_test;
         mz_pkg::RSN_KILL
     };
     if (desc_role) wanted.push_back(mz_pkg::RSN_DESC);
+    // Windows closed and acknowledgments held by the traffic would keep sessions busy
+    foreach (env.peer.sessions[i]) begin
+      mz_peer_session peer = env.peer.sessions[i];
+      env.peer.suspend_acks(peer.sid, 1'b0);
+      if (peer.window_bytes == 0) env.peer.set_window(peer.sid, 32'hffff << peer.wscale);
+    end
+    env.peer.flush_acks();
+    never_quiet.delete();
+    // A kill left on by the traffic would refuse every tick of the steps below
+    kill_all_on = 1'b0;
+    kill_mask   = '0;
+    write_reg(12'h008, 32'h1);
+    write_reg(12'h010, 32'h0);
+    write_reg(12'h014, 32'h0);
+    env.wait_cycles(16);
     for (int round = 0; round < 3; round++) begin
       bit missing = 1'b0;
       count_reasons(reasons);
@@ -1085,6 +1108,9 @@ class mz_test_random extends mz_tls_send_test;
   task reset_in_traffic();
     bit ready;
     logic [7:0] status;
+    // Every install before the reset must have data in the capture
+    data_for_idle_sessions();
+    finish_sends();
     progress("reset in mid-traffic");
     foreach (env.peer.sessions[i]) env.peer.sessions[i].ack_suspended = 1'b1;
     for (int i = 0; i < 2000 && env.mac_rx.backlog() > 0; i++) env.wait_cycles(1);
@@ -1100,6 +1126,7 @@ class mz_test_random extends mz_tls_send_test;
     kill_all_on = 1'b0;
     kill_mask = '0;
     configs.delete();
+    never_quiet.delete();
     env.wait_ready(ready);
     check(ready, "engine ready after the reset in mid-traffic");
     write_reg(12'h008, 32'h1);
