@@ -290,6 +290,69 @@ class mz_test_abort_beat extends mz_race_test;
              ));
   endtask
 
+  // The peer window is too small before the tick and beat 0 is held from before it is
+  // offered, so the window check settles while the frame waits on its first beat and the
+  // frame must end on beat 1 at the latest
+  task window_round(mz_session_cfg cfg, int trg);
+    int sid = cfg.sid;
+    string what = $sformatf("session %0d%s", sid, cfg.vlan_on ? " (802.1Q)" : "");
+    logic [31:0] seq_before = env.model.snd_nxt_of(sid);
+    longint unsigned rec_before = env.model.sessions[sid].rec_seq;
+    mz_abort_hold hold = new(env.mac_tx, 0, HoldCycles);
+    mz_tick hit = make_tick(instr_of(sid, 0), 64'd1);
+    mz_tick next = make_tick(instr_of(sid, 0), 64'd2);
+    mz_event outcome;
+    mz_frame_q frames;
+    env.peer.set_window(sid, wire_len(Body) - 10);
+    wait_rx_idle();
+    env.wait_cycles(100);
+    env.mac_tx.hold_policy = hold;
+    send_tick(hit);
+    wait_outcome(trg, hit.last_beat_cycle, outcome);
+    env.wait_cycles(100);
+    env.mac_tx.hold_policy = null;
+    settle_refused_frame(sid, hit.last_beat_cycle);
+    settle_short_aborts(sid);
+    env.scoreboard.flush();
+    check(
+        outcome != null && outcome.etype == mz_pkg::EVT_REFUSED &&
+              outcome.beats[0][39:36] == mz_pkg::RSN_PEER_WINDOW,
+        {what, ": REFUSED with PEER_WINDOW"});
+    frames = frames_since(sid, hit.last_beat_cycle);
+    if (frames.size() > 0) begin
+      progress($sformatf(
+               "%s: tick at cycle %0d, refused frame from %0d to %0d",
+               what,
+               hit.last_beat_cycle,
+               frames[0].first_beat_cycle,
+               frames[0].last_beat_cycle
+               ));
+      check(frames[0].aborted && last_beat_of(frames[0]) <= 1, $sformatf(
+            "%s: the frame held on beat 0 ends on beat 1 at the latest, ends on beat %0d",
+            what,
+            last_beat_of(
+                frames[0]
+            )
+            ));
+      if (frames[0].aborted && last_beat_of(frames[0]) <= ChecksumBeat)
+        aborts_by_beat[last_beat_of(frames[0])]++;
+    end else progress({what, ": refused before its frame started"});
+
+    // The next fire takes the numbers the refused one would have used
+    env.peer.set_window(sid, 4000);
+    wait_rx_idle();
+    env.wait_cycles(100);
+    send_tick(next);
+    wait_outcome(trg, next.last_beat_cycle, outcome);
+    check(
+        outcome != null && outcome.etype == mz_pkg::EVT_FIRED &&
+              outcome.beats[1][111:80] == seq_before &&
+              outcome.beats[0][127:64] == (tls_mode ? rec_before : 64'd0),
+        {what, ": the next fire leaves on the refused fire's sequence and record numbers"});
+    wait_acked(sid);
+    env.scoreboard.flush();
+  endtask
+
   task body();
     open_sessions(tls_mode ? 4 : 44);
     foreach (configs[i]) begin
@@ -299,7 +362,9 @@ class mz_test_abort_beat extends mz_race_test;
              mz_pkg::COND_ANY);
     end
 
-    if (part == "follower") begin
+    if (part == "window") begin
+      foreach (configs[i]) window_round(configs[i], 10 * configs[i].sid);
+    end else if (part == "follower") begin
       foreach (configs[i]) begin
         int sid = configs[i].sid;
         load_order(2 * sid + 1, sid, ShortBody);

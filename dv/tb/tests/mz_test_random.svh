@@ -890,6 +890,7 @@ class mz_test_random extends mz_tls_send_test;
   // reached, so that every seed reaches each
   task refusal_coverage();
     int reasons[Reasons];
+    int abort_beats[int];
     int wanted[$] = '{
         mz_pkg::RSN_PEER_WINDOW,
         mz_pkg::RSN_CWND,
@@ -935,6 +936,13 @@ class mz_test_random extends mz_tls_send_test;
              env.mac_tx.aborted_frames,
              late_aborts
              ));
+    foreach (env.mac_tx.history[i]) begin
+      mz_frame frame = env.mac_tx.history[i];
+      if (frame.aborted && frame.abort_cause == "tuser" && frame.size() > 0)
+        abort_beats[(frame.size()-1)/8]++;
+    end
+    foreach (abort_beats[beat])
+      progress($sformatf("aborts on beat %0d: %0d", beat, abort_beats[beat]));
     progress($sformatf(
              "refusal steps: %0d head runs, %0d windows, %0d kills, %0d kills on the wire",
              refusal_steps[0],
