@@ -600,6 +600,19 @@ class mz_test_random extends mz_tls_send_test;
     logic [15:0] tag;
     logic [63:0] detail;
     int handbacks_before = count_events(mz_pkg::EVT_HANDBACK);
+    // A message for an install without data completes and is acknowledged before the
+    // handback, so that a RST or FIN does not meet it
+    data_for_session(sid);
+    for (
+        int i = 0;
+        i < 40000 && (sends_of(
+            sid
+        ) > 0 || env.model.sessions[sid].snd_una != env.model.sessions[sid].snd_nxt);
+        i += 10
+    ) begin
+      retire_sends();
+      env.wait_cycles(10);
+    end
     // Only the wire tells the model when a message started, so let every queued one start
     for (
         int i = 0;
@@ -725,11 +738,11 @@ class mz_test_random extends mz_tls_send_test;
              ));
   endtask
 
-  // A peer window opened partly: the fire fits it or not
-  task window_run(int sid);
+  // A peer window opened partly: the fire fits it or not, or with shut set it does not
+  task window_run(int sid, bit shut);
     mz_peer_session peer = env.peer.by_sid(sid);
     int len = env.model.templates[2*sid].len + ((configs[sid].mode == mz_pkg::MODE_TCP) ? 0 : 22);
-    int window = prng.range(2 * len, len / 2);
+    int window = shut ? prng.range(len - 1, len / 2) : prng.range(2 * len, len / 2);
     int reason;
     env.peer.set_window(sid, window);
     for (int i = 0; i < 2000 && env.mac_rx.backlog() > 0; i++) env.wait_cycles(1);
@@ -820,7 +833,7 @@ class mz_test_random extends mz_tls_send_test;
   endtask
 
   // One refusal step on a refusal session, with ticks held off the other sessions
-  task refusal_step(int sid, int action);
+  task refusal_step(int sid, int action, bit shut = 1'b0);
     int trg = sid * TriggersPerSession + RefusalTrigger;
     bit quiet;
     logic [7:0] status;
@@ -850,7 +863,7 @@ class mz_test_random extends mz_tls_send_test;
       refusal_steps[action]++;
       case (action)
         0: head_run(sid);
-        1: window_run(sid);
+        1: window_run(sid, shut);
         2: kill_run(sid);
         default: late_kill_run(sid);
       endcase
@@ -868,22 +881,24 @@ class mz_test_random extends mz_tls_send_test;
 
   // The capture checks want data on every install, so a session that has sent none gets a
   // short message
+  task data_for_session(int sid);
+    mz_peer_session peer = env.peer.by_sid(sid);
+    mz_random_step  step;
+    if (!configs.exists(sid) || peer == null || peer.data_segments != data_at_install[sid]) return;
+    step = new();
+    step.sessions = sessions;
+    step.max_length = 200;
+    step.draw(prng);
+    step.session = sid;
+    step.choice  = 0;
+    progress($sformatf(
+             "session %0d: a message of %0d bytes, its install has sent no data", sid, step.length
+             ));
+    host_message(step, 1'b1);
+  endtask
+
   task data_for_idle_sessions();
-    foreach (configs[sid]) begin
-      mz_peer_session peer = env.peer.by_sid(sid);
-      mz_random_step  step;
-      if (peer == null || peer.data_segments != data_at_install[sid]) continue;
-      step = new();
-      step.sessions = sessions;
-      step.max_length = 200;
-      step.draw(prng);
-      step.session = sid;
-      step.choice  = 0;
-      progress($sformatf(
-               "session %0d: a message of %0d bytes, its install has sent no data", sid, step.length
-               ));
-      host_message(step, 1'b1);
-    end
+    foreach (configs[sid]) data_for_session(sid);
   endtask
 
   // Count the refusal reasons and aborts, and run refusal steps for any the seed has not
@@ -924,7 +939,7 @@ class mz_test_random extends mz_tls_send_test;
       for (int sid = 0; sid < sessions; sid++) begin
         if (!refusal_session(sid)) continue;
         refusal_step(sid, 0);
-        refusal_step(sid, 1);
+        refusal_step(sid, 1, reasons[mz_pkg::RSN_PEER_WINDOW] == 0);
         refusal_step(sid, 2);
         refusal_step(sid, 3);
       end
