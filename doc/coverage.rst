@@ -225,13 +225,16 @@ them with their tests in ``cover_points.txt``.
 Aborts and refusals
 ===================
 
-The abort tests (``top_abort_beat`` and its TLS and follower forms) hold one
+The abort tests (``top_abort_beat`` and its TLS, follower and window forms) hold one
 beat of a speculative fire frame at the MAC for 64 cycles and set the kill
 switch during the hold, so that the next beat is the first one offered after
 the kill. The beat before the target is held, from beat 0 for an abort on
 beat 1 to beat 5 for an abort on the checksum beat, on a session without and
 one with 802.1Q and timestamps. The follower form sends one tick to two
-triggers of one session, the older one too long for the peer window. After
+triggers of one session, the older one too long for the peer window. The
+window form shuts the peer window before the tick and holds beat 0 from before
+it is offered, so the window check settles while the frame waits on its first
+beat. After
 every abort the test checks that one REFUSED event and no FIRED event follow,
 that no ring write is issued, that ``TX_ABORTS`` and ``REFUSALS`` move by one
 and ``TX_FRAMES`` and ``FIRES`` do not, and that the next fire leaves with the
