@@ -33,6 +33,9 @@ module mz_trig_chk
     input logic hit_last,
     input logic hit_named,
     input logic select_named,
+    input logic order_fire,
+    input logic order_last,
+    input logic order_empty,
 
     // Commands for the fire count and DISARM outcome checks
     input logic cmd_valid,
@@ -111,6 +114,10 @@ module mz_trig_chk
   a_fire_out_room :
   assert property (@(posedge clk) disable iff (rst) use_take |-> use_free)
   else $error("mz_trig: hit taken with no entry free to track it");
+
+  a_order_count :
+  assert property (@(posedge clk) disable iff (rst) order_fire |-> (order_last == order_empty))
+  else $error("mz_trig: hit count of the head slot disagrees with its hits left");
 
   a_retire_room :
   assert property (@(posedge clk) disable iff (rst) retire_push |-> !retire_full)
@@ -302,6 +309,9 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .hit_last(hit.tick_last),
     .hit_named(hit.busy[$clog2(CfgSessions)'(hit.sid)]),
     .select_named((hit.busy & u_order.in_sessions_q) == u_order.in_sessions_q),
+    .order_fire(u_order.sel2_fire),
+    .order_last(u_order.head_last),
+    .order_empty(u_order.rem_after == '0),
     .cmd_valid(cmd.valid),
     .cmd_ready(cmd.ready),
     .cmd_word0(cmd.words[0]),

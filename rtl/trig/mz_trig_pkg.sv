@@ -24,7 +24,10 @@ package mz_trig_pkg;
   localparam int unsigned HitSlots = 4;
   localparam int unsigned SlotW = $clog2(HitSlots);
   localparam int unsigned OutFires = MaxHitsPerTick;
-  localparam int unsigned RetireDepth = 4;
+  // Entries to free hold the hit output only when this queue is nearly full.
+  // It takes the last fires of a whole tick, because the update engine frees
+  // an entry in several cycles and hits leave one a cycle.
+  localparam int unsigned RetireDepth = MaxHitsPerTick + 4;
 
   // Use counts cover every armed entry and every fire out
   localparam int unsigned UseW = $clog2(

@@ -1451,6 +1451,114 @@ module tb_trig;
     check_counts();
   endtask
 
+  // First hit of one trigger, counted from the last beat of its tick
+  int watch_trg = -1;
+  int watch_beat_cycle;
+  int watch_latency;
+  always @(negedge clk) begin
+    if (!rst && watch_trg >= 0 && watch_latency < 0 && hit.valid && hit.trg == trg_t'(watch_trg))
+      watch_latency = int'(cycle) - watch_beat_cycle;
+  end
+
+  // Send one tick with no gap between its beats and record its last beat
+  task automatic drive_tick(logic [31:0] instr, longint qty, output bit held);
+    tick_beat0_t beat0;
+    tick_beat1_t beat1;
+    beat0 = '0;
+    beat0.instr = instr;
+    beat0.side = SIDE_ASK;
+    beat1 = '0;
+    beat1.qty = qty;
+    beat1.feed_seq = 32'(qty);
+    beat1.feed_time = cycle;
+    held = 1'b0;
+    tick.tdata = 128'(beat0);
+    tick.tlast = 1'b0;
+    tick.tvalid = 1'b1;
+    while (!tick.tready) begin
+      held = 1'b1;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    tick.tdata = 128'(beat1);
+    tick.tlast = 1'b1;
+    while (!tick.tready) begin
+      held = 1'b1;
+      @(negedge clk);
+    end
+    watch_beat_cycle = int'(cycle);
+    @(negedge clk);
+    tick.tvalid = 1'b0;
+    model_tick(instr, SIDE_ASK, 0, qty);
+  endtask
+
+  // A tick whose hits are all refused, by kill or by a stale session, and a
+  // tick on another session whose last beat follows by as many cycles as the
+  // first tick has hits. The second tick's first hit must come as soon as
+  // that of the same tick alone.
+  task automatic test_refused_ahead();
+    int refused_sid = 1 % Sessions;
+    int other_sid = 3 % Sessions;
+    int refused_count = (Triggers - 1 < 4) ? Triggers - 1 : 4;
+    logic [31:0] refused_instr = 32'h00ac_0000;
+    logic [31:0] other_instr = 32'h00ad_0000;
+    int other_trg = (20 + refused_count) % Triggers;
+    int lone_latency;
+    int worst = 0;
+    bit held;
+    $display("[%0d] test refused hits ahead of a later tick, %0d hits", cycle, refused_count);
+    sink_ready_percent = 100;
+    wait_cycles(2);
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < refused_count; k++)
+      arm(0, (20 + k) % Triggers, refused_sid, refused_instr, SIDE_ASK, COND_ANY, 0,
+          (round < 2) ? 1 : 3);
+      arm(0, other_trg, other_sid, other_instr, SIDE_ASK, COND_ANY, 0, 2);
+
+      // The later tick alone
+      watch_trg = other_trg;
+      watch_latency = -1;
+      @(negedge clk);
+      drive_tick(other_instr, 300 + round, held);
+      drain_hits();
+      lone_latency = watch_latency;
+
+      // Refuse every hit of the first tick, then send both
+      if (round % 2 == 0) kill_sess[refused_sid] = 1'b1;
+      else install_session(refused_sid, 1'b0);
+      wait_cycles(4);
+      watch_latency = -1;
+      @(negedge clk);
+      drive_tick(refused_instr, 310 + round, held);
+      repeat (refused_count - 2) @(negedge clk);
+      drive_tick(other_instr, 320 + round, held);
+      if (held) fail("the later tick was held at the tick port");
+      drain_hits();
+      kill_sess[refused_sid] = 1'b0;
+      if (round % 2 == 1) install_session(refused_sid, 1'b1);
+      $display(
+          "[%0d] round %0d: first hit %0d cycles after the last beat behind %0d refusals, %0d alone",
+          cycle, round, watch_latency, refused_count, lone_latency);
+      if (watch_latency != lone_latency || watch_latency > HitLatency)
+        fail($sformatf(
+             "tick behind refusals: first hit after %0d cycles, alone after %0d",
+             watch_latency,
+             lone_latency
+             ));
+      if (watch_latency > worst) worst = watch_latency;
+      watch_trg = -1;
+      release_reports();
+      for (int k = 0; k < refused_count; k++) begin
+        disarm_outcome_e outcome;
+        int count;
+        if (triggers[(20+k)%Triggers].armed) disarm((20 + k) % Triggers, outcome, count);
+      end
+    end
+    $display("FIGURE trig_tick_to_hit_behind_refusals %0d cycles limit %0d", worst, HitLatency);
+    sink_ready_percent = 70;
+    check_counts();
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after it
   task automatic test_reset_mid_traffic();
     logic [31:0] instr = 32'h00bb_0000;
@@ -1506,6 +1614,13 @@ module tb_trig;
         Triggers, Buckets, Ways, CamEntries, $urandom_range(1000));
     apply_reset();
     setup_sessions();
+    if ($test$plusargs("refused_ahead")) begin
+      test_refused_ahead();
+      $display("tb_trig: %0d hits checked, %0d errors", hits_seen, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
     if ($test$plusargs("move_scan")) begin
       test_move_scan(4);
       $display("tb_trig: %0d hits checked, %0d errors", hits_seen, errors);
@@ -1535,6 +1650,7 @@ module tb_trig;
       for (int shift = 0; shift < 4; shift++) test_disarm_stream(shift);
     if (Buckets >= 4) for (int spacing = 0; spacing < 24; spacing++) test_displace_race(spacing);
     test_rate_kill();
+    test_refused_ahead();
     test_random(random_operations);
     test_churn(churn_operations);
     test_reset_mid_traffic();
