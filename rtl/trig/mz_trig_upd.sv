@@ -136,6 +136,13 @@ module mz_trig_upd
   logic [WayW-1:0] scan_way;
   logic [BucketW-1:0] scan_bucket;
   logic scan_last;
+  logic fetch_valid;
+  entry_t fetch_resident;
+  loc_t fetch_loc;
+  logic fetch_bank;
+  logic [WayW-1:0] fetch_way;
+  logic [BucketW-1:0] fetch_bucket;
+  logic fetch_last;
   logic moving;
 
   logic [1:0] commit_place;
@@ -387,6 +394,7 @@ module mz_trig_upd
     if (snoop_on) begin
       current <= reserved_old(current, old_hot, old_cam, old_bank, old_bucket, rsv_now);
       scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
+      fetch_resident <= reserved(fetch_resident, fetch_loc, rsv_now);
       for (int i = 0; i < BankCands; i++) begin
         row[i] <= reserved(row[i], row_loc(i, row_bucket), rsv_now);
       end
@@ -633,6 +641,7 @@ module mz_trig_upd
               end
             end else begin
               scan <= '0;
+              fetch_valid <= 1'b0;
               scan_valid <= 1'b0;
               state <= E_SCAN;
             end
@@ -645,6 +654,7 @@ module mz_trig_upd
               map1_data <= {1'b1, pick_loc};
             end else begin
               scan <= '0;
+              fetch_valid <= 1'b0;
               scan_valid <= 1'b0;
               state <= E_SCAN;
             end
@@ -652,29 +662,35 @@ module mz_trig_upd
         endcase
       end
 
-      // Two-stage scan: fetch a resident, hash it and read the free ways of its
-      // other bucket, then decide. No update commits during the scan.
+      // Three-stage scan: fetch a resident and hash it, read the free ways of
+      // its other bucket, then decide. No update commits during the scan.
       E_SCAN: begin
         logic [CfgWays-1:0] other_free;
         loc_t own;
         loc_t dest;
         logic [CfgCamEntries-1:0] cam_free;
-        logic other_bank;
-        logic [BucketW-1:0] other_bucket;
-        other_bank   = scan < CandW'(CfgWays);
-        other_bucket = bucket_of(other_bank, row[scan].instr);
-        scan_valid <= 1'b0;
+        entry_t resident;
+        resident = row[$clog2(BankCands)'(scan)];
+        fetch_valid <= 1'b0;
         if (scan < CandW'(BankCands)) begin
-          scan_resident <= reserved(row[scan], row_loc(int'(scan), row_bucket), rsv_now);
-          scan_loc <= row_loc(int'(scan), row_bucket);
-          scan_bank <= scan >= CandW'(CfgWays);
-          scan_way <= WayW'((scan >= CandW'(CfgWays)) ? scan - CandW'(CfgWays) : scan);
-          scan_bucket <= other_bucket;
-          scan_free <= free_ways[other_bank][other_bucket];
-          scan_last <= scan == CandW'(BankCands - 1);
-          scan_valid <= 1'b1;
+          fetch_resident <= reserved(resident, row_loc(int'(scan), row_bucket), rsv_now);
+          fetch_loc <= row_loc(int'(scan), row_bucket);
+          fetch_bank <= scan >= CandW'(CfgWays);
+          fetch_way <= WayW'((scan >= CandW'(CfgWays)) ? scan - CandW'(CfgWays) : scan);
+          fetch_bucket <= bucket_of(scan < CandW'(CfgWays), resident.instr);
+          fetch_last <= scan == CandW'(BankCands - 1);
+          fetch_valid <= 1'b1;
           scan <= scan + 1'b1;
         end
+
+        scan_valid <= fetch_valid;
+        scan_resident <= reserved(fetch_resident, fetch_loc, rsv_now);
+        scan_loc <= fetch_loc;
+        scan_bank <= fetch_bank;
+        scan_way <= fetch_way;
+        scan_bucket <= fetch_bucket;
+        scan_free <= free_ways[!fetch_bank][fetch_bucket];
+        scan_last <= fetch_last;
 
         other_free = scan_free;
         if (moving && !old_loc.cam && old_loc.bank == !scan_bank && old_loc.bucket == scan_bucket) begin
@@ -817,6 +833,8 @@ module mz_trig_upd
       rows_new <= 1'b0;
       commit_snoop <= 1'b0;
       commit_ok <= 1'b0;
+      fetch_valid <= 1'b0;
+      scan_valid <= 1'b0;
     end
   end
 
