@@ -46,9 +46,8 @@ module mz_trig_use
 
   logic report_q;
   logic [OutFires-1:0] report_match;
-  tmpl_t report_tmpl_q;
-  logic hit_q;
-  tmpl_t hit_tmpl_q;
+  logic [CfgTemplates-1:0] report_hot;
+  logic [CfgTemplates-1:0] hit_hot;
 
   logic [OutFires-1:0] out_valid;
   trg_t [OutFires-1:0] out_trg;
@@ -97,8 +96,14 @@ module mz_trig_use
     end
   end
 
+  // Decode the reported template as it is registered
   always_ff @(posedge clk) begin
-    report_tmpl_q <= report_tmpl;
+    for (int t = 0; t < CfgTemplates; t++) begin
+      report_hot[t] <= report_valid && report_tmpl == tmpl_t'(t);
+    end
+    if (rst) begin
+      report_hot <= '0;
+    end
   end
 
   // Give each group of eight entries its own copy of the reported trigger,
@@ -119,33 +124,22 @@ module mz_trig_use
   // unit off the counters. The entry of its trigger keeps the template busy
   // until then.
   always_ff @(posedge clk) begin
+    for (int t = 0; t < CfgTemplates; t++) begin
+      hit_hot[t] <= hit_take && hit_tmpl == tmpl_t'(t);
+    end
     if (rst) begin
-      hit_q <= 1'b0;
-    end else begin
-      hit_q <= hit_take;
+      hit_hot <= '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    hit_tmpl_q <= hit_tmpl;
-  end
-
-  // Count armed entries and fires not yet reported
+  // Count armed entries and fires not yet reported, with one signed step a
+  // template so that a single adder follows the decode
   always_comb begin
     for (int t = 0; t < CfgTemplates; t++) begin
-      use_next[t] = use_count[t];
-      if (hit_q && hit_tmpl_q == tmpl_t'(t)) begin
-        use_next[t] = use_next[t] + 1'b1;
-      end
-      if (arm_inc && arm_tmpl == tmpl_t'(t)) begin
-        use_next[t] = use_next[t] + 1'b1;
-      end
-      if (report_q && report_tmpl_q == tmpl_t'(t)) begin
-        use_next[t] = use_next[t] - 1'b1;
-      end
-      if (free_dec && free_tmpl == tmpl_t'(t)) begin
-        use_next[t] = use_next[t] - 1'b1;
-      end
+      logic [2:0] step;
+      step = 3'(hit_hot[t]) + 3'(arm_inc && arm_tmpl == tmpl_t'(t)) - 3'(report_hot[t]) -
+          3'(free_dec && free_tmpl == tmpl_t'(t));
+      use_next[t] = use_count[t] + {{(UseW - 3) {step[2]}}, step};
     end
   end
 
