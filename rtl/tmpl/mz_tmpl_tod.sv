@@ -165,12 +165,14 @@ module mz_tmpl_tod
     end
   end
 
-  // Register the window of the PTP time. A decision on it waits a cycle after
-  // every change of the window, because the registered window is then stale.
+  // Register the window of the PTP time. In the cycle after a change of the
+  // window the registered flags are still of the old window, and no step is
+  // taken then.
   logic in_cur_q;
   logic in_next_q;
   logic offset_same_q;
   logic settle;
+  logic stepped;
 
   always_ff @(posedge clk) begin
     in_cur_q <= ptp_in_cur;
@@ -181,12 +183,14 @@ module mz_tmpl_tod
   // Offer the time of day of that PTP time in the next cycle, and say now
   // whether it will be good, so that the registered ready of a request lines
   // up with the sample it takes. A request therefore patches the time of
-  // three cycles before it, which keeps ready off the PTP input.
-  assign next_ok = locked && (sync_state == SYNC_IDLE) && !settle && offset_same_q &&
-      (in_cur_q || in_next_q);
+  // three cycles before it, which keeps ready off the PTP input. In the cycle
+  // after a step the flags still name the old window, whose next microsecond
+  // is now the current one, so the request is served from it.
+  assign next_ok = locked && (sync_state == SYNC_IDLE) && offset_same_q &&
+      (stepped ? in_next_q : (!settle && (in_cur_q || in_next_q)));
 
   always_ff @(posedge clk) begin
-    sample_bcd <= in_cur_q ? bcd : bcd_next;
+    sample_bcd <= (in_cur_q || stepped) ? bcd : bcd_next;
   end
 
   // Nanoseconds stay below 2^30
@@ -249,7 +253,8 @@ module mz_tmpl_tod
   // Follow the PTP time one microsecond at a time. The reset is applied
   // last and to the control state only, so it stays out of the data paths.
   always_ff @(posedge clk) begin
-    settle <= 1'b0;
+    settle  <= 1'b0;
+    stepped <= 1'b0;
     case (sync_state)
       SYNC_IDLE: begin
         if (settle) begin
@@ -262,6 +267,7 @@ module mz_tmpl_tod
           offset_q <= tod_offset;
         end else if (in_next_q) begin
           settle <= 1'b1;
+          stepped <= 1'b1;
           bcd <= bcd_next;
           bcd_next <= bcd_after;
           if (last_us) begin
@@ -401,6 +407,7 @@ module mz_tmpl_tod
       sync_state <= SYNC_IDLE;
       ns_busy <= 1'b0;
       settle <= 1'b1;
+      stepped <= 1'b0;
     end
   end
 endmodule

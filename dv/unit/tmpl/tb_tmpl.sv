@@ -146,6 +146,28 @@ module tb_tmpl;
     ptp_step();
   end
 
+  // Microsecond steps of the PTP time, found from the driven value alone,
+  // and the cycles in which a probing request waits
+  longint us_step_cycle = -1;
+  bit [31:0] us_last = 0;
+  bit step_probe = 0;
+  int probe_waits = 0;
+  bit [15:0] probe_offsets = '0;
+
+  always @(posedge clk) begin
+    int offset;
+    if (ptp_ns / 1000 != us_last) us_step_cycle = cycle;
+    us_last = ptp_ns / 1000;
+    offset  = int'(cycle - us_step_cycle);
+    if (step_probe && req_valid && !rst) begin
+      if (!req_ready) begin
+        probe_waits++;
+      end else if (offset >= 0 && offset < 16) begin
+        probe_offsets[offset] = 1'b1;
+      end
+    end
+  end
+
   // Watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
@@ -701,7 +723,7 @@ module tb_tmpl;
   // Request fields the payload does not depend on
   always @(negedge clk) begin
     if (!req_valid || req_taken) begin
-      req_tls <= 1'($urandom());
+      req_tls <= step_probe ? 1'b0 : 1'($urandom());
       req_rec <= rec_t'({$urandom(), $urandom()});
       req_alt <= 1'($urandom());
     end
@@ -1064,6 +1086,32 @@ module tb_tmpl;
     ptp_ns = ptp_ns - 32'd5000;
     for (int f = 0; f < 10; f++) fire(30);
     drain_fires();
+
+    // One plain request in each cycle around a microsecond step of the PTP
+    // time. The converter steps a few cycles after the PTP time does, and a
+    // request in any of these cycles must be taken at once with the time of
+    // its sample.
+    $display("tb_tmpl: requests around microsecond steps");
+    cycles(2000);
+    step_probe = 1;
+    probe_waits = 0;
+    probe_offsets = '0;
+    for (int offset = 0; offset < 13; offset++) begin
+      longint seen;
+      seen = us_step_cycle;
+      while (us_step_cycle == seen) @(negedge clk);
+      while (cycle - us_step_cycle < offset) @(negedge clk);
+      fire(30);
+      drain_fires();
+    end
+    step_probe = 0;
+    if (probe_waits != 0)
+      fail($sformatf("%0d request cycles refused near microsecond steps", probe_waits));
+    if (probe_offsets[12:2] != '1)
+      fail($sformatf("requests did not reach every cycle after a step: %b", probe_offsets));
+    $display("tb_tmpl: requests taken at cycles %b after a microsecond step, %0d refused",
+             probe_offsets, probe_waits);
+    $display("FIGURE tmpl_tod_step_refusals %0d count limit 0", probe_waits);
 
     // CTR_SET while frames of the same sessions commit
     $display("tb_tmpl: CTR_SET among commits");
