@@ -39,6 +39,17 @@ module mz_ghash_pow
     output gblock_t hs_pow_wdata
 );
   localparam logic [MulCtxW-1:0] CtxPowers = MulCtxW'(BuildContexts);
+  localparam int unsigned PickSize = 8;
+  localparam int unsigned PickGroups = (CfgSessions + PickSize - 1) / PickSize;
+
+  // Sessions of one pick group
+  function automatic logic [CfgSessions-1:0] group_mask(input int group);
+    logic [CfgSessions-1:0] mask;
+    for (int s = 0; s < CfgSessions; s++) begin
+      mask[s] = (s / PickSize) == group;
+    end
+    return mask;
+  endfunction
 
   typedef enum logic [2:0] {
     P_IDLE,
@@ -166,8 +177,22 @@ module mz_ghash_pow
     key_cand_q <= (key_after != '0) ? key_after : key_wait;
   end
 
+  // Take the lowest candidate in groups of eight. Each bit is cleared by the
+  // bits below it through a reduction tree, because the carry of a two's
+  // complement pick runs through every session.
   always_comb begin
-    key_pick_onehot = key_cand_q & (~key_cand_q + 1'b1);
+    logic [PickGroups-1:0] group_any;
+    logic [PickGroups-1:0] group_first;
+    for (int g = 0; g < PickGroups; g++) begin
+      group_any[g] = (key_cand_q & group_mask(g)) != '0;
+    end
+    for (int g = 0; g < PickGroups; g++) begin
+      group_first[g] = group_any[g] && ((group_any & PickGroups'((1 << g) - 1)) == '0);
+    end
+    for (int s = 0; s < CfgSessions; s++) begin
+      key_pick_onehot[s] = key_cand_q[s] && group_first[s/PickSize] &&
+          ((key_cand_q & group_mask(s / PickSize) & CfgSessions'((64'(1) << s) - 1)) == '0);
+    end
     key_pick = '0;
     for (int s = 0; s < CfgSessions; s++) begin
       if (key_pick_onehot[s]) begin
