@@ -137,12 +137,35 @@ module mz_tmpl_patch
   bcd_ctr_t [AppCtrs-1:0] ctr_bcd;
   field_t [MaxPatches-1:0] value;
 
+  // Add a small amount to a counter. The carry out of the low bits steps
+  // each higher bit whose lower bits are all ones, each found by its own
+  // reduction, so the wrap is known without a carry chain.
+  function automatic logic [AppCtrW:0] bin_add_small(input bin_ctr_t value,
+                                                     input logic [CtrAddW-1:0] amount);
+    logic [AppCtrW:0] result;
+    logic [CtrAddW+1:0] low;
+    logic carry;
+    low = {1'b0, value[CtrAddW:0]} + (CtrAddW + 2)'(amount);
+    carry = low[CtrAddW+1];
+    result[CtrAddW:0] = low[CtrAddW:0];
+    for (int i = CtrAddW + 1; i <= AppCtrW; i++) begin
+      logic [AppCtrW-1:0] below;
+      below = AppCtrW'((65'(1) << i) - 1) & ~AppCtrW'((65'(1) << (CtrAddW + 1)) - 1);
+      if (i < AppCtrW) begin
+        result[i] = value[i] ^ (carry && ((value & below) == below));
+      end else begin
+        result[i] = carry && ((value & below) == below);
+      end
+    end
+    return result;
+  endfunction
+
   always_comb begin
     for (int c = 0; c < AppCtrs; c++) begin
       logic [CtrAddW-1:0] amount;
       logic wrapped;
       amount = CtrAddW'(s1_ahead[c]) + ctr_rd_pend[c];
-      {wrapped, ctr_bin[c]} = {1'b0, ctr_rd_word.bin[c]} + (AppCtrW + 1)'(amount);
+      {wrapped, ctr_bin[c]} = bin_add_small(ctr_rd_word.bin[c], amount);
       // A count that wraps is below ten, so its low bits are its one digit
       ctr_bcd[c] = wrapped ? BcdW'(ctr_bin[c][3:0]) : bcd_add_small(ctr_rd_word.bcd[c], amount);
     end
@@ -211,19 +234,22 @@ module mz_tmpl_patch
   endfunction
 
   // Sum of the byte pairs of a field, with byte 2k of each pair high or low as
-  // the field lies in the payload. It is written as one sum of all pairs, so
-  // that synthesis adds them in one carry-save tree with a single carry chain.
+  // the field lies in the payload. The even and the odd bytes are summed
+  // apart and placed at the end, so that the placement select drives two
+  // operands of the last add and not every byte.
   function automatic logic [19:0] word_sum(input field_t bytes, input logic even_high);
-    logic [19:0] total;
-    total = '0;
+    logic [11:0] even_total;
+    logic [11:0] odd_total;
+    even_total = '0;
+    odd_total  = '0;
     for (int k = 0; k < FieldBytes / 2; k++) begin
-      if (even_high) begin
-        total = total + 20'({bytes[(2*k)*8+:8], bytes[(2*k+1)*8+:8]});
-      end else begin
-        total = total + 20'({bytes[(2*k+1)*8+:8], bytes[(2*k)*8+:8]});
-      end
+      even_total = even_total + 12'(bytes[(2*k)*8+:8]);
+      odd_total  = odd_total + 12'(bytes[(2*k+1)*8+:8]);
     end
-    return total;
+    if (even_high) begin
+      return {even_total, 8'h00} + 20'(odd_total);
+    end
+    return {odd_total, 8'h00} + 20'(even_total);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -264,8 +290,12 @@ module mz_tmpl_patch
       end
     end
     field_total = 24'(s3_desc.sum) + word_node[0];
+
+    // Add the SUM8 parts and base as one sum, which synthesis builds as a
+    // single carry-save tree
     for (int i = 0; i < MaxPatches; i++) begin
       logic [MaxPatches-1:0][7:0] part;
+      logic [7:0] sum8;
       for (int j = 0; j < MaxPatches; j++) begin
         if (s3_desc.sum8_cover[i][j]) begin
           part[j] = s3_byte_sum[j];
@@ -275,12 +305,11 @@ module mz_tmpl_patch
           part[j] = 8'h00;
         end
       end
-      for (int width = MaxPatches / 2; width >= 1; width /= 2) begin
-        for (int k = 0; k < width; k++) begin
-          part[k] = part[2*k] + part[2*k+1];
-        end
+      sum8 = s3_desc.sum8_base[i];
+      for (int j = 0; j < MaxPatches; j++) begin
+        sum8 = sum8 + part[j];
       end
-      sum8_ascii[i] = ascii3(s3_desc.sum8_base[i] + part[0]);
+      sum8_ascii[i] = ascii3(sum8);
       if (s3_desc.patch_valid[i] && (s3_desc.patch[i].kind == PATCH_SUM8)) begin
         final_value[i] = FieldW'(sum8_ascii[i]);
       end else begin

@@ -134,17 +134,20 @@ package mz_tmpl_pkg;
     bcd_ctr_t result;
     logic [4:0] low;
     logic carry;
+    logic [BcdDigits-1:0] nine;
     low = {1'b0, value[3:0]} + {2'b0, amount};
     carry = (low > 5'd9);
     result[3:0] = carry ? 4'(low - 5'd10) : low[3:0];
+    for (int digit = 0; digit < BcdDigits; digit++) begin
+      nine[digit] = value[digit*4+:4] == 4'd9;
+    end
+    // A digit steps when every digit between it and the lowest is a nine.
+    // Each such test is its own reduction, so no carry runs digit by digit.
     for (int digit = 1; digit < BcdDigits; digit++) begin
-      if (carry) begin
-        if (value[digit*4+:4] == 4'd9) begin
-          result[digit*4+:4] = 4'd0;
-        end else begin
-          result[digit*4+:4] = value[digit*4+:4] + 4'd1;
-          carry = 1'b0;
-        end
+      logic [BcdDigits-1:0] below;
+      below = BcdDigits'((64'(1) << digit) - 1) & ~BcdDigits'(1);
+      if (carry && ((nine & below) == below)) begin
+        result[digit*4+:4] = nine[digit] ? 4'd0 : value[digit*4+:4] + 4'd1;
       end else begin
         result[digit*4+:4] = value[digit*4+:4];
       end
