@@ -278,7 +278,12 @@ module mz_tmpl_ctr
             set_bin <= set_bin + AppCtrW'(1);
             set_bcd <= (&set_bin) ? '0 : bcd_add_small(set_bcd, CtrAddW'(1));
           end
-          set_extra <= set_extra - 5'(set_extra != '0) + 5'(set_hit && !issue_set);
+          // Form both counts apart from the issue, which arrives late
+          if (set_hit && !issue_set) begin
+            set_extra <= set_extra - 5'(set_extra != '0) + 5'd1;
+          end else begin
+            set_extra <= set_extra - 5'(set_extra != '0);
+          end
           if (issue_set) begin
             set_state <= SET_IDLE;
           end

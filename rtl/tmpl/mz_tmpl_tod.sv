@@ -68,6 +68,10 @@ module mz_tmpl_tod
   logic [DayRemW-1:0] off_rem;
   logic [DayRemW:0] off_trial;
   logic [DayRemW+1:0] day_sum;
+  logic [DayRemW-1:0] day_rem_step;
+  logic [DayRemW-1:0] day_rem_wrap;
+  logic [16:0] sod_rem;
+  logic sod_take;
   logic [5:0] day_step;
   logic [SecW-1:0] track_sec_plus;
   logic [SecW-1:0] sync_sec_plus;
@@ -206,6 +210,22 @@ module mz_tmpl_tod
         DayRemW'(trial);
   endfunction
 
+  // Form the remainder steps of every state apart from the state, so that
+  // the state selects among finished results and no shared adder waits on
+  // its decode
+  always_comb begin
+    day_rem_step = day_step_rem(day_trial);
+    if (day_sum >= (SecPerDay << 1)) begin
+      day_rem_wrap = DayRemW'(day_sum - (SecPerDay << 1));
+    end else if (day_sum >= SecPerDay) begin
+      day_rem_wrap = DayRemW'(day_sum - SecPerDay);
+    end else begin
+      day_rem_wrap = DayRemW'(day_sum);
+    end
+    sod_take = day_rem[16:0] >= sod_div;
+    sod_rem  = sod_take ? day_rem[16:0] - sod_div : day_rem[16:0];
+  end
+
   // The next second is kept ready in registers, so that no wide increment
   // sits behind a window decision. Each increment takes two cycles, and its
   // input is steady for far longer.
@@ -303,7 +323,7 @@ module mz_tmpl_tod
       end
 
       SYNC_DAY: begin
-        day_rem  <= day_step_rem(day_trial);
+        day_rem  <= day_rem_step;
         day_num  <= day_num << 1;
         day_step <= day_step + 6'd1;
         if (day_step >= 6'(SecW - OffW)) begin
@@ -321,13 +341,7 @@ module mz_tmpl_tod
       end
 
       SYNC_WRAP: begin
-        if (day_sum >= (SecPerDay << 1)) begin
-          day_rem <= DayRemW'(day_sum - (SecPerDay << 1));
-        end else if (day_sum >= SecPerDay) begin
-          day_rem <= DayRemW'(day_sum - SecPerDay);
-        end else begin
-          day_rem <= DayRemW'(day_sum);
-        end
+        day_rem <= day_rem_wrap;
         sod_div <= sod_divisor(3'd0);
         sod_digit <= '0;
         sod_bit <= '0;
@@ -336,14 +350,12 @@ module mz_tmpl_tod
       end
 
       SYNC_SOD: begin
-        if (day_rem[16:0] >= sod_div) begin
-          day_rem[16:0] <= day_rem[16:0] - sod_div;
-        end
-        sod_div  <= sod_div >> 1;
-        sod_quot <= {sod_quot[1:0], day_rem[16:0] >= sod_div};
-        sod_bit  <= sod_bit + 2'd1;
+        day_rem[16:0] <= sod_rem;
+        sod_div <= sod_div >> 1;
+        sod_quot <= {sod_quot[1:0], sod_take};
+        sod_bit <= sod_bit + 2'd1;
         if (sod_bit == sod_last_bit(sod_digit)) begin
-          sod_bcd   <= {sod_bcd[15:0], sod_quot, day_rem[16:0] >= sod_div};
+          sod_bcd   <= {sod_bcd[15:0], sod_quot, sod_take};
           sod_bit   <= '0;
           sod_quot  <= '0;
           sod_digit <= sod_digit + 3'd1;
