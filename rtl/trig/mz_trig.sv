@@ -66,6 +66,8 @@ module mz_trig
   logic fwd_vacate;
   logic [BankCands-1:0] vacate_here;
   logic [1:0][BankCands-1:0] place_here;
+  logic [CfgCamEntries-1:0] vacate_cam_here;
+  logic [1:0][CfgCamEntries-1:0] place_cam_here;
   entry_t [BankCands-1:0] cmp_entry;
   logic [BankCands-1:0] cmp_valid;
   entry_t [CfgCamEntries-1:0] cmp_cam_entry;
@@ -259,8 +261,8 @@ module mz_trig
   );
 
   // Match the places of the update in flight against the rows a tick is
-  // reading, a cycle ahead of its compare. The places hold still for two
-  // cycles before they are shown.
+  // reading and the CAM entries, a cycle ahead of the compare. The places
+  // hold still for two cycles before they are shown.
   always_ff @(posedge clk) begin
     for (int i = 0; i < BankCands; i++) begin
       loc_t here;
@@ -271,6 +273,16 @@ module mz_trig
       vacate_here[i] <= same_place(vacate_loc, here);
       for (int p = 0; p < 2; p++) begin
         place_here[p][i] <= same_place(place_loc[p], here);
+      end
+    end
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      loc_t here;
+      here = '0;
+      here.cam = 1'b1;
+      here.cam_index = CamW'(c);
+      vacate_cam_here[c] <= same_place(vacate_loc, here);
+      for (int p = 0; p < 2; p++) begin
+        place_cam_here[p][c] <= same_place(place_loc[p], here);
       end
     end
   end
@@ -296,17 +308,13 @@ module mz_trig
       end
     end
     for (int c = 0; c < CfgCamEntries; c++) begin
-      loc_t here;
-      here = '0;
-      here.cam = 1'b1;
-      here.cam_index = CamW'(c);
       cmp_cam_entry[c] = cam_entry[c];
       cmp_cam_valid[c] = cam_valid[c];
-      if (fwd_cam && fwd_vacate && same_place(vacate_loc, here)) begin
+      if (fwd_cam && fwd_vacate && vacate_cam_here[c]) begin
         cmp_cam_valid[c] = 1'b0;
       end
       for (int p = 0; p < 2; p++) begin
-        if (fwd_cam && fwd_place[p] && same_place(place_loc[p], here)) begin
+        if (fwd_cam && fwd_place[p] && place_cam_here[p][c]) begin
           cmp_cam_entry[c] = place_entry[p];
           cmp_cam_valid[c] = 1'b1;
         end

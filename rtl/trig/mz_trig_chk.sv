@@ -36,6 +36,10 @@ module mz_trig_chk
     input logic order_fire,
     input logic order_last,
     input logic order_empty,
+    input logic [1:0] place_used,
+    input logic vacate_used,
+    input loc_t [1:0] place_loc,
+    input loc_t vacate_loc,
 
     // Commands for the fire count and DISARM outcome checks
     input logic cmd_valid,
@@ -118,6 +122,19 @@ module mz_trig_chk
   a_order_count :
   assert property (@(posedge clk) disable iff (rst) order_fire |-> (order_last == order_empty))
   else $error("mz_trig: hit count of the head slot disagrees with its hits left");
+
+  // The places are matched and copied a cycle before they are shown or written
+  for (genvar p = 0; p < 2; p++) begin : g_place_steady
+    a_place_steady :
+    assert property (@(posedge clk) disable iff (rst) place_used[p] |-> place_loc[p] == $past(
+        place_loc[p]
+    ))
+    else $error("mz_trig: update place changed in the cycle before it was used");
+  end
+
+  a_vacate_steady :
+  assert property (@(posedge clk) disable iff (rst) vacate_used |-> vacate_loc == $past(vacate_loc))
+  else $error("mz_trig: vacated place changed in the cycle before it was used");
 
   a_retire_room :
   assert property (@(posedge clk) disable iff (rst) retire_push |-> !retire_full)
@@ -312,6 +329,10 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .order_fire(u_order.sel2_fire),
     .order_last(u_order.head_last),
     .order_empty(u_order.rem_after == '0),
+    .place_used(place_en | ((fwd_bank || fwd_cam) ? fwd_place : 2'b00)),
+    .vacate_used((fwd_bank || fwd_cam) && fwd_vacate),
+    .place_loc(place_loc),
+    .vacate_loc(vacate_loc),
     .cmd_valid(cmd.valid),
     .cmd_ready(cmd.ready),
     .cmd_word0(cmd.words[0]),

@@ -48,11 +48,20 @@ module mz_trig_table
       entry_t wdata;
       logic [EntryW-1:0] rdata;
       logic [1:0] place_hit;
+      (* keep *) loc_t [1:0] place_copy;
+
+      // Give each way its own copy of the places, which hold still for
+      // several cycles before they are written, because the place registers
+      // of the update engine cannot drive the write address pins of every
+      // way within the clock
+      always_ff @(posedge clk) begin
+        place_copy <= place_loc;
+      end
 
       // Pick the writer of this way
       for (genvar p = 0; p < 2; p++) begin : g_place
-        assign place_hit[p] = place_en[p] && !place_loc[p].cam && (place_loc[p].bank == 1'(b)) &&
-            (place_loc[p].way == WayW'(w));
+        assign place_hit[p] = place_en[p] && !place_copy[p].cam && (place_copy[p].bank == 1'(b)) &&
+            (place_copy[p].way == WayW'(w));
       end
 
       always_comb begin
@@ -63,11 +72,11 @@ module mz_trig_table
           we = 1'b1;
         end else if (place_hit[0]) begin
           we = 1'b1;
-          waddr = place_loc[0].bucket;
+          waddr = place_copy[0].bucket;
           wdata = place_entry[0];
         end else if (place_hit[1]) begin
           we = 1'b1;
-          waddr = place_loc[1].bucket;
+          waddr = place_copy[1].bucket;
           wdata = place_entry[1];
         end
       end

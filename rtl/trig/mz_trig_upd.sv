@@ -388,6 +388,12 @@ module mz_trig_upd
     endcase
   end
 
+  // Read the free ways of the fetched resident's other bucket in every
+  // cycle, so that the state decode does not gate the read
+  always_ff @(posedge clk) begin
+    scan_free <= free_ways[!fetch_bank][fetch_bucket];
+  end
+
   // Sequence one update. The reset comes last and takes the control state
   // alone, so that it gates no data register.
   always_ff @(posedge clk) begin
@@ -689,7 +695,6 @@ module mz_trig_upd
         scan_bank <= fetch_bank;
         scan_way <= fetch_way;
         scan_bucket <= fetch_bucket;
-        scan_free <= free_ways[!fetch_bank][fetch_bucket];
         scan_last <= fetch_last;
 
         other_free = scan_free;
