@@ -175,17 +175,18 @@ module mz_tmpl_fix
   logic [BlocksW-1:0] f3_blocks;
   logic [BlockBytes-1:0] f3_early;
   logic [BlockBytes-1:0] f3_sum8;
-  logic [BlockBytes-1:0][PatchW-1:0] f3_field;
-  logic [BlockBytes-1:0][1:0] f3_digit;
+  logic [BlockBytes-1:0][MaxPatches*Sum8Digits-1:0] f3_digit_pick;
   logic [BlockBytes-1:0][SourceW-1:0] f3_source;
 
   always_ff @(posedge clk) begin
     f3_blocks <= f2_blocks;
     for (int i = 0; i < BlockBytes; i++) begin
-      f3_early[i]  <= f2_hit[i] && !f2_sum8[i];
-      f3_sum8[i]   <= f2_hit[i] && f2_sum8[i];
-      f3_field[i]  <= f2_field[i];
-      f3_digit[i]  <= f2_offset[i][1:0];
+      f3_early[i] <= f2_hit[i] && !f2_sum8[i];
+      f3_sum8[i]  <= f2_hit[i] && f2_sum8[i];
+      for (int k = 0; k < MaxPatches * Sum8Digits; k++) begin
+        f3_digit_pick[i][k] <= f2_hit[i] && f2_sum8[i] && (int'(f2_field[i]) == k / Sum8Digits) &&
+            (int'(f2_offset[i]) == k % Sum8Digits);
+      end
       f3_source[i] <= f2_source[i];
     end
   end
@@ -203,10 +204,17 @@ module mz_tmpl_fix
     end
   end
 
+  // Take the SUM8 digit of a byte through a one-hot pick from registers, so
+  // that the late digits pass an AND-OR and not a mux tree
   always_ff @(posedge clk) begin
     for (int i = 0; i < BlockBytes; i++) begin
+      logic [7:0] digit;
+      digit = 8'h00;
+      for (int k = 0; k < MaxPatches * Sum8Digits; k++) begin
+        digit = digit | (sum8_bytes[k/Sum8Digits][k%Sum8Digits] & {8{f3_digit_pick[i][k]}});
+      end
       if (f3_sum8[i]) begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= sum8_bytes[f3_field[i]][f3_digit[i]];
+        gh_fix.blocks[i/16][(i%16)*8+:8] <= digit;
       end else if (f3_early[i]) begin
         gh_fix.blocks[i/16][(i%16)*8+:8] <= early_bytes[f3_source[i]];
       end else begin
