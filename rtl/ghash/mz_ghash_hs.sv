@@ -94,11 +94,17 @@ module mz_ghash_hs
   assign take_sid = SessW'(hs.sid);
   assign take_index = hs.first ? '0 : count[take_sid];
 
+  // Step each session's own count, so the session of a block only enables
+  // a write and does not select the count it adds to
   always_ff @(posedge clk) begin
     if (rst) begin
       count <= '0;
-    end else if (take) begin
-      count[take_sid] <= take_index + HsCountW'(1);
+    end else begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        if (take && take_sid == SessW'(s)) begin
+          count[s] <= hs.first ? HsCountW'(1) : count[s] + HsCountW'(1);
+        end
+      end
     end
   end
 
