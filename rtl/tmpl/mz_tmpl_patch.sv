@@ -142,21 +142,21 @@ module mz_tmpl_patch
   // Add a small amount to a counter. The carry out of the low bits steps
   // each higher bit whose lower bits are all ones, each found by its own
   // reduction, so the wrap is known without a carry chain.
-  function automatic logic [AppCtrW:0] bin_add_small(input bin_ctr_t value,
+  function automatic logic [AppCtrW:0] bin_add_small(input bin_ctr_t count,
                                                      input logic [CtrAddW-1:0] amount);
     logic [AppCtrW:0] result;
     logic [CtrAddW+1:0] low;
     logic carry;
-    low = {1'b0, value[CtrAddW:0]} + (CtrAddW + 2)'(amount);
+    low = {1'b0, count[CtrAddW:0]} + (CtrAddW + 2)'(amount);
     carry = low[CtrAddW+1];
     result[CtrAddW:0] = low[CtrAddW:0];
     for (int i = CtrAddW + 1; i <= AppCtrW; i++) begin
       logic [AppCtrW-1:0] below;
       below = AppCtrW'((65'(1) << i) - 1) & ~AppCtrW'((65'(1) << (CtrAddW + 1)) - 1);
       if (i < AppCtrW) begin
-        result[i] = value[i] ^ (carry && ((value & below) == below));
+        result[i] = count[i] ^ (carry && ((count & below) == below));
       end else begin
-        result[i] = carry && ((value & below) == below);
+        result[i] = carry && ((count & below) == below);
       end
     end
     return result;

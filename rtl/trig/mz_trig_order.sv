@@ -61,7 +61,6 @@ module mz_trig_order
   logic [Groups-1:0][GroupSize-1:0][GroupSize-1:0] cur_beats;
   hit_rec_t [Cands-1:0] cur_recs;
   logic next_src_valid;
-  logic [SlotW-1:0] next_src_slot;
   logic [Cands-1:0] next_rem;
   logic [Groups-1:0][GroupSize-1:0][GroupSize-1:0] next_beats;
   hit_rec_t [Cands-1:0] next_recs;
@@ -154,13 +153,11 @@ module mz_trig_order
       cur_recs = in_recs;
     end
     next_src_valid = slot_valid[head_next];
-    next_src_slot = head_next;
     next_rem = slot_rem[head_next];
     next_beats = slot_beats[head_next];
     next_recs = slot_rec[head_next];
     if (!slot_valid[head_next]) begin
       next_src_valid = slot_valid[head] && write_slot;
-      next_src_slot = tail;
       next_rem = in_hit;
       next_beats = in_beats;
       next_recs = in_recs;
