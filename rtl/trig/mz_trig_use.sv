@@ -48,6 +48,8 @@ module mz_trig_use
   logic [OutFires-1:0] report_match;
   logic [CfgTemplates-1:0] report_hot;
   logic [CfgTemplates-1:0] hit_hot;
+  logic [CfgTemplates-1:0] arm_hot;
+  logic [CfgTemplates-1:0] free_hot;
 
   logic [OutFires-1:0] out_valid;
   trg_t [OutFires-1:0] out_trg;
@@ -132,13 +134,26 @@ module mz_trig_use
     end
   end
 
+  // Count an ARM and a freed entry a cycle late too. The template stays
+  // busy until the freed entry is counted, and an ARM is counted before its
+  // command completes, so a TMPL_LOAD dispatched after it sees the count.
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < CfgTemplates; t++) begin
+      arm_hot[t]  <= arm_inc && arm_tmpl == tmpl_t'(t);
+      free_hot[t] <= free_dec && free_tmpl == tmpl_t'(t);
+    end
+    if (rst) begin
+      arm_hot  <= '0;
+      free_hot <= '0;
+    end
+  end
+
   // Count armed entries and fires not yet reported, with one signed step a
-  // template so that a single adder follows the decode
+  // template so that a single adder follows the decoded registers
   always_comb begin
     for (int t = 0; t < CfgTemplates; t++) begin
       logic [2:0] step;
-      step = 3'(hit_hot[t]) + 3'(arm_inc && arm_tmpl == tmpl_t'(t)) - 3'(report_hot[t]) -
-          3'(free_dec && free_tmpl == tmpl_t'(t));
+      step = 3'(hit_hot[t]) + 3'(arm_hot[t]) - 3'(report_hot[t]) - 3'(free_hot[t]);
       use_next[t] = use_count[t] + {{(UseW - 3) {step[2]}}, step};
     end
   end
