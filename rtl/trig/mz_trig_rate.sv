@@ -139,25 +139,31 @@ module mz_trig_rate
   // Count live entries by generation. An install adds the stepped current
   // count to the stepped older one. The zero tests come from the counts and
   // steps, so they do not wait for the step adders.
+  // Both outcomes of an install are formed from registers, and the install's
+  // generation test only picks one, because the install arrives late.
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
       logic [UseW-1:0] cur;
       logic [UseW-1:0] old;
+      logic [UseW-1:0] merged;
       gen_t oldest;
+      gen_t merged_oldest;
+      logic cur_live;
       cur = cur_count[s] + {{(UseW - 2) {cur_step[s][1]}}, cur_step[s]};
       old = old_count[s] + {{(UseW - 2) {old_step[s][1]}}, old_step[s]};
+      merged = old + cur;
+      cur_live = !zero_after(cur_count[s], cur_step[s]);
       oldest = old_gen[s];
       if (old_count[s] == '0 && alloc_old[s]) begin
         oldest = alloc_gen_step;
       end
+      merged_oldest = zero_after(old_count[s], old_step[s]) ? cur_gen[s] : oldest;
       if (install_valid && install_sid == sid_t'(s)) begin
         active[s] <= install_active;
         if (install_gen != cur_gen[s]) begin
-          if (!zero_after(cur_count[s], cur_step[s])) begin
-            if (zero_after(old_count[s], old_step[s])) begin
-              oldest = cur_gen[s];
-            end
-            old = old + cur;
+          if (cur_live) begin
+            oldest = merged_oldest;
+            old = merged;
             cur = '0;
           end
           cur_gen[s] <= install_gen;
