@@ -18,9 +18,9 @@ module mz_tmpl_fix
     // Descriptor read of the request, one cycle later
     input tmpl_desc_t desc_rdata,
 
-    // Field values and SUM8 values three cycles after the request
+    // Field values and SUM8 digits three cycles after the request
     input field_t [MaxPatches-1:0] early_value,
-    input field_t [MaxPatches-1:0] final_value,
+    input logic [MaxPatches-1:0][23:0] sum8_value,
 
     // Template load: patch list, row writes and the closing descriptor write
     input tmpl_desc_t load_desc,
@@ -200,7 +200,7 @@ module mz_tmpl_fix
       for (int b = 0; b < FieldBytes; b++) begin
         early_bytes[j*FieldBytes+b] = early_value[j][b*8+:8];
       end
-      sum8_bytes[j] = final_value[j][Sum8Digits*8-1:0];
+      sum8_bytes[j] = sum8_value[j][Sum8Digits*8-1:0];
     end
   end
 
@@ -223,7 +223,7 @@ module mz_tmpl_fix
     end
   end
 
-  // Only the three digits of a SUM8 value and the patch list are used
+  // Descriptor bits that the correction does not read
   logic unused_inputs;
-  assign unused_inputs = ^{final_value, desc_rdata};
+  assign unused_inputs = ^desc_rdata;
 endmodule

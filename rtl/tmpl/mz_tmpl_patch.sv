@@ -45,8 +45,10 @@ module mz_tmpl_patch
     output prep_tag_t fill_tag,
     output fire_slot_t fill_data,
 
-    // Field values before SUM8, in step with fill_data, for the TLS correction
-    output field_t [MaxPatches-1:0] early_value
+    // Field values before SUM8 and the SUM8 digits, in step with fill_data,
+    // for the TLS correction
+    output field_t [MaxPatches-1:0] early_value,
+    output logic [MaxPatches-1:0][23:0] sum8_value
 );
   localparam int unsigned CtrIdxW = (AppCtrs > 1) ? $clog2(AppCtrs) : 1;
   localparam int unsigned Sum8Words = 2 * MaxPatches;
@@ -329,6 +331,7 @@ module mz_tmpl_patch
   end
 
   assign early_value = s3_value;
+  assign sum8_value  = sum8_ascii;
   assign fill_valid  = s3_valid;
   assign fill_tag    = s3_tag;
 
