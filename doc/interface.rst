@@ -111,7 +111,7 @@ Time
 ``ptp_time`` is the box's PTP time. It must advance monotonically, by the clock period rounded to whole nanoseconds, and it may jump when the PTP servo steps it. Three things are taken from it.
 
 * The FIRED event reports the value that ``ptp_time`` had at the clock edge before the edge that accepts the frame's first beat on ``m_axis_tx``. The top level registers ``ptp_time`` once, and the event takes that register at the accepting edge.
-* A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles.
+* A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles. The engine follows the PTP time one microsecond at a time and never delays a fire for it, also not in the cycle in which it steps to the next microsecond. Only after a jump or a step back of ``ptp_time``, or a write of ``TOD_OFFSET``, does it convert the time anew, and fires patched in the next 80 cycles may wait for that.
 * The TCP timestamp clock is the PTP time in nanoseconds (seconds times 10^9 plus nanoseconds) shifted right by ``TS_SHIFT``, modulo 2^32, taken six cycles late, so you can compute it from the PTP time yourself. A session's TSval is that clock plus its ``ts_offset``, read in some cycle from the one in which the frame's job was taken (for a fire, the cycle of the tick's last beat) up to the one of its first beat, so it lies between the values for the PTP time six cycles before each of those two cycles. The clock follows steps of up to 4,095 ns per cycle at once. After a larger step of the PTP time, or a change of ``TS_SHIFT``, it holds its value for up to 45 cycles and then moves to the new time.
 
 The timers count timer ticks of ``TIMER_TICK`` cycles (1 µs with the reset value 575).
@@ -585,6 +585,8 @@ While ticks arrive at most one every two cycles, table updates never hold a tick
 All candidates of a tick (8 bucket ways and 32 CAM entries) are compared at once. Every hit reserves one fire of its trigger at once, and the reservation applies to every later tick and every later table update, including moves and MODIFY. A trigger therefore never fires more often than its ``fires`` count, whatever the spacing of ticks and commands. A trigger whose last fire is reserved leaves the table at once and its ID may be armed again; DISARM reports it as EXHAUSTED until that fire is reported.
 
 The hits of one tick go to the session table in arming order, oldest first. A reserved fire always ends in exactly one FIRED or REFUSED event.
+
+Hits leave the trigger unit one a cycle while the session table takes them, refused or not. A tick's hits wait only for the hits of earlier ticks that are still ahead of them, so a tick whose last beat follows that of an earlier tick with N hits by at least N cycles reaches the session table as early as it would alone. When the earlier hits are all refused before their frames start (SESSION, KILL, RATE, QUEUE_FULL, or PEER_WINDOW behind a blocked message), the later tick therefore keeps the tick-to-wire limit of 12 cycles. A trigger that leaves the table with its last fire or a SESSION refusal is removed in a free update slot, and the hits wait for these removals only while more than the hits of a full tick plus two (42) are pending.
 
 Refusals
 --------
