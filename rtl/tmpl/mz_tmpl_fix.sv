@@ -18,9 +18,9 @@ module mz_tmpl_fix
     // Descriptor read of the request, one cycle later
     input tmpl_desc_t desc_rdata,
 
-    // Field values and SUM8 digits three cycles after the request
+    // Field values and SUM8 values three cycles after the request
     input field_t [MaxPatches-1:0] early_value,
-    input logic [MaxPatches-1:0][23:0] sum8_value,
+    input field_t [MaxPatches-1:0] final_value,
 
     // Template load: patch list, row writes and the closing descriptor write
     input tmpl_desc_t load_desc,
@@ -175,18 +175,17 @@ module mz_tmpl_fix
   logic [BlocksW-1:0] f3_blocks;
   logic [BlockBytes-1:0] f3_early;
   logic [BlockBytes-1:0] f3_sum8;
-  logic [BlockBytes-1:0][MaxPatches*Sum8Digits-1:0] f3_digit_pick;
+  logic [BlockBytes-1:0][PatchW-1:0] f3_field;
+  logic [BlockBytes-1:0][1:0] f3_digit;
   logic [BlockBytes-1:0][SourceW-1:0] f3_source;
 
   always_ff @(posedge clk) begin
     f3_blocks <= f2_blocks;
     for (int i = 0; i < BlockBytes; i++) begin
-      f3_early[i] <= f2_hit[i] && !f2_sum8[i];
-      f3_sum8[i]  <= f2_hit[i] && f2_sum8[i];
-      for (int k = 0; k < MaxPatches * Sum8Digits; k++) begin
-        f3_digit_pick[i][k] <= f2_hit[i] && f2_sum8[i] && (int'(f2_field[i]) == k / Sum8Digits) &&
-            (int'(f2_offset[i]) == k % Sum8Digits);
-      end
+      f3_early[i]  <= f2_hit[i] && !f2_sum8[i];
+      f3_sum8[i]   <= f2_hit[i] && f2_sum8[i];
+      f3_field[i]  <= f2_field[i];
+      f3_digit[i]  <= f2_offset[i][1:0];
       f3_source[i] <= f2_source[i];
     end
   end
@@ -200,21 +199,14 @@ module mz_tmpl_fix
       for (int b = 0; b < FieldBytes; b++) begin
         early_bytes[j*FieldBytes+b] = early_value[j][b*8+:8];
       end
-      sum8_bytes[j] = sum8_value[j][Sum8Digits*8-1:0];
+      sum8_bytes[j] = final_value[j][Sum8Digits*8-1:0];
     end
   end
 
-  // Take the SUM8 digit of a byte through a one-hot pick from registers, so
-  // that the late digits pass an AND-OR and not a mux tree
   always_ff @(posedge clk) begin
     for (int i = 0; i < BlockBytes; i++) begin
-      logic [7:0] digit;
-      digit = 8'h00;
-      for (int k = 0; k < MaxPatches * Sum8Digits; k++) begin
-        digit = digit | (sum8_bytes[k/Sum8Digits][k%Sum8Digits] & {8{f3_digit_pick[i][k]}});
-      end
       if (f3_sum8[i]) begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= digit;
+        gh_fix.blocks[i/16][(i%16)*8+:8] <= sum8_bytes[f3_field[i]][f3_digit[i]];
       end else if (f3_early[i]) begin
         gh_fix.blocks[i/16][(i%16)*8+:8] <= early_bytes[f3_source[i]];
       end else begin
@@ -223,7 +215,7 @@ module mz_tmpl_fix
     end
   end
 
-  // Descriptor bits that the correction does not read
+  // Only the three digits of a SUM8 value and the patch list are used
   logic unused_inputs;
-  assign unused_inputs = ^desc_rdata;
+  assign unused_inputs = ^{final_value, desc_rdata};
 endmodule

@@ -45,10 +45,8 @@ module mz_tmpl_patch
     output prep_tag_t fill_tag,
     output fire_slot_t fill_data,
 
-    // Field values before SUM8 and the SUM8 digits, in step with fill_data,
-    // for the TLS correction
-    output field_t [MaxPatches-1:0] early_value,
-    output logic [MaxPatches-1:0][23:0] sum8_value
+    // Field values before SUM8, in step with fill_data, for the TLS correction
+    output field_t [MaxPatches-1:0] early_value
 );
   localparam int unsigned CtrIdxW = (AppCtrs > 1) ? $clog2(AppCtrs) : 1;
   localparam int unsigned Sum8Words = 2 * MaxPatches;
@@ -77,9 +75,7 @@ module mz_tmpl_patch
   field_t [MaxPatches-1:0] s3_value;
   logic [MaxPatches-1:0][7:0] s3_byte_sum;
   logic [MaxPatches-1:0][7:0] s3_cut_sum;
-  logic [MaxPatches-1:0][11:0] s3_even_sum;
-  logic [MaxPatches-1:0][11:0] s3_odd_sum;
-  logic [MaxPatches-1:0] s3_high_even;
+  logic [MaxPatches-1:0][19:0] s3_word_sum;
   logic [TodW-1:0] s3_tod;
 
   logic s4_valid;
@@ -237,16 +233,23 @@ module mz_tmpl_patch
     return node[0];
   endfunction
 
-  // Sum of the even or the odd bytes of a field. The pair sum of the field
-  // is placed from the two in the next stage, with byte 2k of each pair high
-  // or low as the field lies in the payload.
-  function automatic logic [11:0] half_sum(input field_t bytes, input logic odd);
-    logic [11:0] total;
-    total = '0;
+  // Sum of the byte pairs of a field, with byte 2k of each pair high or low as
+  // the field lies in the payload. The even and the odd bytes are summed
+  // apart and placed at the end, so that the placement select drives two
+  // operands of the last add and not every byte.
+  function automatic logic [19:0] word_sum(input field_t bytes, input logic even_high);
+    logic [11:0] even_total;
+    logic [11:0] odd_total;
+    even_total = '0;
+    odd_total  = '0;
     for (int k = 0; k < FieldBytes / 2; k++) begin
-      total = total + 12'(bytes[(2*k+int'(odd))*8+:8]);
+      even_total = even_total + 12'(bytes[(2*k)*8+:8]);
+      odd_total  = odd_total + 12'(bytes[(2*k+1)*8+:8]);
     end
-    return total;
+    if (even_high) begin
+      return {even_total, 8'h00} + 20'(odd_total);
+    end
+    return {odd_total, 8'h00} + 20'(even_total);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -264,11 +267,10 @@ module mz_tmpl_patch
       for (int b = 0; b < FieldBytes; b++) begin
         low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
       end
-      s3_even_sum[j]  <= half_sum(s2_value[j], 1'b0);
-      s3_odd_sum[j]   <= half_sum(s2_value[j], 1'b1);
-      s3_high_even[j] <= s2_high_even[j];
-      s3_byte_sum[j]  <= byte_tree(s2_value[j]);
-      s3_cut_sum[j]   <= byte_tree(low_bytes);
+      // A field that ends on an even position carries its last byte high
+      s3_word_sum[j] <= word_sum(s2_value[j], s2_high_even[j]);
+      s3_byte_sum[j] <= byte_tree(s2_value[j]);
+      s3_cut_sum[j]  <= byte_tree(low_bytes);
     end
   end
 
@@ -278,20 +280,16 @@ module mz_tmpl_patch
   logic [23:0] field_total;
 
   always_comb begin
-    logic [MaxPatches-1:0][11:0] high_part;
-    logic [MaxPatches-1:0][11:0] low_part;
-
-    // Add the high and low bytes of every field's pairs to the template sum
-    // as one sum. A field that ends on an even position carries its last
-    // byte high.
+    logic [MaxPatches-1:0][23:0] word_node;
     for (int j = 0; j < MaxPatches; j++) begin
-      high_part[j] = s3_high_even[j] ? s3_even_sum[j] : s3_odd_sum[j];
-      low_part[j]  = s3_high_even[j] ? s3_odd_sum[j] : s3_even_sum[j];
+      word_node[j] = 24'(s3_word_sum[j]);
     end
-    field_total = 24'(s3_desc.sum);
-    for (int j = 0; j < MaxPatches; j++) begin
-      field_total = field_total + {4'h0, high_part[j], 8'h00} + 24'(low_part[j]);
+    for (int width = MaxPatches / 2; width >= 1; width /= 2) begin
+      for (int i = 0; i < width; i++) begin
+        word_node[i] = word_node[2*i] + word_node[2*i+1];
+      end
     end
+    field_total = 24'(s3_desc.sum) + word_node[0];
 
     // Add the SUM8 parts and base as one sum, which synthesis builds as a
     // single carry-save tree
@@ -331,7 +329,6 @@ module mz_tmpl_patch
   end
 
   assign early_value = s3_value;
-  assign sum8_value  = sum8_ascii;
   assign fill_valid  = s3_valid;
   assign fill_tag    = s3_tag;
 
