@@ -350,6 +350,172 @@ Most of the new negative slack is in the prepare-ID logic of the session unit. T
    ======  ===========================================  ===========================================
 
 
+Trigger, template and GHASH units alone
+---------------------------------------
+
+The merged design of the sixth run lost up to 150 ps against the unit runs, so
+the trigger, template and GHASH units are each to keep at least 50 ps of slack
+when they are synthesized alone at the full size. Each unit was synthesized
+with ``make synth TOP=mz_trig NPROC=2`` (or ``TOP=mz_tmpl``, ``TOP=mz_ghash``)
+on the RTL before these changes (commit ``13112bc``) and after them, on a
+machine shared with other jobs. As in the fifth run, the unit is the top, its
+inputs carry the 350 ps input delay of ``syn/mz_top.sdc``, and the report times
+the ``rst`` port. The worst slack and the total negative slack are those of
+``timing.txt``, the failing endpoints are the lines of ``endpoints.txt``, and
+the run time is the wall time of the make call.
+
+.. list-table:: Unit runs after the sixth run
+   :header-rows: 1
+
+   * - Unit and RTL
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+     - Of them from ``rst``
+     - Run time
+   * - ``mz_trig``, ``13112bc`` (before)
+     - +3.7
+     - 0
+     - 0
+     - 0
+     - 3 min 44 s
+   * - ``mz_trig``, ``7d5e7bc``
+     - -86.4
+     - -3,792.4
+     - 119
+     - 0
+     - 7 min 40 s
+   * - ``mz_trig``, ``6e6e9de``
+     - +21.4
+     - 0
+     - 0
+     - 0
+     - 8 min 13 s
+   * - ``mz_trig``, ``28306da`` (after)
+     - -36.3
+     - -262.4
+     - 11
+     - 0
+     - 7 min 42 s
+   * - ``mz_tmpl``, ``13112bc`` (before)
+     - -425.6
+     - -61,722.6
+     - 424
+     - 0
+     - 2 min 25 s
+   * - ``mz_tmpl``, ``a303595``
+     - -100.2
+     - -3,415.2
+     - 75
+     - 0
+     - 8 min 19 s
+   * - ``mz_tmpl``, ``6e6e9de``
+     - -215.3
+     - -10,592.2
+     - 236
+     - 78
+     - 5 min 12 s
+   * - ``mz_tmpl``, ``efedeed``
+     - -211.4
+     - -29,995.5
+     - 339
+     - 1
+     - 3 min 27 s
+   * - ``mz_tmpl``, ``2faf416`` (after)
+     - -100.2
+     - -3,415.2
+     - 75
+     - 0
+     - 3 min 55 s
+   * - ``mz_ghash``, ``13112bc`` (before)
+     - -124.6
+     - -3,181.9
+     - 176
+     - 0
+     - 4 min 47 s
+   * - ``mz_ghash``, ``8a43c78`` (after)
+     - -3.5
+     - -6.7
+     - 3
+     - 0
+     - 10 min 1 s
+
+No unit reaches the 50 ps margin. A run of the same RTL gives the same figures
+(``mz_tmpl`` at ``a303595`` and at ``2faf416``, which differ only in an
+argument name), but the figures move by up to 150 ps between RTL that differs
+only in paths far from the worst ones (``mz_trig`` at ``6e6e9de`` and
+``28306da``). Paths that met in one run missed in the next, so the table gives
+every run, not the best. The template unit was returned at ``2faf416`` to the
+form of ``a303595``, its best run, because the later changes of its patch
+stages, correction and CTR_SET sequence gave worse runs.
+
+The changes, with the path that each one takes on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Change
+   * - ``u_trig.u_upd.scan`` to ``scan_free`` (-169 ps in the sixth run)
+     - The move scan fetches and hashes a resident into registers of its own,
+       reads the free ways of its other bucket from them in the next cycle,
+       and decides in the third. The free-way read runs in every cycle.
+   * - ``u_trig.u_use.use_count`` from the hit, ARM and free decodes
+     - Every decode of a template fills a register, and the changes of a
+       cycle are summed into one small signed step before a single add. ARMs
+       and freed entries are counted a cycle later than before.
+   * - ``u_trig.u_rate.old_gen`` from ``install.gen``
+     - Both outcomes of an install are formed from registers, and the
+       install's generation test only picks one.
+   * - ``u_trig.u_cmp.beats`` from ``u_upd.commit_loc`` (CAM entries)
+     - The CAM entries are matched against the update's places a cycle ahead,
+       as the bank rows were.
+   * - Bank way write addresses from ``u_upd.commit_loc``
+     - Each way keeps its own copy of the places for its write address.
+   * - ``u_ghash.u_pre.u_pow`` to itself (-125.7 ps in the sixth run)
+     - The next session for the hash key powers is picked by reduction trees
+       in groups of eight, not by a 64-bit two's complement carry.
+   * - ``u_ghash.u_hs.count`` from ``hs.sid``
+     - Each session steps its own block count, and the session only enables
+       the write.
+   * - ``u_tmpl.u_patch.s2_value`` from the counter RAM
+     - The carry of a counter brought forward, and each BCD digit's step, are
+       found by reductions over the bits or digits below.
+   * - ``u_tmpl.u_patch.s3_word_sum`` from ``s2_high_even``
+     - The even and odd bytes of each field are summed apart and placed in
+       the last add, so the placement select drives two operands and not
+       every byte.
+   * - ``u_tmpl.u_fix.gh_fix.blocks`` from ``u_patch.s3_desc``
+     - The SUM8 base and parts are added as one sum.
+   * - ``u_tmpl.u_tod.day_rem`` from ``sync_state``
+     - The remainder step of every state is formed on its own and the state
+       picks the result.
+   * - ``u_tmpl.u_ctr.set_extra`` from ``u_ctr.zero_pending``
+     - The pending count is formed for both outcomes of the late issue.
+
+The paths that still miss:
+
+* ``mz_trig``: the forwarding of the update's places into the stamp compare
+  (``u_upd.commit_place`` to ``u_cmp.beats``, -36.3 ps) and the reservation
+  snoop of ``u_upd.commit_entry`` from ``u_upd.old_loc`` (-28.0 ps). In
+  ``6e6e9de`` both met.
+* ``mz_tmpl``: the even and odd byte sums of the field pairs
+  (``u_patch.s2_value`` to ``s3_word_sum``, 62 endpoints, -100.2 ps) and the
+  SUM8 digits into the patched blocks (``u_patch.s3_desc`` to
+  ``u_fix.gh_fix.blocks``, 13 endpoints, -30.4 ps). Other runs also missed on
+  the address pins of the template row macros (from ``u_stream``), on
+  ``u_tod.track_sec`` and ``track_sec_next`` from ``u_tod.sync_state``, and on
+  the template sum ``u_patch.s4_sum``.
+* ``mz_ghash``: three endpoints within 3.5 ps (``u_pre.u_pass.total``,
+  ``u_fix.tag_sum_q``, ``u_pre.u_scan.match``). The precompute pass paths
+  from ``u_pre.u_pass.cur_ctx`` (-124.6 ps before) met in the run after.
+
+The path from the session unit's fire pool into ``u_trig.u_use.use_count``
+(-177.2 ps in the sixth run) crosses the hit interface, so a unit run of
+``mz_trig`` does not contain it, and it was not measured here.
+
+
 Results
 -------
 
