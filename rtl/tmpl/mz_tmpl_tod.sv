@@ -68,6 +68,10 @@ module mz_tmpl_tod
   logic [DayRemW-1:0] off_rem;
   logic [DayRemW:0] off_trial;
   logic [DayRemW+1:0] day_sum;
+  logic [DayRemW-1:0] day_rem_step;
+  logic [DayRemW-1:0] day_rem_wrap;
+  logic [16:0] sod_rem;
+  logic sod_take;
   logic [5:0] day_step;
   logic [SecW-1:0] track_sec_plus;
   logic [SecW-1:0] sync_sec_plus;
@@ -165,12 +169,14 @@ module mz_tmpl_tod
     end
   end
 
-  // Register the window of the PTP time. A decision on it waits a cycle after
-  // every change of the window, because the registered window is then stale.
+  // Register the window of the PTP time. In the cycle after a change of the
+  // window the registered flags are still of the old window, and no step is
+  // taken then.
   logic in_cur_q;
   logic in_next_q;
   logic offset_same_q;
   logic settle;
+  logic stepped;
 
   always_ff @(posedge clk) begin
     in_cur_q <= ptp_in_cur;
@@ -181,12 +187,14 @@ module mz_tmpl_tod
   // Offer the time of day of that PTP time in the next cycle, and say now
   // whether it will be good, so that the registered ready of a request lines
   // up with the sample it takes. A request therefore patches the time of
-  // three cycles before it, which keeps ready off the PTP input.
-  assign next_ok = locked && (sync_state == SYNC_IDLE) && !settle && offset_same_q &&
-      (in_cur_q || in_next_q);
+  // three cycles before it, which keeps ready off the PTP input. In the cycle
+  // after a step the flags still name the old window, whose next microsecond
+  // is now the current one, so the request is served from it.
+  assign next_ok = locked && (sync_state == SYNC_IDLE) && offset_same_q &&
+      (stepped ? in_next_q : (!settle && (in_cur_q || in_next_q)));
 
   always_ff @(posedge clk) begin
-    sample_bcd <= in_cur_q ? bcd : bcd_next;
+    sample_bcd <= (in_cur_q || stepped) ? bcd : bcd_next;
   end
 
   // Nanoseconds stay below 2^30
@@ -201,6 +209,22 @@ module mz_tmpl_tod
     return (trial >= (DayRemW + 1)'(SecPerDay)) ? DayRemW'(trial - (DayRemW + 1)'(SecPerDay)) :
         DayRemW'(trial);
   endfunction
+
+  // Form the remainder steps of every state apart from the state, so that
+  // the state selects among finished results and no shared adder waits on
+  // its decode
+  always_comb begin
+    day_rem_step = day_step_rem(day_trial);
+    if (day_sum >= (SecPerDay << 1)) begin
+      day_rem_wrap = DayRemW'(day_sum - (SecPerDay << 1));
+    end else if (day_sum >= SecPerDay) begin
+      day_rem_wrap = DayRemW'(day_sum - SecPerDay);
+    end else begin
+      day_rem_wrap = DayRemW'(day_sum);
+    end
+    sod_take = day_rem[16:0] >= sod_div;
+    sod_rem  = sod_take ? day_rem[16:0] - sod_div : day_rem[16:0];
+  end
 
   // The next second is kept ready in registers, so that no wide increment
   // sits behind a window decision. Each increment takes two cycles, and its
@@ -249,7 +273,8 @@ module mz_tmpl_tod
   // Follow the PTP time one microsecond at a time. The reset is applied
   // last and to the control state only, so it stays out of the data paths.
   always_ff @(posedge clk) begin
-    settle <= 1'b0;
+    settle  <= 1'b0;
+    stepped <= 1'b0;
     case (sync_state)
       SYNC_IDLE: begin
         if (settle) begin
@@ -262,6 +287,7 @@ module mz_tmpl_tod
           offset_q <= tod_offset;
         end else if (in_next_q) begin
           settle <= 1'b1;
+          stepped <= 1'b1;
           bcd <= bcd_next;
           bcd_next <= bcd_after;
           if (last_us) begin
@@ -297,7 +323,7 @@ module mz_tmpl_tod
       end
 
       SYNC_DAY: begin
-        day_rem  <= day_step_rem(day_trial);
+        day_rem  <= day_rem_step;
         day_num  <= day_num << 1;
         day_step <= day_step + 6'd1;
         if (day_step >= 6'(SecW - OffW)) begin
@@ -315,13 +341,7 @@ module mz_tmpl_tod
       end
 
       SYNC_WRAP: begin
-        if (day_sum >= (SecPerDay << 1)) begin
-          day_rem <= DayRemW'(day_sum - (SecPerDay << 1));
-        end else if (day_sum >= SecPerDay) begin
-          day_rem <= DayRemW'(day_sum - SecPerDay);
-        end else begin
-          day_rem <= DayRemW'(day_sum);
-        end
+        day_rem <= day_rem_wrap;
         sod_div <= sod_divisor(3'd0);
         sod_digit <= '0;
         sod_bit <= '0;
@@ -330,14 +350,12 @@ module mz_tmpl_tod
       end
 
       SYNC_SOD: begin
-        if (day_rem[16:0] >= sod_div) begin
-          day_rem[16:0] <= day_rem[16:0] - sod_div;
-        end
-        sod_div  <= sod_div >> 1;
-        sod_quot <= {sod_quot[1:0], day_rem[16:0] >= sod_div};
-        sod_bit  <= sod_bit + 2'd1;
+        day_rem[16:0] <= sod_rem;
+        sod_div <= sod_div >> 1;
+        sod_quot <= {sod_quot[1:0], sod_take};
+        sod_bit <= sod_bit + 2'd1;
         if (sod_bit == sod_last_bit(sod_digit)) begin
-          sod_bcd   <= {sod_bcd[15:0], sod_quot, day_rem[16:0] >= sod_div};
+          sod_bcd   <= {sod_bcd[15:0], sod_quot, sod_take};
           sod_bit   <= '0;
           sod_quot  <= '0;
           sod_digit <= sod_digit + 3'd1;
@@ -401,6 +419,7 @@ module mz_tmpl_tod
       sync_state <= SYNC_IDLE;
       ns_busy <= 1'b0;
       settle <= 1'b1;
+      stepped <= 1'b0;
     end
   end
 endmodule
