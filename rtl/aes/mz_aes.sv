@@ -17,7 +17,8 @@ module mz_aes
     mz_rec_if.dst rec,
     mz_ks_rd_if.src ks_fire,
     mz_ks_rd_if.src ks_pre,
-    mz_ks_job_if.dst ks_job
+    mz_ks_job_if.dst ks_job,
+    mz_gh_tmpl_if.aes tmpl
 );
   logic [CfgSessions-1:0] sess_active;
   logic [CfgSessions-1:0] sess_aes256;
@@ -47,6 +48,7 @@ module mz_aes
   sid_t rb_sid;
   logic rb_slot;
   rec_t rb_rec;
+  ks_block_t rb_last;
 
   logic wr_valid;
   blk_tag_t wr_tag;
@@ -146,6 +148,7 @@ module mz_aes
       .rb_sid(rb_sid),
       .rb_slot(rb_slot),
       .rb_rec(rb_rec),
+      .rb_last(rb_last),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),
       .wr_data(wr_data),
@@ -184,12 +187,16 @@ module mz_aes
       .start_rec(start_rec),
       .drop(drop),
       .drop_sid(SessW'(install.sid)),
+      .load(tmpl.load_valid),
+      .load_sid(SessW'(tmpl.load_sid)),
+      .load_len(tmpl.load_len),
       .rec(rec),
       .rb_valid(rb_valid),
       .rb_ready(rb_ready),
       .rb_sid(rb_sid),
       .rb_slot(rb_slot),
       .rb_rec(rb_rec),
+      .rb_last(rb_last),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),
       .wr_data(wr_data),

@@ -1,11 +1,14 @@
 // Keystream buffer for the next two records of every TLS session
 
 // Each session has two slots, record r in slot r[0], each holding E_K(J0) and
-// the keystream of counters 2 to 18. A slot waiting for its rebuild is marked
-// pending, and the rebuild of a record given to a fire is also held until the
-// frame builder has read that frame's last payload byte. The pipeline cannot
-// stall, so the hold keeps the rebuild from starting rather than holding its
-// writes. The fire port always wins the read port over the precompute port.
+// the keystream of counters 2 up to 18. A rebuild writes only the blocks that
+// the longest template loaded on the session needs (its body and the content
+// type byte), so that a short template's record is built sooner. A slot
+// waiting for its rebuild is marked pending, and the rebuild of a record given
+// to a fire is also held until the frame builder has read that frame's last
+// payload byte. The pipeline cannot stall, so the hold keeps the rebuild from
+// starting rather than holding its writes. The fire port always wins the read
+// port over the precompute port.
 module mz_aes_ksbuf
   import mz_pkg::*;
   import mz_aes_pkg::*;
@@ -32,14 +35,20 @@ module mz_aes_ksbuf
     input logic drop,
     input logic [SessW-1:0] drop_sid,
 
+    // Template loads
+    input logic load,
+    input logic [SessW-1:0] load_sid,
+    input logic [TmplLenW-1:0] load_len,
+
     mz_rec_if.dst rec,
 
     // Rebuild handed to the scheduler; rb_rec follows a cycle after the take
     output logic rb_valid,
-    input  logic rb_ready,
+    input logic rb_ready,
     output sid_t rb_sid,
     output logic rb_slot,
     output rec_t rb_rec,
+    output ks_block_t rb_last,
 
     // Rebuilt blocks from the pipeline
     input logic wr_valid,
@@ -56,13 +65,20 @@ module mz_aes_ksbuf
   logic [Slots-1:0] pending;
   logic [Slots-1:0] hold;
   logic [Slots-1:0] ready_slots;
-  logic [SlotW-1:0] pointer;
+  logic [Slots-1:0] from_pointer;
   logic [Slots-1:0] above;
   logic [SlotW-1:0] pick;
   logic pick_any;
   logic [SlotW-1:0] pick_q;
   logic pick_valid_q;
   logic take;
+
+  ks_block_t [CfgSessions-1:0] span;
+  logic load_q;
+  logic [SessW-1:0] load_sid_q;
+  ks_block_t load_last_q;
+  logic grow_q;
+  logic [SessW-1:0] grow_sid_q;
 
   logic [SlotW-1:0] give_slot;
   logic [SlotW-1:0] start_slot;
@@ -125,13 +141,11 @@ module mz_aes_ksbuf
   endfunction
 
   // Round-robin pick of a pending slot that is not held. Both searches run
-  // side by side and the wrap only chooses between their results.
+  // side by side and the wrap only chooses between their results. The slots
+  // at and above the pointer are kept as a registered mask, decoded from the
+  // pick when it is taken.
   assign ready_slots = pending & ~hold;
-  always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      above[i] = ready_slots[i] && (SlotW'(i) >= pointer);
-    end
-  end
+  assign above = ready_slots & from_pointer;
 
   assign pick_any = (ready_slots != '0);
   assign pick = (above != '0) ? first_set(above) : first_set(ready_slots);
@@ -150,13 +164,51 @@ module mz_aes_ksbuf
   assign rb_valid = pick_valid_q && ready_slots[pick_q];
   assign rb_sid = sid_t'(pick_q[SlotW-1:1]);
   assign rb_slot = pick_q[0];
+  assign rb_last = span[pick_q[SlotW-1:1]];
   assign take = rb_valid && rb_ready;
+
+  // Last block of each session's rebuilds: J0, then the body and content type
+  // byte of its longest template. The span only grows, because a template
+  // stays bound to its session across installs and can be armed again
+  // without a load.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      load_q <= 1'b0;
+    end else begin
+      load_q <= load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_sid_q  <= load_sid;
+    load_last_q <= ks_block_t'((32'(load_len) + 32'd16) >> 4);
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      pointer <= '0;
+      for (int s = 0; s < CfgSessions; s++) begin
+        span[s] <= ks_block_t'(1);
+      end
+      grow_q <= 1'b0;
+    end else begin
+      grow_q <= load_q && load_last_q > span[load_sid_q];
+      if (load_q && load_last_q > span[load_sid_q]) begin
+        span[load_sid_q] <= load_last_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grow_sid_q <= load_sid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      from_pointer <= '1;
     end else if (take) begin
-      pointer <= pick_q + 1'b1;
+      for (int i = 0; i < Slots; i++) begin
+        from_pointer[i] <= SlotW'(i) >= SlotW'(pick_q + 1'b1);
+      end
     end
   end
 
@@ -184,6 +236,12 @@ module mz_aes_ksbuf
         pending[start_other] <= 1'b1;
         hold[start_slot] <= 1'b0;
         hold[start_other] <= 1'b0;
+      end
+      // Rebuild both records again when a longer template is loaded, so that
+      // the GHASH unit sees them cleared before any ARM of that template
+      if (grow_q && sess_active[grow_sid_q]) begin
+        pending[{grow_sid_q, 1'b0}] <= 1'b1;
+        pending[{grow_sid_q, 1'b1}] <= 1'b1;
       end
       if (drop) begin
         pending[{drop_sid, 1'b0}] <= 1'b0;
@@ -309,10 +367,17 @@ module mz_aes_ksbuf
   always_ff @(posedge clk) begin
     waddr_q <= AddrW'({wr_tag.block, SessW'(wr_tag.sid), wr_tag.slot});
     wdata_q <= wr_data;
-    fill_sid_q <= wr_tag.sid;
-    fill_slot_q <= wr_tag.slot;
-    fill_rec_q <= wr_rec;
-    fill_block_q <= wr_tag.block;
+  end
+
+  // Load the fill reports only with a block, so that synthesis keeps them
+  // apart from the write address and its macro pin load
+  always_ff @(posedge clk) begin
+    if (wr_valid) begin
+      fill_sid_q   <= wr_tag.sid;
+      fill_slot_q  <= wr_tag.slot;
+      fill_rec_q   <= wr_rec;
+      fill_block_q <= wr_tag.block;
+    end
   end
 
   // Load the built record only with a last block, so that synthesis does not

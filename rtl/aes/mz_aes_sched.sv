@@ -31,11 +31,12 @@ module mz_aes_sched
     output block_t hash_result,
 
     // Record rebuilds picked by the keystream buffer
-    input  logic rb_valid,
+    input logic rb_valid,
     output logic rb_ready,
-    input  sid_t rb_sid,
-    input  logic rb_slot,
-    input  rec_t rb_rec,
+    input sid_t rb_sid,
+    input logic rb_slot,
+    input rec_t rb_rec,
+    input ks_block_t rb_last,
 
     // Rebuilt blocks to the keystream buffer
     output logic wr_valid,
@@ -59,13 +60,16 @@ module mz_aes_sched
     ENG_RUN
   } eng_state_e;
 
-  localparam int unsigned RecFifoDepth = 4;
+  // Rebuilds of two blocks can follow each other every four cycles, so the
+  // record FIFO covers the pipeline depth at that rate
+  localparam int unsigned RecFifoDepth = 8;
 
   eng_state_e rb_state;
   sid_t rb_sid_q;
   logic rb_slot_q;
   gen_t rb_gen_q;
   logic rb_aes256_q;
+  ks_block_t rb_last_q;
   block_t rb_base;
   ks_block_t rb_block;
   logic rb_want;
@@ -132,7 +136,8 @@ module mz_aes_sched
       .rdata(base_rdata)
   );
 
-  // Rebuild engine: 18 blocks of one record slot
+  // Rebuild engine: J0 and the counter blocks of one record slot up to the
+  // session's last block
   assign rb_ready = (rb_state == ENG_IDLE) && !rec_fifo_full;
   assign rb_want  = (rb_state == ENG_RUN);
 
@@ -148,7 +153,7 @@ module mz_aes_sched
         end
         ENG_READ: rb_state <= ENG_RUN;
         ENG_RUN: begin
-          if (rb_issue && rb_block == ks_block_t'(KsBlocksPerRecord - 1)) begin
+          if (rb_issue && rb_block == rb_last_q) begin
             rb_state <= ENG_IDLE;
           end
         end
@@ -163,6 +168,7 @@ module mz_aes_sched
       rb_slot_q <= rb_slot;
       rb_gen_q <= sess_gen[SessW'(rb_sid)];
       rb_aes256_q <= sess_aes256[SessW'(rb_sid)];
+      rb_last_q <= rb_last;
     end
     if (rb_state == ENG_READ) begin
       rb_base  <= base_rdata ^ {32'h0, rb_rec, 32'h0};
@@ -269,7 +275,7 @@ module mz_aes_sched
       issue_tag.aes256 = rb_aes256_q;
       issue_tag.slot = rb_slot_q;
       issue_tag.block = rb_block;
-      issue_tag.last = (rb_block == ks_block_t'(KsBlocksPerRecord - 1));
+      issue_tag.last = (rb_block == rb_last_q);
     end else if (job_issue) begin
       issue_block = job_base ^ {96'h0, job_ctr};
       issue_tag = '0;

@@ -1,6 +1,7 @@
 // Template loads and template rows for the GHASH precompute
 
-// load pulses once for every successful TMPL_LOAD, after the rows and the
+// The cipher also watches the loads, to size the keystream rebuilds of each
+// session to its longest template. load pulses once for every successful TMPL_LOAD, after the rows and the
 // descriptor are written. blocks has bit b set when a patch field covers a
 // byte of body block b (bytes 16b to 16b+15). A row read is taken in a cycle
 // with row_req and row_gnt, and row_data follows exactly mz_ghash_pkg::RowLatency
@@ -44,4 +45,5 @@ interface mz_gh_tmpl_if;
       input row_gnt,
       input row_data
   );
+  modport aes(input load_valid, input load_sid, input load_len);
 endinterface

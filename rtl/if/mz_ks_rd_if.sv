@@ -4,8 +4,10 @@
 // exactly mz_aes_pkg::KsReadLatency cycles later. Record r of a session sits
 // in slot r[0]. Block 0 is E_K(J0) and block k (1 to 17) the keystream of
 // counter k + 1. Keystream bytes are in payload order, byte 0 in data[7:0].
-// clear pulses when a slot starts to be rewritten, built when all its blocks
-// hold record built_rec. clear_rec is the record that the slot is being
+// clear pulses when a slot starts to be rewritten, built when its blocks up to
+// the one that the session's longest loaded template needs hold record
+// built_rec. Later blocks are stale, and a longer load rewrites both slots of
+// the session with the records they hold. clear_rec is the record that the slot is being
 // rewritten with. fill pulses with every block written into the buffer, with
 // the record it belongs to, so that a reader can take a record as it is built.
 interface mz_ks_rd_if;

@@ -524,7 +524,8 @@ module mz_top
       .rec(rec),
       .ks_fire(ks_fire),
       .ks_pre(ks_pre),
-      .ks_job(ks_job)
+      .ks_job(ks_job),
+      .tmpl(gh_tmpl)
   );
 
   mz_ghash u_ghash (

@@ -70,6 +70,7 @@ class mz_test_tls_short_stream extends mz_top_test;
                interval,
                line_cycles
                ));
+      // One fire a tick, with ticks one line time apart, allows one frame a line time
       $display("FIGURE tls_short_fire_interval_cycles %0d cycles limit %0d", interval, line_cycles);
       check(interval <= line_cycles, $sformatf(
             "a fire every %0d cycles, at most the line time of %0d", interval, line_cycles));

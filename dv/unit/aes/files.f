@@ -7,6 +7,7 @@ rtl/if/mz_aes_key_if.sv
 rtl/if/mz_rec_if.sv
 rtl/if/mz_ks_rd_if.sv
 rtl/if/mz_ks_job_if.sv
+rtl/if/mz_gh_tmpl_if.sv
 rtl/common/mz_fifo.sv
 rtl/common/mz_fifo_ram.sv
 rtl/common/mz_ram_1r1w.sv

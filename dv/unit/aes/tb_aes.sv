@@ -24,6 +24,7 @@ module tb_aes;
   mz_ks_rd_if ks_fire ();
   mz_ks_rd_if ks_pre ();
   mz_ks_job_if ks_job ();
+  mz_gh_tmpl_if tmpl ();
 
   mz_aes u_dut (
       .clk(clk),
@@ -36,7 +37,8 @@ module tb_aes;
       .rec(rec),
       .ks_fire(ks_fire),
       .ks_pre(ks_pre),
-      .ks_job(ks_job)
+      .ks_job(ks_job),
+      .tmpl(tmpl)
   );
 
   initial begin
@@ -184,6 +186,29 @@ module tb_aes;
     end
   endtask
 
+  // Template length loaded on every session, and the last keystream block
+  // that a rebuild writes for it: J0, then the body and the content type byte
+  int span_len;
+  int span_last;
+  bit active[int];
+
+  task automatic load_template(input int sid, input int len);
+    @(negedge clk);
+    tmpl.load_valid = 1'b1;
+    tmpl.load_sid   = sid_t'(sid);
+    tmpl.load_len   = TmplLenW'(len);
+    @(negedge clk);
+    tmpl.load_valid = 1'b0;
+  endtask
+
+  task automatic load_all(input int len);
+    $display("tb_aes: %0d-byte template loaded on every session, blocks 0 to %0d rebuilt", len,
+             (len + 16) / 16);
+    for (int sid = 0; sid < CfgSessions; sid++) begin
+      load_template(sid, len);
+    end
+  endtask
+
   // Expected records, kept for the hold check
   block_t expected_block[string];
 
@@ -208,7 +233,7 @@ module tb_aes;
         return;
       end
     end
-    for (int index = 0; index < KsBlocksPerRecord; index++) begin
+    for (int index = 0; index <= span_last; index++) begin
       read_block(1'($urandom_range(1)), sid, number[0], index, data);
       want = expected_block[block_name(sid, number, index)];
       if (data !== swap_bytes(want)) begin
@@ -337,6 +362,58 @@ module tb_aes;
     end
   endtask
 
+  // Load a full-length template on the last installed session with both
+  // records known, and check that both slots are rebuilt with every block
+  task automatic grow_check();
+    int sid;
+    int count_before[2];
+    int waited;
+    rec_t number[2];
+    block_t data;
+    sid = -1;
+    foreach (active[candidate]) begin
+      if (last_built.exists(
+              {sid_t'(candidate), 1'b0}
+          ) && last_built.exists(
+              {sid_t'(candidate), 1'b1}
+          ) && expected_block.exists(
+              block_name(candidate, last_built[{sid_t'(candidate), 1'b0}], 0)
+          ) && expected_block.exists(
+              block_name(candidate, last_built[{sid_t'(candidate), 1'b1}], 0)
+          )) begin
+        sid = candidate;
+      end
+    end
+    if (sid < 0) begin
+      fail("no installed session with both records known for the growth check");
+      return;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      number[slot] = last_built[{sid_t'(sid), 1'(slot)}];
+      count_before[slot] = built_count[{sid_t'(sid), 1'(slot)}];
+    end
+    $display("tb_aes: %0d-byte template loaded on session %0d", MaxTmplBytes, sid);
+    load_template(sid, MaxTmplBytes);
+    waited = 0;
+    while (built_count[{sid_t'(sid), 1'b0}] == count_before[0] ||
+           built_count[{sid_t'(sid), 1'b1}] == count_before[1]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > BuiltTimeout) begin
+        fail($sformatf("session %0d not rebuilt after a longer template", sid));
+        return;
+      end
+    end
+    $display("tb_aes: both records of session %0d rebuilt %0d cycles after the load", sid, waited);
+    span_last = KsBlocksPerRecord - 1;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (last_built[{sid_t'(sid), 1'(slot)}] != number[slot]) begin
+        fail($sformatf("slot %0d of session %0d rebuilt with another record", slot, sid));
+      end
+      check_record(sid, number[slot]);
+    end
+  endtask
+
   // Run the scenario file
   initial begin
     string path;
@@ -377,7 +454,10 @@ module tb_aes;
     rec.read_done = 1'b0;
     ks_pre.req = 1'b0;
     ks_job.valid = 1'b0;
+    tmpl.load_valid = 1'b0;
     records = 0;
+    if (!$value$plusargs("span=%d", span_len)) span_len = MaxTmplBytes;
+    span_last = (span_len + 16) / 16;
     blocks = 0;
     if (!$value$plusargs("vectors=%s", path)) path = "dv/tests/cases/aes_vectors.txt";
     file = $fopen(path, "r");
@@ -392,6 +472,7 @@ module tb_aes;
     rst = 1'b0;
     @(negedge clk);
     while (!init_done) @(negedge clk);
+    load_all(span_len);
     noise_en = 1'b1;
 
     while (!$feof(
@@ -412,6 +493,7 @@ module tb_aes;
           $display("tb_aes: install session %0d, AES-%0d, record %016h", sid,
                    (mode == 2) ? 256 : 128, number);
           install_session(sid, generation, mode, key_value, iv, number, h);
+          active[sid] = 1'b1;
         end
         "record": begin
           void'($sscanf(
@@ -473,7 +555,7 @@ module tb_aes;
               ) ? clear_count[slot_key] : 0) != clear_before) begin
             fail($sformatf("session %0d slot %0d rewritten while held", sid, number[0]));
           end
-          for (int index = 0; index < KsBlocksPerRecord; index += KsBlocksPerRecord - 1) begin
+          for (int index = 0; index <= span_last; index += span_last) begin
             read_block(1'b0, sid, number[0], index, data);
             if (data !== swap_bytes(expected_block[block_name(sid, number, index)])) begin
               fail($sformatf("held record of session %0d changed", sid));
@@ -487,6 +569,7 @@ module tb_aes;
         "handback": begin
           void'($sscanf(line, "handback %d", sid));
           pulse_handback(sid);
+          active.delete(sid);
         end
         "sync":  wait_jobs();
         "reset": begin
@@ -504,8 +587,10 @@ module tb_aes;
           release_cycle.delete();
           built_count.delete();
           clear_count.delete();
+          active.delete();
           rst = 1'b0;
           while (!init_done) @(negedge clk);
+          load_all(span_len);
         end
         "end":   break;
         default: fail($sformatf("unknown line: %s", line));
@@ -514,6 +599,9 @@ module tb_aes;
     $fclose(file);
     wait_jobs();
     repeat (50) @(posedge clk);
+
+    // A longer template rebuilds both records of an installed session in full
+    if (span_last < KsBlocksPerRecord - 1) grow_check();
 
     $display("tb_aes: %0d records and %0d job blocks checked, %0d adjacent mixed-size blocks",
              records, blocks, mixed_pairs);
