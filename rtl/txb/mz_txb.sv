@@ -103,7 +103,10 @@ module mz_txb
   logic stage_ready;
   logic seal_req_ready;
   logic seal_start;
+  logic seal_skip;
   logic seal_idle;
+  logic stage_done_skip;
+  logic [1:0] slot_stop;
   logic seal_pt_req;
   logic [HbufAddrW-5:0] seal_pt_addr;
   logic seal_pt_gnt;
@@ -124,8 +127,10 @@ module mz_txb
       .req_tls(stage_req_tls),
       .req_offset(stage_req_offset),
       .req_len(stage_req_len),
+      .stop(slot_stop),
       .hbuf(hbuf),
       .seal_start(seal_start),
+      .seal_skip(seal_skip),
       .seal_idle(seal_idle),
       .seal_pt_req(seal_pt_req),
       .seal_pt_addr(seal_pt_addr),
@@ -135,6 +140,7 @@ module mz_txb
       .seal_word_data(seal_word_data),
       .done_valid(stage_done_valid),
       .done_slot(stage_done_slot),
+      .done_skip(stage_done_skip),
       .done_sum(stage_done_sum),
       .pay_valid(stage_pay_valid),
       .pay_data(stage_pay_data),
@@ -156,6 +162,7 @@ module mz_txb
       .req_rec_len(job.rec_len),
       .req_len(stage_req_len),
       .start(seal_start),
+      .skip(seal_skip),
       .idle(seal_idle),
       .pt_req(seal_pt_req),
       .pt_addr(seal_pt_addr),
@@ -269,7 +276,9 @@ module mz_txb
       .stage_req_len(stage_req_len),
       .stage_done_valid(stage_done_valid),
       .stage_done_slot(stage_done_slot),
+      .stage_done_skip(stage_done_skip),
       .stage_done_sum(stage_done_sum),
+      .slot_stop(slot_stop),
       .stage_pay_valid(stage_pay_valid),
       .stage_pay_data(stage_pay_data),
       .stage_pay_pop(stage_pay_pop),

@@ -47,7 +47,9 @@ module mz_txb_ctl
     output logic [LenW-1:0] stage_req_len,
     input logic stage_done_valid,
     input logic stage_done_slot,
+    input logic stage_done_skip,
     input logic [15:0] stage_done_sum,
+    output logic [1:0] slot_stop,
     input logic stage_pay_valid,
     input logic [MacDataW-1:0] stage_pay_data,
     output logic stage_pay_pop,
@@ -97,6 +99,7 @@ module mz_txb_ctl
   logic [Slots-1:0] gen_done;
   logic [Slots-1:0] info_got;
   logic [Slots-1:0] staged;
+  logic [Slots-1:0] skipped;
   logic [Slots-1:0] rd_started;
   logic [Slots-1:0] ring_ok_q;
   logic [Slots-1:0] slot_free;
@@ -635,7 +638,7 @@ module mz_txb_ctl
             (!tls_q[head] || tag_got[head] ||
              (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead))));
       end
-      JOB_HOST_SEG: startable = startable && staged[head] && ring_ok_q[head];
+      JOB_HOST_SEG: startable = startable && staged[head] && !skipped[head] && ring_ok_q[head];
       JOB_RAW: startable = startable && staged[head] && stage_pay_valid;
       JOB_RESEND: startable = startable && rd_started[head] && (resend.data_valid || resend.dry);
       default: startable = startable;
@@ -660,12 +663,14 @@ module mz_txb_ctl
   end
 
   // Drop the head job of a stopped session before it starts. A host segment
-  // is staged first and its payload read out of the buffer unsent, because
-  // the staging buffer only releases segments in order. A resend waits for
+  // that the staging buffer has not begun is skipped there unread and
+  // unsealed. One that it has begun is staged and its payload read out of the
+  // buffer unsent, because the staging buffer only releases segments in order. A resend waits for
   // its read, so that the ring manager sees the read end. A speculative fire
   // waits for its verdict, which could otherwise arrive after the drop and
   // be taken for the next job with the same ID.
-  assign drop_head = occ[head] && !gen_done[head] && !active && stop_q[head];
+  assign slot_stop = stop_q;
+  assign drop_head = occ[head] && !gen_done[head] && !active && (stop_q[head] || skipped[head]);
   assign discard_last = (discard_left == (LenW - 3)'(1));
   assign discard_pop = discarding && stage_pay_valid && (!discard_last || drop_room);
 
@@ -673,7 +678,7 @@ module mz_txb_ctl
     drop = 1'b0;
     if (drop_head && drop_room) begin
       unique case (head_kind)
-        JOB_HOST_SEG: drop = discard_pop && discard_last;
+        JOB_HOST_SEG: drop = (staged[head] && skipped[head]) || (discard_pop && discard_last);
         JOB_RESEND: drop = rd_started[head];
         JOB_FIRE: drop = !frame_spec_wait || verdict_valid;
         default: drop = 1'b1;
@@ -686,7 +691,7 @@ module mz_txb_ctl
       discarding <= 1'b0;
     end else if (drop) begin
       discarding <= 1'b0;
-    end else if (drop_head && (head_kind == JOB_HOST_SEG) && staged[head]) begin
+    end else if (drop_head && (head_kind == JOB_HOST_SEG) && staged[head] && !skipped[head]) begin
       discarding <= 1'b1;
     end
   end
@@ -712,6 +717,7 @@ module mz_txb_ctl
       gen_done <= '0;
       info_got <= '0;
       staged <= '0;
+      skipped <= '0;
       rd_started <= '0;
       head <= 1'b0;
       tail <= 1'b0;
@@ -722,6 +728,7 @@ module mz_txb_ctl
           gen_done[i] <= 1'b0;
           info_got[i] <= 1'b0;
           staged[i] <= 1'b0;
+          skipped[i] <= 1'b0;
           rd_started[i] <= 1'b0;
         end else begin
           if (slot_free[i]) begin
@@ -734,7 +741,8 @@ module mz_txb_ctl
             info_got[i] <= 1'b1;
           end
           if (stage_done_valid && (stage_done_slot == 1'(i))) begin
-            staged[i] <= 1'b1;
+            staged[i]  <= 1'b1;
+            skipped[i] <= stage_done_skip;
           end
           if (resend.rd_start && (rd_sel == 1'(i))) begin
             rd_started[i] <= 1'b1;

@@ -19,8 +19,9 @@ module mz_txb_seal
     input logic [RecBytesW-1:0] req_rec_len,
     input logic [LenW-1:0] req_len,
 
-    // Head segment started by the staging buffer
+    // Head segment started or skipped by the staging buffer
     input  logic start,
+    input  logic skip,
     output logic idle,
 
     // Plaintext reads of the host buffer
@@ -76,7 +77,7 @@ module mz_txb_seal
       .rst  (rst),
       .push (req_valid && req_ready),
       .wdata({req_sid, req_rec, req_offset, req_rec_off, req_rec_len, req_len}),
-      .pop  (start),
+      .pop  (start || skip),
       .rdata(req_head),
       .empty(req_empty),
       .full (req_full),

@@ -17,11 +17,15 @@ module mz_txb_stage
     input logic [HbufAddrW-1:0] req_offset,
     input logic [LenW-1:0] req_len,
 
+    // Job slots whose session has stopped
+    input logic [1:0] stop,
+
     mz_hbuf_rd_if.reader hbuf,
 
     // TLS segments: record words from the sealing unit, which reads the
     // plaintext through this port
     output logic seal_start,
+    output logic seal_skip,
     input logic seal_idle,
     input logic seal_pt_req,
     input logic [HbufAddrW-5:0] seal_pt_addr,
@@ -33,6 +37,7 @@ module mz_txb_stage
     // Segment staged and summed
     output logic done_valid,
     output logic done_slot,
+    output logic done_skip,
     output logic [15:0] done_sum,
 
     // Staged payload, byte 0 in lane 0, segments back to back
@@ -54,6 +59,9 @@ module mz_txb_stage
   logic req_empty;
   logic req_full;
   logic req_pop;
+  logic skip_pop;
+  logic skip_q;
+  logic skip_slot_q;
   logic [ReqW-1:0] req_head;
   /* verilator lint_off UNUSEDSIGNAL */
   // Occupancy outputs of the queues are not needed, so they stay open
@@ -68,7 +76,7 @@ module mz_txb_stage
       .rst  (rst),
       .push (req_valid && req_ready),
       .wdata({req_slot, req_tls, req_offset, req_len}),
-      .pop  (req_pop),
+      .pop  (req_pop || skip_pop),
       .rdata(req_head),
       .empty(req_empty),
       .full (req_full),
@@ -102,8 +110,25 @@ module mz_txb_stage
 
   assign {head_slot, head_tls, head_offset, head_len} = req_head;
   assign head_off = head_offset[OffW-1:0];
-  assign req_pop = !busy && !req_empty && (!head_tls || seal_idle);
+  assign req_pop = !busy && !req_empty && (!head_tls || seal_idle) && !stop[head_slot];
   assign seal_start = req_pop && head_tls;
+
+  // Skip a segment of a stopped session unread and unsealed, so that the
+  // frame builder can drop it at once
+  assign skip_pop = !busy && !req_empty && (!head_tls || seal_idle) && stop[head_slot];
+  assign seal_skip = skip_pop && head_tls;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      skip_q <= 1'b0;
+    end else begin
+      skip_q <= skip_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    skip_slot_q <= head_slot;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -323,8 +348,9 @@ module mz_txb_stage
     end
   end
 
-  assign done_valid = fold_done;
-  assign done_slot  = cur_slot;
+  assign done_valid = fold_done || skip_q;
+  assign done_slot  = skip_q ? skip_slot_q : cur_slot;
+  assign done_skip  = skip_q;
 
   // Double buffer
   logic re;

@@ -351,6 +351,54 @@ task automatic run_tls_vectors(string path);
       if (tls_open_q[cut.sid].size() != 0) fail("the record sent after the stop did not finish");
     end
   end
+
+  // Stop at once while a segment waits behind another one in the staging
+  // buffer: the waiting segment is dropped unsealed, without a keystream job
+  // or a GHASH block
+  begin
+    txb_tls_rec cut = null;
+    txb_job ahead;
+    int drops_before = drops_seen;
+    int jobs_before;
+    int blocks_before;
+    longint stop_at;
+    int guard = 0;
+    foreach (tls_recs[i]) begin
+      if (cut == null && tls_recs[i].cuts.size() >= 2) cut = tls_recs[i];
+    end
+    if (cut == null) begin
+      fail("no record of two or more segments to skip");
+    end else begin
+      // The segment ahead may overwrite the record's plaintext, which is never read
+      tls_open(cut);
+      ahead = new_job(JOB_HOST_SEG, 1400, 1'b0, 1'b0);
+      ahead.sid = (cut.sid == 0) ? 1 : 0;
+      ready_pct = 0;
+      drive(ahead);
+      drive(tls_job(cut, 0));
+      jobs_before   = tls_ks_jobs;
+      blocks_before = tls_hs_blocks;
+      stop_session(cut.sid, 1'b1);
+      stop_at = cyc;
+      idle(10);
+      ready_pct = 100;
+      while (drops_seen == drops_before && guard < 3000) begin
+        @(posedge clk);
+        guard++;
+      end
+      $display(
+          "[%0d] txb: waiting TLS segment dropped %0d cycles after the stop, %0d after the frame ahead",
+          cyc, cyc - stop_at, cyc - ahead.last_beat_cycle);
+      wait_drained();
+      if (drops_seen != drops_before + 1)
+        fail("the waiting segment of the stopped session was sent");
+      if (tls_ks_jobs != jobs_before) fail("the waiting segment of the stopped session was sealed");
+      if (tls_hs_blocks != blocks_before)
+        fail("the waiting segment of the stopped session was hashed");
+      tls_open_q[cut.sid].delete();
+      stop_session(cut.sid, 1'b0);
+    end
+  end
   $display("FIGURE txb_tls_rate_idle_cycles %0d cycles limit 0", rate_idle);
   $display("FIGURE txb_tls_stage_1024_cycles %0d cycles limit %0d", stage_worst, RecordWireCycles);
   if (rate_idle != 0) fail("idle port cycles between 1,024-byte TLS records");
