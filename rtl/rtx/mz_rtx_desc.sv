@@ -61,11 +61,32 @@ module mz_rtx_desc
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
 
   // Lowest set bit, as a one-hot vector
+  // Lowest set bit, in groups of eight and then over the groups, so that no
+  // chain runs through all sessions
   function automatic logic [Sessions-1:0] first_one(input logic [Sessions-1:0] bits);
+    localparam int unsigned Groups = (Sessions + 7) / 8;
+    logic [  Groups-1:0] group_any;
+    logic [  Groups-1:0] group_before;
     logic [Sessions-1:0] lower;
-    lower[0] = 1'b0;
-    for (int s = 1; s < Sessions; s++) begin
-      lower[s] = lower[s-1] | bits[s-1];
+    for (int g = 0; g < Groups; g++) begin
+      group_any[g] = 1'b0;
+      for (int b = 0; b < 8; b++) begin
+        if (g * 8 + b < Sessions) begin
+          group_any[g] = group_any[g] | bits[g*8+b];
+        end
+      end
+    end
+    for (int g = 0; g < Groups; g++) begin
+      group_before[g] = 1'b0;
+      for (int h = 0; h < g; h++) begin
+        group_before[g] = group_before[g] | group_any[h];
+      end
+    end
+    for (int s = 0; s < Sessions; s++) begin
+      lower[s] = group_before[s/8];
+      for (int t = (s / 8) * 8; t < s; t++) begin
+        lower[s] = lower[s] | bits[t];
+      end
     end
     return bits & ~lower;
   endfunction
@@ -468,7 +489,7 @@ module mz_rtx_desc
   seq_t tail_next;
   seq_t less_gap;
   logic [Sessions-1:0] u3_hot;
-  seq_t u3_size;
+  seq_t u3_mask;
 
   // An ACK at the end of the last segment registered is on a segment
   // boundary. One past it may cover a segment whose push is still on its way.
@@ -489,8 +510,7 @@ module mz_rtx_desc
     u3_hot  <= u2_hot;
     u3_sid  <= u2_sid;
     u3_tail <= tail_next;
-    // Take the ring size here, so the edge needs one adder
-    u3_size <= u2_mask + 1'b1;
+    u3_mask <= u2_mask;
   end
 
   // Write the tail at once, so only the next operation needs the forward
@@ -498,7 +518,9 @@ module mz_rtx_desc
 
   assign tail_write = (u2_valid && !(|(u2_hot & resetting))) ? u2_hot : '0;
 
-  // Stage 4: the edge, one ring size past the tail. A session with a resend
+  // Stage 4: the edge, one ring size past the tail. The ring size is a power
+  // of two, so the edge is the tail with the bits above the mask incremented,
+  // which needs an incrementer instead of an adder. A session with a resend
   // read outstanding keeps its old edge and is refreshed when the read ends.
   logic u3_held;
   logic edge_out;
@@ -515,7 +537,7 @@ module mz_rtx_desc
 
   always_ff @(posedge clk) begin
     edge_sid <= sid_t'(u3_sid);
-    edge_seq <= u3_tail + u3_size;
+    edge_seq <= (((u3_tail | u3_mask) + 1'b1) & ~u3_mask) | (u3_tail & u3_mask);
   end
 
   assign edge_valid = edge_out && !resetting[edge_sid[SidIdxW-1:0]];
