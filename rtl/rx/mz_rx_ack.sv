@@ -291,7 +291,6 @@ module mz_rx_ack
   logic c2_outstanding;
   logic c2_wnd_same;
   logic c2_rst_in_window;
-  seq_t c2_rcv_advanced;
   logic [15:0] c2_peer_raw;
   logic [31:0] c2_peer_scaled;
   logic [OutBeatsW:0] c2_rx_beats;
@@ -319,7 +318,6 @@ module mz_rx_ack
   assign c2_rst_in_window = c2_in_order
       || (rcv_wrapped ? (span_diff[SeqW+1:SeqW] == 2'b10) : span_diff[SeqW+1]);
 
-  assign c2_rcv_advanced = state.rcv_nxt + 32'(s2_pay_len);
   assign c2_peer_raw = s2.flags[TcpAck] ? s2.window : state.peer_wnd;
   assign c2_peer_scaled = 32'(c2_peer_raw) << state.peer_wscale;
   assign c2_rx_beats = (OutBeatsW + 1)'(1) + (OutBeatsW + 1)'((17'(s2_pay_len) + 17'd15) >> 4);
@@ -350,7 +348,6 @@ module mz_rx_ack
   logic s3_outstanding;
   logic s3_wnd_same;
   logic s3_rst_in_window;
-  seq_t s3_rcv_advanced;
   logic [15:0] s3_peer_raw;
   logic [31:0] s3_peer_scaled;
   logic [OutBeatsW:0] s3_rx_beats;
@@ -389,7 +386,6 @@ module mz_rx_ack
     s3_outstanding <= c2_outstanding;
     s3_wnd_same <= c2_wnd_same;
     s3_rst_in_window <= c2_rst_in_window;
-    s3_rcv_advanced <= c2_rcv_advanced;
     s3_peer_raw <= c2_peer_raw;
     s3_peer_scaled <= c2_peer_scaled;
     s3_rx_beats <= c2_rx_beats;
@@ -502,7 +498,8 @@ module mz_rx_ack
     seg_sid <= s3_sid;
     seg_state_q <= next_state;
     seg_delivered <= deliver_rx;
-    seg_rcv_advanced <= s3_rcv_advanced;
+    // Add the payload behind the state register, off the state RAM's read path
+    seg_rcv_advanced <= s3_state.rcv_nxt + 32'(s3_pay_len);
 
     ackupd.sid <= s3_sid;
     ackupd.una_valid <= !rst_flag && una_move;
