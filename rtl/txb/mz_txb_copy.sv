@@ -61,16 +61,21 @@ module mz_txb_copy
   assign room_bulk = ring_wr.room_bulk;
   assign room_fire = ring_wr.room_fire;
 
-  // Count bytes on their way to the ring writer
+  // Count bytes on their way to the ring writer. The count less the head's
+  // bytes is formed whole and the writer's ready picks it at the end, because
+  // the ready settles late.
+  (* keep *) logic [RoomW-1:0] pending_less;
+
   assign push_bytes = push ? 4'($countones(keep)) : 4'd0;
-  assign accept_bytes = accept ? 4'($countones(ring_wr.keep)) : 4'd0;
+  assign accept_bytes = 4'($countones(ring_wr.keep));
   assign pending = inflight + RoomW'(push_bytes);
+  assign pending_less = pending - RoomW'(accept_bytes);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       inflight <= '0;
     end else begin
-      inflight <= pending - RoomW'(accept_bytes);
+      inflight <= accept ? pending_less : pending;
     end
   end
 endmodule

@@ -543,8 +543,10 @@ module mz_txb_ctl
   logic [RoomW-1:0] queued_with_job;
   logic free_kept;
   logic free_taken;
-  logic [15:0] room_kept;
-  logic [15:0] room_taken;
+  // Keep both rooms whole, or synthesis shares one subtractor between them
+  // and feeds the late accept into its carry chain
+  (* keep *) logic [15:0] room_kept;
+  (* keep *) logic [15:0] room_taken;
 
   always_comb begin
     queued_copy = pending;

@@ -61,6 +61,16 @@ module mz_txb_hdr
     return plain[16] ? plus_one[15:0] : plain[15:0];
   endfunction
 
+  // One's complement sum of two words, with the end-around carry picked from
+  // a second sum instead of added behind the first
+  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain = {1'b0, a} + {1'b0, b};
+    plus_one = a + b + 16'd1;
+    return plain[16] ? plus_one : plain[15:0];
+  endfunction
+
   // Captured job fields
   logic [47:0] dst_mac_q;
   logic [47:0] src_mac_q;
@@ -182,17 +192,24 @@ module mz_txb_hdr
 
   // Stage 3: fold, then add the payload sum. A late sum (template info or TLS
   // tag) is taken straight from the input in the cycle it loads, so that it
-  // reaches the checksum beat a cycle sooner.
+  // reaches the checksum beat a cycle sooner. Both checksums are formed and
+  // kept whole, and the load picks one at the end, because it settles later
+  // than the sum.
   logic [15:0] ip_csum_q;
   logic [15:0] tcp_hdr_sum_q;
   logic [15:0] tcp_csum_q;
+  (* keep *)logic [15:0] csum_late;
+  (* keep *)logic [15:0] csum_kept;
+
+  assign csum_late = ~ones_add(tcp_hdr_sum_q, late_sum);
+  assign csum_kept = ~ones_add(tcp_hdr_sum_q, pay_sum_q);
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
       ip_csum_q <= ~fold_sum(ip_sum_q);
       tcp_hdr_sum_q <= fold_sum(tcp_sum_q);
     end
-    tcp_csum_q <= ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(late_sum_load ? late_sum : pay_sum_q));
+    tcp_csum_q <= late_sum_load ? csum_late : csum_kept;
   end
 
   // Header bytes from the ethertype on, before the optional tag is inserted
