@@ -350,6 +350,135 @@ Most of the new negative slack is in the prepare-ID logic of the session unit. T
    ======  ===========================================  ===========================================
 
 
+Unit runs for a 50 ps margin
+----------------------------
+
+The merged design lost up to 150 ps against the unit runs in the sixth run, so each unit must meet the clock alone with at least 50 ps to spare. The frame builder, ring manager, timer, receive and cipher units were synthesized alone at full size with ``make synth TOP=mz_txb NPROC=2`` (and ``TOP=mz_rtx``, ``mz_tmr``, ``mz_rx``, ``mz_aes``), first on the RTL of commit ``13112bc`` and then after each change below. The runs were made one or two at a time on a machine shared with other jobs, so the run time is the wall time under load. The worst slack and the total negative slack are those of ``timing.txt``, and the failing endpoints are the lines of ``endpoints.txt``, as in the fifth run. Inputs carry the 350 ps input delay of ``syn/mz_top.sdc`` in a unit run.
+
+.. list-table:: Unit runs for a 50 ps margin
+   :header-rows: 1
+
+   * - Unit and run
+     - RTL
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+     - Run time
+   * - ``mz_txb`` 1
+     - As committed before these changes
+     - -124.7
+     - -2,516.7
+     - 39
+     - 27 s
+   * - ``mz_txb`` 2
+     - Checksum with a late sum picked at the end, ring rooms kept whole
+     - -92.6
+     - -1,420.8
+     - 54
+     - 1 min 51 s
+   * - ``mz_txb`` 3
+     - Also the ring bytes in flight picked by the writer's ready, and the late checksum as one carry-select add
+     - -119.6
+     - -23,811.8
+     - 468
+     - 2 min 42 s
+   * - ``mz_txb`` 4
+     - The carry-select add taken out again (as committed)
+     - -92.6
+     - -4,770.1
+     - 203
+     - 1 min 26 s
+   * - ``mz_rtx`` 1
+     - As committed before these changes
+     - -83.2
+     - -687.2
+     - 17
+     - 59 s
+   * - ``mz_rtx`` 2
+     - Ring edge by an incrementer, grouped search of dirty edges (as committed)
+     - +107.9
+     - 0
+     - 0
+     - 2 min 14 s
+   * - ``mz_tmr`` 1
+     - As committed before these changes
+     - +37.7
+     - 0
+     - 0
+     - 21 s
+   * - ``mz_tmr`` 2
+     - Error of a held RTT sample worked out apart
+     - -18.7
+     - -18.7
+     - 1
+     - 20 s
+   * - ``mz_tmr`` 3
+     - Both errors kept whole (as committed)
+     - +32.8
+     - 0
+     - 0
+     - 2 min 44 s
+   * - ``mz_rx`` 1
+     - As committed before these changes
+     - -4.0
+     - -4.0
+     - 1
+     - 1 min 11 s
+   * - ``mz_rx`` 2
+     - rcv_nxt advanced behind the state register (as committed)
+     - +156.3
+     - 0
+     - 0
+     - 51 s
+   * - ``mz_aes`` 1
+     - As committed before these changes
+     - -372.7
+     - -2,608.6
+     - 7
+     - 2 min 22 s
+   * - ``mz_aes`` 2
+     - Rebuilds sized to the templates, fill reports loaded only with a block
+     - -44.4
+     - -44.4
+     - 1
+     - 1 min 41 s
+   * - ``mz_aes`` 3
+     - Round-robin pointer kept as a registered mask (as committed)
+     - +71.7
+     - 0
+     - 0
+     - 2 min 15 s
+
+The paths and their fixes:
+
+.. table:: Paths of the unit runs
+
+   ======  ==============================  ==================================  ==============================================================
+   Slack   From                            To                                  Fix
+   ======  ==============================  ==================================  ==============================================================
+   -372.7  ``u_ksbuf.fill_sid_q``          port ``ks_pre.fill_sid``            Synthesis had merged the fill reports with the buffer's write
+                                                                               address, which drives the macro pins. They now load only with
+                                                                               a block.
+   -44.4   ``u_ksbuf.pointer``             ``u_ksbuf.pick_q``                  The slots at and above the pointer are a registered mask.
+   -124.7  port ``job.alt_lead_id``        ``u_ctl.job.copy_room``             Synthesis shared one subtractor between the rooms with and
+                                                                               without the job and fed the accept into its carry chain. Both
+                                                                               rooms are kept whole and the accept picks one.
+   -96.2   port ``tag.id``                 ``g_slot.u_hdr.tcp_csum_q``         Both checksums are formed and the late-sum load picks one.
+   -79.2   port ``ring_wr.ready``          ``u_copy.inflight``                 The count less the head's bytes is kept whole and the ready
+                                                                               picks it.
+   -83.2   ``u_desc.u3_tail``              ``u_desc.edge_seq``                 The ring size is a power of two, so the edge is the tail with
+                                                                               the bits above the ring mask incremented.
+   -80.1   ``u_desc.edge_dirty``           ``u_desc.u1_sid``, ``u1_hot``       The lowest dirty edge is found in groups of eight.
+   -4.0    state RAM of ``u_ack``          ``u_ack.s3_rcv_advanced``           The payload is added a stage later, from the registered state.
+   +37.7   ``u_state.s2_sample``           ``u_state.u_rtt.error_a``           The error of a sample held at 2^31 ticks is worked out apart
+                                                                               and picked at the end.
+   ======  ==============================  ==================================  ==============================================================
+
+A ``keep`` attribute on a wire ends a sum there in synthesis. The frame builder and the timer unit use it on two candidate values, so that a select that settles late stays at the end of the path instead of entering a shared carry chain. No change adds a cycle to the fire path, and the fire-path tests were run again (README, Measured results).
+
+The cipher, ring manager and receive units now meet the clock alone with more than 50 ps to spare. The timer unit meets it by 32.8 ps, on the stage-2 state decision of ``u_state`` (``s2_cur`` to ``c3``), which was not changed. The frame builder still misses, by 92.6 ps in its last run. All its failing paths start at input ports: ``hs_tag.ready`` into the GHASH output skid buffer of ``u_seal`` (175 endpoints, -29.3 ps), the job's ``alt_lead_id`` into the payload sums (21) and the late sum ``tag.tcp_sum`` into the checksum (6, the worst). These carry the 350 ps input delay here and come from registers of the GHASH and session units in the whole design. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 2 to 4 show how far the frame builder's figure moves between runs of nearly the same RTL.
+
+
 Results
 -------
 

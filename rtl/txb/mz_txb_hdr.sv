@@ -61,16 +61,6 @@ module mz_txb_hdr
     return plain[16] ? plus_one[15:0] : plain[15:0];
   endfunction
 
-  // One's complement sum of two words, with the end-around carry picked from
-  // a second sum instead of added behind the first
-  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
-    logic [16:0] plain;
-    logic [15:0] plus_one;
-    plain = {1'b0, a} + {1'b0, b};
-    plus_one = a + b + 16'd1;
-    return plain[16] ? plus_one : plain[15:0];
-  endfunction
-
   // Captured job fields
   logic [47:0] dst_mac_q;
   logic [47:0] src_mac_q;
@@ -201,8 +191,8 @@ module mz_txb_hdr
   (* keep *)logic [15:0] csum_late;
   (* keep *)logic [15:0] csum_kept;
 
-  assign csum_late = ~ones_add(tcp_hdr_sum_q, late_sum);
-  assign csum_kept = ~ones_add(tcp_hdr_sum_q, pay_sum_q);
+  assign csum_late = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(late_sum));
+  assign csum_kept = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(pay_sum_q));
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
