@@ -104,6 +104,9 @@ module mz_txb
   logic seal_req_ready;
   logic seal_start;
   logic seal_skip;
+  logic stage_drop_req;
+  logic stage_drop_gone;
+  logic drop;
   logic seal_idle;
   logic stage_done_skip;
   logic [1:0] slot_stop;
@@ -144,7 +147,10 @@ module mz_txb
       .done_sum(stage_done_sum),
       .pay_valid(stage_pay_valid),
       .pay_data(stage_pay_data),
-      .pay_pop(stage_pay_pop)
+      .pay_pop(stage_pay_pop),
+      .drop_req(stage_drop_req),
+      .drop_taken(drop),
+      .drop_gone(stage_drop_gone)
   );
 
   // TLS host segments: keystream, GHASH and the record words
@@ -209,7 +215,6 @@ module mz_txb
   logic gen_end;
   logic gen_abort;
   logic gen_pass;
-  logic drop;
   logic drop_room;
   logic frame_end;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -280,6 +285,8 @@ module mz_txb
       .stage_done_sum(stage_done_sum),
       .slot_stop(slot_stop),
       .stage_pay_valid(stage_pay_valid),
+      .stage_drop_req(stage_drop_req),
+      .stage_drop_gone(stage_drop_gone),
       .stage_pay_data(stage_pay_data),
       .stage_pay_pop(stage_pay_pop),
       .startable(startable),

@@ -51,6 +51,8 @@ module mz_txb_ctl
     input logic [15:0] stage_done_sum,
     output logic [1:0] slot_stop,
     input logic stage_pay_valid,
+    output logic stage_drop_req,
+    input logic stage_drop_gone,
     input logic [MacDataW-1:0] stage_pay_data,
     output logic stage_pay_pop,
 
@@ -120,10 +122,8 @@ module mz_txb_ctl
   logic head_end;
   logic head_abort;
   logic drop_head;
-  logic discarding;
-  logic [LenW-4:0] discard_left;
-  logic discard_pop;
-  logic discard_last;
+  logic flushing;
+  logic flush_start;
 
   assign head_end   = gen_end || drop;
   assign head_abort = gen_abort || drop;
@@ -494,7 +494,7 @@ module mz_txb_ctl
 
   assign tpl_rd.data_ready = frame_fire && (tls_q[head] ? tls_pt_ready : pay_pop);
   assign resend.data_ready = pay_pop && frame_resend;
-  assign stage_pay_pop = (pay_pop && !frame_fire && !frame_resend) || discard_pop;
+  assign stage_pay_pop = pay_pop && !frame_fire && !frame_resend;
 
   // Resend reads, one at a time, oldest slot first
   logic rd_busy;
@@ -622,7 +622,7 @@ module mz_txb_ctl
   assign offered_other = other_session(yield_kind, yield_sid, job.sid);
   assign behind_other = other_session(yield_kind, yield_sid, sid_q[!head]);
 
-  assign head_idle = occ[head] && !gen_done[head] && !active && !discarding &&
+  assign head_idle = occ[head] && !gen_done[head] && !active && !flushing && !flush_start &&
       ((yield_kind == JOB_HOST_SEG) || (yield_kind == JOB_RAW));
   assign fire_offered = job.valid && job_fire && (!occ[tail] || slot_free[tail]) && offered_other;
   assign fire_behind = occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
@@ -666,21 +666,22 @@ module mz_txb_ctl
 
   // Drop the head job of a stopped session before it starts. A host segment
   // that the staging buffer has not begun is skipped there unread and
-  // unsealed. One that it has begun is staged and its payload read out of the
-  // buffer unsent, because the staging buffer only releases segments in order. A resend waits for
-  // its read, so that the ring manager sees the read end. A speculative fire
-  // waits for its verdict, which could otherwise arrive after the drop and
-  // be taken for the next job with the same ID.
+  // unsealed. One that it has begun is staged, then dropped from the staged
+  // queue unread. A resend waits for its read, so that the ring manager sees
+  // the read end. A speculative fire waits for its verdict, which could
+  // otherwise arrive after the drop and be taken for the next job with the
+  // same ID.
   assign slot_stop = stop_q;
-  assign drop_head = occ[head] && !gen_done[head] && !active && (stop_q[head] || skipped[head]);
-  assign discard_last = (discard_left == (LenW - 3)'(1));
-  assign discard_pop = discarding && stage_pay_valid && (!discard_last || drop_room);
+  assign drop_head = occ[head] && !gen_done[head] && !active &&
+      (stop_q[head] || skipped[head] || flushing);
+  assign flush_start = drop_head && (head_kind == JOB_HOST_SEG) && staged[head] && !skipped[head];
+  assign stage_drop_req = flush_start;
 
   always_comb begin
     drop = 1'b0;
     if (drop_head && drop_room) begin
       unique case (head_kind)
-        JOB_HOST_SEG: drop = (staged[head] && skipped[head]) || (discard_pop && discard_last);
+        JOB_HOST_SEG: drop = staged[head] && (skipped[head] || stage_drop_gone);
         JOB_RESEND: drop = rd_started[head];
         JOB_FIRE: drop = !frame_spec_wait || verdict_valid;
         default: drop = 1'b1;
@@ -688,21 +689,15 @@ module mz_txb_ctl
     end
   end
 
+  // Keep a started drop going, so that the staging buffer never stops part
+  // way through a segment
   always_ff @(posedge clk) begin
     if (rst) begin
-      discarding <= 1'b0;
+      flushing <= 1'b0;
     end else if (drop) begin
-      discarding <= 1'b0;
-    end else if (drop_head && (head_kind == JOB_HOST_SEG) && staged[head] && !skipped[head]) begin
-      discarding <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!discarding) begin
-      discard_left <= (LenW - 3)'((pay_len_q[head] + 16'd7) >> 3);
-    end else if (discard_pop) begin
-      discard_left <= discard_left - 1'b1;
+      flushing <= 1'b0;
+    end else if (flush_start) begin
+      flushing <= 1'b1;
     end
   end
 

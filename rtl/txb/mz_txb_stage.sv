@@ -43,7 +43,12 @@ module mz_txb_stage
     // Staged payload, byte 0 in lane 0, segments back to back
     output logic pay_valid,
     output logic [MacDataW-1:0] pay_data,
-    input logic pay_pop
+    input logic pay_pop,
+
+    // Drop of the oldest staged segment, unread
+    input  logic drop_req,
+    input  logic drop_taken,
+    output logic drop_gone
 );
   localparam int unsigned WordBytes = AxiDataW / 8;
   localparam int unsigned StageWords = StageBytes / WordBytes;
@@ -398,6 +403,16 @@ module mz_txb_stage
 
   // Read the buffer ahead of the beat formatter
   logic ro_active;
+  logic ro_cancel;
+  logic [1:0] seg_tag;
+  logic [1:0] re_tag_q;
+  logic [1:0] head_tag;
+  logic dropping;
+  logic drop_pop;
+  logic [1:0] drop_tag_q;
+  logic [1:0] oldest_tag;
+  logic [1:0] drop_distance;
+  logic drop_read_done;
   logic rbuf;
   logic [WordCntW-1:0] ro_words;
   logic ro_odd;
@@ -411,27 +426,73 @@ module mz_txb_stage
   /* verilator lint_on UNUSEDSIGNAL */
   logic wf_pop;
   logic [1:0] wf_count;
-  logic [AxiDataW:0] wf_head;
+  logic [AxiDataW+2:0] wf_head;
   logic half;
 
   assign rq_pop = !ro_active && !rq_empty;
   assign ro_last_word = (ro_issue == ro_words - 1'b1);
-  assign re = ro_active && ((2'(wf_count) + 2'(re_q)) < 2'd2);
+  assign re = ro_active && ((2'(wf_count) + 2'(re_q)) < 2'd2) && !ro_cancel;
   assign raddr = {rbuf, WordIdxW'(ro_issue)};
+
+  // A segment of a stopped session is dropped from the staged queue without
+  // being read out. Each readout takes the next of four tags, so that the
+  // words of the dropped segment are told apart from those of the segments
+  // read out behind it.
+  assign head_tag = wf_head[AxiDataW+2:AxiDataW+1];
+  assign oldest_tag = !wf_empty ? head_tag : re_q ? re_tag_q : ro_active ? seg_tag : seg_tag + 1'b1;
+  assign drop_distance = seg_tag - drop_tag_q;
+  assign ro_cancel = dropping && (drop_distance == 2'd0);
+  assign drop_pop = dropping && !wf_empty && (head_tag == drop_tag_q);
+  assign drop_read_done = ((drop_distance == 2'd0) && !ro_active) || (drop_distance == 2'd1) ||
+      (drop_distance == 2'd2);
+  assign drop_gone = dropping && drop_read_done && !(re_q && (re_tag_q == drop_tag_q)) &&
+      !(!wf_empty && (head_tag == drop_tag_q));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      dropping <= 1'b0;
+    end else if (drop_taken) begin
+      dropping <= 1'b0;
+    end else if (drop_req) begin
+      dropping <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!dropping) begin
+      drop_tag_q <= oldest_tag;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       ro_active <= 1'b0;
       rbuf <= 1'b0;
       re_q <= 1'b0;
+      seg_tag <= '0;
     end else begin
       re_q <= re;
       if (rq_pop) begin
-        ro_active <= 1'b1;
+        seg_tag <= seg_tag + 1'b1;
+        // A dropped segment whose readout has not begun ends at once
+        if (dropping && (seg_tag + 1'b1 == drop_tag_q)) begin
+          rbuf <= !rbuf;
+        end else begin
+          ro_active <= 1'b1;
+        end
+      end else if (ro_cancel && ro_active) begin
+        ro_active <= 1'b0;
+        rbuf <= !rbuf;
       end else if (re && ro_last_word) begin
         ro_active <= 1'b0;
         rbuf <= !rbuf;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (re) begin
+      re_tag_q <= seg_tag;
     end
   end
 
@@ -449,13 +510,13 @@ module mz_txb_stage
   end
 
   mz_fifo #(
-      .Width(AxiDataW + 1),
+      .Width(AxiDataW + 3),
       .Depth(2)
   ) u_word_fifo (
       .clk  (clk),
       .rst  (rst),
       .push (re_q),
-      .wdata({single_q, rdata}),
+      .wdata({re_tag_q, single_q, rdata}),
       .pop  (wf_pop),
       .rdata(wf_head),
       .empty(wf_empty),
@@ -464,9 +525,9 @@ module mz_txb_stage
   );
 
   // Split words into beats
-  assign pay_valid = !wf_empty;
+  assign pay_valid = !wf_empty && !drop_pop;
   assign pay_data = half ? wf_head[AxiDataW-1:MacDataW] : wf_head[MacDataW-1:0];
-  assign wf_pop = pay_pop && (half || wf_head[AxiDataW]);
+  assign wf_pop = (pay_pop && (half || wf_head[AxiDataW])) || drop_pop;
 
   always_ff @(posedge clk) begin
     if (rst) begin

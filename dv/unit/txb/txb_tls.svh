@@ -323,6 +323,8 @@ task automatic run_tls_vectors(string path);
     txb_tls_rec cut = null;
     int drops_before = drops_seen;
     int guard = 0;
+    longint stop_at;
+    int stop_limit;
     foreach (tls_recs[i]) begin
       if (cut == null && tls_recs[i].cuts.size() >= 2) cut = tls_recs[i];
     end
@@ -336,10 +338,17 @@ task automatic run_tls_vectors(string path);
       drive(tls_job(cut, 0));
       idle(1);
       stop_session(cut.sid, 1'b1);
+      stop_at = cyc;
       while (drops_seen == drops_before && guard < 3000) begin
         @(posedge clk);
         guard++;
       end
+      // Sealing runs at 16 bytes in two cycles, and 16 cycles cover the seal's
+      // start, its last words and the drop from the staged queue
+      stop_limit = (cut.cuts[0] + 7) / 8 + 16;
+      $display("FIGURE txb_tls_stop_to_drop_cycles %0d cycles limit %0d", cyc - stop_at,
+               stop_limit);
+      if (cyc - stop_at > stop_limit) fail("the sealed segment was dropped late after the stop");
       wait_drained();
       if (drops_seen != drops_before + 1)
         fail("the sealed segment of the stopped session was sent");
