@@ -36,7 +36,9 @@ module mz_skid #(
     if (!out_valid || out_ready) begin
       out_data <= skid_valid ? skid_data : in_data;
     end
-    if (in_valid && in_ready && out_valid && !out_ready) begin
+    // Capture every accepted word, and keep the stalled output ready off this
+    // enable. The entry is read only once skid_valid is set.
+    if (in_valid && in_ready) begin
       skid_data <= in_data;
     end
   end
