@@ -21,13 +21,9 @@ module mz_tmr_rtt
   // sample is held below 2^31 ticks, the longest interval of the timers.
   localparam int unsigned SampleW = 31;
 
-  logic [SampleW-1:0] sample_low;
   logic [SampleW-1:0] sample_held;
-  logic sample_over;
 
-  assign sample_low  = sample[SampleW-1:0];
-  assign sample_over = sample[SampleW];
-  assign sample_held = sample_over ? '1 : sample_low;
+  assign sample_held = sample[SampleW] ? '1 : sample[SampleW-1:0];
 
   // Stage A: decayed terms and the error
   logic [SrttW-1:0] srtt_keep_a;
@@ -37,23 +33,15 @@ module mz_tmr_rtt
   logic [SrttW-1:0] srtt_whole;
   logic [SrttW:0] error_up;
   logic [RttvarW-1:0] error_down;
-  logic [SrttW:0] error_up_over;
-  logic [RttvarW-1:0] error_down_over;
-  (* keep *) logic [RttvarW-1:0] error_low;
-  (* keep *) logic [RttvarW-1:0] error_over;
 
   assign srtt_whole = srtt8 >> 3;
 
   // Subtract both ways at once. The borrow of the upward difference tells
-  // which one is the error, so no compare waits in front of the pick. The
-  // error of a held sample is worked out apart and picked at the end, which
-  // keeps the sample's top bit, with its high fanout, off the subtractors.
-  // Both errors are kept whole, so that synthesis does not merge them into
-  // one carry chain.
+  // which one is the error, so no compare waits in front of the pick.
   mz_tmr_add #(
       .Width(SrttW + 1)
   ) u_error_up (
-      .a({1'b0, SrttW'(sample_low)}),
+      .a({1'b0, SrttW'(sample_held)}),
       .b(~{1'b0, srtt_whole}),
       .carry_in(1'b1),
       .sum(error_up)
@@ -63,31 +51,10 @@ module mz_tmr_rtt
       .Width(RttvarW)
   ) u_error_down (
       .a(RttvarW'(srtt_whole)),
-      .b(~RttvarW'(sample_low)),
+      .b(~RttvarW'(sample_held)),
       .carry_in(1'b1),
       .sum(error_down)
   );
-
-  mz_tmr_add #(
-      .Width(SrttW + 1)
-  ) u_error_up_over (
-      .a({1'b0, SrttW'({SampleW{1'b1}})}),
-      .b(~{1'b0, srtt_whole}),
-      .carry_in(1'b1),
-      .sum(error_up_over)
-  );
-
-  mz_tmr_add #(
-      .Width(RttvarW)
-  ) u_error_down_over (
-      .a(RttvarW'(srtt_whole)),
-      .b(~RttvarW'({SampleW{1'b1}})),
-      .carry_in(1'b1),
-      .sum(error_down_over)
-  );
-
-  assign error_low  = error_up[SrttW] ? error_down : RttvarW'(error_up);
-  assign error_over = error_up_over[SrttW] ? error_down_over : RttvarW'(error_up_over);
 
   logic [  SrttW-1:0] srtt_keep;
   logic [RttvarW-1:0] rttvar_keep;
@@ -120,7 +87,7 @@ module mz_tmr_rtt
       error_a <= RttvarW'(sample_held) << 1;
     end else begin
       sample_term_a <= SrttW'(sample_held);
-      error_a <= sample_over ? error_over : error_low;
+      error_a <= error_up[SrttW] ? error_down : RttvarW'(error_up);
     end
   end
 

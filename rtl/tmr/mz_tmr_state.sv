@@ -82,6 +82,8 @@ module mz_tmr_state
     tmr_req_t tmr_req;
     logic rtx_push;
     rtx_req_t rtx_req;
+    logic ka_now;
+    logic ka_aged;
   } carry_t;
 
   // ---------------------------------------------------------------------------
@@ -416,7 +418,7 @@ module mz_tmr_state
           d2.tmr_req.reason = HB_RST;
         end else begin
           // Restart keepalive on anything received
-          d2.st.ka_start  = s2_op.now;
+          d2.ka_now = 1'b1;
           d2.st.ka_probes = '0;
 
           d2.st.short_wnd = s2_short_wnd;
@@ -563,7 +565,7 @@ module mz_tmr_state
           // One control segment per visit; the rest wait for the next tick
           if (ka_due) begin
             d2.st.ka_probes = s2_cur.ka_probes + 1'b1;
-            d2.st.ka_start = s2_op.now;
+            d2.ka_now = 1'b1;
             d2.tmr_push = 1'b1;
             d2.tmr_req.kind = TMR_KEEPALIVE;
           end else if (s2_cur.persist_armed && s2_persist_due) begin
@@ -587,7 +589,8 @@ module mz_tmr_state
 
           // Hold an idle session's keepalive age inside the serial horizon
           if (!ka_due && s2_ka_age > MaxAge) begin
-            d2.st.ka_start = s2_op.now - MaxAge;
+            d2.ka_now  = 1'b0;
+            d2.ka_aged = 1'b1;
           end
         end
       end
@@ -661,9 +664,22 @@ module mz_tmr_state
     end
   end
 
+  // Set the keepalive start a stage after the decision, which only flags it,
+  // because the decision settles late and the start is a whole word
+  carry_t c4_next;
+
+  always_comb begin
+    c4_next = c3;
+    if (c3.ka_now) begin
+      c4_next.st.ka_start = c3.now;
+    end else if (c3.ka_aged) begin
+      c4_next.st.ka_start = c3.now - MaxAge;
+    end
+  end
+
   always_ff @(posedge clk) begin
     c3 <= d2;
-    c4 <= c3;
+    c4 <= c4_next;
     c5 <= c4;
     c6 <= c5;
   end
