@@ -353,7 +353,7 @@ Most of the new negative slack is in the prepare-ID logic of the session unit. T
 Unit runs for a 50 ps margin
 ----------------------------
 
-The merged design lost up to 150 ps against the unit runs in the sixth run, so each unit must meet the clock alone with at least 50 ps to spare. The frame builder, ring manager, timer, receive and cipher units were synthesized alone at full size with ``make synth TOP=mz_txb NPROC=2`` (and ``TOP=mz_rtx``, ``mz_tmr``, ``mz_rx``, ``mz_aes``), first on the RTL of commit ``13112bc`` and then after each change below. The runs were made one or two at a time on a machine shared with other jobs, so the run time is the wall time under load. The worst slack and the total negative slack are those of ``timing.txt``, and the failing endpoints are the lines of ``endpoints.txt``, as in the fifth run. Inputs carry the 350 ps input delay of ``syn/mz_top.sdc`` in a unit run.
+The merged design lost up to 150 ps against the unit runs in the sixth run, so each unit must meet the clock alone with at least 50 ps to spare. The frame builder, ring manager, timer, receive and cipher units were synthesized alone at full size with ``make synth TOP=mz_txb NPROC=2`` (and ``TOP=mz_rtx``, ``mz_tmr``, ``mz_rx``, ``mz_aes``), first on the RTL of commit ``13112bc`` and then after each change below. The runs were made one or two at a time on a machine shared with other jobs, so the run time is the wall time under load. The worst slack and the total negative slack are those of ``timing.txt``, and the failing endpoints are the lines of ``endpoints.txt``, as in the fifth run. Inputs carry the 350 ps input delay of ``syn/mz_top.sdc`` in a unit run. The first run of each unit is of the same RTL as the earlier unit figures (``mz_rtx`` met by 0.1 ps, ``mz_tmr`` by 24.8 ps), and differs from them by up to 83 ps.
 
 .. list-table:: Unit runs for a 50 ps margin
    :header-rows: 1
@@ -383,11 +383,23 @@ The merged design lost up to 150 ps against the unit runs in the sixth run, so e
      - 468
      - 2 min 42 s
    * - ``mz_txb`` 4
-     - The carry-select add taken out again (as committed)
+     - The carry-select add taken out again
      - -92.6
      - -4,770.1
      - 203
      - 1 min 26 s
+   * - ``mz_txb`` 5
+     - Staged segments of a stopped session dropped unread
+     - -92.5
+     - -3,045.5
+     - 70
+     - 5 min 3 s
+   * - ``mz_txb`` 6
+     - Skid entry of the register slice loaded with every accepted word (as committed)
+     - -141.0
+     - -8,285.2
+     - 77
+     - 3 min 7 s
    * - ``mz_rtx`` 1
      - As committed before these changes
      - -83.2
@@ -413,11 +425,41 @@ The merged design lost up to 150 ps against the unit runs in the sixth run, so e
      - 1
      - 20 s
    * - ``mz_tmr`` 3
-     - Both errors kept whole (as committed)
+     - Both errors kept whole
      - +32.8
      - 0
      - 0
      - 2 min 44 s
+   * - ``mz_tmr`` 4
+     - Keepalive start set a stage after the decision
+     - +12.5
+     - 0
+     - 0
+     - 3 min 5 s
+   * - ``mz_tmr`` 5
+     - Error picks moved to stage B, ahead of its adder
+     - -40.5
+     - -73.3
+     - 2
+     - 35 s
+   * - ``mz_tmr`` 6
+     - Stage B adder written as a plain sum
+     - -1.0
+     - -1.0
+     - 1
+     - 24 s
+   * - ``mz_tmr`` 7
+     - One pick ahead of the stage B adder
+     - -36.3
+     - -48.9
+     - 2
+     - 14 s
+   * - ``mz_tmr`` 8
+     - RTT estimator as before these changes, keepalive start of run 4 (as committed)
+     - +35.3
+     - 0
+     - 0
+     - 24 s
    * - ``mz_rx`` 1
      - As committed before these changes
      - -4.0
@@ -470,13 +512,18 @@ The paths and their fixes:
                                                                                the bits above the ring mask incremented.
    -80.1   ``u_desc.edge_dirty``           ``u_desc.u1_sid``, ``u1_hot``       The lowest dirty edge is found in groups of eight.
    -4.0    state RAM of ``u_ack``          ``u_ack.s3_rcv_advanced``           The payload is added a stage later, from the registered state.
-   +37.7   ``u_state.s2_sample``           ``u_state.u_rtt.error_a``           The error of a sample held at 2^31 ticks is worked out apart
-                                                                               and picked at the end.
+   +32.8   ``u_state.s2_cur``              ``u_state.c3`` (keepalive start)    The decision only flags the new start, and the start is set
+                                                                               from the flag a stage later. No stage reads the carried state
+                                                                               before the write.
+   -29.3   port ``hs_tag.ready``           ``u_seal.u_hs_out``                 The skid entry of ``mz_skid`` loads with every accepted word,
+                                                                               so that the ready drives only the output's enable.
    ======  ==============================  ==================================  ==============================================================
+
+The RTT estimator's path from the sample's top bit (``u_state.s2_sample`` to ``u_state.u_rtt.error_a``, +37.7 ps in run 1) was changed four ways in runs 2 to 7, working out the error of a held sample apart and moving the picks into stage B. None gained against the estimator as it was, so run 8 has it back, with the keepalive change only.
 
 A ``keep`` attribute on a wire ends a sum there in synthesis. The frame builder and the timer unit use it on two candidate values, so that a select that settles late stays at the end of the path instead of entering a shared carry chain. No change adds a cycle to the fire path, and the fire-path tests were run again (README, Measured results).
 
-The cipher, ring manager and receive units now meet the clock alone with more than 50 ps to spare. The timer unit meets it by 32.8 ps, on the stage-2 state decision of ``u_state`` (``s2_cur`` to ``c3``), which was not changed. The frame builder still misses, by 92.6 ps in its last run. All its failing paths start at input ports: ``hs_tag.ready`` into the GHASH output skid buffer of ``u_seal`` (175 endpoints, -29.3 ps), the job's ``alt_lead_id`` into the payload sums (21) and the late sum ``tag.tcp_sum`` into the checksum (6, the worst). These carry the 350 ps input delay here and come from registers of the GHASH and session units in the whole design. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 2 to 4 show how far the frame builder's figure moves between runs of nearly the same RTL.
+The cipher, ring manager and receive units now meet the clock alone with more than 50 ps to spare. The timer unit meets it by 35.3 ps, on the stage-2 decision of ``u_state`` into the carried state (``c3``, the persist flag and the keepalive probe count, behind the keepalive age compare). The frame builder still misses, by 141.0 ps in its last run and by 92.5 ps in the run before it. All its failing paths start at input ports. The job's ``prep_alt_id`` and ``alt_lead_id`` reach the job's accept, which loads the payload sums of ``u_ctl`` and ``g_slot.u_hdr`` (65 endpoints in run 6, -141.0 ps), and the late sums ``tag.tcp_sum`` and ``tpl_rd.info_sum`` reach the checksum (12 endpoints). These ports carry the 350 ps input delay here and come from registers of the session and GHASH units in the whole design. Taking the accept off the payload sums' data, so that a free slot loads them with every offered job, is the next fix. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 4 to 6 show how far the frame builder's figure moves between runs of nearly the same RTL.
 
 
 Results
