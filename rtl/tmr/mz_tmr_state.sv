@@ -313,6 +313,7 @@ module mz_tmr_state
   logic s2_persist_due;
   logic s2_delack_due;
   tmr_time_t s2_ka_age;
+  tmr_time_t s2_ka_limit;
   logic s2_cwnd_lt_ssthresh;
   logic [31:0] s2_rto_backoff;
   logic [31:0] s2_persist_backoff;
@@ -345,6 +346,8 @@ module mz_tmr_state
     s2_persist_due <= serial_ge(s1_op.now, s1_cur.persist_deadline);
     s2_delack_due <= serial_ge(s1_op.now, s1_cur.delack_deadline);
     s2_ka_age <= s1_install ? s1_op.now - fresh.ka_start : s1_op.now - s1_word.ka_start;
+    // Pick the keepalive limit a stage ahead of its compare
+    s2_ka_limit <= (s1_cur.ka_probes == '0) ? set.keepalive_idle : set.keepalive_intvl;
     s2_cwnd_lt_ssthresh <= s1_cur.cwnd < s1_cur.ssthresh;
     s2_rto_backoff <= ({s1_cur.rto_cur, 1'b0} > {1'b0, set.rto_max}) ?
         set.rto_max : {s1_cur.rto_cur[30:0], 1'b0};
@@ -367,11 +370,9 @@ module mz_tmr_state
   logic idle_after;
   logic ka_due;
   logic rto_due;
-  tmr_time_t ka_limit;
 
   assign new_data = s2_op.ack.una_valid && s2_acked != '0 && !s2_acked[31];
-  assign ka_limit = (s2_cur.ka_probes == '0) ? set.keepalive_idle : set.keepalive_intvl;
-  assign ka_due = set.keepalive_idle != '0 && s2_ka_age >= ka_limit;
+  assign ka_due = set.keepalive_idle != '0 && s2_ka_age >= s2_ka_limit;
   assign rto_due = s2_cur.rtx_armed && s2_rtx_due;
   assign idle_after = new_data ? s2_all_acked : (s2_flight == '0);
 
