@@ -455,11 +455,17 @@ The merged design lost up to 150 ps against the unit runs in the sixth run, so e
      - 2
      - 14 s
    * - ``mz_tmr`` 8
-     - RTT estimator as before these changes, keepalive start of run 4 (as committed)
+     - RTT estimator as before these changes, keepalive start of run 4
      - +35.3
      - 0
      - 0
      - 24 s
+   * - ``mz_tmr`` 9
+     - Keepalive limit picked a stage ahead of its compare (as committed)
+     - +96.3
+     - 0
+     - 0
+     - 33 s
    * - ``mz_rx`` 1
      - As committed before these changes
      - -4.0
@@ -515,15 +521,17 @@ The paths and their fixes:
    +32.8   ``u_state.s2_cur``              ``u_state.c3`` (keepalive start)    The decision only flags the new start, and the start is set
                                                                                from the flag a stage later. No stage reads the carried state
                                                                                before the write.
+   +35.3   ``u_state.s2_cur``              ``u_state.c3`` (persist flag,       The keepalive limit is picked from the probe count at stage 1,
+                                   probe count)                        so stage 2 only compares the age with it.
    -29.3   port ``hs_tag.ready``           ``u_seal.u_hs_out``                 The skid entry of ``mz_skid`` loads with every accepted word,
                                                                                so that the ready drives only the output's enable.
    ======  ==============================  ==================================  ==============================================================
 
-The RTT estimator's path from the sample's top bit (``u_state.s2_sample`` to ``u_state.u_rtt.error_a``, +37.7 ps in run 1) was changed four ways in runs 2 to 7, working out the error of a held sample apart and moving the picks into stage B. None gained against the estimator as it was, so run 8 has it back, with the keepalive change only.
+The RTT estimator's path from the sample's top bit (``u_state.s2_sample`` to ``u_state.u_rtt.error_a``, +37.7 ps in run 1) was changed four ways in runs 2 to 7, working out the error of a held sample apart and moving the picks into stage B. None gained against the estimator as it was, so run 8 has it back, with the keepalive changes only.
 
 A ``keep`` attribute on a wire ends a sum there in synthesis. The frame builder and the timer unit use it on two candidate values, so that a select that settles late stays at the end of the path instead of entering a shared carry chain. No change adds a cycle to the fire path, and the fire-path tests were run again (README, Measured results).
 
-The cipher, ring manager and receive units now meet the clock alone with more than 50 ps to spare. The timer unit meets it by 35.3 ps, on the stage-2 decision of ``u_state`` into the carried state (``c3``, the persist flag and the keepalive probe count, behind the keepalive age compare). The frame builder still misses, by 141.0 ps in its last run and by 92.5 ps in the run before it. All its failing paths start at input ports. The job's ``prep_alt_id`` and ``alt_lead_id`` reach the job's accept, which loads the payload sums of ``u_ctl`` and ``g_slot.u_hdr`` (65 endpoints in run 6, -141.0 ps), and the late sums ``tag.tcp_sum`` and ``tpl_rd.info_sum`` reach the checksum (12 endpoints). These ports carry the 350 ps input delay here and come from registers of the session and GHASH units in the whole design. Taking the accept off the payload sums' data, so that a free slot loads them with every offered job, is the next fix. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 4 to 6 show how far the frame builder's figure moves between runs of nearly the same RTL.
+The cipher, ring manager, timer and receive units now meet the clock alone with more than 50 ps to spare, by 71.7, 107.9, 96.3 and 156.3 ps. The frame builder still misses, by 141.0 ps in its last run and by 92.5 ps in the run before it. All its failing paths start at input ports. The job's ``prep_alt_id`` and ``alt_lead_id`` reach the job's accept, which loads the payload sums of ``u_ctl`` and ``g_slot.u_hdr`` (65 endpoints in run 6, -141.0 ps), and the late sums ``tag.tcp_sum`` and ``tpl_rd.info_sum`` reach the checksum (12 endpoints). These ports carry the 350 ps input delay here and come from registers of the session and GHASH units in the whole design. Taking the accept off the payload sums' data, so that a free slot loads them with every offered job, is the next fix. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 4 to 6 show how far the frame builder's figure moves between runs of nearly the same RTL.
 
 
 Results
