@@ -521,8 +521,8 @@ The paths and their fixes:
    +32.8   ``u_state.s2_cur``              ``u_state.c3`` (keepalive start)    The decision only flags the new start, and the start is set
                                                                                from the flag a stage later. No stage reads the carried state
                                                                                before the write.
-   +35.3   ``u_state.s2_cur``              ``u_state.c3`` (persist flag,       The keepalive limit is picked from the probe count at stage 1,
-                                   probe count)                        so stage 2 only compares the age with it.
+   +35.3   ``u_state.s2_cur``              ``u_state.c3`` (probe count)        The keepalive limit is picked from the probe count at stage 1,
+                                                                               so stage 2 only compares the age with it.
    -29.3   port ``hs_tag.ready``           ``u_seal.u_hs_out``                 The skid entry of ``mz_skid`` loads with every accepted word,
                                                                                so that the ready drives only the output's enable.
    ======  ==============================  ==================================  ==============================================================
