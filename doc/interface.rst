@@ -399,7 +399,7 @@ Prices compare as signed 64-bit numbers. A tick matches a trigger when the instr
 
 The trigger sends on the session of its template. ARM is rejected with BAD_FIELD for a trigger or template ID beyond the build, ``fires`` of 0 or a condition above 5; NO_TEMPLATE if the template has never been loaded; NO_SESSION if the template's session is not installed; TRG_EXISTS if the ID is armed; and TABLE_FULL if no place is free under the placement rule. On success the DONE detail carries the place in bits [15:0] (bit 15 set for the CAM, then the CAM index in [4:0]; otherwise bank in bit 14, bucket in [13:2] and way in [1:0]) and the arming stamp in bits [47:24].
 
-On a TLS session a newly armed template is fireable on both current records of its session at most 160 cycles after the ARM's completion event, when the session is idle and its keys are installed. A hit before then waits in its session's fire queue like any fire, and is refused with STALE if it waits longer than ``FIRE_WAIT_LIMIT``. After a record is consumed, every armed template of the session is fireable on the record two ahead within 160 cycles of the frame that consumed it. A second fire of one tick starts within 3 cycles of the first frame's last beat when both records were fireable at the tick. If a record of the session was consumed less than about 130 cycles before the tick, the second fire can wait for that rebuild.
+On a TLS session a newly armed template is fireable on both current records of its session at most 160 cycles after the ARM's completion event, when the session is idle and its keys are installed. A hit before then waits in its session's fire queue like any fire, and is refused with STALE if it waits longer than ``FIRE_WAIT_LIMIT``. After a record is consumed, every armed template of the session is fireable on the record two ahead within 160 cycles of the frame that consumed it. A successful TMPL_LOAD of a TLS template that needs more keystream blocks (ceil((``len`` + 1) / 16)) than every template loaded on its session before rebuilds the keystream of both current records of the session, and fires of the session's armed templates wait for that rebuild as after a consumed record. A second fire of one tick starts within 3 cycles of the first frame's last beat when both records were fireable at the tick. If a record of the session was consumed less than about 130 cycles before the tick, the second fire can wait for that rebuild.
 
 MODIFY takes the same words for an armed ID and replaces its template, side, condition, spec, fires and price. It keeps the arming stamp, so the trigger keeps its place in arming order. If the instrument changes, the trigger is placed again as an ARM would place it. MODIFY is rejected with NO_TRIGGER for an ID that is not armed, including one whose last fire a tick ahead of the MODIFY has reserved, and otherwise as ARM is. The new ``fires`` counts from the MODIFY on: fires reserved before it are not taken from it.
 
@@ -778,6 +778,8 @@ For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once
 * A cut record counts as consumed only if at least one byte of it was sent. ``rec_seq`` is then one past the cut record. When no byte was sent, the record is given back and ``rec_seq`` is the number of the cut record, which you use for your next record.
 
 A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes`` (0 when none was sent). The HANDBACK event is sent only after every drop is done, every ring write of the session has its DDR response and no resend read of it is outstanding. A reinstall of the session can therefore never meet a frame of the old one. The ring contents stay in DDR for you.
+
+A host segment that the frame builder has taken but not yet begun to stage is dropped without being read or sealed. A segment that it has begun to stage is finished, a TLS segment sealed at 16 bytes in two cycles, and then dropped from the staging buffer unread. When the stop finds ``m_axis_tx`` idle, ``m_axis_evt`` ready and no ring write or resend read of the session outstanding, a HANDBACK for RST therefore starts on ``m_axis_evt`` at most ceil(``mss`` / 8) + 64 cycles after the last beat of the RST segment on ``s_axis_rx``. The 64 cycles cover the path from the receive port to the frame builder, the start and end of the staging, and the path from the drop to the event stream.
 
 A session that has been handed back can be installed again in any mode. Its sequence and record numbers, queues and segmentation then come from the new install alone, so a session that moves between plain TCP, AES-128 and AES-256 keeps nothing of the earlier mode.
 

@@ -515,6 +515,189 @@ The path from the session unit's fire pool into ``u_trig.u_use.use_count``
 (-177.2 ps in the sixth run) crosses the hit interface, so a unit run of
 ``mz_trig`` does not contain it, and it was not measured here.
 
+Unit runs for a 50 ps margin
+----------------------------
+
+The merged design lost up to 150 ps against the unit runs in the sixth run, so each unit must meet the clock alone with at least 50 ps to spare. The frame builder, ring manager, timer, receive and cipher units were synthesized alone at full size with ``make synth TOP=mz_txb NPROC=2`` (and ``TOP=mz_rtx``, ``mz_tmr``, ``mz_rx``, ``mz_aes``), first on the RTL of commit ``13112bc`` and then after each change below. The runs were made one or two at a time on a machine shared with other jobs, so the run time is the wall time under load. The worst slack and the total negative slack are those of ``timing.txt``, and the failing endpoints are the lines of ``endpoints.txt``, as in the fifth run. Inputs carry the 350 ps input delay of ``syn/mz_top.sdc`` in a unit run. The first run of each unit is of the same RTL as the earlier unit figures (``mz_rtx`` met by 0.1 ps, ``mz_tmr`` by 24.8 ps), and differs from them by up to 83 ps.
+
+.. list-table:: Unit runs for a 50 ps margin
+   :header-rows: 1
+
+   * - Unit and run
+     - RTL
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+     - Run time
+   * - ``mz_txb`` 1
+     - As committed before these changes
+     - -124.7
+     - -2,516.7
+     - 39
+     - 27 s
+   * - ``mz_txb`` 2
+     - Checksum with a late sum picked at the end, ring rooms kept whole
+     - -92.6
+     - -1,420.8
+     - 54
+     - 1 min 51 s
+   * - ``mz_txb`` 3
+     - Also the ring bytes in flight picked by the writer's ready, and the late checksum as one carry-select add
+     - -119.6
+     - -23,811.8
+     - 468
+     - 2 min 42 s
+   * - ``mz_txb`` 4
+     - The carry-select add taken out again
+     - -92.6
+     - -4,770.1
+     - 203
+     - 1 min 26 s
+   * - ``mz_txb`` 5
+     - Staged segments of a stopped session dropped unread
+     - -92.5
+     - -3,045.5
+     - 70
+     - 5 min 3 s
+   * - ``mz_txb`` 6
+     - Skid entry of the register slice loaded with every accepted word (as committed)
+     - -141.0
+     - -8,285.2
+     - 77
+     - 3 min 7 s
+   * - ``mz_rtx`` 1
+     - As committed before these changes
+     - -83.2
+     - -687.2
+     - 17
+     - 59 s
+   * - ``mz_rtx`` 2
+     - Ring edge by an incrementer, grouped search of dirty edges (as committed)
+     - +107.9
+     - 0
+     - 0
+     - 2 min 14 s
+   * - ``mz_tmr`` 1
+     - As committed before these changes
+     - +37.7
+     - 0
+     - 0
+     - 21 s
+   * - ``mz_tmr`` 2
+     - Error of a held RTT sample worked out apart
+     - -18.7
+     - -18.7
+     - 1
+     - 20 s
+   * - ``mz_tmr`` 3
+     - Both errors kept whole
+     - +32.8
+     - 0
+     - 0
+     - 2 min 44 s
+   * - ``mz_tmr`` 4
+     - Keepalive start set a stage after the decision
+     - +12.5
+     - 0
+     - 0
+     - 3 min 5 s
+   * - ``mz_tmr`` 5
+     - Error picks moved to stage B, ahead of its adder
+     - -40.5
+     - -73.3
+     - 2
+     - 35 s
+   * - ``mz_tmr`` 6
+     - Stage B adder written as a plain sum
+     - -1.0
+     - -1.0
+     - 1
+     - 24 s
+   * - ``mz_tmr`` 7
+     - One pick ahead of the stage B adder
+     - -36.3
+     - -48.9
+     - 2
+     - 14 s
+   * - ``mz_tmr`` 8
+     - RTT estimator as before these changes, keepalive start of run 4
+     - +35.3
+     - 0
+     - 0
+     - 24 s
+   * - ``mz_tmr`` 9
+     - Keepalive limit picked a stage ahead of its compare (as committed)
+     - +96.3
+     - 0
+     - 0
+     - 33 s
+   * - ``mz_rx`` 1
+     - As committed before these changes
+     - -4.0
+     - -4.0
+     - 1
+     - 1 min 11 s
+   * - ``mz_rx`` 2
+     - rcv_nxt advanced behind the state register (as committed)
+     - +156.3
+     - 0
+     - 0
+     - 51 s
+   * - ``mz_aes`` 1
+     - As committed before these changes
+     - -372.7
+     - -2,608.6
+     - 7
+     - 2 min 22 s
+   * - ``mz_aes`` 2
+     - Rebuilds sized to the templates, fill reports loaded only with a block
+     - -44.4
+     - -44.4
+     - 1
+     - 1 min 41 s
+   * - ``mz_aes`` 3
+     - Round-robin pointer kept as a registered mask (as committed)
+     - +71.7
+     - 0
+     - 0
+     - 2 min 15 s
+
+The paths and their fixes:
+
+.. table:: Paths of the unit runs
+
+   ======  ==============================  ==================================  ==============================================================
+   Slack   From                            To                                  Fix
+   ======  ==============================  ==================================  ==============================================================
+   -372.7  ``u_ksbuf.fill_sid_q``          port ``ks_pre.fill_sid``            Synthesis had merged the fill reports with the buffer's write
+                                                                               address, which drives the macro pins. They now load only with
+                                                                               a block.
+   -44.4   ``u_ksbuf.pointer``             ``u_ksbuf.pick_q``                  The slots at and above the pointer are a registered mask.
+   -124.7  port ``job.alt_lead_id``        ``u_ctl.job.copy_room``             Synthesis shared one subtractor between the rooms with and
+                                                                               without the job and fed the accept into its carry chain. Both
+                                                                               rooms are kept whole and the accept picks one.
+   -96.2   port ``tag.id``                 ``g_slot.u_hdr.tcp_csum_q``         Both checksums are formed and the late-sum load picks one.
+   -79.2   port ``ring_wr.ready``          ``u_copy.inflight``                 The count less the head's bytes is kept whole and the ready
+                                                                               picks it.
+   -83.2   ``u_desc.u3_tail``              ``u_desc.edge_seq``                 The ring size is a power of two, so the edge is the tail with
+                                                                               the bits above the ring mask incremented.
+   -80.1   ``u_desc.edge_dirty``           ``u_desc.u1_sid``, ``u1_hot``       The lowest dirty edge is found in groups of eight.
+   -4.0    state RAM of ``u_ack``          ``u_ack.s3_rcv_advanced``           The payload is added a stage later, from the registered state.
+   +32.8   ``u_state.s2_cur``              ``u_state.c3`` (keepalive start)    The decision only flags the new start, and the start is set
+                                                                               from the flag a stage later. No stage reads the carried state
+                                                                               before the write.
+   +35.3   ``u_state.s2_cur``              ``u_state.c3`` (probe count)        The keepalive limit is picked from the probe count at stage 1,
+                                                                               so stage 2 only compares the age with it.
+   -29.3   port ``hs_tag.ready``           ``u_seal.u_hs_out``                 The skid entry of ``mz_skid`` loads with every accepted word,
+                                                                               so that the ready drives only the output's enable.
+   ======  ==============================  ==================================  ==============================================================
+
+The RTT estimator's path from the sample's top bit (``u_state.s2_sample`` to ``u_state.u_rtt.error_a``, +37.7 ps in run 1) was changed four ways in runs 2 to 7, working out the error of a held sample apart and moving the picks into stage B. None gained against the estimator as it was, so run 8 has it back, with the keepalive changes only.
+
+A ``keep`` attribute on a wire ends a sum there in synthesis. The frame builder and the timer unit use it on two candidate values, so that a select that settles late stays at the end of the path instead of entering a shared carry chain. No change adds a cycle to the fire path, and the fire-path tests were run again (README, Measured results).
+
+The cipher, ring manager, timer and receive units now meet the clock alone with more than 50 ps to spare, by 71.7, 107.9, 96.3 and 156.3 ps. The frame builder still misses, by 141.0 ps in its last run and by 92.5 ps in the run before it. All its failing paths start at input ports. The job's ``prep_alt_id`` and ``alt_lead_id`` reach the job's accept, which loads the payload sums of ``u_ctl`` and ``g_slot.u_hdr`` (65 endpoints in run 6, -141.0 ps), and the late sums ``tag.tcp_sum`` and ``tpl_rd.info_sum`` reach the checksum (12 endpoints). These ports carry the 350 ps input delay here and come from registers of the session and GHASH units in the whole design. Taking the accept off the payload sums' data, so that a free slot loads them with every offered job, is the next fix. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 4 to 6 show how far the frame builder's figure moves between runs of nearly the same RTL.
+
 
 Results
 -------

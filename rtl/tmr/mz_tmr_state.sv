@@ -82,6 +82,8 @@ module mz_tmr_state
     tmr_req_t tmr_req;
     logic rtx_push;
     rtx_req_t rtx_req;
+    logic ka_now;
+    logic ka_aged;
   } carry_t;
 
   // ---------------------------------------------------------------------------
@@ -311,6 +313,7 @@ module mz_tmr_state
   logic s2_persist_due;
   logic s2_delack_due;
   tmr_time_t s2_ka_age;
+  tmr_time_t s2_ka_limit;
   logic s2_cwnd_lt_ssthresh;
   logic [31:0] s2_rto_backoff;
   logic [31:0] s2_persist_backoff;
@@ -343,6 +346,8 @@ module mz_tmr_state
     s2_persist_due <= serial_ge(s1_op.now, s1_cur.persist_deadline);
     s2_delack_due <= serial_ge(s1_op.now, s1_cur.delack_deadline);
     s2_ka_age <= s1_install ? s1_op.now - fresh.ka_start : s1_op.now - s1_word.ka_start;
+    // Pick the keepalive limit a stage ahead of its compare
+    s2_ka_limit <= (s1_cur.ka_probes == '0) ? set.keepalive_idle : set.keepalive_intvl;
     s2_cwnd_lt_ssthresh <= s1_cur.cwnd < s1_cur.ssthresh;
     s2_rto_backoff <= ({s1_cur.rto_cur, 1'b0} > {1'b0, set.rto_max}) ?
         set.rto_max : {s1_cur.rto_cur[30:0], 1'b0};
@@ -365,11 +370,9 @@ module mz_tmr_state
   logic idle_after;
   logic ka_due;
   logic rto_due;
-  tmr_time_t ka_limit;
 
   assign new_data = s2_op.ack.una_valid && s2_acked != '0 && !s2_acked[31];
-  assign ka_limit = (s2_cur.ka_probes == '0) ? set.keepalive_idle : set.keepalive_intvl;
-  assign ka_due = set.keepalive_idle != '0 && s2_ka_age >= ka_limit;
+  assign ka_due = set.keepalive_idle != '0 && s2_ka_age >= s2_ka_limit;
   assign rto_due = s2_cur.rtx_armed && s2_rtx_due;
   assign idle_after = new_data ? s2_all_acked : (s2_flight == '0);
 
@@ -416,7 +419,7 @@ module mz_tmr_state
           d2.tmr_req.reason = HB_RST;
         end else begin
           // Restart keepalive on anything received
-          d2.st.ka_start  = s2_op.now;
+          d2.ka_now = 1'b1;
           d2.st.ka_probes = '0;
 
           d2.st.short_wnd = s2_short_wnd;
@@ -563,7 +566,7 @@ module mz_tmr_state
           // One control segment per visit; the rest wait for the next tick
           if (ka_due) begin
             d2.st.ka_probes = s2_cur.ka_probes + 1'b1;
-            d2.st.ka_start = s2_op.now;
+            d2.ka_now = 1'b1;
             d2.tmr_push = 1'b1;
             d2.tmr_req.kind = TMR_KEEPALIVE;
           end else if (s2_cur.persist_armed && s2_persist_due) begin
@@ -587,7 +590,8 @@ module mz_tmr_state
 
           // Hold an idle session's keepalive age inside the serial horizon
           if (!ka_due && s2_ka_age > MaxAge) begin
-            d2.st.ka_start = s2_op.now - MaxAge;
+            d2.ka_now  = 1'b0;
+            d2.ka_aged = 1'b1;
           end
         end
       end
@@ -661,9 +665,22 @@ module mz_tmr_state
     end
   end
 
+  // Set the keepalive start a stage after the decision, which only flags it,
+  // because the decision settles late and the start is a whole word
+  carry_t c4_next;
+
+  always_comb begin
+    c4_next = c3;
+    if (c3.ka_now) begin
+      c4_next.st.ka_start = c3.now;
+    end else if (c3.ka_aged) begin
+      c4_next.st.ka_start = c3.now - MaxAge;
+    end
+  end
+
   always_ff @(posedge clk) begin
     c3 <= d2;
-    c4 <= c3;
+    c4 <= c4_next;
     c5 <= c4;
     c6 <= c5;
   end

@@ -182,17 +182,24 @@ module mz_txb_hdr
 
   // Stage 3: fold, then add the payload sum. A late sum (template info or TLS
   // tag) is taken straight from the input in the cycle it loads, so that it
-  // reaches the checksum beat a cycle sooner.
+  // reaches the checksum beat a cycle sooner. Both checksums are formed and
+  // kept whole, and the load picks one at the end, because it settles later
+  // than the sum.
   logic [15:0] ip_csum_q;
   logic [15:0] tcp_hdr_sum_q;
   logic [15:0] tcp_csum_q;
+  (* keep *)logic [15:0] csum_late;
+  (* keep *)logic [15:0] csum_kept;
+
+  assign csum_late = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(late_sum));
+  assign csum_kept = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(pay_sum_q));
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
       ip_csum_q <= ~fold_sum(ip_sum_q);
       tcp_hdr_sum_q <= fold_sum(tcp_sum_q);
     end
-    tcp_csum_q <= ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(late_sum_load ? late_sum : pay_sum_q));
+    tcp_csum_q <= late_sum_load ? csum_late : csum_kept;
   end
 
   // Header bytes from the ethertype on, before the optional tag is inserted
