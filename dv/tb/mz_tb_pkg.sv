@@ -106,6 +106,12 @@ package mz_tb_pkg;
   `include "tests/mz_test_stopped_rx.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
   `include "tests/mz_test_random.svh"
+  `include "tests/mz_test_ht2_refused_ahead.svh"
+  `include "tests/mz_test_tod_step.svh"
+  `include "tests/mz_test_refuse_cwnd.svh"
+  `include "tests/mz_test_refuse_desc.svh"
+  `include "tests/mz_test_tmr_backlog.svh"
+  `include "tests/mz_test_stop_host_segment.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -436,6 +442,30 @@ package mz_tb_pkg;
       end
       "random": begin
         mz_test_random test = new(env);
+        return test;
+      end
+      "ht2_refused_ahead": begin
+        mz_test_ht2_refused_ahead test = new(env);
+        return test;
+      end
+      "tod_step": begin
+        mz_test_tod_step test = new(env);
+        return test;
+      end
+      "refuse_cwnd": begin
+        mz_test_refuse_cwnd test = new(env);
+        return test;
+      end
+      "refuse_desc": begin
+        mz_test_refuse_desc test = new(env);
+        return test;
+      end
+      "tmr_backlog": begin
+        mz_test_tmr_backlog test = new(env);
+        return test;
+      end
+      "stop_host_segment": begin
+        mz_test_stop_host_segment test = new(env);
         return test;
       end
       default: return null;
