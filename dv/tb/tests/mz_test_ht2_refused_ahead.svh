@@ -22,7 +22,7 @@ class mz_test_ht2_refused_ahead extends mz_top_test;
     int refused_before;
 
     // Two sessions whose hits are refused, a plain and a TLS one that fire
-    limited.rate_burst = 1;
+    limited.rate_burst  = 1;
     limited.rate_period = 16'hffff;
     open_session(killed);
     open_session(limited);
@@ -57,8 +57,13 @@ class mz_test_ht2_refused_ahead extends mz_top_test;
       mz_tick hit = make_tick((target == 0) ? plain_instr : secure_instr, 64'd1);
       send_tick(hit);
       env.wait_cycles(600);
-      progress($sformatf("no tick ahead, session %0d: tick to wire %0d cycles", 32 + target,
-                         latency_since(hit, 32 + target)));
+      progress($sformatf(
+               "no tick ahead, session %0d: tick to wire %0d cycles",
+               32 + target,
+               latency_since(
+                   hit, 32 + target
+               )
+               ));
       rounds++;
       env.wait_cycles(600);
     end
@@ -69,7 +74,8 @@ class mz_test_ht2_refused_ahead extends mz_top_test;
       for (int spacing = 2; spacing <= 6; spacing += 2) begin
         for (int target = 0; target < 2; target++) begin
           mz_tick ahead = make_tick(
-              (cause == 0) ? killed_instr : (cause == 1) ? limited_instr : killed_instr + 1, 64'd1);
+              (cause == 0) ? killed_instr : (cause == 1) ? limited_instr : killed_instr + 1, 64'd1
+          );
           mz_tick hit = make_tick((target == 0) ? plain_instr : secure_instr, 64'd1);
           int sid = (target == 0) ? 32 : 33;
           int first = (cause == 0) ? 920 : (cause == 1) ? 930 : 926;
@@ -113,8 +119,7 @@ class mz_test_ht2_refused_ahead extends mz_top_test;
           "%0d fires behind refused ticks, saw %0d", rounds, fires_of(940) + fires_of(941)));
     for (int i = 0; i <= HitsAhead; i++)
       check(fires_of(920 + i) == 0, $sformatf("no fire of killed trigger %0d", 920 + i));
-    if (worst >= 0)
-      $display("FIGURE refused_ahead_tick_to_wire_cycles %0d cycles limit 12", worst);
+    if (worst >= 0) $display("FIGURE refused_ahead_tick_to_wire_cycles %0d cycles limit 12", worst);
     // The tick-to-wire target of the guide, The fire path
     check(worst >= 0 && worst <= 12, $sformatf("tick to wire %0d cycles against 12", worst));
     drain();
