@@ -33,8 +33,10 @@ class mz_test_stop_host_segment extends mz_tcp_test;
   endfunction
 
   task body();
-    // Cycles from the end of the first segment to the RST
-    int delays[] = '{0, 10, 25, 40, 55, 70, 100, 140};
+    // Cycles to the RST, from the HOST_SEND in the first three rounds and from the end of the
+    // message's first segment in the others
+    int delays[] = '{0, 20, 60, 0, 10, 25, 40, 55, 70, 100, 115};
+    int command_rounds = 3;
     longint worst = -1;
     int limit;
     // The guide (Handback) gives no bound yet for the HANDBACK event after a RST. It sends
@@ -55,25 +57,37 @@ class mz_test_stop_host_segment extends mz_tcp_test;
       longint rst_end;
       int rst_index;
       int partial;
+      int segments_before;
+      bit whole;
       mz_event handed;
       mz_event done;
       cfg.mss = Mss;
       cfg.rec_seq = 0;
       cfg.snd_nxt = 32'h5000_0000 + 32'(round) * 32'h0100_0000;
-      // Each install goes in the key log under its own number
+      // Each install has its own port and its own key log number
+      cfg.local_port = 16'd41000 + 16'(round);
       cfg.sid = Sid + mz_pkg::CfgSessions * round;
       tls_session(cfg, 10 + round);
       cfg.sid = Sid;
       open_session(cfg);
-      start_seq = cfg.snd_nxt;
-      record = cfg.rec_seq;
+      env.peer.suspend_acks(Sid, 1'b0);
 
-      // The message starts, and the RST follows its first segment
+      // A whole record first, so that the capture checks have one to open
+      send_message(Sid, 1024, 100, round + 50, tag);
+      expect_ok(tag, "HOST_SEND of a whole record");
+      wait_rx_idle();
+      start_seq = cfg.snd_nxt + 32'(100 + 22);
+      record = cfg.rec_seq + 1;
+
+      // The message starts, and the RST follows
       message_cycle = mz_now();
+      segments_before = env.peer.by_sid(Sid).whole_segments;
       send_message(Sid, 2048, Length, round, tag);
-      wait_segments(Sid, 1, 4000);
+      if (round >= command_rounds) wait_segments(Sid, segments_before + 1, 4000);
       env.wait_cycles(delays[round]);
+      // A peer that resets acknowledges nothing after it
       rst_index = env.mac_rx.queued;
+      env.peer.suspend_acks(Sid, 1'b1);
       env.peer.send_rst(Sid);
       handed = null;
       for (int i = 0; i < 4000 && handed == null; i++) begin
@@ -89,15 +103,24 @@ class mz_test_stop_host_segment extends mz_tcp_test;
       // Fields of the HANDBACK and the DONE against the frames that left
       partial = sent_bytes(start_seq, message_cycle);
       check(handed.beats[0][27:24] == 4'd1, "HANDBACK reason RST");
-      check(handed.beats[1][111:96] == 16'(partial), $sformatf(
-            "partial_bytes %0d, the bytes of the message that left whole %0d",
-            handed.beats[1][111:96],
-            partial
+      // A message whose last segment left is complete: OK, and partial_bytes 0
+      whole = partial == Length + 22;
+      check(handed.beats[1][111:96] == (whole ? 16'd0 : 16'(partial)), $sformatf(
+            "partial_bytes %0d with %0d bytes of the message sent", handed.beats[1][111:96], partial
             ));
       check(handed.beats[0][63:32] == start_seq + 32'(partial), "snd_nxt after the bytes sent");
       check(handed.beats[1][63:0] == record + ((partial > 0) ? 1 : 0), $sformatf(
             "rec_seq %0d with %0d bytes of the record sent", handed.beats[1][63:0], partial));
-      check(done.beats[0][47:40] == mz_pkg::ST_HANDED_BACK && done.beats[0][79:64] == 16'(partial),
+      if (whole)
+        check(done.beats[0][47:40] == mz_pkg::ST_OK && done.beats[0][79:64] == 16'(Length),
+              $sformatf(
+              "HOST_SEND of a whole message completed with OK, saw status 0x%02x detail %0d",
+              done.beats[0][47:40],
+              done.beats[0][79:64]
+              ));
+      else
+        check(
+            done.beats[0][47:40] == mz_pkg::ST_HANDED_BACK && done.beats[0][79:64] == 16'(partial),
             $sformatf(
             "HOST_SEND completed with HANDED_BACK and %0d bytes sent, saw status 0x%02x detail %0d",
             partial,
@@ -106,8 +129,9 @@ class mz_test_stop_host_segment extends mz_tcp_test;
             ));
       check(sent_bytes(start_seq, rst_end) <= Mss, "at most one segment starts after the RST");
       progress($sformatf(
-               "RST %0d cycles after the first segment: %0d bytes sent, HANDBACK %0d cycles after the RST",
+               "RST %0d cycles after the %s: %0d bytes sent, HANDBACK %0d cycles after the RST",
                delays[round],
+               (round < command_rounds) ? "HOST_SEND" : "first segment",
                partial,
                handed.cycle - rst_end
                ));
@@ -120,6 +144,13 @@ class mz_test_stop_host_segment extends mz_tcp_test;
           "HANDBACK %0d cycles after the RST against %0d", worst, limit));
     drain();
     check_capture();
-    check_records(1'b1);
+    // Every cut record ends its stream unfinished
+    run_checker("check_tls.py", {
+                env.run_name,
+                ".pcap ",
+                env.run_name,
+                $sformatf(".keylog --allow-partial --min-records %0d", delays.size())
+                });
+    run_checker("check_tshark.py", {env.run_name, ".pcap ", env.run_name, ".keylog"});
   endtask
 endclass

@@ -6,6 +6,8 @@ class mz_test_tmr_backlog extends mz_tcp_test;
   localparam int Rounds = 6;
 
   mz_session_cfg configs[Sessions];
+  // Sessions installed while the others' ACKs arrive
+  mz_session_cfg extra  [Sessions];
 
   function new(mz_tb_env env);
     super.new(env, "tmr_backlog");
@@ -68,48 +70,55 @@ class mz_test_tmr_backlog extends mz_tcp_test;
   endtask
 
   // Install every session in one burst, each with its peer
-  task install_all(int round);
+  task install_all(int round, bit second);
     logic [127:0] commands[$][$];
     int done_before = count_events(mz_pkg::EVT_DONE);
-    foreach (configs[i]) begin
+    mz_session_cfg group[Sessions];
+    if (second) group = extra;
+    else group = configs;
+    foreach (group[i]) begin
       logic [127:0] words[$];
-      mz_peer_session peer = env.peer.by_sid(configs[i].sid);
+      mz_peer_session peer = env.peer.by_sid(group[i].sid);
       logic [15:0] tag = env.host.take_tag();
-      configs[i].snd_nxt = 32'h3000_0000 + 32'(round) * 32'h0100_0000 + 32'(i) * 32'h0010_0000;
+      group[i].snd_nxt = 32'h3000_0000 + 32'(second) * 32'h4000_0000 + 32'(round) * 32'h0100_0000 +
+          32'(i) * 32'h0010_0000;
       if (peer == null) begin
-        peer = new(configs[i].sid);
+        peer = new(group[i].sid);
         env.peer.sessions.push_back(peer);
       end
-      peer.engine_mac = configs[i].local_mac;
-      peer.peer_mac = configs[i].peer_mac;
-      peer.engine_ip = configs[i].local_ip;
-      peer.peer_ip = configs[i].peer_ip;
-      peer.engine_port = configs[i].local_port;
-      peer.peer_port = configs[i].peer_port;
+      peer.engine_mac = group[i].local_mac;
+      peer.peer_mac = group[i].peer_mac;
+      peer.engine_ip = group[i].local_ip;
+      peer.peer_ip = group[i].peer_ip;
+      peer.engine_port = group[i].local_port;
+      peer.peer_port = group[i].peer_port;
       peer.ts_on = 1'b0;
-      peer.ts_clock = configs[i].ts_recent;
-      peer.rcv_nxt = configs[i].snd_nxt;
-      peer.snd_nxt = configs[i].rcv_nxt;
-      peer.window_bytes = int'(configs[i].peer_wnd) << configs[i].peer_wscale;
-      peer.wscale = configs[i].peer_wscale;
+      peer.ts_clock = group[i].ts_recent;
+      peer.rcv_nxt = group[i].snd_nxt;
+      peer.snd_nxt = group[i].rcv_nxt;
+      peer.window_bytes = int'(group[i].peer_wnd) << group[i].peer_wscale;
+      peer.wscale = group[i].peer_wscale;
       peer.closed = 1'b0;
       peer.unacked_segments = 0;
-      install_words(configs[i], tag, words);
+      install_words(group[i], tag, words);
       commands.push_back(words);
     end
     command_burst(commands);
     wait_events(mz_pkg::EVT_DONE, done_before + Sessions, 20000);
   endtask
 
-  task hand_back_all();
+  task hand_back_all(bit second);
     logic [127:0] commands[$][$];
     int handbacks_before = count_events(mz_pkg::EVT_HANDBACK);
-    foreach (configs[i]) begin
+    mz_session_cfg group[Sessions];
+    if (second) group = extra;
+    else group = configs;
+    foreach (group[i]) begin
       mz_pkg::cmd_handback_t word = '0;
       word.opcode = mz_pkg::OP_SESS_HANDBACK;
       word.words = 8'd1;
       word.tag = env.host.take_tag();
-      word.sid = 6'(configs[i].sid);
+      word.sid = 6'(group[i].sid);
       commands.push_back({word});
     end
     command_burst(commands);
@@ -174,22 +183,27 @@ class mz_test_tmr_backlog extends mz_tcp_test;
     int rounds = Rounds;
     int offset_first = 5;
     int offset_step = 13;
+    int install_offset = 20;
     void'($value$plusargs("TMR_TICK=%d", tick_cycles));
     void'($value$plusargs("ROUNDS=%d", rounds));
     void'($value$plusargs("ACK_OFFSET=%d", offset_first));
     void'($value$plusargs("ACK_OFFSET_STEP=%d", offset_step));
+    void'($value$plusargs("INSTALL_OFFSET=%d", install_offset));
     foreach (configs[i]) begin
       configs[i] = new(FirstSid + i);
       configs[i].mss = 536;
       configs[i].cwnd_floor = 200;
       log_plain(configs[i]);
+      extra[i] = new(FirstSid + Sessions + i);
     end
+    // Frames leave back to back at a beat a cycle, so that commits come as close as they can
+    env.mac_tx.pace_enable = $test$plusargs("PACE");
     // Short timer ticks keep the timer unit's sweep busy for most of the run
     write_reg(12'h020, 32'(tick_cycles));
 
     for (int round = 0; round < rounds; round++) begin
       progress($sformatf("round %0d: %0d installs in one burst", round, Sessions));
-      install_all(round);
+      install_all(round, 1'b0);
 
       // One-byte fires on every session from one tick, so that the frames commit back to back
       if (round == 0) begin
@@ -217,7 +231,15 @@ class mz_test_tmr_backlog extends mz_tcp_test;
                ));
       send_tick(make_tick(32'h00eb0000 + 32'(round), 64'd1));
       env.wait_cycles(offset_first + offset_step * round);
-      ack_all();
+
+      // Other sessions are installed while the ACKs arrive
+      fork
+        ack_all();
+        begin
+          env.wait_cycles(install_offset);
+          install_all(round, 1'b1);
+        end
+      join
       env.wait_cycles(400);
       ack_all();
       foreach (configs[i]) env.peer.suspend_acks(configs[i].sid, 1'b0);
@@ -230,7 +252,8 @@ class mz_test_tmr_backlog extends mz_tcp_test;
                 mz_pkg::EVT_FIRED
             )
             ));
-      hand_back_all();
+      hand_back_all(1'b0);
+      hand_back_all(1'b1);
       drain();
     end
     drain();
