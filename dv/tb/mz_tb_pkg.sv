@@ -112,6 +112,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_refuse_desc.svh"
   `include "tests/mz_test_tmr_backlog.svh"
   `include "tests/mz_test_stop_host_segment.svh"
+  `include "tests/mz_test_fire_order_behind_message.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -466,6 +467,10 @@ package mz_tb_pkg;
       end
       "stop_host_segment": begin
         mz_test_stop_host_segment test = new(env);
+        return test;
+      end
+      "fire_order_behind_message": begin
+        mz_test_fire_order_behind_message test = new(env);
         return test;
       end
       default: return null;
