@@ -107,6 +107,13 @@ package mz_tb_pkg;
   `include "tests/mz_test_tls_host_send_line_rate.svh"
   `include "tests/mz_test_random.svh"
   `include "tests/mz_test_abort_beat.svh"
+  `include "tests/mz_test_ht2_refused_ahead.svh"
+  `include "tests/mz_test_tod_step.svh"
+  `include "tests/mz_test_refuse_cwnd.svh"
+  `include "tests/mz_test_refuse_desc.svh"
+  `include "tests/mz_test_tmr_backlog.svh"
+  `include "tests/mz_test_stop_host_segment.svh"
+  `include "tests/mz_test_fire_order_behind_message.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -441,6 +448,34 @@ package mz_tb_pkg;
       end
       "abort_beat": begin
         mz_test_abort_beat test = new(env);
+        return test;
+      end
+      "ht2_refused_ahead": begin
+        mz_test_ht2_refused_ahead test = new(env);
+        return test;
+      end
+      "tod_step": begin
+        mz_test_tod_step test = new(env);
+        return test;
+      end
+      "refuse_cwnd": begin
+        mz_test_refuse_cwnd test = new(env);
+        return test;
+      end
+      "refuse_desc": begin
+        mz_test_refuse_desc test = new(env);
+        return test;
+      end
+      "tmr_backlog": begin
+        mz_test_tmr_backlog test = new(env);
+        return test;
+      end
+      "stop_host_segment": begin
+        mz_test_stop_host_segment test = new(env);
+        return test;
+      end
+      "fire_order_behind_message": begin
+        mz_test_fire_order_behind_message test = new(env);
         return test;
       end
       default: return null;
