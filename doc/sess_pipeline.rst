@@ -1,0 +1,438 @@
+=======================
+Session unit pipeline
+=======================
+
+``mz_sess`` is restructured so that no decision of one cycle depends on a signal that another block computes in the same cycle. Every block of the unit (table, control, host sends, fire pool, scheduler, commit, events, prepare IDs) hands its results to the others from registers, and the hit interface to ``mz_trig`` runs on credits. Picks across sessions read registered eligibility vectors, and allocation of a shared resource reads registered counts. The fire path keeps every figure of the specification, and each stage that the restructure adds is paid for by a stage that it removes elsewhere on the same path. This guide is the plan for that work. It is for you if you write or review any file of ``rtl/sess``, the hit or job interface, or the parts of ``mz_trig`` and ``mz_txb`` named below. Read the architecture's timing rules (section "Timing structure") and the guide to fire prepare buffers first.
+
+Why the unit misses the clock
+=============================
+
+The sixth synthesis run of the merged design (``make synth``, see the synthesis guide, "Sixth run, merged design") missed 1,739 ps by 301.9 ps, with 1,723 of its 1,968 failing endpoints in ``mz_sess``. Its worst paths share one shape: a register in one block, a decision in a second block and a write in a third, all in one cycle.
+
+.. table:: Worst paths of the sixth run and the register that cuts each
+
+   ======  =======================================  ====================================  ==========================================
+   Slack   From                                     To                                    Cut by
+   ======  =======================================  ====================================  ==========================================
+   -301.9  ``u_sched.out_job``                      ``u_prep.req``                        Stamp check from the job register
+   -261.9  ``u_ctl.state``                          ``u_prep.req``                        Registered ``fire_go``, give from counts
+   -244.9  ``u_ctl.state``                          ``u_prep.want``                       Registered ``fire_go``, give from counts
+   -217.2  ``u_sched.u_build``                      ``u_sched.spare_job``                 Job register after the build
+   -216.6  ``u_sched.u_build``                      ``u_sched.out_job``                   Job register after the build
+   -198.5  ``u_sched.u_build``                      ``u_sched.c_chk``                     Job register after the build
+   -196.6  ``u_ctl.state``                          ``u_prep.out_id``                     Registered ``fire_go``, give from counts
+   -179.2  ``u_ctl.state``                          ``u_prep.flight_prep``                Registered release
+   -177.2  ``u_fire.hit_entry``                     ``u_trig.u_use.use_count``            Hit credits
+   -112.1  ``frame_q.id``                           ``u_prep.req``                        Registered release
+   -101.1  ``u_ctl.timer_hb_sid``                   ``u_ctl.drain_msg``                   Handback split
+   -96.5   ``u_ctl.sweep``                          ``u_ctl.state``                       Sweep read a cycle ahead
+   ======  =======================================  ====================================  ==========================================
+
+The unit alone, synthesized at commit ``13112bc`` with ``make synth TOP=mz_sess NPROC=2``, shows the same shape. Its worst setup slack with an ideal clock is -223.2 ps, its total negative slack -169,293 ps, and 1,351 endpoints fail, nearly all of them in ``u_prep`` and nearly all of those from ``u_ctl.state``. The estimate of the layout in the same run meets the clock by 33 ps, which you should not read as closure, because the ideal-clock figure is the one the project signs off.
+
+.. table:: Failing endpoints of the unit run, by start and end register (``make synth TOP=mz_sess NPROC=2``)
+
+   ==========================  ============================  =========  ================
+   From                        To                            Endpoints  Worst slack (ps)
+   ==========================  ============================  =========  ================
+   ``u_ctl.state``             ``u_prep.req``                1,205      -223.2
+   ``u_ctl.state``             ``u_prep.want``               4          -176.3
+   ``u_ctl.state``             ``u_prep.round``              6          -128.9
+   ``u_ctl.state``             ``u_prep.life``               14         -124.9
+   ``u_ctl.state``             ``u_prep.reserved``           3          -107.4
+   ``u_ctl.state``             ``u_prep.out_id``             2          -106.7
+   ``u_ctl.state``             ``u_prep.flight_prep``        32         -97.5
+   ``frame_q.pass_id``         ``u_prep.req``                32         -71.9
+   ``tmr_req.sid``             ``u_sched.probe_pend``        10         -48.6
+   ``u_ctl.state``             ``u_sched.a_hot``,            18         -41.1
+                               ``a_hazard``, ``a_fire_hot``
+   ``u_hsend.seg_total``       ``u_hsend.host_req``          1          -32.1
+   ``u_commit.back_len``       ``u_commit.iss_nxt``,         5          -29.3
+                               ``nxt_carry``
+   ``u_sched.u_build.hdr_q``   ``u_commit.flight``           3          -5.1
+   ==========================  ============================  =========  ================
+
+In the unit run no endpoint in ``spare_job``, ``out_job`` or ``c_chk`` fails, but the build's header register reaches the flight entries of ``u_commit`` with -5.1 ps. The build paths of the merged run are cut as well, because the unit run does not show the loads that the merged design puts on them. The control state reaches the prepare requests through ``fire_go``, the direct hit and the give, and the scheduler's stage A through the request pick. The timer request reaches the probe flags through the session decode of ``tmr_req.sid``, which is registered on entry in the new plan like the handback request.
+
+Block boundaries
+================
+
+Every output of a block is a flop, or a fixed function of flops of that block alone (a decode of a registered state, say). A take, pop or ready that crosses a block boundary is registered too. The block that gave the offer therefore learns of the take one cycle late, and the taker masks the taken item for the cycles in which the offer can still show it.
+
+.. table:: Outputs that move into registers
+
+   =========  ============================================  ================================================================
+   Block      Output today                                  Output after the change
+   =========  ============================================  ================================================================
+   table      Edges and windows, registered                 Unchanged
+   ctl        ``state`` array, decoded by every reader      ``sess_active``, ``sess_live``, ``sess_stop`` vectors, registered
+                                                            with the state, and ``state`` for the checker only
+   ctl        Handback request decoded in one cycle         Request, session and that session's state sampled in one
+                                                            cycle, applied in the next
+   hsend      ``host_valid`` (offer and registered hold)    Unchanged, plus ``host_fits``, the copy-room test, registered
+   fire       ``fire_valid``, ``fire_req`` from the pool    ``fire_ready_single`` and ``fire_ready_pair`` per entry, the
+              pick and the registered hit                   entry fields, and ``fire_busy``, all registered
+   fire       ``hit.ready`` from the refusal queue          ``hit.credit``, registered
+   sched      ``fire_take``, ``host_take``, ``raw_take``    Registered take pulses with the taken entry or session
+   sched      ``fire_go``, ``pipe_busy`` from the stage     Registered vectors, computed a cycle ahead
+              registers and the commit counts
+   commit     ``pend``, ``undecided``, ``lead_valid``       Registered, unchanged
+   prep       ``early_ok``, ``pair_ok`` from the free       Registered from the next free and reserve counts
+              vector
+   prep       ``job_prep_*`` read by the job index          Registered with the job in the output register
+   evt        ``ref_room`` from the queue pointers          Registered count of free refusal places
+   =========  ============================================  ================================================================
+
+Hit credits
+===========
+
+The hit interface loses its ready. ``mz_sess`` gives ``mz_trig`` ``HitCredits`` = 4 credits at reset, one for each place of a hit buffer on its own side. ``mz_trig`` sends a hit whenever its registered credit count is not zero, and decrements the count as it sends. ``mz_sess`` returns one credit (``hit.credit``, a registered pulse) in the cycle after a hit leaves its buffer, whatever became of it. ``mz_trig``'s hit take, and with it the use counts of ``u_use``, then depend on its own count only.
+
+.. table:: Hit interface after the change
+
+   ==============  =========  =================================================================
+   Signal          Direction  Meaning
+   ==============  =========  =================================================================
+   ``valid``       to sess    A hit is sent in this cycle. It is never held back by ``mz_sess``
+   ``credit``      to trig    One place of the hit buffer was freed in the cycle before
+   ``busy``        to sess    Sessions with a hit from the select stage to the output register,
+                              now registered in ``mz_trig`` (computed from the next state)
+   other fields    to sess    Unchanged
+   ==============  =========  =================================================================
+
+A credit goes round in three cycles: the hit is sent in cycle t, sits in the buffer in t + 1 and leaves it at the earliest then, the credit pulse is in t + 2, and ``mz_trig``'s count has it back in t + 3. Four places therefore let one hit through every cycle, which is the rate of the hit queue. On an idle engine all four credits are at home, so the first hit of a tick is never held, and the tick-to-wire figure does not see the credit loop. A hit waits in ``mz_trig`` only when the buffer is full, which happens only behind a full fire pool, when the port is busy with older fires.
+
+A hit leaves the buffer in one of three ways, each decided from registers:
+
+* It is taken by the scheduler as it arrives (see below), and never uses its place beyond one cycle.
+* It is refused (refusal from ``mz_trig``, session, peer window, or QUEUE_FULL for a fire held behind a started message). This needs a free place in the refusal queue, read from the registered count of ``u_evt``.
+* It joins the fire pool. This needs a free pool place, read from the registered free count of the pool.
+
+The head waits in the buffer while its way out has no room. A full pool therefore fills the buffer, the credits run out, and the hits stay in ``mz_trig``'s hit queue, which holds ticks while it cannot take a full tick's hits. This is the full-pool hold that the architecture describes (section "Fire path"), and no hit on an idle session is refused for lack of room.
+
+Fire pool
+=========
+
+The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job.
+
+Readiness is computed a cycle ahead. For every entry the pool registers two bits: ready as its session's only frame (``fire_ready_single``), and ready as a follower of one undecided frame (``fire_ready_pair``). A follower is ready when every outcome whose record slot is current can be prepared, and at least the outcome for an abort of the frame ahead can. The record of each outcome and the state of its slot are registered on their own (``slot_commit_ok`` and ``slot_abort_ok``), so the scheduler learns which variants a follower will carry.
+
+The oldest ready entry is found by one function, ``oldest_pick`` in ``mz_sess_pkg``, which ``mz_sess_prep`` uses for its waiting requests too. It takes a ready vector and an age matrix of ``OldestWidth`` = 8 entries and returns a valid bit and an index. The prepare IDs pass their 4 entries with the upper four ready bits clear.
+
+Scheduler
+=========
+
+Eligibility vectors
+-------------------
+
+The scheduler picks from four registered per-session vectors and from the fire pool's registered entry bits:
+
+.. table:: Eligibility
+
+   ===========  =======================================================================================
+   Vector       Set for a session that
+   ===========  =======================================================================================
+   fire         is active, has no started message, no hazard, is not crowded or pending, and has
+                fewer than ``MaxAhead`` fires ahead (``fire_go``)
+   resend       is live, has no hazard, is not crowded or pending
+   control      has an ACK or probe pending and is live, with no hazard, not crowded or pending
+   host         has no hazard, is not crowded or pending, and is not a TLS session with an open frame
+   ===========  =======================================================================================
+
+A pool entry is offered when its own ready bit and its session's fire bit are both set. Crowding and the fires ahead count the fires in stages A, B and C as well as the registered undecided counts. Each vector is formed in cycle t - 1 from registered facts (hazard, crowding from the registered undecided counts, ``pend``, ``sess_live``, ``sess_active``, ``msg_started``) and registered at the edge into cycle t. The job taken in cycle t - 1 changes some of those facts only in a later cycle. The register input is therefore masked with the one-hot session of the job taken in the same cycle, and the vector read in cycle t is masked once more with the taken session of cycle t - 1, because the facts that the block behind it registers lag the take by one more cycle. A session masked in this way is simply not eligible for those two cycles, which delays a second job of the same session by at most two cycles.
+
+Picks across 64 sessions are two-level trees: eight groups of eight, each with an any bit and a first index, then a pick among the groups. The control and host picks and the resend and host checks all read these registered vectors.
+
+Stage A entry
+-------------
+
+The scheduler issues into a stage A buffer of two entries, and issues while the buffer's registered occupancy is below two. A stall in stage B fills the second entry instead of reaching the pick, so the pick never reads a ready from stage B, C or the job port.
+
+A hit can go straight into stage A in the cycle it arrives (the hit take), if it could be taken from the pool in that cycle: as its session's only frame, or as a follower with both slots current. It is taken when no pool entry is ready and stage A has room, because a fire goes ahead of every other kind of job. The take reads ``mz_trig``'s output register, the scheduler's registered fire vector, the pool's registered ready bits, and for the slot lookup the GHASH unit's registered slot bits, the pool's registered stale marks and the commit block's issued record parity. The lookup is the same package function, ``judge_slots`` in ``mz_sess_pkg``, that the pool uses for its entries, and the 512-to-1 select of the template's slot bits is the longest part of the take. The buffer sees the take as a registered pulse in the next cycle and gives the hit no pool place. A hit that is not taken is classified from the buffer as described under `Hit credits`_.
+
+Build split
+-----------
+
+.. table:: Scheduler stages
+
+   =====  ==========================================================================================
+   Stage  Work
+   =====  ==========================================================================================
+   Pick   Registered vectors, two-level trees, priority, request into stage A
+   A      Header read in flight. Every per-session number the job needs (issued numbers, edges,
+          ``snd_una``, ``rcv_nxt``, ``ts_recent``, descriptors, the lead's flight fields) is selected by
+          the request's session and registered as the snapshot
+   B      The job and its check record are formed from the snapshot (sums, ends and both variants) and
+          registered in the job register
+   Alloc  Lead outcome and counter commits applied to the job register, stamp check of the prepare
+          requests, frame slot from the registered free count. Unchecked jobs go to the output
+          register, checked jobs to stage C
+   C      Window, cwnd, ring and descriptor checks, unchanged
+   Out    Output register and spare entry, read by the frame builder
+   =====  ==========================================================================================
+
+The snapshot replaces today's sample of stage A. It is used only if no frame event touched the session in stage A or B, and otherwise it is taken again. The snapshot must read the table's edges at the same distance from the check as the current build does, so that the check still uses the window state of four cycles earlier (interface guide, "Where requests meet"). A bound checker asserts that distance. The job register cuts the build from the output register, the spare entry and stage C (today -217.2, -216.6 and -198.5 ps). Lead outcomes (``resolve``) and counter commits (``settle``) are applied to the job register, the stage C register and the output registers from registered frame events, never between the build and a register.
+
+Prepare IDs
+===========
+
+``mz_sess_prep`` keeps its free count and reserve as registers, written with the next value in every cycle. ``early_ok``, ``pair_ok`` and the highest and two lowest free IDs are registered from those next values, so a give reads no ownership bit of the same cycle.
+
+* Hit-time give. In the cycle a hit arrives, an ID is given if ``early_ok`` and the registered ``fire_go`` bit of the hit's session are set. The request is written from the issued numbers, which are registers of ``u_commit``, and presented in the next cycle, as today.
+* Take-time give. A fire taken from the pool on its own gets the registered highest free ID. A follower taken for its abort outcome alone gets it as well, with a request written from its lead's flight entry.
+* Allocation give. A follower's IDs are given in the alloc stage from the two registered lowest free IDs, reserved when the scheduler took the fire.
+
+The stamp check compares the job register with the request registers of its IDs in the alloc stage, both registered, and registers the result with the job. A mismatch is written back to the request in the next cycle. The job names the round it will need, which is the next round on a mismatch, so the frame builder never takes a job on a request that is about to be replaced.
+
+An ID is released in the cycle after the frame builder's take of its job. The take is registered (``job_take_q``) with the job's IDs, which now travel in the output register, and the release updates the free count from that register. An ID is therefore free one cycle later than today. None of the cycle tables below needs an ID in the cycle after its release.
+
+A waiting fire is prepared from the beats left. The frame builder reports ``beats_left``, the beats not yet accepted of the frame on the wire plus every beat of the jobs it has taken ahead, registered and saturated at 31. In cycle t it counts the beats still to be accepted from cycle t on. A fire that is taken behind a frame gets its IDs at once, but its requests stay waiting in ``mz_sess_prep`` until ``beats_left`` is at most ``PrepBeats`` = 9. The request is then taken by ``mz_tmpl`` one or two cycles later (P), its time of day is sampled at P - 3, and the port frees at P + 8 at the earliest. If the MAC holds ``tready`` while the frame ahead still has 8 beats or more left, the request is sent again under the next round of the same ID, so only the holds during the last 7 beats of the frame ahead age the field.
+
+Control and timer split
+=======================
+
+The drain sweep reads the state, ``drain_done`` and deadline of session ``sweep + 1`` one cycle ahead and registers them. The write in the next cycle is skipped if a handback request or an install wrote that session in between, and the sweep comes back to it 64 cycles later, which the drain limit (counted in timer ticks of 575 cycles) absorbs. A timer handback is registered with its session's state and ``msg_started`` and ``flight_busy`` bits, sampled in the cycle of the request, and applied in the next cycle. ``drain_msg`` is therefore written from registers only (today -101.1 ps).
+
+Cycle tables
+============
+
+Every table counts from cycle 0, the cycle in which the tick's last beat is accepted, with ``spec = header``, the MAC taking a beat every cycle and frames of the shortest TLS length (10 beats) where noted. A cycle that a new register costs is marked, with the cycle that pays for it.
+
+Plain and TLS fire on an idle port
+----------------------------------
+
+.. table:: First fire
+
+   =====  ============================================================================================
+   Cycle  Step
+   =====  ============================================================================================
+   3      The hit is on ``mz_trig``'s output register and is sent on a credit. The hit take puts it into
+          stage A and gives ID 3 from the registered counts. Today the hit is registered in ``mz_sess``
+          first and taken in cycle 4.
+   4      Stage A. The snapshot is selected. The request of ID 3 is registered.
+   5      Stage B. The job is formed into the job register (new stage, paid for by the hit take in 3).
+          ``mz_tmpl`` takes the request (P = 5).
+   6      Alloc. Stamp check against ID 3, frame slot, output register loaded.
+   7      The job is valid on the job port.
+   8      The frame builder takes the job, as today.
+   10     Beat 0 of a plain fire, as today.
+   12     Beat 0 of a TLS fire (P + ``BeatLead``), as today.
+   16     The tag and TCP payload sum reach the frame builder.
+   18     Beat 6 with the TCP checksum.
+   =====  ============================================================================================
+
+Tick to wire stays at 10 cycles plain and 12 cycles TLS. The credit loop, the registered eligibility and the registered counts cost no cycle here, because the first hit finds all four credits, an idle session's bits set a cycle ahead and the counts settled.
+
+Second fire of one tick
+-----------------------
+
+Two hits of one TLS session, F1 and F2, leave ``mz_trig`` two cycles apart. Both templates have valid slots on records r and r + 1.
+
+.. table:: Second fire, the first frame commits
+
+   =====  ============================================================================================
+   Cycle  Step
+   =====  ============================================================================================
+   3-12   F1 as above.
+   5      F2 is sent. F1 is in stage B and counts as a frame ahead, so F2 is a follower, and both
+          slots are current. The hit take puts F2 into stage A. ID 2 is given at its arrival with the
+          issued numbers of this cycle, which are still F1's (abort variant, record r).
+   6      ``mz_tmpl`` takes ID 2 (P = 6). F2 is in stage A.
+   8      Alloc. ID 0 is given for the commit variant (record r + 1) and taken at P = 9.
+   9      F2's job is on the job port and waits for F1's checksum beat.
+   18     F1 passes its checksum beat and commits. The frame builder takes F2 on ID 0.
+   21     F1's last beat.
+   22     F2's beat 0. ID 0's tag came in at P + 11 = 20, six cycles before F2's beat 6 at 28.
+   =====  ============================================================================================
+
+.. table:: Second fire, the first frame aborts
+
+   =====  ============================================================================================
+   Cycle  Step
+   =====  ============================================================================================
+   10-12  F1's verdict fails. The frame builder takes F2 on ID 2, the abort variant.
+   12-18  F1 runs to its checksum beat and ends there with the abort flag, because a fire of its
+          session waits behind it.
+   19     F2's beat 0, one cycle after F1's last beat. ID 2 allowed a beat 0 from P + 7 = 13.
+   =====  ============================================================================================
+
+Third fire after an aborted second
+----------------------------------
+
+A third hit F3 of the same session is sent in cycle 7, two cycles after F2. Today it waits until both slots of its follower variants are built, and record r + 2 is rebuilt only after F1's checksum beat, so it starts 12 cycles after an aborted F2 (``top_ht1_third_after_abort``). The new rule prepares a follower for every outcome whose slot is current, and lets it wait only for an outcome whose slot is not built.
+
+.. table:: Third fire, the second frame aborts
+
+   =====  ============================================================================================
+   Cycle  Step
+   =====  ============================================================================================
+   7-8    F3 joins the pool. Two frames ahead of it are undecided, so it is not ready and has no ID.
+   18     F1 commits, record r is given, and record r + 2 starts its rebuild. F2 is now the only
+          undecided frame ahead of F3.
+   19-20  The pass is registered, and the pool's entry bits show F3 as a follower with
+          ``slot_abort_ok`` (record r + 1, current) and without ``slot_commit_ok`` (record r + 2).
+   21     F3 is taken as an abort-only follower. Its abort variant ID is given at the take, with
+          F2's numbers from F2's flight entry, and taken at P = 22 (23 if the request port is busy).
+   22     F2's beat 0. A fire of F2's session waits in ``mz_sess`` (``job.follow`` set), so an abort
+          of F2 runs to its checksum beat.
+   25     F3's job, marked ``alt_only``, is valid on the job port.
+   28     F2 fails its verdict and ends at its checksum beat with the abort flag. The frame builder
+          takes F3 on its abort variant.
+   29     F3's beat 0, one cycle after F2's last beat (P + 7 = 29, or 30 with P = 23, which is
+          still within 3 cycles).
+   =====  ============================================================================================
+
+If F2 commits instead, ``mz_sess`` withdraws F3's job in the cycle after it sees F2's pass. The frame slot and ID are released, and F3 stays in the pool with its age, because the pool keeps the place of an abort-only follower until the frame builder takes its job. It becomes ready again when record r + 2's slot is built, and starts then, as today.
+
+Fire behind a host record
+-------------------------
+
+A fire of an idle session arrives while a host segment of another session has 40 beats left on the wire (cycles 1 to 40).
+
+.. table:: Waiting fire
+
+   =====  ============================================================================================
+   Cycle  Step
+   =====  ============================================================================================
+   3-8    The fire is taken, its job is built and waits on the job port. Its ID is given, and its
+          request waits in ``mz_sess_prep``.
+   32     ``beats_left`` reads 9, the beats of cycles 32 to 40.
+   33     The request is presented and taken (P = 33). Its time of day is that of cycle 30.
+   41     The fire's beat 0, in the cycle after the host segment's last beat, 11 cycles after its
+          time of day. ``P + BeatLead`` = 40 is met. With the request port busy for one cycle,
+          P = 34 and the field is 10 cycles old.
+   =====  ============================================================================================
+
+Message start against a hit
+---------------------------
+
+A HOST_SEND's message is read from its session's queue in cycle d = 0, the cycle of the tick's last beat.
+
+.. table:: Start confirmed against a hit
+
+   =====  ============================================================================================
+   Cycle  Step
+   =====  ============================================================================================
+   0      The start is decided.
+   2-3    The hit is in ``mz_trig``'s select stages and output register. ``hit.busy``, now registered
+          from the next state, names the session from cycle 3.
+   3      ``start_hold`` is computed from ``hit.busy`` and ``fire_busy``.
+   4      The start is confirmed and held, because the hit is seen. The hit is in stage A.
+   4-6    ``fire_busy`` names the session while the fire is in the buffer, the pool or stages A and B,
+          until its allocation moves the issued numbers.
+   =====  ============================================================================================
+
+The confirmation stays at d + 4 and every tick accepted in or before cycle d still fires first. ``fire_busy`` is registered from the hits on the interface, the buffer, the pool and the scheduler's stages, so it names a session from the cycle after its hit was sent.
+
+Refused hit
+-----------
+
+.. table:: Hit refused by the rate limit
+
+   =====  ============================================================================================
+   Cycle  Step
+   =====  ============================================================================================
+   3      The hit is sent with ``refuse`` set, on a credit.
+   4      The hit is at the head of the buffer. The refusal queue has room in its registered count, so
+          the refusal is written and the hit leaves.
+   5      ``hit.credit`` is returned. The refusal is in the queue, and the event follows as today.
+   6      ``mz_trig``'s count has the credit back.
+   =====  ============================================================================================
+
+Rules of the specification that change
+======================================
+
+Every other rule of the interface guide stays as written, the cycle table of a TLS fire included.
+
+.. table:: Changes to the interface guide
+
+   ====================================  ======================================================================
+   Section                               Change
+   ====================================  ======================================================================
+   Refusals, reason QUEUE_FULL           "The fire queue was full" becomes: the fire had to wait behind a
+                                         started message while 4 fires of its session, or 6 of all sessions,
+                                         already waited behind one
+   Refusals, Queue                       "4 places or all 8" becomes "4 places, or 6 places in all". A hit is never
+                                         refused for lack of a pool place. It waits in the hit queue instead
+   Limits, Fires queued                  "4 per session, 8 in all" becomes "8 in all; behind started messages,
+                                         4 per session and 6 in all"
+   Time, BCD time field                  The patch cycle lies at most 12 cycles before the cycle in which the
+                                         frame's first beat is valid, plus one cycle for every cycle in which
+                                         the MAC holds ``tready`` during the last 7 beats of the frame ahead
+   The fire path, waiting fires          "prepared when it is chosen as the next job" becomes "prepared when the
+                                         frame ahead of it has at most 9 beats left, or at once if it is chosen
+                                         later"
+   The fire path, frames that fail       A fire frame that fails a check before its checksum beat runs to that
+                                         beat while a fire of its session waits anywhere in the engine after its
+                                         hit, not only behind it in the frame builder or on the job port
+   The fire path, followers              A fire behind an undecided frame is prepared for every outcome whose
+                                         slot is current. It starts within 3 cycles of that frame's last beat
+                                         when the frame ends in such an outcome, and waits for the slot's build
+                                         otherwise
+   ====================================  ======================================================================
+
+The third fire's figure (``top_ht1_third_after_abort``) and the full tick (``top_full_tick``) come off the known issues once they pass. ``top_ht5_send_time`` holds its 12-cycle limit only when its MAC takes the last 7 beats of the host segment without a hold.
+
+Splitting the work
+==================
+
+Two engineers can write the change at once. One owns the fire side (hit credits, pool, prepare IDs), the other the scheduler side (stages, eligibility, control, commit, the wiring of ``mz_sess.sv`` and the job interface).
+
+.. table:: Files
+
+   ============  ===============================================================================
+   Owner         Files
+   ============  ===============================================================================
+   Fire side     ``rtl/sess/mz_sess_fire.sv``, a new ``rtl/sess/mz_sess_hitbuf.sv``,
+                 ``rtl/sess/mz_sess_prep.sv``, ``rtl/sess/mz_sess_prep_chk.sv``,
+                 ``rtl/sess/mz_sess_give.sv``, ``rtl/sess/mz_sess_pkg.sv``, ``rtl/if/mz_hit_if.sv``,
+                 ``rtl/if/mz_prep_if.sv``, ``rtl/trig/mz_trig.sv``, ``rtl/trig/mz_trig_order.sv``,
+                 and the hit checker in ``rtl/trig/mz_trig_chk.sv``
+   Sched side    ``rtl/sess/mz_sess.sv``, ``rtl/sess/mz_sess_sched.sv``, ``rtl/sess/mz_sess_build.sv``,
+                 ``rtl/sess/mz_sess_admit.sv``, ``rtl/sess/mz_sess_ctl.sv``,
+                 ``rtl/sess/mz_sess_commit.sv``, ``rtl/sess/mz_sess_hsend.sv``,
+                 ``rtl/sess/mz_sess_table.sv``, ``rtl/sess/mz_sess_evt.sv``,
+                 ``rtl/sess/mz_sess_tsclk.sv``, ``rtl/sess/mz_sess_chk.sv``, ``rtl/if/mz_job_if.sv``, and in ``rtl/txb`` the job
+                 take, ``beats_left`` and the follow hold (``mz_txb_ctl.sv``, ``mz_txb_chk.sv``)
+   ============  ===============================================================================
+
+The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlaces`` and ``PrepBeats`` in ``mz_sess_pkg`` in its first commit, and the sched side only reads that package. Every signal below is registered in the block that drives it.
+
+.. table:: Signals between the two sides
+
+   ===========================  =========  ================================================================
+   Signal                       From       Meaning and timing
+   ===========================  =========  ================================================================
+   ``fire_ready_single[8]``     fire       Entry ready as its session's only frame, for use next cycle
+   ``fire_ready_pair[8]``       fire       Entry ready as a follower
+   ``slot_commit_ok[8]``,       fire       Outcome slots current, with the entry's bits
+   ``slot_abort_ok[8]``
+   ``fire_entry[8]``            fire       Entry fields (session, trigger, template, spec, mask, tick,
+                                           length) and the age matrix
+   ``fire_busy[64]``            fire       Sessions with a hit sent last cycle, in the buffer or the pool
+   ``slot_stale[64][2]``        fire       Stale marks of each session's two slots, read by the hit take
+   ``fire_take_q``,             sched      Take of the last cycle and the entry taken (or the hit take),
+   ``fire_take_entry_q``                   one-hot. The pool pops it in the cycle it sees it
+   ``fire_withdraw_q``          sched      Abort-only job withdrawn last cycle. The entry becomes waiting
+                                           again
+   ``fire_go[64]``              sched      Session can take a fire, registered a cycle ahead
+   ``pipe_busy[64]``            sched      Session has a job in stages A to Out
+   ``early_ok``, ``pair_ok``,   prep       Registered give facts
+   ``early_id``, ``low_id[2]``
+   ``stamp_ok``,                prep       Stamp check result for the job in the alloc stage, registered
+   ``prep_round_next``                     with the job in the next cycle
+   ``job_take_q``,              sched      Frame builder's take of last cycle and the job's IDs, for the
+   ``job_ids_q``                           release
+   ``beats_left``               sched      From ``mz_txb``, registered, passed to prep unchanged
+   ``pool_free``, ``ref_free``  fire, evt  Registered free counts read by the hit buffer
+   ===========================  =========  ================================================================
+
+Changes of the job interface, owned by the sched side: ``alt_only`` (the job has no commit variant, and the frame builder takes it only after its lead aborted; ``valid`` may fall without a take in the cycle after the lead's pass), ``follow[CfgSessions]`` (sessions with a fire waiting in ``mz_sess``, registered), and ``beats_left`` from the frame builder. The hit interface change (``credit`` replaces ``ready``, ``busy`` registered) is owned by the fire side. Each side can be simulated against the other's current RTL with a thin adapter until both are in, and the merge needs no change of a signal's cycle.
+
+Checks before the change is done
+================================
+
+* ``make synth TOP=mz_sess NPROC=2`` with 50 ps of slack, then ``make synth TOP=mz_trig NPROC=2`` and the whole design.
+* Bound checkers: credits never exceed ``HitCredits`` and are never lost, no block output depends on a same-cycle input of another block (checked by the synthesis report's block-crossing paths), an ``alt_only`` job is never taken before its lead aborted, and the job port's ``valid`` falls only for such a job.
+* The tests of the fire path (``top_tick_to_wire``, ``top_tls_tick_to_wire``, ``top_second_fire``, ``top_tls_second_fire_abort``, ``top_ht1_third_after_abort``, ``top_ht5_send_time``, ``top_full_tick``, ``top_rearm_after_host_send``) and the message-start tests, with the figures compared to the README's results table.
+* The mutant table rows of every RTL line that moves.
