@@ -64,7 +64,7 @@ Every output of a block is a flop, or a fixed function of flops of that block al
    =========  ============================================  ================================================================
    Block      Output today                                  Output after the change
    =========  ============================================  ================================================================
-   table      Edges and windows, registered                 Unchanged
+   table      Edges and windows                             Unchanged (registered today)
    ctl        ``state`` array, decoded by every reader      ``sess_active``, ``sess_live``, ``sess_stop`` vectors, registered
                                                             with the state, and ``state`` for the checker only
    ctl        Handback request decoded in one cycle         Request, session and that session's state sampled in one
@@ -72,11 +72,11 @@ Every output of a block is a flop, or a fixed function of flops of that block al
    hsend      ``host_valid`` (offer and registered hold)    Unchanged, plus ``host_fits``, the copy-room test, registered
    fire       ``fire_valid``, ``fire_req`` from the pool    ``fire_ready_single`` and ``fire_ready_pair`` per entry, the
               pick and the registered hit                   entry fields, and ``fire_busy``, all registered
-   fire       ``hit.ready`` from the refusal queue          ``hit.credit``, registered
+   fire, evt  ``hit.ready`` from the refusal queue          ``hit.credit``, registered
    sched      ``fire_take``, ``host_take``, ``raw_take``    Registered take pulses with the taken entry or session
    sched      ``fire_go``, ``pipe_busy`` from the stage     Registered vectors, computed a cycle ahead
               registers and the commit counts
-   commit     ``pend``, ``undecided``, ``lead_valid``       Registered, unchanged
+   commit     ``pend``, ``undecided``, ``lead_valid``       Unchanged (registered today)
    prep       ``early_ok``, ``pair_ok`` from the free       Registered from the next free and reserve counts
               vector
    prep       ``job_prep_*`` read by the job index          Registered with the job in the output register
@@ -113,7 +113,7 @@ The head waits in the buffer while its way out has no room. A full pool therefor
 Fire pool
 =========
 
-The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job.
+The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire ages only in the pool, as today, so the wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
 
 Readiness is computed a cycle ahead. For every entry the pool registers two bits: ready as its session's only frame (``fire_ready_single``), and ready as a follower of one undecided frame (``fire_ready_pair``). A follower is ready when every outcome whose record slot is current can be prepared, and at least the outcome for an abort of the frame ahead can. The record of each outcome and the state of its slot are registered on their own (``slot_commit_ok`` and ``slot_abort_ok``), so the scheduler learns which variants a follower will carry.
 
@@ -148,7 +148,7 @@ Stage A entry
 
 The scheduler issues into a stage A buffer of two entries, and issues while the buffer's registered occupancy is below two. A stall in stage B fills the second entry instead of reaching the pick, so the pick never reads a ready from stage B, C or the job port.
 
-A hit can go straight into stage A in the cycle it arrives (the hit take), if it could be taken from the pool in that cycle: as its session's only frame, or as a follower with both slots current. It is taken when no pool entry is ready and stage A has room, because a fire goes ahead of every other kind of job. The take reads ``mz_trig``'s output register, the scheduler's registered fire vector, the pool's registered ready bits, and for the slot lookup the GHASH unit's registered slot bits, the pool's registered stale marks and the commit block's issued record parity. The lookup is the same package function, ``judge_slots`` in ``mz_sess_pkg``, that the pool uses for its entries, and the 512-to-1 select of the template's slot bits is the longest part of the take. The buffer sees the take as a registered pulse in the next cycle and gives the hit no pool place. A hit that is not taken is classified from the buffer as described under `Hit credits`_.
+A hit can go straight into stage A in the cycle it arrives (the hit take), if it could be taken from the pool in that cycle: as its session's only frame, or as a follower with both slots current. It is taken when no pool entry is ready and stage A has room, because a fire goes ahead of every other kind of job. The take reads ``mz_trig``'s output register, the scheduler's registered fire vector, the pool's registered ready bits, and for the slot lookup the GHASH unit's registered slot bits, the pool's registered stale marks and the commit block's issued record parity. The lookup is the same package function, ``judge_slots`` in ``mz_sess_pkg``, that the pool uses for its entries, and the 512-to-1 select of the template's slot bits is expected to be the longest part of the take. It is the first path to read in the unit run. The buffer sees the take as a registered pulse in the next cycle and gives the hit no pool place. A hit that is not taken is classified from the buffer as described under `Hit credits`_.
 
 Build split
 -----------
@@ -178,7 +178,7 @@ Prepare IDs
 
 ``mz_sess_prep`` keeps its free count and reserve as registers, written with the next value in every cycle. ``early_ok``, ``pair_ok`` and the highest and two lowest free IDs are registered from those next values, so a give reads no ownership bit of the same cycle.
 
-* Hit-time give. In the cycle a hit arrives, an ID is given if ``early_ok`` and the registered ``fire_go`` bit of the hit's session are set. The request is written from the issued numbers, which are registers of ``u_commit``, and presented in the next cycle, as today.
+* Hit-time give. In the cycle a hit with ``spec = header`` arrives unrefused, an ID is given if ``early_ok`` and the registered ``fire_go`` bit of the hit's session are set. If the hit is not taken in that cycle, the ID is dropped in the next, as today. The request is written from the issued numbers, which are registers of ``u_commit``, and presented in the next cycle, as today.
 * Take-time give. A fire taken from the pool on its own gets the registered highest free ID. A follower taken for its abort outcome alone gets it as well, with a request written from its lead's flight entry.
 * Allocation give. A follower's IDs are given in the alloc stage from the two registered lowest free IDs, reserved when the scheduler took the fire.
 
@@ -186,7 +186,18 @@ The stamp check compares the job register with the request registers of its IDs 
 
 An ID is released in the cycle after the frame builder's take of its job. The take is registered (``job_take_q``) with the job's IDs, which now travel in the output register, and the release updates the free count from that register. An ID is therefore free one cycle later than today. None of the cycle tables below needs an ID in the cycle after its release.
 
-A waiting fire is prepared from the beats left. The frame builder reports ``beats_left``, the beats not yet accepted of the frame on the wire plus every beat of the jobs it has taken ahead, registered and saturated at 31. In cycle t it counts the beats still to be accepted from cycle t on. A fire that is taken behind a frame gets its IDs at once, but its requests stay waiting in ``mz_sess_prep`` until ``beats_left`` is at most ``PrepBeats`` = 9. The request is then taken by ``mz_tmpl`` one or two cycles later (P), its time of day is sampled at P - 3, and the port frees at P + 8 at the earliest. If the MAC holds ``tready`` while the frame ahead still has 8 beats or more left, the request is sent again under the next round of the same ID, so only the holds during the last 7 beats of the frame ahead age the field.
+A waiting fire is prepared from the beats left. The frame builder knows the beats left of the frame on the wire and of every job it has taken ahead, and the cycle in which a taken frame may send its beat 0. From these it reports two registered counts, saturated at 31:
+
+.. table:: Counts from the frame builder
+
+   =================  =================================================================================
+   Count              Cycles from the present cycle until the port is free, if the MAC takes every beat
+   =================  =================================================================================
+   ``port_free_in``   With every taken frame sent whole
+   ``abort_free_in``  With the last undecided frame ending at its checksum beat
+   =================  =================================================================================
+
+Every request, the hit-time one included, waits in ``mz_sess_prep`` until the frame builder has taken every job ahead of its own and the count of its variant is at most ``PrepLead`` = 9. The abort variant of a follower reads ``abort_free_in`` and every other request reads ``port_free_in``. On an idle port both counts are 0, so the first fire is requested at once. The request is then taken by ``mz_tmpl`` one or two cycles later (P), its time of day is sampled at P - 3, and the port frees 8 or 7 cycles after P. The field is therefore 10 or 11 cycles old at beat 0, ``BeatLead`` is met, and the tag and sum arrive at P + 11, no later than beat 4, which is two cycles before the checksum beat as the frame builder needs. If the MAC holds ``tready`` while the count is still 8 or more, the request is sent again under the next round of the same ID, so only the holds of the last 7 cycles before the port frees age the field.
 
 Control and timer split
 =======================
@@ -233,16 +244,20 @@ Two hits of one TLS session, F1 and F2, leave ``mz_trig`` two cycles apart. Both
    =====  ============================================================================================
    Cycle  Step
    =====  ============================================================================================
-   3-12   F1 as above.
+   3-12   F1 as above. The frame builder takes F1 in cycle 8.
    5      F2 is sent. F1 is in stage B and counts as a frame ahead, so F2 is a follower, and both
           slots are current. The hit take puts F2 into stage A. ID 2 is given at its arrival with the
-          issued numbers of this cycle, which are still F1's (abort variant, record r).
-   6      ``mz_tmpl`` takes ID 2 (P = 6). F2 is in stage A.
-   8      Alloc. ID 0 is given for the commit variant (record r + 1) and taken at P = 9.
+          issued numbers of this cycle, which are still F1's (abort variant, record r). Its request
+          waits for F1's take.
+   8      Alloc. ID 0 is given for the commit variant (record r + 1). Its request waits as well.
    9      F2's job is on the job port and waits for F1's checksum beat.
+   10     ``abort_free_in`` reads 9 (an abort of F1 frees the port after beat 6, in cycle 19).
+          ID 2 is taken at P = 11.
+   13     ``port_free_in`` reads 9 (F1 ends in cycle 21). ID 0 is taken at P = 14.
    18     F1 passes its checksum beat and commits. The frame builder takes F2 on ID 0.
    21     F1's last beat.
-   22     F2's beat 0. ID 0's tag came in at P + 11 = 20, six cycles before F2's beat 6 at 28.
+   22     F2's beat 0. Its time of day is that of cycle 11. ID 0's tag comes in at P + 11 = 25,
+          one cycle before it is due for F2's beat 6 at 28.
    =====  ============================================================================================
 
 .. table:: Second fire, the first frame aborts
@@ -253,7 +268,8 @@ Two hits of one TLS session, F1 and F2, leave ``mz_trig`` two cycles apart. Both
    10-12  F1's verdict fails. The frame builder takes F2 on ID 2, the abort variant.
    12-18  F1 runs to its checksum beat and ends there with the abort flag, because a fire of its
           session waits behind it.
-   19     F2's beat 0, one cycle after F1's last beat. ID 2 allowed a beat 0 from P + 7 = 13.
+   19     F2's beat 0, one cycle after F1's last beat. ID 2 allowed a beat 0 from P + 7 = 18, and its
+          time of day is that of cycle 8.
    =====  ============================================================================================
 
 Third fire after an aborted second
@@ -272,7 +288,8 @@ A third hit F3 of the same session is sent in cycle 7, two cycles after F2. Toda
    19-20  The pass is registered, and the pool's entry bits show F3 as a follower with
           ``slot_abort_ok`` (record r + 1, current) and without ``slot_commit_ok`` (record r + 2).
    21     F3 is taken as an abort-only follower. Its abort variant ID is given at the take, with
-          F2's numbers from F2's flight entry, and taken at P = 22 (23 if the request port is busy).
+          F2's numbers from F2's flight entry. ``abort_free_in`` reads 8 (an abort of F2 frees the
+          port in cycle 29), so the ID is taken at P = 22 (23 if the request port is busy).
    22     F2's beat 0. A fire of F2's session waits in ``mz_sess`` (``job.follow`` set), so an abort
           of F2 runs to its checksum beat.
    25     F3's job, marked ``alt_only``, is valid on the job port.
@@ -294,9 +311,9 @@ A fire of an idle session arrives while a host segment of another session has 40
    =====  ============================================================================================
    Cycle  Step
    =====  ============================================================================================
-   3-8    The fire is taken, its job is built and waits on the job port. Its ID is given, and its
-          request waits in ``mz_sess_prep``.
-   32     ``beats_left`` reads 9, the beats of cycles 32 to 40.
+   3-8    The fire is taken by the hit take, its ID is given, and its job is built and waits on the
+          job port. Its request waits in ``mz_sess_prep``.
+   32     ``port_free_in`` reads 9, for the beats of cycles 32 to 40.
    33     The request is presented and taken (P = 33). Its time of day is that of cycle 30.
    41     The fire's beat 0, in the cycle after the host segment's last beat, 11 cycles after its
           time of day. ``P + BeatLead`` = 40 is met. With the request port busy for one cycle,
@@ -358,9 +375,9 @@ Every other rule of the interface guide stays as written, the cycle table of a T
                                          4 per session and 6 in all"
    Time, BCD time field                  The patch cycle lies at most 12 cycles before the cycle in which the
                                          frame's first beat is valid, plus one cycle for every cycle in which
-                                         the MAC holds ``tready`` during the last 7 beats of the frame ahead
+                                         the MAC holds ``tready`` in the last 7 cycles before the port frees
    The fire path, waiting fires          "prepared when it is chosen as the next job" becomes "prepared when the
-                                         frame ahead of it has at most 9 beats left, or at once if it is chosen
+                                         port will be free in at most 9 cycles, or at once if it is chosen
                                          later"
    The fire path, frames that fail       A fire frame that fails a check before its checksum beat runs to that
                                          beat while a fire of its session waits anywhere in the engine after its
@@ -371,7 +388,7 @@ Every other rule of the interface guide stays as written, the cycle table of a T
                                          otherwise
    ====================================  ======================================================================
 
-The third fire's figure (``top_ht1_third_after_abort``) and the full tick (``top_full_tick``) come off the known issues once they pass. ``top_ht5_send_time`` holds its 12-cycle limit only when its MAC takes the last 7 beats of the host segment without a hold.
+The third fire's figure (``top_ht1_third_after_abort``) and the full tick (``top_full_tick``) come off the known issues once they pass. ``top_ht5_send_time`` holds its 12-cycle limit only when its MAC holds ``tready`` in none of the last 7 cycles before the host segment ends. The pacing of the testbench MAC in that test was not read for this plan.
 
 Splitting the work
 ==================
@@ -392,11 +409,12 @@ Two engineers can write the change at once. One owns the fire side (hit credits,
                  ``rtl/sess/mz_sess_admit.sv``, ``rtl/sess/mz_sess_ctl.sv``,
                  ``rtl/sess/mz_sess_commit.sv``, ``rtl/sess/mz_sess_hsend.sv``,
                  ``rtl/sess/mz_sess_table.sv``, ``rtl/sess/mz_sess_evt.sv``,
-                 ``rtl/sess/mz_sess_tsclk.sv``, ``rtl/sess/mz_sess_chk.sv``, ``rtl/if/mz_job_if.sv``, and in ``rtl/txb`` the job
-                 take, ``beats_left`` and the follow hold (``mz_txb_ctl.sv``, ``mz_txb_chk.sv``)
+                 ``rtl/sess/mz_sess_tsclk.sv``, ``rtl/sess/mz_sess_chk.sv``,
+                 ``rtl/if/mz_job_if.sv``, and in ``rtl/txb`` the job take, the two port counts
+                 and the follow hold (``mz_txb_ctl.sv``, ``mz_txb_chk.sv``)
    ============  ===============================================================================
 
-The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlaces`` and ``PrepBeats`` in ``mz_sess_pkg`` in its first commit, and the sched side only reads that package. Every signal below is registered in the block that drives it.
+The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlaces`` and ``PrepLead`` in ``mz_sess_pkg`` in its first commit, and the sched side only reads that package. Every signal below is registered in the block that drives it.
 
 .. table:: Signals between the two sides
 
@@ -423,16 +441,18 @@ The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlac
    ``prep_round_next``                     with the job in the next cycle
    ``job_take_q``,              sched      Frame builder's take of last cycle and the job's IDs, for the
    ``job_ids_q``                           release
-   ``beats_left``               sched      From ``mz_txb``, registered, passed to prep unchanged
+   ``port_free_in``,            sched      From ``mz_txb``, registered, passed to prep unchanged
+   ``abort_free_in``
    ``pool_free``, ``ref_free``  fire, evt  Registered free counts read by the hit buffer
    ===========================  =========  ================================================================
 
-Changes of the job interface, owned by the sched side: ``alt_only`` (the job has no commit variant, and the frame builder takes it only after its lead aborted; ``valid`` may fall without a take in the cycle after the lead's pass), ``follow[CfgSessions]`` (sessions with a fire waiting in ``mz_sess``, registered), and ``beats_left`` from the frame builder. The hit interface change (``credit`` replaces ``ready``, ``busy`` registered) is owned by the fire side. Each side can be simulated against the other's current RTL with a thin adapter until both are in, and the merge needs no change of a signal's cycle.
+Changes of the job interface, owned by the sched side: ``alt_only`` (the job has no commit variant, and the frame builder takes it only after its lead aborted; ``valid`` may fall without a take in the cycle after the lead's pass), ``follow[CfgSessions]`` (sessions with a fire waiting in ``mz_sess``, registered), and ``port_free_in`` and ``abort_free_in`` from the frame builder. The hit interface change (``credit`` replaces ``ready``, ``busy`` registered) is owned by the fire side. Each side can be simulated against the other's current RTL with a thin adapter until both are in, and the merge needs no change of a signal's cycle.
 
 Checks before the change is done
 ================================
 
 * ``make synth TOP=mz_sess NPROC=2`` with 50 ps of slack, then ``make synth TOP=mz_trig NPROC=2`` and the whole design.
-* Bound checkers: credits never exceed ``HitCredits`` and are never lost, no block output depends on a same-cycle input of another block (checked by the synthesis report's block-crossing paths), an ``alt_only`` job is never taken before its lead aborted, and the job port's ``valid`` falls only for such a job.
+* Bound checkers: credits never exceed ``HitCredits`` and are never lost, an ``alt_only`` job is never taken before its lead aborted, and the job port's ``valid`` falls only for such a job.
+* In the unit run, no path through the logic of a third block between the two blocks whose registers it joins.
 * The tests of the fire path (``top_tick_to_wire``, ``top_tls_tick_to_wire``, ``top_second_fire``, ``top_tls_second_fire_abort``, ``top_ht1_third_after_abort``, ``top_ht5_send_time``, ``top_full_tick``, ``top_rearm_after_host_send``) and the message-start tests, with the figures compared to the README's results table.
 * The mutant table rows of every RTL line that moves.
