@@ -108,7 +108,7 @@ A hit leaves the buffer in one of three ways, each decided from registers:
 * It is refused (refusal from ``mz_trig``, session, peer window, or QUEUE_FULL for a fire held behind a started message). This needs a free place in the refusal queue, read from the registered count of ``u_evt``.
 * It joins the fire pool. This needs a free pool place, read from the registered free count of the pool.
 
-The head waits in the buffer while its way out has no room. A full pool therefore fills the buffer, the credits run out, and the hits stay in ``mz_trig``'s hit queue, which holds ticks while it cannot take a full tick's hits. This is the full-pool hold that the architecture describes (section "Fire path"), and no hit on an idle session is refused for lack of room.
+The head waits in the buffer while its way out has no room. A full pool therefore fills the buffer, the credits run out, and the hits stay in ``mz_trig``'s hit queue, which holds ticks while it cannot take a full tick's hits. This is the full-pool hold that the architecture describes (section "Fire path"), and no hit on an idle session is refused for lack of room. Such a hit waits until a pool fire leaves, which the slot build of the waiting fires (160 cycles) or ``FIRE_WAIT_LIMIT`` bounds.
 
 Fire pool
 =========
@@ -333,13 +333,13 @@ A HOST_SEND's message is read from its session's queue in cycle d = 0, the cycle
    0      The start is decided.
    2-3    The hit is in ``mz_trig``'s select stages and output register. ``hit.busy``, now registered
           from the next state, names the session from cycle 3.
-   3      ``start_hold`` is computed from ``hit.busy`` and ``fire_busy``.
+   3      ``start_hold`` is computed from ``hit.busy``, ``fire_busy`` and the scheduler's fire bits.
    4      The start is confirmed and held, because the hit is seen. The hit is in stage A.
-   4-6    ``fire_busy`` names the session while the fire is in the buffer, the pool or stages A and B,
-          until its allocation moves the issued numbers.
+   4-6    The session stays named while the fire is in the buffer or the pool (``fire_busy``) or in
+          stages A and B (``fire_pipe``), until its allocation moves the issued numbers.
    =====  ============================================================================================
 
-The confirmation stays at d + 4 and every tick accepted in or before cycle d still fires first. ``fire_busy`` is registered from the hits on the interface, the buffer, the pool and the scheduler's stages, so it names a session from the cycle after its hit was sent.
+The confirmation stays at d + 4 and every tick accepted in or before cycle d still fires first. ``fire_busy`` is registered from the hits on the interface, the buffer and the pool, so it names a session from the cycle after its hit was sent. ``fire_pipe`` is the scheduler's registered vector of sessions with a fire in stage A or B, which the new stage B makes necessary.
 
 Refused hit
 -----------
@@ -435,6 +435,7 @@ The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlac
                                            again
    ``fire_go[64]``              sched      Session can take a fire, registered a cycle ahead
    ``pipe_busy[64]``            sched      Session has a job in stages A to Out
+   ``fire_pipe[64]``            sched      Session has a fire in stage A or B, read by the message start
    ``early_ok``, ``pair_ok``,   prep       Registered give facts
    ``early_id``, ``low_id[2]``
    ``stamp_ok``,                prep       Stamp check result for the job in the alloc stage, registered
@@ -446,7 +447,7 @@ The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlac
    ``pool_free``, ``ref_free``  fire, evt  Registered free counts read by the hit buffer
    ===========================  =========  ================================================================
 
-Changes of the job interface, owned by the sched side: ``alt_only`` (the job has no commit variant, and the frame builder takes it only after its lead aborted; ``valid`` may fall without a take in the cycle after the lead's pass), ``follow[CfgSessions]`` (sessions with a fire waiting in ``mz_sess``, registered), and ``port_free_in`` and ``abort_free_in`` from the frame builder. The hit interface change (``credit`` replaces ``ready``, ``busy`` registered) is owned by the fire side. Each side can be simulated against the other's current RTL with a thin adapter until both are in, and the merge needs no change of a signal's cycle.
+Changes of the job interface, owned by the sched side: ``alt_only`` (the job has no commit variant, and the frame builder takes it only after its lead aborted; ``valid`` may fall without a take once the lead has passed its checksum beat), ``follow[CfgSessions]`` (sessions with a fire waiting in ``mz_sess``, registered), and ``port_free_in`` and ``abort_free_in`` from the frame builder. The hit interface change (``credit`` replaces ``ready``, ``busy`` registered) is owned by the fire side. Each side can be simulated against the other's current RTL with a thin adapter until both are in, and the merge needs no change of a signal's cycle.
 
 Checks before the change is done
 ================================
