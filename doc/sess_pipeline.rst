@@ -435,7 +435,6 @@ The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlac
                                            again
    ``fire_go[64]``              sched      Session can take a fire, registered a cycle ahead
    ``pipe_busy[64]``            sched      Session has a job in stages A to Out
-   ``fire_pipe[64]``            sched      Session has a fire in stage A or B, read by the message start
    ``early_ok``, ``pair_ok``,   prep       Registered give facts
    ``early_id``, ``low_id[2]``
    ``stamp_ok``,                prep       Stamp check result for the job in the alloc stage, registered
