@@ -211,3 +211,91 @@ The change that starts a fire's patch and tag correction at its hit (doc/fire_pr
                                                                                   and drain count.
    =====  ============================================================  ========  ============================================================  ========================================================
 
+
+Session unit register boundaries
+================================
+
+The register-boundary plan of the session unit (doc/sess_pipeline.rst) was reviewed before its RTL by one reviewer who had no part in it and saw only the requirements, the architecture, the interface guide, the earlier findings above and the plan. The reviewer worked these cases through the plan cycle by cycle from the tick's last beat, with the plan's own cycle tables:
+
+* One hit on an idle plain session and on an idle TLS session
+* Two hits of one tick on one TLS session, with the first committing and with the first aborting at its checksum beat
+* Three hits of one tick on one TLS session, with the second aborted and with the second committing
+* A message start decided in the same cycle as a tick's hit of its session, and a start confirmed in a cycle in which its first segment is not taken, against a hit of a later tick
+* A hit refused by the rate limit, the kill switch and the peer window, followed 4 cycles later by a tick on another session
+* A tick with more hits than the fire pool holds
+* A fire behind a 1,024-byte host record
+* A reset, a handback and a stopped session in mid-operation against the new registers (stale eligibility, the one-hot correction, an ID released in the cycle another is asked for, credits at a reset)
+
+The refused hits, the full pool, the credits at a reset and the ID released in the cycle of another give showed no fault. The one engine reset sets the trigger unit's credit count to 4 and empties the hit buffer in the same cycle. A refused hit sent in cycle 3 leaves the buffer in 4 and its credit is back in 6, so a tick 4 cycles later finds three credits or more. A give reads the free count registered before a release, so a released ID can only be given late, never twice. The findings below are open. The plan has not been changed for them yet, and no test named in the last column has been run against it.
+
+On the first fire the plan adds one register, the job register of stage B, and wins its cycle back by taking the hit from the trigger unit's output register in cycle 3. The prepare request is given in 3 and taken in 5, as before, so beat 0 stays at cycle 10 on a plain session and 12 on a TLS session, with no cycle to spare. The credits, the registered vectors, the registered counts and the later release cost no cycle on an idle port. The plan gives no figure for the hit take, whose 512-to-1 select of slot bits it names as the first path to read in the unit run. A TLS hit that misses the take reaches beat 0 in cycle 15 (see SP-3), so that path carries the whole budget.
+
+.. table:: Review findings, session unit register boundaries
+
+   =====  ============================================================  ========  ============================================================  ========================================================
+   ID     Failing case                                                  Severity  Fix                                                           Test or run
+   =====  ============================================================  ========  ============================================================  ========================================================
+   SP-1   Two hits of one tick on idle plain session X leave the        High      The hit take and an entry's ready bits also require that no   New top_sp1_same_session_order (plain session with stage
+          trigger unit in cycles 3 and 4. Stage A's buffer is full in             older hit of the session waits in the hit buffer or the       A full at the first hit, TLS session with the first
+          3, so H1 goes to the hit buffer (4) and the pool (5), and               pool. The buffer and the pool register a per-session vector   template's slot being rebuilt), top_second_fire,
+          its ready bits are set only in 6. In 4 stage A has room, no             of waiting hits that leaves out a hit taken last cycle (so    top_dr1_second_fire
+          pool entry is ready and X is not masked, so the hit take                the second fire of the plan's table is not delayed), and an
+          puts H2 into stage A as X's only frame. H2 leaves first on              entry is ready only as the oldest entry of its session.
+          sequence s and H1 follows, against arming order. The same
+          happens when H1 waits in the pool for its template's slot
+          and H2's slot is current, and the pool's per-entry ready
+          bits let a younger entry of a session go before an older
+          one.
+   SP-2   A message of session X is decided in cycle d and confirmed    High      Mask the two cycles for every change of a fact that the       top_hs2_start_order with a resend of another session
+          in d + 4, where it takes its sequence and record numbers. In            vectors read, not only for the scheduler's own take. The      picked in the confirmation cycle, new
+          d + 4 the scheduler picks a resend of another session, so               confirmation of a start, the apply of a handback or stop, an  top_sp2_stale_vector (hits one and two cycles after a
+          the message's first segment is not taken and X is not                   install and an abort's rewind each register the one-hot       confirmation and after a handback), top_dec5_handback
+          masked. The fire vector read in d + 5 was formed in d + 4               session with the change, and the scheduler masks the
+          with msg_started still clear. The hit of a tick whose last              register input and the read vector with it as it does with
+          beat came in d + 2 arrives in d + 5 and is hit-taken,                   its take.
+          although it must wait behind the whole message. It is
+          allocated after the message's record, takes record r + 1 and
+          leaves ahead of the first segment, so records no longer
+          commit in order. A handback applied in h + 1 leaves the
+          session's fire bit set in h + 1 and h + 2 in the same way.
+   SP-3   Session Y has a started host message that waits for ring      High      The take waits only for an offered entry, whose ready bit     New top_sp3_tick_beside_held_fire (TLS and plain),
+          space between segments, so the port is idle, and a fire of Y            and session fire bit are both set. Select the eight entries'  top_tls_tick_to_wire, top_tick_to_wire
+          waits behind it in the pool with fire_ready_single set                  fire bits from the registered vector beside the slot lookup,
+          because its slot is current. A tick hits idle TLS session X.            so the test adds no depth to the take's longest path.
+          The hit take requires that no pool entry is ready, and Y's
+          entry is ready though not offered. X's hit therefore goes to
+          the hit buffer (4), the pool (5) and the pick (6), the take-
+          time give writes its request in 7 (P = 8), and the frame
+          builder takes the job in 11. Beat 0 comes in cycle 15 (13 on
+          a plain session) against 12.
+   SP-4   Three hits of one tick on TLS session A as in the plan's      Medium    A request behind an alt_only job does not wait for that job.  New top_sp4_alt_only_neighbour (both outcomes of F2),
+          third-fire table, with F2 committing. F3's alt_only job is              It is presented on port_free_in, which counts the lead sent   top_ht1_third_after_abort
+          taken in 21 and withdrawn in 30, the cycle after the                    whole and the alt_only job withdrawn. If the lead aborts and
+          registered pass of F2's checksum beat (28). A tick whose                the alt_only job is taken, every request behind it is sent
+          last beat comes in 20 hits idle TLS session B, whose job is             again under the next round of its ID, as after a MAC hold.
+          taken behind F3's. B's request waits until the frame builder
+          has taken every job ahead of its own, so it is presented
+          only after the withdrawal, P is 31 or later and beat 0 comes
+          in 38 or later. F2's last beat is in 31, and B's tick came
+          12 cycles before 32, so B must start in 32. The port idles
+          for 6 cycles.
+   SP-5   A fire waits behind a 1,024-byte host record as in the        Medium    No request rule meets 12 cycles here, because the request     top_ht5_send_time with the 25 Gb/s MAC, unit_ghash_load
+          plan's table, with the testbench MAC paced at 25 Gb/s, which            must lead beat 0 by 7 cycles and the MAC's holds in those     with one re-request a variant
+          holds tready in about one cycle of three. port_free_in                  cycles are not known when it is sent. State the bound with
+          counts beats, so the last 7 beats before the port frees take            the holds in the interface guide as the plan proposes,
+          about 10 cycles, and the time field is 13 to 14 cycles old              derive the test's limit from it beside the check (12 plus
+          at beat 0 against the 12 cycles that top_ht5_send_time                  the holds that the testbench counts in the last 7 beats),
+          checks. The plan leaves that test's outcome open. Each hold             and give the figure measured with the paced MAC. Recompute
+          while the count is 9 or 8 also sends the request again,                 the correction load with the re-requests.
+          about once a request, so a follower's pair can bring four
+          tag corrections a frame against the two that the GHASH
+          engine's load bound (GP-6) assumes.
+   SP-6   In the third-fire table F3's abort variant ID is given at     Low       Correct the table to 30 and 31 and say that the busy case     top_ht1_third_after_abort, also with the request port
+          the take in 21. As in the first-fire table, where the ID                has no margin. Any further cycle on this path (a later pool   busy in the cycle after the take
+          given in 3 is taken by the template unit in 5, its request              bit or take) misses the figure.
+          is registered in 22 and taken at P = 23, or 24 with the
+          request port busy, not at 22 or 23. F3's beat 0 then comes
+          in 30 or 31, two or three cycles after F2's last beat (28).
+          The busy case meets the 3-cycle figure with no cycle to
+          spare, and the tag (P + 11) arrives exactly at beat 4.
+   =====  ============================================================  ========  ============================================================  ========================================================
