@@ -187,25 +187,16 @@ module mz_sess_fire
     end
   end
 
-  // Judge a TLS fire on the record it issues alone, and on both records for
-  // the case that it follows an open frame and is prepared in two variants.
-  // The template's two slot bits are picked first, so the late session terms
-  // only meet them at the end.
+  // Pick the template's two slot bits first, so that the late session terms only
+  // meet them at the end of the judgement
   function automatic logic [1:0] slot_pair(input tmpl_t tmpl);
     return {slot_ready[{TmplIdxW'(tmpl), 1'b1}], slot_ready[{TmplIdxW'(tmpl), 1'b0}]};
   endfunction
 
-  function automatic logic [1:0] judge(input logic [1:0] pair, input logic tls, input logic odd,
-                                       input logic moving, input logic [1:0] stale);
-    logic [1:0] ok;
-    ok = pair & ~stale;
-    return {!tls || (odd ? ok[1] : ok[0]), !tls || (ok == 2'b11)} & {2{!moving}};
-  endfunction
-
   // Look the slots of the hit up on entry, unless its session's record is about to move
   always_ff @(posedge clk) begin
-    {hit_one, hit_pair} <= judge(slot_pair(hit.tmpl), sess_tls[hit.sid], rec_slot[hit.sid],
-                                 pend[hit.sid], stale_now[hit.sid]);
+    {hit_one, hit_pair} <= judge_slots(slot_pair(hit.tmpl), sess_tls[hit.sid], rec_slot[hit.sid],
+                                       pend[hit.sid], stale_now[hit.sid]);
   end
 
   // Look the slots of the waiting fires up a cycle ahead. A fire entering the pool
@@ -223,7 +214,7 @@ module mz_sess_fire
       tls = (entry_session[i] & sess_tls) != '0;
       odd = (entry_session[i] & rec_slot) != '0;
       moving = (entry_session[i] & pend) != '0;
-      {one_now[i], pair_now[i]} = judge(slot_pair(entry[i].tmpl), tls, odd, moving, stale);
+      {one_now[i], pair_now[i]} = judge_slots(slot_pair(entry[i].tmpl), tls, odd, moving, stale);
     end
   end
 
@@ -269,26 +260,12 @@ module mz_sess_fire
           ((built_one[i] && ((entry_session[i] & go_single) != '0)) ||
            (built_pair[i] && ((entry_session[i] & fire_go) != '0)));
     end
-    pool_any  = 1'b0;
-    pool_pick = '0;
-    for (int i = 0; i < FirePoolDepth; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < FirePoolDepth; j++) begin
-        if (ready[j] && older[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      if (ready[i] && !beaten) begin
-        pool_any  = 1'b1;
-        pool_pick = FirePoolW'(i);
-      end
-    end
-    doom_any  = 1'b0;
+    {pool_any, pool_pick} = oldest_pick(ready, older);
+    doom_any = 1'b0;
     doom_pick = '0;
-    free_any  = 1'b0;
+    free_any = 1'b0;
     free_pick = '0;
-    same_sid  = '0;
+    same_sid = '0;
     for (int i = FirePoolDepth - 1; i >= 0; i--) begin
       if (doomed[i]) begin
         doom_any  = 1'b1;

@@ -7,6 +7,16 @@ package mz_sess_pkg;
   localparam int unsigned FirePoolDepth = 8;
   localparam int unsigned FirePoolW = $clog2(FirePoolDepth);
   localparam int unsigned FirePerSession = 4;
+  /* verilator lint_off UNUSEDPARAM */
+  // Pool places that fires held behind a started message may take in all
+  localparam int unsigned HeldPlaces = 6;
+  // Places of the hit buffer, each lent to the trigger unit as one credit
+  localparam int unsigned HitCredits = 4;
+  // A prepare request waits until the port frees in at most this many cycles
+  localparam int unsigned PrepLead = 9;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int unsigned OldestWidth = 8;
+  localparam int unsigned OldestW = $clog2(OldestWidth);
   localparam int unsigned FlightDepth = 8;
   localparam int unsigned FlightW = $clog2(FlightDepth);
   localparam int unsigned SendPerSession = 4;
@@ -202,6 +212,42 @@ package mz_sess_pkg;
       borrow = borrow && (value[piece*16+:16] == 16'h0000);
     end
     return down ? back : up;
+  endfunction
+
+  // Oldest ready entry. older[j][i] is set when entry j is older than entry i.
+  typedef struct packed {
+    logic valid;
+    logic [OldestW-1:0] index;
+  } oldest_t;
+
+  function automatic oldest_t oldest_pick(input logic [OldestWidth-1:0] ready,
+                                          input logic [OldestWidth-1:0][OldestWidth-1:0] older);
+    oldest_t pick;
+    pick = '0;
+    for (int i = 0; i < OldestWidth; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < OldestWidth; j++) begin
+        if (ready[j] && older[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      if (ready[i] && !beaten) begin
+        pick.valid = 1'b1;
+        pick.index = OldestW'(i);
+      end
+    end
+    return pick;
+  endfunction
+
+  // Judge a TLS fire's record slots: bit 1 for the record it issues alone, bit 0
+  // for both records, when it follows an open frame and is prepared in two variants
+  function automatic logic [1:0] judge_slots(input logic [1:0] pair, input logic tls,
+                                             input logic odd, input logic moving,
+                                             input logic [1:0] stale);
+    logic [1:0] ok;
+    ok = pair & ~stale;
+    return {!tls || (odd ? ok[1] : ok[0]), !tls || (ok == 2'b11)} & {2{!moving}};
   endfunction
 
   // Frame report on its way to the event stream
