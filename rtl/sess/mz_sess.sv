@@ -100,6 +100,7 @@ module mz_sess
   prep_id_t prep_early_id;
   logic prep_pair_ok;
   logic prep_hit;
+  logic prep_fire_may;
   logic prep_spec_valid;
   prep_id_t prep_spec_id;
   logic ref_room;
@@ -381,6 +382,7 @@ module mz_sess
       .prep_early_id(prep_early_id),
       .prep_pair_ok(prep_pair_ok),
       .prep_hit(prep_hit),
+      .prep_fire_may(prep_fire_may),
       .prep_spec_valid(prep_spec_valid),
       .prep_spec_id(prep_spec_id),
       .fire_valid(fire_valid),
@@ -638,6 +640,7 @@ module mz_sess
       .early_id(prep_early_id),
       .pair_ok(prep_pair_ok),
       .hit_arrive(prep_hit),
+      .fire_may(prep_fire_may),
       .hit_sid(hit.sid),
       .hit_tmpl(hit.tmpl),
       .hit_tick(hit.tick),

@@ -42,6 +42,7 @@ module mz_sess_fire
     input prep_id_t prep_early_id,
     input logic prep_pair_ok,
     output logic prep_hit,
+    output logic prep_fire_may,
     input logic prep_spec_valid,
     input prep_id_t prep_spec_id,
 
@@ -352,6 +353,10 @@ module mz_sess_fire
   // an abort of the frame ahead when it follows one
   assign prep_hit = hit.valid && hit.ready && !hit.refuse && (hit.spec == SPEC_HEADER) &&
       fire_go[hit.sid];
+
+  // A fire can be offered only from the pool or the registered hit, so the
+  // preparation of an entering hit reads these registers to leave room for it
+  assign prep_fire_may = (valid != '0) || (hit_valid && !hit_refuse);
 
   assign offer_single = pool_any ? (built_one[pool_pick] &&
                                     ((entry_session[pool_pick] & go_single) != '0)) :

@@ -12,8 +12,10 @@ module mz_sess_prep
     output prep_id_t early_id,
     output logic pair_ok,
 
-    // Hit arriving for a session that is idle, prepared before it is taken
+    // Hit arriving for a session that is idle, prepared before it is taken, and
+    // whether the pool or the registered hit can offer a fire in the same cycle
     input logic hit_arrive,
+    input logic fire_may,
     input sid_t hit_sid,
     input tmpl_t hit_tmpl,
     input tick_t hit_tick,
@@ -43,10 +45,13 @@ module mz_sess_prep
     input sid_t ctr_commit_sid,
     input ctr_mask_t ctr_commit_mask,
 
-    // Counter commits on their way to the template unit
+    // Counter commits on their way to the template unit, one cycle behind the
+    // commits above, which the bound checker compares
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic ctr_valid,
     input sid_t ctr_sid,
     input ctr_mask_t ctr_inc_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Job taken by the frame builder
     input logic job_take,
@@ -59,6 +64,7 @@ module mz_sess_prep
     mz_prep_if.src prep
 );
   localparam int unsigned CountW = $clog2(PrepIds + 1);
+  localparam int unsigned BudgetW = CountW + 1;
   localparam int unsigned LifeW = $clog2(PrepLife + 1);
   // Cycles from the frame builder's take to the last payload fact of the job
   localparam int unsigned ReleaseGuard = 6;
@@ -81,6 +87,22 @@ module mz_sess_prep
     prep_round_t alt_round;
   } flight_prep_t;
 
+  // Allocated fire, as far as its preparation needs it
+  typedef struct packed {
+    logic early;
+    logic early_pair;
+    prep_id_t early_id;
+    logic has_lead;
+    sid_t sid;
+    tmpl_t tmpl;
+    tick_t tick;
+    logic tls;
+    rec_t rec;
+    rec_t alt_rec;
+    ctr_ahead_t ctr_ahead;
+    ctr_ahead_t alt_ctr_ahead;
+  } alloc_fire_t;
+
   // State of each ID
   prep_req_t req[PrepIds];
   prep_round_t round[PrepIds];
@@ -92,67 +114,177 @@ module mz_sess_prep
   logic [CountW-1:0] reserved;
   flight_prep_t flight_prep[FlightDepth];
 
+  logic [PrepIds-1:0] free_raw;
   logic [PrepIds-1:0] free;
   logic [CountW-1:0] free_count;
+  logic [BudgetW-1:0] reserve_now;
   logic out_valid;
   prep_id_t out_id;
   logic out_take;
   logic [PrepIds-1:0] wait_now;
 
-  // IDs that a new request may take: not owned, no request waiting and the
-  // results of the last one drained
-  always_comb begin
-    free_count = '0;
-    for (int i = 0; i < PrepIds; i++) begin
-      free[i] = !owned[i] && !want[i] && !(out_valid && (out_id == prep_id_t'(i))) &&
-          (life[i] == '0);
-      free_count = free_count + CountW'(free[i]);
-    end
-  end
-
-  // A fire on its own takes the highest free ID at once. Any other fire
-  // reserves two, and takes the lowest ones at its allocation. The reserve
-  // keeps the two picks apart.
-  assign early_ok = (free_count > reserved);
-  assign pair_ok  = (free_count >= reserved + CountW'(2));
-
-  always_comb begin
-    early_id = '0;
-    for (int i = 0; i < PrepIds; i++) begin
-      if (free[i]) begin
-        early_id = prep_id_t'(i);
-      end
-    end
-  end
-
-  logic [1:0] low_valid;
+  // Highest and lowest free IDs, and the IDs given by an allocation
+  logic [1:0] high_valid;
+  prep_id_t [1:0] high_id;
   prep_id_t [1:0] low_id;
+  logic give_one;
+  logic give_two;
 
-  always_comb begin
-    low_valid = '0;
-    low_id = '0;
-    for (int i = PrepIds - 1; i >= 0; i--) begin
-      if (free[i]) begin
-        low_valid = {low_valid[0], 1'b1};
-        low_id = {low_id[0], prep_id_t'(i)};
-      end
+  // Settle the counters of a request with the commit of the cycle before. The
+  // template unit takes in that commit on the counter port in the same cycle, so
+  // a request presented unsettled already counts as the unit will see it.
+  logic commit_q;
+  sid_t commit_sid_q;
+  ctr_mask_t commit_mask_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      commit_q <= 1'b0;
+    end else begin
+      commit_q <= ctr_commit_valid;
     end
+    commit_sid_q  <= ctr_commit_sid;
+    commit_mask_q <= ctr_commit_mask;
   end
 
-  // Settle the counters of a request as the scheduler settles its job
   function automatic ctr_ahead_t settle(input ctr_ahead_t ahead, input sid_t sid);
     ctr_ahead_t result;
     result = ahead;
-    if (ctr_commit_valid && (sid == ctr_commit_sid)) begin
+    if (commit_q && (sid == commit_sid_q)) begin
       for (int c = 0; c < AppCtrs; c++) begin
-        result[c] = ahead[c] - 2'(ctr_commit_mask[c]);
+        result[c] = ahead[c] - 2'(commit_mask_q[c]);
       end
     end
     return result;
   endfunction
 
+  // Register the scheduler's take and allocation on entry. Both come late in
+  // their cycle. The IDs of an allocation are chosen in its cycle, and every
+  // request is written a cycle after its event.
+  logic take_q;
+  logic take_early_q;
+  logic take_pair_q;
+  prep_id_t take_id_q;
+  sid_t take_sid_q;
+  tmpl_t take_tmpl_q;
+  tick_t take_tick_q;
+  logic alloc_q;
+  logic [1:0] give_q;
+  prep_id_t [1:0] give_id_q;
+  flight_idx_t alloc_idx_q;
+  alloc_fire_t alloc_fire_q;
+  logic refuse_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      take_q   <= 1'b0;
+      alloc_q  <= 1'b0;
+      give_q   <= '0;
+      refuse_q <= 1'b0;
+    end else begin
+      take_q   <= take;
+      alloc_q  <= alloc_valid && (alloc_job.kind == JOB_FIRE);
+      give_q   <= {give_two, give_one};
+      refuse_q <= refuse;
+    end
+    take_early_q <= take_req.early;
+    take_pair_q <= take_req.early_pair;
+    take_id_q <= take_req.early_id;
+    take_sid_q <= take_req.sid;
+    take_tmpl_q <= take_req.tmpl;
+    take_tick_q <= take_req.tick;
+    alloc_idx_q <= alloc_idx;
+    give_id_q <= low_id;
+    alloc_fire_q <= '{
+        early: alloc_job.early,
+        early_pair: alloc_job.early_pair,
+        early_id: alloc_job.early_id,
+        has_lead: alloc_job.has_lead,
+        sid: alloc_job.sid,
+        tmpl: alloc_job.tmpl,
+        tick: alloc_job.tick,
+        tls: (alloc_job.hdr.mode != MODE_TCP),
+        rec: alloc_job.rec_seq,
+        alt_rec: alloc_job.alt_rec_seq,
+        ctr_ahead: alloc_job.ctr_ahead,
+        alt_ctr_ahead: alloc_job.alt_ctr_ahead
+    };
+  end
+
+  // Check a hit's early ID against the take of the cycle after its arrival
+  logic spec_chk;
+  prep_id_t spec_chk_id;
+  logic spec_used;
+  logic take_give;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      spec_chk <= 1'b0;
+    end else begin
+      spec_chk <= spec_valid;
+    end
+    spec_chk_id <= spec_id;
+  end
+
+  assign spec_used = spec_chk && take_q && take_early_q && (take_id_q == spec_chk_id);
+  assign take_give = take_q && take_early_q && !(spec_chk && (take_id_q == spec_chk_id));
+
+  // IDs that a new request may take: not owned, no request waiting, the results
+  // of the last one drained, and not given by the registered take
+  always_comb begin
+    free_count = '0;
+    for (int i = 0; i < PrepIds; i++) begin
+      free_raw[i] = !owned[i] && !want[i] && !(out_valid && (out_id == prep_id_t'(i))) &&
+          (life[i] == '0);
+      free[i] = free_raw[i] && !(take_give && (take_id_q == prep_id_t'(i)));
+      free_count = free_count + CountW'(free[i]);
+    end
+  end
+
+  // Count the reserve of the registered take as if it were already booked
+  assign reserve_now = BudgetW'(reserved) + ((take_q && !take_early_q) ? BudgetW'(2) : '0) +
+      BudgetW'(take_q && take_early_q && take_pair_q);
+
+  // Find the two highest and the two lowest free IDs
+
+  always_comb begin
+    high_valid = '0;
+    high_id = '0;
+    for (int i = 0; i < PrepIds; i++) begin
+      if (free[i]) begin
+        high_valid = {high_valid[0], 1'b1};
+        high_id = {high_id[0], prep_id_t'(i)};
+      end
+    end
+    low_id = '0;
+    for (int i = PrepIds - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        low_id = {low_id[0], prep_id_t'(i)};
+      end
+    end
+  end
+
+  // A fire on its own takes a high free ID at once. Any other fire reserves two,
+  // and takes the lowest ones at its allocation. The reserve keeps the picks apart.
+  // An entering hit takes the highest free ID, so a take in the same cycle is
+  // given the next one.
+  assign early_ok = (BudgetW'(free_count) > reserve_now);
+  assign pair_ok  = (BudgetW'(free_count) >= reserve_now + BudgetW'(2));
+  assign early_id = high_valid[1] ? high_id[1] : high_id[0];
+
+  // IDs given by the allocation of this cycle: the lowest free one for a fire
+  // without an early ID and for the second variant of an early follower, and
+  // the next one for the first variant of a follower without an early ID
+  logic alloc_now;
+  logic alloc_now_early;
+
+  assign alloc_now = alloc_valid && (alloc_job.kind == JOB_FIRE);
+  assign alloc_now_early = alloc_now && alloc_job.early;
+  assign give_one = alloc_now && !alloc_job.early ||
+      alloc_now_early && alloc_job.early_pair && alloc_job.has_lead;
+  assign give_two = alloc_now && !alloc_job.early && alloc_job.has_lead;
+
   // Requests of this cycle
-  logic take_early;
   logic alloc_fire;
   logic alloc_early;
   logic alloc_split;
@@ -165,58 +297,63 @@ module mz_sess_prep
   prep_req_t alt_req;
   prep_req_t check_req;
 
-  assign take_early = take && take_req.early && !(spec_valid && (take_req.early_id == spec_id));
-
-  assign alloc_fire = alloc_valid && (alloc_job.kind == JOB_FIRE);
-  assign alloc_early = alloc_fire && alloc_job.early;
-  assign alloc_early_id = alloc_job.early_id;
+  assign alloc_fire = alloc_q;
+  assign alloc_early = alloc_fire && alloc_fire_q.early;
+  assign alloc_early_id = alloc_fire_q.early_id;
 
   // A follower prepared at its hit holds the variant for an abort of the
   // frame ahead, and takes one more ID for the other variant
-  assign alloc_split = alloc_early && alloc_job.early_pair && alloc_job.has_lead;
-  assign alloc_two = alloc_fire && !alloc_early && alloc_job.has_lead;
+  assign alloc_split = alloc_early && alloc_fire_q.early_pair && alloc_fire_q.has_lead;
+  assign alloc_two = alloc_fire && !alloc_early && alloc_fire_q.has_lead;
 
   always_comb begin
     early_req = '{
-        sid: take_req.sid,
-        tmpl: take_req.tmpl,
-        tick: take_req.tick,
-        ctr_ahead: iss_ahead[take_req.sid],
-        tls: sess_tls[take_req.sid],
-        rec: iss_rec[take_req.sid],
+        sid: take_sid_q,
+        tmpl: take_tmpl_q,
+        tick: take_tick_q,
+        ctr_ahead: iss_ahead[take_sid_q],
+        tls: sess_tls[take_sid_q],
+        rec: iss_rec[take_sid_q],
         alt: 1'b0
     };
     commit_req = '{
-        sid: alloc_job.sid,
-        tmpl: alloc_job.tmpl,
-        tick: alloc_job.tick,
-        ctr_ahead: alloc_job.ctr_ahead,
-        tls: (alloc_job.hdr.mode != MODE_TCP),
-        rec: alloc_job.rec_seq,
+        sid: alloc_fire_q.sid,
+        tmpl: alloc_fire_q.tmpl,
+        tick: alloc_fire_q.tick,
+        ctr_ahead: alloc_fire_q.ctr_ahead,
+        tls: alloc_fire_q.tls,
+        rec: alloc_fire_q.rec,
         alt: 1'b0
     };
     alt_req = commit_req;
-    alt_req.ctr_ahead = alloc_job.alt_ctr_ahead;
-    alt_req.rec = alloc_job.alt_rec_seq;
+    alt_req.ctr_ahead = alloc_fire_q.alt_ctr_ahead;
+    alt_req.rec = alloc_fire_q.alt_rec;
     alt_req.alt = 1'b1;
   end
 
   // An early request is checked against its variant of the job. A mismatch
   // replaces the request, and sends it again if it was already taken.
   assign check_req = alloc_split ? alt_req : commit_req;
-  assign restart = alloc_early && ((req[alloc_early_id].rec != check_req.rec) ||
-                                   (req[alloc_early_id].ctr_ahead != check_req.ctr_ahead));
+  assign restart = alloc_early && ((req[alloc_early_id].rec != check_req.rec) || (settle(
+      req[alloc_early_id].ctr_ahead, req[alloc_early_id].sid
+  ) != settle(
+      check_req.ctr_ahead, check_req.sid
+  )));
   assign restart_taken = taken[alloc_early_id] || (out_take && (out_id == alloc_early_id));
 
-  // A hit that arrives while nothing waits is prepared in the cycle it enters
-  // the fire pool, on the highest free ID. The pool takes that ID if the hit
-  // goes on at once as its session's only frame, and otherwise it is dropped.
+  // A hit that arrives while nothing waits is prepared in the cycle it enters,
+  // on the highest free ID. The pool takes that ID if the hit goes on at once as
+  // its session's only frame, and otherwise it is dropped. While a fire can be
+  // offered in the same cycle, the hit leaves room for that fire's IDs.
+  logic spec_room;
   logic spec_go;
-  logic spec_used;
+  prep_id_t spec_pick;
   prep_req_t spec_req;
 
-  assign spec_go = hit_arrive && early_ok && !take && (wait_now == '0) && (!out_valid || out_take);
-  assign spec_used = spec_valid && take && take_req.early && (take_req.early_id == spec_id);
+  assign spec_room = fire_may ? (BudgetW'(free_count) >= reserve_now + BudgetW'(3)) :
+      (BudgetW'(free_count) > reserve_now);
+  assign spec_go = hit_arrive && spec_room && (wait_now == '0) && (!out_valid || out_take);
+  assign spec_pick = high_id[0];
 
   always_comb begin
     spec_req = '{
@@ -236,28 +373,27 @@ module mz_sess_prep
     end else begin
       spec_valid <= spec_go;
     end
-    spec_id <= early_id;
+    spec_id <= spec_pick;
   end
 
-  // Request contents, settled every cycle
+  // Request contents. A request of a hit or a take holds the commits up to the
+  // cycle before, one from an allocation is settled as it is written, and a
+  // waiting one is settled every cycle.
   always_ff @(posedge clk) begin
     for (int i = 0; i < PrepIds; i++) begin
-      if (spec_go && (early_id == prep_id_t'(i))) begin
+      if (spec_go && (spec_pick == prep_id_t'(i))) begin
         req[i] <= spec_req;
-        req[i].ctr_ahead <= settle(spec_req.ctr_ahead, spec_req.sid);
-      end else if (take_early && (take_req.early_id == prep_id_t'(i))) begin
+      end else if (take_give && (take_id_q == prep_id_t'(i))) begin
         req[i] <= early_req;
-        req[i].ctr_ahead <= settle(early_req.ctr_ahead, early_req.sid);
       end else if (restart && (alloc_early_id == prep_id_t'(i))) begin
         req[i] <= check_req;
         req[i].ctr_ahead <= settle(check_req.ctr_ahead, check_req.sid);
-      end else if ((alloc_fire && !alloc_early || alloc_split) && low_valid[0] &&
-                   (low_id[0] == prep_id_t'(i))) begin
+      end else if (give_q[0] && (give_id_q[0] == prep_id_t'(i))) begin
         req[i] <= alloc_two ? alt_req : commit_req;
         req[i].ctr_ahead <= settle(
             alloc_two ? alt_req.ctr_ahead : commit_req.ctr_ahead, commit_req.sid
         );
-      end else if (alloc_two && low_valid[1] && (low_id[1] == prep_id_t'(i))) begin
+      end else if (give_q[1] && (give_id_q[1] == prep_id_t'(i))) begin
         req[i] <= commit_req;
         req[i].ctr_ahead <= settle(commit_req.ctr_ahead, commit_req.sid);
       end else begin
@@ -265,6 +401,61 @@ module mz_sess_prep
       end
     end
   end
+
+  // IDs and rounds of the allocated frame's variants
+  flight_prep_t alloc_prep;
+  flight_prep_t job_prep;
+
+  always_comb begin
+    if (alloc_split) begin
+      alloc_prep = '{
+          two: 1'b1,
+          id: give_id_q[0],
+          round: round[give_id_q[0]],
+          alt_id: alloc_early_id,
+          alt_round: round[alloc_early_id] + prep_round_t'(restart && restart_taken)
+      };
+    end else if (alloc_early) begin
+      alloc_prep = '{
+          two: 1'b0,
+          id: alloc_early_id,
+          round: round[alloc_early_id] + prep_round_t'(restart && restart_taken),
+          alt_id: alloc_early_id,
+          alt_round: round[alloc_early_id] + prep_round_t'(restart && restart_taken)
+      };
+    end else if (alloc_fire_q.has_lead) begin
+      alloc_prep = '{
+          two: 1'b1,
+          id: give_id_q[1],
+          round: round[give_id_q[1]],
+          alt_id: give_id_q[0],
+          alt_round: round[give_id_q[0]]
+      };
+    end else begin
+      alloc_prep = '{
+          two: 1'b0,
+          id: give_id_q[0],
+          round: round[give_id_q[0]],
+          alt_id: give_id_q[0],
+          alt_round: round[give_id_q[0]]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      flight_prep[alloc_idx_q] <= alloc_prep;
+    end
+  end
+
+  // The frame builder can take a job in the cycle after its allocation, while
+  // its IDs are given here, so that job reads them on the way into the table
+  assign job_prep = (alloc_fire && (alloc_idx_q == job_idx)) ? alloc_prep : flight_prep[job_idx];
+
+  assign job_prep_id = job_prep.id;
+  assign job_prep_round = job_prep.round;
+  assign job_prep_alt_id = job_prep.alt_id;
+  assign job_prep_alt_round = job_prep.alt_round;
 
   // New requests of this cycle, one bit per ID
   logic [PrepIds-1:0] push;
@@ -276,31 +467,31 @@ module mz_sess_prep
     grab = '0;
     drop = '0;
     if (spec_go) begin
-      push[early_id] = 1'b1;
-      grab[early_id] = 1'b1;
+      push[spec_pick] = 1'b1;
+      grab[spec_pick] = 1'b1;
     end
-    if (spec_valid && !spec_used) begin
-      drop[spec_id] = 1'b1;
+    if (spec_chk && !spec_used) begin
+      drop[spec_chk_id] = 1'b1;
     end
-    if (take_early) begin
-      push[take_req.early_id] = 1'b1;
-      grab[take_req.early_id] = 1'b1;
+    if (take_give) begin
+      push[take_id_q] = 1'b1;
+      grab[take_id_q] = 1'b1;
     end
     if (restart && restart_taken) begin
       push[alloc_early_id] = 1'b1;
     end
-    if (alloc_fire && !alloc_early || alloc_split) begin
+    if (give_one) begin
       push[low_id[0]] = 1'b1;
       grab[low_id[0]] = 1'b1;
-      if (alloc_two) begin
-        push[low_id[1]] = 1'b1;
-        grab[low_id[1]] = 1'b1;
-      end
+    end
+    if (give_two) begin
+      push[low_id[1]] = 1'b1;
+      grab[low_id[1]] = 1'b1;
     end
     if (job_take) begin
-      drop[flight_prep[job_idx].id] = 1'b1;
-      if (flight_prep[job_idx].two) begin
-        drop[flight_prep[job_idx].alt_id] = 1'b1;
+      drop[job_prep.id] = 1'b1;
+      if (job_prep.two) begin
+        drop[job_prep.alt_id] = 1'b1;
       end
     end
   end
@@ -310,43 +501,40 @@ module mz_sess_prep
     if (rst) begin
       reserved <= '0;
     end else begin
-      reserved <= reserved + ((take && !take_req.early) ? CountW'(2) : '0) +
-          CountW'(take && take_req.early && take_req.early_pair) -
-          ((alloc_fire && !alloc_early) ? CountW'(2) : '0) -
-          CountW'(alloc_early && alloc_job.early_pair) - (refuse ? CountW'(2) : '0);
+      reserved <= CountW'(reserve_now) - ((alloc_now && !alloc_job.early) ? CountW'(2) : '0) -
+          CountW'(alloc_now_early && alloc_job.early_pair) - (refuse_q ? CountW'(2) : '0);
     end
   end
 
   // Present the oldest waiting request, else a new one at once
   logic pick_any;
   prep_id_t pick_id;
+  oldest_t waiting;
+  logic [OldestWidth-1:0][OldestWidth-1:0] older_wide;
+
+  always_comb begin
+    older_wide = '0;
+    for (int i = 0; i < PrepIds; i++) begin
+      for (int j = 0; j < PrepIds; j++) begin
+        older_wide[j][i] = older[j][i];
+      end
+    end
+  end
 
   assign out_take = out_valid && prep.ready;
   assign wait_now = want & ~(out_valid ? (PrepIds'(1) << out_id) : '0);
+  assign waiting  = oldest_pick(OldestWidth'(wait_now), older_wide);
 
   always_comb begin
-    pick_any = 1'b0;
-    pick_id  = '0;
-    for (int i = 0; i < PrepIds; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < PrepIds; j++) begin
-        if (wait_now[j] && older[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      if (wait_now[i] && !beaten) begin
-        pick_any = 1'b1;
-        pick_id  = prep_id_t'(i);
-      end
-    end
+    pick_any = waiting.valid;
+    pick_id  = prep_id_t'(waiting.index);
     if (!pick_any) begin
       if (spec_go) begin
         pick_any = 1'b1;
-        pick_id  = early_id;
-      end else if (take_early) begin
+        pick_id  = spec_pick;
+      end else if (take_give) begin
         pick_any = 1'b1;
-        pick_id  = take_req.early_id;
+        pick_id  = take_id_q;
       end else if (push != '0) begin
         pick_any = 1'b1;
         for (int i = PrepIds - 1; i >= 0; i--) begin
@@ -413,10 +601,11 @@ module mz_sess_prep
       end
     end else begin
       for (int i = 0; i < PrepIds; i++) begin
-        if (grab[i]) begin
-          owned[i] <= 1'b1;
-        end else if (drop[i]) begin
+        // A job taken in the cycle its IDs are given releases them at once
+        if (drop[i]) begin
           owned[i] <= 1'b0;
+        end else if (grab[i]) begin
+          owned[i] <= 1'b1;
         end
         if (push[i]) begin
           round[i] <= round[i] + 1'b1;
@@ -440,64 +629,26 @@ module mz_sess_prep
     end
   end
 
-  // IDs and counts of each frame's variants
-  always_ff @(posedge clk) begin
-    if (alloc_fire) begin
-      if (alloc_split) begin
-        flight_prep[alloc_idx] <= '{
-            two: 1'b1,
-            id: low_id[0],
-            round: round[low_id[0]] + 1'b1,
-            alt_id: alloc_early_id,
-            alt_round: round[alloc_early_id] + prep_round_t'(push[alloc_early_id])
-        };
-      end else if (alloc_early) begin
-        flight_prep[alloc_idx] <= '{
-            two: 1'b0,
-            id: alloc_early_id,
-            round: round[alloc_early_id] + prep_round_t'(push[alloc_early_id]),
-            alt_id: alloc_early_id,
-            alt_round: round[alloc_early_id] + prep_round_t'(push[alloc_early_id])
-        };
-      end else if (alloc_job.has_lead) begin
-        flight_prep[alloc_idx] <= '{
-            two: 1'b1,
-            id: low_id[1],
-            round: round[low_id[1]] + 1'b1,
-            alt_id: low_id[0],
-            alt_round: round[low_id[0]] + 1'b1
-        };
-      end else begin
-        flight_prep[alloc_idx] <= '{
-            two: 1'b0,
-            id: low_id[0],
-            round: round[low_id[0]] + 1'b1,
-            alt_id: low_id[0],
-            alt_round: round[low_id[0]] + 1'b1
-        };
-      end
-    end
-  end
+  // Present the request. One given by the allocation of the cycle before is
+  // written only now, so it is read from the registered allocation.
+  prep_req_t out_req;
 
-  assign job_prep_id = flight_prep[job_idx].id;
-  assign job_prep_round = flight_prep[job_idx].round;
-  assign job_prep_alt_id = flight_prep[job_idx].alt_id;
-  assign job_prep_alt_round = flight_prep[job_idx].alt_round;
-
-  // Present the request, with the counter commits that the template unit has
-  // not yet seen
   always_comb begin
+    if (give_q[0] && (out_id == give_id_q[0])) begin
+      out_req = alloc_two ? alt_req : commit_req;
+    end else if (give_q[1] && (out_id == give_id_q[1])) begin
+      out_req = commit_req;
+    end else begin
+      out_req = req[out_id];
+    end
     prep.valid = out_valid;
     prep.id = out_id;
-    prep.sid = req[out_id].sid;
-    prep.tmpl = req[out_id].tmpl;
-    prep.tick = req[out_id].tick;
-    prep.tls = req[out_id].tls;
-    prep.rec = req[out_id].rec;
-    prep.alt = req[out_id].alt;
-    for (int c = 0; c < AppCtrs; c++) begin
-      prep.ctr_ahead[c] = req[out_id].ctr_ahead[c] +
-          2'(ctr_valid && (ctr_sid == req[out_id].sid) && ctr_inc_mask[c]);
-    end
+    prep.sid = out_req.sid;
+    prep.tmpl = out_req.tmpl;
+    prep.tick = out_req.tick;
+    prep.tls = out_req.tls;
+    prep.rec = out_req.rec;
+    prep.alt = out_req.alt;
+    prep.ctr_ahead = out_req.ctr_ahead;
   end
 endmodule

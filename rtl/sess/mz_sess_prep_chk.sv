@@ -20,7 +20,13 @@ module mz_sess_prep_chk
     input prep_round_t id_round,
     input logic job_two,
     input prep_id_t job_alt_id,
-    input logic job_alt_owned
+    input logic job_alt_owned,
+    input logic commit_q,
+    input sid_t commit_sid_q,
+    input ctr_mask_t commit_mask_q,
+    input logic ctr_valid,
+    input sid_t ctr_sid,
+    input ctr_mask_t ctr_inc_mask
 );
   // An ID is given only when free, and never to two fires
   for (genvar i = 0; i < PrepIds; i++) begin : g_id
@@ -49,7 +55,7 @@ module mz_sess_prep_chk
   else $error("mz_sess_prep: request withdrawn before it was taken");
 
   // A job's IDs are still its own when the frame builder takes it, on their
-  // latest round
+  // latest round. Both may be given in the cycle of the take.
   a_prep_owned :
   assert property (@(posedge clk) disable iff (rst)
       job_take |-> owned[job_id] && (!job_two || job_alt_owned))
@@ -59,6 +65,14 @@ module mz_sess_prep_chk
   assert property (@(posedge clk) disable iff (rst) job_take |-> job_round == id_round)
   else $error("mz_sess_prep: job waits for a round its ID has passed");
 
+  // Requests are settled a cycle late, which only holds while the counter port
+  // carries exactly the commit of the cycle before
+  a_ctr_lag :
+  assert property (@(posedge clk) disable iff (rst)
+      ctr_valid == (commit_q && (commit_mask_q != '0)) &&
+      (!ctr_valid || (ctr_sid == commit_sid_q && ctr_inc_mask == commit_mask_q)))
+  else $error("mz_sess_prep: counter port does not follow the commit of the cycle before");
+
   logic unused_alt;
   assign unused_alt = ^job_alt_id;
 endmodule
@@ -66,20 +80,26 @@ endmodule
 bind mz_sess_prep mz_sess_prep_chk u_mz_sess_prep_chk (
     .clk(clk),
     .rst(rst),
-    .owned(owned),
+    .owned(owned | grab),
     .grab(grab),
-    .free(free),
+    .free(free_raw),
     .reserved(reserved),
     .spec_go(spec_go),
-    .spec_pick(early_id),
+    .spec_pick(spec_pick),
     .prep_valid(prep.valid),
     .prep_ready(prep.ready),
     .prep_id(prep.id),
     .job_take(job_take),
-    .job_id(flight_prep[job_idx].id),
-    .job_round(flight_prep[job_idx].round),
-    .id_round(round[flight_prep[job_idx].id]),
-    .job_two(flight_prep[job_idx].two),
-    .job_alt_id(flight_prep[job_idx].alt_id),
-    .job_alt_owned(owned[flight_prep[job_idx].alt_id])
+    .job_id(job_prep.id),
+    .job_round(job_prep.round),
+    .id_round(round[job_prep.id] + prep_round_t'(push[job_prep.id])),
+    .job_two(job_prep.two),
+    .job_alt_id(job_prep.alt_id),
+    .job_alt_owned(owned[job_prep.alt_id] || grab[job_prep.alt_id]),
+    .commit_q(commit_q),
+    .commit_sid_q(commit_sid_q),
+    .commit_mask_q(commit_mask_q),
+    .ctr_valid(ctr_valid),
+    .ctr_sid(ctr_sid),
+    .ctr_inc_mask(ctr_inc_mask)
 );
