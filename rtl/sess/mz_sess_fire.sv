@@ -87,6 +87,8 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] valid;
   logic [AgeW-1:0] age[FirePoolDepth];
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
+  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
+  logic [FirePoolDepth-1:0] behind;
 
   logic [FirePoolDepth-1:0] ready;
   logic [FirePoolDepth-1:0] doomed;
@@ -126,6 +128,10 @@ module mz_sess_fire
   logic hit_write;
   logic pool_pop;
   logic doom_pop;
+  logic pool_room;
+  logic hit_held;
+  logic [FirePoolW:0] free_count;
+  logic [FirePoolW:0] held_count;
 
   // Register the hit on entry. The refusal queue keeps room for it.
   always_ff @(posedge clk) begin
@@ -253,11 +259,18 @@ module mz_sess_fire
     end
   end
 
-  // Entry readiness and the oldest ready entry
+  // Entry readiness and the oldest ready entry. An entry is ready only as the
+  // oldest of its session, so that fires of one session leave in arming order.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
+      behind[i] = 1'b0;
+      for (int j = 0; j < FirePoolDepth; j++) begin
+        behind[i] = behind[i] || (valid[j] && older[j][i] && same_session[j][i]);
+      end
+    end
+    for (int i = 0; i < FirePoolDepth; i++) begin
       doomed[i] = valid[i] && doomed_q[i];
-      ready[i] = valid[i] && !late[i] && !doomed_q[i] &&
+      ready[i] = valid[i] && !late[i] && !doomed_q[i] && !behind[i] &&
           ((built_one[i] && ((entry_session[i] & go_single) != '0)) ||
            (built_pair[i] && ((entry_session[i] & fire_go) != '0)));
     end
@@ -295,8 +308,28 @@ module mz_sess_fire
     end
   end
 
+  // Take a hit only while the pool is sure to have a place for it when it is
+  // classified, counting the registered hit and the hit taken now, neither of
+  // which may leave at once. A full pool so holds the hits in the trigger unit.
+  always_comb begin
+    free_count = '0;
+    held_count = '0;
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      free_count = free_count + (FirePoolW + 1)'(!valid[i]);
+      held_count = held_count + (FirePoolW + 1)'(valid[i] && ((entry_session[i] & msg_started) != '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pool_room <= 1'b0;
+    end else begin
+      pool_room <= (free_count > (FirePoolW + 1)'(hit_valid) + (FirePoolW + 1)'(hit.valid && hit.ready));
+    end
+  end
+
   // Classify the hit in the cycle after it arrives
-  assign hit.ready  = refuse_room;
+  assign hit.ready  = refuse_room && pool_room;
   assign hit_accept = hit_valid;
   // Select the hit's session with its decoded bit, which is quicker than an index
   always_comb begin
@@ -311,7 +344,11 @@ module mz_sess_fire
       (hit_pair && ((hit_session & fire_go) != '0));
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
       hit_go && (same_sid == '0);
-  assign hit_full = !free_any || (32'(same_sid) >= FirePerSession);
+  // Only a fire held behind a started message is refused for room, so that at
+  // least two places stay open for fires that can go
+  assign hit_held = (hit_session & msg_started) != '0;
+  assign hit_full = !free_any || hit_held && ((32'(same_sid) >= FirePerSession) ||
+                                              (32'(held_count) >= HeldPlaces));
 
   always_comb begin
     hit_ref_valid = 1'b0;
@@ -462,6 +499,7 @@ module mz_sess_fire
       for (int j = 0; j < FirePoolDepth; j++) begin
         older[free_pick][j] <= 1'b0;
         older[j][free_pick] <= valid[j];
+        same_session[j][free_pick] <= (entry[j].sid == hit_entry.sid);
       end
     end
   end

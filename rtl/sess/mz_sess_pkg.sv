@@ -7,9 +7,9 @@ package mz_sess_pkg;
   localparam int unsigned FirePoolDepth = 8;
   localparam int unsigned FirePoolW = $clog2(FirePoolDepth);
   localparam int unsigned FirePerSession = 4;
-  /* verilator lint_off UNUSEDPARAM */
   // Pool places that fires held behind a started message may take in all
   localparam int unsigned HeldPlaces = 6;
+  /* verilator lint_off UNUSEDPARAM */
   // Places of the hit buffer, each lent to the trigger unit as one credit
   localparam int unsigned HitCredits = 4;
   // A prepare request waits until the port frees in at most this many cycles
