@@ -367,6 +367,10 @@ module mz_sess_prep
     };
   end
 
+  // Register the hit's request with its ID. It is written into the request
+  // registers in the next cycle, while the output reads it from here.
+  prep_req_t spec_req_q;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       spec_valid <= 1'b0;
@@ -374,15 +378,17 @@ module mz_sess_prep
       spec_valid <= spec_go;
     end
     spec_id <= spec_pick;
+    spec_req_q <= spec_req;
   end
 
-  // Request contents. A request of a hit or a take holds the commits up to the
-  // cycle before, one from an allocation is settled as it is written, and a
-  // waiting one is settled every cycle.
+  // Request contents. A take's request holds the commits up to the cycle
+  // before. One of a hit or an allocation is written a cycle after its event and
+  // settled as it is written, and a waiting one is settled every cycle.
   always_ff @(posedge clk) begin
     for (int i = 0; i < PrepIds; i++) begin
-      if (spec_go && (spec_pick == prep_id_t'(i))) begin
-        req[i] <= spec_req;
+      if (spec_valid && (spec_id == prep_id_t'(i))) begin
+        req[i] <= spec_req_q;
+        req[i].ctr_ahead <= settle(spec_req_q.ctr_ahead, spec_req_q.sid);
       end else if (take_give && (take_id_q == prep_id_t'(i))) begin
         req[i] <= early_req;
       end else if (restart && (alloc_early_id == prep_id_t'(i))) begin
@@ -629,12 +635,14 @@ module mz_sess_prep
     end
   end
 
-  // Present the request. One given by the allocation of the cycle before is
-  // written only now, so it is read from the registered allocation.
+  // Present the request. One given to a hit or by the allocation of the cycle
+  // before is written only now, so it is read from its register.
   prep_req_t out_req;
 
   always_comb begin
-    if (give_q[0] && (out_id == give_id_q[0])) begin
+    if (spec_valid && (out_id == spec_id)) begin
+      out_req = spec_req_q;
+    end else if (give_q[0] && (out_id == give_id_q[0])) begin
       out_req = alloc_two ? alt_req : commit_req;
     end else if (give_q[1] && (out_id == give_id_q[1])) begin
       out_req = commit_req;
