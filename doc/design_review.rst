@@ -226,7 +226,7 @@ The register-boundary plan of the session unit (doc/sess_pipeline.rst) was revie
 * A fire behind a 1,024-byte host record
 * A reset, a handback and a stopped session in mid-operation against the new registers (stale eligibility, the one-hot correction, an ID released in the cycle another is asked for, credits at a reset)
 
-The refused hits, the full pool, the credits at a reset and the ID released in the cycle of another give showed no fault. The one engine reset sets the trigger unit's credit count to 4 and empties the hit buffer in the same cycle. A refused hit sent in cycle 3 leaves the buffer in 4 and its credit is back in 6, so a tick 4 cycles later finds three credits or more. A give reads the free count registered before a release, so a released ID can only be given late, never twice. The findings below are open. The plan has not been changed for them yet, and no test named in the last column has been run against it.
+The refused hits, the full pool, the credits at a reset and the ID released in the cycle of another give showed no fault. The one engine reset sets the trigger unit's credit count to 4 and empties the hit buffer in the same cycle. A refused hit sent in cycle 3 leaves the buffer in 4 and its credit is back in 6, so a tick 4 cycles later finds three credits or more. A give reads the free count registered before a release, so a released ID can only be given late, never twice. SP-1 and SP-3 have been taken into the plan, and their last column gives what was run. The other findings are open, the plan has not been changed for them yet, and no test named in their last column has been run against it.
 
 On the first fire the plan adds one register, the job register of stage B, and wins its cycle back by taking the hit from the trigger unit's output register in cycle 3. The prepare request is given in 3 and taken in 5, as before, so beat 0 stays at cycle 10 on a plain session and 12 on a TLS session, with no cycle to spare. The credits, the registered vectors, the registered counts and the later release cost no cycle on an idle port. The plan gives no figure for the hit take, whose 512-to-1 select of slot bits it names as the first path to read in the unit run. A TLS hit that misses the take reaches beat 0 in cycle 15 (see SP-3), so that path carries the whole budget.
 
@@ -235,14 +235,14 @@ On the first fire the plan adds one register, the job register of stage B, and w
    =====  ============================================================  ========  ============================================================  ========================================================
    ID     Failing case                                                  Severity  Fix                                                           Test or run
    =====  ============================================================  ========  ============================================================  ========================================================
-   SP-1   Two hits of one tick on idle plain session X leave the        High      The hit take and an entry's ready bits also require that no   New top_sp1_same_session_order (plain session with stage
-          trigger unit in cycles 3 and 4. Stage A's buffer is full in             older hit of the session waits in the hit buffer or the       A full at the first hit, TLS session with the first
-          3, so H1 goes to the hit buffer (4) and the pool (5), and               pool. The buffer and the pool register a per-session vector   template's slot being rebuilt), top_second_fire,
-          its ready bits are set only in 6. In 4 stage A has room, no             of waiting hits that leaves out a hit taken last cycle (so    top_dr1_second_fire
-          pool entry is ready and X is not masked, so the hit take                the second fire of the plan's table is not delayed), and an
-          puts H2 into stage A as X's only frame. H2 leaves first on              entry is ready only as the oldest entry of its session.
-          sequence s and H1 follows, against arming order. The same
-          happens when H1 waits in the pool for its template's slot
+   SP-1   Two hits of one tick on idle plain session X leave the        High      The hit take and an entry's ready bits also require that no   Plan changed (sections Fire pool and Scheduler). Built
+          trigger unit in cycles 3 and 4. Stage A's buffer is full in             older hit of the session waits in the hit buffer or the       in mz_sess_fire: an entry is ready only as the oldest of
+          3, so H1 goes to the hit buffer (4) and the pool (5), and               pool. The buffer and the pool register a per-session vector   its session, and the present hit path takes a hit at
+          its ready bits are set only in 6. In 4 stage A has room, no             of waiting hits that leaves out a hit taken last cycle (so    once only with no entry of its session in the pool. Run
+          pool entry is ready and X is not masked, so the hit take                the second fire of the plan's table is not delayed), and an   with make test, all passing: unit_sess, top_second_fire,
+          puts H2 into stage A as X's only frame. H2 leaves first on              entry is ready only as the oldest entry of its session.       top_dr1_second_fire, top_fire_order, top_ht1_three_hits,
+          sequence s and H1 follows, against arming order. The same                                                                             top_full_tick. top_sp1_same_session_order is not written
+          happens when H1 waits in the pool for its template's slot                                                                             yet, and the hit buffer's vector waits for the buffer.
           and H2's slot is current, and the pool's per-entry ready
           bits let a younger entry of a session go before an older
           one.
@@ -258,12 +258,12 @@ On the first fire the plan adds one register, the job register of stage B, and w
           leaves ahead of the first segment, so records no longer
           commit in order. A handback applied in h + 1 leaves the
           session's fire bit set in h + 1 and h + 2 in the same way.
-   SP-3   Session Y has a started host message that waits for ring      High      The take waits only for an offered entry, whose ready bit     New top_sp3_tick_beside_held_fire (TLS and plain),
-          space between segments, so the port is idle, and a fire of Y            and session fire bit are both set. Select the eight entries'  top_tls_tick_to_wire, top_tick_to_wire
-          waits behind it in the pool with fire_ready_single set                  fire bits from the registered vector beside the slot lookup,
-          because its slot is current. A tick hits idle TLS session X.            so the test adds no depth to the take's longest path.
-          The hit take requires that no pool entry is ready, and Y's
-          entry is ready though not offered. X's hit therefore goes to
+   SP-3   Session Y has a started host message that waits for ring      High      The take waits only for an offered entry, whose ready bit     Plan changed (section Scheduler). In the present RTL an
+          space between segments, so the port is idle, and a fire of Y            and session fire bit are both set. Select the eight entries'  entry's ready bit already holds its session's fire bit,
+          waits behind it in the pool with fire_ready_single set                  fire bits from the registered vector beside the slot lookup,  so a held fire never holds another session's hit. Run
+          because its slot is current. A tick hits idle TLS session X.            so the test adds no depth to the take's longest path.         with make test, all passing: top_tls_tick_to_wire,
+          The hit take requires that no pool entry is ready, and Y's                                                                            top_tick_to_wire, top_ht2_stalled_session.
+          entry is ready though not offered. X's hit therefore goes to                                                                          top_sp3_tick_beside_held_fire is not written yet.
           the hit buffer (4), the pool (5) and the pick (6), the take-
           time give writes its request in 7 (P = 8), and the frame
           builder takes the job in 11. Beat 0 comes in cycle 15 (13 on

@@ -110,10 +110,14 @@ A hit leaves the buffer in one of three ways, each decided from registers:
 
 The head waits in the buffer while its way out has no room. A full pool therefore fills the buffer, the credits run out, and the hits stay in ``mz_trig``'s hit queue, which holds ticks while it cannot take a full tick's hits. This is the full-pool hold that the architecture describes (section "Fire path"), and no hit on an idle session is refused for lack of room. Such a hit waits until a pool fire leaves, which the slot build of the waiting fires (160 cycles) or ``FIRE_WAIT_LIMIT`` bounds.
 
+Until the credits and the hit buffer are built, the pool alone holds the hit queue. ``hit.ready`` is a register of ``mz_sess_fire``. It is set when the free places of the pool outnumber the hits that may still take one, which are the registered hit and the hit taken in the same cycle, because neither can be known to leave at once. It needs room in the refusal queue as today. A place freed in a cycle is seen one cycle later. A hit is refused with QUEUE_FULL only when it must wait behind a started message while 4 fires of its session, or ``HeldPlaces`` = 6 of all sessions, already wait in the pool.
+
 Fire pool
 =========
 
 The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire ages only in the pool, as today, so the wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
+
+An entry is ready only as the oldest entry of its session in the pool. The pool registers, with each entry as it is written, which older entries belong to the same session, so the test reads registers only. Fires of one session therefore leave in arming order, even when an older entry waits for its template's slot and a younger one's slot is current.
 
 Readiness is computed a cycle ahead. For every entry the pool registers two bits: ready as its session's only frame (``fire_ready_single``), and ready as a follower of one undecided frame (``fire_ready_pair``). A follower is ready when every outcome whose record slot is current can be prepared, and at least the outcome for an abort of the frame ahead can. The record of each outcome and the state of its slot are registered on their own (``slot_commit_ok`` and ``slot_abort_ok``), so the scheduler learns which variants a follower will carry.
 
@@ -148,7 +152,7 @@ Stage A entry
 
 The scheduler issues into a stage A buffer of two entries, and issues while the buffer's registered occupancy is below two. A stall in stage B fills the second entry instead of reaching the pick, so the pick never reads a ready from stage B, C or the job port.
 
-A hit can go straight into stage A in the cycle it arrives (the hit take), if it could be taken from the pool in that cycle: as its session's only frame, or as a follower with both slots current. It is taken when no pool entry is ready and stage A has room, because a fire goes ahead of every other kind of job. The take reads ``mz_trig``'s output register, the scheduler's registered fire vector, the pool's registered ready bits, and for the slot lookup the GHASH unit's registered slot bits, the pool's registered stale marks and the commit block's issued record parity. The lookup is the same package function, ``judge_slots`` in ``mz_sess_pkg``, that the pool uses for its entries, and the 512-to-1 select of the template's slot bits is expected to be the longest part of the take. It is the first path to read in the unit run. The buffer sees the take as a registered pulse in the next cycle and gives the hit no pool place. A hit that is not taken is classified from the buffer as described under `Hit credits`_.
+A hit can go straight into stage A in the cycle it arrives (the hit take), if it could be taken from the pool in that cycle: as its session's only frame, or as a follower with both slots current. It is taken when no pool entry is offered and stage A has room, because a fire goes ahead of every other kind of job. An entry is offered when its ready bit and its session's fire bit are both set, and the eight entries' fire bits are selected from the registered vector beside the slot lookup, so the test adds no depth to the take's longest path. An entry that is ready but not offered, such as a fire held behind a started message, never holds the hit of another session. The hit is also taken only if no older hit of its session waits in the hit buffer or the pool. The buffer and the pool register a per-session vector of waiting hits, which leaves out a hit taken in the cycle before, so the second fire of the cycle tables is not delayed. The take reads ``mz_trig``'s output register, the scheduler's registered fire vector, the pool's registered ready bits, and for the slot lookup the GHASH unit's registered slot bits, the pool's registered stale marks and the commit block's issued record parity. The lookup is the same package function, ``judge_slots`` in ``mz_sess_pkg``, that the pool uses for its entries, and the 512-to-1 select of the template's slot bits is expected to be the longest part of the take. It is the first path to read in the unit run. The buffer sees the take as a registered pulse in the next cycle and gives the hit no pool place. A hit that is not taken is classified from the buffer as described under `Hit credits`_.
 
 Build split
 -----------
@@ -176,13 +180,33 @@ The snapshot replaces today's sample of stage A. It is used only if no frame eve
 Prepare IDs
 ===========
 
-``mz_sess_prep`` keeps its free count and reserve as registers, written with the next value in every cycle. ``early_ok``, ``pair_ok`` and the highest and two lowest free IDs are registered from those next values, so a give reads no ownership bit of the same cycle.
+``mz_sess_prep`` registers the scheduler's take and the allocated job on entry, so no request register, round, age bit or life count reads the scheduler's pick of the same cycle. The request registers are written only from registers: a hit's request and an allocation's are registered first and written a cycle later, and the request output reads them from those registers in the cycle of the write. The free IDs, the free count and the reserve are formed from the registers of ``mz_sess_prep`` alone, and an ID given by the registered take is left out of the free IDs until its own bit is set. ``early_ok`` and ``pair_ok`` compare the free count with the reserve, which counts the registered take as already booked.
 
-* Hit-time give. In the cycle a hit with ``spec = header`` arrives unrefused, an ID is given if ``early_ok`` and the registered ``fire_go`` bit of the hit's session are set. If the hit is not taken in that cycle, the ID is dropped in the next, as today. The request is written from the issued numbers, which are registers of ``u_commit``, and presented in the next cycle, as today.
-* Take-time give. A fire taken from the pool on its own gets the registered highest free ID. A follower taken for its abort outcome alone gets it as well, with a request written from its lead's flight entry.
-* Allocation give. A follower's IDs are given in the alloc stage from the two registered lowest free IDs, reserved when the scheduler took the fire.
+.. table:: Gives
 
-The stamp check compares the job register with the request registers of its IDs in the alloc stage, both registered, and registers the result with the job. A mismatch is written back to the request in the next cycle. The job names the round it will need, which is the next round on a mismatch, so the frame builder never takes a job on a request that is about to be replaced.
+   ===========  ====================  =========================================================
+   Give         ID                    Request
+   ===========  ====================  =========================================================
+   Hit time     Highest free          Registered from the issued numbers as the hit arrives
+                                      and written one cycle later. The output reads the
+                                      register in that cycle, so the request is presented in
+                                      the cycle after the hit
+   Take time    Second highest free   Written from the registered take, presented one cycle
+                (the highest when     after the take
+                only one is free)
+   Allocation   Two lowest free       Chosen in the alloc stage, written from the registered
+                                      job one cycle later. The output reads the registered job
+                                      while the write is due, so the request is presented in
+                                      the cycle after the allocation
+   ===========  ====================  =========================================================
+
+* Hit-time give. In the cycle a hit with ``spec = header`` arrives unrefused and the fire bit of its session is set, an ID is given if the free count exceeds the reserve. While the pool or the registered hit can offer a fire in the same cycle (``fire_may``, from registers of the pool), the hit needs three free IDs beyond the reserve instead, which leaves room for any give or reserve of that fire. The give therefore never waits for the take of the same cycle. If the hit is not taken in the next cycle, the ID is dropped one cycle later, when the registered take shows it unused.
+* Take-time give. A fire taken from the pool on its own gets the second highest free ID, so that a hit-time give in the same cycle, which takes the highest, never meets it.
+* Allocation give. A follower's IDs are given in the alloc stage from the two lowest free IDs, reserved when the scheduler took the fire.
+
+The stamp check compares the registered job with the request of its early ID in the cycle after the allocation. A mismatch replaces the request in that cycle, and sends it again under the next round if the template unit has already taken it. The frame builder can take a job in the cycle after its allocation, while its IDs and rounds are being written, so in that cycle it reads them from the registered allocation, and a take in that cycle releases IDs given in it.
+
+A waiting request is settled with the counter commit of the cycle before. The template unit receives that commit on the counter port in the same cycle, so a request is presented as it is stored. A bound checker asserts that the counter port carries exactly the commit of the cycle before.
 
 An ID is released in the cycle after the frame builder's take of its job. The take is registered (``job_take_q``) with the job's IDs, which now travel in the output register, and the release updates the free count from that register. An ID is therefore free one cycle later than today. None of the cycle tables below needs an ID in the cycle after its release.
 
