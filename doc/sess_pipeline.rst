@@ -54,6 +54,21 @@ The unit alone, synthesized at commit ``13112bc`` with ``make synth TOP=mz_sess 
 
 In the unit run no endpoint in ``spare_job``, ``out_job`` or ``c_chk`` fails, but the build's header register reaches the flight entries of ``u_commit`` with -5.1 ps. The build paths of the merged run are cut as well, because the unit run does not show the loads that the merged design puts on them. The control state reaches the prepare requests through ``fire_go``, the direct hit and the give, and the scheduler's stage A through the request pick. The timer request reaches the probe flags through the session decode of ``tmr_req.sid``, which is registered on entry in the new plan like the handback request.
 
+With the prepare-ID registers of the fire side in (section `Prepare IDs`_) and the scheduler unchanged, the same unit run gives a worst slack of -152.4 ps, a total negative slack of -11,735 ps and 214 failing endpoints. What fails is the request pick. The control state reaches the scheduler's stage A and the registered take of ``mz_sess_prep`` through ``fire_go``, ``pipe_busy``, the pool's ready bits and its oldest pick. The registered eligibility vectors of the scheduler side (section `Eligibility vectors`_) are meant to cut both, and are not built yet.
+
+.. table:: Failing endpoints with the prepare-ID registers in (``make synth TOP=mz_sess NPROC=2``)
+
+   ==========================  ==========================================  =========  ================
+   From                        To                                          Endpoints  Worst slack (ps)
+   ==========================  ==========================================  =========  ================
+   ``u_ctl.state``             ``u_sched.a_req``                           122        -152.4
+   ``u_ctl.state``             ``u_prep.take_early_q``, ``take_pair_q``    2          -119.6
+   ``u_ctl.state``             ``u_prep.take_tick_q``, ``take_tmpl_q``     84         -74.4
+   ``u_sched.u_build.hdr_q``   ``u_sched.spare_job``, ``out_job``,         5          -11.2
+                               ``u_commit.flight``
+   ``u_sched.u_tsclk.rem``     ``u_sched.u_tsclk.carry_q``                 1          -9.4
+   ==========================  ==========================================  =========  ================
+
 Block boundaries
 ================
 
