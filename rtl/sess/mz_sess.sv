@@ -101,6 +101,9 @@ module mz_sess
   logic prep_pair_ok;
   logic prep_hit;
   logic prep_fire_may;
+  sid_t prep_taken_sid;
+  tmpl_t prep_taken_tmpl;
+  tick_t prep_taken_tick;
   logic prep_spec_valid;
   prep_id_t prep_spec_id;
   logic ref_room;
@@ -383,6 +386,9 @@ module mz_sess
       .prep_pair_ok(prep_pair_ok),
       .prep_hit(prep_hit),
       .prep_fire_may(prep_fire_may),
+      .prep_taken_sid(prep_taken_sid),
+      .prep_taken_tmpl(prep_taken_tmpl),
+      .prep_taken_tick(prep_taken_tick),
       .prep_spec_valid(prep_spec_valid),
       .prep_spec_id(prep_spec_id),
       .fire_valid(fire_valid),
@@ -648,6 +654,9 @@ module mz_sess
       .spec_id(prep_spec_id),
       .take(fire_take),
       .take_req(fire_req),
+      .taken_sid(prep_taken_sid),
+      .taken_tmpl(prep_taken_tmpl),
+      .taken_tick(prep_taken_tick),
       .iss_rec(iss_rec),
       .iss_ahead(iss_ahead),
       .sess_tls(sess_tls),

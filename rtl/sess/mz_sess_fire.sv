@@ -43,6 +43,9 @@ module mz_sess_fire
     input logic prep_pair_ok,
     output logic prep_hit,
     output logic prep_fire_may,
+    output sid_t prep_taken_sid,
+    output tmpl_t prep_taken_tmpl,
+    output tick_t prep_taken_tick,
     input logic prep_spec_valid,
     input prep_id_t prep_spec_id,
 
@@ -390,6 +393,19 @@ module mz_sess_fire
   // an abort of the frame ahead when it follows one
   assign prep_hit = hit.valid && hit.ready && !hit.refuse && (hit.spec == SPEC_HEADER) &&
       fire_go[hit.sid];
+
+  // Give the fields of the last cycle's take from its entry. A hit taken at once
+  // was written into the free entry in the same cycle, which stays intact for
+  // one more cycle, so no field of the late pick needs a register of its own.
+  logic [FirePoolW-1:0] taken_index;
+
+  always_ff @(posedge clk) begin
+    taken_index <= pool_any ? pool_pick : free_pick;
+  end
+
+  assign prep_taken_sid = entry[taken_index].sid;
+  assign prep_taken_tmpl = entry[taken_index].tmpl;
+  assign prep_taken_tick = entry[taken_index].tick;
 
   // A fire can be offered only from the pool or the registered hit, so the
   // preparation of an entering hit reads these registers to leave room for it

@@ -28,6 +28,10 @@ module mz_sess_prep
     // Only the fields that a preparation needs are read
     input job_req_t take_req,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Fields of the fire taken in the cycle before, read from the pool
+    input sid_t taken_sid,
+    input tmpl_t taken_tmpl,
+    input tick_t taken_tick,
     input rec_t iss_rec[CfgSessions],
     input ctr_ahead_t iss_ahead[CfgSessions],
     input logic [CfgSessions-1:0] sess_tls,
@@ -165,9 +169,6 @@ module mz_sess_prep
   logic take_early_q;
   logic take_pair_q;
   prep_id_t take_id_q;
-  sid_t take_sid_q;
-  tmpl_t take_tmpl_q;
-  tick_t take_tick_q;
   logic alloc_q;
   logic [1:0] give_q;
   prep_id_t [1:0] give_id_q;
@@ -190,9 +191,6 @@ module mz_sess_prep
     take_early_q <= take_req.early;
     take_pair_q <= take_req.early_pair;
     take_id_q <= take_req.early_id;
-    take_sid_q <= take_req.sid;
-    take_tmpl_q <= take_req.tmpl;
-    take_tick_q <= take_req.tick;
     alloc_idx_q <= alloc_idx;
     give_id_q <= low_id;
     alloc_fire_q <= '{
@@ -308,12 +306,12 @@ module mz_sess_prep
 
   always_comb begin
     early_req = '{
-        sid: take_sid_q,
-        tmpl: take_tmpl_q,
-        tick: take_tick_q,
-        ctr_ahead: iss_ahead[take_sid_q],
-        tls: sess_tls[take_sid_q],
-        rec: iss_rec[take_sid_q],
+        sid: taken_sid,
+        tmpl: taken_tmpl,
+        tick: taken_tick,
+        ctr_ahead: iss_ahead[taken_sid],
+        tls: sess_tls[taken_sid],
+        rec: iss_rec[taken_sid],
         alt: 1'b0
     };
     commit_req = '{

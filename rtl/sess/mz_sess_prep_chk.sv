@@ -26,7 +26,14 @@ module mz_sess_prep_chk
     input ctr_mask_t commit_mask_q,
     input logic ctr_valid,
     input sid_t ctr_sid,
-    input ctr_mask_t ctr_inc_mask
+    input ctr_mask_t ctr_inc_mask,
+    input logic take,
+    input sid_t take_sid,
+    input tmpl_t take_tmpl,
+    input tick_t take_tick,
+    input sid_t taken_sid,
+    input tmpl_t taken_tmpl,
+    input tick_t taken_tick
 );
   // An ID is given only when free, and never to two fires
   for (genvar i = 0; i < PrepIds; i++) begin : g_id
@@ -73,6 +80,19 @@ module mz_sess_prep_chk
       (!ctr_valid || (ctr_sid == commit_sid_q && ctr_inc_mask == commit_mask_q)))
   else $error("mz_sess_prep: counter port does not follow the commit of the cycle before");
 
+  // The pool gives a take's fields a cycle late from the taken entry
+  a_taken_fields :
+  assert property (@(posedge clk) disable iff (rst) $past(
+      take
+  ) |-> taken_sid == $past(
+      take_sid
+  ) && taken_tmpl == $past(
+      take_tmpl
+  ) && taken_tick == $past(
+      take_tick
+  ))
+  else $error("mz_sess_prep: fields of the last take differ from the taken fire");
+
   logic unused_alt;
   assign unused_alt = ^job_alt_id;
 endmodule
@@ -101,5 +121,12 @@ bind mz_sess_prep mz_sess_prep_chk u_mz_sess_prep_chk (
     .commit_mask_q(commit_mask_q),
     .ctr_valid(ctr_valid),
     .ctr_sid(ctr_sid),
-    .ctr_inc_mask(ctr_inc_mask)
+    .ctr_inc_mask(ctr_inc_mask),
+    .take(take),
+    .take_sid(take_req.sid),
+    .take_tmpl(take_req.tmpl),
+    .take_tick(take_req.tick),
+    .taken_sid(taken_sid),
+    .taken_tmpl(taken_tmpl),
+    .taken_tick(taken_tick)
 );
