@@ -54,19 +54,18 @@ The unit alone, synthesized at commit ``13112bc`` with ``make synth TOP=mz_sess 
 
 In the unit run no endpoint in ``spare_job``, ``out_job`` or ``c_chk`` fails, but the build's header register reaches the flight entries of ``u_commit`` with -5.1 ps. The build paths of the merged run are cut as well, because the unit run does not show the loads that the merged design puts on them. The control state reaches the prepare requests through ``fire_go``, the direct hit and the give, and the scheduler's stage A through the request pick. The timer request reaches the probe flags through the session decode of ``tmr_req.sid``, which is registered on entry in the new plan like the handback request.
 
-With the prepare-ID registers of the fire side in (section `Prepare IDs`_) and the scheduler unchanged, the same unit run gives a worst slack of -152.4 ps, a total negative slack of -11,735 ps and 214 failing endpoints. What fails is the request pick. The control state reaches the scheduler's stage A and the registered take of ``mz_sess_prep`` through ``fire_go``, ``pipe_busy``, the pool's ready bits and its oldest pick. The registered eligibility vectors of the scheduler side (section `Eligibility vectors`_) are meant to cut both, and are not built yet.
+With the prepare-ID registers of the fire side in (section `Prepare IDs`_) and the scheduler unchanged, the same unit run gives a worst slack of -113.1 ps, a total negative slack of -1,355 ps and 35 failing endpoints, none of them in ``mz_sess_prep`` or ``mz_sess_fire``. The request pick, the timer request and the install words remain.
 
 .. table:: Failing endpoints with the prepare-ID registers in (``make synth TOP=mz_sess NPROC=2``)
 
    ==========================  ==========================================  =========  ================
    From                        To                                          Endpoints  Worst slack (ps)
    ==========================  ==========================================  =========  ================
-   ``u_ctl.state``             ``u_sched.a_req``                           122        -152.4
-   ``u_ctl.state``             ``u_prep.take_early_q``, ``take_pair_q``    2          -119.6
-   ``u_ctl.state``             ``u_prep.take_tick_q``, ``take_tmpl_q``     84         -74.4
-   ``u_sched.u_build.hdr_q``   ``u_sched.spare_job``, ``out_job``,         5          -11.2
-                               ``u_commit.flight``
-   ``u_sched.u_tsclk.rem``     ``u_sched.u_tsclk.carry_q``                 1          -9.4
+   ``u_sched.c_valid``         ``u_sched.a_req``                           7          -113.1
+   ``tmr_req.sid``             ``u_sched.probe_pend``                      3          -52.0
+   ``u_sched.c_valid``         ``u_table.u_hdr_ram`` (header read)         20         -47.4
+   ``u_ctl.words``             ``u_ctl.order_next``                        3          -45.3
+   ``u_ctl.state``             ``u_sched.c_chk``                           2          -17.3
    ==========================  ==========================================  =========  ================
 
 Block boundaries
@@ -206,9 +205,9 @@ Prepare IDs
                                       and written one cycle later. The output reads the
                                       register in that cycle, so the request is presented in
                                       the cycle after the hit
-   Take time    Second highest free   Written from the registered take, presented one cycle
-                (the highest when     after the take
-                only one is free)
+   Take time    Second highest free   Written one cycle after the take from the taken entry,
+                (the highest when     which the pool reads by a registered index, and
+                only one is free)     presented in the next cycle
    Allocation   Two lowest free       Chosen in the alloc stage, written from the registered
                                       job one cycle later. The output reads the registered job
                                       while the write is due, so the request is presented in
