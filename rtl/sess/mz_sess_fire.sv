@@ -42,6 +42,10 @@ module mz_sess_fire
     input prep_id_t prep_early_id,
     input logic prep_pair_ok,
     output logic prep_hit,
+    output logic prep_fire_may,
+    output sid_t prep_taken_sid,
+    output tmpl_t prep_taken_tmpl,
+    output tick_t prep_taken_tick,
     input logic prep_spec_valid,
     input prep_id_t prep_spec_id,
 
@@ -86,6 +90,8 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] valid;
   logic [AgeW-1:0] age[FirePoolDepth];
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
+  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
+  logic [FirePoolDepth-1:0] behind;
 
   logic [FirePoolDepth-1:0] ready;
   logic [FirePoolDepth-1:0] doomed;
@@ -125,6 +131,10 @@ module mz_sess_fire
   logic hit_write;
   logic pool_pop;
   logic doom_pop;
+  logic pool_room;
+  logic hit_held;
+  logic [FirePoolW:0] free_count;
+  logic [FirePoolW:0] held_count;
 
   // Register the hit on entry. The refusal queue keeps room for it.
   always_ff @(posedge clk) begin
@@ -187,25 +197,16 @@ module mz_sess_fire
     end
   end
 
-  // Judge a TLS fire on the record it issues alone, and on both records for
-  // the case that it follows an open frame and is prepared in two variants.
-  // The template's two slot bits are picked first, so the late session terms
-  // only meet them at the end.
+  // Pick the template's two slot bits first, so that the late session terms only
+  // meet them at the end of the judgement
   function automatic logic [1:0] slot_pair(input tmpl_t tmpl);
     return {slot_ready[{TmplIdxW'(tmpl), 1'b1}], slot_ready[{TmplIdxW'(tmpl), 1'b0}]};
   endfunction
 
-  function automatic logic [1:0] judge(input logic [1:0] pair, input logic tls, input logic odd,
-                                       input logic moving, input logic [1:0] stale);
-    logic [1:0] ok;
-    ok = pair & ~stale;
-    return {!tls || (odd ? ok[1] : ok[0]), !tls || (ok == 2'b11)} & {2{!moving}};
-  endfunction
-
   // Look the slots of the hit up on entry, unless its session's record is about to move
   always_ff @(posedge clk) begin
-    {hit_one, hit_pair} <= judge(slot_pair(hit.tmpl), sess_tls[hit.sid], rec_slot[hit.sid],
-                                 pend[hit.sid], stale_now[hit.sid]);
+    {hit_one, hit_pair} <= judge_slots(slot_pair(hit.tmpl), sess_tls[hit.sid], rec_slot[hit.sid],
+                                       pend[hit.sid], stale_now[hit.sid]);
   end
 
   // Look the slots of the waiting fires up a cycle ahead. A fire entering the pool
@@ -223,7 +224,7 @@ module mz_sess_fire
       tls = (entry_session[i] & sess_tls) != '0;
       odd = (entry_session[i] & rec_slot) != '0;
       moving = (entry_session[i] & pend) != '0;
-      {one_now[i], pair_now[i]} = judge(slot_pair(entry[i].tmpl), tls, odd, moving, stale);
+      {one_now[i], pair_now[i]} = judge_slots(slot_pair(entry[i].tmpl), tls, odd, moving, stale);
     end
   end
 
@@ -261,34 +262,27 @@ module mz_sess_fire
     end
   end
 
-  // Entry readiness and the oldest ready entry
+  // Entry readiness and the oldest ready entry. An entry is ready only as the
+  // oldest of its session, so that fires of one session leave in arming order.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
+      behind[i] = 1'b0;
+      for (int j = 0; j < FirePoolDepth; j++) begin
+        behind[i] = behind[i] || (valid[j] && older[j][i] && same_session[j][i]);
+      end
+    end
+    for (int i = 0; i < FirePoolDepth; i++) begin
       doomed[i] = valid[i] && doomed_q[i];
-      ready[i] = valid[i] && !late[i] && !doomed_q[i] &&
+      ready[i] = valid[i] && !late[i] && !doomed_q[i] && !behind[i] &&
           ((built_one[i] && ((entry_session[i] & go_single) != '0)) ||
            (built_pair[i] && ((entry_session[i] & fire_go) != '0)));
     end
-    pool_any  = 1'b0;
-    pool_pick = '0;
-    for (int i = 0; i < FirePoolDepth; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < FirePoolDepth; j++) begin
-        if (ready[j] && older[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      if (ready[i] && !beaten) begin
-        pool_any  = 1'b1;
-        pool_pick = FirePoolW'(i);
-      end
-    end
-    doom_any  = 1'b0;
+    {pool_any, pool_pick} = oldest_pick(ready, older);
+    doom_any = 1'b0;
     doom_pick = '0;
-    free_any  = 1'b0;
+    free_any = 1'b0;
     free_pick = '0;
-    same_sid  = '0;
+    same_sid = '0;
     for (int i = FirePoolDepth - 1; i >= 0; i--) begin
       if (doomed[i]) begin
         doom_any  = 1'b1;
@@ -317,8 +311,28 @@ module mz_sess_fire
     end
   end
 
+  // Take a hit only while the pool is sure to have a place for it when it is
+  // classified, counting the registered hit and the hit taken now, neither of
+  // which may leave at once. A full pool so holds the hits in the trigger unit.
+  always_comb begin
+    free_count = '0;
+    held_count = '0;
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      free_count = free_count + (FirePoolW + 1)'(!valid[i]);
+      held_count = held_count + (FirePoolW + 1)'(valid[i] && ((entry_session[i] & msg_started) != '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pool_room <= 1'b0;
+    end else begin
+      pool_room <= (free_count > (FirePoolW + 1)'(hit_valid) + (FirePoolW + 1)'(hit.valid && hit.ready));
+    end
+  end
+
   // Classify the hit in the cycle after it arrives
-  assign hit.ready  = refuse_room;
+  assign hit.ready  = refuse_room && pool_room;
   assign hit_accept = hit_valid;
   // Select the hit's session with its decoded bit, which is quicker than an index
   always_comb begin
@@ -333,7 +347,11 @@ module mz_sess_fire
       (hit_pair && ((hit_session & fire_go) != '0));
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
       hit_go && (same_sid == '0);
-  assign hit_full = !free_any || (32'(same_sid) >= FirePerSession);
+  // Only a fire held behind a started message is refused for room, so that at
+  // least two places stay open for fires that can go
+  assign hit_held = (hit_session & msg_started) != '0;
+  assign hit_full = !free_any || hit_held && ((32'(same_sid) >= FirePerSession) ||
+                                              (32'(held_count) >= HeldPlaces));
 
   always_comb begin
     hit_ref_valid = 1'b0;
@@ -375,6 +393,23 @@ module mz_sess_fire
   // an abort of the frame ahead when it follows one
   assign prep_hit = hit.valid && hit.ready && !hit.refuse && (hit.spec == SPEC_HEADER) &&
       fire_go[hit.sid];
+
+  // Give the fields of the last cycle's take from its entry. A hit taken at once
+  // was written into the free entry in the same cycle, which stays intact for
+  // one more cycle, so no field of the late pick needs a register of its own.
+  logic [FirePoolW-1:0] taken_index;
+
+  always_ff @(posedge clk) begin
+    taken_index <= pool_any ? pool_pick : free_pick;
+  end
+
+  assign prep_taken_sid = entry[taken_index].sid;
+  assign prep_taken_tmpl = entry[taken_index].tmpl;
+  assign prep_taken_tick = entry[taken_index].tick;
+
+  // A fire can be offered only from the pool or the registered hit, so the
+  // preparation of an entering hit reads these registers to leave room for it
+  assign prep_fire_may = (valid != '0) || (hit_valid && !hit_refuse);
 
   assign offer_single = pool_any ? (built_one[pool_pick] &&
                                     ((entry_session[pool_pick] & go_single) != '0)) :
@@ -480,6 +515,7 @@ module mz_sess_fire
       for (int j = 0; j < FirePoolDepth; j++) begin
         older[free_pick][j] <= 1'b0;
         older[j][free_pick] <= valid[j];
+        same_session[j][free_pick] <= (entry[j].sid == hit_entry.sid);
       end
     end
   end
