@@ -779,7 +779,7 @@ For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once
 
 A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes`` (0 when none was sent). The HANDBACK event is sent only after every drop is done, every ring write of the session has its DDR response and no resend read of it is outstanding. A reinstall of the session can therefore never meet a frame of the old one. The ring contents stay in DDR for you.
 
-A host segment that the frame builder has taken but not yet begun to stage is dropped without being read or sealed. A segment that it has begun to stage is finished, a TLS segment sealed at 16 bytes in two cycles, and then dropped from the staging buffer unread. When the stop finds ``m_axis_tx`` idle, ``m_axis_evt`` ready and no ring write or resend read of the session outstanding, a HANDBACK for RST therefore starts on ``m_axis_evt`` at most ceil(``mss`` / 8) + 64 cycles after the last beat of the RST segment on ``s_axis_rx``. The 64 cycles cover the path from the receive port to the frame builder, the start and end of the staging, and the path from the drop to the event stream.
+A host segment that the frame builder has taken but not yet begun to stage is dropped without being read or sealed. A segment that it has begun to stage is finished, a TLS segment sealed at 16 bytes in two cycles, and then dropped from the staging buffer unread. When the stop finds ``m_axis_tx`` idle, ``m_axis_evt`` ready and no ring write or resend read of the session outstanding, a HANDBACK for RST therefore starts on ``m_axis_evt`` at most ceil(``mss`` / 8) + 64 cycles after the last beat of the RST segment on ``s_axis_rx``. The 64 cycles cover the path from the receive port to the frame builder, the start and end of the staging, and the path from the drop to the event stream. When a frame of the session is on ``m_axis_tx`` or ring writes of it are outstanding, the same bound counts from the later of the frame's last beat and the DDR write response of the session's last ring write.
 
 A session that has been handed back can be installed again in any mode. Its sequence and record numbers, queues and segmentation then come from the new install alone, so a session that moves between plain TCP, AES-128 and AES-256 keeps nothing of the earlier mode.
 

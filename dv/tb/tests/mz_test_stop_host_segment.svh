@@ -39,14 +39,16 @@ class mz_test_stop_host_segment extends mz_tcp_test;
     int command_rounds = 3;
     longint worst = -1;
     int limit;
-    // The guide (Handback) gives no bound yet for the HANDBACK event after a RST. It sends
-    // the event once the frame on the wire has ended and every ring write of the session has
-    // its DDR response, so the limit takes one whole segment frame of this session (header
-    // and mss payload at a beat a cycle), its payload's ring lines, and the testbench DDR's
-    // longest write response. The engine's own processing time is not in the figure.
+    // The guide (Handback) bounds the HANDBACK event after a RST by ceil(mss / 8) + 64
+    // cycles, counted from the later of the RST's last beat, the last beat of a frame of the
+    // session on the wire and the DDR write response of its last ring write. The later of
+    // those is at most one whole segment frame of this session (header and mss payload at a
+    // beat a cycle), its payload's ring lines and the testbench DDR's longest write response
+    // after the RST, so the limit adds the three.
     int frame_beats = (54 + Mss + 7) / 8;
     int ring_lines = (Mss + 15) / 16 + 1;
-    limit = frame_beats + ring_lines + env.ddr.write_latency_max;
+    int stop_bound = (Mss + 7) / 8 + 64;
+    limit = frame_beats + ring_lines + env.ddr.write_latency_max + stop_bound;
 
     foreach (delays[round]) begin
       mz_session_cfg cfg = new(Sid);
