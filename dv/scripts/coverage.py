@@ -4,9 +4,12 @@
 import argparse
 import os
 import re
+import resource
 import shlex
+import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -15,8 +18,14 @@ import run_tests  # noqa: E402
 TARGET_PERCENT = 90.0
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
-# Optional compiler optimization for the testbench build, such as -O0 to shorten it
+# Compiler optimization of the testbench's per-cycle code. MZ_COVERAGE_CXX_OPT
+# (such as -O0) sets it for every part of the build instead.
 CXX_OPT = os.environ.get("MZ_COVERAGE_CXX_OPT", "")
+FAST_OPT = "-O1"
+# Largest generated function, in statements. The coverage set-up and the
+# largest always blocks otherwise come out as single functions of several
+# megabytes, and one of them takes most of the build.
+SPLIT_STATEMENTS = 2000
 
 
 def build(test, out_dir, jobs):
@@ -28,18 +37,29 @@ def build(test, out_dir, jobs):
         "--coverage-line", "--coverage-user",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-j", str(jobs),
+        "--output-split-cfuncs", str(SPLIT_STATEMENTS),
         "--top-module", test.top,
         "-f", test.filelist,
         "-Mdir", str(obj_dir),
         "-o", "sim",
     ]
     if CXX_OPT:
-        command += ["-MAKEFLAGS", f"OPT_FAST={CXX_OPT} OPT_SLOW={CXX_OPT} OPT_GLOBAL={CXX_OPT}"]
+        make_flags = [f"OPT_FAST={CXX_OPT}", f"OPT_SLOW={CXX_OPT}", f"OPT_GLOBAL={CXX_OPT}"]
+    else:
+        make_flags = [f"OPT_FAST={FAST_OPT}"]
+    # Use the compiler cache when there is one, so that a rebuild of unchanged
+    # code is a lookup. The precompiled header needs the sloppiness settings.
+    environment = dict(os.environ)
+    if shutil.which("ccache"):
+        make_flags.append("OBJCACHE=ccache")
+        environment.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    command += ["-MAKEFLAGS", " ".join(make_flags)]
     log_path = out_dir / f"build_{tag}.log"
     with open(log_path, "w") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                env=environment)
     return obj_dir / "sim", result.returncode == 0, log_path
 
 
@@ -175,7 +195,13 @@ def main():
         key = (test.filelist, test.top)
         if key not in binaries:
             print(f"coverage: building {test.top} from {test.filelist}", flush=True)
+            start = time.monotonic()
+            cpu_before = resource.getrusage(resource.RUSAGE_CHILDREN)
             binary, built, log_path = build(test, out_dir, args.jobs)
+            cpu_after = resource.getrusage(resource.RUSAGE_CHILDREN)
+            cpu = (cpu_after.ru_utime - cpu_before.ru_utime) + (cpu_after.ru_stime - cpu_before.ru_stime)
+            print(f"coverage: build of {test.top} took {time.monotonic() - start:.0f} s, "
+                  f"CPU {cpu:.0f} s on {args.jobs} jobs", flush=True)
             if not built:
                 print(f"coverage: build FAILED, see {log_path}")
                 return 1
