@@ -18,7 +18,6 @@ const
   WINDOW_CHANGES: 2;
   PARTIAL_ACKS: 1;
   LOSSES: 0;
-  TRIGGER_MASKS: 3;
   DUPACK_THRESHOLD: 1;
 
 type
@@ -174,7 +173,6 @@ var
   ring: array [ring_index_t] of ring_slot_t;
   table: array [trigger_t] of entry_t;
   ticks_left: 0..TICKS;
-  ddr_error_left: 0..1;
   cause: reason_t;
   window_changes_left: 0..WINDOW_CHANGES;
   partial_acks_left: 0..PARTIAL_ACKS;
@@ -367,10 +365,41 @@ begin
   host_event(v);
 end;
 
+-- Order of two frames on the wire, data before probes, then by sequence
+-- number and length
+function segment_before(a: segment_t; b: segment_t): boolean;
+begin
+  if a.kind != b.kind then
+    return a.kind = S_DATA;
+  elsif a.kind = S_PROBE then
+    return false;
+  elsif a.seq != b.seq then
+    return a.seq < b.seq;
+  else
+    return a.units < b.units;
+  endif;
+end;
+
+-- The peer takes the frames in any order, so the wire is kept sorted and
+-- two states that differ only in the order of its frames are one.
 procedure push_segment(s: segment_t);
+var i: 0..WIRE_SLOTS;
+    placed: boolean;
 begin
   assert to_peer_count < WIRE_SLOTS "wire to peer overflow";
-  to_peer[to_peer_count] := s;
+  i := to_peer_count;
+  placed := false;
+  while !placed do
+    if i = 0 then
+      placed := true;
+    elsif segment_before(s, to_peer[i - 1]) then
+      to_peer[i] := to_peer[i - 1];
+      i := i - 1;
+    else
+      placed := true;
+    endif;
+  end;
+  to_peer[i] := s;
   to_peer_count := to_peer_count + 1;
 end;
 
@@ -670,21 +699,31 @@ end;
 
 -- Startup
 
--- Each run allows one cause of handback, chosen at reset. The drain limit
--- is not a cause of its own. While a handback drains a message, the timers
--- keep running, so an RST, the retry limit or a keepalive failure can stop
--- the drain in any run.
-assume "handback cause" cause != R_DRAIN_LIMIT;
+-- Each run allows one cause of handback, which the first event of its kind
+-- chooses. Until then the cause stays undefined, so that the runs share
+-- every state before it. The drain limit is not a cause of its own. While a
+-- handback drains a message, the timers keep running, so an RST, the retry
+-- limit or a keepalive failure can stop the drain in any run.
+function cause_open(c: reason_t): boolean;
+begin
+  return isundefined(cause) | cause = c;
+end;
+
+procedure take_cause(c: reason_t);
+begin
+  if isundefined(cause) then
+    cause := c;
+  endif;
+end;
 
 -- Runs with a lost frame keep to the host's own request, which drains a
 -- started message and lets the retry limit, an RST or a keepalive failure
 -- end the drain, so that they stay short.
-assume "causes of runs with losses" LOSSES = 0 | cause = R_HOST;
+assume "causes of runs with losses" LOSSES = 0 | cause_open(R_HOST);
 
-ruleset why: reason_t do
 startstate "reset"
 begin
-  cause := why;
+  undefine cause;
   undefine commands;
   command_count := 0;
   undefine to_peer;
@@ -700,11 +739,6 @@ begin
     undefine table[t].count;
   endfor;
   ticks_left := TICKS;
-  if why = R_DDR then
-    ddr_error_left := 1;
-  else
-    ddr_error_left := 0;
-  endif;
   window_changes_left := WINDOW_CHANGES;
   partial_acks_left := PARTIAL_ACKS;
   losses_left := LOSSES;
@@ -736,7 +770,6 @@ begin
   undefine rec_content;
   next_content := 0;
 end;
-endruleset;
 
 -------------------------------------------------------------------------------
 -- Host
@@ -798,10 +831,11 @@ begin
 end;
 
 rule "host asks for the session back"
-  cause = R_HOST & host.state = H_ENGINE & command_count < COMMAND_QUEUE
+  cause_open(R_HOST) & host.state = H_ENGINE & command_count < COMMAND_QUEUE
 ==>
 var c: command_t;
 begin
+  take_cause(R_HOST);
   undefine c;
   c.kind := C_HANDBACK;
   push_command(c);
@@ -890,40 +924,39 @@ end;
 -- Engine: trigger table
 -------------------------------------------------------------------------------
 
--- One tick hits any subset of the armed triggers and reserves a fire for
--- each hit at once, in arming order.
-ruleset mask: 1..TRIGGER_MASKS do
-  rule "tick hits triggers"
-    ticks_left > 0
-  ==>
-  var hit: boolean;
-  begin
-    ticks_left := ticks_left - 1;
-    for t: trigger_t do
-      hit := ((mask >> t) & 1) = 1;
-      if hit & table[t].armed then
-        if table[t].count > 0 then
-          if !engine_owns() then
-            -- an entry of a handed-back session is refused and freed
+-- One tick hits every armed trigger and reserves a fire for each at once,
+-- in arming order. A tick that hits only some of them needs no rule of its
+-- own. The triggers are armed one command at a time and only the first is
+-- disarmed, so a tick that lands between the two arms, or after the disarm,
+-- leaves the same states.
+rule "tick hits triggers"
+  ticks_left > 0
+==>
+begin
+  ticks_left := ticks_left - 1;
+  for t: trigger_t do
+    if table[t].armed then
+      if table[t].count > 0 then
+        if !engine_owns() then
+          -- an entry of a handed-back session is refused and freed
+          event_refused(t, F_SESSION);
+          table[t].armed := false;
+          undefine table[t].count;
+        else
+          table[t].count := table[t].count - 1;
+          if session.state != E_ACTIVE then
             event_refused(t, F_SESSION);
-            table[t].armed := false;
-            undefine table[t].count;
+          elsif session.fire_count = FIRE_QUEUE then
+            event_refused(t, F_QUEUE_FULL);
           else
-            table[t].count := table[t].count - 1;
-            if session.state != E_ACTIVE then
-              event_refused(t, F_SESSION);
-            elsif session.fire_count = FIRE_QUEUE then
-              event_refused(t, F_QUEUE_FULL);
-            else
-              session.fires[session.fire_count] := t;
-              session.fire_count := session.fire_count + 1;
-            endif;
+            session.fires[session.fire_count] := t;
+            session.fire_count := session.fire_count + 1;
           endif;
         endif;
       endif;
-    endfor;
-  end;
-endruleset;
+    endif;
+  endfor;
+end;
 
 -------------------------------------------------------------------------------
 -- Engine: frame scheduler
@@ -1091,7 +1124,7 @@ end;
 
 ruleset ok: boolean do
   rule "ring write response"
-    session.state != E_FREE & session.write_count > 0 & (ok | ddr_error_left > 0)
+    session.state != E_FREE & session.write_count > 0 & (ok | isundefined(cause))
   ==>
   var s: seq_t;
       e: seq_t;
@@ -1117,7 +1150,7 @@ ruleset ok: boolean do
     if ok then
       session.written := e;
     else
-      ddr_error_left := 0;
+      take_cause(R_DDR);
       if session.state != E_STOP then
         stop_session(R_DDR);
       endif;
@@ -1142,10 +1175,11 @@ end;
 rule "retransmit timeout"
   (session.state = E_ACTIVE | session.state = E_DRAIN) &
   session.resend = RS_IDLE & session.una < session.nxt &
-  (session.retries < RETRY_LIMIT | cause = R_RETRIES | session.state = E_DRAIN)
+  (session.retries < RETRY_LIMIT | cause_open(R_RETRIES) | session.state = E_DRAIN)
 ==>
 begin
   if session.retries = RETRY_LIMIT then
+    take_cause(R_RETRIES);
     cover session.state = E_DRAIN "retry limit ends a drain";
     stop_session(R_RETRIES);
   else
@@ -1306,10 +1340,11 @@ begin
 end;
 
 rule "keepalive fails"
-  ((cause = R_KEEPALIVE & session.state = E_ACTIVE) | session.state = E_DRAIN) &
+  ((cause_open(R_KEEPALIVE) & session.state = E_ACTIVE) | session.state = E_DRAIN) &
   session.una = session.nxt & (session.state = E_DRAIN | !session.started)
 ==>
 begin
+  take_cause(R_KEEPALIVE);
   cover session.state = E_DRAIN "keepalive failure ends a drain";
   stop_session(R_KEEPALIVE);
 end;
@@ -1351,6 +1386,12 @@ begin
   endif;
   undefine session;
   session.state := E_FREE;
+
+  -- Drop what only the handback check reads
+  undefine ring;
+  undefine history;
+  undefine rec_content;
+  undefine next_content;
 end;
 
 -------------------------------------------------------------------------------
@@ -1438,12 +1479,13 @@ ruleset n: 0..WIRE_SLOTS-1 do
   endruleset;
 endruleset;
 
--- One frame of a run may be lost, on either wire. A lost data frame frees
--- its wire slot at once and is recovered by a resend. A lost ACK is covered
--- by a later one, or by a resend that the peer acknowledges again.
+-- One frame of a run may be lost, on either wire, while the engine owns the
+-- session. A lost data frame frees its wire slot at once and is recovered by
+-- a resend. A lost ACK is covered by a later one, or by a resend that the
+-- peer acknowledges again.
 ruleset n: 0..WIRE_SLOTS-1 do
   rule "frame to the peer lost"
-    n < to_peer_count & losses_left > 0
+    n < to_peer_count & losses_left > 0 & session.state != E_FREE
   ==>
   begin
     losses_left := losses_left - 1;
@@ -1452,21 +1494,24 @@ ruleset n: 0..WIRE_SLOTS-1 do
 endruleset;
 
 rule "ACK to the engine lost"
-  to_engine_count > 0 & losses_left > 0 & to_engine[0].kind = P_ACK
+  to_engine_count > 0 & losses_left > 0 & to_engine[0].kind = P_ACK & session.state != E_FREE
 ==>
 begin
   losses_left := losses_left - 1;
   take_reply();
 end;
 
--- The peer closes its window, shrinks it to one unit or opens it in full.
--- It closes or shrinks it only while the engine holds data that the window
--- can block.
+-- The peer changes its window, resets and closes only while the engine owns
+-- the session. Such a frame before the install or after the handback goes
+-- to the host.
+
+-- The peer closes its window, shrinks it or opens it in full. It closes or
+-- shrinks it only while the engine holds data that the window can block.
 ruleset w: window_t do
   rule "peer changes its window"
     !peer.closed & window_changes_left > 0 & w != peer.window & to_engine_count < REPLY_SLOTS &
-    (w = WINDOW_MAX |
-     (session.state != E_FREE & (session.started | session.fire_count > 0 | session.queued = 1)))
+    session.state != E_FREE &
+    (w = WINDOW_MAX | session.started | session.fire_count > 0 | session.queued = 1)
   ==>
   begin
     window_changes_left := window_changes_left - 1;
@@ -1478,17 +1523,21 @@ endruleset;
 -- The peer resets in a run whose cause is RST, and in any run while the
 -- engine drains a message.
 rule "peer resets"
-  (cause = R_RST | session.state = E_DRAIN) & !peer.closed & to_engine_count < REPLY_SLOTS
+  (cause_open(R_RST) | session.state = E_DRAIN) & session.state != E_FREE & !peer.closed &
+  to_engine_count < REPLY_SLOTS
 ==>
 begin
+  take_cause(R_RST);
   peer.closed := true;
   send_reply(P_RST, 0, 0);
 end;
 
 rule "peer closes its side"
-  cause = R_FIN & !peer.closed & !peer.fin_sent & to_engine_count < REPLY_SLOTS
+  cause_open(R_FIN) & session.state != E_FREE & !peer.closed & !peer.fin_sent &
+  to_engine_count < REPLY_SLOTS
 ==>
 begin
+  take_cause(R_FIN);
   peer.fin_sent := true;
   send_reply(P_FIN, 0, 0);
 end;

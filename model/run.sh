@@ -25,6 +25,20 @@ mkdir -p "$build"
 passed=0
 failed=0
 
+# CPU seconds of this shell's finished children, user and system together.
+# times runs in this shell, because a subshell counts no children of its own.
+child_cpu() {
+  times > "$build/times.txt"
+  tail -n 1 "$build/times.txt" | awk '{
+    total = 0
+    for (i = 1; i <= 2; i++) {
+      split($i, part, "m")
+      total += part[1] * 60 + substr(part[2], 1, length(part[2]) - 1)
+    }
+    printf "%d", total
+  }'
+}
+
 # Second configuration of the message model: one lost frame, a ring and a
 # window of three units so that a fire and a message are in flight together,
 # and one trigger
@@ -33,7 +47,6 @@ loss_settings=(
   's/^  RING_UNITS: 2;$/  RING_UNITS: 3;/'
   's/^  WINDOW_MAX: 2;$/  WINDOW_MAX: 3;/'
   's/^  TRIGGERS: 2;$/  TRIGGERS: 1;/'
-  's/^  TRIGGER_MASKS: 3;$/  TRIGGER_MASKS: 1;/'
   '/cover .*"ring space held by a partly acknowledged segment";$/d'
 )
 cp "$root/model/mz_proto.m" "$build/mz_proto_loss.m"
@@ -73,27 +86,31 @@ for name in "${models[@]}"; do
   # Show every 200th progress line of the verifier
   echo "$name: checking, full output in $log"
   start=$(date +%s)
+  child_cpu > "$build/cpu_start.txt"
+  cpu_start=$(cat "$build/cpu_start.txt")
   timeout "$limit" "$build/$name" 2>&1 | tee "$log" |
     awk '/states explored/ { if (n++ % 200 == 0) { print "'"$name"':" $0; fflush() } }'
   status=${PIPESTATUS[0]}
   seconds=$(( $(date +%s) - start ))
+  child_cpu > "$build/cpu_end.txt"
+  cpu=$(( $(cat "$build/cpu_end.txt") - cpu_start ))
 
   # Show every cover point with its hit count
   grep -E '^[[:space:]]*cover ' "$log" | sed "s/^[[:space:]]*/$name: /"
 
   states=$(sed -n 's/^[[:space:]]*\([0-9][0-9]*\) states, [0-9][0-9]* rules fired.*/\1/p' "$log" | tail -n 1)
   if [ "$status" -eq 124 ]; then
-    echo "$name: FAIL, time-out after $limit s"
+    echo "$name: FAIL, time-out after $limit s, CPU $cpu s"
     failed=$((failed + 1))
   elif [ "$status" -ne 0 ] || ! grep -q "No error found" "$log" || [ -z "$states" ]; then
     reason=$(grep -A 2 "error trace for the error" "$log" | sed -n '3p' | sed 's/^[[:space:]]*//')
     if grep -q 'cover .* not hit' "$log"; then
       reason="a cover point was not hit"
     fi
-    echo "$name: FAIL, ${reason:-verifier exit status $status}, ${states:-unknown} states, $seconds s"
+    echo "$name: FAIL, ${reason:-verifier exit status $status}, ${states:-unknown} states, $seconds s, CPU $cpu s"
     failed=$((failed + 1))
   else
-    echo "$name: PASS, $states states explored, $seconds s"
+    echo "$name: PASS, $states states explored, $seconds s, CPU $cpu s"
     passed=$((passed + 1))
   fi
 done
