@@ -7,7 +7,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build="$root/build/model"
 threads=${MODEL_THREADS:-2}
 limit=${MODEL_TIME_LIMIT:-300}
-models=(mz_proto mz_proto_loss mz_commit)
+models=(mz_proto_host mz_proto_close mz_proto_stop mz_proto_loss mz_commit)
 
 # Check the tools
 if ! command -v rumur > /dev/null 2>&1; then
@@ -39,26 +39,50 @@ child_cpu() {
   }'
 }
 
-# Second configuration of the message model: one lost frame, a ring and a
-# window of three units so that a fire and a message are in flight together,
-# and one trigger
-loss_settings=(
-  's/^  LOSSES: 0;$/  LOSSES: 1;/'
-  's/^  RING_UNITS: 2;$/  RING_UNITS: 3;/'
-  's/^  WINDOW_MAX: 2;$/  WINDOW_MAX: 3;/'
-  's/^  TRIGGERS: 2;$/  TRIGGERS: 1;/'
+# Make a configuration of the message model from its file by editing the
+# text, and fail when an edit finds nothing to change
+configure() {
+  local name=$1
+  shift
+  local setting before
+  cp "$root/model/mz_proto.m" "$build/$name.m"
+  for setting in "$@"; do
+    before=$(md5sum < "$build/$name.m")
+    sed -i "$setting" "$build/$name.m"
+    if [ "$(md5sum < "$build/$name.m")" = "$before" ]; then
+      echo "$name: setting $setting found nothing to change"
+      echo "model: 0 passed, ${#models[@]} failed"
+      exit 1
+    fi
+  done
+}
+
+# The message model as written runs in three parts, split by the cause of
+# handback, so that each part stays within the time limit. Every part
+# explores the states before the cause is chosen, and drops the cover
+# points that only another part's causes reach.
+cause_line='/^assume "causes of runs with losses"/a '
+configure mz_proto_host \
+  "${cause_line}assume \"causes of this part\" isundefined(cause) | cause = R_HOST;" \
+  '/cover .*"FIN drain finishes the started record";$/d'
+configure mz_proto_close \
+  "${cause_line}assume \"causes of this part\" isundefined(cause) | cause = R_FIN | cause = R_RST;"
+configure mz_proto_stop \
+  "${cause_line}assume \"causes of this part\" isundefined(cause) | cause = R_DDR | cause = R_RETRIES | cause = R_KEEPALIVE;" \
+  '/cover .*"FIN drain finishes the started record";$/d' \
+  '/cover .*"retry limit ends a drain";$/d' \
+  '/cover .*"RST ends a drain";$/d' \
+  '/cover .*"keepalive failure ends a drain";$/d' \
+  '/cover .*"RST in mid-record";$/d'
+
+# Second configuration: one lost frame, a ring and a window of three units so
+# that a fire and a message are in flight together, and one trigger
+configure mz_proto_loss \
+  's/^  LOSSES: 0;$/  LOSSES: 1;/' \
+  's/^  RING_UNITS: 2;$/  RING_UNITS: 3;/' \
+  's/^  WINDOW_MAX: 2;$/  WINDOW_MAX: 3;/' \
+  's/^  TRIGGERS: 2;$/  TRIGGERS: 1;/' \
   '/cover .*"ring space held by a partly acknowledged segment";$/d'
-)
-cp "$root/model/mz_proto.m" "$build/mz_proto_loss.m"
-for setting in "${loss_settings[@]}"; do
-  before=$(md5sum < "$build/mz_proto_loss.m")
-  sed -i "$setting" "$build/mz_proto_loss.m"
-  if [ "$(md5sum < "$build/mz_proto_loss.m")" = "$before" ]; then
-    echo "mz_proto_loss: setting $setting found nothing to change"
-    echo "model: 0 passed, ${#models[@]} failed"
-    exit 1
-  fi
-done
 
 for name in "${models[@]}"; do
   source="$root/model/$name.m"
