@@ -14,14 +14,16 @@ Running the models
 ------------------
 
 You run the models with ``make model``, which calls ``model/run.sh``. The
-message model runs twice: as written (``mz_proto``) and in a second
-configuration with lost frames (``mz_proto_loss``), which the script makes
-from the same file by changing its constants, as described under `Runs with
-a lost frame`_. The script needs the Debian package ``rumur`` and a C
-compiler. For each run it
-generates the verifier, compiles it with ``cc -O2 -mcx16 -pthread``, runs it
-and prints every 200th progress line, the hit count of every cover point
-and one result line. The last line
+script makes four configurations of the message model from its file by
+editing the text. The run as written is checked in three parts, one for
+each group of handback causes, as described under `Parts of the run as
+written`_: ``mz_proto_host``, ``mz_proto_close`` and ``mz_proto_stop``.
+The fourth configuration, ``mz_proto_loss``, has lost frames and is
+described under `Runs with a lost frame`_. The script needs the Debian
+package ``rumur`` and a C compiler. For each run it generates the verifier,
+compiles it with ``cc -O2 -mcx16 -pthread``, runs it and prints every 200th
+progress line, the hit count of every cover point and one result line with
+the states, the wall time and the CPU time of the verifier. The last line
 counts the models that passed and failed, and the script exits non-zero
 when a model fails, when rumur or the compiler is missing, or when a model
 runs past its time limit.
@@ -31,19 +33,16 @@ runs past its time limit.
    $ apt-get install -y rumur
    $ model/run.sh
    ...
-   mz_proto: cover "persist send into a small window" hit 6314 times
+   mz_proto_host: cover "persist send into a small window" hit 1498 times
    ...
-   mz_proto: PASS, 6501232 states explored, 175 s
+   mz_proto_host: PASS, 1451828 states explored, 142 s, CPU 41 s
    ...
-   mz_proto_loss: PASS, 1949155 states explored, 266 s
-   ...
-   mz_commit: PASS, 104526 states explored, 14 s
-   model: 3 passed, 0 failed
+   mz_commit: PASS, 104526 states explored, 54 s, CPU 13 s
+   model: 5 passed, 0 failed
 
-Everything the script writes goes to ``build/model/`` (the second
-configuration's model file, generated C, verifiers and the full log of each
-run). Two environment variables change
-its defaults:
+Everything the script writes goes to ``build/model/`` (the configurations'
+model files, generated C, verifiers and the full log of each run). Two
+environment variables change its defaults:
 
 .. list-table::
    :header-rows: 1
@@ -65,11 +64,13 @@ Results
 -------
 
 The figures below were measured with ``make model`` at the script's
-defaults (two threads) on an eight-core machine shared with other jobs, at
-a load average of 35 to 55. The time runs from the start of the verifier,
-so it leaves out generating and compiling it, and includes the proof of the
-liveness properties. On a machine with free cores the message model takes
-less time, and the state counts do not change.
+defaults (two threads) on an eight-core machine shared with other jobs, on
+six of its cores, at a load average of 30 to 55. At such a load a verifier
+thread gets a fifth of a core or less, so the wall time follows the load.
+The CPU time (user and system, over both threads) is the steadier figure.
+Both times run from the start of the verifier, so they leave out
+generating and compiling it, and include the proof of the liveness
+properties. The state counts do not depend on the machine.
 
 .. list-table::
    :header-rows: 1
@@ -77,28 +78,47 @@ less time, and the state counts do not change.
    * - Model
      - States
      - Rules fired
-     - Time
+     - CPU time
+     - Wall time
      - Result
-   * - ``mz_proto``
-     - 6,501,232
-     - 27,173,701
-     - 175 s
+   * - ``mz_proto_host``
+     - 1,451,828
+     - 6,790,979
+     - 41 s
+     - 142 s
+     - No error, no deadlock, liveness proved, every cover point hit
+   * - ``mz_proto_close``
+     - 1,728,884
+     - 7,630,415
+     - 48 s
+     - 253 s
+     - No error, no deadlock, liveness proved, every cover point hit
+   * - ``mz_proto_stop``
+     - 959,291
+     - 4,476,797
+     - 27 s
+     - 169 s
+     - No error, no deadlock, liveness proved, every cover point hit
+   * - ``mz_proto_loss``
+     - 1,891,830
+     - 9,631,883
+     - 49 s
+     - 177 s
      - No error, no deadlock, liveness proved, every cover point hit
    * - ``mz_commit``
      - 104,526
      - 855,259
-     - 14 s
+     - 13 s
+     - 54 s
      - No error, liveness proved
-   * - ``mz_proto_loss``
-     - 1,949,155
-     - 9,230,377
-     - 266 s
-     - No error, no deadlock, liveness proved, every cover point hit
 
-The second configuration was measured alone, with the same verifier
-options, at a load average of about 80. At that load a whole ``make
-model`` run did not pass: ``mz_proto`` ran past its limit of 300 s,
-``mz_commit`` passed in 84 s, and the state counts were those above.
+The run as written was also checked in one piece, with the script's
+verifier options, at a load average of about 60. It explored 3,301,845
+states with no error in 608 s, of which 101 s were CPU time, so in one
+piece it does not fit the time limit at such a load. Before the parts, a
+``make model`` run with the run as written in one piece failed at a load
+of about 55, because ``mz_proto`` ran past the limit after 32 s of CPU
+time.
 
 The shipped models include the fixes listed under `Counterexamples and test
 cases`_.
@@ -122,8 +142,9 @@ The message model has three processes and five channels.
        and handback
    * - Peer
      - Receives segments in any order, drops a segment that arrives ahead of
-       a gap, acknowledges cumulatively and once per run in part, closes,
-       shrinks and opens its window, and may send RST or FIN
+       a gap, acknowledges cumulatively and once per run in part, and while
+       the engine owns the session closes, shrinks and opens its window and
+       may send RST or FIN
    * - Command queue
      - Host to engine, two entries, in order
    * - Event stream
@@ -143,12 +164,14 @@ segment because the segment size is two units. A persist send into a
 window of one unit splits it into two segments of one unit each. The peer
 window takes the values 0, 1 and 2 units.
 
-Each run has one main cause of handback, chosen at reset: RST, FIN,
-exhausted retries, keepalive failure, host request or DDR error. While a
-handback drains a started message, the timers keep running, so in every run
-an RST, the retry limit or a keepalive failure can end the drain. The
-handback drain limit, the retransmit timer, keepalive failure and the fire
-wait limit are events that can happen at any time their condition holds.
+Each run has one main cause of handback: RST, FIN, exhausted retries,
+keepalive failure, host request or DDR error. The first event of one of
+these kinds chooses it, and the other kinds cannot happen for the rest of
+the run. While a handback drains a started message, the timers keep
+running, so in every run an RST, the retry limit or a keepalive failure can
+end the drain. The handback drain limit, the retransmit timer, keepalive
+failure and the fire wait limit are events that can happen at any time
+their condition holds.
 
 A timeout or the first duplicate ACK resends the segment that holds
 ``snd_una`` and sets the recovery point to ``snd_nxt``. Every later ACK that
@@ -246,6 +269,33 @@ must exercise.
    * - Handback of a started message with no byte sent
      - The same, for a message cut before its first byte
 
+Keeping the state space small
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The message model stores once the states that differ only in what no rule
+reads. None of the following measures removes a behaviour of the model.
+
+* The wire to the peer is kept sorted, data before probes and then by
+  sequence number and length. The peer takes its frames in any order, so
+  two states with the same frames in another order are one.
+* The cause of handback stays undefined until its first event. Runs of
+  different causes share every state before it, where a cause chosen at
+  reset kept six copies of them.
+* The ring, the wire history and the record contents are undefined after
+  the HANDBACK event, because only the handback check reads them.
+* The peer changes its window, resets and closes only while the engine owns
+  the session. Such a frame before the install or after the handback goes
+  to the host and changes nothing in the engine.
+* A tick hits every armed trigger. A tick that hits only some of them
+  leaves the same states as one that lands between the two arms or after
+  the disarm, because the host arms the triggers one command at a time and
+  disarms only the first.
+
+Together these measures took the run as written from 6,501,232 to
+3,301,845 states and the second configuration from 1,949,155 to 1,891,830
+states. The second configuration gains little, because its runs already
+kept to one cause and one trigger.
+
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -280,12 +330,42 @@ What the message model leaves out
 * RAW_SEND, received payload, non-session frames, MODIFY and the kill
   switch.
 
+Parts of the run as written
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In one piece the run as written takes longer than the time limit on a
+loaded machine, so the script checks it in three parts. Each part adds an
+assumption that allows only some causes of handback. The cause stays
+undefined until its first event, so every part explores the states before
+that event, and together the parts reach every state of the whole run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Causes of handback
+     - Cover points left out
+   * - ``mz_proto_host``
+     - Host request
+     - FIN drain finishes the started record
+   * - ``mz_proto_close``
+     - FIN and RST
+     - None
+   * - ``mz_proto_stop``
+     - DDR error, exhausted retries and keepalive failure
+     - The three causes that end a drain, FIN drain finishes the started
+       record, and RST in mid-record
+
+Every cover point that a part leaves out is reached in another part. The
+three causes that end a drain still do so in every part that has a drain.
+
 Runs with a lost frame
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The second configuration sets ``LOSSES`` to 1, ``RING_UNITS`` and
 ``WINDOW_MAX`` to 3, and ``TRIGGERS`` to 1. In each run one frame may be
-lost at any step, either a frame on its way to the peer (data or probe),
+lost at any step while the engine owns the session, either a frame on its
+way to the peer (data or probe),
 which frees its wire slot at once, or an ACK on its way to the engine. With
 a ring and a peer window of three units, the fire and the two-unit message
 can be in flight together, so resends, ring writes and partial
@@ -306,6 +386,13 @@ To stay within the time limit, the second configuration leaves out:
   retries, on an RST or on a keepalive failure outside a drain are checked
   only in the run as written;
 * a second lost frame, and the loss of an RST or FIN.
+
+The second configuration was also run once with every handback cause, by
+taking out the assumption "causes of runs with losses", with the script's
+verifier options. It explored 3,877,151 states and reported no error, no
+deadlock and no unproved liveness property, so losses add no test case for
+any cause either. It took 1,107 s at a load average of about 60 (110 s of
+CPU time), so it is not part of ``model/run.sh``.
 
 Commit model
 ------------
@@ -526,7 +613,10 @@ overwrite check taken out, it reports a resend that reads a ring slot
 written again (268,781 states). With the record number of a message taken
 when HOST_SEND is dispatched instead of when the message starts, it reports
 records out of order at the peer (2,412 states). These variants are not part
-of ``model/run.sh``.
+of ``model/run.sh``. After the state space was cut as described under
+`Keeping the state space small`_, the second variant was run again on the
+whole run as written. It still fails, after 300 states, now on a HANDBACK
+that counts a record no frame used.
 
 Counterexamples and test cases
 ------------------------------
