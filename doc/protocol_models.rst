@@ -365,16 +365,15 @@ Runs with a lost frame
 The second configuration sets ``LOSSES`` to 1, ``RING_UNITS`` and
 ``WINDOW_MAX`` to 3, and ``TRIGGERS`` to 1. In each run one frame may be
 lost at any step while the engine owns the session, either a frame on its
-way to the peer (data or probe),
-which frees its wire slot at once, or an ACK on its way to the engine. With
-a ring and a peer window of three units, the fire and the two-unit message
-can be in flight together, so resends, ring writes and partial
-acknowledgments meet segments of both kinds. Two cover points show it: a
-fire sent while message data is unacknowledged, and a message segment sent
-while the fire is unacknowledged. A third, a run that ends after a lost
-frame, shows that losses are recovered. In the run as written these three
-hold trivially. The second configuration reported no error, so it adds no
-test case.
+way to the peer (data or probe), which frees its wire slot at once, or an
+ACK on its way to the engine. With a ring and a peer window of three units,
+the fire and the two-unit message can be in flight together, so resends,
+ring writes and partial acknowledgments meet segments of both kinds. Two
+cover points show it: a fire sent while message data is unacknowledged,
+and a message segment sent while the fire is unacknowledged. A third, a
+run that ends after a lost frame, shows that losses are recovered. In the
+run as written these three hold trivially. The second configuration
+reported no error, so it adds no test case.
 
 To stay within the time limit, the second configuration leaves out:
 
