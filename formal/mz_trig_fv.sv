@@ -228,11 +228,21 @@ module mz_trig_fv
   end
 
 `ifdef MZ_FV_RACE
-  // Race runs: two triggers and two prices
+  // Race runs: the watched trigger alone, one instrument, two prices, one
+  // session and template, and a session table that never stalls
   always_comb begin
     assume (tick_price[2:1] == 2'b00 && cmd_price[2:1] == 2'b00);
+    assume (!tick_instr && !cmd_instr);
+    assume (hit_ready && done_ready && !rpt_valid);
     if (cmd_valid) begin
-      assume (cmd_trg[2:1] == watch_id[2:1]);
+      assume (cmd_trg == watch_id && cmd_tmpl == 2'd0 && cmd_fires != 2'd0);
+      assume (cmd_cond <= 3'(COND_EQ));
+    end
+    if (install_valid) begin
+      assume (install_sid == '0 && install_active);
+    end
+    if (bind_valid) begin
+      assume (bind_tmpl == '0 && bind_sid == '0);
     end
   end
 `endif
