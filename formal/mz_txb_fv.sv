@@ -42,7 +42,23 @@ module mz_txb_fv
     input logic [4:0] ring_start_heads,
 
     // MAC
-    input logic mac_tready
+    input logic mac_tready,
+
+    // TLS fires, preparations and tags
+    input logic [CfgSessions-1:0] sess_tls,
+    input logic [7:0] job_rec,
+    input logic [7:0] job_alt_rec,
+    input prep_id_t job_prep_id,
+    input prep_id_t job_prep_alt_id,
+    input logic prep_taken,
+    input prep_id_t prep_taken_id,
+
+    // Keystream buffer, with one watched block of one record
+    input logic ks_gnt,
+    input sid_t watch_sid,
+    input logic [7:0] watch_rec,
+    input mz_aes_pkg::ks_block_t watch_block,
+    input logic watch_slot_next
 );
   localparam int unsigned InfoLatency = 6;
   localparam int unsigned TplDepth = 2;
@@ -85,6 +101,9 @@ module mz_txb_fv
   mz_hs_tag_if hs_tag ();
 
   logic init_done;
+`ifdef MZ_FV_NONCE
+  prep_round_t prep_round[PrepIds];
+`endif
 
   mz_txb u_txb (
       .clk(clk),
@@ -107,11 +126,23 @@ module mz_txb_fv
       .hs_tag(hs_tag)
   );
 
+`ifndef MZ_FV_NONCE
   // Cipher and GHASH sources stay idle: every session is plain TCP here
   always_comb begin
     ks_fire.gnt = 1'b0;
     ks_fire.rsp = 1'b0;
     ks_fire.data = '0;
+    tag.valid = 1'b0;
+    tag.id = '0;
+    tag.alt = 1'b0;
+    tag.gcm_tag = '0;
+    tag.tcp_sum = '0;
+    tag.stale = 1'b0;
+  end
+`endif
+
+  // Slot status, host records and the host GHASH stay idle
+  always_comb begin
     ks_fire.clear = 1'b0;
     ks_fire.clear_sid = '0;
     ks_fire.clear_slot = 1'b0;
@@ -123,12 +154,6 @@ module mz_txb_fv
     ks_job.data_valid = 1'b0;
     ks_job.data = '0;
     ks_job.data_last = 1'b0;
-    tag.valid = 1'b0;
-    tag.id = '0;
-    tag.alt = 1'b0;
-    tag.gcm_tag = '0;
-    tag.tcp_sum = '0;
-    tag.stale = 1'b0;
     hs_tag.ready = 1'b0;
     hs_tag.tag_valid = 1'b0;
     hs_tag.tag_sid = '0;
@@ -163,7 +188,11 @@ module mz_txb_fv
     job.id = job_id;
     job.kind = job_kind_e'(job_kind);
     job.sid = job_sid;
+`ifdef MZ_FV_NONCE
+    job.mode = sess_tls[$clog2(CfgSessions)'(job_sid)] ? MODE_AES128 : MODE_TCP;
+`else
     job.mode = MODE_TCP;
+`endif
     job.dst_mac = '0;
     job.src_mac = '0;
     job.vlan_en = job_vlan_en;
@@ -186,9 +215,15 @@ module mz_txb_fv
     job.spec = spec_e'(job_spec);
     job.trg = '0;
     job.tmpl = '0;
+`ifdef MZ_FV_NONCE
+    job.prep_id = job_prep_id;
+    job.prep_round = prep_round[job_prep_id];
+    job.rec_seq = RecW'(job_rec);
+`else
     job.prep_id = '0;
     job.prep_round = '0;
     job.rec_seq = '0;
+`endif
     job.hbuf_offset = job_hbuf_offset;
     job.rtx_slot = job_rtx_slot;
     job.pay_sum = job_pay_sum;
@@ -196,9 +231,15 @@ module mz_txb_fv
     job.alt_lead_id = job_alt_lead_id;
     job.alt_seq = '0;
     job.alt_ip_id = '0;
+`ifdef MZ_FV_NONCE
+    job.alt_rec_seq = RecW'(job_alt_rec);
+    job.prep_alt_id = job_prep_alt_id;
+    job.prep_alt_round = prep_round[job_prep_alt_id];
+`else
     job.alt_rec_seq = '0;
     job.prep_alt_id = '0;
     job.prep_alt_round = '0;
+`endif
     job.go_valid = go_valid;
     job.go_id = go_id;
     job.go_ok = go_ok;
@@ -211,8 +252,17 @@ module mz_txb_fv
 `ifdef MZ_FV_CTRL_RESEND
       assume (job_kind == 3'(JOB_CTRL) || job_kind == 3'(JOB_RESEND));
 `endif
+`ifdef MZ_FV_NONCE
+      assume (job_kind == 3'(JOB_FIRE));
+`endif
       unique case (job_kind)
-        3'(JOB_FIRE): assume (job_pay_len >= 16'd1 && job_pay_len <= 16'(MaxTmplBytes));
+        3'(JOB_FIRE):
+        if (job.mode != MODE_TCP) begin
+          assume (job_pay_len >= 16'(1 + TlsOverhead) &&
+                  job_pay_len <= 16'(MaxTmplBytes + TlsOverhead));
+        end else begin
+          assume (job_pay_len >= 16'd1 && job_pay_len <= 16'(MaxTmplBytes));
+        end
         3'(JOB_RESEND): assume (job_pay_len >= 16'd1 && job_pay_len <= 16'd1460);
         3'(JOB_CTRL): assume (job_pay_len == '0);
         3'(JOB_HOST_SEG): assume (job_pay_len >= 16'd1 && job_pay_len <= 16'd1460);
@@ -252,9 +302,11 @@ module mz_txb_fv
     tpl_rd.data = '0;
     tpl_rd.keep = '1;
     tpl_rd.last = (tpl_left[0] == BeatsW'(1));
+`ifndef MZ_FV_NONCE
     tpl_rd.prep_taken = 1'b0;
     tpl_rd.prep_id = '0;
     tpl_rd.prep_tls = 1'b0;
+`endif
   end
 
   always_ff @(posedge clk) begin
@@ -552,5 +604,352 @@ module mz_txb_fv
 
   a_inv_frame_open :
   assert property (@(posedge clk) rst || !in_frame || mac_tx.tvalid || beat_active);
+`endif
+
+`ifdef MZ_FV_NONCE
+  // TLS fires: kills and stops are left out, so every job taken leaves as
+  // one frame on the port, in job order
+  localparam int unsigned SessIdxW = $clog2(CfgSessions);
+  localparam int unsigned Frames = 4;
+  localparam int unsigned FrameIdxW = $clog2(Frames);
+  localparam int unsigned JobIds = 1 << JobIdW;
+  localparam int unsigned BaseHdrBytes = 54;
+  localparam int unsigned RecHdrBytes = 5;
+
+  logic job_take;
+  logic [JobIdW:0] job_count;
+  logic [CfgSessions-1:0] sess_tls_q;
+
+  assign job_take = job.valid && job.ready;
+  assign job.stop = '0;
+
+  always_ff @(posedge clk) begin
+    sess_tls_q <= sess_tls;
+    if (rst) begin
+      job_count <= '0;
+    end else if (job_take) begin
+      job_count <= job_count + 1'b1;
+    end
+  end
+
+  // Job IDs are not reused within a run, and a second variant follows an
+  // earlier fire of its own session with another prepare ID
+  sid_t id_sid[JobIds];
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      id_sid[job_id] <= job_sid;
+    end
+  end
+
+  always_comb begin
+    assume (!kill_all && kill_sess == '0);
+    if (!first_cycle) begin
+      assume (sess_tls == sess_tls_q);
+    end
+    if (job_valid) begin
+      assume (32'(job_sid) < CfgSessions);
+      assume ({1'b0, job_id} == job_count && job_count < (JobIdW + 1)'(JobIds - 1));
+      if (job_alt_valid) begin
+        assume ({1'b0, job_alt_lead_id} < job_count && id_sid[job_alt_lead_id] == job_sid);
+        assume (job_prep_alt_id != job_prep_id);
+      end
+    end
+  end
+
+  // Preparations: the tag of a TLS variant comes a fixed time after it is
+  // taken, and an ID is not prepared again before its tag is in
+  logic [mz_ghash_pkg::FixLatency-1:0] tag_pipe;
+  prep_id_t tag_pipe_id[mz_ghash_pkg::FixLatency];
+  logic prep_busy;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int p = 0; p < PrepIds; p++) begin
+        prep_round[p] <= '0;
+      end
+      tag_pipe <= '0;
+    end else begin
+      if (prep_taken) begin
+        prep_round[prep_taken_id] <= prep_round[prep_taken_id] + 1'b1;
+      end
+      tag_pipe <= {tag_pipe[mz_ghash_pkg::FixLatency-2:0], prep_taken};
+    end
+    tag_pipe_id[0] <= prep_taken_id;
+    for (int i = 1; i < mz_ghash_pkg::FixLatency; i++) begin
+      tag_pipe_id[i] <= tag_pipe_id[i-1];
+    end
+  end
+
+  always_comb begin
+    prep_busy = 1'b0;
+    for (int i = 0; i < mz_ghash_pkg::FixLatency; i++) begin
+      if (tag_pipe[i] && tag_pipe_id[i] == prep_taken_id) begin
+        prep_busy = 1'b1;
+      end
+    end
+    if (prep_taken) begin
+      assume (!rst && !prep_busy);
+    end
+  end
+
+  assign tpl_rd.prep_taken = prep_taken;
+  assign tpl_rd.prep_id = prep_taken_id;
+  assign tpl_rd.prep_tls = 1'b1;
+
+  always_comb begin
+    tag.valid = tag_pipe[mz_ghash_pkg::FixLatency-1];
+    tag.id = job_id_t'(tag_pipe_id[mz_ghash_pkg::FixLatency-1]);
+    tag.alt = 1'b0;
+    tag.gcm_tag = '0;
+    tag.tcp_sum = '0;
+    tag.stale = 1'b0;
+  end
+
+  // Frames from job take to the last beat on the port
+  typedef struct packed {
+    sid_t sid;
+    logic tls;
+    logic [7:0] rec;
+    logic alt_valid;
+    job_id_t lead_id;
+    logic [7:0] alt_rec;
+    logic [6:0] hdr_bytes;
+    logic [TmplLenW-1:0] body_len;
+  } frame_t;
+
+  frame_t frame_q[Frames];
+  logic [FrameIdxW:0] frame_count;
+  frame_t frame_in;
+  frame_t frame_head;
+  logic port_take;
+  logic port_end;
+  logic [6:0] port_beat;
+
+  assign port_take  = mac_tx.tvalid && mac_tx.tready;
+  assign port_end   = port_take && mac_tx.tlast;
+  assign frame_head = frame_q[0];
+
+  always_comb begin
+    frame_in.sid = job_sid;
+    frame_in.tls = job.mode != MODE_TCP;
+    frame_in.rec = job_rec;
+    frame_in.alt_valid = job_alt_valid;
+    frame_in.lead_id = job_alt_lead_id;
+    frame_in.alt_rec = job_alt_rec;
+    frame_in.hdr_bytes = 7'(BaseHdrBytes) + (job_vlan_en ? 7'd4 : 7'd0) + (job_ts_en ? 7'd12 : 7'd0);
+    frame_in.body_len = TmplLenW'(job_pay_len - 16'(TlsOverhead));
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      frame_count <= '0;
+      port_beat   <= '0;
+    end else begin
+      frame_count <= frame_count + (FrameIdxW + 1)'(job_take) - (FrameIdxW + 1)'(port_end);
+      if (port_take) begin
+        port_beat <= mac_tx.tlast ? '0 : port_beat + 1'b1;
+      end
+    end
+    if (port_end) begin
+      for (int i = 0; i < Frames - 1; i++) begin
+        frame_q[i] <= frame_q[i+1];
+      end
+    end
+    if (job_take) begin
+      frame_q[FrameIdxW'(frame_count-(FrameIdxW+1)'(port_end))] <= frame_in;
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (frame_count < (FrameIdxW + 1)'(Frames));
+    end
+  end
+
+  a_port_frame_known :
+  assert property (@(posedge clk) rst || !mac_tx.tvalid || frame_count != '0);
+
+  // Outcome of every frame, known at its checksum beat or its end
+  logic [JobIds-1:0] id_passed;
+  logic [JobIds-1:0] id_aborted;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      id_passed  <= '0;
+      id_aborted <= '0;
+    end else begin
+      if (frame_done.pass_valid) begin
+        id_passed[frame_done.pass_id] <= 1'b1;
+      end
+      if (frame_done.valid && !frame_done.committed) begin
+        id_aborted[frame_done.id] <= 1'b1;
+      end
+    end
+  end
+
+  // Record of the head frame: the second variant's when its lead aborted
+  logic [7:0] head_rec;
+  logic head_watched;
+
+  assign head_rec = (frame_head.alt_valid && id_aborted[frame_head.lead_id]) ?
+      frame_head.alt_rec : frame_head.rec;
+  assign head_watched = frame_head.tls && frame_head.sid == watch_sid && head_rec == watch_rec;
+
+  // Keystream buffer: the watched block holds watch_data while its slot holds
+  // the watched record, and every other read returns its complement. The
+  // bytes of watch_data differ from each other and from every byte of the
+  // complement, with or without the content type, so that a byte taken from
+  // any other block, slot or lane shows. The slot is rebuilt at any time,
+  // except while a frame of the session that may read it is taken and not
+  // ended.
+  logic watch_slot;
+  logic watch_frozen;
+  logic [SidW+8+mz_aes_pkg::KsBlockW-1:0] watch_q;
+  mz_aes_pkg::block_t watch_data;
+
+  always_comb begin
+    for (int b = 0; b < mz_aes_pkg::BlockW / 8; b++) begin
+      watch_data[8*b+:8] = 8'hA0 + 8'(b);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    watch_q <= {watch_sid, watch_rec, watch_block};
+  end
+
+  logic [mz_aes_pkg::KsReadLatency-1:0] ks_pipe;
+  logic [mz_aes_pkg::KsReadLatency-1:0] ks_pipe_watch;
+  logic ks_read_watch;
+
+  function automatic logic uses_slot(input frame_t frame, input sid_t sid, input logic slot);
+    return frame.tls && frame.sid == sid &&
+        (frame.rec[0] == slot || (frame.alt_valid && frame.alt_rec[0] == slot));
+  endfunction
+
+  always_comb begin
+    watch_frozen = 1'b0;
+    for (int i = 0; i < Frames; i++) begin
+      if (FrameIdxW'(i) < frame_count[FrameIdxW-1:0] || frame_count[FrameIdxW]) begin
+        watch_frozen = watch_frozen || uses_slot(frame_q[i], watch_sid, watch_rec[0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !watch_frozen) begin
+      watch_slot <= watch_slot_next;
+    end
+  end
+
+  // A fire is taken only on records that its slots hold
+  always_comb begin
+    if (job_valid && job.mode != MODE_TCP && job_sid == watch_sid) begin
+      if (job_rec[0] == watch_rec[0]) begin
+        assume (watch_slot == (job_rec == watch_rec));
+      end
+      if (job_alt_valid && job_alt_rec[0] == watch_rec[0]) begin
+        assume (watch_slot == (job_alt_rec == watch_rec));
+      end
+    end
+    if (!first_cycle) begin
+      assume (watch_q == {watch_sid, watch_rec, watch_block});
+    end
+  end
+
+  assign ks_read_watch = ks_fire.sid == watch_sid && ks_fire.slot == watch_rec[0] &&
+      ks_fire.block == watch_block && watch_slot;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ks_pipe <= '0;
+    end else begin
+      ks_pipe <= {ks_pipe[mz_aes_pkg::KsReadLatency-2:0], ks_fire.req && ks_fire.gnt};
+    end
+    ks_pipe_watch <= {ks_pipe_watch[mz_aes_pkg::KsReadLatency-2:0], ks_read_watch};
+  end
+
+  always_comb begin
+    ks_fire.gnt  = ks_gnt;
+    ks_fire.rsp  = ks_pipe[mz_aes_pkg::KsReadLatency-1];
+    ks_fire.data = ks_pipe_watch[mz_aes_pkg::KsReadLatency-1] ? watch_data : ~watch_data;
+  end
+
+  // Every byte of the watched block on the port is the plaintext, which the
+  // template model leaves zero, or the content type, under watch_data
+  logic cipher_ok;
+  logic cipher_beat;
+  logic cipher_sent;
+  logic [2:0] watch_lanes;
+
+  always_comb begin
+    cipher_ok   = 1'b1;
+    cipher_beat = 1'b0;
+    watch_lanes = '0;
+    for (int l = 0; l < MacDataW / 8; l++) begin
+      logic [9:0] pos;
+      logic [9:0] start;
+      logic [9:0] offset;
+      logic [7:0] expect_byte;
+      pos = {port_beat, 3'b000} + 10'(l);
+      start = 10'(frame_head.hdr_bytes) + 10'(RecHdrBytes);
+      offset = pos - start;
+      expect_byte = watch_data[8*offset[3:0]+:8] ^ ((offset == 10'(frame_head.body_len)) ? 8'h17 : 8'h00);
+      if (frame_head.tls && pos >= start && offset <= 10'(frame_head.body_len)) begin
+        cipher_beat = 1'b1;
+        if (head_watched && (offset[9:4] + 6'd1) == 6'(watch_block)) begin
+          watch_lanes = watch_lanes + 1'b1;
+          if (mac_tx.tdata[8*l+:8] != expect_byte || !mac_tx.tkeep[l]) begin
+            cipher_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || port_end) begin
+      cipher_sent <= 1'b0;
+    end else if (port_take && cipher_beat) begin
+      cipher_sent <= 1'b1;
+    end
+  end
+
+  a_cipher_own_block :
+  assert property (@(posedge clk) rst || !port_take || cipher_ok);
+
+  // An aborted fire puts no ciphertext byte on the port, so that its record
+  // can be used again
+  a_abort_no_cipher :
+  assert property (@(posedge clk) rst || !(port_take && mac_tx.tuser &&
+                                           (cipher_sent || cipher_beat)));
+
+`ifdef MZ_FV_COVER
+  c_cipher_watch :
+  cover property (@(posedge clk) !rst && port_take && watch_lanes != '0);
+
+  c_cipher_watch_alt :
+  cover property (@(posedge clk) !rst && port_take && watch_lanes != '0 && frame_head.alt_valid &&
+                  id_aborted[frame_head.lead_id]);
+
+  c_cipher_watch_lead_passed :
+  cover property (@(posedge clk) !rst && port_take && watch_lanes != '0 && frame_head.alt_valid &&
+                  !id_aborted[frame_head.lead_id]);
+
+  c_tls_abort :
+  cover property (@(posedge clk) !rst && port_end && mac_tx.tuser && frame_head.tls);
+`endif
+`ifdef MZ_FV_REACH_CIPHER
+  // Reach run: a byte of the watched block goes out
+  a_reach_cipher :
+  assert property (@(posedge clk) rst || !(port_take && watch_lanes != '0));
+`endif
+`ifdef MZ_FV_REACH_ALT
+  // Reach run: a byte of the watched block goes out in a second variant
+  a_reach_alt :
+  assert property (@(posedge clk) rst || !(port_take && watch_lanes != '0 &&
+                                           frame_head.alt_valid &&
+                                           id_aborted[frame_head.lead_id]));
+`endif
 `endif
 endmodule
