@@ -62,6 +62,12 @@ module mz_txb_chk
     input logic ks_fill_slot,
     input mz_aes_pkg::ks_block_t ks_fill_block,
     input rec_t ks_fill_rec,
+    input mz_aes_pkg::block_t ks_fill_data,
+    input logic tls_produce,
+    input logic [6:0] tls_beat,
+    input logic [9:0] tls_len,
+    input logic [MacDataW-1:0] tls_pt,
+    input logic [MacDataW-1:0] tls_next,
     input logic fire_reading,
     input logic [1:0] job_load,
     input logic job_use_alt,
@@ -227,6 +233,7 @@ module mz_txb_chk
   // Record held by every keystream block, from the buffer's write reports
   localparam int unsigned KsBlocks = KsBlocksPerRecord;
   rec_t ks_held_rec[CfgSessions][2][KsBlocks];
+  mz_aes_pkg::block_t ks_held_data[CfgSessions][2][KsBlocks];
   logic ks_held[CfgSessions][2][KsBlocks];
   rec_t fire_rec[2];
 
@@ -242,6 +249,7 @@ module mz_txb_chk
     end else if (ks_fill && 32'(ks_fill_block) < KsBlocks) begin
       ks_held[ks_fill_sid][ks_fill_slot][ks_fill_block] <= 1'b1;
       ks_held_rec[ks_fill_sid][ks_fill_slot][ks_fill_block] <= ks_fill_rec;
+      ks_held_data[ks_fill_sid][ks_fill_slot][ks_fill_block] <= ks_fill_data;
     end
   end
 
@@ -271,6 +279,33 @@ module mz_txb_chk
   assert property (@(posedge clk) disable iff (rst) fire_reading && ks_fill |->
       !(ks_fill_sid == ks_sid && ks_fill_slot == fire_rec[head][0]))
   else $error("mz_txb: keystream of a fire rewritten while it is read");
+
+  // Every record byte is the plaintext or content type under the byte of
+  // the keystream block that the buffer wrote for the fire's record
+  logic tls_cipher_ok;
+
+  always_comb begin
+    tls_cipher_ok = 1'b1;
+    for (int l = 0; l < MacDataW / 8; l++) begin
+      logic [9:0] pos;
+      logic [4:0] block;
+      logic [7:0] plain;
+      pos   = {tls_beat, 3'b000} + 10'(l);
+      block = 5'(pos[9:4]) + 5'd1;
+      plain = (pos < tls_len) ? tls_pt[8*l+:8] : 8'h17;
+      if (pos <= tls_len && 32'(block) < KsBlocks) begin
+        if (!ks_held[ks_sid][ks_slot][block] ||
+            ks_held_rec[ks_sid][ks_slot][block] != fire_rec[head] ||
+            tls_next[8*l+:8] != (plain ^ ks_held_data[ks_sid][ks_slot][block][8*pos[3:0]+:8])) begin
+          tls_cipher_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_cipher_own_block :
+  assert property (@(posedge clk) disable iff (rst) fire_reading && tls_produce |-> tls_cipher_ok)
+  else $error("mz_txb: record byte not encrypted with the keystream of record %0d", fire_rec[head]);
 
   // Kind of every frame between the beat generator and the port
   localparam int unsigned PortFrames = 4;
@@ -379,6 +414,12 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .ks_fill_slot(ks_fire.fill_slot),
     .ks_fill_block(ks_fire.fill_block),
     .ks_fill_rec(ks_fire.fill_rec),
+    .ks_fill_data(ks_fire.fill_data),
+    .tls_produce(u_tls.produce),
+    .tls_beat(u_tls.r_beat),
+    .tls_len(u_tls.len),
+    .tls_pt(u_tls.pt_data),
+    .tls_next(u_tls.r_next),
     .fire_reading(tls_active),
     .job_load(slot_load),
     .job_use_alt(u_ctl.use_alt),
