@@ -101,8 +101,21 @@ module mz_txb_fv
   mz_hs_tag_if hs_tag ();
 
   logic init_done;
+  ptp_t ptp_in;
+  logic vlan_in;
+  logic ts_in;
 `ifdef MZ_FV_NONCE
   prep_round_t prep_round[PrepIds];
+
+  // Headers of one layout and a constant clock keep the header checksums
+  // and timestamps, which share the port lanes with the record, small
+  assign ptp_in  = '0;
+  assign vlan_in = 1'b0;
+  assign ts_in   = 1'b0;
+`else
+  assign ptp_in  = ptp_time;
+  assign vlan_in = job_vlan_en;
+  assign ts_in   = job_ts_en;
 `endif
 
   mz_txb u_txb (
@@ -111,7 +124,7 @@ module mz_txb_fv
       .init_done(init_done),
       .stat(stat),
       .cfg(cfg),
-      .ptp_time(ptp_time),
+      .ptp_time(ptp_in),
       .job(job),
       .frame_done(frame_done),
       .tpl_rd(tpl_rd),
@@ -162,10 +175,15 @@ module mz_txb_fv
 
   // Registers
   always_comb begin
-    cfg.ready = 1'b1;
+    cfg.ready  = 1'b1;
     cfg.enable = 1'b1;
-    cfg.kill_all = kill_all;
+`ifdef MZ_FV_NONCE
+    cfg.kill_all  = 1'b0;
+    cfg.kill_sess = '0;
+`else
+    cfg.kill_all  = kill_all;
     cfg.kill_sess = kill_sess;
+`endif
     cfg.tod_offset = '0;
     cfg.timer_tick = 16'd575;
     cfg.rto_init = '0;
@@ -195,7 +213,7 @@ module mz_txb_fv
 `endif
     job.dst_mac = '0;
     job.src_mac = '0;
-    job.vlan_en = job_vlan_en;
+    job.vlan_en = vlan_in;
     job.vlan_tci = '0;
     job.src_ip = '0;
     job.dst_ip = '0;
@@ -208,7 +226,7 @@ module mz_txb_fv
     job.ack = '0;
     job.tcp_flags = '0;
     job.wnd = '0;
-    job.ts_en = job_ts_en;
+    job.ts_en = ts_in;
     job.tsval = '0;
     job.tsecr = '0;
     job.pay_len = job_pay_len;
@@ -404,8 +422,13 @@ module mz_txb_fv
 
   always_ff @(posedge clk) begin
     if (rst) begin
+`ifdef MZ_FV_NONCE
+      ring_level <= '0;
+      ring_heads <= '0;
+`else
       ring_level <= ring_start_level;
       ring_heads <= ring_start_heads;
+`endif
       ring_wr.room_bulk <= '0;
       ring_wr.room_fire <= 1'b0;
     end else begin
@@ -643,7 +666,6 @@ module mz_txb_fv
   end
 
   always_comb begin
-    assume (!kill_all && kill_sess == '0);
     if (!first_cycle) begin
       assume (sess_tls == sess_tls_q);
     end
@@ -737,7 +759,7 @@ module mz_txb_fv
     frame_in.alt_valid = job_alt_valid;
     frame_in.lead_id = job_alt_lead_id;
     frame_in.alt_rec = job_alt_rec;
-    frame_in.hdr_bytes = 7'(BaseHdrBytes) + (job_vlan_en ? 7'd4 : 7'd0) + (job_ts_en ? 7'd12 : 7'd0);
+    frame_in.hdr_bytes = 7'(BaseHdrBytes) + (vlan_in ? 7'd4 : 7'd0) + (ts_in ? 7'd12 : 7'd0);
     frame_in.body_len = TmplLenW'(job_pay_len - 16'(TlsOverhead));
   end
 
@@ -828,7 +850,7 @@ module mz_txb_fv
   endfunction
 
   always_comb begin
-    watch_frozen = 1'b0;
+    watch_frozen = job_take && uses_slot(frame_in, watch_sid, watch_rec[0]);
     for (int i = 0; i < Frames; i++) begin
       if (FrameIdxW'(i) < frame_count[FrameIdxW-1:0] || frame_count[FrameIdxW]) begin
         watch_frozen = watch_frozen || uses_slot(frame_q[i], watch_sid, watch_rec[0]);
