@@ -2,7 +2,7 @@
 Formal proofs
 =============
 
-The formal proofs check, at the formal build size, the properties that simulation misses most easily: that a trigger never fires more often than it was armed for, that sequence and record numbers move only with whole frames, that a TLS record number is never used for two records, that the retransmit ring is never overwritten ahead of the acknowledgments, and that the MAC stream never stalls inside a frame. The formal size has 4 sessions, 8 trigger IDs (one bucket of two ways in each bank), a 4-entry overflow CAM and 4 templates, and is chosen with the define ``MZ_CFG_FORMAL``.
+The formal proofs check, at the formal build size, the properties that simulation misses most easily: that a trigger never fires more often than it was armed for, that sequence and record numbers move only with whole frames, that a TLS record number is never used for two records and every byte of ciphertext is encrypted with the keystream of its own record, that the retransmit ring is never overwritten ahead of the acknowledgments, and that the MAC stream never stalls inside a frame. The formal size has 4 sessions, 4 templates, one bucket of two ways in each bank and a 4-entry overflow CAM, and is chosen with the define ``MZ_CFG_FORMAL``. Trigger IDs run to the number of places in the two banks (2 × buckets × ways), so the formal size has 4 trigger IDs and 8 table places (4 in the banks and 4 in the CAM). The requirements ask for 8 triggers, which would need four ways or two buckets in each bank of the formal size.
 
 Each proof is a SymbiYosys job in ``formal/``, and ``make formal`` runs them all, with logs and traces in ``build/formal/``. A job reads the whole formal file list, ``rtl/mz_formal.f``, and elaborates a harness ``formal/mz_*_fv.sv``. The harness instantiates one unit with real interface instances, drives every input of the unit from a free input of the harness, and narrows those inputs with ``assume`` to what the neighbouring units promise in their interface comments and in the interface guide. Yosys takes immediate assertions and a clocked ``assert property`` of one expression, so every property of a harness is written that way. The same properties are written as concurrent SVA in the unit's bound checker (``rtl/<unit>/mz_<unit>_chk.sv``), so that every simulation checks them too.
 
@@ -40,19 +40,40 @@ The harness ``mz_trig_fv`` watches one trigger ID, chosen freely by the solver a
 
 The granted count is cumulative, so a MODIFY adds its new count to what earlier armings granted. This matches the rule that fires reserved before a MODIFY are not taken from its new count, but it means that the bound is tight only for the fires of one arming. The fires are credited when the command is taken, because a hit of a new arming may leave the unit before the DONE of the ARM does.
 
-Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes about 14 cycles to complete, because it reads the rows in a cycle that no tick uses and enters the tick order between two ticks. A cover run (``MZ_FV_COVER``, ``smtbmc yices``) reaches the first hit of the watched trigger after 19 cycles and its second hit after 21. No DISARM or MODIFY of the watched trigger that completes after one of its hits was found within the depths that could be run:
+Ticks, commands, installs, bindings and reports are free, with these assumptions: a source holds valid and payload until ready, commands are ARM, DISARM or MODIFY with the right word count, sessions and templates are within the build, and a fire is reported only while a hit of that trigger is unreported. The initialization sweep ends after 5 cycles, and an ARM takes 14 cycles from the cycle it is taken to its completion, because it reads the rows in a cycle that no tick uses and enters the tick order between two ticks. The unit takes one command at a time, so a DISARM or MODIFY of a trigger is taken no earlier than the cycle after the completion of its ARM and completes 14 cycles later. A DISARM or MODIFY that completes after a hit of its own trigger therefore needs at least 35 cycles from reset.
 
-* Reach runs with the job's own inputs, each asserting that no such completion happens (``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY``, ``abc bmc3``), passed 30 and 29 cycles before they were stopped. The 30th cycle took 8 minutes of solver time.
-* With the narrowing of ``MZ_FV_RACE`` (commands on the watched trigger and one other, prices 0 and 1, no kill and no rate timer tick) and the RAM contents set to zero at reset, the DISARM reach run passed 26 cycles, and the 26th took 4 minutes of solver time.
-* A cover run of the two races (``c_disarm_after_hit`` and ``c_modify_after_hit``) with the narrowing of ``MZ_FV_RACE``, on ``smtbmc yices``, passed 34 cycles without reaching either (or ``c_disarm_lost``), and reached its time limit of 90 minutes in the 35th.
+The job runs 28 cycles with every input free, which covers one ARM, its first hits and the start of a second command, but no DISARM or MODIFY that completes after a hit of the same trigger. Those races are reached by race runs, which narrow the inputs with ``MZ_FV_RACE``:
 
-These runs were made on the development machine at a load average of about 80 on 8 cores. The run of 28 cycles therefore covers one ARM and its first ticks, and no DISARM or MODIFY that completes after a hit of the same trigger. These races are checked only by the same assertions in the trigger checker, in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``).
+* commands name the watched trigger alone, on instrument 0 with template 0, at least one fire and a valid condition,
+* ticks use instrument 0, prices are 0 and 1, and installs and bindings name session 0 and template 0,
+* the session table takes every hit and completion at once and reports no fire, and there is no kill and no rate timer tick.
+
+Every input sequence of the race runs is one that the job also allows, so a race run adds depth and loses no property. The race runs are in ``formal/race/`` and are not part of ``make formal``, because they take too long for CI:
+
+.. table:: Trigger race runs
+
+   ==============  ================  =============================================================================
+   Run             Engine            Result
+   ==============  ================  =============================================================================
+   ``trig_cover``  ``smtbmc yices``  ``c_watch_hit`` in step 19, ``c_watch_two_hits`` in step 21 and
+                                     ``c_disarm_after_hit`` in step 35. ``c_disarm_lost``,
+                                     ``c_disarm_won_after_hit`` and ``c_modify_after_hit`` were not reached
+                                     in steps 35 and 36, and the run was stopped in step 37 after 62 minutes.
+   ``trig_race``   ``abc bmc3``      Passed 28 cycles, 18 minutes of solver time, and was stopped in the 29th
+                                     cycle after 10 more minutes. It does not reach the races.
+   ==============  ================  =============================================================================
+
+In the cover trace of ``c_disarm_after_hit`` the ARM (two fires) is taken in step 5 and completes in step 19, the DISARM is taken in step 20, both fires hit in steps 28 and 31 while the DISARM reads the rows and waits to enter the tick order, and the DISARM completes with OK and the outcome EXHAUSTED, because both fires were reserved before it entered. This is the shortest race that the unit allows. A DISARM that finds a fire left (LOST or WON) and a MODIFY that completes after a hit need the hit to land between the command's row read and its entry into the tick order with a fire left, and a MODIFY is held back while a hit of its trigger is still queued. Neither was reached within 36 steps.
+
+The properties themselves are therefore proved only to 28 cycles, which is short of every race. The DISARM race reached by the cover trace is checked by the same assertions in the trigger checker in simulation, together with the outcomes that the cover run did not reach (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``). ``trig_race`` keeps the depth of 36 that the races need, for a run on an idle machine.
+
+These runs were made on the development machine at a load average of 50 to 90 on 8 cores.
 
 The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run, on the RTL as committed, passed after 828 s on a shared machine, 439 s of it in the solver, and the job's time limit is 1,800 s.
 
-To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and the CAM and to make every price condition true or false.
+To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and to make every price condition true or false. They do not reach the CAM. Each trigger ID has at most one entry, and the four bank places can hold an entry for each of the 4 IDs, so an ARM always finds a free way and no entry is ever placed in the CAM or drained from it. This follows from the sizes and was not shown by a cover run.
 
-Left out: sequences longer than 28 cycles, and with them every DISARM and MODIFY that completes after a hit of the same trigger, moves from the CAM into bucket ways after a DISARM, and the rate limiter past its first timer tick.
+Left out: sequences longer than 28 cycles, and with them every DISARM and MODIFY that completes after a hit of the same trigger (the cover run reaches one, but no run proves the properties that deep), moves from the CAM into bucket ways after a DISARM, and the rate limiter past its first timer tick.
 
 Sequence and record numbers
 ===========================
@@ -155,7 +176,44 @@ A TLS record is encrypted with the keystream of its session key and its record n
 
 * The record number. ``sess_rec`` shows that the committed frames of a session take record numbers in order, one each, so two committed frames of one install never share a number. A fire that aborts ends at or before its checksum beat, before its first byte of ciphertext, so its number may be used again. The checker of the frame builder asserts this in simulation (``a_fire_abort_before_cipher``), and no proof covers it.
 * The keystream slot. ``aes_ks_nonce`` proves on the keystream buffer (``mz_aes_ksbuf``) that every block a fire reads was written for the fire's session, the session's current generation and the fire's record, and that the slot is not written again until the fire's last read has returned.
-* The read. The checker of the frame builder asserts in simulation that every keystream read of a fire names the slot of the record of the variant that the frame took (``a_ks_own_record``), that the buffer last reported writing that very record into the block (from its write reports on ``ks_fire``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
+* The read and the encryption. ``txb_nonce`` proves on the frame builder that every byte of ciphertext on the MAC port is encrypted with the keystream block made for the frame's session and record, in the variant that the frame took, and that an aborted fire puts no byte of ciphertext on the port. The checker of the frame builder asserts the same in simulation (``a_ks_own_record``, ``a_cipher_own_block`` and ``a_fire_abort_before_cipher``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
+
+Together, a record number that reaches the wire was taken by exactly one committed frame of its session (``sess_rec``), its keystream sits in its own slot under the current generation until the frame has read it (``aes_ks_nonce``), and the frame encrypts with exactly that keystream (``txb_nonce``). A fire that aborts leaves no ciphertext, so its number may be used again by the second variant of the next fire, which is the case that ``txb_nonce`` checks with the variant choice.
+
+Frame builder and keystream
+---------------------------
+
+``txb_nonce`` uses the frame builder harness with the define ``MZ_FV_NONCE``. Every job is a fire, on a plain or a TLS session, with a free record number (the frame builder uses only its slot parity), a free second variant that follows an earlier fire of its own session, and free prepare IDs. The models around the frame builder keep their contracts:
+
+* Preparations are taken at any time, never for an ID whose tag is still due, and the tag of each comes exactly ``FixLatency`` (10) cycles later.
+* The keystream buffer grants reads at any time and returns data exactly ``KsReadLatency`` (2) cycles after a grant. One block (session, record and block number) is watched, chosen freely by the solver and then held. While the watched record sits in its slot, a read of the watched block returns a fixed pattern whose 16 bytes differ, and every other read returns the complement of that pattern, so that a byte from any other slot, block or lane cannot match.
+* The slot of the watched record is rebuilt at any time, except while a fire of the session that may read the slot is taken and has not ended. A fire is taken only on records that its slots hold, as the session table promises.
+* The template store returns a plaintext of zero bytes, so each byte of ciphertext is the keystream byte, or the keystream byte XOR 0x17 at the content type.
+
+The harness keeps its own list of the frames taken, in order, and follows the frame on the port byte by byte. The record of a frame is its second variant's when the frame that it follows ended aborted (seen on ``mz_frame_done_if``), and its first variant's otherwise. The properties are:
+
+* ``a_cipher_own_block``: every byte on the port that lies in the watched block of a frame of the watched session and record equals the pattern byte of its position in the block. The header is 54 bytes and the record header 5, so ciphertext byte ``k`` is frame byte ``59 + k`` and lies in block ``k / 16 + 1``.
+* ``a_abort_no_cipher``: a fire that ends aborted has put no byte of ciphertext on the port, its last beat included.
+
+Job IDs are taken in order from 0 and not reused within a run, kills and session stops are left out so that every job taken leaves as one frame, and the headers carry no VLAN tag and no timestamp option, with a constant PTP time, so that the header checksums that share the port lanes with the record stay small. The job runs 17 cycles. A reach run (``MZ_FV_REACH_CIPHER``) shows that the first byte of the watched block goes out in step 15, in the first TLS fire after reset, whose checksum beat waits for its tag. The 17 cycles therefore cover the first beats of ciphertext of one fire and fires that abort at their checksum beat, but not a second fire on the port, and with it no second variant. The choice of variant is checked in simulation, where the first planted fault below was killed. A reach run of the second variant (``MZ_FV_REACH_ALT``) was not made.
+
+Left out: host records (their keystream jobs and the host-send GHASH stay idle), control segments, resends, host segments and raw frames between fires, kills, VLAN tags and timestamp options, the generation, which the frame builder never sees and ``aes_ks_nonce`` checks, and the tag bytes.
+
+Planted faults
+--------------
+
+Two faults were applied to copies of the RTL, never to the product, and run against ``txb_nonce`` and in simulation:
+
+.. table:: Planted faults in the frame builder
+
+   ====================================  ================================================  ==============================  =================================
+   Fault                                 Change                                            ``txb_nonce``                    Simulation
+   ====================================  ================================================  ==============================  =================================
+   Second variant ignored                the slot of a fire is always its first variant's   FAULT_A_FORMAL                  killed in ``top_tls_second_fire_abort`` by ``a_ks_own_record`` and ``a_cipher_own_block``
+                                         (``mz_txb_ctl``)
+   Keystream halves swapped              an even beat takes the upper half of the block     FAULT_B_FORMAL                  killed in ``top_tls_second_fire_abort`` by ``a_cipher_own_block`` and the scoreboard. ``a_ks_own_record`` does not see it, and ``unit_txb_tls`` passes with it, because its fires are on plain sessions
+                                         (``mz_txb_tls``)
+   ====================================  ================================================  ==============================  =================================
 
 The harness ``mz_aes_ksbuf_fv`` contains the real buffer and models of its neighbours:
 
@@ -170,11 +228,13 @@ One block (session, slot and block number) is watched, chosen freely by the solv
 
 The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
 
-Left out: the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The join of the three parts is not proved. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
+Left out: the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
 
 Running the proofs
 ==================
 
-``make formal`` runs the jobs side by side, ``NPROC`` at a time. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``. Add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and the engine ``smtbmc yices`` (``smtbmc bitwuzla`` for ``aes_ks_nonce``), and the run shows how deep each one is reached.
+``make formal`` runs the jobs side by side, ``FORMAL_JOBS`` at a time (``NPROC`` unless you set it), the longest time limit first. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``. Add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and the engine ``smtbmc yices`` (``smtbmc bitwuzla`` for ``aes_ks_nonce``), and the run shows how deep each one is reached.
 
-The trigger harness has three more defines for reach runs, which are not jobs of their own. ``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY`` each add an assertion that no DISARM or MODIFY of the watched trigger completes after one of its hits, so a bounded run that fails shows the first such race in its trace. ``MZ_FV_RACE`` narrows the inputs as described under `Trigger fires and DISARM`_.
+The trigger race runs are in ``formal/race/`` and run the same way from that folder, for example ``sby -f --prefix ../../build/formal/trig_cover trig_cover.sby``. ``MZ_FV_RACE`` narrows the inputs as described under `Trigger fires and DISARM`_.
+
+Reach runs show the depth of one event with ``abc bmc3``, which is faster than a cover run at these depths. Each reach define adds an assertion that the event never happens, so a bounded run that fails gives the first cycle of the event. ``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY`` of the trigger harness assert that no DISARM or MODIFY of the watched trigger completes after one of its hits. ``MZ_FV_REACH_CIPHER`` and ``MZ_FV_REACH_ALT`` of the frame builder harness, with ``MZ_FV_NONCE``, assert that no byte of the watched block goes out, and that none goes out in a second variant.
