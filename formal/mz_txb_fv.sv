@@ -54,7 +54,6 @@ module mz_txb_fv
     input prep_id_t prep_taken_id,
 
     // Keystream buffer, with one watched block of one record
-    input logic ks_gnt,
     input sid_t watch_sid,
     input logic [7:0] watch_rec,
     input mz_aes_pkg::ks_block_t watch_block,
@@ -818,7 +817,9 @@ module mz_txb_fv
       frame_head.alt_rec : frame_head.rec;
   assign head_watched = frame_head.tls && frame_head.sid == watch_sid && head_rec == watch_rec;
 
-  // Keystream buffer: the watched block holds watch_data while its slot holds
+  // Keystream buffer: every read is granted at once, as the buffer does,
+  // because a fire whose reads wait can run dry inside its frame. The
+  // watched block holds watch_data while its slot holds
   // the watched record, and every other read returns its complement. The
   // bytes of watch_data differ from each other and from every byte of the
   // complement, with or without the content type, so that a byte taken from
@@ -892,7 +893,7 @@ module mz_txb_fv
   end
 
   always_comb begin
-    ks_fire.gnt  = ks_gnt;
+    ks_fire.gnt  = 1'b1;
     ks_fire.rsp  = ks_pipe[mz_aes_pkg::KsReadLatency-1];
     ks_fire.data = ks_pipe_watch[mz_aes_pkg::KsReadLatency-1] ? watch_data : ~watch_data;
   end
