@@ -142,7 +142,7 @@ Left out: TLS frames (every job is on a plain session, and the keystream, tag an
 Unbounded proofs
 ================
 
-Two jobs close by k-induction (``rtx_ring_addr`` and ``txb_tvalid_ctrl``). The bounded jobs were tried as follows, on the development machine at a load average of about 80 on 8 cores.
+Two jobs close by k-induction (``rtx_ring_addr`` and ``txb_tvalid_ctrl``). The bounded jobs were tried as follows, on the development machine at a load average of 50 to 80 on 8 cores. The ``abc pdr`` runs of ``trig_fires``, ``sess_rec`` and ``txb_nonce`` were limited to 10 or 15 minutes, of which elaboration took 4 to 6 minutes.
 
 .. table:: k-induction on the bounded jobs
 
@@ -167,6 +167,16 @@ Two jobs close by k-induction (``rtx_ring_addr`` and ``txb_tvalid_ctrl``). The b
    ``txb_tvalid``      ``smtbmc yices``, k = 4           The induction step fails on ``a_tvalid_in_frame``. The
                        (1 minute)                        invariants of ``txb_tvalid_ctrl`` do not cover fires, host
                                                          segments and raw frames, as described under `MAC tvalid`_.
+   ``trig_fires``      ``abc pdr``, 3 minutes in the     Not decided, at frame 20 when the limit was reached.
+                       engine
+   ``sess_rec``        ``abc pdr``, 5 minutes in the     Not decided, at frame 8 when the limit was reached.
+                       engine
+   ``txb_nonce``       ``abc pdr``, 6.5 minutes in the   Not decided, on the harness with free keystream grants. An
+                       engine                            induction proof needs invariants that tie the frame list of the
+                                                         harness to the job slots and the head, the keystream queue of
+                                                         ``mz_txb_tls`` to the head frame and its read epoch, and the
+                                                         hold of the watched slot to the frames taken, which are not
+                                                         written.
    ==================  ================================  ===============================================================
 
 Record nonce
@@ -186,7 +196,7 @@ Frame builder and keystream
 ``txb_nonce`` uses the frame builder harness with the define ``MZ_FV_NONCE``. Every job is a fire, on a plain or a TLS session, with a free record number (the frame builder uses only its slot parity), a free second variant that follows an earlier fire of its own session, and free prepare IDs. The models around the frame builder keep their contracts:
 
 * Preparations are taken at any time, never for an ID whose tag is still due, and the tag of each comes exactly ``FixLatency`` (10) cycles later.
-* The keystream buffer grants reads at any time and returns data exactly ``KsReadLatency`` (2) cycles after a grant. One block (session, record and block number) is watched, chosen freely by the solver and then held. While the watched record sits in its slot, a read of the watched block returns a fixed pattern whose 16 bytes differ, and every other read returns the complement of that pattern, so that a byte from any other slot, block or lane cannot match.
+* The keystream buffer grants every read at once, as ``mz_aes_ksbuf`` does, and returns data exactly ``KsReadLatency`` (2) cycles after the grant. The interface comment of ``mz_ks_rd_if`` does not promise the grant. With grants left free, a TLS fire can run out of keystream inside its frame, and ``a_tvalid_in_frame`` failed in step 16 of such a run. One block (session, record and block number) is watched, chosen freely by the solver and then held. While the watched record sits in its slot, a read of the watched block returns a fixed pattern whose 16 bytes differ, and every other read returns the complement of that pattern, so that a byte from any other slot, block or lane cannot match.
 * The slot of the watched record is rebuilt at any time, except while a fire of the session that may read the slot is taken and has not ended. A fire is taken only on records that its slots hold, as the session table promises.
 * The template store returns a plaintext of zero bytes, so each byte of ciphertext is the keystream byte, or the keystream byte XOR 0x17 at the content type.
 
@@ -202,31 +212,20 @@ Left out: host records (their keystream jobs and the host-send GHASH stay idle),
 Planted faults
 --------------
 
-Two faults were applied to copies of the RTL, never to the product, and run against ``txb_nonce`` and in simulation:
+Two faults were applied to copies of the RTL, never to the product, and run in simulation with the test that the table names. The second was also run against ``txb_nonce``.
 
 .. table:: Planted faults in the frame builder
 
-   ====================================  ================================================  ==============================  =================================
-   Fault                                 Change                                            ``txb_nonce``                    Simulation
-   ====================================  ================================================  ==============================  =================================
-   Second variant ignored                the slot of a fire is always its first variant's   FAULT_A_FORMAL                  killed in ``top_tls_second_fire_abort`` by ``a_ks_own_record`` and ``a_cipher_own_block``
-                                         (``mz_txb_ctl``)
-   Keystream halves swapped              an even beat takes the upper half of the block     FAULT_B_FORMAL                  killed in ``top_tls_second_fire_abort`` by ``a_cipher_own_block`` and the scoreboard. ``a_ks_own_record`` does not see it, and ``unit_txb_tls`` passes with it, because its fires are on plain sessions
-                                         (``mz_txb_tls``)
-   ====================================  ================================================  ==============================  =================================
+   ===============  ========================================  ===============================================  ==============================================
+   Fault            Change                                    Simulation (``top_tls_second_fire_abort``)       ``txb_nonce``
+   ===============  ========================================  ===============================================  ==============================================
+   Variant ignored  The slot of a fire is always its first    Killed by ``a_ks_own_record`` and                Not run, because no second variant is reached
+                    variant's (``mz_txb_ctl``)                ``a_cipher_own_block``                           within 17 cycles
+   Halves swapped   An even beat takes the upper half of the  Killed by ``a_cipher_own_block`` and by the      Killed: ``a_cipher_own_block`` fails in step
+                    keystream block (``mz_txb_tls``)          scoreboard. ``a_ks_own_record`` does not see it  15, at the first byte of the watched block
+   ===============  ========================================  ===============================================  ==============================================
 
-The harness ``mz_aes_ksbuf_fv`` contains the real buffer and models of its neighbours:
-
-* The session table installs only a session that is handed back, with a new generation and record numbers that start near zero or near the wrap, hands sessions back, and gives record numbers in order, at most one a cycle. A host message takes its record when it starts, which it does only when no fire of its session is before its checksum beat. A fire gives its record at its checksum beat, with the hold.
-* The frame builder reads one fire at a time. A fire starts on its session's next record only when the session table has seen that slot built with that record and not cleared since. It reads any blocks of the slot, then passes its checksum beat or aborts, and reports its last read (``read_done``) only after every read has returned.
-* The cipher pipeline takes at most two rebuilds, stamps each with the generation of its session at the take, and writes its blocks in order with rising block numbers and a last block. It may leave out blocks other than the watched one, which only makes a rebuild faster than the real pipeline.
-
-One block (session, slot and block number) is watched, chosen freely by the solver and then held. The properties are:
-
-* ``a_ks_record``: when a fire reads the watched block, the last write into it was for the fire's record, under the current generation of the session.
-* ``a_ks_held``: the watched block is not written while a fire that reads its slot is under way.
-
-The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+``unit_txb_tls`` passes with the second fault, because its fires are on plain sessions and only its host records are encrypted.
 
 Left out: the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
 
