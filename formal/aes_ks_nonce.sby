@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 12
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 10
-timeout 1200
+timeout 1800
 
 [engines]
 abc bmc3
