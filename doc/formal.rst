@@ -6,7 +6,7 @@ The formal proofs check, at the formal build size, the properties that simulatio
 
 Each proof is a SymbiYosys job in ``formal/``, and ``make formal`` runs them all, with logs and traces in ``build/formal/``. A job reads the whole formal file list, ``rtl/mz_formal.f``, and elaborates a harness ``formal/mz_*_fv.sv``. The harness instantiates one unit with real interface instances, drives every input of the unit from a free input of the harness, and narrows those inputs with ``assume`` to what the neighbouring units promise in their interface comments and in the interface guide. Yosys takes immediate assertions and a clocked ``assert property`` of one expression, so every property of a harness is written that way. The same properties are written as concurrent SVA in the unit's bound checker (``rtl/<unit>/mz_<unit>_chk.sv``), so that every simulation checks them too.
 
-A job passes only with ``DONE (PASS)``. A failed, undecided or timed-out job fails ``make formal``, and its counterexample is in ``build/formal/<job>/engine_0/``.
+A job passes only with ``DONE (PASS)``. A failed, undecided or timed-out job fails ``make formal``, and its counterexample is in ``build/formal/<job>/engine_0/``. For the frame builder harness the conversion of an ``abc bmc3`` counterexample into a trace stops with an error in ``yosys-witness``, so the job ends with ``DONE (ERROR)`` and no trace. Its log still names the frame, and the failing assertion is the output of that number in the list of ``model/design_aiger.ywa``. A run with ``smtbmc yices`` gives a trace, but takes far longer at these depths.
 
 Jobs
 ====
@@ -196,7 +196,7 @@ Frame builder and keystream
 ``txb_nonce`` uses the frame builder harness with the define ``MZ_FV_NONCE``. Every job is a fire, on a plain or a TLS session, with a free record number (the frame builder uses only its slot parity), a free second variant that follows an earlier fire of its own session, and free prepare IDs. The models around the frame builder keep their contracts:
 
 * Preparations are taken at any time, never for an ID whose tag is still due, and the tag of each comes exactly ``FixLatency`` (10) cycles later.
-* The keystream buffer grants every read at once, as ``mz_aes_ksbuf`` does, and returns data exactly ``KsReadLatency`` (2) cycles after the grant. The interface comment of ``mz_ks_rd_if`` does not promise the grant. With grants left free, a TLS fire can run out of keystream inside its frame, and ``a_tvalid_in_frame`` failed in step 16 of such a run. One block (session, record and block number) is watched, chosen freely by the solver and then held. While the watched record sits in its slot, a read of the watched block returns a fixed pattern whose 16 bytes differ, and every other read returns the complement of that pattern, so that a byte from any other slot, block or lane cannot match.
+* The keystream buffer grants every read at once, as ``mz_aes_ksbuf`` does, and returns data exactly ``KsReadLatency`` (2) cycles after the grant. The interface comment of ``mz_ks_rd_if`` does not promise the grant. In a run with grants left free, ``a_tvalid_in_frame`` failed in step 16, and with every read granted at once the same depth passes. No trace could be made of the failure (see `Formal proofs`_), but the grant is the only difference between the two runs, so a fire whose keystream reads wait most likely runs dry inside its frame. The frame builder relies on a grant that only the code of the buffer gives. One block (session, record and block number) is watched, chosen freely by the solver and then held. While the watched record sits in its slot, a read of the watched block returns a fixed pattern whose 16 bytes differ, and every other read returns the complement of that pattern, so that a byte from any other slot, block or lane cannot match.
 * The slot of the watched record is rebuilt at any time, except while a fire of the session that may read the slot is taken and has not ended. A fire is taken only on records that its slots hold, as the session table promises.
 * The template store returns a plaintext of zero bytes, so each byte of ciphertext is the keystream byte, or the keystream byte XOR 0x17 at the content type.
 
