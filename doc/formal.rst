@@ -13,21 +13,24 @@ Jobs
 
 .. table:: Formal jobs
 
-   ===================  =======  ================================================================================  ===================  ====================  ========
-   Job                  Unit     Property                                                                          Engine               Mode                  Run time
-   ===================  =======  ================================================================================  ===================  ====================  ========
-   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly  ``abc bmc3``         bounded, 28 cycles    828 s
-   ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                         ``abc bmc3``         bounded, 11 cycles    114 s
-   ``sess_rec``         mz_sess  A record number is never used for two records                                     ``abc bmc3``         bounded, 11 cycles    62 s
-   ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                 ``abc bmc3``         bounded, 10 cycles    71 s
-   ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring    ``smtbmc yices``     k-induction, k = 4    2 s
-   ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment         ``abc bmc3``         bounded, 10 cycles    187 s
-   ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                 ``abc bmc3``         bounded, 22 cycles    133 s
-   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                   ``smtbmc yices``     k-induction, k = 3    4 s
-   ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record             ``smtbmc bitwuzla``  bounded, 12 cycles    128 s
-   ===================  =======  ================================================================================  ===================  ====================  ========
+   ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
+   Job                  Unit     Property                                                                                               Engine               Mode                Limit    Run time
+   ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
+   ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly                       ``abc bmc3``         bounded, 28 cycles  3,600 s  1,748 s
+   ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                                              ``abc bmc3``         bounded, 11 cycles  1,800 s  SESS_SEQ
+   ``sess_rec``         mz_sess  A record number is never used for two records                                                          ``abc bmc3``         bounded, 11 cycles  1,800 s  415 s
+   ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                                      ``abc bmc3``         bounded, 10 cycles  1,800 s  522 s
+   ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring                         ``smtbmc yices``     k-induction, k = 4  1,800 s  16 s
+   ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment                              ``abc bmc3``         bounded, 10 cycles  1,800 s  285 s
+   ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                                      ``abc bmc3``         bounded, 22 cycles  1,800 s  TXB_TVALID
+   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  TXB_CTRL
+   ``txb_nonce``        mz_txb   Every byte of ciphertext uses the keystream of the frame's own record, and an aborted fire sends none  ``abc bmc3``         bounded, 17 cycles  3,600 s  1,078 s
+   ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record                                  ``smtbmc bitwuzla``  bounded, 12 cycles  1,800 s  63 s
+   ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
 
-Every job passed in its last run. The run times were taken on the development machine, which was shared with other jobs at the time, and the whole set took 11 minutes before ``rtx_ring_hold`` and ``aes_ks_nonce`` were added. ``aes_ks_nonce`` was timed alone, at a load average of about 80 on 8 cores, and the other jobs were not run again with it, so no time of the whole set with it is given. A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
+The run times are wall-clock times of one ``make formal FORMAL_JOBS=2`` run on the development machine, which was shared with other work at a load average of 30 to 60 on 8 cores, so each job had a small part of a core. The whole run took RUN_TOTAL. WALL_NOTES The elaboration before the engine takes several minutes of wall time on such a machine, and ``sess_seq`` ran out of its former limit of 600 s before its engine started, with 41 s of processor time. Every limit is therefore at least twice the longest time seen and never less than 30 minutes. A time limit is still a weakness, because a job that runs out of it on a loaded machine fails without a result.
+
+A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
 
 Trigger fires and DISARM
 ========================
@@ -69,7 +72,7 @@ The properties themselves are therefore proved only to 28 cycles, which is short
 
 These runs were made on the development machine at a load average of 50 to 90 on 8 cores.
 
-The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run, on the RTL as committed, passed after 828 s on a shared machine, 439 s of it in the solver, and the job's time limit is 1,800 s.
+The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run, on the RTL as committed, passed after 1,748 s in ``make formal`` on a loaded machine (see `Jobs`_), and the job's time limit is 3,600 s.
 
 To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and to make every price condition true or false. They do not reach the CAM. Each trigger ID has at most one entry, and the four bank places can hold an entry for each of the 4 IDs, so an ARM always finds a free way and no entry is ever placed in the CAM or drained from it. This follows from the sizes and was not shown by a cover run.
 
