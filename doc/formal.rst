@@ -23,12 +23,12 @@ Jobs
    ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring                         ``smtbmc yices``     k-induction, k = 4  1,800 s  16 s
    ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment                              ``abc bmc3``         bounded, 10 cycles  1,800 s  285 s
    ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                                      ``abc bmc3``         bounded, 22 cycles  1,800 s  TXB_TVALID
-   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  TXB_CTRL
+   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  50 s
    ``txb_nonce``        mz_txb   Every byte of ciphertext uses the keystream of the frame's own record, and an aborted fire sends none  ``abc bmc3``         bounded, 17 cycles  3,600 s  1,078 s
    ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record                                  ``smtbmc bitwuzla``  bounded, 12 cycles  1,800 s  63 s
    ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
 
-The run times are wall-clock times of one ``make formal FORMAL_JOBS=2`` run on the development machine, which was shared with other work at a load average of 30 to 60 on 8 cores, so each job had a small part of a core. The whole run took RUN_TOTAL. WALL_NOTES The elaboration before the engine takes several minutes of wall time on such a machine, and ``sess_seq`` ran out of its former limit of 600 s before its engine started, with 41 s of processor time. Every limit is therefore at least twice the longest time seen and never less than 30 minutes. A time limit is still a weakness, because a job that runs out of it on a loaded machine fails without a result.
+The run times are wall-clock times of one ``make formal FORMAL_JOBS=2`` run on the development machine, which was shared with other work at a load average of 30 to 60 on 8 cores, so each job had a small part of a core. The whole run took 53 minutes and ended with 7 jobs passed and 3 failed. ``sess_seq`` and ``txb_tvalid`` ran out of their former limit of 600 s, and ``txb_nonce`` failed on a harness that left keystream grants free (see `Frame builder and keystream`_). The times of these three jobs are from runs of each alone after the limits were raised and the harness was corrected, beside other work at the same load. The elaboration before the engine takes several minutes of wall time on such a machine, and ``sess_seq`` ran out of its former limit of 600 s before its engine started, with 41 s of processor time. Every limit is therefore at least twice the longest time seen and never less than 30 minutes. A time limit is still a weakness, because a job that runs out of it on a loaded machine fails without a result.
 
 A bounded job shows that no input sequence of that many cycles from reset breaks the property. It says nothing about longer sequences, and the sections below say what the depth reaches.
 
@@ -187,7 +187,7 @@ Record nonce
 
 A TLS record is encrypted with the keystream of its session key and its record number, so the nonce property has three parts, each checked where its state lives:
 
-* The record number. ``sess_rec`` shows that the committed frames of a session take record numbers in order, one each, so two committed frames of one install never share a number. A fire that aborts ends at or before its checksum beat, before its first byte of ciphertext, so its number may be used again. The checker of the frame builder asserts this in simulation (``a_fire_abort_before_cipher``), and no proof covers it.
+* The record number. ``sess_rec`` shows that the committed frames of a session take record numbers in order, one each, so two committed frames of one install never share a number. A fire that aborts ends at or before its checksum beat, before its first byte of ciphertext, so its number may be used again. The checker of the frame builder asserts this in simulation (``a_fire_abort_before_cipher``), and ``txb_nonce`` proves it for its 17 cycles (``a_abort_no_cipher``).
 * The keystream slot. ``aes_ks_nonce`` proves on the keystream buffer (``mz_aes_ksbuf``) that every block a fire reads was written for the fire's session, the session's current generation and the fire's record, and that the slot is not written again until the fire's last read has returned.
 * The read and the encryption. ``txb_nonce`` proves on the frame builder that every byte of ciphertext on the MAC port is encrypted with the keystream block made for the frame's session and record, in the variant that the frame took, and that an aborted fire puts no byte of ciphertext on the port. The checker of the frame builder asserts the same in simulation (``a_ks_own_record``, ``a_cipher_own_block`` and ``a_fire_abort_before_cipher``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
 
