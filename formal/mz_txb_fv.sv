@@ -967,6 +967,11 @@ module mz_txb_fv
   a_reach_cipher :
   assert property (@(posedge clk) rst || !(port_take && watch_lanes != '0));
 `endif
+`ifdef MZ_FV_REACH_ABORT
+  // Reach run: a TLS fire ends aborted
+  a_reach_abort :
+  assert property (@(posedge clk) rst || !(port_end && mac_tx.tuser && frame_head.tls));
+`endif
 `ifdef MZ_FV_REACH_ALT
   // Reach run: a byte of the watched block goes out in a second variant
   a_reach_alt :
