@@ -239,4 +239,4 @@ Running the proofs
 
 The trigger race runs are in ``formal/race/`` and run the same way from that folder, for example ``sby -f --prefix ../../build/formal/trig_cover trig_cover.sby``. ``MZ_FV_RACE`` narrows the inputs as described under `Trigger fires and DISARM`_.
 
-Reach runs show the depth of one event with ``abc bmc3``, which is faster than a cover run at these depths. Each reach define adds an assertion that the event never happens, so a bounded run that fails gives the first cycle of the event. ``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY`` of the trigger harness assert that no DISARM or MODIFY of the watched trigger completes after one of its hits. ``MZ_FV_REACH_CIPHER`` and ``MZ_FV_REACH_ALT`` of the frame builder harness, with ``MZ_FV_NONCE``, assert that no byte of the watched block goes out, and that none goes out in a second variant.
+Reach runs show the depth of one event with ``abc bmc3``, which is faster than a cover run at these depths. Each reach define adds an assertion that the event never happens, so a bounded run that fails gives the first cycle of the event. ``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY`` of the trigger harness assert that no DISARM or MODIFY of the watched trigger completes after one of its hits. ``MZ_FV_REACH_CIPHER``, ``MZ_FV_REACH_ALT`` and ``MZ_FV_REACH_ABORT`` of the frame builder harness, with ``MZ_FV_NONCE``, assert that no byte of the watched block goes out, that none goes out in a second variant, and that no TLS fire ends aborted.
