@@ -17,7 +17,7 @@ Jobs
    Job                  Unit     Property                                                                                               Engine               Mode                Limit    Run time
    ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
    ``trig_fires``       mz_trig  A trigger fires no more than its armed count, and a DISARM wins or loses cleanly                       ``abc bmc3``         bounded, 28 cycles  3,600 s  1,748 s
-   ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                                              ``abc bmc3``         bounded, 11 cycles  1,800 s  SESS_SEQ
+   ``sess_seq``         mz_sess  snd_nxt and the record number move only with whole frames                                              ``abc bmc3``         bounded, 11 cycles  1,800 s  562 s
    ``sess_rec``         mz_sess  A record number is never used for two records                                                          ``abc bmc3``         bounded, 11 cycles  1,800 s  415 s
    ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                                      ``abc bmc3``         bounded, 10 cycles  1,800 s  522 s
    ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring                         ``smtbmc yices``     k-induction, k = 4  1,800 s  16 s
@@ -208,7 +208,7 @@ The harness keeps its own list of the frames taken, in order, and follows the fr
 * ``a_cipher_own_block``: every byte on the port that lies in the watched block of a frame of the watched session and record equals the pattern byte of its position in the block. The header is 54 bytes and the record header 5, so ciphertext byte ``k`` is frame byte ``59 + k`` and lies in block ``k / 16 + 1``.
 * ``a_abort_no_cipher``: a fire that ends aborted has put no byte of ciphertext on the port, its last beat included.
 
-Job IDs are taken in order from 0 and not reused within a run, kills and session stops are left out so that every job taken leaves as one frame, and the headers carry no VLAN tag and no timestamp option, with a constant PTP time, so that the header checksums that share the port lanes with the record stay small. The job runs 17 cycles. A reach run (``MZ_FV_REACH_CIPHER``) shows that the first byte of the watched block goes out in step 15, in the first TLS fire after reset, whose checksum beat waits for its tag. The 17 cycles therefore cover the first beats of ciphertext of one fire and fires that abort at their checksum beat, but not a second fire on the port, and with it no second variant. The choice of variant is checked in simulation, where the first planted fault below was killed. A reach run of the second variant (``MZ_FV_REACH_ALT``) was not made.
+Job IDs are taken in order from 0 and not reused within a run, kills and session stops are left out so that every job taken leaves as one frame, and the headers carry no VLAN tag and no timestamp option, with a constant PTP time, so that the header checksums that share the port lanes with the record stay small. The job runs 17 cycles. A reach run (``MZ_FV_REACH_CIPHER``) shows that the first byte of the watched block goes out in step 15, in the first TLS fire after reset, whose checksum beat waits for its tag. A second reach run (``MZ_FV_REACH_ABORT``) shows a TLS fire ending aborted in step 8. The 17 cycles therefore cover the first beats of ciphertext of one fire and fires that abort at their checksum beat, but not a second fire on the port, and with it no second variant. The choice of variant is checked in simulation, where the first planted fault below was killed. A reach run of the second variant (``MZ_FV_REACH_ALT``) was not made.
 
 Left out: host records (their keystream jobs and the host-send GHASH stay idle), control segments, resends, host segments and raw frames between fires, kills, VLAN tags and timestamp options, the generation, which the frame builder never sees and ``aes_ks_nonce`` checks, and the tag bytes.
 
