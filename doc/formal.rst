@@ -191,7 +191,25 @@ A TLS record is encrypted with the keystream of its session key and its record n
 * The keystream slot. ``aes_ks_nonce`` proves on the keystream buffer (``mz_aes_ksbuf``) that every block a fire reads was written for the fire's session, the session's current generation and the fire's record, and that the slot is not written again until the fire's last read has returned.
 * The read and the encryption. ``txb_nonce`` proves on the frame builder that every byte of ciphertext on the MAC port is encrypted with the keystream block made for the frame's session and record, in the variant that the frame took, and that an aborted fire puts no byte of ciphertext on the port. The checker of the frame builder asserts the same in simulation (``a_ks_own_record``, ``a_cipher_own_block`` and ``a_fire_abort_before_cipher``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
 
-Together, a record number that reaches the wire was taken by exactly one committed frame of its session (``sess_rec``), its keystream sits in its own slot under the current generation until the frame has read it (``aes_ks_nonce``), and the frame encrypts with exactly that keystream (``txb_nonce``). A fire that aborts leaves no ciphertext, so its number may be used again by the second variant of the next fire, which is the case that ``txb_nonce`` checks with the variant choice.
+Together, a record number that reaches the wire was taken by exactly one committed frame of its session (``sess_rec``), its keystream sits in its own slot under the current generation until the frame has read it (``aes_ks_nonce``), and the frame encrypts with exactly that keystream (``txb_nonce``). A fire that aborts leaves no ciphertext, so its number may be used again by the second variant of the next fire. The harness of ``txb_nonce`` models that choice, but its depth does not reach a second variant.
+
+Keystream buffer
+----------------
+
+The harness ``mz_aes_ksbuf_fv`` contains the real buffer and models of its neighbours:
+
+* The session table installs only a session that is handed back, with a new generation and record numbers that start near zero or near the wrap, hands sessions back, and gives record numbers in order, at most one a cycle. A host message takes its record when it starts, which it does only when no fire of its session is before its checksum beat. A fire gives its record at its checksum beat, with the hold.
+* The frame builder reads one fire at a time. A fire starts on its session's next record only when the session table has seen that slot built with that record and not cleared since. It reads any blocks of the slot, then passes its checksum beat or aborts, and reports its last read (``read_done``) only after every read has returned.
+* The cipher pipeline takes at most two rebuilds, stamps each with the generation of its session at the take, and writes its blocks in order with rising block numbers and a last block. It may leave out blocks other than the watched one, which only makes a rebuild faster than the real pipeline.
+
+One block (session, slot and block number) is watched, chosen freely by the solver and then held. The properties are:
+
+* ``a_ks_record``: when a fire reads the watched block, the last write into it was for the fire's record, under the current generation of the session.
+* ``a_ks_held``: the watched block is not written while a fire that reads its slot is under way.
+
+The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+
+Left out: the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
 
 Frame builder and keystream
 ---------------------------
@@ -199,7 +217,8 @@ Frame builder and keystream
 ``txb_nonce`` uses the frame builder harness with the define ``MZ_FV_NONCE``. Every job is a fire, on a plain or a TLS session, with a free record number (the frame builder uses only its slot parity), a free second variant that follows an earlier fire of its own session, and free prepare IDs. The models around the frame builder keep their contracts:
 
 * Preparations are taken at any time, never for an ID whose tag is still due, and the tag of each comes exactly ``FixLatency`` (10) cycles later.
-* The keystream buffer grants every read at once, as ``mz_aes_ksbuf`` does, and returns data exactly ``KsReadLatency`` (2) cycles after the grant. The interface comment of ``mz_ks_rd_if`` does not promise the grant. In a run with grants left free, ``a_tvalid_in_frame`` failed in step 16, and with every read granted at once the same depth passes. No trace could be made of the failure (see `Formal proofs`_), but the grant is the only difference between the two runs, so a fire whose keystream reads wait most likely runs dry inside its frame. The frame builder relies on a grant that only the code of the buffer gives. One block (session, record and block number) is watched, chosen freely by the solver and then held. While the watched record sits in its slot, a read of the watched block returns a fixed pattern whose 16 bytes differ, and every other read returns the complement of that pattern, so that a byte from any other slot, block or lane cannot match.
+* The keystream buffer grants every read at once, as ``mz_aes_ksbuf`` does, and returns data exactly ``KsReadLatency`` (2) cycles after the grant. The interface comment of ``mz_ks_rd_if`` does not promise the grant. In a run with grants left free, ``a_tvalid_in_frame`` failed in step 16, and with every read granted at once the same depth passes. No trace could be made of the failure (see `Formal proofs`_), but the grant is the only difference between the two runs, so a fire whose keystream reads wait most likely runs dry inside its frame. The frame builder relies on a grant that only the code of the buffer gives.
+* One block (session, record and block number) is watched, chosen freely by the solver and then held. While the watched record sits in its slot, a read of the watched block returns a fixed pattern whose 16 bytes differ, and every other read returns the complement of that pattern, so that a byte from any other slot, block or lane cannot match.
 * The slot of the watched record is rebuilt at any time, except while a fire of the session that may read the slot is taken and has not ended. A fire is taken only on records that its slots hold, as the session table promises.
 * The template store returns a plaintext of zero bytes, so each byte of ciphertext is the keystream byte, or the keystream byte XOR 0x17 at the content type.
 
@@ -208,7 +227,7 @@ The harness keeps its own list of the frames taken, in order, and follows the fr
 * ``a_cipher_own_block``: every byte on the port that lies in the watched block of a frame of the watched session and record equals the pattern byte of its position in the block. The header is 54 bytes and the record header 5, so ciphertext byte ``k`` is frame byte ``59 + k`` and lies in block ``k / 16 + 1``.
 * ``a_abort_no_cipher``: a fire that ends aborted has put no byte of ciphertext on the port, its last beat included.
 
-Job IDs are taken in order from 0 and not reused within a run, kills and session stops are left out so that every job taken leaves as one frame, and the headers carry no VLAN tag and no timestamp option, with a constant PTP time, so that the header checksums that share the port lanes with the record stay small. The job runs 17 cycles. A reach run (``MZ_FV_REACH_CIPHER``) shows that the first byte of the watched block goes out in step 15, in the first TLS fire after reset, whose checksum beat waits for its tag. A second reach run (``MZ_FV_REACH_ABORT``) shows a TLS fire ending aborted in step 8. The 17 cycles therefore cover the first beats of ciphertext of one fire and fires that abort at their checksum beat, but not a second fire on the port, and with it no second variant. The choice of variant is checked in simulation, where the first planted fault below was killed. A reach run of the second variant (``MZ_FV_REACH_ALT``) was not made.
+Job IDs are taken in order from 0 and not reused within a run, kills and session stops are left out so that every job taken leaves as one frame, and the headers carry no VLAN tag and no timestamp option, with a constant PTP time, so that the header checksums that share the port lanes with the record stay small. The job runs 17 cycles. A reach run (``MZ_FV_REACH_CIPHER``) shows that the first byte of the watched block goes out in step 15, in the first TLS fire after reset. A second reach run (``MZ_FV_REACH_ABORT``) shows a TLS fire ending aborted in step 8. The 17 cycles therefore cover the first beats of ciphertext of one fire and fires that abort at their checksum beat, but not a second fire on the port, and with it no second variant. The choice of variant is checked in simulation, where the first planted fault below was killed. A reach run of the second variant (``MZ_FV_REACH_ALT``) was not made.
 
 Left out: host records (their keystream jobs and the host-send GHASH stay idle), control segments, resends, host segments and raw frames between fires, kills, VLAN tags and timestamp options, the generation, which the frame builder never sees and ``aes_ks_nonce`` checks, and the tag bytes.
 
@@ -228,9 +247,7 @@ Two faults were applied to copies of the RTL, never to the product, and run in s
                     keystream block (``mz_txb_tls``)          scoreboard. ``a_ks_own_record`` does not see it  15, at the first byte of the watched block
    ===============  ========================================  ===============================================  ==============================================
 
-``unit_txb_tls`` passes with the second fault, because its fires are on plain sessions and only its host records are encrypted.
-
-Left out: the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
+``unit_txb_tls`` passes with the second fault, because the keystream read port of its testbench stays idle.
 
 Running the proofs
 ==================
