@@ -105,6 +105,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_drain_lost_tail.svh"
   `include "tests/mz_test_stopped_rx.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
+  `include "tests/mz_test_sp1_same_session_order.svh"
   `include "tests/mz_test_random.svh"
 
   // Test by name
@@ -432,6 +433,10 @@ package mz_tb_pkg;
       end
       "second_fire_short": begin
         mz_test_second_fire_short test = new(env);
+        return test;
+      end
+      "sp1_same_session_order": begin
+        mz_test_sp1_same_session_order test = new(env);
         return test;
       end
       "random": begin
