@@ -20,8 +20,9 @@ class mz_test_sp1_same_session_order extends mz_top_test;
   // Triggers of the fire frames that left after a frame count, in wire order
   function void wire_order(int from, int trgs[$], ref int order[$]);
     order.delete();
-    for (int f = from; f < env.scoreboard.fire_triggers.size(); f++)
+    for (int f = from; f < env.scoreboard.fire_triggers.size(); f++) begin
       foreach (trgs[t]) if (env.scoreboard.fire_triggers[f] == trgs[t]) order.push_back(trgs[t]);
+    end
   endfunction
 
   // One tick hits the triggers, armed in the order given; frames, sequence and record
