@@ -106,6 +106,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_stopped_rx.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
   `include "tests/mz_test_sp1_same_session_order.svh"
+  `include "tests/mz_test_sp3_tick_beside_held_fire.svh"
   `include "tests/mz_test_random.svh"
 
   // Test by name
@@ -437,6 +438,10 @@ package mz_tb_pkg;
       end
       "sp1_same_session_order": begin
         mz_test_sp1_same_session_order test = new(env);
+        return test;
+      end
+      "sp3_tick_beside_held_fire": begin
+        mz_test_sp3_tick_beside_held_fire test = new(env);
         return test;
       end
       "random": begin
