@@ -107,6 +107,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tls_host_send_line_rate.svh"
   `include "tests/mz_test_sp1_same_session_order.svh"
   `include "tests/mz_test_sp3_tick_beside_held_fire.svh"
+  `include "tests/mz_test_sp4_alt_only_neighbour.svh"
   `include "tests/mz_test_random.svh"
 
   // Test by name
@@ -442,6 +443,10 @@ package mz_tb_pkg;
       end
       "sp3_tick_beside_held_fire": begin
         mz_test_sp3_tick_beside_held_fire test = new(env);
+        return test;
+      end
+      "sp4_alt_only_neighbour": begin
+        mz_test_sp4_alt_only_neighbour test = new(env);
         return test;
       end
       "random": begin
