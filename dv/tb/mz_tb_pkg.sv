@@ -108,6 +108,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_sp1_same_session_order.svh"
   `include "tests/mz_test_sp3_tick_beside_held_fire.svh"
   `include "tests/mz_test_sp4_alt_only_neighbour.svh"
+  `include "tests/mz_test_sp6_third_busy.svh"
   `include "tests/mz_test_random.svh"
 
   // Test by name
@@ -447,6 +448,10 @@ package mz_tb_pkg;
       end
       "sp4_alt_only_neighbour": begin
         mz_test_sp4_alt_only_neighbour test = new(env);
+        return test;
+      end
+      "sp6_third_busy": begin
+        mz_test_sp6_third_busy test = new(env);
         return test;
       end
       "random": begin
