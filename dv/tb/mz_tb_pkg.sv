@@ -109,6 +109,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_sp3_tick_beside_held_fire.svh"
   `include "tests/mz_test_sp4_alt_only_neighbour.svh"
   `include "tests/mz_test_sp6_third_busy.svh"
+  `include "tests/mz_test_sp2_stale_vector.svh"
   `include "tests/mz_test_random.svh"
 
   // Test by name
@@ -452,6 +453,10 @@ package mz_tb_pkg;
       end
       "sp6_third_busy": begin
         mz_test_sp6_third_busy test = new(env);
+        return test;
+      end
+      "sp2_stale_vector": begin
+        mz_test_sp2_stale_vector test = new(env);
         return test;
       end
       "random": begin
