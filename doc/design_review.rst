@@ -235,9 +235,9 @@ On the first fire the plan adds one register, the job register of stage B, and w
    =====  ============================================================  ========  ============================================================  ========================================================
    ID     Failing case                                                  Severity  Fix                                                           Test or run
    =====  ============================================================  ========  ============================================================  ========================================================
-   SP-1   Two hits of one tick on idle plain session X leave the        High      The hit take and an entry's ready bits also require that no   New top_sp1_same_session_order (plain session with stage
-          trigger unit in cycles 3 and 4. Stage A's buffer is full in             older hit of the session waits in the hit buffer or the       A full at the first hit, TLS session with the first
-          3, so H1 goes to the hit buffer (4) and the pool (5), and               pool. The buffer and the pool register a per-session vector   template's slot being rebuilt), top_second_fire,
+   SP-1   Two hits of one tick on idle plain session X leave the        High      The hit take and an entry's ready bits also require that no   top_sp1_same_session_order (plain session with stage A
+          trigger unit in cycles 3 and 4. Stage A's buffer is full in             older hit of the session waits in the hit buffer or the       full at the first hit, TLS session with the first
+          3, so H1 goes to the hit buffer (4) and the pool (5), and               pool. The buffer and the pool register a per-session vector   template armed just before the tick), top_second_fire,
           its ready bits are set only in 6. In 4 stage A has room, no             of waiting hits that leaves out a hit taken last cycle (so    top_dr1_second_fire
           pool entry is ready and X is not masked, so the hit take                the second fire of the plan's table is not delayed), and an
           puts H2 into stage A as X's only frame. H2 leaves first on              entry is ready only as the oldest entry of its session.
@@ -246,10 +246,10 @@ On the first fire the plan adds one register, the job register of stage B, and w
           and H2's slot is current, and the pool's per-entry ready
           bits let a younger entry of a session go before an older
           one.
-   SP-2   A message of session X is decided in cycle d and confirmed    High      Mask the two cycles for every change of a fact that the       top_hs2_start_order with a resend of another session
-          in d + 4, where it takes its sequence and record numbers. In            vectors read, not only for the scheduler's own take. The      picked in the confirmation cycle, new
-          d + 4 the scheduler picks a resend of another session, so               confirmation of a start, the apply of a handback or stop, an  top_sp2_stale_vector (hits one and two cycles after a
-          the message's first segment is not taken and X is not                   install and an abort's rewind each register the one-hot       confirmation and after a handback), top_dec5_handback
+   SP-2   A message of session X is decided in cycle d and confirmed    High      Mask the two cycles for every change of a fact that the       top_sp2_stale_vector (a resend of another session swept
+          in d + 4, where it takes its sequence and record numbers. In            vectors read, not only for the scheduler's own take. The      across the start, hits one and two cycles past the start
+          d + 4 the scheduler picks a resend of another session, so               confirmation of a start, the apply of a handback or stop, an  bound, hits just past the bound after a handback),
+          the message's first segment is not taken and X is not                   install and an abort's rewind each register the one-hot       top_hs2_start_order, top_dec5_handback
           masked. The fire vector read in d + 5 was formed in d + 4               session with the change, and the scheduler masks the
           with msg_started still clear. The hit of a tick whose last              register input and the read vector with it as it does with
           beat came in d + 2 arrives in d + 5 and is hit-taken,                   its take.
@@ -258,7 +258,7 @@ On the first fire the plan adds one register, the job register of stage B, and w
           leaves ahead of the first segment, so records no longer
           commit in order. A handback applied in h + 1 leaves the
           session's fire bit set in h + 1 and h + 2 in the same way.
-   SP-3   Session Y has a started host message that waits for ring      High      The take waits only for an offered entry, whose ready bit     New top_sp3_tick_beside_held_fire (TLS and plain),
+   SP-3   Session Y has a started host message that waits for ring      High      The take waits only for an offered entry, whose ready bit     top_sp3_tick_beside_held_fire (TLS and plain),
           space between segments, so the port is idle, and a fire of Y            and session fire bit are both set. Select the eight entries'  top_tls_tick_to_wire, top_tick_to_wire
           waits behind it in the pool with fire_ready_single set                  fire bits from the registered vector beside the slot lookup,
           because its slot is current. A tick hits idle TLS session X.            so the test adds no depth to the take's longest path.
@@ -268,7 +268,7 @@ On the first fire the plan adds one register, the job register of stage B, and w
           time give writes its request in 7 (P = 8), and the frame
           builder takes the job in 11. Beat 0 comes in cycle 15 (13 on
           a plain session) against 12.
-   SP-4   Three hits of one tick on TLS session A as in the plan's      Medium    A request behind an alt_only job does not wait for that job.  New top_sp4_alt_only_neighbour (both outcomes of F2),
+   SP-4   Three hits of one tick on TLS session A as in the plan's      Medium    A request behind an alt_only job does not wait for that job.  top_sp4_alt_only_neighbour (both outcomes of F2),
           third-fire table, with F2 committing. F3's alt_only job is              It is presented on port_free_in, which counts the lead sent   top_ht1_third_after_abort
           taken in 21 and withdrawn in 30, the cycle after the                    whole and the alt_only job withdrawn. If the lead aborts and
           registered pass of F2's checksum beat (28). A tick whose                the alt_only job is taken, every request behind it is sent
@@ -290,8 +290,8 @@ On the first fire the plan adds one register, the job register of stage B, and w
           about once a request, so a follower's pair can bring four
           tag corrections a frame against the two that the GHASH
           engine's load bound (GP-6) assumes.
-   SP-6   In the third-fire table F3's abort variant ID is given at     Low       Correct the table to 30 and 31 and say that the busy case     top_ht1_third_after_abort, also with the request port
-          the take in 21. As in the first-fire table, where the ID                has no margin. Any further cycle on this path (a later pool   busy in the cycle after the take
+   SP-6   In the third-fire table F3's abort variant ID is given at     Low       Correct the table to 30 and 31 and say that the busy case     top_sp6_third_busy (a hit of another session swept
+          the take in 21. As in the first-fire table, where the ID                has no margin. Any further cycle on this path (a later pool   across the take), top_ht1_third_after_abort
           given in 3 is taken by the template unit in 5, its request              bit or take) misses the figure.
           is registered in 22 and taken at P = 23, or 24 with the
           request port busy, not at 22 or 23. F3's beat 0 then comes
