@@ -105,6 +105,11 @@ package mz_tb_pkg;
   `include "tests/mz_test_drain_lost_tail.svh"
   `include "tests/mz_test_stopped_rx.svh"
   `include "tests/mz_test_tls_host_send_line_rate.svh"
+  `include "tests/mz_test_sp1_same_session_order.svh"
+  `include "tests/mz_test_sp3_tick_beside_held_fire.svh"
+  `include "tests/mz_test_sp4_alt_only_neighbour.svh"
+  `include "tests/mz_test_sp6_third_busy.svh"
+  `include "tests/mz_test_sp2_stale_vector.svh"
   `include "tests/mz_test_random.svh"
   `include "tests/mz_test_abort_beat.svh"
   `include "tests/mz_test_ht2_refused_ahead.svh"
@@ -440,6 +445,26 @@ package mz_tb_pkg;
       end
       "second_fire_short": begin
         mz_test_second_fire_short test = new(env);
+        return test;
+      end
+      "sp1_same_session_order": begin
+        mz_test_sp1_same_session_order test = new(env);
+        return test;
+      end
+      "sp3_tick_beside_held_fire": begin
+        mz_test_sp3_tick_beside_held_fire test = new(env);
+        return test;
+      end
+      "sp4_alt_only_neighbour": begin
+        mz_test_sp4_alt_only_neighbour test = new(env);
+        return test;
+      end
+      "sp6_third_busy": begin
+        mz_test_sp6_third_busy test = new(env);
+        return test;
+      end
+      "sp2_stale_vector": begin
+        mz_test_sp2_stale_vector test = new(env);
         return test;
       end
       "random": begin
