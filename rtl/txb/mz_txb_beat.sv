@@ -151,7 +151,15 @@ module mz_txb_beat
       (has_tcp && (idx == BeatIdxW'(IpCsumBeat)) && !ip_ready) ||
       (has_tcp && at_csum && !tcp_ready);
 
-  assign gen = in_ready && (active || startable) && (abort || !stall);
+  // Send a fire beat up to the checksum beat straight to the MAC register, never
+  // into the skid entry, so that its checks are those of the cycle before it is offered
+  logic early_beat;
+  logic port_free;
+
+  assign early_beat = fire && (idx <= BeatIdxW'(CsumBeat));
+  assign port_free = !early_beat || !mac_tx.tvalid || mac_tx.tready;
+
+  assign gen = in_ready && port_free && (active || startable) && (abort || !stall);
   assign gen_first = gen && !active;
   assign pay_pop = gen && need_pay && !abort;
 
