@@ -142,7 +142,8 @@ module mz_txb_beat
   assign abort_verdict = fire && verdict_no &&
       ((idx == BeatIdxW'(CsumBeat)) || ((idx < BeatIdxW'(CsumBeat)) && !hold_abort));
   assign abort_late_verdict = fire && spec_wait && at_csum && !verdict_valid;
-  assign abort_kill = fire && at_csum && kill;
+  assign abort_kill = fire && kill &&
+      (at_csum || ((idx < BeatIdxW'(CsumBeat)) && !hold_abort && (!spec_wait || verdict_valid)));
   assign abort_info = fire && at_csum && (!tcp_ready || (need_pay && !pay_valid));
   assign abort_no_data = resend && need_pay && !pay_valid;
   assign abort = abort_verdict || abort_late_verdict || abort_kill || abort_info || abort_no_data;

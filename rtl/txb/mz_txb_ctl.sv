@@ -380,18 +380,26 @@ module mz_txb_ctl
   assign verdict_valid = verdict_seen[frame_id];
   assign verdict_ok = verdict_pass[frame_id];
 
-  // Kill switch of the head session, one cycle old
+  // Kill switch of each slot's session, one cycle old, so that a new head
+  // never sees the kill of the frame before it
   logic [63:0] kill_vec;
+  logic [Slots-1:0] kill_q;
 
   assign kill_vec = 64'(cfg.kill_sess);
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      kill <= 1'b0;
-    end else begin
-      kill <= cfg.kill_all || kill_vec[sid_q[head]];
+    for (int i = 0; i < Slots; i++) begin
+      if (rst) begin
+        kill_q[i] <= 1'b0;
+      end else if (slot_load[i]) begin
+        kill_q[i] <= cfg.kill_all || kill_vec[job.sid];
+      end else begin
+        kill_q[i] <= cfg.kill_all || kill_vec[sid_q[i]];
+      end
     end
   end
+
+  assign kill = kill_q[head];
 
   // A fire that fails its verdict early runs to its checksum beat while a fire
   // of its session waits behind it, so that the follower's variant for the
