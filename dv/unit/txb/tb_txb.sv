@@ -622,8 +622,8 @@ module tb_txb;
         if (aborting != expect_abort(j)) begin
           fail($sformatf("%s: aborted=%0b, expected %0b", j.describe(), aborting, expect_abort(j)));
         end else if (aborting && j.kind == JOB_FIRE) begin
-          automatic bit must_reach = !(j.spec_header && j.give_verdict && !j.verdict_ok);
-          if (wire_beat > CsumBeat || (must_reach && wire_beat != CsumBeat)) begin
+          automatic bit ends_early = j.killed || (j.spec_header && j.give_verdict && !j.verdict_ok);
+          if (wire_beat > CsumBeat || (!ends_early && wire_beat != CsumBeat)) begin
             fail($sformatf("%s: fire aborted at beat %0d", j.describe(), wire_beat));
           end
         end else if (aborting) begin
