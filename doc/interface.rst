@@ -69,7 +69,7 @@ On every stream, byte 0 of a frame, event or tick is in ``tdata[7:0]`` of its fi
 MAC transmit
 ------------
 
-The engine sends complete Ethernet frames without preamble, FCS or padding; the MAC adds them. ``tkeep`` is all ones on every beat but the last. ``tvalid`` never drops between the first beat and ``tlast`` of a frame. The engine never starts a frame that it cannot feed to the end. A frame whose last beat carries ``tuser`` = 1 is aborted: the MAC must discard it or send it with a bad FCS. An aborted frame always ends at or before its checksum beat (beat 6), so no TLS ciphertext of a frame that does not commit ever leaves the engine.
+The engine sends complete Ethernet frames without preamble, FCS or padding; the MAC adds them. ``tkeep`` is all ones on every beat but the last. ``tvalid`` never drops between the first beat and ``tlast`` of a frame. The engine never starts a frame that it cannot feed to the end. A frame whose last beat carries ``tuser`` = 1 is aborted: the MAC must discard it or send it with a bad FCS. An aborted fire frame always ends at or before its checksum beat (beat 6), so no TLS ciphertext of a frame that does not commit ever leaves the engine. A resend whose DDR data runs dry can end with the abort flag on a later beat, as described under `Retransmission`_.
 
 MAC receive
 -----------
@@ -610,7 +610,7 @@ The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the
 * Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one and every byte of a message that has started, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
 * Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. Each ACK that advances snd_una sets ``ring_tail`` to snd_una when nothing is left in flight, and otherwise to ``snd_una - 1,460`` (the largest segment payload) if that is past the present ``ring_tail``. The segment that holds snd_una therefore keeps its whole ring space until its last byte is acknowledged. ``ring_tail`` is snd_nxt after SESS_INSTALL and never moves back.
-* Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
+* Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install's completion event, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
 * Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places or all 8.
 
 A refused fire consumes its reservation and changes no sequence, record or counter state.
@@ -618,7 +618,7 @@ A refused fire consumes its reservation and changes no sequence, record or count
 The fire path
 =============
 
-With ``spec = header`` a fire starts its frame as soon as the trigger hits, before the window, congestion, ring, descriptor and late kill checks are known. They settle before the TCP checksum beat (beat 6, which carries bytes 48 to 55 and so the checksum in bytes 50 and 51, or 54 and 55 with 802.1Q). If one fails, the frame ends at or before that beat with ``tlast`` and ``tuser`` = 1, and a REFUSED event follows. With ``spec = none`` the frame starts only after every check has passed and is never aborted. A frame that has passed its checksum beat always completes.
+With ``spec = header`` a fire starts its frame as soon as the trigger hits, before the window, congestion, ring, descriptor and late kill checks are known. They settle before the TCP checksum beat (beat 6, which carries bytes 48 to 55 and so the checksum in bytes 50 and 51, or 54 and 55 with 802.1Q). If one fails, the frame ends at or before that beat with ``tlast`` and ``tuser`` = 1, and a REFUSED event follows. With ``spec = none`` the frame starts only after every check has passed and is never aborted. A fire frame that has passed its checksum beat always completes.
 
 Tick to wire is measured from the cycle in which the tick's last beat is accepted to the cycle in which the frame's first beat is valid on ``m_axis_tx``. It is at most 12 cycles with ``spec = header`` on an idle port, in any session mode, with the table 75% full.
 
@@ -643,7 +643,9 @@ A TLS fire does not wait for its tag. Its template request and tag correction st
    18     Beat 6, with the TCP checksum, is valid when the MAC has taken every beat at once
    =====  ========================================================================================
 
-A fire that waits for the port, behind a started message or for its precompute slot is prepared in the same way when it is chosen as the next job, and its frame starts at least 7 cycles after that. A fire frame that fails a check before its checksum beat ends at once, or at its checksum beat while a fire of its session waits behind it.
+A fire that waits for the port, behind a started message or for its precompute slot is prepared in the same way when it is chosen as the next job, and its frame starts at least 7 cycles after that.
+
+The PEER_WINDOW, CWND, RING and DESC checks of the oldest hit of a tick on an idle port are decided in cycle 10 after the tick's last beat, 2 cycles after the frame builder takes the fire. A fire frame that fails one of them ends on the first beat offered after the cycle that follows the decision. With the MAC taking every beat at once, that is beat 2 of a plain fire and beat 0 of a TLS fire. The kill switch is read again for every beat up to the checksum beat. A kill whose register write response is valid at least 3 cycles before beat *k* is offered ends the frame on beat *k* at the latest, for *k* up to the checksum beat. A later kill can let the frame commit. With ``spec = header`` a kill does not end the frame before the beat on which a failed PEER_WINDOW, CWND, RING or DESC check would end it. A frame that fails any check runs to its checksum beat instead while a fire of its session waits behind it. The frame builder forms every beat up to the checksum beat in the cycle before it is offered, so a beat that the MAC holds never lets the next beat pass these checks.
 
 The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. The engine prepares the next frame while the one ahead is on the wire, so a fire whose tick's last beat was accepted at least the tick-to-wire limit of 12 cycles before the cycle that follows that frame's last beat starts in that cycle, and the port does not idle between the two frames. Only a fire whose tick arrives later can leave idle cycles before its frame. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed.
 
@@ -721,7 +723,7 @@ Retransmission
 
 Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind ``ring_tail`` (the RING check). Host messages wait for the same room. The ring space that an ACK releases is seen by every tick whose last beat comes 8 or more cycles after the ACK frame's last beat, whatever number of segments the ACK frees. While any resend read of a session is outstanding, from the request until the last line of the read has arrived from DDR, the RING check keeps counting from the first byte of the segment being read, even if that segment is acknowledged in the meantime. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
-The engine keeps a descriptor for every unacknowledged segment, 32 per session. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
+The engine keeps a descriptor for every unacknowledged segment, 32 per session. Three of them are kept for frames issued and not yet committed, so a fire or host segment passes the descriptor check only while its session has at most 29 descriptors in use (the descriptors per session less three in a smaller build). A session that sends one frame at a time therefore has at most 30 segments unacknowledged. An ACK frees the descriptors of the segments it covers at most one a cycle. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
 
 A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una), by a partial ACK in recovery, or by the retransmission timeout. After a timeout the engine goes back N from snd_una. The timeout resends the segment that holds snd_una, and every later ACK that moves snd_una but stays below the recovery point (snd_nxt at the timeout) starts the resend of the next segment not wholly acknowledged, as cwnd allows. Each such resend follows its ACK's last beat by at most the 220 cycles of a fast retransmit. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
 
