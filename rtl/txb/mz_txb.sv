@@ -196,6 +196,7 @@ module mz_txb
   logic pay_valid;
   logic [MacDataW-1:0] pay_data;
   logic pay_pop;
+  logic pay_pop_ahead;
   logic [MacDataW/8-1:0] pay_keep;
   logic pay_first;
   logic pay_last;
@@ -315,6 +316,7 @@ module mz_txb
       .clk(clk),
       .rst(rst),
       .push(copy_push),
+      .push_ahead(pay_pop_ahead && frame_copy),
       .first(pay_first),
       .last(pay_last),
       .keep(pay_keep),
@@ -404,6 +406,7 @@ module mz_txb
       .pay_valid(pay_valid),
       .pay_data(pay_data),
       .pay_pop(pay_pop),
+      .pay_pop_ahead(pay_pop_ahead),
       .pay_keep(pay_keep),
       .pay_first(pay_first),
       .pay_last(pay_last),

@@ -32,6 +32,7 @@ module mz_txb_beat
     input logic pay_valid,
     input logic [MacDataW-1:0] pay_data,
     output logic pay_pop,
+    output logic pay_pop_ahead,
     output logic [MacDataW/8-1:0] pay_keep,
     output logic pay_first,
     output logic pay_last,
@@ -156,13 +157,19 @@ module mz_txb_beat
   // into the skid entry, so that its checks are those of the cycle before it is offered
   logic early_beat;
   logic port_free;
+  logic gen_ahead;
 
   assign early_beat = fire && (idx <= BeatIdxW'(CsumBeat));
   assign port_free = !early_beat || !mac_tx.tvalid || mac_tx.tready;
 
-  assign gen = in_ready && port_free && (active || startable) && (abort || !stall);
+  assign gen_ahead = in_ready && (active || startable) && (abort || !stall);
+  assign gen = gen_ahead && port_free;
   assign gen_first = gen && !active;
   assign pay_pop = gen && need_pay && !abort;
+
+  // Payload pop as if the MAC took the held beat, which keeps the ready of the
+  // MAC off the ring room sums
+  assign pay_pop_ahead = gen_ahead && need_pay && !abort;
 
   // Beat contents
   logic [MacDataW-1:0] beat_data;

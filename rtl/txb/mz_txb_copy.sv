@@ -10,6 +10,7 @@ module mz_txb_copy
 
     // Payload beat of the head frame as it is sent
     input logic push,
+    input logic push_ahead,
     input logic first,
     input logic last,
     input logic [MacDataW/8-1:0] keep,
@@ -19,7 +20,8 @@ module mz_txb_copy
     input logic [15:0] len,
     output logic full,
 
-    // Bytes pushed and not yet taken by the ring writer, before and after this cycle's push
+    // Bytes pushed and not yet taken by the ring writer, before and after this
+    // cycle's push. The later count takes a beat held only by the MAC as pushed.
     output logic [RoomW-1:0] inflight,
     output logic [RoomW-1:0] pending,
     output logic [15:0] room_bulk,
@@ -64,13 +66,13 @@ module mz_txb_copy
   // Count bytes on their way to the ring writer
   assign push_bytes = push ? 4'($countones(keep)) : 4'd0;
   assign accept_bytes = accept ? 4'($countones(ring_wr.keep)) : 4'd0;
-  assign pending = inflight + RoomW'(push_bytes);
+  assign pending = inflight + (push_ahead ? RoomW'($countones(keep)) : '0);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       inflight <= '0;
     end else begin
-      inflight <= pending - RoomW'(accept_bytes);
+      inflight <= inflight + RoomW'(push_bytes) - RoomW'(accept_bytes);
     end
   end
 endmodule
