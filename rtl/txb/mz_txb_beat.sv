@@ -32,6 +32,7 @@ module mz_txb_beat
     input logic pay_valid,
     input logic [MacDataW-1:0] pay_data,
     output logic pay_pop,
+    output logic pay_pop_ahead,
     output logic [MacDataW/8-1:0] pay_keep,
     output logic pay_first,
     output logic pay_last,
@@ -142,7 +143,8 @@ module mz_txb_beat
   assign abort_verdict = fire && verdict_no &&
       ((idx == BeatIdxW'(CsumBeat)) || ((idx < BeatIdxW'(CsumBeat)) && !hold_abort));
   assign abort_late_verdict = fire && spec_wait && at_csum && !verdict_valid;
-  assign abort_kill = fire && at_csum && kill;
+  assign abort_kill = fire && kill &&
+      (at_csum || ((idx < BeatIdxW'(CsumBeat)) && !hold_abort && (!spec_wait || verdict_valid)));
   assign abort_info = fire && at_csum && (!tcp_ready || (need_pay && !pay_valid));
   assign abort_no_data = resend && need_pay && !pay_valid;
   assign abort = abort_verdict || abort_late_verdict || abort_kill || abort_info || abort_no_data;
@@ -151,9 +153,23 @@ module mz_txb_beat
       (has_tcp && (idx == BeatIdxW'(IpCsumBeat)) && !ip_ready) ||
       (has_tcp && at_csum && !tcp_ready);
 
-  assign gen = in_ready && (active || startable) && (abort || !stall);
+  // Send a fire beat up to the checksum beat straight to the MAC register, never
+  // into the skid entry, so that its checks are those of the cycle before it is offered
+  logic early_beat;
+  logic port_free;
+  logic gen_ahead;
+
+  assign early_beat = fire && (idx <= BeatIdxW'(CsumBeat));
+  assign port_free = !early_beat || !mac_tx.tvalid || mac_tx.tready;
+
+  assign gen_ahead = in_ready && (active || startable) && (abort || !stall);
+  assign gen = gen_ahead && port_free;
   assign gen_first = gen && !active;
   assign pay_pop = gen && need_pay && !abort;
+
+  // Payload pop as if the MAC took the held beat, which keeps the ready of the
+  // MAC off the ring room sums
+  assign pay_pop_ahead = gen_ahead && need_pay && !abort;
 
   // Beat contents
   logic [MacDataW-1:0] beat_data;

@@ -10,6 +10,7 @@ module mz_txb_copy
 
     // Payload beat of the head frame as it is sent
     input logic push,
+    input logic push_ahead,
     input logic first,
     input logic last,
     input logic [MacDataW/8-1:0] keep,
@@ -19,7 +20,8 @@ module mz_txb_copy
     input logic [15:0] len,
     output logic full,
 
-    // Bytes pushed and not yet taken by the ring writer, before and after this cycle's push
+    // Bytes pushed and not yet taken by the ring writer, before and after this
+    // cycle's push. The later count takes a beat held only by the MAC as pushed.
     output logic [RoomW-1:0] inflight,
     output logic [RoomW-1:0] pending,
     output logic [15:0] room_bulk,
@@ -63,19 +65,22 @@ module mz_txb_copy
 
   // Count bytes on their way to the ring writer. The count less the head's
   // bytes is formed whole and the writer's ready picks it at the end, because
-  // the ready settles late.
-  (* keep *) logic [RoomW-1:0] pending_less;
+  // the ready settles late. The room count takes a beat held only by the MAC
+  // as pushed, which keeps the MAC's ready off the room sums.
+  logic [RoomW-1:0] pushed;
+  (* keep *)logic [RoomW-1:0] pushed_less;
 
   assign push_bytes = push ? 4'($countones(keep)) : 4'd0;
   assign accept_bytes = 4'($countones(ring_wr.keep));
-  assign pending = inflight + RoomW'(push_bytes);
-  assign pending_less = pending - RoomW'(accept_bytes);
+  assign pushed = inflight + RoomW'(push_bytes);
+  assign pushed_less = pushed - RoomW'(accept_bytes);
+  assign pending = inflight + (push_ahead ? RoomW'($countones(keep)) : '0);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       inflight <= '0;
     end else begin
-      inflight <= accept ? pending_less : pending;
+      inflight <= accept ? pushed_less : pushed;
     end
   end
 endmodule
