@@ -142,6 +142,12 @@ module mz_txb_ctl
   logic [Slots-1:0] tag_now;
   logic pt_done;
 
+  // Plain fires: the template unit has the first payload beat out 10 cycles
+  // after it takes the preparation, at age 8, so beat 0 may be formed at age 2
+  // and the payload is in by the checksum beat
+  localparam int unsigned PayLead = 2;
+  logic [Slots-1:0] pay_lead;
+
   // Prepare IDs: preparations seen, the age of the latest, and its tag and
   // sum once they are in
   prep_round_t prep_seen[PrepIds];
@@ -220,13 +226,22 @@ module mz_txb_ctl
     end
   end
 
+  // Start every age at its limit, so that a fire that was never prepared
+  // waits for nothing
   always_ff @(posedge clk) begin
     for (int p = 0; p < PrepIds; p++) begin
-      if (tpl_rd.prep_taken && (tpl_rd.prep_id == prep_id_t'(p))) begin
+      if (rst) begin
+        prep_age[p] <= '1;
+      end else if (tpl_rd.prep_taken && (tpl_rd.prep_id == prep_id_t'(p))) begin
         prep_age[p] <= '0;
       end else if (prep_age[p] != '1) begin
         prep_age[p] <= prep_age[p] + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PrepIds; p++) begin
       if (prep_arrive[p]) begin
         prep_tag[p]   <= tag.gcm_tag;
         prep_sum[p]   <= tag.tcp_sum;
@@ -460,6 +475,22 @@ module mz_txb_ctl
     end
   end
 
+  // Remember the lead of a waiting plain fire, because its ID may be prepared
+  // again for another fire before the port frees
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pay_lead <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        if (slot_load[i]) begin
+          pay_lead[i] <= 1'b0;
+        end else if (occ[i] && (prep_age[pid_q[i]] >= AgeW'(PayLead))) begin
+          pay_lead[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   assign tls_active = occ[head] && frame_fire && tls_q[head];
   assign tls_sid = sid_q[head];
   assign tls_rec_slot = rec_slot_q[head];
@@ -635,10 +666,12 @@ module mz_txb_ctl
     startable = occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
     unique case (head_kind)
       JOB_FIRE: begin
-        // A TLS fire starts once its tag and sum will be in by the checksum beat
+        // A fire starts once its payload, or its tag and sum, will be in by the
+        // checksum beat
         startable = startable && ring_ok_q[head] &&
-            (!tls_q[head] || tag_got[head] ||
-             (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead))));
+            (tls_q[head] ? (tag_got[head] ||
+             (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead)))) :
+             (pay_lead[head] || (prep_age[pid_q[head]] >= AgeW'(PayLead))));
       end
       JOB_HOST_SEG: startable = startable && staged[head] && !skipped[head] && ring_ok_q[head];
       JOB_RAW: startable = startable && staged[head] && stage_pay_valid;
