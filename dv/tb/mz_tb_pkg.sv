@@ -114,6 +114,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tmr_backlog.svh"
   `include "tests/mz_test_stop_host_segment.svh"
   `include "tests/mz_test_fire_order_behind_message.svh"
+  `include "tests/mz_test_abort_long_follower.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -476,6 +477,10 @@ package mz_tb_pkg;
       end
       "fire_order_behind_message": begin
         mz_test_fire_order_behind_message test = new(env);
+        return test;
+      end
+      "abort_long_follower": begin
+        mz_test_abort_long_follower test = new(env);
         return test;
       end
       default: return null;
