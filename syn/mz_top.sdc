@@ -26,3 +26,19 @@ set_load 2.0 [all_outputs]
 if {[info exists ::env(MZ_SDC_STAGE)] && $::env(MZ_SDC_STAGE) eq "synth"} {
   set_false_path -from [get_ports rst]
 }
+
+# Time the minimum input delays of a unit layout from the clock pin of one of
+# its flip-flops. The inputs of a unit come from registers of other units on
+# the same clock tree, so a delay taken from the clock port would leave out
+# the tree's latency and ask for hold buffers on every input. The clock
+# uncertainty covers the skew between that flip-flop and the others.
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "mz_top"
+    && !([info exists ::env(MZ_SDC_STAGE)] && $::env(MZ_SDC_STAGE) eq "synth")} {
+  foreach clock_pin [all_registers -edge_triggered -clock_pins] {
+    if {[string match DFF* [get_property [get_cells -of_objects $clock_pin] ref_name]]} {
+      set reference_clock_pin $clock_pin
+      break
+    }
+  }
+  set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_clock_pin $data_inputs
+}
