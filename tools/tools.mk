@@ -29,8 +29,10 @@ SYNTH = tools/synth.sh
 PNR_SYNTH = MZ_KEEP_MACROS=1 tools/synth.sh
 EQUIV_CHECK = tools/eqcheck.sh
 
-# Stock layout flow run by the router
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE))
+# Stock layout flow run by the router, with its timing repair on the routed
+# wires as a hook after detailed routing
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
+  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl
 
 # Sign-off checks on the routed layout, run by the router in the flow
 PNR_SIGNOFF = $(PNR_FLOW) $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff
