@@ -30,9 +30,11 @@ ELAPSED_RE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]m
 CELLS_RE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+cells\s*$")
 CORNER_RE = re.compile(
     r"^signoff: corner (\w+) setup slack (-?[\d.]+) ps, hold slack (-?[\d.]+) ps$")
-COUNT_RE = re.compile(r"^signoff: (unrouted signal nets|router violations) (\d+)$")
+COUNT_RE = re.compile(
+    r"^signoff: (unrouted signal nets|router violations|final layout violations) (\d+)$")
 OTHER_RE = re.compile(
     r"^signoff: (unrouted net \S+|constraint findings (none|present)|no router violation report"
+    r"|no final layout violation report"
     r"|FAILED .+|passed)$")
 
 
@@ -96,7 +98,7 @@ def signoff_figures(log_file):
     for corner in CORNERS:
         if corner not in corners:
             raise ReportError(f"{log_file} has no slack line for corner {corner}")
-    for name in ("unrouted signal nets", "router violations"):
+    for name in ("unrouted signal nets", "router violations", "final layout violations"):
         if name not in counts:
             raise ReportError(f"{log_file} has no line for {name}")
     return corners, counts
@@ -144,6 +146,7 @@ def collect(pnr_dir, top):
         lines.append(f"hold_slack_ps_{corner} {hold:.1f}")
     lines.append(f"unrouted_nets {counts['unrouted signal nets']}")
     lines.append(f"signoff_router_violations {counts['router violations']}")
+    lines.append(f"signoff_final_layout_violations {counts['final layout violations']}")
     verdict = read_text(pnr_dir / "signoff" / "result.txt").splitlines()
     lines.append(f"signoff_result {'passed' if verdict == ['passed'] else 'FAILED'}")
 

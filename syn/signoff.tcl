@@ -51,6 +51,27 @@ if { [file exists $drc_file] } {
   lappend failures "no router violation report (5_route_drc.rpt)"
 }
 
+# Check the final layout against the design rules, because routing after the
+# router's own report (timing repair, fill) could leave violations it lacks
+set final_drc_file $out_dir/final_drc.rpt
+drt::check_drc -output_file $final_drc_file
+if { [file exists $final_drc_file] } {
+  set handle [open $final_drc_file]
+  set final_report [read $handle]
+  close $handle
+  set final_violations [regexp -all -line {^\s*violation type:} $final_report]
+  puts "signoff: final layout violations $final_violations"
+  if { $final_violations > 0 } { lappend failures "$final_violations violations in the final layout" }
+  # A report with text but no violation line is one this script cannot read
+  if { $final_violations == 0 && [string trim $final_report] ne "" } {
+    puts "signoff: FAILED unread final layout violation report"
+    lappend failures "unread violation report of the final layout"
+  }
+} else {
+  puts "signoff: no final layout violation report"
+  lappend failures "no violation report of the final layout"
+}
+
 # Find ports without a minimum or maximum delay, and endpoints without
 # timing. The check returns 1 when it finds nothing.
 set clean [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock -loops]
