@@ -67,7 +67,7 @@ Libraries              RVT standard cells and the fakeram macros, NLDM
 Core utilization       45%, aspect ratio 1, 2 um margin
 Placement density      0.60
 Macro halo             5 um on each side
-Hold repair margin     20 ps
+Hold repair margin     20 ps after the clock tree and global routing, 5 ps after detailed routing
 Register-file macros   abstracts with the M4 blockage over the pins (Register-file pins)
 Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed
 =====================  ==========================================================
@@ -75,6 +75,29 @@ Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset time
 Every input but ``clk`` has a maximum (350 ps) and a minimum (40 ps) input
 delay, and every output a maximum (350 ps) and a minimum (20 ps) output
 delay. The layout times the reset, which synthesis leaves out.
+
+In a unit run the minimum input delay is taken from the clock pin of the
+unit's first flip-flop (``set_input_delay -reference_pin``), and the other
+delays from the clock port. The inputs of a unit are driven by flip-flops of
+other units on the same clock tree, so they change no earlier than one
+clock-tree latency after the clock edge. Taken from the clock port, the
+minimum delay left that latency out and made every input path a hold miss
+(``mz_txb`` missed by 62 ps at BC, and its hold repair stopped at the buffer
+limit). The 40 ps clock uncertainty covers the skew between the reference
+flip-flop and the capturing ones. Synthesis and the whole block
+(``PNR_TOP=mz_top``) keep the clock port.
+
+Note that the maximum input delay is still taken from the clock port, so
+the setup slack of an input path includes the tree's latency (about 200 ps
+at WC in ``mz_txb``), and that of an output path lacks the latency of the
+receiving unit's tree. Only a layout of the whole block times these paths
+exactly.
+
+After detailed routing the router repairs setup and hold once more on the
+extracted wires, with a 5 ps hold margin for the fill cells that go in
+later. It is a hook of the flow (``POST_DETAIL_ROUTE_TCL``, see
+``tools/README.rst``). If it routes again, it rewrites the router's
+violation report.
 
 Sign-off checks
 ---------------
@@ -86,6 +109,7 @@ with the extracted parasitics. A unit passes when all of these hold:
   clocks,
 - every signal net with two or more pins has wires,
 - the router's violation report exists and lists no violation,
+- a design rule check of the final layout finds no violation,
 - every input and output has an input or output delay, and no endpoint is
   unconstrained.
 
@@ -103,33 +127,122 @@ within the wall-clock budget (3,600 s) fails.
 Results
 -------
 
-The figures were made on the RTL of commit 7964755, the last commit that
-changed ``rtl/`` (``rtl_commit.txt``). The machine was shared and heavily
-loaded (a load average of 70 to 100 on 8 cores) during every run, so the
-run times are long for the design sizes.
+The figures of ``mz_txb``, ``mz_tmr`` and ``mz_host`` were made with the
+settings above on the RTL of commit 13112bc, whose last change to ``rtl/``
+is commit 39da42c (``rtl_commit.txt``, with no file of ``rtl/`` changed).
+Later changes to the RTL are not in these layouts.
+``mz_rx`` was laid out earlier, on the RTL of commit 7964755, without the
+reference flip-flop of the input delays, the routed repair and the check of
+the final layout. The machine was shared with other jobs (a load average of
+35 to 80 on 8 cores), so the run times are long for the design sizes.
 
-Four units were taken through every step. ``mz_rx`` passes sign-off. The
-other three have clean layouts and meet setup, but miss hold.
+=============  ==========  ==========  ==========  ==========  ==========  ============  ========
+Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
+               (ps)        (ps)        (ps)        (ps)        violations
+=============  ==========  ==========  ==========  ==========  ==========  ============  ========
+``mz_txb``     +171.9      +45.2       +703.8      +11.1       0           proved        passed
+``mz_tmr``     +323.2      +29.3       +942.3      +7.9        0           proved        passed
+``mz_host``    +281.0      +38.2       +752.5      +14.1       0           proved        passed
+``mz_rx``      +256.9      +45.5       +849.7      +1.7        0           no result     passed
+=============  ==========  ==========  ==========  ==========  ==========  ============  ========
 
-==============  ==========  ==========  ==========  ==========  ===========  ============  ===========
-Unit            Setup WC    Hold WC     Setup BC    Hold BC     Router       Equivalence   Sign-off
-                (ps)        (ps)        (ps)        (ps)        violations
-==============  ==========  ==========  ==========  ==========  ===========  ============  ===========
-``mz_rx``       +256.9      +45.5       +849.7      +1.7        0            no result     passed
-``mz_host``     +90.7       +32.9       +702.4      -6.5        0            proved        failed
-``mz_tmr``      +187.8      +16.1       +881.2      -14.1       0            proved        failed
-``mz_txb``      +34.7       -54.5       +557.0      -62.1       0            proved        failed
-==============  ==========  ==========  ==========  ==========  ===========  ============  ===========
+Every unit above has no unrouted net and no port or endpoint without
+constraints, and the check of the final layout of the first three found no
+violation. ``make pnr-unit PNR_TOP=UNIT NPROC=3`` passed for ``mz_txb``,
+``mz_tmr`` and ``mz_host``. For ``mz_rx`` it has not passed, because its
+equivalence check was stopped without an answer.
 
-Every one of them has no unrouted net and no port or endpoint without
-constraints. ``mz_rx`` was laid out with the settings above. The
-``mz_host`` row is of its run without the hold repair margin (attempt 4).
-With the margin (attempt 5) it met setup by 90.3 ps at WC and 680.5 ps at
-BC, met hold at WC by 21.5 ps and missed it at BC by 11.4 ps. ``mz_tmr``
-had the margin only from global routing on, and ``mz_txb`` not at all,
-because the margin was added while they ran.
+Hold now holds at both corners in the three units that missed it. The
+input delays moved the worst hold path of ``mz_txb`` from its input ports
+to a register feeding the write data of a register file, and the routed
+repair lifted the hold slack of ``mz_tmr`` at BC from -5.1 ps to +7.9 ps
+(its own estimate on the routed wires). The hold repair of ``mz_tmr`` still
+reached its buffer limit after the clock tree (6,700 buffers) and after
+global routing (8,041), because most of its register-to-register paths are
+shorter than the hold time and the 40 ps uncertainty together.
 
-``mz_rx`` (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
+``mz_txb`` (``make pnr-unit PNR_TOP=mz_txb NPROC=3``, ``figures.txt``):
+
+==============================================  ===================
+Figure (``mz_txb``)                             Value
+==============================================  ===================
+Cells after synthesis, macros kept              37,784
+Standard cells and macros in the layout         55,954 and 4
+Cell and macro area (um²)                       7,957.4
+Die area (um²)                                  15,633.3
+Utilization                                     54.5%
+Worst setup slack at WC and BC (ps)             +171.9 and +703.8
+Worst hold slack at WC and BC (ps)              +45.2 and +11.1
+Router violations, final layout violations      0 and 0
+Unrouted signal nets                            0
+Equivalence of the routed netlist with the RTL  proved
+Synthesis (s)                                   52
+Floorplan and macro placement (s)               59
+Placement (s)                                   201
+Clock tree (s)                                  215
+Global route (s)                                155
+Detailed route and routed repair (s)            165
+Fill and final report (s)                       73
+Whole flow, GDS merge included (s)              1,265
+Sign-off checks (s)                             135
+Equivalence (s)                                 566
+==============================================  ===================
+
+``mz_tmr`` (``make pnr-unit PNR_TOP=mz_tmr NPROC=3``, ``figures.txt``):
+
+==============================================  ===================
+Figure (``mz_tmr``)                             Value
+==============================================  ===================
+Cells after synthesis, macros kept              27,572
+Standard cells and macros in the layout         50,141 and 10
+Cell and macro area (um²)                       9,078.8
+Die area (um²)                                  17,274.6
+Utilization                                     56.1%
+Worst setup slack at WC and BC (ps)             +323.2 and +942.3
+Worst hold slack at WC and BC (ps)              +29.3 and +7.9
+Router violations, final layout violations      0 and 0
+Unrouted signal nets                            0
+Equivalence of the routed netlist with the RTL  proved
+Synthesis (s)                                   303
+Floorplan and macro placement (s)               74
+Placement (s)                                   82
+Clock tree (s)                                  72
+Global route (s)                                42
+Detailed route and routed repair (s)            89
+Fill and final report (s)                       32
+Whole flow, GDS merge included (s)              650
+Sign-off checks (s)                             13
+Equivalence (s)                                 46
+==============================================  ===================
+
+``mz_host`` (``make pnr-unit PNR_TOP=mz_host NPROC=3``, ``figures.txt``):
+
+==============================================  ===================
+Figure (``mz_host``)                            Value
+==============================================  ===================
+Cells after synthesis, macros kept              19,367
+Standard cells and macros in the layout         37,009 and 18
+Cell and macro area (um²)                       13,265.2
+Die area (um²)                                  28,417.5
+Utilization                                     49.1%
+Worst setup slack at WC and BC (ps)             +281.0 and +752.5
+Worst hold slack at WC and BC (ps)              +38.2 and +14.1
+Router violations, final layout violations      0 and 0
+Unrouted signal nets                            0
+Equivalence of the routed netlist with the RTL  proved
+Synthesis (s)                                   10
+Floorplan and macro placement (s)               25
+Placement (s)                                   77
+Clock tree (s)                                  57
+Global route (s)                                41
+Detailed route and routed repair (s)            80
+Fill and final report (s)                       33
+Whole flow, GDS merge included (s)              455
+Sign-off checks (s)                             22
+Equivalence (s)                                 46
+==============================================  ===================
+
+``mz_rx``, on the RTL of commit 7964755 (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
 
 ==============================================  ===================
 Figure (``mz_rx``)                              Value
@@ -144,111 +257,38 @@ Synthesis, flow and sign-off (s)                97, 2,205 and 21
 ==============================================  ===================
 
 The equivalence check of the routed ``mz_rx`` was still searching after
-1,080 s of its 3,600 s budget when these figures were written, so it has
-no result here and ``make pnr-unit PNR_TOP=mz_rx`` has not passed.
-
-``mz_host``, attempt 4 (``make pnr-unit PNR_TOP=mz_host NPROC=4``, ``figures.txt``):
-
-==============================================  ===================
-Figure (``mz_host``)                            Value
-==============================================  ===================
-Cells after synthesis, macros kept              19,367
-Instances in the layout (with fill and taps)    92,744
-Standard cells and macros                       42,997 and 18
-Cell and macro area (um²)                       13,833.7
-Die area (um²)                                  28,417.5
-Utilization                                     51.2%
-Router violations                               0
-Unrouted signal nets                            0
-Worst setup slack at WC (ps)                    +90.7
-Worst hold slack at WC (ps)                     +32.9
-Worst setup slack at BC (ps)                    +702.4
-Worst hold slack at BC (ps)                     -6.5
-Ports or endpoints without constraints          none
-Equivalence of the routed netlist with the RTL  proved
-==============================================  ===================
-
-The failing hold path runs between two registers of the command queue
-(``u_cmdq.stage_word`` to ``u_cmdq.words``) with 21 ps of clock skew and the
-40 ps uncertainty.
-
-================================  =========
-Step of ``mz_host``               Seconds
-================================  =========
-Synthesis                         77
-Floorplan and macro placement     55
-Placement                         122
-Clock tree                        145
-Global route                      203
-Detailed route                    167
-Fill and final report             98
-GDS merge                         230
-Whole flow                        1,419
-Sign-off checks                   57
-Equivalence                       157
-================================  =========
-
-The stage logs of the flow add up to 1,026 s of its 1,419 s.
-
-``mz_txb`` went through the same flow, settings and abstracts, but for the
-hold repair margin, which was added after its clock tree was built. Its
-layout has no router violation (3,233 after the first pass), no unrouted
-net and no unconstrained port, and meets setup, but misses hold at both
-corners on paths from its input ports:
-
-==============================================  ===================
-Figure (``mz_txb``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              35,770
-Standard cells and macros                       61,611 and 4
-Cell and macro area (um²)                       8,512.0
-Die area (um²)                                  14,830.4
-Utilization                                     61.6%
-Worst setup slack at WC and BC (ps)             +34.7 and +557.0
-Worst hold slack at WC and BC (ps)              -54.5 and -62.1
-Equivalence of the routed netlist with the RTL  proved
-Synthesis, flow, sign-off, equivalence (s)      73, 2,106, 82 and 705
-==============================================  ===================
-
-The worst hold path starts at the input ``resend.data[62]``, whose minimum
-delay of 40 ps is taken from the ideal clock edge, and ends at a register
-that the clock tree reaches 217 ps later. The flow's hold repair found
-5,745 such endpoints after the clock tree and stopped at its buffer limit
-after 8,544 buffers. In the whole block these inputs come from registers
-of other units on the same clock tree, so the unit's minimum input delay
-leaves out the launching clock's own latency. The fix belongs in the
-port delays of the unit runs, and it was not made.
-
-``mz_tmr`` had the hold repair margin from global routing on, but not
-during clock tree synthesis. Its layout is clean (1,017 router violations
-after the first pass, none at the end), meets setup, and misses hold at BC
-on a register-to-register path with 14 ps of clock skew
-(``u_state.c4`` to ``u_state.c5``):
-
-==============================================  ===================
-Figure (``mz_tmr``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              24,593
-Standard cells and macros                       43,474 and 10
-Cell and macro area (um²)                       8,231.3
-Die area (um²)                                  15,911.6
-Utilization                                     55.4%
-Worst setup slack at WC and BC (ps)             +187.8 and +881.2
-Worst hold slack at WC and BC (ps)              +16.1 and -14.1
-Synthesis, flow and sign-off (s)                59, 2,005 and 25
-==============================================  ===================
-
-In ``mz_host`` and ``mz_tmr`` hold is met at WC and missed at BC. The flow
-optimizes at WC (``CORNER = WC``), and its hold repair did not close the
-fast corner. The 20 ps margin did not close it in ``mz_tmr`` or
-``mz_host``, and ``mz_rx`` met hold at BC with it by 1.7 ps only.
+1,080 s of its 3,600 s budget when it was stopped.
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
 
-The slacks in this table are the flow's metrics after global routing
-(``globalroute__timing__setup__ws`` and ``__hold__ws``), with wires
-estimated from the global route. The router counts are those of its passes.
+Before the fix of the input delays and the routed repair, on the RTL of
+commit 7964755, the three units met setup but missed hold at sign-off:
+
+==============================================  ==========  ==========
+Run                                             Hold WC     Hold BC
+                                                (ps)        (ps)
+==============================================  ==========  ==========
+``mz_host``, no hold repair margin              +32.9       -6.5
+``mz_host``, 20 ps hold repair margin           +21.5       -11.4
+``mz_tmr``, margin from global routing on       +16.1       -14.1
+``mz_txb``, no margin                           -54.5       -62.1
+==============================================  ==========  ==========
+
+The ``mz_txb`` misses started at input ports, whose minimum delay was
+taken from the clock port, and ended at registers that the clock tree
+reached 217 ps later. Its hold repair found 5,745 such endpoints after the
+clock tree and stopped at its buffer limit after 8,544 buffers. The
+``mz_host`` and ``mz_tmr`` misses were register-to-register paths with 14 to
+21 ps of clock skew, which met hold on the global-route estimate and
+missed it on the extracted wires, because the stock flow repairs hold last
+after global routing.
+
+The runs that set up the register-file abstracts and the macro halo, on
+``mz_host`` and ``mz_txb``, are in the next table. Its slacks are the flow's
+metrics after global routing (``globalroute__timing__setup__ws`` and
+``__hold__ws``), with wires estimated from the global route. The router
+counts are those of its passes.
 
 ==  =========  ==========================================  =========  =========  ==================================
 #   Unit       Change                                      Setup      Hold       Router violations
@@ -267,6 +307,26 @@ iterations on the command line, so that its routed netlist could be
 checked. Its routed netlist was proved equivalent to the RTL in 41 s, but
 the flow's final report stopped, because extraction refuses a layout with
 shorts (60 of them).
+
+Units not laid out
+------------------
+
+The other units were synthesized at the layout size (``make pnr-synth
+PNR_TOP=UNIT NPROC=2``), and the run time of their flow is estimated from
+the three units above, which took 23 to 33 ms of flow time per synthesized
+cell on the shared machine.
+
+=============  ===========  ==========  =====================
+Unit           Cells        Area (um²)  Estimated flow time
+=============  ===========  ==========  =====================
+``mz_rtx``     30,321       8,803.5     laid out now (below)
+``mz_aes``     118,574      19,669.7    46 to 66 min
+``mz_tmpl``    167,479      36,098.2    66 to 94 min
+=============  ===========  ==========  =====================
+
+``mz_tmpl`` is larger than ``mz_aes``, so ``mz_aes`` comes first when the
+units are taken smallest first. ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were
+not synthesized at the layout size.
 
 Register-file pins
 ------------------
@@ -327,12 +387,4 @@ burst-length FIFO of the ring writer (``mz_rtx_wr``).
 What was not run
 ----------------
 
-- ``mz_tmpl`` and ``mz_aes`` were synthesized but not placed, and
-  ``mz_rtx``, ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not laid out
-  with the settings above, so ``make pnr`` over all of ``PNR_UNITS`` has not
-  passed. The whole block was not laid out.
-- The equivalence check of ``mz_host`` after attempt 5 was not run, because
-  its sign-off failed first, and that of ``mz_rx`` had not ended.
-- The unit runs time their input ports against an ideal launching clock,
-  which is the cause of the ``mz_txb`` hold misses. The port delays of the
-  unit runs were not changed.
+This list is being brought up to date.
