@@ -127,7 +127,7 @@ within the wall-clock budget (3,600 s) fails.
 Results
 -------
 
-The figures of ``mz_txb``, ``mz_tmr`` and ``mz_host`` were made with the
+The figures of ``mz_txb``, ``mz_tmr``, ``mz_host`` and ``mz_rtx`` were made with the
 settings above on the RTL of commit 13112bc, whose last change to ``rtl/``
 is commit 39da42c (``rtl_commit.txt``, with no file of ``rtl/`` changed).
 Later changes to the RTL are not in these layouts.
@@ -143,14 +143,15 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 ``mz_txb``     +171.9      +45.2       +703.8      +11.1       0           proved        passed
 ``mz_tmr``     +323.2      +29.3       +942.3      +7.9        0           proved        passed
 ``mz_host``    +281.0      +38.2       +752.5      +14.1       0           proved        passed
+``mz_rtx``     +65.6       +42.9       +739.6      +13.8       0           no answer     passed
 ``mz_rx``      +256.9      +45.5       +849.7      +1.7        0           no result     passed
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 Every unit above has no unrouted net and no port or endpoint without
-constraints, and the check of the final layout of the first three found no
+constraints, and the check of the final layout of the first four found no
 violation. ``make pnr-unit PNR_TOP=UNIT NPROC=3`` passed for ``mz_txb``,
-``mz_tmr`` and ``mz_host``. For ``mz_rx`` it has not passed, because its
-equivalence check was stopped without an answer.
+``mz_tmr`` and ``mz_host``. For ``mz_rtx`` and ``mz_rx`` it has not passed,
+because their equivalence checks have no answer (below).
 
 Hold now holds at both corners in the three units that missed it. The
 input delays moved the worst hold path of ``mz_txb`` from its input ports
@@ -242,6 +243,43 @@ Sign-off checks (s)                             22
 Equivalence (s)                                 46
 ==============================================  ===================
 
+``mz_rtx`` (``make pnr-synth``, ``pnr-flow``, ``pnr-signoff``, ``pnr-equiv`` and
+``pnr-report`` with ``PNR_TOP=mz_rtx NPROC=3``):
+
+==============================================  ===================
+Figure (``mz_rtx``)                             Value
+==============================================  ===================
+Cells after synthesis, macros kept              30,321
+Standard cells and macros in the layout         47,868 and 16
+Cell and macro area (um²)                       10,103.0
+Die area (um²)                                  20,906.8
+Utilization                                     51.2%
+Worst setup slack at WC and BC (ps)             +65.6 and +739.6
+Worst hold slack at WC and BC (ps)              +42.9 and +13.8
+Router violations, final layout violations      0 and 0
+Unrouted signal nets                            0
+Equivalence of the routed netlist with the RTL  no answer (exit 2)
+Synthesis (s)                                   64
+Floorplan and macro placement (s)               51
+Placement (s)                                   155
+Clock tree (s)                                  199
+Global route (s)                                60
+Detailed route and routed repair (s)            213
+Fill and final report (s)                       35
+Whole flow, GDS merge included (s)              901
+Sign-off checks (s)                             18
+Equivalence (s)                                 2,822
+==============================================  ===================
+
+The equivalence check of the routed ``mz_rtx`` ended after 2,822 s without
+an answer (exit code 2, so ``make pnr-equiv`` failed). The checker found no
+relation between the registers of the two netlists, and named two causes
+that it could not rule out: the reset is not named to it,
+so the netlist may start in a state that the RTL cannot reach, and the
+difference may rest on a bit that the RTL leaves unknown. Neither was tried
+again. The rest of ``mz_rtx`` passes, and ``make pnr-report`` was not reached,
+so its figures were read with ``scripts/pnr_report.py`` by hand.
+
 ``mz_rx``, on the RTL of commit 7964755 (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
 
 ==============================================  ===================
@@ -313,13 +351,12 @@ Units not laid out
 
 The other units were synthesized at the layout size (``make pnr-synth
 PNR_TOP=UNIT NPROC=2``), and the run time of their flow is estimated from
-the three units above, which took 23 to 33 ms of flow time per synthesized
-cell on the shared machine.
+the first three units above, which took 23 to 33 ms of flow time per
+synthesized cell on the shared machine.
 
 =============  ===========  ==========  =====================
 Unit           Cells        Area (um²)  Estimated flow time
 =============  ===========  ==========  =====================
-``mz_rtx``     30,321       8,803.5     laid out now (below)
 ``mz_aes``     118,574      19,669.7    46 to 66 min
 ``mz_tmpl``    167,479      36,098.2    66 to 94 min
 =============  ===========  ==========  =====================
