@@ -8,13 +8,13 @@ build). A block past 40,000 cells is laid out at reduced sizes or unit by
 unit, and this one is laid out unit by unit. Every unit is synthesized on its
 own from ``rtl/mz_layout.f`` and placed and routed from the same settings
 (``syn/config.mk``) and constraints (``syn/mz_top.sdc``) as the whole block
-would be. The tools that run each step are listed in ``tools/README.rst``.
+would be, but for the minimum input delays (Settings). The tools that run each step are listed in ``tools/README.rst``.
 
 Running it
 ----------
 
 You run the layout from the top of the repository. Give the flow at most
-four cores on a shared machine (``NPROC=4``).
+three cores on a shared machine (``NPROC=3``).
 
 .. list-table::
    :header-rows: 1
@@ -69,7 +69,7 @@ Placement density      0.60
 Macro halo             5 um on each side
 Hold repair margin     20 ps after the clock tree and global routing, 5 ps after detailed routing
 Register-file macros   abstracts with the M4 blockage over the pins (Register-file pins)
-Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed
+Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed and unit inputs as below
 =====================  ==========================================================
 
 Every input but ``clk`` has a maximum (350 ps) and a minimum (40 ps) input
@@ -127,8 +127,8 @@ within the wall-clock budget (3,600 s) fails.
 Results
 -------
 
-The figures of ``mz_txb``, ``mz_tmr``, ``mz_host`` and ``mz_rtx`` were made with the
-settings above on the RTL of commit 13112bc, whose last change to ``rtl/``
+The figures of ``mz_txb``, ``mz_tmr``, ``mz_host``, ``mz_rtx`` and ``mz_aes`` were
+made with the settings above on the RTL of commit 13112bc, whose last change to ``rtl/``
 is commit 39da42c (``rtl_commit.txt``, with no file of ``rtl/`` changed).
 Later changes to the RTL are not in these layouts.
 ``mz_rx`` was laid out earlier, on the RTL of commit 7964755, without the
@@ -144,14 +144,16 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 ``mz_tmr``     +323.2      +29.3       +942.3      +7.9        0           proved        passed
 ``mz_host``    +281.0      +38.2       +752.5      +14.1       0           proved        passed
 ``mz_rtx``     +65.6       +42.9       +739.6      +13.8       0           no answer     passed
+``mz_aes``     +204.5      +48.2       +816.5      +8.6        0           not finished  passed
 ``mz_rx``      +256.9      +45.5       +849.7      +1.7        0           no result     passed
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 Every unit above has no unrouted net and no port or endpoint without
-constraints, and the check of the final layout of the first four found no
+constraints, and the check of the final layout of the first five found no
 violation. ``make pnr-unit PNR_TOP=UNIT NPROC=3`` passed for ``mz_txb``,
 ``mz_tmr`` and ``mz_host``. For ``mz_rtx`` and ``mz_rx`` it has not passed,
-because their equivalence checks have no answer (below).
+because their equivalence checks have no answer, and for ``mz_aes`` the
+check had not finished (below).
 
 Hold now holds at both corners in the three units that missed it. The
 input delays moved the worst hold path of ``mz_txb`` from its input ports
@@ -280,6 +282,36 @@ difference may rest on a bit that the RTL leaves unknown. Neither was tried
 again. The rest of ``mz_rtx`` passes, and ``make pnr-report`` was not reached,
 so its figures were read with ``scripts/pnr_report.py`` by hand.
 
+``mz_aes`` (the same steps with ``PNR_TOP=mz_aes NPROC=3``):
+
+==============================================  ===================
+Figure (``mz_aes``)                             Value
+==============================================  ===================
+Cells after synthesis, macros kept              118,574
+Standard cells and macros in the layout         166,657 and 9
+Cell and macro area (um²)                       23,589.1
+Die area (um²)                                  45,515.2
+Utilization                                     53.9%
+Worst setup slack at WC and BC (ps)             +204.5 and +816.5
+Worst hold slack at WC and BC (ps)              +48.2 and +8.6
+Router violations, final layout violations      0 and 0
+Unrouted signal nets                            0
+Equivalence of the routed netlist with the RTL  not finished
+Synthesis (s)                                   319
+Floorplan and macro placement (s)               175
+Placement (s)                                   747
+Clock tree (s)                                  450
+Global route (s)                                302
+Detailed route and routed repair (s)            781
+Fill and final report (s)                       159
+Whole flow, GDS merge included (s)              3,154
+Sign-off checks (s)                             117
+==============================================  ===================
+
+The equivalence check of the routed ``mz_aes`` had been running for 120 s
+of its 3,600 s budget when these figures were written, so it has no result
+here, and its figures were read with ``scripts/pnr_report.py`` by hand.
+
 ``mz_rx``, on the RTL of commit 7964755 (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
 
 ==============================================  ===================
@@ -349,21 +381,21 @@ shorts (60 of them).
 Units not laid out
 ------------------
 
-The other units were synthesized at the layout size (``make pnr-synth
-PNR_TOP=UNIT NPROC=2``), and the run time of their flow is estimated from
-the first three units above, which took 23 to 33 ms of flow time per
-synthesized cell on the shared machine.
+``mz_tmpl`` was synthesized at the layout size (``make pnr-synth
+PNR_TOP=mz_tmpl NPROC=2``) and not laid out. The run time of its flow is
+estimated from ``mz_txb``, ``mz_tmr`` and ``mz_host``, which took 23 to 33 ms
+of flow time per synthesized cell on the shared machine.
 
 =============  ===========  ==========  =====================
 Unit           Cells        Area (um²)  Estimated flow time
 =============  ===========  ==========  =====================
-``mz_aes``     118,574      19,669.7    46 to 66 min
 ``mz_tmpl``    167,479      36,098.2    66 to 94 min
 =============  ===========  ==========  =====================
 
-``mz_tmpl`` is larger than ``mz_aes``, so ``mz_aes`` comes first when the
-units are taken smallest first. ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were
-not synthesized at the layout size.
+``mz_tmpl`` is larger than ``mz_aes``, so ``mz_aes`` was laid out first. The
+same estimate gave ``mz_aes`` 46 to 66 minutes, and its flow took 53.
+``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not synthesized at the layout
+size.
 
 Register-file pins
 ------------------
@@ -399,8 +431,9 @@ sweep takes at most 4,200), and fails when a valid output is high in reset
 or when a valid, ready, ``tlast``, ``rlast``, ``wlast`` or ``irq`` output is
 unknown from the third reset cycle on.
 
-The two runs were made on RTL commit 339735d, on the netlist of 933,363
-cells described in ``doc/synthesis.rst`` (Layout-size build).
+The two runs below were made on RTL commit 339735d, on the netlist of
+933,363 cells described in ``doc/synthesis.rst`` (Layout-size build), before
+the last flags of the four output streams were qualified with their valid.
 
 =====================  ==============================================================  ============
 Run                    Result                                                          Time, memory
@@ -421,7 +454,33 @@ the read and event FIFOs of the host unit (``mz_host_axi``,
 ``mz_host_evt``), the skid buffer of the MAC output (``mz_txb_beat``) and the
 burst-length FIFO of the ring writer (``mz_rtx_wr``).
 
+Commit 39da42c qualifies these four flags with their valid in ``mz_top``.
+On that RTL the synthesis of the whole block for the gate-level runs
+(``make gate-reset``, which builds ``build/pnr/mz_top/synth/mz_top.v``) was
+started twice on two threads. The first run was stopped by the machine's
+out-of-memory handler after 27 minutes at 4.9 GB, and the second had not
+finished after 57 minutes, when it was stopped. So ``make gate-test`` and
+``make gate-reset`` were not run on the netlist of this RTL.
+The reset testbench was run by hand on the RTL of the layout size instead,
+with the file list of ``make gate-reset`` but ``rtl/mz_full.f`` in place of
+the netlist and its cell models (``SIM_RUN`` of ``tools/tools.mk``, seed 1).
+It passed: every valid output was low in reset, and every control output
+was known from the third reset cycle to the end of the 4,400-cycle watch.
+This run is of the RTL, so it does not stand for the netlist.
+
 What was not run
 ----------------
 
-This list is being brought up to date.
+- ``mz_tmpl``, ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not laid out, and
+  ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not synthesized at the layout
+  size. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed, and
+  the whole block was not laid out.
+- The equivalence checks of ``mz_rtx`` and ``mz_rx`` have no answer. Neither
+  was run again with the reset named to the checker.
+- ``mz_rx`` was not laid out again with the settings above.
+- ``make gate-test`` and ``make gate-reset`` were not run on a netlist of the
+  RTL that qualifies the last flags, because its synthesis did not finish.
+  The reset testbench passed on that RTL.
+- The maximum input delay and both output delays of a unit run are taken
+  from the clock port, so the unit runs do not time the paths between units
+  as a whole-block layout would.
