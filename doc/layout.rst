@@ -127,10 +127,10 @@ within the wall-clock budget (3,600 s) fails.
 Results
 -------
 
-The figures of ``mz_txb``, ``mz_tmr``, ``mz_host``, ``mz_rtx`` and ``mz_aes`` were
-made with the settings above on the RTL of commit 13112bc, whose last change to ``rtl/``
-is commit 39da42c (``rtl_commit.txt``, with no file of ``rtl/`` changed).
-Later changes to the RTL are not in these layouts.
+The figures of ``mz_txb``, ``mz_tmr``, ``mz_host``, ``mz_rtx`` and ``mz_aes``
+were made with the settings above on the RTL of commit 13112bc, whose last
+change to ``rtl/`` is commit 39da42c (``rtl_commit.txt``, with no file of
+``rtl/`` changed). Later changes to the RTL are not in these layouts.
 ``mz_rx`` was laid out earlier, on the RTL of commit 7964755, without the
 reference flip-flop of the input delays, the routed repair and the check of
 the final layout. The machine was shared with other jobs (a load average of
@@ -155,14 +155,14 @@ violation. ``make pnr-unit PNR_TOP=UNIT NPROC=3`` passed for ``mz_txb``,
 because their equivalence checks have no answer, and for ``mz_aes`` the
 check had not finished (below).
 
-Hold now holds at both corners in the three units that missed it. The
+Hold is now met at both corners in the three units that missed it. The
 input delays moved the worst hold path of ``mz_txb`` from its input ports
 to a register feeding the write data of a register file, and the routed
 repair lifted the hold slack of ``mz_tmr`` at BC from -5.1 ps to +7.9 ps
-(its own estimate on the routed wires). The hold repair of ``mz_tmr`` still
-reached its buffer limit after the clock tree (6,700 buffers) and after
-global routing (8,041), because most of its register-to-register paths are
-shorter than the hold time and the 40 ps uncertainty together.
+(its own estimate on the routed wires). The hold repair of ``mz_tmr`` found
+9,578 endpoints under the 20 ps margin after the clock tree, and it stopped
+at its buffer limit there (6,700 buffers) and after global routing (8,041
+buffers).
 
 ``mz_txb`` (``make pnr-unit PNR_TOP=mz_txb NPROC=3``, ``figures.txt``):
 
