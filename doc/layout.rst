@@ -431,7 +431,7 @@ sweep takes at most 4,200), and fails when a valid output is high in reset
 or when a valid, ready, ``tlast``, ``rlast``, ``wlast`` or ``irq`` output is
 unknown from the third reset cycle on.
 
-The two runs below were made on RTL commit 339735d, on the netlist of
+The first two runs were made on RTL commit 339735d, on the netlist of
 933,363 cells described in ``doc/synthesis.rst`` (Layout-size build), before
 the last flags of the four output streams were qualified with their valid.
 
@@ -455,18 +455,24 @@ the read and event FIFOs of the host unit (``mz_host_axi``,
 burst-length FIFO of the ring writer (``mz_rtx_wr``).
 
 Commit 39da42c qualifies these four flags with their valid in ``mz_top``.
-On that RTL the synthesis of the whole block for the gate-level runs
-(``make gate-reset``, which builds ``build/pnr/mz_top/synth/mz_top.v``) was
-started twice on two threads. The first run was stopped by the machine's
-out-of-memory handler after 27 minutes at 4.9 GB, and the second had not
-finished after 57 minutes, when it was stopped. So ``make gate-test`` and
-``make gate-reset`` were not run on the netlist of this RTL.
-The reset testbench was run by hand on the RTL of the layout size instead,
-with the file list of ``make gate-reset`` but ``rtl/mz_full.f`` in place of
-the netlist and its cell models (``SIM_RUN`` of ``tools/tools.mk``, seed 1).
-It passed: every valid output was low in reset, and every control output
-was known from the third reset cycle to the end of the 4,400-cycle watch.
-This run is of the RTL, so it does not stand for the netlist.
+On that RTL (commit 13112bc) both runs were made again on a new netlist of
+the layout size, 964,691 cells and 192,932.4 um², which the Makefile's rule
+for ``build/pnr/mz_top/synth/mz_top.v`` synthesized. A first synthesis run was
+stopped by the machine's out-of-memory handler after 27 minutes at 4.9 GB.
+The second wrote the netlist after 61 minutes on two threads, and its
+timing report of the netlist was then stopped, because the gate-level runs
+do not read it.
+
+=====================  ==============================================================  ============
+Run                    Result on commit 13112bc                                        Time
+=====================  ==============================================================  ============
+``make gate-test``     Passed: 4 frames matched, 10 events matched, 8 frames with      227 s
+                       correct IPv4 and TCP checksums in the capture, 12 checks, no
+                       mismatch
+``make gate-reset``    Passed: every valid output low in reset, and every control      184 s
+                       output known from the third reset cycle to the end of the
+                       4,400-cycle watch
+=====================  ==============================================================  ============
 
 What was not run
 ----------------
@@ -477,10 +483,11 @@ What was not run
   the whole block was not laid out.
 - The equivalence checks of ``mz_rtx`` and ``mz_rx`` have no answer. Neither
   was run again with the reset named to the checker.
+- The equivalence check of ``mz_aes`` did not finish, and ``make pnr-report``
+  was not run on ``mz_aes`` or ``mz_rtx``.
 - ``mz_rx`` was not laid out again with the settings above.
-- ``make gate-test`` and ``make gate-reset`` were not run on a netlist of the
-  RTL that qualifies the last flags, because its synthesis did not finish.
-  The reset testbench passed on that RTL.
+- The timing report of the whole-block netlist for the gate-level runs
+  (``timing.txt``, ``summary.txt``) was not written.
 - The maximum input delay and both output delays of a unit run are taken
   from the clock port, so the unit runs do not time the paths between units
   as a whole-block layout would.
