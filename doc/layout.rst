@@ -308,9 +308,9 @@ Whole flow, GDS merge included (s)              3,154
 Sign-off checks (s)                             117
 ==============================================  ===================
 
-The equivalence check of the routed ``mz_aes`` had been running for 120 s
-of its 3,600 s budget when these figures were written, so it has no result
-here, and its figures were read with ``scripts/pnr_report.py`` by hand.
+The equivalence check of the routed ``mz_aes`` was still searching after
+1,140 s of its 3,600 s budget, when it was stopped, so it has no result
+here, and the figures were read with ``scripts/pnr_report.py`` by hand.
 
 ``mz_rx``, on the RTL of commit 7964755 (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
 
