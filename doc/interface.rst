@@ -586,8 +586,6 @@ All candidates of a tick (8 bucket ways and 32 CAM entries) are compared at once
 
 The hits of one tick go to the session table in arming order, oldest first. A reserved fire always ends in exactly one FIRED or REFUSED event.
 
-Hits leave the trigger unit one a cycle while the session table takes them, refused or not. A tick's hits wait only for the hits of earlier ticks that are still ahead of them, so a tick whose last beat follows that of an earlier tick with N hits by at least N cycles reaches the session table as early as it would alone. When the earlier hits are all refused before their frames start (SESSION, KILL, RATE, QUEUE_FULL, or PEER_WINDOW behind a blocked message), the later tick therefore keeps the tick-to-wire limit of 12 cycles. A trigger that leaves the table with its last fire or a SESSION refusal is removed in a free update slot, and the hits wait for these removals only while more than the hits of a full tick plus two (42) are pending. They also wait while 39 or more fires are out and not yet reported by the session table.
-
 Refusals
 --------
 

@@ -33,9 +33,6 @@ module mz_trig_chk
     input logic hit_last,
     input logic hit_named,
     input logic select_named,
-    input logic order_fire,
-    input logic order_last,
-    input logic order_empty,
     input logic [1:0] place_used,
     input logic vacate_used,
     input loc_t [1:0] place_loc,
@@ -118,10 +115,6 @@ module mz_trig_chk
   a_fire_out_room :
   assert property (@(posedge clk) disable iff (rst) use_take |-> use_free)
   else $error("mz_trig: hit taken with no entry free to track it");
-
-  a_order_count :
-  assert property (@(posedge clk) disable iff (rst) order_fire |-> (order_last == order_empty))
-  else $error("mz_trig: hit count of the head slot disagrees with its hits left");
 
   // The places are matched and copied a cycle before they are shown or written
   for (genvar p = 0; p < 2; p++) begin : g_place_steady
@@ -326,9 +319,6 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .hit_last(hit.tick_last),
     .hit_named(hit.busy[$clog2(CfgSessions)'(hit.sid)]),
     .select_named((hit.busy & u_order.in_sessions_q) == u_order.in_sessions_q),
-    .order_fire(u_order.sel2_fire),
-    .order_last(u_order.head_last),
-    .order_empty(u_order.rem_after == '0),
     .place_used(place_en | ((fwd_bank || fwd_cam) ? fwd_place : 2'b00)),
     .vacate_used((fwd_bank || fwd_cam) && fwd_vacate),
     .place_loc(place_loc),

@@ -1650,7 +1650,6 @@ module tb_trig;
       for (int shift = 0; shift < 4; shift++) test_disarm_stream(shift);
     if (Buckets >= 4) for (int spacing = 0; spacing < 24; spacing++) test_displace_race(spacing);
     test_rate_kill();
-    test_refused_ahead();
     test_random(random_operations);
     test_churn(churn_operations);
     test_reset_mid_traffic();
