@@ -34,6 +34,9 @@ module mz_sess
 
   // Session state
   sess_state_e state[CfgSessions];
+  logic [CfgSessions-1:0] sess_active;
+  logic [CfgSessions-1:0] sess_live;
+  sess_state_e fire_state[CfgSessions];
   gen_t sess_gen[CfgSessions];
   mode_e mode[CfgSessions];
   logic [15:0] mss[CfgSessions];
@@ -261,6 +264,8 @@ module mz_sess
       .drain_limit(cfg.handback_drain_limit),
       .install_block(gen.install_block),
       .state(state),
+      .sess_active(sess_active),
+      .sess_live(sess_live),
       .gen(sess_gen),
       .inst_valid(inst_valid),
       .inst_sid(inst_sid),
@@ -354,12 +359,21 @@ module mz_sess
       .flush_done_ready(flush_done_ready)
   );
 
+  // Present the fire pool with the active bit alone
+  // The pool tests a session only for SESS_ACTIVE, so the other states may merge, and its
+  // compare then reads one flop a session instead of the decoded state.
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      fire_state[s] = sess_active[s] ? SESS_ACTIVE : SESS_STOP;
+    end
+  end
+
   mz_sess_fire u_fire (
       .clk(clk),
       .rst(rst),
       .hit(hit),
       .wait_limit(cfg.fire_wait_limit),
-      .state(state),
+      .state(fire_state),
       .gen(sess_gen),
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
@@ -400,7 +414,8 @@ module mz_sess
       .rst(rst),
       .ptp_time(ptp_time),
       .ts_shift(cfg.ts_shift),
-      .state(state),
+      .sess_active(sess_active),
+      .sess_live(sess_live),
       .fire_valid(fire_valid),
       .fire_req(fire_req),
       .fire_take(fire_take),

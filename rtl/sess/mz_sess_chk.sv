@@ -7,6 +7,10 @@ module mz_sess_chk
     input logic clk,
     input logic rst,
     input sess_state_e state[CfgSessions],
+    input logic [CfgSessions-1:0] sess_active,
+    input logic [CfgSessions-1:0] sess_live,
+    input logic [CfgSessions-1:0] fire_go,
+    input logic [CfgSessions-1:0] fire_ok,
     input seq_t iss_nxt[CfgSessions],
     input logic [1:0] nxt_carry[CfgSessions],
     input seq_t com_nxt[CfgSessions],
@@ -120,6 +124,20 @@ module mz_sess_chk
     a_rec_whole_frames :
     assert property (@(posedge clk) disable iff (rst) rec != rec_q[s] |-> moved_q[s])
     else $error("mz_sess: committed record of session %0d moved without a whole frame", s);
+
+    // State bits and the registered fire vector
+    a_active_bit :
+    assert property (@(posedge clk) disable iff (rst) sess_active[s] == (state[s] == SESS_ACTIVE))
+    else $error("mz_sess: active bit of session %0d differs from its state", s);
+
+    a_live_bit :
+    assert property (@(posedge clk) disable iff (rst)
+      sess_live[s] == (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN))
+    else $error("mz_sess: live bit of session %0d differs from its state", s);
+
+    a_fire_go_current :
+    assert property (@(posedge clk) disable iff (rst) fire_go[s] |-> fire_ok[s])
+    else $error("mz_sess: registered fire bit of session %0d set against the current facts", s);
 
     a_issued_ahead :
     assert property (@(posedge clk) disable iff (rst) state[s] != SESS_FREE |-> $signed(
@@ -314,6 +332,10 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .clk(clk),
     .rst(rst),
     .state(state),
+    .sess_active(sess_active),
+    .sess_live(sess_live),
+    .fire_go(fire_go),
+    .fire_ok(u_sched.fire_ok),
     .iss_nxt(iss_nxt),
     .nxt_carry(nxt_carry),
     .com_nxt(com_nxt),

@@ -13,6 +13,8 @@ module mz_sess_ctl
     input logic [CfgSessions-1:0] install_block,
 
     output sess_state_e state[CfgSessions],
+    output logic [CfgSessions-1:0] sess_active,
+    output logic [CfgSessions-1:0] sess_live,
     output gen_t gen[CfgSessions],
 
     // Table write and broadcast of an install or handback
@@ -393,7 +395,7 @@ module mz_sess_ctl
     end
   end
 
-  // Session states, generations and handback requests
+  // Session states with their active and live bits, generations and handback requests
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int s = 0; s < CfgSessions; s++) begin
@@ -401,6 +403,8 @@ module mz_sess_ctl
         gen[s] <= '0;
         hb_reason[s] <= HB_HOST;
       end
+      sess_active <= '0;
+      sess_live <= '0;
       installed_once <= '0;
       hb_cmd <= '0;
       drain_msg <= '0;
@@ -408,6 +412,8 @@ module mz_sess_ctl
       // Install
       if (inst_valid) begin
         state[inst_sid] <= SESS_ACTIVE;
+        sess_active[inst_sid] <= 1'b1;
+        sess_live[inst_sid] <= 1'b1;
         gen[inst_sid] <= gen[inst_sid] + 1'b1;
         installed_once[inst_sid] <= 1'b1;
       end
@@ -417,6 +423,7 @@ module mz_sess_ctl
         hb_cmd[host_hb_sid] <= 1'b1;
         if (state[host_hb_sid] == SESS_ACTIVE) begin
           state[host_hb_sid] <= SESS_DRAIN;
+          sess_active[host_hb_sid] <= 1'b0;
           hb_reason[host_hb_sid] <= HB_HOST;
           drain_msg[host_hb_sid] <= msg_started[host_hb_sid] || flight_busy[host_hb_sid];
         end
@@ -427,11 +434,14 @@ module mz_sess_ctl
         if (timer_hb_reason == HB_FIN) begin
           if (state[timer_hb_sid] == SESS_ACTIVE) begin
             state[timer_hb_sid] <= SESS_DRAIN;
+            sess_active[timer_hb_sid] <= 1'b0;
             hb_reason[timer_hb_sid] <= HB_FIN;
             drain_msg[timer_hb_sid] <= msg_started[timer_hb_sid] || flight_busy[timer_hb_sid];
           end
         end else if (state[timer_hb_sid] != SESS_STOP) begin
           state[timer_hb_sid] <= SESS_STOP;
+          sess_active[timer_hb_sid] <= 1'b0;
+          sess_live[timer_hb_sid] <= 1'b0;
           hb_reason[timer_hb_sid] <= timer_hb_reason;
         end
       end
@@ -443,15 +453,19 @@ module mz_sess_ctl
       if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
         if (drain_done[sweep]) begin
           state[sweep] <= SESS_STOP;
+          sess_live[sweep] <= 1'b0;
         end else if ($signed(tick_count - deadline[sweep]) >= 0) begin
           state[sweep] <= SESS_STOP;
+          sess_live[sweep] <= 1'b0;
           hb_reason[sweep] <= HB_DRAIN_LIMIT;
         end
       end
 
       // Handback finished
       if (hb_state == HB_DONE && (!hb_done_valid || hb_done_ready)) begin
-        state[hb_sid]  <= SESS_FREE;
+        state[hb_sid] <= SESS_FREE;
+        sess_active[hb_sid] <= 1'b0;
+        sess_live[hb_sid] <= 1'b0;
         hb_cmd[hb_sid] <= 1'b0;
       end
     end

@@ -10,7 +10,8 @@ module mz_sess_sched
     input ptp_t ptp_time,
     input logic [31:0] ts_shift,
 
-    input sess_state_e state[CfgSessions],
+    input logic [CfgSessions-1:0] sess_active,
+    input logic [CfgSessions-1:0] sess_live,
 
     // Requests
     input logic fire_valid,
@@ -152,6 +153,8 @@ module mz_sess_sched
   logic [CfgSessions-1:0] hazard;
   logic [CfgSessions-1:0] crowded;
   logic [CfgSessions-1:0] live;
+  logic [CfgSessions-1:0] fire_ok;
+  logic [CfgSessions-1:0] go_q;
   logic out_free;
   logic out_pop;
   logic spare_valid;
@@ -184,9 +187,9 @@ module mz_sess_sched
       end
       hazard[s] = a_hazard[s] || c_hazard[s];
       crowded[s] = (und >= 3'(MaxUndecided));
-      live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
-      fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
-          !pend[s] && (ahead < 3'(MaxAhead));
+      live[s] = sess_live[s];
+      fire_ok[s] = sess_active[s] && !msg_started[s] && !hazard[s] && !crowded[s] && !pend[s] &&
+          (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
       pipe_busy[s] = (a_valid && a_hot[s]) || (c_valid && !c_shadow && c_hot[s]) ||
@@ -194,6 +197,20 @@ module mz_sess_sched
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
     end
   end
+
+  // Register the fire vector a cycle ahead
+  // A session taken in this cycle is masked at the register input, because its stage A
+  // bits show only in the next cycle. The state, message and frame-event bits that can
+  // change at the edge are flops of their own blocks and are applied again at the read.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      go_q <= '0;
+    end else begin
+      go_q <= fire_ok & ~(issue ? sel_hot : '0);
+    end
+  end
+
+  assign fire_go = go_q & sess_active & ~msg_started & ~pend;
 
   // Pick a control segment, lowest session first
   always_comb begin
