@@ -203,6 +203,7 @@ module mz_txb_fv
     job.go_id = go_id;
     job.go_ok = go_ok;
     job.go_reason = RSN_PEER_WINDOW;
+    job.follow = '0;
   end
 
   always_comb begin

@@ -79,6 +79,11 @@ interface mz_job_if;
   // not started and reports each one as an aborted frame without a beat.
   logic [CfgSessions-1:0] stop;
 
+  // Sessions with a fire waiting in the session unit, from its hit to the job
+  // port. A fire of such a session that fails a check before its checksum beat
+  // runs to that beat.
+  logic [CfgSessions-1:0] follow;
+
   modport src(
       output valid,
       output id,
@@ -127,6 +132,7 @@ interface mz_job_if;
       output go_ok,
       output go_reason,
       output stop,
+      output follow,
       input ready,
       input copy_room
   );
@@ -178,6 +184,7 @@ interface mz_job_if;
       input go_ok,
       input go_reason,
       input stop,
+      input follow,
       output ready,
       output copy_room
   );

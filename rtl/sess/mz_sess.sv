@@ -133,6 +133,8 @@ module mz_sess
   flight_idx_t lead_idx[CfgSessions];
   logic [CfgSessions-1:0] flight_busy;
   logic [CfgSessions-1:0] pipe_busy;
+  logic [CfgSessions-1:0] fire_staged;
+  logic [CfgSessions-1:0] follow_q;
   logic [CfgSessions-1:0] pend;
   flight_t flight[FlightDepth];
   logic res_valid;
@@ -481,6 +483,7 @@ module mz_sess
       .c_ref(c_ref),
       .c_ref_ready(c_ref_ready),
       .pipe_busy(pipe_busy),
+      .fire_staged(fire_staged),
       .out_valid(out_valid),
       .out_job(out_job),
       .out_idx(out_idx),
@@ -604,6 +607,17 @@ module mz_sess
   end
 
   assign job.stop = stopped;
+
+  // Sessions with a fire waiting after its hit, for the frame builder's abort hold
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      follow_q <= '0;
+    end else begin
+      follow_q <= hit.busy | fire_sessions | fire_staged;
+    end
+  end
+
+  assign job.follow = follow_q;
 
   // Job to the frame builder
   assign job.valid = out_valid;

@@ -88,6 +88,7 @@ module mz_sess_sched
     input logic c_ref_ready,
 
     output logic [CfgSessions-1:0] pipe_busy,
+    output logic [CfgSessions-1:0] fire_staged,
 
     output logic out_valid,
     output job_t out_job,
@@ -195,6 +196,9 @@ module mz_sess_sched
       pipe_busy[s] = (a_valid && a_hot[s]) || (c_valid && !c_shadow && c_hot[s]) ||
           (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
+      fire_staged[s] = (a_valid && a_fire && a_hot[s]) || (c_valid && !c_shadow && c_fire_hot[s]) ||
+          (out_valid && !out_ready && out_job.sid == sid_t'(s) && out_job.kind == JOB_FIRE) ||
+          (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind == JOB_FIRE);
     end
   end
 

@@ -410,7 +410,8 @@ module tb_txb;
   int drops_seen = 0;
 
   initial begin
-    job.stop = '0;
+    job.stop   = '0;
+    job.follow = '0;
   end
 
   task automatic stop_session(int sid, bit on);
