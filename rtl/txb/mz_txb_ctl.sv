@@ -394,15 +394,15 @@ module mz_txb_ctl
   end
 
   // A fire that fails its verdict early runs to its checksum beat while a fire
-  // of its session waits behind it, so that the follower's variant for the
-  // abort is prepared by the time the port is free
+  // of its session waits behind it or in the session unit, so that the
+  // follower's variant for the abort is prepared by the time the port is free
   always_ff @(posedge clk) begin
     if (rst) begin
       hold_abort <= 1'b0;
     end else begin
       hold_abort <= (occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
                      (sid_q[!head] == sid_q[head])) ||
-          (job.valid && job_fire && (job.sid == sid_q[head]));
+          (job.valid && job_fire && (job.sid == sid_q[head])) || job.follow[sid_q[head]];
     end
   end
 
