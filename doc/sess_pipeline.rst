@@ -139,7 +139,12 @@ The scheduler picks from four registered per-session vectors and from the fire p
    host         has no hazard, is not crowded or pending, and is not a TLS session with an open frame
    ===========  =======================================================================================
 
-A pool entry is offered when its own ready bit and its session's fire bit are both set. Crowding and the fires ahead count the fires in stages A, B and C as well as the registered undecided counts. Each vector is formed in cycle t - 1 from registered facts (hazard, crowding from the registered undecided counts, ``pend``, ``sess_live``, ``sess_active``, ``msg_started``) and registered at the edge into cycle t. The job taken in cycle t - 1 changes some of those facts only in a later cycle. The register input is therefore masked with the one-hot session of the job taken in the same cycle, and the vector read in cycle t is masked once more with the taken session of cycle t - 1, because the facts that the block behind it registers lag the take by one more cycle. A session masked in this way is simply not eligible for those two cycles, which delays a second job of the same session by at most two cycles.
+A pool entry is offered when its own ready bit and its session's fire bit are both set. Crowding and the fires ahead count the fires in stages A, B and C as well as the registered undecided counts. Each vector is formed in cycle t - 1 from registered facts (hazard, crowding from the registered undecided counts, ``pend``, ``sess_live``, ``sess_active``, ``msg_started``) and registered at the edge into cycle t. Two kinds of change reach a fact after the vector was formed, and both must be masked for as long as the vector can still show the old fact:
+
+* The scheduler's own take in cycle t - 1 shows in its stage A bits only in cycle t. The register input is therefore masked with the one-hot session of the job taken in the same cycle.
+* Every other block changes a fact at the edge into cycle t: ``u_ctl`` when it installs, hands back or stops a session (``sess_active``, ``sess_live``), ``u_hsend`` when it confirms a message start (``msg_started``), and ``u_commit`` when an allocation, a lead's outcome or an abort's rewind touches the session (``pend``). Each of these blocks registers the change in the flop of the fact itself, so the vector read in cycle t is masked with those flops, one AND gate a session. ``pend`` masks the register input as well, because the undecided counts lag an allocation by one cycle more than ``pend`` does.
+
+A session masked in this way is not eligible for one or two cycles, which delays a second job of the same session by at most two cycles. A change that makes a session eligible (an install, a decided lead) needs no mask and shows a cycle later. The bound checker asserts in every cycle that a set bit of the registered fire vector is also set in the vector formed from the facts of that cycle.
 
 Picks across 64 sessions are two-level trees: eight groups of eight, each with an any bit and a first index, then a pick among the groups. The control and host picks and the resend and host checks all read these registered vectors.
 
@@ -197,7 +202,7 @@ A waiting fire is prepared from the beats left. The frame builder knows the beat
    ``abort_free_in``  With the last undecided frame ending at its checksum beat
    =================  =================================================================================
 
-Every request, the hit-time one included, waits in ``mz_sess_prep`` until the frame builder has taken every job ahead of its own and the count of its variant is at most ``PrepLead`` = 9. The abort variant of a follower reads ``abort_free_in`` and every other request reads ``port_free_in``. On an idle port both counts are 0, so the first fire is requested at once. The request is then taken by ``mz_tmpl`` one or two cycles later (P), its time of day is sampled at P - 3, and the port frees 8 or 7 cycles after P. The field is therefore 10 or 11 cycles old at beat 0, ``BeatLead`` is met, and the tag and sum arrive at P + 11, no later than beat 4, which is two cycles before the checksum beat as the frame builder needs. If the MAC holds ``tready`` while the count is still 8 or more, the request is sent again under the next round of the same ID, so only the holds of the last 7 cycles before the port frees age the field.
+Every request, the hit-time one included, waits in ``mz_sess_prep`` until the frame builder has taken every job ahead of its own and the count of its variant is at most ``PrepLead`` = 9. A job marked ``alt_only`` does not count as a job ahead. A request behind it is presented on ``port_free_in``, which counts the lead sent whole and the ``alt_only`` job withdrawn. If the lead aborts and the frame builder takes the ``alt_only`` job, every request behind it is sent again under the next round of its ID, as after a MAC hold. The abort variant of a follower reads ``abort_free_in`` and every other request reads ``port_free_in``. On an idle port both counts are 0, so the first fire is requested at once. The request is then taken by ``mz_tmpl`` one or two cycles later (P), its time of day is sampled at P - 3, and the port frees 8 or 7 cycles after P. The field is therefore 10 or 11 cycles old at beat 0, ``BeatLead`` is met, and the tag and sum arrive at P + 11, no later than beat 4, which is two cycles before the checksum beat as the frame builder needs. If the MAC holds ``tready`` while the count is still 8 or more, the request is sent again under the next round of the same ID, so only the holds of the last 7 cycles before the port frees age the field.
 
 Control and timer split
 =======================
@@ -289,15 +294,19 @@ A third hit F3 of the same session is sent in cycle 7, two cycles after F2. Toda
           ``slot_abort_ok`` (record r + 1, current) and without ``slot_commit_ok`` (record r + 2).
    21     F3 is taken as an abort-only follower. Its abort variant ID is given at the take, with
           F2's numbers from F2's flight entry. ``abort_free_in`` reads 8 (an abort of F2 frees the
-          port in cycle 29), so the ID is taken at P = 22 (23 if the request port is busy).
-   22     F2's beat 0. A fire of F2's session waits in ``mz_sess`` (``job.follow`` set), so an abort
-          of F2 runs to its checksum beat.
+          port in cycle 29).
+   22     The request of F3's abort variant is registered, as in the first-fire table, where the
+          ID given in cycle 3 is taken in 5. F2's beat 0. A fire of F2's session waits in
+          ``mz_sess`` (``job.follow`` set), so an abort of F2 runs to its checksum beat.
+   23     ``mz_tmpl`` takes the request (P = 23, or 24 if the request port is busy).
    25     F3's job, marked ``alt_only``, is valid on the job port.
    28     F2 fails its verdict and ends at its checksum beat with the abort flag. The frame builder
           takes F3 on its abort variant.
-   29     F3's beat 0, one cycle after F2's last beat (P + 7 = 29, or 30 with P = 23, which is
-          still within 3 cycles).
+   30     F3's beat 0 (P + 7), two cycles after F2's last beat. With P = 24 it comes in 31, three
+          cycles after, and the tag (P + 11 = 35) arrives exactly at beat 4.
    =====  ============================================================================================
+
+The busy case meets the 3-cycle figure with no cycle to spare. Any further cycle on this path, such as a later pool bit or a later take, misses it.
 
 If F2 commits instead, ``mz_sess`` withdraws F3's job in the cycle after it sees F2's pass. The frame slot and ID are released, and F3 stays in the pool with its age, because the pool keeps the place of an abort-only follower until the frame builder takes its job. It becomes ready again when record r + 2's slot is built, and starts then, as today.
 
