@@ -246,18 +246,20 @@ On the first fire the plan adds one register, the job register of stage B, and w
           and H2's slot is current, and the pool's per-entry ready
           bits let a younger entry of a session go before an older
           one.
-   SP-2   A message of session X is decided in cycle d and confirmed    High      Mask the two cycles for every change of a fact that the       top_hs2_start_order with a resend of another session
-          in d + 4, where it takes its sequence and record numbers. In            vectors read, not only for the scheduler's own take. The      picked in the confirmation cycle, new
-          d + 4 the scheduler picks a resend of another session, so               confirmation of a start, the apply of a handback or stop, an  top_sp2_stale_vector (hits one and two cycles after a
-          the message's first segment is not taken and X is not                   install and an abort's rewind each register the one-hot       confirmation and after a handback), top_dec5_handback
-          masked. The fire vector read in d + 5 was formed in d + 4               session with the change, and the scheduler masks the
-          with msg_started still clear. The hit of a tick whose last              register input and the read vector with it as it does with
-          beat came in d + 2 arrives in d + 5 and is hit-taken,                   its take.
-          although it must wait behind the whole message. It is
-          allocated after the message's record, takes record r + 1 and
-          leaves ahead of the first segment, so records no longer
-          commit in order. A handback applied in h + 1 leaves the
-          session's fire bit set in h + 1 and h + 2 in the same way.
+   SP-2   A message of session X is decided in cycle d and confirmed    High      Mask the two cycles for every change of a fact that the       Plan changed (section Scheduler, Eligibility vectors).
+          in d + 4, where it takes its sequence and record numbers. In            vectors read, not only for the scheduler's own take. The      Built for the fire vector in mz_sess_sched and
+          d + 4 the scheduler picks a resend of another session, so               confirmation of a start, the apply of a handback or stop, an  mz_sess_ctl: the scheduler's take masks the register
+          the message's first segment is not taken and X is not                   install and an abort's rewind each register the one-hot       input, and the read is masked with sess_active,
+          masked. The fire vector read in d + 5 was formed in d + 4               session with the change, and the scheduler masks the          msg_started and pend, the flops in which u_ctl, u_hsend
+          with msg_started still clear. The hit of a tick whose last              register input and the read vector with it as it does with    and u_commit register a handback or stop, a start's
+          beat came in d + 2 arrives in d + 5 and is hit-taken,                   its take.                                                     confirmation, and an allocation, outcome or rewind.
+          although it must wait behind the whole message. It is                                                                                 Bound check a_fire_go_current in mz_sess_chk. Run with
+          allocated after the message's record, takes record r + 1 and                                                                          make test, all passing: unit_sess, unit_sess_rinit,
+          leaves ahead of the first segment, so records no longer                                                                               top_hs2_start_order, top_tick_to_wire,
+          commit in order. A handback applied in h + 1 leaves the                                                                               top_tls_tick_to_wire, top_second_fire,
+          session's fire bit set in h + 1 and h + 2 in the same way.                                                                            top_dr1_second_fire. The resend, control and host
+                                                                                                                                                vectors are not registered yet, and top_sp2_stale_vector
+                                                                                                                                                is not written yet.
    SP-3   Session Y has a started host message that waits for ring      High      The take waits only for an offered entry, whose ready bit     New top_sp3_tick_beside_held_fire (TLS and plain),
           space between segments, so the port is idle, and a fire of Y            and session fire bit are both set. Select the eight entries'  top_tls_tick_to_wire, top_tick_to_wire
           waits behind it in the pool with fire_ready_single set                  fire bits from the registered vector beside the slot lookup,
@@ -268,10 +270,10 @@ On the first fire the plan adds one register, the job register of stage B, and w
           time give writes its request in 7 (P = 8), and the frame
           builder takes the job in 11. Beat 0 comes in cycle 15 (13 on
           a plain session) against 12.
-   SP-4   Three hits of one tick on TLS session A as in the plan's      Medium    A request behind an alt_only job does not wait for that job.  New top_sp4_alt_only_neighbour (both outcomes of F2),
-          third-fire table, with F2 committing. F3's alt_only job is              It is presented on port_free_in, which counts the lead sent   top_ht1_third_after_abort
-          taken in 21 and withdrawn in 30, the cycle after the                    whole and the alt_only job withdrawn. If the lead aborts and
-          registered pass of F2's checksum beat (28). A tick whose                the alt_only job is taken, every request behind it is sent
+   SP-4   Three hits of one tick on TLS session A as in the plan's      Medium    A request behind an alt_only job does not wait for that job.  Plan changed (section Prepare IDs). Not built: the
+          third-fire table, with F2 committing. F3's alt_only job is              It is presented on port_free_in, which counts the lead sent   alt_only job and the port counts are not in the RTL of
+          taken in 21 and withdrawn in 30, the cycle after the                    whole and the alt_only job withdrawn. If the lead aborts and  the scheduler side yet, and top_sp4_alt_only_neighbour
+          registered pass of F2's checksum beat (28). A tick whose                the alt_only job is taken, every request behind it is sent    is not written yet.
           last beat comes in 20 hits idle TLS session B, whose job is             again under the next round of its ID, as after a MAC hold.
           taken behind F3's. B's request waits until the frame builder
           has taken every job ahead of its own, so it is presented
@@ -279,10 +281,10 @@ On the first fire the plan adds one register, the job register of stage B, and w
           in 38 or later. F2's last beat is in 31, and B's tick came
           12 cycles before 32, so B must start in 32. The port idles
           for 6 cycles.
-   SP-5   A fire waits behind a 1,024-byte host record as in the        Medium    No request rule meets 12 cycles here, because the request     top_ht5_send_time with the 25 Gb/s MAC, unit_ghash_load
-          plan's table, with the testbench MAC paced at 25 Gb/s, which            must lead beat 0 by 7 cycles and the MAC's holds in those     with one re-request a variant
-          holds tready in about one cycle of three. port_free_in                  cycles are not known when it is sent. State the bound with
-          counts beats, so the last 7 beats before the port frees take            the holds in the interface guide as the plan proposes,
+   SP-5   A fire waits behind a 1,024-byte host record as in the        Medium    No request rule meets 12 cycles here, because the request     Open. The port counts are not built, so the interface
+          plan's table, with the testbench MAC paced at 25 Gb/s, which            must lead beat 0 by 7 cycles and the MAC's holds in those     guide keeps its bound and top_ht5_send_time stays a
+          holds tready in about one cycle of three. port_free_in                  cycles are not known when it is sent. State the bound with    known issue (make test, 6 of 12 attempts over 12 cycles
+          counts beats, so the last 7 beats before the port frees take            the holds in the interface guide as the plan proposes,        with the MAC of the test).
           about 10 cycles, and the time field is 13 to 14 cycles old              derive the test's limit from it beside the check (12 plus
           at beat 0 against the 12 cycles that top_ht5_send_time                  the holds that the testbench counts in the last 7 beats),
           checks. The plan leaves that test's outcome open. Each hold             and give the figure measured with the paced MAC. Recompute
@@ -290,10 +292,10 @@ On the first fire the plan adds one register, the job register of stage B, and w
           about once a request, so a follower's pair can bring four
           tag corrections a frame against the two that the GHASH
           engine's load bound (GP-6) assumes.
-   SP-6   In the third-fire table F3's abort variant ID is given at     Low       Correct the table to 30 and 31 and say that the busy case     top_ht1_third_after_abort, also with the request port
-          the take in 21. As in the first-fire table, where the ID                has no margin. Any further cycle on this path (a later pool   busy in the cycle after the take
-          given in 3 is taken by the template unit in 5, its request              bit or take) misses the figure.
-          is registered in 22 and taken at P = 23, or 24 with the
+   SP-6   In the third-fire table F3's abort variant ID is given at     Low       Correct the table to 30 and 31 and say that the busy case     Plan changed (section Cycle tables, Third fire after an
+          the take in 21. As in the first-fire table, where the ID                has no margin. Any further cycle on this path (a later pool   aborted second). top_ht1_third_after_abort run with make
+          given in 3 is taken by the template unit in 5, its request              bit or take) misses the figure.                               test, still a known issue at 12 cycles, because the
+          is registered in 22 and taken at P = 23, or 24 with the                                                                               abort-only follower is not built.
           request port busy, not at 22 or 23. F3's beat 0 then comes
           in 30 or 31, two or three cycles after F2's last beat (28).
           The busy case meets the 3-cycle figure with no cycle to
