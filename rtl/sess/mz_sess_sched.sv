@@ -101,6 +101,12 @@ module mz_sess_sched
   logic [CfgSessions-1:0] ack_pend;
   logic [CfgSessions-1:0] probe_pend;
   logic [CfgSessions-1:0] ctrl_ok;
+  logic ack_in_valid;
+  sid_t ack_in_sid;
+  logic dup_in_valid;
+  sid_t dup_in_sid;
+  logic probe_in_valid;
+  sid_t probe_in_sid;
   logic ctrl_any;
   logic [SessIdxW-1:0] ctrl_pick;
 
@@ -314,6 +320,27 @@ module mz_sess_sched
   assign hdr_re = issue;
   assign hdr_raddr = sel_req.sid;
 
+  // Register control requests on entry
+  // The timer's session selects the peer window ahead of this register, so the decode into
+  // the pending bits waits a cycle. A control segment is never due to the cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ack_in_valid   <= 1'b0;
+      dup_in_valid   <= 1'b0;
+      probe_in_valid <= 1'b0;
+    end else begin
+      ack_in_valid   <= ctrl_ack_valid;
+      dup_in_valid   <= ctrl_dup_valid;
+      probe_in_valid <= ctrl_probe_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ack_in_sid   <= ctrl_ack_sid;
+    dup_in_sid   <= ctrl_dup_sid;
+    probe_in_sid <= ctrl_probe_sid;
+  end
+
   // Control segment requests
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -327,14 +354,14 @@ module mz_sess_sched
           probe_pend <= probe_pend & ~ctrl_hot;
         end
       end
-      if (ctrl_ack_valid) begin
-        ack_pend[ctrl_ack_sid] <= 1'b1;
+      if (ack_in_valid) begin
+        ack_pend[ack_in_sid] <= 1'b1;
       end
-      if (ctrl_dup_valid) begin
-        ack_pend[ctrl_dup_sid] <= 1'b1;
+      if (dup_in_valid) begin
+        ack_pend[dup_in_sid] <= 1'b1;
       end
-      if (ctrl_probe_valid) begin
-        probe_pend[ctrl_probe_sid] <= 1'b1;
+      if (probe_in_valid) begin
+        probe_pend[probe_in_sid] <= 1'b1;
       end
     end
   end
