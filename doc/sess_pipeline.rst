@@ -54,6 +54,44 @@ The unit alone, synthesized at commit ``13112bc`` with ``make synth TOP=mz_sess 
 
 In the unit run no endpoint in ``spare_job``, ``out_job`` or ``c_chk`` fails, but the build's header register reaches the flight entries of ``u_commit`` with -5.1 ps. The build paths of the merged run are cut as well, because the unit run does not show the loads that the merged design puts on them. The control state reaches the prepare requests through ``fire_go``, the direct hit and the give, and the scheduler's stage A through the request pick. The timer request reaches the probe flags through the session decode of ``tmr_req.sid``, which is registered on entry in the new plan like the handback request.
 
+With the scheduler side's active and live bits, its registered fire vector and its control requests registered on entry, and the fire side unchanged, the unit run at commit ``4bdebfa`` gives a worst slack of -173.8 ps, a total negative slack of -84,041 ps and 1,220 failing endpoints. No path starts at ``u_ctl.state`` any more. What fails is the scheduler's take into the prepare requests, which the fire side's registered take (section `Prepare IDs`_) cuts.
+
+.. table:: Failing endpoints with the registered fire vector in (``make synth TOP=mz_sess NPROC=2``)
+
+   ==========================  ============================  =========  ================
+   From                        To                            Endpoints  Worst slack (ps)
+   ==========================  ============================  =========  ================
+   ``u_sched.c_valid``         ``u_prep.req``                1,082      -173.8
+   ``u_sched.a_valid``         ``u_prep.req``                34         -139.8
+   ``u_sched.c_valid``         ``u_prep.flight_prep``        32         -120.3
+   ``u_sched.c_valid``         other ``u_prep`` registers    21         -129.2
+   ``u_commit.take_len``       ``u_commit.iss_nxt``,         32         -28.8
+                               ``nxt_carry``
+   ``tmr_req.sid``             ``u_sched.probe_pend``        9          -50.1
+   ``u_sched.out_job``         ``u_prep.req``                6          -52.8
+   Other                                                     4          -30.1
+   ==========================  ============================  =========  ================
+
+The path from ``tmr_req.sid`` is cut by the entry register of the control requests, which came after that run.
+
+With the fire side's RTL of commit ``5393776`` added to the scheduler side's commit ``540053f``, the same unit run gives a worst slack of -193.0 ps, a total negative slack of -11,242 ps and 168 failing endpoints. The prepare requests and ``u_ctl.state`` no longer appear. What fails is the request pick into stage A, from the resend port's session (an input with 350 ps of delay) through the session's live, hazard, crowding and pending bits, and from the stage C check through ``b_advance`` into the issue. The registered resend, control and host vectors and the stage A buffer of two entries (section `Stage A entry`_) are meant to cut these, and are not built yet.
+
+.. table:: Failing endpoints with both sides' registers in (``make synth TOP=mz_sess NPROC=2``)
+
+   ==========================  ============================  =========  ================
+   From                        To                            Endpoints  Worst slack (ps)
+   ==========================  ============================  =========  ================
+   ``u_sched.c_chk``           ``u_sched.a_req``             95         -113.2
+   ``u_commit.back_len``       ``u_commit.nxt_carry``,       58         -61.7
+                               ``iss_nxt``
+   ``resend.rdy_sid``          ``u_sched.a_req``,            10         -193.0
+                               ``a_hot``, ``go_q``,
+                               ``probe_pend``, header RAM
+   ``u_ctl.words``             ``u_ctl.order_next``,         4          -35.8
+                               ``u_table.setup_floor``
+   ``u_sched.out_job``         ``u_sched.a_req``             1          -39.6
+   ==========================  ============================  =========  ================
+
 Block boundaries
 ================
 
