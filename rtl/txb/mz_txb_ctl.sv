@@ -396,13 +396,17 @@ module mz_txb_ctl
   // A fire that fails its verdict early runs to its checksum beat while a fire
   // of its session waits behind it or in the session unit, so that the
   // follower's variant for the abort is prepared by the time the port is free
+  logic [(1 << $bits(sid_t))-1:0] follow_vec;
+
+  assign follow_vec = $bits(follow_vec)'(job.follow);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       hold_abort <= 1'b0;
     end else begin
       hold_abort <= (occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
                      (sid_q[!head] == sid_q[head])) ||
-          (job.valid && job_fire && (job.sid == sid_q[head])) || job.follow[sid_q[head]];
+          (job.valid && job_fire && (job.sid == sid_q[head])) || follow_vec[sid_q[head]];
     end
   end
 
