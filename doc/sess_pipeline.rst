@@ -72,7 +72,7 @@ With the scheduler side's active and live bits, its registered fire vector and i
    Other                                                     4          -30.1
    ==========================  ============================  =========  ================
 
-The path from ``tmr_req.sid`` is cut by the entry register of the control requests, which came after that run.
+The path from ``tmr_req.sid`` is cut by the entry register of the control requests, which came after that run. With that register in, at commit ``06f8a4e``, the unit run gives a worst slack of -183.7 ps, a total negative slack of -73,783 ps and 1,250 failing endpoints. No endpoint in ``probe_pend`` fails. The take into the prepare requests is still the worst path (919 endpoints from ``u_sched.a_valid``, 216 from ``frame_q.id``), and 54 endpoints of the stage C check register fail with -100.2 ps, which the run before did not show.
 
 With the fire side's RTL of commit ``5393776`` added to the scheduler side's commit ``540053f``, the same unit run gives a worst slack of -193.0 ps, a total negative slack of -11,242 ps and 168 failing endpoints. The prepare requests and ``u_ctl.state`` no longer appear. What fails is the request pick into stage A, from the resend port's session (an input with 350 ps of delay) through the session's live, hazard, crowding and pending bits, and from the stage C check through ``b_advance`` into the issue. The registered resend, control and host vectors and the stage A buffer of two entries (section `Stage A entry`_) are meant to cut these, and are not built yet.
 
