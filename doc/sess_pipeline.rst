@@ -58,8 +58,7 @@ With the prepare-ID registers of the fire side in (section `Prepare IDs`_) and t
 
 .. table:: Failing endpoints with the prepare-ID registers in (``make synth TOP=mz_sess NPROC=2``)
 
-   ==========================  ==========================================  =========  ================
-   From                        To                                          Endpoints  Worst slack (ps)
+   ==========================  ==========================================  =========  =========   From                        To                                          Endpoints  Worst slack (ps)
    ==========================  ==========================================  =========  ================
    ``u_sched.c_valid``         ``u_sched.a_req``                           7          -113.1
    ``tmr_req.sid``             ``u_sched.probe_pend``                      3          -52.0
@@ -67,6 +66,44 @@ With the prepare-ID registers of the fire side in (section `Prepare IDs`_) and t
    ``u_ctl.words``             ``u_ctl.order_next``                        3          -45.3
    ``u_ctl.state``             ``u_sched.c_chk``                           2          -17.3
    ==========================  ==========================================  =========  ================
+=======
+With the scheduler side's active and live bits, its registered fire vector and its control requests registered on entry, and the fire side unchanged, the unit run at commit ``4bdebfa`` gives a worst slack of -173.8 ps, a total negative slack of -84,041 ps and 1,220 failing endpoints. No path starts at ``u_ctl.state`` any more. What fails is the scheduler's take into the prepare requests, which the fire side's registered take (section `Prepare IDs`_) cuts.
+
+.. table:: Failing endpoints with the registered fire vector in (``make synth TOP=mz_sess NPROC=2``)
+
+   ==========================  ============================  =========  ================
+   From                        To                            Endpoints  Worst slack (ps)
+   ==========================  ============================  =========  ================
+   ``u_sched.c_valid``         ``u_prep.req``                1,082      -173.8
+   ``u_sched.a_valid``         ``u_prep.req``                34         -139.8
+   ``u_sched.c_valid``         ``u_prep.flight_prep``        32         -120.3
+   ``u_sched.c_valid``         other ``u_prep`` registers    21         -129.2
+   ``u_commit.take_len``       ``u_commit.iss_nxt``,         32         -28.8
+                               ``nxt_carry``
+   ``tmr_req.sid``             ``u_sched.probe_pend``        9          -50.1
+   ``u_sched.out_job``         ``u_prep.req``                6          -52.8
+   Other                                                     4          -30.1
+   ==========================  ============================  =========  ================
+
+The path from ``tmr_req.sid`` is cut by the entry register of the control requests, which came after that run. With that register in, at commit ``06f8a4e``, the unit run gives a worst slack of -183.7 ps, a total negative slack of -73,783 ps and 1,250 failing endpoints. No endpoint in ``probe_pend`` fails. The take into the prepare requests is still the worst path (919 endpoints from ``u_sched.a_valid``, 216 from ``frame_q.id``), and 54 endpoints of the stage C check register fail with -100.2 ps, which the run before did not show.
+
+With the fire side's RTL of commit ``5393776`` added to the scheduler side's commit ``540053f``, the same unit run gives a worst slack of -193.0 ps, a total negative slack of -11,242 ps and 168 failing endpoints. The prepare requests and ``u_ctl.state`` no longer appear. What fails is the request pick into stage A, from the resend port's session (an input with 350 ps of delay) through the session's live, hazard, crowding and pending bits, and from the stage C check through ``b_advance`` into the issue. The registered resend, control and host vectors and the stage A buffer of two entries (section `Stage A entry`_) are meant to cut these, and are not built yet.
+
+.. table:: Failing endpoints with both sides' registers in (``make synth TOP=mz_sess NPROC=2``)
+
+   ==========================  ============================  =========  ================
+   From                        To                            Endpoints  Worst slack (ps)
+   ==========================  ============================  =========  ================
+   ``u_sched.c_chk``           ``u_sched.a_req``             95         -113.2
+   ``u_commit.back_len``       ``u_commit.nxt_carry``,       58         -61.7
+                               ``iss_nxt``
+   ``resend.rdy_sid``          ``u_sched.a_req``,            10         -193.0
+                               ``a_hot``, ``go_q``,
+                               ``probe_pend``, header RAM
+   ``u_ctl.words``             ``u_ctl.order_next``,         4          -35.8
+                               ``u_table.setup_floor``
+   ``u_sched.out_job``         ``u_sched.a_req``             1          -39.6
+   ==========================  ============================  =========  ================
 
 Block boundaries
 ================
@@ -157,7 +194,12 @@ The scheduler picks from four registered per-session vectors and from the fire p
    host         has no hazard, is not crowded or pending, and is not a TLS session with an open frame
    ===========  =======================================================================================
 
-A pool entry is offered when its own ready bit and its session's fire bit are both set. Crowding and the fires ahead count the fires in stages A, B and C as well as the registered undecided counts. Each vector is formed in cycle t - 1 from registered facts (hazard, crowding from the registered undecided counts, ``pend``, ``sess_live``, ``sess_active``, ``msg_started``) and registered at the edge into cycle t. The job taken in cycle t - 1 changes some of those facts only in a later cycle. The register input is therefore masked with the one-hot session of the job taken in the same cycle, and the vector read in cycle t is masked once more with the taken session of cycle t - 1, because the facts that the block behind it registers lag the take by one more cycle. A session masked in this way is simply not eligible for those two cycles, which delays a second job of the same session by at most two cycles.
+A pool entry is offered when its own ready bit and its session's fire bit are both set. Crowding and the fires ahead count the fires in stages A, B and C as well as the registered undecided counts. Each vector is formed in cycle t - 1 from registered facts (hazard, crowding from the registered undecided counts, ``pend``, ``sess_live``, ``sess_active``, ``msg_started``) and registered at the edge into cycle t. Two kinds of change reach a fact after the vector was formed, and both must be masked for as long as the vector can still show the old fact:
+
+* The scheduler's own take in cycle t - 1 shows in its stage A bits only in cycle t. The register input is therefore masked with the one-hot session of the job taken in the same cycle.
+* Every other block changes a fact at the edge into cycle t: ``u_ctl`` when it installs, hands back or stops a session (``sess_active``, ``sess_live``), ``u_hsend`` when it confirms a message start (``msg_started``), and ``u_commit`` when an allocation, a lead's outcome or an abort's rewind touches the session (``pend``). Each of these blocks registers the change in the flop of the fact itself, so the vector read in cycle t is masked with those flops, one AND gate a session. ``pend`` masks the register input as well, because the undecided counts lag an allocation by one cycle more than ``pend`` does.
+
+A session masked in this way is not eligible for one or two cycles, which delays a second job of the same session by at most two cycles. A change that makes a session eligible (an install, a decided lead) needs no mask and shows a cycle later. The bound checker asserts in every cycle that a set bit of the registered fire vector is also set in the vector formed from the facts of that cycle.
 
 Picks across 64 sessions are two-level trees: eight groups of eight, each with an any bit and a first index, then a pick among the groups. The control and host picks and the resend and host checks all read these registered vectors.
 
@@ -235,7 +277,7 @@ A waiting fire is prepared from the beats left. The frame builder knows the beat
    ``abort_free_in``  With the last undecided frame ending at its checksum beat
    =================  =================================================================================
 
-Every request, the hit-time one included, waits in ``mz_sess_prep`` until the frame builder has taken every job ahead of its own and the count of its variant is at most ``PrepLead`` = 9. The abort variant of a follower reads ``abort_free_in`` and every other request reads ``port_free_in``. On an idle port both counts are 0, so the first fire is requested at once. The request is then taken by ``mz_tmpl`` one or two cycles later (P), its time of day is sampled at P - 3, and the port frees 8 or 7 cycles after P. The field is therefore 10 or 11 cycles old at beat 0, ``BeatLead`` is met, and the tag and sum arrive at P + 11, no later than beat 4, which is two cycles before the checksum beat as the frame builder needs. If the MAC holds ``tready`` while the count is still 8 or more, the request is sent again under the next round of the same ID, so only the holds of the last 7 cycles before the port frees age the field.
+Every request, the hit-time one included, waits in ``mz_sess_prep`` until the frame builder has taken every job ahead of its own and the count of its variant is at most ``PrepLead`` = 9. A job marked ``alt_only`` does not count as a job ahead. A request behind it is presented on ``port_free_in``, which counts the lead sent whole and the ``alt_only`` job withdrawn. If the lead aborts and the frame builder takes the ``alt_only`` job, every request behind it is sent again under the next round of its ID, as after a MAC hold. The abort variant of a follower reads ``abort_free_in`` and every other request reads ``port_free_in``. On an idle port both counts are 0, so the first fire is requested at once. The request is then taken by ``mz_tmpl`` one or two cycles later (P), its time of day is sampled at P - 3, and the port frees 8 or 7 cycles after P. The field is therefore 10 or 11 cycles old at beat 0, ``BeatLead`` is met, and the tag and sum arrive at P + 11, no later than beat 4, which is two cycles before the checksum beat as the frame builder needs. If the MAC holds ``tready`` while the count is still 8 or more, the request is sent again under the next round of the same ID, so only the holds of the last 7 cycles before the port frees age the field.
 
 Control and timer split
 =======================
@@ -327,15 +369,19 @@ A third hit F3 of the same session is sent in cycle 7, two cycles after F2. Toda
           ``slot_abort_ok`` (record r + 1, current) and without ``slot_commit_ok`` (record r + 2).
    21     F3 is taken as an abort-only follower. Its abort variant ID is given at the take, with
           F2's numbers from F2's flight entry. ``abort_free_in`` reads 8 (an abort of F2 frees the
-          port in cycle 29), so the ID is taken at P = 22 (23 if the request port is busy).
-   22     F2's beat 0. A fire of F2's session waits in ``mz_sess`` (``job.follow`` set), so an abort
-          of F2 runs to its checksum beat.
+          port in cycle 29).
+   22     The request of F3's abort variant is registered, as in the first-fire table, where the
+          ID given in cycle 3 is taken in 5. F2's beat 0. A fire of F2's session waits in
+          ``mz_sess`` (``job.follow`` set), so an abort of F2 runs to its checksum beat.
+   23     ``mz_tmpl`` takes the request (P = 23, or 24 if the request port is busy).
    25     F3's job, marked ``alt_only``, is valid on the job port.
    28     F2 fails its verdict and ends at its checksum beat with the abort flag. The frame builder
           takes F3 on its abort variant.
-   29     F3's beat 0, one cycle after F2's last beat (P + 7 = 29, or 30 with P = 23, which is
-          still within 3 cycles).
+   30     F3's beat 0 (P + 7), two cycles after F2's last beat. With P = 24 it comes in 31, three
+          cycles after, and the tag (P + 11 = 35) arrives exactly at beat 4.
    =====  ============================================================================================
+
+The busy case meets the 3-cycle figure with no cycle to spare. Any further cycle on this path, such as a later pool bit or a later take, misses it.
 
 If F2 commits instead, ``mz_sess`` withdraws F3's job in the cycle after it sees F2's pass. The frame slot and ID are released, and F3 stays in the pool with its age, because the pool keeps the place of an abort-only follower until the frame builder takes its job. It becomes ready again when record r + 2's slot is built, and starts then, as today.
 

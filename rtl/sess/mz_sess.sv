@@ -34,6 +34,9 @@ module mz_sess
 
   // Session state
   sess_state_e state[CfgSessions];
+  logic [CfgSessions-1:0] sess_active;
+  logic [CfgSessions-1:0] sess_live;
+  sess_state_e fire_state[CfgSessions];
   gen_t sess_gen[CfgSessions];
   mode_e mode[CfgSessions];
   logic [15:0] mss[CfgSessions];
@@ -134,6 +137,8 @@ module mz_sess
   flight_idx_t lead_idx[CfgSessions];
   logic [CfgSessions-1:0] flight_busy;
   logic [CfgSessions-1:0] pipe_busy;
+  logic [CfgSessions-1:0] fire_staged;
+  logic [CfgSessions-1:0] follow_q;
   logic [CfgSessions-1:0] pend;
   flight_t flight[FlightDepth];
   logic res_valid;
@@ -265,6 +270,8 @@ module mz_sess
       .drain_limit(cfg.handback_drain_limit),
       .install_block(gen.install_block),
       .state(state),
+      .sess_active(sess_active),
+      .sess_live(sess_live),
       .gen(sess_gen),
       .inst_valid(inst_valid),
       .inst_sid(inst_sid),
@@ -358,12 +365,21 @@ module mz_sess
       .flush_done_ready(flush_done_ready)
   );
 
+  // Present the fire pool with the active bit alone
+  // The pool tests a session only for SESS_ACTIVE, so the other states may merge, and its
+  // compare then reads one flop a session instead of the decoded state.
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      fire_state[s] = sess_active[s] ? SESS_ACTIVE : SESS_STOP;
+    end
+  end
+
   mz_sess_fire u_fire (
       .clk(clk),
       .rst(rst),
       .hit(hit),
       .wait_limit(cfg.fire_wait_limit),
-      .state(state),
+      .state(fire_state),
       .gen(sess_gen),
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
@@ -408,7 +424,8 @@ module mz_sess
       .rst(rst),
       .ptp_time(ptp_time),
       .ts_shift(cfg.ts_shift),
-      .state(state),
+      .sess_active(sess_active),
+      .sess_live(sess_live),
       .fire_valid(fire_valid),
       .fire_req(fire_req),
       .fire_take(fire_take),
@@ -474,6 +491,7 @@ module mz_sess
       .c_ref(c_ref),
       .c_ref_ready(c_ref_ready),
       .pipe_busy(pipe_busy),
+      .fire_staged(fire_staged),
       .out_valid(out_valid),
       .out_job(out_job),
       .out_idx(out_idx),
@@ -597,6 +615,17 @@ module mz_sess
   end
 
   assign job.stop = stopped;
+
+  // Sessions with a fire waiting after its hit, for the frame builder's abort hold
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      follow_q <= '0;
+    end else begin
+      follow_q <= hit.busy | fire_sessions | fire_staged;
+    end
+  end
+
+  assign job.follow = follow_q;
 
   // Job to the frame builder
   assign job.valid = out_valid;

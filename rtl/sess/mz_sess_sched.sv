@@ -10,7 +10,8 @@ module mz_sess_sched
     input ptp_t ptp_time,
     input logic [31:0] ts_shift,
 
-    input sess_state_e state[CfgSessions],
+    input logic [CfgSessions-1:0] sess_active,
+    input logic [CfgSessions-1:0] sess_live,
 
     // Requests
     input logic fire_valid,
@@ -87,6 +88,7 @@ module mz_sess_sched
     input logic c_ref_ready,
 
     output logic [CfgSessions-1:0] pipe_busy,
+    output logic [CfgSessions-1:0] fire_staged,
 
     output logic out_valid,
     output job_t out_job,
@@ -99,6 +101,12 @@ module mz_sess_sched
   logic [CfgSessions-1:0] ack_pend;
   logic [CfgSessions-1:0] probe_pend;
   logic [CfgSessions-1:0] ctrl_ok;
+  logic ack_in_valid;
+  sid_t ack_in_sid;
+  logic dup_in_valid;
+  sid_t dup_in_sid;
+  logic probe_in_valid;
+  sid_t probe_in_sid;
   logic ctrl_any;
   logic [SessIdxW-1:0] ctrl_pick;
 
@@ -152,6 +160,8 @@ module mz_sess_sched
   logic [CfgSessions-1:0] hazard;
   logic [CfgSessions-1:0] crowded;
   logic [CfgSessions-1:0] live;
+  logic [CfgSessions-1:0] fire_ok;
+  logic [CfgSessions-1:0] go_q;
   logic out_free;
   logic out_pop;
   logic spare_valid;
@@ -184,16 +194,33 @@ module mz_sess_sched
       end
       hazard[s] = a_hazard[s] || c_hazard[s];
       crowded[s] = (und >= 3'(MaxUndecided));
-      live[s] = (state[s] == SESS_ACTIVE || state[s] == SESS_DRAIN);
-      fire_go[s] = state[s] == SESS_ACTIVE && !msg_started[s] && !hazard[s] && !crowded[s] &&
-          !pend[s] && (ahead < 3'(MaxAhead));
+      live[s] = sess_live[s];
+      fire_ok[s] = sess_active[s] && !msg_started[s] && !hazard[s] && !crowded[s] && !pend[s] &&
+          (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
       pipe_busy[s] = (a_valid && a_hot[s]) || (c_valid && !c_shadow && c_hot[s]) ||
           (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
+      fire_staged[s] = (a_valid && a_fire && a_hot[s]) || (c_valid && !c_shadow && c_fire_hot[s]) ||
+          (out_valid && !out_ready && out_job.sid == sid_t'(s) && out_job.kind == JOB_FIRE) ||
+          (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind == JOB_FIRE);
     end
   end
+
+  // Register the fire vector a cycle ahead
+  // A session taken in this cycle is masked at the register input, because its stage A
+  // bits show only in the next cycle. The state, message and frame-event bits that can
+  // change at the edge are flops of their own blocks and are applied again at the read.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      go_q <= '0;
+    end else begin
+      go_q <= fire_ok & ~(issue ? sel_hot : '0);
+    end
+  end
+
+  assign fire_go = go_q & sess_active & ~msg_started & ~pend;
 
   // Pick a control segment, lowest session first
   always_comb begin
@@ -293,6 +320,27 @@ module mz_sess_sched
   assign hdr_re = issue;
   assign hdr_raddr = sel_req.sid;
 
+  // Register control requests on entry
+  // The timer's session selects the peer window ahead of this register, so the decode into
+  // the pending bits waits a cycle. A control segment is never due to the cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ack_in_valid   <= 1'b0;
+      dup_in_valid   <= 1'b0;
+      probe_in_valid <= 1'b0;
+    end else begin
+      ack_in_valid   <= ctrl_ack_valid;
+      dup_in_valid   <= ctrl_dup_valid;
+      probe_in_valid <= ctrl_probe_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ack_in_sid   <= ctrl_ack_sid;
+    dup_in_sid   <= ctrl_dup_sid;
+    probe_in_sid <= ctrl_probe_sid;
+  end
+
   // Control segment requests
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -306,14 +354,14 @@ module mz_sess_sched
           probe_pend <= probe_pend & ~ctrl_hot;
         end
       end
-      if (ctrl_ack_valid) begin
-        ack_pend[ctrl_ack_sid] <= 1'b1;
+      if (ack_in_valid) begin
+        ack_pend[ack_in_sid] <= 1'b1;
       end
-      if (ctrl_dup_valid) begin
-        ack_pend[ctrl_dup_sid] <= 1'b1;
+      if (dup_in_valid) begin
+        ack_pend[dup_in_sid] <= 1'b1;
       end
-      if (ctrl_probe_valid) begin
-        probe_pend[ctrl_probe_sid] <= 1'b1;
+      if (probe_in_valid) begin
+        probe_pend[probe_in_sid] <= 1'b1;
       end
     end
   end
