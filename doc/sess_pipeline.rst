@@ -58,7 +58,8 @@ With the prepare-ID registers of the fire side in (section `Prepare IDs`_) and t
 
 .. table:: Failing endpoints with the prepare-ID registers in (``make synth TOP=mz_sess NPROC=2``)
 
-   ==========================  ==========================================  =========  =========   From                        To                                          Endpoints  Worst slack (ps)
+   ==========================  ==========================================  =========  ================
+   From                        To                                          Endpoints  Worst slack (ps)
    ==========================  ==========================================  =========  ================
    ``u_sched.c_valid``         ``u_sched.a_req``                           7          -113.1
    ``tmr_req.sid``             ``u_sched.probe_pend``                      3          -52.0
@@ -66,7 +67,7 @@ With the prepare-ID registers of the fire side in (section `Prepare IDs`_) and t
    ``u_ctl.words``             ``u_ctl.order_next``                        3          -45.3
    ``u_ctl.state``             ``u_sched.c_chk``                           2          -17.3
    ==========================  ==========================================  =========  ================
-=======
+
 With the scheduler side's active and live bits, its registered fire vector and its control requests registered on entry, and the fire side unchanged, the unit run at commit ``4bdebfa`` gives a worst slack of -173.8 ps, a total negative slack of -84,041 ps and 1,220 failing endpoints. No path starts at ``u_ctl.state`` any more. What fails is the scheduler's take into the prepare requests, which the fire side's registered take (section `Prepare IDs`_) cuts.
 
 .. table:: Failing endpoints with the registered fire vector in (``make synth TOP=mz_sess NPROC=2``)
