@@ -601,7 +601,7 @@ Refusals
    4      KILL         ``CTRL.kill_all`` or the session's kill bit was set
    5      SESSION      The trigger's session was handed back or reinstalled
    6      STALE        The fire waited in its session's queue longer than ``FIRE_WAIT_LIMIT``
-   7      QUEUE_FULL   The fire queue was full: 4 fires of the session, or 8 of all sessions
+   7      QUEUE_FULL   The fire queue was full: 4 fires of the session, or 6 of all sessions
    8      DESC         The session has no free segment descriptor
    =====  ===========  =================================================================================
 
@@ -611,7 +611,7 @@ The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
 * Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. Each ACK that advances snd_una sets ``ring_tail`` to snd_una when nothing is left in flight, and otherwise to ``snd_una - 1,460`` (the largest segment payload) if that is past the present ``ring_tail``. The segment that holds snd_una therefore keeps its whole ring space until its last byte is acknowledged. ``ring_tail`` is snd_nxt after SESS_INSTALL and never moves back.
 * Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install's completion event, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
-* Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places or all 8.
+* Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places, or 6 of the 8 places of all sessions, so that two places always stay for sessions with no started message.
 
 A refused fire consumes its reservation and changes no sequence, record or counter state.
 
@@ -821,7 +821,7 @@ Limits
    Arming stamp                     24 bits
    Session generation               4 bits
    Segment descriptors per session  32
-   Fires queued                     4 per session, 8 in all
+   Fires queued                     4 per session, 8 in all, 6 of them behind started messages
    Fire payload                     278 bytes, one segment whatever ``mss`` is
    Hits per tick                    40
    Command queue                    64 words
