@@ -364,7 +364,7 @@ the ``rst`` port. The worst slack and the total negative slack are those of
 ``timing.txt``, the failing endpoints are the lines of ``endpoints.txt``, and
 the run time is the wall time of the make call.
 
-The order stage that passed one hit a cycle (the first change of ``mz_trig`` in the table) was taken out again after these runs, because it delayed later fires of a tick in the merged design. The ``mz_trig`` figures below are therefore of RTL with that stage, and ``mz_trig`` was not synthesized again without it.
+The order stage that passed one hit a cycle (the first change of ``mz_trig`` in the table) was taken out again after these runs, because it delayed later fires of a tick in the merged design. The ``mz_trig`` figures below are therefore of RTL with that stage, Without it, at commit ``dd8e2ed``, ``make synth TOP=mz_trig NPROC=3`` gives a worst slack of -44.5 ps and a total negative slack of -188.6 ps on 8 endpoints, all of them ``u_rate.old_gen``, and the layout estimate meets the clock by 2 ps.
 
 .. list-table:: Unit runs after the sixth run
    :header-rows: 1
