@@ -91,8 +91,7 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] valid;
   logic [AgeW-1:0] age[FirePoolDepth];
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
-  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
-  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_tick;
+  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_order;
   logic [TickNumW-1:0] tick_num;
   logic [TickNumW-1:0] arrive_num;
   logic [TickNumW-1:0] hit_tick_num;
@@ -116,7 +115,7 @@ module mz_sess_fire
   logic [FirePoolW-1:0] free_pick;
   logic [FirePoolW:0] same_sid;
   logic [FirePoolDepth-1:0] same_q;
-  logic [FirePoolDepth-1:0] tick_q;
+  logic [FirePoolDepth-1:0] order_q;
 
   logic [CfgSessions-1:0][1:0] slot_stale;
   logic [CfgSessions-1:0][1:0] stale_phase;
@@ -289,7 +288,7 @@ module mz_sess_fire
     for (int i = 0; i < FirePoolDepth; i++) begin
       behind[i] = 1'b0;
       for (int j = 0; j < FirePoolDepth; j++) begin
-        behind[i] = behind[i] || (valid[j] && older[j][i] && (same_session[j][i] || same_tick[j][i]));
+        behind[i] = behind[i] || (valid[j] && older[j][i] && same_order[j][i]);
       end
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
@@ -325,11 +324,11 @@ module mz_sess_fire
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       if (hit_write && (free_pick == FirePoolW'(i))) begin
-        same_q[i] <= (hit_entry.sid == hit.sid);
-        tick_q[i] <= (hit_tick_num == arrive_num);
+        same_q[i]  <= (hit_entry.sid == hit.sid);
+        order_q[i] <= (hit_entry.sid == hit.sid) || (hit_tick_num == arrive_num);
       end else begin
-        same_q[i] <= (entry[i].sid == hit.sid);
-        tick_q[i] <= (entry_tick_num[i] == arrive_num);
+        same_q[i]  <= (entry[i].sid == hit.sid);
+        order_q[i] <= (entry[i].sid == hit.sid) || (entry_tick_num[i] == arrive_num);
       end
     end
   end
@@ -372,7 +371,7 @@ module mz_sess_fire
   // pool. An entry written in the cycle before is not ready yet, and a hit of
   // another session must not pass it.
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
-      hit_go && ((valid & (same_q | tick_q)) == '0);
+      hit_go && ((valid & order_q) == '0);
   // Only a fire held behind a started message is refused for room, so that at
   // least two places stay open for fires that can go
   assign hit_held = (hit_session & msg_started) != '0;
@@ -542,8 +541,8 @@ module mz_sess_fire
       for (int j = 0; j < FirePoolDepth; j++) begin
         older[free_pick][j] <= 1'b0;
         older[j][free_pick] <= valid[j];
-        same_session[j][free_pick] <= (entry[j].sid == hit_entry.sid);
-        same_tick[j][free_pick] <= (entry_tick_num[j] == hit_tick_num);
+        same_order[j][free_pick] <= (entry[j].sid == hit_entry.sid) ||
+            (entry_tick_num[j] == hit_tick_num);
       end
     end
   end
