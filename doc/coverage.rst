@@ -33,7 +33,7 @@ merges the data into ``build/coverage/``:
    * - ``captures/``
      - The frames and key logs of each run, kept apart from those of ``make test``
 
-The build takes most of the time. Set ``MZ_COVERAGE_CXX_OPT=-O0`` to compile
+The build takes most of the time. It splits the generated functions at 2,000 statements, so that no C++ file holds one huge function, compiles the per-cycle code at ``-O1`` on ``NPROC`` jobs, goes through ccache when ccache is on the path, and prints its wall and processor time. Set ``MZ_COVERAGE_CXX_OPT=-O0`` to compile
 the testbench without optimization, which shortens the build on a loaded
 machine and does not change what is counted. You can pass ``--list`` with a
 shorter test list and ``--out`` with another folder to ``dv/scripts/coverage.py``
