@@ -106,6 +106,8 @@ With the fire side's RTL of commit ``5393776`` added to the scheduler side's com
    ``u_sched.out_job``         ``u_sched.a_req``             1          -39.6
    ==========================  ============================  =========  ================
 
+With both sides merged as committed (commit ``8b48692``), the same unit run gives a worst slack of -193.0 ps, a total negative slack of -11,241.6 ps and 168 failing endpoints, the figures of the run above. The worst path starts at the resend port's session (``resend.rdy_sid``), an input that carries 350 ps of input delay in a unit run and comes from a register of the ring manager in the whole design. The tick order of the fire pool, merged after that run, gave -99.4 ps, -4,121.8 ps and 99 endpoints on the fire side's RTL alone, and was not synthesized merged.
+
 Block boundaries
 ================
 
