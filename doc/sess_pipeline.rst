@@ -171,7 +171,7 @@ Fire pool
 
 The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire ages only in the pool, as today, so the wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
 
-An entry is ready only as the oldest entry of its session and of its tick in the pool. The pool numbers the ticks as their first hits arrive, and registers, with each entry as it is written, which older entries belong to the same session or the same tick, so the test reads registers only. Fires of one session therefore leave in arming order, even when an older entry waits for its template's slot and a younger one's slot is current, and the fires of one tick leave in arming order across sessions. The tick number has 8 bits. An entry that waits while 256 more ticks arrive shares its number with a new tick, whose fires then wait behind it as if they were of its tick.
+An entry is ready only as the oldest entry of its session in the pool. The pool registers, with each entry as it is written, which older entries belong to the same session, so the test reads registers only. Fires of one session therefore leave in arming order, even when an older entry waits for its template's slot and a younger one's slot is current.
 
 Readiness is computed a cycle ahead. For every entry the pool registers two bits: ready as its session's only frame (``fire_ready_single``), and ready as a follower of one undecided frame (``fire_ready_pair``). A follower is ready when every outcome whose record slot is current can be prepared, and at least the outcome for an abort of the frame ahead can. The record of each outcome and the state of its slot are registered on their own (``slot_commit_ok`` and ``slot_abort_ok``), so the scheduler learns which variants a follower will carry.
 
@@ -211,7 +211,7 @@ Stage A entry
 
 The scheduler issues into a stage A buffer of two entries, and issues while the buffer's registered occupancy is below two. A stall in stage B fills the second entry instead of reaching the pick, so the pick never reads a ready from stage B, C or the job port.
 
-A hit can go straight into stage A in the cycle it arrives (the hit take), if it could be taken from the pool in that cycle: as its session's only frame, or as a follower with both slots current. It is taken when no pool entry is offered and stage A has room, because a fire goes ahead of every other kind of job. An entry is offered when its ready bit and its session's fire bit are both set, and the eight entries' fire bits are selected from the registered vector beside the slot lookup, so the test adds no depth to the take's longest path. An entry of an earlier tick that is ready but not offered, such as a fire held behind a started message, never holds the hit of another session. The hit is also taken only if no older hit of its session, and no hit of its own tick, waits in the hit buffer or the pool. The tick test is needed because an entry written in the cycle before is not ready yet. Without it, when stage A is full as the first of two hits of one tick on sessions X and Y arrives, X's hit goes to the pool and Y's hit, arriving a cycle later, is taken ahead of it. The buffer and the pool register a per-session vector of waiting hits, which leaves out a hit taken in the cycle before, so the second fire of the cycle tables is not delayed. The take reads ``mz_trig``'s output register, the scheduler's registered fire vector, the pool's registered ready bits, and for the slot lookup the GHASH unit's registered slot bits, the pool's registered stale marks and the commit block's issued record parity. The lookup is the same package function, ``judge_slots`` in ``mz_sess_pkg``, that the pool uses for its entries, and the 512-to-1 select of the template's slot bits is expected to be the longest part of the take. It is the first path to read in the unit run. The buffer sees the take as a registered pulse in the next cycle and gives the hit no pool place. A hit that is not taken is classified from the buffer as described under `Hit credits`_.
+A hit can go straight into stage A in the cycle it arrives (the hit take), if it could be taken from the pool in that cycle: as its session's only frame, or as a follower with both slots current. It is taken when no pool entry is offered and stage A has room, because a fire goes ahead of every other kind of job. An entry is offered when its ready bit and its session's fire bit are both set, and the eight entries' fire bits are selected from the registered vector beside the slot lookup, so the test adds no depth to the take's longest path. An entry that is ready but not offered, such as a fire held behind a started message, never holds the hit of another session. The hit is also taken only if no older hit of its session waits in the hit buffer or the pool. The buffer and the pool register a per-session vector of waiting hits, which leaves out a hit taken in the cycle before, so the second fire of the cycle tables is not delayed. The take reads ``mz_trig``'s output register, the scheduler's registered fire vector, the pool's registered ready bits, and for the slot lookup the GHASH unit's registered slot bits, the pool's registered stale marks and the commit block's issued record parity. The lookup is the same package function, ``judge_slots`` in ``mz_sess_pkg``, that the pool uses for its entries, and the 512-to-1 select of the template's slot bits is expected to be the longest part of the take. It is the first path to read in the unit run. The buffer sees the take as a registered pulse in the next cycle and gives the hit no pool place. A hit that is not taken is classified from the buffer as described under `Hit credits`_.
 
 Build split
 -----------

@@ -77,7 +77,6 @@ module mz_sess_fire
   } pool_entry_t;
 
   localparam int unsigned TmplIdxW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1;
-  localparam int unsigned TickNumW = 8;
 
   pool_entry_t entry[FirePoolDepth];
   pool_entry_t hit_entry;
@@ -91,11 +90,7 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] valid;
   logic [AgeW-1:0] age[FirePoolDepth];
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
-  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_order;
-  logic [TickNumW-1:0] tick_num;
-  logic [TickNumW-1:0] arrive_num;
-  logic [TickNumW-1:0] hit_tick_num;
-  logic [TickNumW-1:0] entry_tick_num[FirePoolDepth];
+  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
   logic [FirePoolDepth-1:0] behind;
 
   logic [FirePoolDepth-1:0] ready;
@@ -115,7 +110,6 @@ module mz_sess_fire
   logic [FirePoolW-1:0] free_pick;
   logic [FirePoolW:0] same_sid;
   logic [FirePoolDepth-1:0] same_q;
-  logic [FirePoolDepth-1:0] order_q;
 
   logic [CfgSessions-1:0][1:0] slot_stale;
   logic [CfgSessions-1:0][1:0] stale_phase;
@@ -162,20 +156,7 @@ module mz_sess_fire
     hit_session <= CfgSessions'(1) << hit.sid;
     hit_refuse <= hit.refuse;
     hit_reason <= hit.reason;
-    hit_tick_num <= arrive_num;
     limit <= wait_limit;
-  end
-
-  // Number the ticks as their first hits arrive. An entry that waits for 256
-  // ticks shares its number with a new tick, which then only waits behind it.
-  assign arrive_num = tick_num + TickNumW'(hit.tick_first);
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tick_num <= '0;
-    end else if (hit.valid && hit.ready) begin
-      tick_num <= arrive_num;
-    end
   end
 
   // Mark a slot stale from the give of its record until the keystream buffer
@@ -282,13 +263,12 @@ module mz_sess_fire
   end
 
   // Entry readiness and the oldest ready entry. An entry is ready only as the
-  // oldest of its session and of its tick, so that fires of one session, and
-  // the fires of one tick across sessions, leave in arming order.
+  // oldest of its session, so that fires of one session leave in arming order.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       behind[i] = 1'b0;
       for (int j = 0; j < FirePoolDepth; j++) begin
-        behind[i] = behind[i] || (valid[j] && older[j][i] && same_order[j][i]);
+        behind[i] = behind[i] || (valid[j] && older[j][i] && same_session[j][i]);
       end
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
@@ -318,17 +298,15 @@ module mz_sess_fire
     end
   end
 
-  // Compare the pool's sessions and ticks with the hit as it arrives, taking in
-  // the entry written in that cycle, so that the count of the hit's session and
-  // the direct take start from registers
+  // Compare the pool's sessions with the hit as it arrives, taking in the entry
+  // written in that cycle, so that the count of the hit's session starts from
+  // registers
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       if (hit_write && (free_pick == FirePoolW'(i))) begin
-        same_q[i]  <= (hit_entry.sid == hit.sid);
-        order_q[i] <= (hit_entry.sid == hit.sid) || (hit_tick_num == arrive_num);
+        same_q[i] <= (hit_entry.sid == hit.sid);
       end else begin
-        same_q[i]  <= (entry[i].sid == hit.sid);
-        order_q[i] <= (entry[i].sid == hit.sid) || (entry_tick_num[i] == arrive_num);
+        same_q[i] <= (entry[i].sid == hit.sid);
       end
     end
   end
@@ -367,11 +345,8 @@ module mz_sess_fire
   assign hit_window = (hit_session & msg_started & msg_blocked) != '0;
   assign hit_go = (hit_one && ((hit_session & go_single) != '0)) ||
       (hit_pair && ((hit_session & fire_go) != '0));
-  // Take the hit at once only with no entry of its session or its tick in the
-  // pool. An entry written in the cycle before is not ready yet, and a hit of
-  // another session must not pass it.
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
-      hit_go && ((valid & order_q) == '0);
+      hit_go && (same_sid == '0);
   // Only a fire held behind a started message is refused for room, so that at
   // least two places stay open for fires that can go
   assign hit_held = (hit_session & msg_started) != '0;
@@ -537,12 +512,10 @@ module mz_sess_fire
     if (hit_write) begin
       entry[free_pick] <= hit_entry;
       entry_session[free_pick] <= hit_session;
-      entry_tick_num[free_pick] <= hit_tick_num;
       for (int j = 0; j < FirePoolDepth; j++) begin
         older[free_pick][j] <= 1'b0;
         older[j][free_pick] <= valid[j];
-        same_order[j][free_pick] <= (entry[j].sid == hit_entry.sid) ||
-            (entry_tick_num[j] == hit_tick_num);
+        same_session[j][free_pick] <= (entry[j].sid == hit_entry.sid);
       end
     end
   end
