@@ -23,7 +23,7 @@ Jobs
    ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring                         ``smtbmc yices``     k-induction, k = 4  1,800 s  16 s
    ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment                              ``abc bmc3``         bounded, 10 cycles  1,800 s  285 s
    ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                                      ``abc bmc3``         bounded, 22 cycles  1,800 s  444 s
-   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  50 s
+   ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  11 s
    ``txb_nonce``        mz_txb   Every byte of ciphertext uses the keystream of the frame's own record, and an aborted fire sends none  ``abc bmc3``         bounded, 17 cycles  3,600 s  1,078 s
    ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record                                  ``smtbmc bitwuzla``  bounded, 12 cycles  1,800 s  63 s
    ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
@@ -136,7 +136,7 @@ Job lengths are those the session table issues: fires of 1 to 256 bytes, host se
 
 ``txb_tvalid`` is bounded at 22 cycles. The ring writer leaves reset at any fill level, as earlier traffic may have left it, so that a short run also meets a nearly full ring and the room check of the frame builder. A third property, ``a_ring_never_refused``, shows that the room check keeps every payload copy acceptable to the ring writer. Runs with the condition asserted false show that the first whole fire leaves after 12 cycles and the first whole host segment after 20, so 22 cycles cover one or two frames of each kind with their staging, but not a frame longer than about 12 beats.
 
-``txb_tvalid_ctrl`` proves the same properties without a bound for jobs that are control segments or resends (define ``MZ_FV_CTRL_RESEND``). It closes by k-induction with depth 3, with invariants in the harness that are proved with it: the two job slots form a ring behind ``head``, the header pipeline of the head slot is at least as far on as the beat counter needs (IPv4 checksum by beat 3, TCP checksum by beat 6), the bytes left follow the beat count, and a beat held in the output register or its skid entry belongs to a frame still being generated. A resend whose data runs dry ends in an aborted last beat, so it never stalls the port. A bounded run of the same harness shows a whole resend leaving after 12 cycles, so the assumptions leave the frame builder room to work.
+``txb_tvalid_ctrl`` proves the same properties without a bound for jobs that are control segments or resends (define ``MZ_FV_CTRL_RESEND``). It closes by k-induction with depth 3, with invariants in the harness that are proved with it: the two job slots form a ring behind ``head``, the header pipeline of the head slot is at least as far on as the beat counter needs (IPv4 checksum by beat 3, TCP checksum by beat 6), the bytes left follow the beat count, the staging buffer stays idle so that no slot is staged, skipped or being flushed, and a beat held in the output register or its skid entry belongs to a frame still being generated. A resend whose data runs dry ends in an aborted last beat, so it never stalls the port. A bounded run of the same harness shows a whole resend leaving after 12 cycles, so the assumptions leave the frame builder room to work.
 
 For fires, host segments and raw frames no unbounded proof exists yet. In a trial run ``abc pdr`` proved ``a_tvalid_held`` at once but did not decide ``a_tvalid_in_frame`` within 10 minutes. k-induction would also need invariants that tie each fire slot to its entry in the template queue and its info pulse, the staging buffer to the beat formatter, and the bytes in the ring copy queue to the room reported by the ring writer.
 

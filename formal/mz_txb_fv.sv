@@ -619,6 +619,19 @@ module mz_txb_fv
   assert property (@(posedge clk) rst || (u_txb.u_copy.u_fifo.count == '0 &&
                                           u_txb.u_copy.inflight == '0));
 
+  // Staging stays idle with no host segment or raw frame, so no slot is
+  // staged, skipped or flushing
+  a_inv_no_stage :
+  assert property (@(posedge clk) rst || (
+      !u_txb.u_stage.busy && !u_txb.u_stage.cur_tls && u_txb.u_stage.req_count == '0 &&
+      !u_txb.u_stage.skip_q && !u_txb.u_stage.read_valid && !u_txb.u_stage.flush_pending &&
+      !u_txb.u_stage.e1_valid && !u_txb.u_stage.e2_valid && !u_txb.u_stage.e3_valid &&
+      !u_txb.u_stage.acc_done && !u_txb.u_stage.fold_done && hbuf_pipe == '0));
+
+  a_inv_no_staged_slot :
+  assert property (@(posedge clk) rst || (u_txb.u_ctl.staged == '0 && u_txb.u_ctl.skipped == '0 &&
+                                          !u_txb.u_ctl.flushing));
+
   // Bytes left follow the beat count
   a_inv_bytes :
   assert property (@(posedge clk) rst || !beat_active ||
