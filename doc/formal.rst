@@ -136,6 +136,8 @@ Job lengths are those the session table issues: fires of 1 to 256 bytes, host se
 
 ``txb_tvalid`` is bounded at 22 cycles. The ring writer leaves reset at any fill level, as earlier traffic may have left it, so that a short run also meets a nearly full ring and the room check of the frame builder. A third property, ``a_ring_never_refused``, shows that the room check keeps every payload copy acceptable to the ring writer. Runs with the condition asserted false show that the first whole fire leaves after 12 cycles and the first whole host segment after 20, so 22 cycles cover one or two frames of each kind with their staging, but not a frame longer than about 12 beats.
 
+``txb_tvalid`` fails at present. ``a_flush_owed`` fails in step 17 because a host segment is dropped and started in the same cycle. In the trace, a host segment of a stopped session is staged and is being flushed when the stop of its session clears. In the cycle in which the staging buffer reports the segment gone, the head slot is both startable and dropped, so its first beat goes out while the head moves on to the empty slot of a speculative fire that was dropped earlier. That fire's stale verdict then aborts the next beat, and the frame builder flushes a template payload that it no longer owes. The harness lets ``job.stop`` change in any cycle. The session unit holds a stop until the handback of the session, and that order was not checked, so it is not known whether the top level can reach the case. A control segment or resend is dropped only while its session is stopped and starts only while it is not, so ``txb_tvalid_ctrl`` cannot meet the case.
+
 ``txb_tvalid_ctrl`` proves the same properties without a bound for jobs that are control segments or resends (define ``MZ_FV_CTRL_RESEND``). It closes by k-induction with depth 3, with invariants in the harness that are proved with it: the two job slots form a ring behind ``head``, the header pipeline of the head slot is at least as far on as the beat counter needs (IPv4 checksum by beat 3, TCP checksum by beat 6), the bytes left follow the beat count, the staging buffer stays idle so that no slot is staged, skipped or being flushed, and a beat held in the output register or its skid entry belongs to a frame still being generated. A resend whose data runs dry ends in an aborted last beat, so it never stalls the port. A bounded run of the same harness shows a whole resend leaving after 12 cycles, so the assumptions leave the frame builder room to work.
 
 For fires, host segments and raw frames no unbounded proof exists yet. In a trial run ``abc pdr`` proved ``a_tvalid_held`` at once but did not decide ``a_tvalid_in_frame`` within 10 minutes. k-induction would also need invariants that tie each fire slot to its entry in the template queue and its info pulse, the staging buffer to the beat formatter, and the bytes in the ring copy queue to the room reported by the ring writer.
