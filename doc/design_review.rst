@@ -238,11 +238,11 @@ On the first fire the plan adds one register, the job register of stage B, and w
    SP-1   Two hits of one tick on idle plain session X leave the        High      The hit take and an entry's ready bits also require that no   Built in mz_sess_fire: an entry is ready only as the
           trigger unit in cycles 3 and 4. Stage A's buffer is full in             older hit of the session waits in the hit buffer or the       oldest of its session, and the hit is taken at once only
           3, so H1 goes to the hit buffer (4) and the pool (5), and               pool. The buffer and the pool register a per-session vector   with no entry of its session in the pool.
-          its ready bits are set only in 6. In 4 stage A has room, no             of waiting hits that leaves out a hit taken last cycle (so    top_sp1_same_session_order fails (known issue): on a TLS
-          pool entry is ready and X is not masked, so the hit take                the second fire of the plan's table is not delayed), and an   session a second hit whose slot is current leaves ahead
-          puts H2 into stage A as X's only frame. H2 leaves first on              entry is ready only as the oldest entry of its session.       of a first hit that waits for its slot's build.
-          sequence s and H1 follows, against arming order. The same                                                                             top_second_fire, top_dr1_second_fire and top_fire_order
-          happens when H1 waits in the pool for its template's slot                                                                             pass.
+          its ready bits are set only in 6. In 4 stage A has room, no             of waiting hits that leaves out a hit taken last cycle (so    top_sp1_same_session_order, top_second_fire,
+          pool entry is ready and X is not masked, so the hit take                the second fire of the plan's table is not delayed), and an   top_dr1_second_fire and top_fire_order pass.
+          puts H2 into stage A as X's only frame. H2 leaves first on              entry is ready only as the oldest entry of its session.
+          sequence s and H1 follows, against arming order. The same
+          happens when H1 waits in the pool for its template's slot
           and H2's slot is current, and the pool's per-entry ready
           bits let a younger entry of a session go before an older
           one.
@@ -290,9 +290,9 @@ On the first fire the plan adds one register, the job register of stage B, and w
           about once a request, so a follower's pair can bring four
           tag corrections a frame against the two that the GHASH
           engine's load bound (GP-6) assumes.
-   SP-6   In the third-fire table F3's abort variant ID is given at     Low       Correct the table to 30 and 31 and say that the busy case     Plan table corrected to 30 or 31. top_sp6_third_busy and
-          the take in 21. As in the first-fire table, where the ID                has no margin. Any further cycle on this path (a later pool   top_ht1_third_after_abort fail (known issues, 12 and 13
-          given in 3 is taken by the template unit in 5, its request              bit or take) misses the figure.                               cycles against 3).
+   SP-6   In the third-fire table F3's abort variant ID is given at     Low       Correct the table to 30 and 31 and say that the busy case     Plan table corrected to 30 or 31. top_sp6_third_busy
+          the take in 21. As in the first-fire table, where the ID                has no margin. Any further cycle on this path (a later pool   passes (1 cycle, limit 3). top_ht1_third_after_abort
+          given in 3 is taken by the template unit in 5, its request              bit or take) misses the figure.                               fails (known issue, 13 cycles against 3).
           is registered in 22 and taken at P = 23, or 24 with the
           request port busy, not at 22 or 23. F3's beat 0 then comes
           in 30 or 31, two or three cycles after F2's last beat (28).
