@@ -25,6 +25,11 @@ module mz_aes_ksbuf_fv
     input logic msg_give,
     input logic [SessW-1:0] msg_sid,
 
+    // Template store: successful TMPL_LOAD pulses
+    input logic load_valid,
+    input logic [SessW-1:0] load_sid,
+    input logic [TmplLenW-1:0] load_len,
+
     // Frame builder: one TLS fire read at a time
     input logic fire_start,
     input logic [SessW-1:0] fire_sid,
@@ -89,6 +94,7 @@ module mz_aes_ksbuf_fv
   sid_t rb_sid;
   logic rb_slot;
   rec_t rb_rec;
+  ks_block_t rb_last;
   logic wr_valid;
   blk_tag_t wr_tag;
   rec_t wr_rec;
@@ -104,12 +110,16 @@ module mz_aes_ksbuf_fv
       .start_rec(inst_rec),
       .drop(drop_valid),
       .drop_sid(drop_sid),
+      .load(load_valid),
+      .load_sid(load_sid),
+      .load_len(load_len),
       .rec(rec),
       .rb_valid(rb_valid),
       .rb_ready(rb_ready),
       .rb_sid(rb_sid),
       .rb_slot(rb_slot),
       .rb_rec(rb_rec),
+      .rb_last(rb_last),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),
       .wr_data('0),
@@ -122,6 +132,7 @@ module mz_aes_ksbuf_fv
   logic reading;
   logic [SessW-1:0] read_sid;
   rec_t read_rec;
+  ks_block_t read_last;
   logic read_given;
   logic [KsReadLatency-1:0] read_pipe;
 
@@ -144,10 +155,23 @@ module mz_aes_ksbuf_fv
     end
   end
 
+  // Loads: a successful TMPL_LOAD names an installed session and a body of
+  // 1 to 256 bytes. Commands run one at a time, so a load never meets an
+  // install or handback of its session.
+  always_comb begin
+    if (load_valid) begin
+      assume (active[load_sid]);
+      assume (load_len != '0 && 32'(load_len) <= MaxTmplBytes);
+      assume (!(inst_valid && inst_sid == load_sid));
+      assume (!(drop_valid && drop_sid == load_sid));
+    end
+  end
+
   // Nothing moves during reset
   always_comb begin
     if (rst) begin
-      assume (!inst_valid && !drop_valid && !msg_give && !fire_start && !fire_read);
+      assume (!inst_valid && !drop_valid && !load_valid && !msg_give && !fire_start);
+      assume (!fire_read);
       assume (!fire_pass && !fire_abort && !fire_end && !pre_req && !rb_ready && !wr_go);
     end
   end
@@ -199,6 +223,8 @@ module mz_aes_ksbuf_fv
   // cleared since
   logic [CfgSessions-1:0][KsSlots-1:0] seen_built;
   rec_t seen_rec[CfgSessions][KsSlots];
+  ks_block_t seen_last[CfgSessions][KsSlots];
+  ks_block_t built_last;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
@@ -211,7 +237,8 @@ module mz_aes_ksbuf_fv
           seen_built[s][k] <= 1'b1;
         end
         if (ks_fire.built && ks_fire.built_sid == sid_t'(s) && ks_fire.built_slot == 1'(k)) begin
-          seen_rec[s][k] <= ks_fire.built_rec;
+          seen_rec[s][k]  <= ks_fire.built_rec;
+          seen_last[s][k] <= built_last;
         end
       end
     end
@@ -228,8 +255,10 @@ module mz_aes_ksbuf_fv
     if (fire_start) begin
       assume (!reading && start_ok);
     end
+    // Reads stay within the blocks that the slot was built with, which cover
+    // every template armed on the session
     if (fire_read) begin
-      assume (reading && 32'(fire_block) <= LastBlock);
+      assume (reading && fire_block <= read_last);
     end
     if (fire_pass) begin
       assume (reading && !read_given && !fire_abort);
@@ -257,6 +286,7 @@ module mz_aes_ksbuf_fv
         read_given <= 1'b0;
         read_sid <= fire_sid;
         read_rec <= next_rec[fire_sid];
+        read_last <= seen_last[fire_sid][next_rec[fire_sid][0]];
       end else if (fire_abort || rec.read_done) begin
         reading <= 1'b0;
       end else if (fire_give) begin
@@ -277,8 +307,8 @@ module mz_aes_ksbuf_fv
   end
 
   // Cipher pipeline: up to two rebuilds in flight, written in order with
-  // rising block numbers and a last block; blocks may be left out, which
-  // only makes a rebuild faster than the real pipeline can
+  // rising block numbers up to the last block of the take. Blocks may be left
+  // out, which only makes a rebuild faster than the real pipeline can.
   logic [1:0] flight_count;
   logic [SessW-1:0] flight_sid[Flight];
   logic flight_slot[Flight];
@@ -287,6 +317,7 @@ module mz_aes_ksbuf_fv
   logic [Flight-1:0] flight_has_rec;
   logic [Flight-1:0] flight_started;
   ks_block_t flight_block[Flight];
+  ks_block_t flight_last[Flight];
   logic rb_take;
   logic rb_take_q;
   logic [0:0] rb_take_index_q;
@@ -294,7 +325,7 @@ module mz_aes_ksbuf_fv
 
   assign rb_take = rb_valid && rb_ready;
   assign wr_valid = wr_go;
-  assign write_last = 32'(wr_block) == LastBlock;
+  assign write_last = wr_block == flight_last[0];
 
   always_comb begin
     wr_tag = '0;
@@ -313,10 +344,11 @@ module mz_aes_ksbuf_fv
     end
     if (wr_go) begin
       assume (flight_count != '0 && flight_has_rec[0] && !rb_take_q);
-      assume (32'(wr_block) <= LastBlock);
+      assume (wr_block <= flight_last[0]);
       assume (!flight_started[0] || wr_block > flight_block[0]);
       // Only blocks other than the watched one may be left out
       if (flight_sid[0] == watch_sid && flight_slot[0] == watch_slot &&
+          watch_block <= flight_last[0] &&
           (!flight_started[0] || flight_block[0] < watch_block)) begin
         assume (wr_block <= watch_block);
       end
@@ -337,6 +369,7 @@ module mz_aes_ksbuf_fv
         flight_slot[0]  <= flight_slot[1];
         flight_gen[0]   <= flight_gen[1];
         flight_rec[0]   <= flight_rec[1];
+        flight_last[0]  <= flight_last[1];
         flight_has_rec  <= {1'b0, flight_has_rec[1]};
         flight_started  <= {1'b0, flight_started[1]};
         flight_block[0] <= flight_block[1];
@@ -348,12 +381,20 @@ module mz_aes_ksbuf_fv
         flight_sid[1'(flight_count-2'(wr_go&&write_last))]  <= SessW'(rb_sid);
         flight_slot[1'(flight_count-2'(wr_go&&write_last))] <= rb_slot;
         flight_gen[1'(flight_count-2'(wr_go&&write_last))]  <= gen[SessW'(rb_sid)];
+        flight_last[1'(flight_count-2'(wr_go&&write_last))] <= rb_last;
       end
       if (rb_take_q) begin
         flight_rec[rb_take_index_q] <= rb_rec;
         flight_has_rec[rb_take_index_q] <= 1'b1;
       end
       flight_count <= flight_count + 2'(rb_take) - 2'(wr_go && write_last);
+    end
+  end
+
+  // Last block of the rebuild that the next built report closes
+  always_ff @(posedge clk) begin
+    if (wr_go && write_last) begin
+      built_last <= flight_last[0];
     end
   end
 
