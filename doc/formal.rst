@@ -199,17 +199,20 @@ Keystream buffer
 The harness ``mz_aes_ksbuf_fv`` contains the real buffer and models of its neighbours:
 
 * The session table installs only a session that is handed back, with a new generation and record numbers that start near zero or near the wrap, hands sessions back, and gives record numbers in order, at most one a cycle. A host message takes its record when it starts, which it does only when no fire of its session is before its checksum beat. A fire gives its record at its checksum beat, with the hold.
-* The frame builder reads one fire at a time. A fire starts on its session's next record only when the session table has seen that slot built with that record and not cleared since. It reads any blocks of the slot, then passes its checksum beat or aborts, and reports its last read (``read_done``) only after every read has returned.
-* The cipher pipeline takes at most two rebuilds, stamps each with the generation of its session at the take, and writes its blocks in order with rising block numbers and a last block. It may leave out blocks other than the watched one, which only makes a rebuild faster than the real pipeline.
+* The template store reports a successful TMPL_LOAD with its session and body length. A load names an installed session and a body of 1 to 256 bytes, and never comes in the cycle of an install or handback of its session, because commands run one at a time. Loads are otherwise free in time, also while a fire of the session is under way.
+* The frame builder reads one fire at a time. A fire starts on its session's next record only when the session table has seen that slot built with that record and not cleared since. It reads blocks of the slot up to the last block of the rebuild that built it, then passes its checksum beat or aborts, and reports its last read (``read_done``) only after every read has returned.
+* The cipher pipeline takes at most two rebuilds, stamps each with the generation of its session at the take, and writes its blocks in order with rising block numbers up to the last block handed over with the take (``rb_last``). It may leave out blocks other than the watched one, which only makes a rebuild faster than the real pipeline.
 
 One block (session, slot and block number) is watched, chosen freely by the solver and then held. The properties are:
 
 * ``a_ks_record``: when a fire reads the watched block, the last write into it was for the fire's record, under the current generation of the session.
 * ``a_ks_held``: the watched block is not written while a fire that reads its slot is under way.
 
-The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+Because a rebuild now covers J0 and only the blocks of the session's longest loaded template, a fire never reads past the last block of the rebuild that built its slot, and the harness reads no further. The property ``a_ks_held`` still covers every block of the slot.
 
-Left out: the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
+The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. It currently fails ``a_ks_held`` in step 11, in about 10 s of solver time (run alone). A longer TMPL_LOAD marks both slots of its session pending again, and the rebuild of a slot that a fire is reading before its checksum beat is taken at once, because the hold is set only with the give. In the counterexample, session 1 is installed in step 1 and a load of 256 bytes on it is reported in step 2. The rebuild of slot 0 taken in step 3 still ends at block 1, because the span grows two cycles after the load, and the grown span marks the slot pending again in step 4. The short rebuild is built in step 6, a fire starts on slot 0 in step 7, and in the same cycle the rebuild for the longer span is taken. Its clear reaches the session table one cycle after the fire started, and it writes block 4 of slot 0 while the fire is under way. The new rebuild writes the same record under the same key, so the values the fire reads are unchanged, but the slot is not held as ``a_ks_held`` requires. The harness lets the fire start there, because the session table learns of a rebuild only from its clear. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+
+Left out: the template store (its loads are free within the rules above), the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
 
 Frame builder and keystream
 ---------------------------
