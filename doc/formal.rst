@@ -210,7 +210,7 @@ One block (session, slot and block number) is watched, chosen freely by the solv
 
 Because a rebuild now covers J0 and only the blocks of the session's longest loaded template, a fire never reads past the last block of the rebuild that built its slot, and the harness reads no further. The property ``a_ks_held`` still covers every block of the slot.
 
-The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. It currently fails ``a_ks_held`` in step 11, in about 10 s of solver time (run alone). A longer TMPL_LOAD marks both slots of its session pending again, and the rebuild of a slot that a fire is reading before its checksum beat is taken at once, because the hold is set only with the give. In the counterexample, session 1 is installed in step 1 and a load of 256 bytes on it is reported in step 2. The rebuild of slot 0 taken in step 3 still ends at block 1, because the span grows two cycles after the load, and the grown span marks the slot pending again in step 4. The short rebuild is built in step 6, a fire starts on slot 0 in step 7, and in the same cycle the rebuild for the longer span is taken. Its clear reaches the session table one cycle after the fire started, and it writes block 4 of slot 0 while the fire is under way. The new rebuild writes the same record under the same key, so the values the fire reads are unchanged, but the slot is not held as ``a_ks_held`` requires. The harness lets the fire start there, because the session table learns of a rebuild only from its clear. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. It currently fails ``a_ks_held`` in step 11, in about 10 s of solver time (run alone). A longer TMPL_LOAD marks both slots of its session pending again, and the rebuild of a slot that a fire is reading before its checksum beat is taken at once, because the hold is set only with the give. In the counterexample, session 1 is installed in step 1 and a load of 256 bytes on it is reported in step 2. The rebuild of slot 0 taken in step 3 still ends at block 1, because the span grows two cycles after the load, and the grown span marks the slot pending again in step 4. The short rebuild is built in step 6, a fire starts on slot 0 in step 7, and in the same cycle the rebuild for the longer span is taken. Its clear reaches the session table one cycle after the fire started, and it writes block 4 of slot 0 while the fire is under way. The new rebuild writes the same record under the same key, so the values the fire reads are unchanged, but the slot is not held as ``a_ks_held`` requires. The harness lets the fire start there, because the session table learns of a rebuild only from its clear. A run with loads allowed only while a fire of the session is before its checksum beat passed 16 cycles, which is too short for a fire that is already under way when the load comes, so that case is neither shown nor excluded. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
 
 Left out: the template store (its loads are free within the rules above), the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
 
