@@ -185,9 +185,13 @@ module mz_aes_ksbuf
   end
 
   always_ff @(posedge clk) begin
+    // Start every span at the whole record. A span that grows re-pends both
+    // slots of its session, and the rebuild of a slot that a fire is reading
+    // before its checksum beat is not held against that, so spans are kept at
+    // the whole record until the grow waits for the fire.
     if (rst) begin
       for (int s = 0; s < CfgSessions; s++) begin
-        span[s] <= ks_block_t'(1);
+        span[s] <= ks_block_t'(KsBlocksPerRecord - 1);
       end
       grow_q <= 1'b0;
     end else begin
