@@ -131,6 +131,7 @@ The sources keep their specified contracts:
 * Host buffer: read data follows every granted request by exactly 2 cycles, and grants are free.
 * Resend data may stop at any beat, because the frame builder then aborts the frame.
 * Ring writer: a beat FIFO of 512 beats and a 16-entry segment head FIFO that drain at any pace. Room is reported one cycle late, with the fire reserve and margin of the ring manager.
+* Session stops: the stop of a session may rise at any time, and it falls only after every job of the session that the frame builder took has ended on ``mz_frame_done_if``, because the handback waits for those results. Raw frames belong to no session and are not counted.
 
 Job lengths are those the session table issues: fires of 1 to 256 bytes, host segments and resends of 1 to 1,460 bytes, raw frames of 14 to 1,518 bytes and control segments without payload.
 

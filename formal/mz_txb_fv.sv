@@ -26,6 +26,7 @@ module mz_txb_fv
     input logic go_ok,
     input logic kill_all,
     input logic [CfgSessions-1:0] kill_sess,
+    input logic [CfgSessions-1:0] job_stop,
 
     // Template store
     input logic tpl_req_ready,
@@ -288,6 +289,40 @@ module mz_txb_fv
       endcase
     end
   end
+
+`ifndef MZ_FV_NONCE
+  // Stops: a session stays stopped until its handback, which waits for every
+  // job of the session taken so far to end on the frame result port. Raw
+  // frames belong to no session.
+  localparam int unsigned OwedW = 3;
+
+  logic [CfgSessions-1:0] stop_prev;
+  logic [CfgSessions-1:0][OwedW-1:0] jobs_owed;
+
+  assign job.stop = job_stop;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stop_prev <= '0;
+      jobs_owed <= '0;
+    end else begin
+      stop_prev <= job_stop;
+      for (int s = 0; s < CfgSessions; s++) begin
+        jobs_owed[s] <= jobs_owed[s] +
+            OwedW'(job.valid && job.ready && job.kind != JOB_RAW && job.sid == sid_t'(s)) -
+            OwedW'(frame_done.valid && frame_done.kind != JOB_RAW && frame_done.sid == sid_t'(s));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (!rst && stop_prev[s] && !job_stop[s]) begin
+        assume (jobs_owed[s] == '0);
+      end
+    end
+  end
+`endif
 
   // Template store: info a fixed time after each request, and payloads in
   // request order, each valid from the cycle after its info and back to back
