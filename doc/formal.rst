@@ -141,7 +141,7 @@ Job lengths are those the session table issues: fires of 1 to 256 bytes, host se
 
 For fires, host segments and raw frames no unbounded proof exists yet. In a trial run ``abc pdr`` proved ``a_tvalid_held`` at once but did not decide ``a_tvalid_in_frame`` within 10 minutes. k-induction would also need invariants that tie each fire slot to its entry in the template queue and its info pulse, the staging buffer to the beat formatter, and the bytes in the ring copy queue to the room reported by the ring writer.
 
-Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), and the contents of the frame.
+Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), fires waiting in the session unit (``follow`` stays 0, so an early abort is held back only by a fire of its session in the other slot or on the job port), and the contents of the frame.
 
 Unbounded proofs
 ================
