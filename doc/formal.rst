@@ -131,6 +131,7 @@ The sources keep their specified contracts:
 * Host buffer: read data follows every granted request by exactly 2 cycles, and grants are free.
 * Resend data may stop at any beat, because the frame builder then aborts the frame.
 * Ring writer: a beat FIFO of 512 beats and a 16-entry segment head FIFO that drain at any pace. Room is reported one cycle late, with the fire reserve and margin of the ring manager.
+* Session stops: the stop of a session may rise at any time, and it falls only after every job of the session that the frame builder took has ended on ``mz_frame_done_if``, because the handback waits for those results. Raw frames belong to no session and are not counted.
 
 Job lengths are those the session table issues: fires of 1 to 256 bytes, host segments and resends of 1 to 1,460 bytes, raw frames of 14 to 1,518 bytes and control segments without payload.
 
@@ -142,7 +143,7 @@ Job lengths are those the session table issues: fires of 1 to 256 bytes, host se
 
 For fires, host segments and raw frames no unbounded proof exists yet. In a trial run ``abc pdr`` proved ``a_tvalid_held`` at once but did not decide ``a_tvalid_in_frame`` within 10 minutes. k-induction would also need invariants that tie each fire slot to its entry in the template queue and its info pulse, the staging buffer to the beat formatter, and the bytes in the ring copy queue to the room reported by the ring writer.
 
-Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), and the contents of the frame.
+Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), fires waiting in the session unit (``follow`` stays 0, so an early abort is held back only by a fire of its session in the other slot or on the job port), and the contents of the frame.
 
 Unbounded proofs
 ================
