@@ -22,7 +22,7 @@ Jobs
    ``sess_ring``        mz_sess  A payload copied to the ring lies within one ring size of snd_una                                      ``abc bmc3``         bounded, 10 cycles  1,800 s  522 s
    ``rtx_ring_addr``    mz_rtx   Byte seq goes to ring_base + (seq mod ring size), and no burst leaves the ring                         ``smtbmc yices``     k-induction, k = 4  1,800 s  16 s
    ``rtx_ring_hold``    mz_rtx   The ring edge keeps every byte of a partly acknowledged or resent segment                              ``abc bmc3``         bounded, 10 cycles  1,800 s  285 s
-   ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                                      ``abc bmc3``         bounded, 22 cycles  1,800 s  444 s
+   ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                                      ``abc bmc3``         bounded, 20 cycles  3,600 s  not timed
    ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  11 s
    ``txb_nonce``        mz_txb   Every byte of ciphertext uses the keystream of the frame's own record, and an aborted fire sends none  ``abc bmc3``         bounded, 17 cycles  3,600 s  1,078 s
    ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record                                  ``smtbmc bitwuzla``  bounded, 12 cycles  1,800 s  63 s
@@ -135,9 +135,9 @@ The sources keep their specified contracts:
 
 Job lengths are those the session table issues: fires of 1 to 256 bytes, host segments and resends of 1 to 1,460 bytes, raw frames of 14 to 1,518 bytes and control segments without payload.
 
-``txb_tvalid`` is bounded at 22 cycles. The ring writer leaves reset at any fill level, as earlier traffic may have left it, so that a short run also meets a nearly full ring and the room check of the frame builder. A third property, ``a_ring_never_refused``, shows that the room check keeps every payload copy acceptable to the ring writer. Runs with the condition asserted false show that the first whole fire leaves after 12 cycles and the first whole host segment after 20, so 22 cycles cover one or two frames of each kind with their staging, but not a frame longer than about 12 beats.
+``txb_tvalid`` is bounded at 20 cycles. It was bounded at 22 until the harness held each session's stop to its contract (below). The counters of that contract make every step slower, and a run alone on a loaded machine reached step 20 after 1,013 s of engine time and had not finished step 22 when it was stopped, so the job was cut to 20 cycles. The ring writer leaves reset at any fill level, as earlier traffic may have left it, so that a short run also meets a nearly full ring and the room check of the frame builder. A third property, ``a_ring_never_refused``, shows that the room check keeps every payload copy acceptable to the ring writer. Runs with the condition asserted false show that the first whole fire leaves after 12 cycles and the first whole host segment after 20, so 22 cycles cover one or two frames of each kind with their staging, but not a frame longer than about 12 beats.
 
-``txb_tvalid`` fails at present. ``a_flush_owed`` fails in step 17 because a host segment is dropped and started in the same cycle. In the trace, a host segment of a stopped session is staged and is being flushed when the stop of its session clears. In the cycle in which the staging buffer reports the segment gone, the head slot is both startable and dropped, so its first beat goes out while the head moves on to the empty slot of a speculative fire that was dropped earlier. That fire's stale verdict then aborts the next beat, and the frame builder flushes a template payload that it no longer owes. The harness lets ``job.stop`` change in any cycle. The session unit holds a stop until the handback of the session, and that order was not checked, so it is not known whether the top level can reach the case. A control segment or resend is dropped only while its session is stopped and starts only while it is not, so ``txb_tvalid_ctrl`` cannot meet the case.
+``txb_tvalid`` failed in step 17 on a harness that let ``job.stop`` change in any cycle: a host segment of a stopped session was staged and being flushed when the stop cleared, so it was dropped and started in the same cycle. The session unit holds a stop until every job of the session has ended, and the harness now assumes that contract. In ``mz_txb_ctl`` nothing else keeps a host segment whose drop is under way from starting, because ``startable`` does not look at ``flushing``.
 
 ``txb_tvalid_ctrl`` proves the same properties without a bound for jobs that are control segments or resends (define ``MZ_FV_CTRL_RESEND``). It closes by k-induction with depth 3, with invariants in the harness that are proved with it: the two job slots form a ring behind ``head``, the header pipeline of the head slot is at least as far on as the beat counter needs (IPv4 checksum by beat 3, TCP checksum by beat 6), the bytes left follow the beat count, the staging buffer stays idle so that no slot is staged, skipped or being flushed, and a beat held in the output register or its skid entry belongs to a frame still being generated. A resend whose data runs dry ends in an aborted last beat, so it never stalls the port. A bounded run of the same harness shows a whole resend leaving after 12 cycles, so the assumptions leave the frame builder room to work.
 

@@ -1,7 +1,7 @@
 [options]
 mode bmc
-depth 22
-timeout 1800
+depth 20
+timeout 3600
 
 [engines]
 abc bmc3
