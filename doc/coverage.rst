@@ -106,15 +106,7 @@ confirmation delay has passed.
 Results
 =======
 
-The last run of ``make coverage``, on the merged design with the random tests,
-ran 91 tests. One of them, the random mix on seed 201, failed in this simulator
-(it is now a known issue), so the step reported no figure. The data of the
-other 90 runs, read with the same functions of ``dv/scripts/coverage.py``, hit
-98.1% of the lines (9,275 of 9,455) and 98.3% of the branches (5,535 of 5,632),
-and reached 35 of the 45 cover points. The ten points not reached are those of
-``dv/coverage_known.list``. ``c_msg_start_held`` was reached by
-``top_hs2_start_order``, the TLS forms of ``top_pm3_message_behind_abort`` and
-five of the six random runs.
+The last run of ``make coverage``, at commit ``8a5c829`` inside ``.ci/run``, ran 108 tests, all of which passed. They hit 98.2% of the lines (9,532 of 9,710) and 98.3% of the branches (5,674 of 5,772), and reached 43 of the 45 cover points. The two points not reached stand in ``dv/coverage_known.list``. ``c_refused_desc`` is reached only by ``top_refuse_desc``, a known issue that the run leaves out. ``c_tick_held`` was reached by ``top_sr3_slow_session`` before the trigger unit's retirement queue took a whole tick's last fires and a full fire pool came to hold the hit queue, and no test holds a tick now. The late kill of ``top_abort_beat`` reaches ``c_abort_beat1`` and ``c_abort_beat3`` to ``c_abort_beat6``. ``top_tmr_backlog`` reaches ``c_ack_backlog`` and ``c_inst_backlog``, and ``top_refuse_cwnd`` reaches ``c_refused_cwnd``. ``c_commit_backlog`` is reached since the plain fire's payload lead let ``top_tmr_backlog_unpaced`` pass. The table below is of the earlier check by name and was not redone.
 
 Before that run, the cover points were checked in the simulator on every run of the
 coverage list, with a copy of the sources in which each ``cover property``
