@@ -1,10 +1,9 @@
 // Keystream buffer for the next two records of every TLS session
 
 // Each session has two slots, record r in slot r[0], each holding E_K(J0) and
-// the keystream of counters 2 up to 18. A rebuild writes only the blocks that
-// the longest template loaded on the session needs (its body and the content
-// type byte), so that a short template's record is built sooner. A slot
-// waiting for its rebuild is marked pending, and the rebuild of a record given
+// the keystream of counters 2 up to 18. A rebuild writes the blocks up to its
+// session's span, which starts at the whole record (see the span below). A
+// slot waiting for its rebuild is marked pending, and the rebuild of a record given
 // to a fire is also held until the frame builder has read that frame's last
 // payload byte. The pipeline cannot stall, so the hold keeps the rebuild from
 // starting rather than holding its writes. The fire port always wins the read
