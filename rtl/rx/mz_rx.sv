@@ -31,6 +31,7 @@ module mz_rx
   logic mid_frame;
   logic frame_live;
   logic beat_valid;
+  logic parse_valid;
   logic beat_first;
   logic beat_last;
   logic beat_user;
@@ -39,9 +40,10 @@ module mz_rx
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      mid_frame  <= 1'b0;
-      frame_live <= 1'b0;
-      beat_valid <= 1'b0;
+      mid_frame   <= 1'b0;
+      frame_live  <= 1'b0;
+      beat_valid  <= 1'b0;
+      parse_valid <= 1'b0;
     end else begin
       if (mac_rx.tvalid) begin
         mid_frame <= !mac_rx.tlast;
@@ -49,7 +51,10 @@ module mz_rx
           frame_live <= init_done;
         end
       end
-      beat_valid <= mac_rx.tvalid && (mid_frame ? frame_live : init_done);
+      beat_valid  <= mac_rx.tvalid && (mid_frame ? frame_live : init_done);
+      // Give the parser a copy of its own, because the fan-out of one
+      // register into the parser and the buffer lost a cycle's margin
+      parse_valid <= mac_rx.tvalid && (mid_frame ? frame_live : init_done);
     end
   end
 
@@ -83,7 +88,7 @@ module mz_rx
   mz_rx_parse u_parse (
       .clk(clk),
       .rst(rst),
-      .beat_valid(beat_valid),
+      .beat_valid(parse_valid),
       .beat_first(beat_first),
       .beat_last(beat_last),
       .beat_user(beat_user),

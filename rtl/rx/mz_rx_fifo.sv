@@ -74,11 +74,11 @@ module mz_rx_fifo
     end
   end
 
+  // Load the address and data in every cycle, because only ram_write
+  // starts a write and the full check would reach every data flop
   always_ff @(posedge clk) begin
-    if (write_entry) begin
-      ram_waddr <= write_ptr[RxPtrW-1:0];
-      ram_wdata <= entry;
-    end
+    ram_waddr <= write_ptr[RxPtrW-1:0];
+    ram_wdata <= entry;
   end
 
   mz_ram_1r1w #(
