@@ -27,6 +27,14 @@ if {[info exists ::env(MZ_SDC_STAGE)] && $::env(MZ_SDC_STAGE) eq "synth"} {
   set_false_path -from [get_ports rst]
 }
 
+# Build for 60 ps more uncertainty in synthesis than the timing report and
+# the layout take. Synthesis trades every picosecond of slack for area, and a
+# unit that only just meets the clock alone loses up to 150 ps in the merged
+# design, which buffers its high fan-out nets only in layout.
+if {[info exists ::env(MZ_SDC_STAGE)] && $::env(MZ_SDC_STAGE) eq "synth"} {
+  set_clock_uncertainty 100 [get_clocks clk]
+}
+
 # Time the minimum input delays of a unit layout from the clock pin of one of
 # its flip-flops. The inputs of a unit come from registers of other units on
 # the same clock tree, so a delay taken from the clock port would leave out
