@@ -47,7 +47,7 @@ The constraints are in ``syn/mz_top.sdc``. Times are in picoseconds.
 ==========================  ========================================================
 Item                        Value
 ==========================  ========================================================
-Clock ``clk``               1,739 ps, 40 ps uncertainty
+Clock ``clk``               1,739 ps, 40 ps uncertainty (100 ps while synthesis builds)
 Input delay                 350 ps maximum, 40 ps minimum, on every input but ``clk``
 Output delay                350 ps maximum, 20 ps minimum, on every output
 Input drive                 ``BUFx2_ASAP7_75t_R``
@@ -58,6 +58,16 @@ There is one timing exception. During synthesis the reset input is a false
 path, because its net has no buffer tree before placement and its fan-out
 would set the worst path. The timing report after synthesis and the layout
 flow both time the reset.
+
+Synthesis builds the netlist for 100 ps of clock uncertainty, 60 ps more than
+the timing report and the layout take. Synthesis trades every picosecond of
+slack for area, so without this margin a unit that meets the clock alone by a
+few picoseconds loses up to 150 ps in the merged design, where its high
+fan-out nets are buffered only in layout. The worst slack of ``timing.txt``
+is timed at 40 ps. The estimate of the layout in the summary is the one that
+synthesis reports, and so it is taken at 100 ps. With the margin, the
+timer unit at commit ``29fdcaf`` went from 28.3 ps of slack to 100.8 ps in
+``make synth TOP=mz_tmr NPROC=2``, with 2% fewer cells.
 
 Fourth run, as committed
 ------------------------
