@@ -65,9 +65,27 @@ slack for area, so without this margin a unit that meets the clock alone by a
 few picoseconds loses up to 150 ps in the merged design, where its high
 fan-out nets are buffered only in layout. The worst slack of ``timing.txt``
 is timed at 40 ps. The estimate of the layout in the summary is the one that
-synthesis reports, and so it is taken at 100 ps. With the margin, the
-timer unit at commit ``29fdcaf`` went from 28.3 ps of slack to 100.8 ps in
-``make synth TOP=mz_tmr NPROC=2``, with 2% fewer cells.
+synthesis reports, and so it is taken at 100 ps.
+
+On the RTL of commit ``29fdcaf`` the margin changed the figures of ``make
+synth NPROC=2`` (whole design) and ``make synth TOP=mz_tmr NPROC=2`` as
+follows.
+
+==========================================  ==================  ==================
+Figure                                      Without the margin  With the margin
+==========================================  ==================  ==================
+Whole design, worst slack (ps)              -244.2              -202.3
+Whole design, total negative slack (ps)     -42,041.8           -37,611.0
+Whole design, failing endpoints             946                 618
+Whole design, estimate of the layout        met, 5 ps (at 40)   missed by 39 ps (at 100)
+Whole design, cells                         1,420,205           1,424,340
+Timer unit alone, worst slack (ps)          96.3                100.8
+==========================================  ==================  ==================
+
+In the whole design without the margin, the timer unit's install pick in
+front of its acknowledgment subtract failed by 244.2 ps, 61 endpoints in
+all, although the unit alone met the clock by 96.3 ps. With the margin no
+timer endpoint fails.
 
 Fourth run, as committed
 ------------------------
