@@ -105,6 +105,7 @@ module mz_tmpl
   logic gh_row_q;
   logic [2:0] gh_quiet;
   field_t [MaxPatches-1:0] early_value;
+  logic [MaxPatches-1:0][23:0] sum8_value;
   logic [MaxTmplBytes/16-1:0] load_blocks;
 
   assign stat.inc = '0;
@@ -311,7 +312,8 @@ module mz_tmpl
       .fill_valid(fill_valid),
       .fill_tag(fill_tag),
       .fill_data(fill_data),
-      .early_value(early_value)
+      .early_value(early_value),
+      .sum8_value(sum8_value)
   );
 
   mz_tmpl_prep u_prep (
@@ -421,7 +423,7 @@ module mz_tmpl
       .req_alt(prep.alt),
       .desc_rdata(desc_rdata),
       .early_value(early_value),
-      .final_value(fill_data.value),
+      .sum8_value(sum8_value),
       .load_desc(desc_load_wdata),
       .load_row_write(row_wr_req && row_wr_gnt),
       .load_row(row_wr_addr[RowSelW-1:0]),

@@ -20,7 +20,7 @@ module mz_tmpl_fix
 
     // Field values and SUM8 values three cycles after the request
     input field_t [MaxPatches-1:0] early_value,
-    input field_t [MaxPatches-1:0] final_value,
+    input logic [MaxPatches-1:0][23:0] sum8_value,
 
     // Template load: patch list, row writes and the closing descriptor write
     input tmpl_desc_t load_desc,
@@ -199,7 +199,7 @@ module mz_tmpl_fix
       for (int b = 0; b < FieldBytes; b++) begin
         early_bytes[j*FieldBytes+b] = early_value[j][b*8+:8];
       end
-      sum8_bytes[j] = final_value[j][Sum8Digits*8-1:0];
+      sum8_bytes[j] = sum8_value[j];
     end
   end
 
@@ -215,7 +215,7 @@ module mz_tmpl_fix
     end
   end
 
-  // Only the three digits of a SUM8 value and the patch list are used
+  // Only the patch list of the descriptor is used
   logic unused_inputs;
-  assign unused_inputs = ^{final_value, desc_rdata};
+  assign unused_inputs = ^desc_rdata;
 endmodule

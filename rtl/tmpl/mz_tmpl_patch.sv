@@ -45,8 +45,10 @@ module mz_tmpl_patch
     output prep_tag_t fill_tag,
     output fire_slot_t fill_data,
 
-    // Field values before SUM8, in step with fill_data, for the TLS correction
-    output field_t [MaxPatches-1:0] early_value
+    // Field values before SUM8 and the SUM8 digits of every field, in step
+    // with fill_data, for the TLS correction
+    output field_t [MaxPatches-1:0] early_value,
+    output logic [MaxPatches-1:0][23:0] sum8_value
 );
   localparam int unsigned CtrIdxW = (AppCtrs > 1) ? $clog2(AppCtrs) : 1;
   localparam int unsigned Sum8Words = 2 * MaxPatches;
@@ -73,15 +75,17 @@ module mz_tmpl_patch
   prep_tag_t s3_tag;
   tmpl_desc_t s3_desc;
   field_t [MaxPatches-1:0] s3_value;
-  logic [MaxPatches-1:0][7:0] s3_byte_sum;
-  logic [MaxPatches-1:0][7:0] s3_cut_sum;
-  logic [MaxPatches-1:0][19:0] s3_word_sum;
+  logic [MaxPatches-1:0][MaxPatches-1:0][7:0] s3_part;
+  logic [MaxPatches-1:0][11:0] s3_even_sum;
+  logic [MaxPatches-1:0][11:0] s3_odd_sum;
+  logic [MaxPatches-1:0] s3_high_even;
   logic [TodW-1:0] s3_tod;
 
   logic s4_valid;
   logic [TmplLenW-1:0] s4_len;
   ctr_mask_t s4_ctr_mask;
-  logic [23:0] s4_sum;
+  logic [14:0] s4_high_sum;
+  logic [16:0] s4_low_sum;
   logic [Sum8Words-1:0][15:0] s4_sum8_words;
   logic [TodW-1:0] s4_tod;
   prep_tag_t s4_tag;
@@ -130,7 +134,7 @@ module mz_tmpl_patch
   // Descriptor bits that only the load uses
   logic unused_desc;
   assign unused_desc = ^{s3_desc.loaded, s3_desc.load_count, s3_desc.sid, s3_desc.cut_low,
-                        s3_desc.block_index};
+                        s3_desc.block_index, s3_desc.sum8_cover, s3_desc.sum8_cut};
 
   // Stage 1: counters brought forward, field values formed
   bin_ctr_t [AppCtrs-1:0] ctr_bin;
@@ -233,23 +237,16 @@ module mz_tmpl_patch
     return node[0];
   endfunction
 
-  // Sum of the byte pairs of a field, with byte 2k of each pair high or low as
-  // the field lies in the payload. The even and the odd bytes are summed
-  // apart and placed at the end, so that the placement select drives two
-  // operands of the last add and not every byte.
-  function automatic logic [19:0] word_sum(input field_t bytes, input logic even_high);
-    logic [11:0] even_total;
-    logic [11:0] odd_total;
-    even_total = '0;
-    odd_total  = '0;
+  // Sum the even or the odd bytes of a field. Each field's bytes are placed
+  // high or low in the payload words a stage later, so that no carry chain
+  // runs through the placement.
+  function automatic logic [11:0] alternate_sum(input field_t bytes, input logic odd);
+    logic [11:0] total;
+    total = '0;
     for (int k = 0; k < FieldBytes / 2; k++) begin
-      even_total = even_total + 12'(bytes[(2*k)*8+:8]);
-      odd_total  = odd_total + 12'(bytes[(2*k+1)*8+:8]);
+      total = total + 12'(bytes[(2*k+int'(odd))*8+:8]);
     end
-    if (even_high) begin
-      return {even_total, 8'h00} + 20'(odd_total);
-    end
-    return {odd_total, 8'h00} + 20'(even_total);
+    return total;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -262,52 +259,59 @@ module mz_tmpl_patch
     s3_desc  <= s2_desc;
     s3_value <= s2_value;
     s3_tod   <= s2_tod;
+    s3_high_even <= s2_high_even;
     for (int j = 0; j < MaxPatches; j++) begin
       field_t low_bytes;
+      logic [7:0] byte_sum;
+      logic [7:0] cut_sum;
       for (int b = 0; b < FieldBytes; b++) begin
         low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
       end
-      // A field that ends on an even position carries its last byte high
-      s3_word_sum[j] <= word_sum(s2_value[j], s2_high_even[j]);
-      s3_byte_sum[j] <= byte_tree(s2_value[j]);
-      s3_cut_sum[j]  <= byte_tree(low_bytes);
+      s3_even_sum[j] <= alternate_sum(s2_value[j], 1'b0);
+      s3_odd_sum[j]  <= alternate_sum(s2_value[j], 1'b1);
+      byte_sum = byte_tree(s2_value[j]);
+      cut_sum  = byte_tree(low_bytes);
+
+      // Pick each field's part of every SUM8 here, so that stage 3 starts
+      // its SUM8 adds from registers
+      for (int i = 0; i < MaxPatches; i++) begin
+        if (s2_desc.sum8_cover[i][j]) begin
+          s3_part[i][j] <= byte_sum;
+        end else if (s2_desc.sum8_cut[i][j]) begin
+          s3_part[i][j] <= cut_sum;
+        end else begin
+          s3_part[i][j] <= 8'h00;
+        end
+      end
     end
   end
 
   // Stage 3: SUM8 digits, field sums added to the template sum
   logic [MaxPatches-1:0][23:0] sum8_ascii;
   field_t [MaxPatches-1:0] final_value;
-  logic [23:0] field_total;
+  logic [14:0] high_total;
+  logic [16:0] low_total;
 
+  // Place the even and odd sums of every field. A field that ends on an even
+  // position carries its last byte high. The high and low bytes are kept
+  // apart until the next stage.
   always_comb begin
-    logic [MaxPatches-1:0][23:0] word_node;
+    high_total = '0;
+    low_total  = 17'(s3_desc.sum);
     for (int j = 0; j < MaxPatches; j++) begin
-      word_node[j] = 24'(s3_word_sum[j]);
+      high_total = high_total + 15'(s3_high_even[j] ? s3_even_sum[j] : s3_odd_sum[j]);
+      low_total  = low_total + 17'(s3_high_even[j] ? s3_odd_sum[j] : s3_even_sum[j]);
     end
-    for (int width = MaxPatches / 2; width >= 1; width /= 2) begin
-      for (int i = 0; i < width; i++) begin
-        word_node[i] = word_node[2*i] + word_node[2*i+1];
-      end
-    end
-    field_total = 24'(s3_desc.sum) + word_node[0];
+  end
 
-    // Add the SUM8 parts and base as one sum, which synthesis builds as a
-    // single carry-save tree
+  // Add the SUM8 parts and base as one sum, which synthesis builds as a
+  // single carry-save tree
+  always_comb begin
     for (int i = 0; i < MaxPatches; i++) begin
-      logic [MaxPatches-1:0][7:0] part;
       logic [7:0] sum8;
-      for (int j = 0; j < MaxPatches; j++) begin
-        if (s3_desc.sum8_cover[i][j]) begin
-          part[j] = s3_byte_sum[j];
-        end else if (s3_desc.sum8_cut[i][j]) begin
-          part[j] = s3_cut_sum[j];
-        end else begin
-          part[j] = 8'h00;
-        end
-      end
       sum8 = s3_desc.sum8_base[i];
       for (int j = 0; j < MaxPatches; j++) begin
-        sum8 = sum8 + part[j];
+        sum8 = sum8 + s3_part[i][j];
       end
       sum8_ascii[i] = ascii3(sum8);
       if (s3_desc.patch_valid[i] && (s3_desc.patch[i].kind == PATCH_SUM8)) begin
@@ -329,6 +333,7 @@ module mz_tmpl_patch
   end
 
   assign early_value = s3_value;
+  assign sum8_value  = sum8_ascii;
   assign fill_valid  = s3_valid;
   assign fill_tag    = s3_tag;
 
@@ -340,7 +345,8 @@ module mz_tmpl_patch
     end
     s4_len <= s3_desc.len;
     s4_ctr_mask <= s3_desc.ctr_mask;
-    s4_sum <= field_total;
+    s4_high_sum <= high_total;
+    s4_low_sum <= low_total;
     s4_tod <= s3_tod;
     s4_tag <= s3_tag;
     for (int i = 0; i < MaxPatches; i++) begin
@@ -357,10 +363,10 @@ module mz_tmpl_patch
     end
   end
 
-  // Stage 4: SUM8 fields added
+  // Stage 4: field bytes and SUM8 fields added
   always_ff @(posedge clk) begin
     logic [23:0] total;
-    total = 24'(s4_sum[15:0]) + 24'(s4_sum[23:16]);
+    total = {1'b0, s4_high_sum, 8'h00} + 24'(s4_low_sum);
     for (int w = 0; w < Sum8Words; w++) begin
       total = total + 24'(s4_sum8_words[w]);
     end
