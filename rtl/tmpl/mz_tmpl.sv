@@ -107,6 +107,7 @@ module mz_tmpl
   field_t [MaxPatches-1:0] early_value;
   logic [MaxPatches-1:0][23:0] sum8_value;
   logic [MaxTmplBytes/16-1:0] load_blocks;
+  logic [MaxTmplBytes/16-1:0] desc_load_blocks;
 
   assign stat.inc = '0;
   assign stat.ddr_error = 1'b0;
@@ -249,6 +250,7 @@ module mz_tmpl
       .desc_we(desc_load_we),
       .desc_addr(desc_load_addr),
       .desc_wdata(desc_load_wdata),
+      .desc_blocks(desc_load_blocks),
       .desc_gnt(desc_load_gnt),
       .desc_rdata(desc_rdata)
   );
@@ -402,7 +404,7 @@ module mz_tmpl
   // Announce each load with its patched blocks
   always_ff @(posedge clk) begin
     if (desc_load_req && desc_load_we && desc_load_gnt) begin
-      load_blocks <= patched_blocks(desc_load_wdata);
+      load_blocks <= desc_load_blocks;
     end
   end
 

@@ -35,6 +35,7 @@ module mz_tmpl_load
     output logic desc_we,
     output logic [DescAddrW-1:0] desc_addr,
     output tmpl_desc_t desc_wdata,
+    output logic [MaxTmplBytes/16-1:0] desc_blocks,
     input logic desc_gnt,
     input tmpl_desc_t desc_rdata
 );
@@ -172,6 +173,8 @@ module mz_tmpl_load
     end
     block_index_q <= block_rank(block_mask_q);
   end
+
+  assign desc_blocks = block_mask_q;
 
   always_comb begin
     desc_wdata = '0;

@@ -79,28 +79,6 @@ package mz_tmpl_pkg;
     field_t [MaxPatches-1:0] value;
   } fire_slot_t;
 
-  // Body blocks (16 bytes each) that hold a byte of a patch field
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the patch list of the descriptor is looked at
-  function automatic logic [MaxTmplBytes/16-1:0] patched_blocks(input tmpl_desc_t desc);
-    logic [MaxTmplBytes/16-1:0] mask;
-    mask = '0;
-    for (int j = 0; j < MaxPatches; j++) begin
-      logic [4:0] first_block;
-      logic [4:0] last_block;
-      first_block = {1'b0, desc.patch[j].offset[7:4]};
-      last_block  = 5'((9'(desc.patch[j].offset) + 9'(desc.patch[j].width) - 9'd1) >> 4);
-      for (int b = 0; b < MaxTmplBytes / 16; b++) begin
-        if (desc.patch_valid[j] && (desc.patch[j].width != '0) && (first_block <= 5'(b)) &&
-            (last_block >= 5'(b))) begin
-          mask[b] = 1'b1;
-        end
-      end
-    end
-    return mask;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Numbers of the first four set blocks of a mask, in ascending order. Each
   // block counts the set blocks below it on its own, so no count ripples.
   function automatic logic [MaxPatchedBlocks-1:0][BlockIdxW-1:0] block_rank(
