@@ -12,6 +12,7 @@ module mz_tmpl_chk
     input logic done_ready,
     input logic [TagW+8+8+64-1:0] done_data,
     input logic bind_valid,
+    input logic row_wr_req,
     input logic req_valid,
     input logic req_ready,
     input logic info_valid,
@@ -69,6 +70,11 @@ module mz_tmpl_chk
       !cmd_ready && !req_ready && !prep_ready && !done_valid && !info_valid && !data_valid &&
       !bind_valid)
   else $error("mz_tmpl: transfer offered before init_done");
+
+  // The row port takes load writes without looking at the sweep
+  a_no_row_write_in_sweep :
+  assert property (@(posedge clk) disable iff (rst) !init_done |-> !row_wr_req)
+  else $error("mz_tmpl: template row write before init_done");
 
   a_bind_with_done :
   assert property (@(posedge clk) disable iff (rst) bind_valid |-> done_valid && done_ready)
@@ -208,6 +214,7 @@ bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
     .done_ready(done.ready),
     .done_data({done.tag, done.opcode, done.status, done.detail}),
     .bind_valid(binding.valid),
+    .row_wr_req(row_wr_req),
     .req_valid(tpl_rd.req_valid),
     .req_ready(tpl_rd.req_ready),
     .info_valid(tpl_rd.info_valid),

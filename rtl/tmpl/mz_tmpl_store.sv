@@ -51,12 +51,14 @@ module mz_tmpl_store
   logic [DescAddrW-1:0] desc_addr;
   tmpl_desc_t desc_wdata;
 
-  // Row port: fire reads first, then load writes, then precompute reads
-  assign row_wr_gnt = row_wr_req && !row_rd_en && !sweeping;
+  // Row port: fire reads first, then load writes, then precompute reads. The
+  // sweep does not gate the row port, because it clears only descriptors and
+  // no load starts before it ends. Its flag would reach every macro address.
+  assign row_wr_gnt = row_wr_req && !row_rd_en;
   assign row_pre_gnt = row_pre_en && !row_rd_en && !row_wr_gnt;
   assign row_en = row_rd_en || row_wr_gnt || row_pre_gnt;
   assign row_we = row_wr_gnt;
-  assign row_other_addr = (row_wr_req && !sweeping) ? row_wr_addr : row_pre_addr;
+  assign row_other_addr = row_wr_req ? row_wr_addr : row_pre_addr;
   assign row_addr = row_rd_en ? row_rd_addr : row_other_addr;
 
   mz_ram_sp #(
