@@ -67,6 +67,7 @@ module mz_tmpl_tod
   logic [OffW-1:0] off_num;
   logic [DayRemW-1:0] off_rem;
   logic [DayRemW:0] off_trial;
+  logic off_shift;
   logic [DayRemW+1:0] day_sum;
   logic [DayRemW-1:0] day_rem_step;
   logic [DayRemW-1:0] day_rem_wrap;
@@ -261,6 +262,27 @@ module mz_tmpl_tod
     ptp_q <= ptp_time;
   end
 
+  // Divide the offset in the last SecW - OffW cycles of the day division. The
+  // shift is flagged a cycle ahead, because the state decode that it needs
+  // reaches every bit of both registers.
+  always_ff @(posedge clk) begin
+    if (sync_state == SYNC_BIAS) begin
+      off_num <= {!offset_q[31], offset_q[30:0]};
+      off_rem <= '0;
+    end else if (off_shift) begin
+      off_rem <= day_step_rem(off_trial);
+      off_num <= off_num << 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    off_shift <= (sync_state == SYNC_DAY) && (day_step != 6'(SecW - 1)) &&
+        (day_step + 6'd1 >= 6'(SecW - OffW));
+    if (rst) begin
+      off_shift <= 1'b0;
+    end
+  end
+
   // Form the next microsecond step in every cycle, ahead of its use. A step is
   // never taken in the cycle after another one or after the lock, so the
   // registers always hold the step of the current values, and the state decode
@@ -310,8 +332,6 @@ module mz_tmpl_tod
       SYNC_BIAS: begin
         day_num <= sync_sec;
         day_rem <= '0;
-        off_num <= {!offset_q[31], offset_q[30:0]};
-        off_rem <= '0;
         day_step <= '0;
         ns_num <= sync_ns;
         ns_rem <= '0;
@@ -326,10 +346,6 @@ module mz_tmpl_tod
         day_rem  <= day_rem_step;
         day_num  <= day_num << 1;
         day_step <= day_step + 6'd1;
-        if (day_step >= 6'(SecW - OffW)) begin
-          off_rem <= day_step_rem(off_trial);
-          off_num <= off_num << 1;
-        end
         if (day_step == 6'(SecW - 1)) begin
           sync_state <= SYNC_OFFSET;
         end
