@@ -174,18 +174,25 @@ module mz_tmpl_fix
 
   logic [BlocksW-1:0] f3_blocks;
   logic [BlockBytes-1:0] f3_early;
-  logic [BlockBytes-1:0] f3_sum8;
-  logic [BlockBytes-1:0][PatchW-1:0] f3_field;
-  logic [BlockBytes-1:0][1:0] f3_digit;
+  logic [BlockBytes-1:0] f3_plain;
+  logic [BlockBytes-1:0][MaxPatches-1:0] f3_field_hot;
+  logic [BlockBytes-1:0][Sum8Digits-1:0] f3_digit_hot;
   logic [BlockBytes-1:0][SourceW-1:0] f3_source;
 
+  // Hold the SUM8 field and digit of each byte one-hot, because the SUM8
+  // digits arrive last and pass only an AND-OR to the blocks
   always_ff @(posedge clk) begin
     f3_blocks <= f2_blocks;
     for (int i = 0; i < BlockBytes; i++) begin
-      f3_early[i]  <= f2_hit[i] && !f2_sum8[i];
-      f3_sum8[i]   <= f2_hit[i] && f2_sum8[i];
-      f3_field[i]  <= f2_field[i];
-      f3_digit[i]  <= f2_offset[i][1:0];
+      f3_early[i] <= f2_hit[i] && !f2_sum8[i];
+      f3_plain[i] <= !f2_hit[i];
+      f3_field_hot[i] <= '0;
+      if (f2_hit[i] && f2_sum8[i]) begin
+        f3_field_hot[i][f2_field[i]] <= 1'b1;
+      end
+      for (int d = 0; d < Sum8Digits; d++) begin
+        f3_digit_hot[i][d] <= f2_offset[i] == OffsetW'(d);
+      end
       f3_source[i] <= f2_source[i];
     end
   end
@@ -205,13 +212,17 @@ module mz_tmpl_fix
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < BlockBytes; i++) begin
-      if (f3_sum8[i]) begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= sum8_bytes[f3_field[i]][f3_digit[i]];
-      end else if (f3_early[i]) begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= early_bytes[f3_source[i]];
-      end else begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= f3_blocks[i*8+:8];
+      logic [7:0] merged;
+      merged = (f3_early[i] ? early_bytes[f3_source[i]] : 8'h00) |
+          (f3_plain[i] ? f3_blocks[i*8+:8] : 8'h00);
+      for (int j = 0; j < MaxPatches; j++) begin
+        for (int d = 0; d < Sum8Digits; d++) begin
+          if (f3_field_hot[i][j] && f3_digit_hot[i][d]) begin
+            merged = merged | sum8_bytes[j][d];
+          end
+        end
       end
+      gh_fix.blocks[i/16][(i%16)*8+:8] <= merged;
     end
   end
 

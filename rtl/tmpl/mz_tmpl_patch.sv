@@ -76,9 +76,8 @@ module mz_tmpl_patch
   tmpl_desc_t s3_desc;
   field_t [MaxPatches-1:0] s3_value;
   logic [MaxPatches-1:0][MaxPatches-1:0][7:0] s3_part;
-  logic [MaxPatches-1:0][11:0] s3_even_sum;
-  logic [MaxPatches-1:0][11:0] s3_odd_sum;
-  logic [MaxPatches-1:0] s3_high_even;
+  logic [MaxPatches-1:0][11:0] s3_high_bytes;
+  logic [MaxPatches-1:0][11:0] s3_low_bytes;
   logic [TodW-1:0] s3_tod;
 
   logic s4_valid;
@@ -237,9 +236,8 @@ module mz_tmpl_patch
     return node[0];
   endfunction
 
-  // Sum the even or the odd bytes of a field. Each field's bytes are placed
-  // high or low in the payload words a stage later, so that no carry chain
-  // runs through the placement.
+  // Sum the even or the odd bytes of a field, to be placed high or low in the
+  // payload words as the field lies
   function automatic logic [11:0] alternate_sum(input field_t bytes, input logic odd);
     logic [11:0] total;
     total = '0;
@@ -259,7 +257,6 @@ module mz_tmpl_patch
     s3_desc  <= s2_desc;
     s3_value <= s2_value;
     s3_tod   <= s2_tod;
-    s3_high_even <= s2_high_even;
     for (int j = 0; j < MaxPatches; j++) begin
       field_t low_bytes;
       logic [7:0] byte_sum;
@@ -267,8 +264,14 @@ module mz_tmpl_patch
       for (int b = 0; b < FieldBytes; b++) begin
         low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
       end
-      s3_even_sum[j] <= alternate_sum(s2_value[j], 1'b0);
-      s3_odd_sum[j]  <= alternate_sum(s2_value[j], 1'b1);
+      // A field that ends on an even position carries its last byte high
+      if (s2_high_even[j]) begin
+        s3_high_bytes[j] <= alternate_sum(s2_value[j], 1'b0);
+        s3_low_bytes[j]  <= alternate_sum(s2_value[j], 1'b1);
+      end else begin
+        s3_high_bytes[j] <= alternate_sum(s2_value[j], 1'b1);
+        s3_low_bytes[j]  <= alternate_sum(s2_value[j], 1'b0);
+      end
       byte_sum = byte_tree(s2_value[j]);
       cut_sum  = byte_tree(low_bytes);
 
@@ -292,15 +295,14 @@ module mz_tmpl_patch
   logic [14:0] high_total;
   logic [16:0] low_total;
 
-  // Place the even and odd sums of every field. A field that ends on an even
-  // position carries its last byte high. The high and low bytes are kept
-  // apart until the next stage.
+  // Add the high and the low bytes of every field apart, and both halves in
+  // the next stage
   always_comb begin
     high_total = '0;
     low_total  = 17'(s3_desc.sum);
     for (int j = 0; j < MaxPatches; j++) begin
-      high_total = high_total + 15'(s3_high_even[j] ? s3_even_sum[j] : s3_odd_sum[j]);
-      low_total  = low_total + 17'(s3_high_even[j] ? s3_odd_sum[j] : s3_even_sum[j]);
+      high_total = high_total + 15'(s3_high_bytes[j]);
+      low_total  = low_total + 17'(s3_low_bytes[j]);
     end
   end
 
