@@ -93,11 +93,27 @@ package mz_trig_pkg;
     logic [TmplLenW-1:0] len;
   } tmpl_info_t;
 
-  // Serial-number order of two arming stamps, ties to the lower index
+  // Serial-number order of two arming stamps, ties to the lower index. The
+  // top bit of a - b is the two top bits and the borrow out of the bits
+  // below, and the borrow is found by a compare tree instead of a carry chain.
+  localparam int unsigned StampTreeW = 2 ** $clog2(StampW - 1);
+
   function automatic logic stamp_before(input stamp_t a, input stamp_t b);
-    stamp_t diff;
-    diff = a - b;
-    return diff[StampW-1];
+    logic [StampTreeW-1:0] less;
+    logic [StampTreeW-1:0] equal;
+    less  = '0;
+    equal = '1;
+    for (int i = 0; i < StampW - 1; i++) begin
+      less[i]  = !a[i] && b[i];
+      equal[i] = a[i] == b[i];
+    end
+    for (int span = 1; span < StampTreeW; span *= 2) begin
+      for (int i = 0; i < StampTreeW; i += 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return a[StampW-1] ^ b[StampW-1] ^ less[0];
   endfunction
 
   // Completion detail of ARM and MODIFY: place code in [15:0] (bit 15 for the
