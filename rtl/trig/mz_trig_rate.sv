@@ -73,29 +73,35 @@ module mz_trig_rate
 
   logic [CfgSessions-1:0] install_here;
   gen_t install_gen_q;
-  logic install_active_q;
-  logic [CfgSessions-1:0] active_q;
-  gen_t [CfgSessions-1:0] cur_gen_q;
+  gen_t [CfgSessions-1:0] count_gen;
 
-  // Register the install, which drives every session's counts, and apply it
-  // a cycle later. The generation and active flag pass it on in the cycle
-  // between, so the rest of the unit sees them at the same time as before.
+  // Load the generation and active flag of an install at once, as the hits
+  // and the update unit read them
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (install_valid && install_sid == sid_t'(s)) begin
+        active[s]  <= install_active;
+        cur_gen[s] <= install_gen;
+      end
+    end
+
+    if (rst) begin
+      active  <= '0;
+      cur_gen <= '0;
+    end
+  end
+
+  // Register the install for the entry counts, which take it a cycle later
+  // against their own copy of the generations, because the install arrives
+  // late and reaches every session's counts
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
       install_here[s] <= install_valid && install_sid == sid_t'(s);
     end
     install_gen_q <= install_gen;
-    install_active_q <= install_active;
 
     if (rst) begin
       install_here <= '0;
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < CfgSessions; s++) begin
-      active[s]  = install_here[s] ? install_active_q : active_q[s];
-      cur_gen[s] = install_here[s] ? install_gen_q : cur_gen_q[s];
     end
   end
 
@@ -128,7 +134,7 @@ module mz_trig_rate
       gen_t counted_gen;
       logic [1:0] cur_next;
       logic [1:0] old_next;
-      counted_gen = cur_gen_q[s];
+      counted_gen = count_gen[s];
       if (install_here[s]) begin
         counted_gen = install_gen_q;
       end
@@ -185,16 +191,15 @@ module mz_trig_rate
       if (old_count[s] == '0 && alloc_old[s]) begin
         oldest = alloc_gen_step;
       end
-      merged_oldest = zero_after(old_count[s], old_step[s]) ? cur_gen_q[s] : oldest;
+      merged_oldest = zero_after(old_count[s], old_step[s]) ? count_gen[s] : oldest;
       if (install_here[s]) begin
-        active_q[s] <= install_active_q;
-        if (install_gen_q != cur_gen_q[s]) begin
+        if (install_gen_q != count_gen[s]) begin
           if (cur_live) begin
             oldest = merged_oldest;
             old = merged;
             cur = '0;
           end
-          cur_gen_q[s] <= install_gen_q;
+          count_gen[s] <= install_gen_q;
         end
       end
       cur_count[s] <= cur;
@@ -203,8 +208,7 @@ module mz_trig_rate
     end
 
     if (rst) begin
-      active_q <= '0;
-      cur_gen_q <= '0;
+      count_gen <= '0;
       cur_count <= '0;
       old_count <= '0;
       old_gen <= '0;
@@ -214,7 +218,7 @@ module mz_trig_rate
   // Block an install that would reuse the oldest live generation
   always_comb begin
     for (int s = 0; s < CfgSessions; s++) begin
-      install_block[s] = (old_count[s] != '0) && (old_gen[s] == cur_gen_q[s] + 1'b1);
+      install_block[s] = (old_count[s] != '0) && (old_gen[s] == count_gen[s] + 1'b1);
     end
   end
 
