@@ -91,46 +91,34 @@ module mz_tmpl_tod
   logic [2:0] sod_quot;
   logic [19:0] sod_bcd;
 
-  // Next time of day in BCD, one microsecond on
+  // Next time of day in BCD, one microsecond on. A digit steps when every
+  // digit below it is at its top value, and each such test is a reduction of
+  // its own, so no carry runs digit by digit.
+  localparam int unsigned TodDigits = TodW / 4;
+  localparam logic [TodDigits-1:0][3:0] TodDigitTop = {
+    4'd0, 4'd0, 4'd5, 4'd9, 4'd5, 4'd9, 4'd9, 4'd9, 4'd9, 4'd9, 4'd9, 4'd9
+  };
+
   function automatic logic [TodW-1:0] tod_inc(input logic [TodW-1:0] value);
     logic [TodW-1:0] result;
-    logic carry;
+    logic [TodDigits-1:0] at_top;
+    logic [TodDigits-1:0] step;
+    for (int digit = 0; digit < TodDigits; digit++) begin
+      at_top[digit] = value[digit*4+:4] == TodDigitTop[digit];
+    end
+    // Hours wrap at 23, so the ones digit of hours is at its top at 9 or at 23
+    // and the tens digit only at 23
+    at_top[TodDigits-2] = (value[43:40] == 4'd9) || (value[47:40] == 8'h23);
+    at_top[TodDigits-1] = value[47:40] == 8'h23;
+    for (int digit = 0; digit < TodDigits; digit++) begin
+      logic [TodDigits-1:0] below;
+      below = TodDigits'((64'(1) << digit) - 1);
+      step[digit] = (at_top & below) == below;
+    end
     result = value;
-    carry  = 1'b1;
-    for (int digit = 0; digit < 6; digit++) begin
-      if (carry) begin
-        if (value[digit*4+:4] == 4'd9) begin
-          result[digit*4+:4] = 4'd0;
-        end else begin
-          result[digit*4+:4] = value[digit*4+:4] + 4'd1;
-          carry = 1'b0;
-        end
-      end
-    end
-    // Seconds and minutes wrap at 59
-    for (int pair = 0; pair < 2; pair++) begin
-      if (carry) begin
-        if (value[24+pair*8+:4] != 4'd9) begin
-          result[24+pair*8+:4] = value[24+pair*8+:4] + 4'd1;
-          carry = 1'b0;
-        end else if (value[28+pair*8+:4] != 4'd5) begin
-          result[24+pair*8+:4] = 4'd0;
-          result[28+pair*8+:4] = value[28+pair*8+:4] + 4'd1;
-          carry = 1'b0;
-        end else begin
-          result[24+pair*8+:8] = 8'h00;
-        end
-      end
-    end
-    // Hours wrap at 23
-    if (carry) begin
-      if (value[47:40] == 8'h23) begin
-        result[47:40] = 8'h00;
-      end else if (value[43:40] == 4'd9) begin
-        result[43:40] = 4'd0;
-        result[47:44] = value[47:44] + 4'd1;
-      end else begin
-        result[43:40] = value[43:40] + 4'd1;
+    for (int digit = 0; digit < TodDigits; digit++) begin
+      if (step[digit]) begin
+        result[digit*4+:4] = at_top[digit] ? 4'd0 : value[digit*4+:4] + 4'd1;
       end
     end
     return result;
