@@ -195,8 +195,19 @@ module mz_trig_upd
   assign init_done = state != E_INIT;
 
   // Copies of table entries follow the reservations of ticks ahead of the
-  // update until it enters the tick order, then stay as they are
-  assign snoop_on = !(state inside {E_SHOW, E_COMMIT, E_MAP2});
+  // update until it enters the tick order, then stay as they are. The snoop
+  // and the row fetch are flagged a cycle ahead from the fixed order of
+  // their states, because their enables reach every bit of the copies.
+  logic fetching;
+
+  always_ff @(posedge clk) begin
+    snoop_on <= !(state inside {E_SNOOP, E_SHOW, E_COMMIT});
+    fetching <= state == E_RAM;
+    if (rst) begin
+      snoop_on <= 1'b1;
+      fetching <= 1'b0;
+    end
+  end
 
   // Show the update to the compare stage from the cycle after its entry
   // until its writes can be read back
@@ -396,14 +407,34 @@ module mz_trig_upd
 
   // Sequence one update. The reset comes last and takes the control state
   // alone, so that it gates no data register.
+  // Keep copies of the rows and of the entry at the old place as the read
+  // returns them, with the reservations it missed
   always_ff @(posedge clk) begin
     if (snoop_on) begin
       current <= reserved_old(current, old_hot, old_cam, old_bank, old_bucket, rsv_now);
-      scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
-      fetch_resident <= reserved(fetch_resident, fetch_loc, rsv_now);
       for (int i = 0; i < BankCands; i++) begin
         row[i] <= reserved(row[i], row_loc(i, row_bucket), rsv_now);
       end
+    end
+    if (fetching) begin
+      row <= fresh_row;
+      if (!rows_new) begin
+        current <= reserved_old(
+            reserved_old(fetched, old_hot, old_cam, old_bank, old_bucket, rsv_recent),
+            old_hot,
+            old_cam,
+            old_bank,
+            old_bucket,
+            rsv_now
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (snoop_on) begin
+      scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
+      fetch_resident <= reserved(fetch_resident, fetch_loc, rsv_now);
       if (commit_snoop) begin
         commit_entry[0] <= reserved(commit_entry[0], commit_source, rsv_now);
       end
@@ -562,22 +593,7 @@ module mz_trig_upd
         state <= E_FETCH;
       end
 
-      // Keep copies of the rows and of the entry at the old place, with the
-      // reservations that the read missed
       E_FETCH: begin
-        row <= fresh_row;
-        if (!rows_new) begin
-          current <= reserved_old(
-              reserved_old(
-                  fetched, old_hot, old_cam, old_bank, old_bucket, rsv_recent
-              ),
-              old_hot,
-              old_cam,
-              old_bank,
-              old_bucket,
-              rsv_now
-          );
-        end
         state <= E_DECIDE;
       end
 
