@@ -101,6 +101,7 @@ module mz_tmpl
 
   // TLS: rows for the precompute, patched blocks for the correction
   logic stream_rd_en;
+  logic stream_rd_pick;
   logic [RowAddrW-1:0] stream_rd_addr;
   logic gh_row_q;
   logic [2:0] gh_quiet;
@@ -207,6 +208,7 @@ module mz_tmpl
       .rst(rst),
       .init_done(init_done),
       .row_rd_en(stream_rd_en),
+      .row_rd_pick(stream_rd_pick),
       .row_rd_addr(stream_rd_addr),
       .row_rdata(row_rdata),
       .row_wr_req(row_wr_req),
@@ -359,6 +361,7 @@ module mz_tmpl
       .fill_data(stream_fill_data),
       .slot_done(slot_done),
       .row_rd_en(stream_rd_en),
+      .row_rd_pick(stream_rd_pick),
       .row_rd_addr(stream_rd_addr),
       .row_rdata(row_rdata),
       .data_valid(tpl_rd.data_valid),

@@ -13,6 +13,8 @@ module mz_tmpl_chk
     input logic [TagW+8+8+64-1:0] done_data,
     input logic bind_valid,
     input logic row_wr_req,
+    input logic row_rd_en,
+    input logic row_rd_pick,
     input logic req_valid,
     input logic req_ready,
     input logic info_valid,
@@ -75,6 +77,11 @@ module mz_tmpl_chk
   a_no_row_write_in_sweep :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !row_wr_req)
   else $error("mz_tmpl: template row write before init_done");
+
+  // The store's address select has registers of its own
+  a_row_pick_copy :
+  assert property (@(posedge clk) disable iff (rst) row_rd_pick == row_rd_en)
+  else $error("mz_tmpl: row address pick differs from the row read enable");
 
   a_bind_with_done :
   assert property (@(posedge clk) disable iff (rst) bind_valid |-> done_valid && done_ready)
@@ -215,6 +222,8 @@ bind mz_tmpl mz_tmpl_chk u_mz_tmpl_chk (
     .done_data({done.tag, done.opcode, done.status, done.detail}),
     .bind_valid(binding.valid),
     .row_wr_req(row_wr_req),
+    .row_rd_en(stream_rd_en),
+    .row_rd_pick(stream_rd_pick),
     .req_valid(tpl_rd.req_valid),
     .req_ready(tpl_rd.req_ready),
     .info_valid(tpl_rd.info_valid),

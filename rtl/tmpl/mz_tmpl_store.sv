@@ -8,8 +8,10 @@ module mz_tmpl_store
     input  logic rst,
     output logic init_done,
 
-    // Fire row reads, always granted, data one cycle later
+    // Fire row reads, always granted, data one cycle later. The pick is the
+    // same as the enable, from registers of its own.
     input logic row_rd_en,
+    input logic row_rd_pick,
     input logic [RowAddrW-1:0] row_rd_addr,
     output logic [RowW-1:0] row_rdata,
 
@@ -59,7 +61,7 @@ module mz_tmpl_store
   assign row_en = row_rd_en || row_wr_gnt || row_pre_gnt;
   assign row_we = row_wr_gnt;
   assign row_other_addr = row_wr_req ? row_wr_addr : row_pre_addr;
-  assign row_addr = row_rd_en ? row_rd_addr : row_other_addr;
+  assign row_addr = row_rd_pick ? row_rd_addr : row_other_addr;
 
   mz_ram_sp #(
       .Depth(CfgTemplates * RowsPerTmpl),

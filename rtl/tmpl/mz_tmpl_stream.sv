@@ -17,8 +17,9 @@ module mz_tmpl_stream
     input fire_slot_t fill_data,
     output logic slot_done,
 
-    // Template rows
+    // Template rows, with a copy of the read enable for the address select
     output logic row_rd_en,
+    output logic row_rd_pick,
     output logic [RowAddrW-1:0] row_rd_addr,
     input logic [RowW-1:0] row_rdata,
 
@@ -99,6 +100,7 @@ module mz_tmpl_stream
   logic [FireSlots-1:0] out_ptr;
   logic [FireSlots-1:0] flush_target;
   logic [FireSlots-1:0] drop_done;
+  logic [FireSlots-1:0] dropping_next;
   logic [FireSlots-1:0] done_vec;
   logic [FireSlots-1:0] row_busy;
   logic head_drop;
@@ -110,19 +112,43 @@ module mz_tmpl_stream
   // the rows of a flushed fire. The room is judged a cycle ahead without the
   // pop of that cycle, so the read enable of the store comes from registers.
   logic room_q;
+  logic room_next;
+  logic [FireSlots-1:0] pending_next;
+  logic [FireSlots-1:0] slot_next;
+
+  assign room_next = (RowCountW'(fifo_count) + RowCountW'(read_inflight) + RowCountW'(row_rd_en)) <
+      RowCountW'(RowFifoDepth);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       room_q <= 1'b1;
     end else begin
-      room_q <= (RowCountW'(fifo_count) + RowCountW'(read_inflight) + RowCountW'(row_rd_en)) <
-          RowCountW'(RowFifoDepth);
+      room_q <= room_next;
     end
   end
 
   assign fetch_skip  = |(fetch_pending & fetch_slot & dropping);
   assign row_rd_en   = |(fetch_pending & fetch_slot & ~dropping) && room_q;
   assign row_rd_addr = RowAddrW'({slot_tmpl[fetch_idx][DescAddrW-1:0], fetch_row});
+
+  always_comb begin
+    pending_next = fetch_pending;
+    slot_next = fetch_slot;
+    for (int s = 0; s < FireSlots; s++) begin
+      if (alloc_valid && alloc_slot[s]) begin
+        pending_next[s] = 1'b1;
+      end else if (fetch_skip && fetch_slot[s]) begin
+        pending_next[s] = 1'b0;
+      end else if (row_rd_en && fetch_slot[s] &&
+                   ({1'b0, fetch_row} == slot_rows[s] - (RowSelW + 1)'(1))) begin
+        pending_next[s] = 1'b0;
+      end
+    end
+    if (fetch_skip || (row_rd_en &&
+        ({1'b0, fetch_row} == slot_rows[fetch_idx] - (RowSelW + 1)'(1)))) begin
+      slot_next = {fetch_slot[FireSlots-2:0], fetch_slot[FireSlots-1]};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -132,29 +158,43 @@ module mz_tmpl_stream
       read_inflight <= 1'b0;
     end else begin
       read_inflight <= row_rd_en;
-      for (int s = 0; s < FireSlots; s++) begin
-        if (alloc_valid && alloc_slot[s]) begin
-          fetch_pending[s] <= 1'b1;
-        end else if (fetch_skip && fetch_slot[s]) begin
-          fetch_pending[s] <= 1'b0;
-        end else if (row_rd_en && fetch_slot[s] &&
-                     ({1'b0, fetch_row} == slot_rows[s] - (RowSelW + 1)'(1))) begin
-          fetch_pending[s] <= 1'b0;
-        end
-      end
+      fetch_pending <= pending_next;
+      fetch_slot <= slot_next;
       if (fetch_skip) begin
-        fetch_row  <= '0;
-        fetch_slot <= {fetch_slot[FireSlots-2:0], fetch_slot[FireSlots-1]};
+        fetch_row <= '0;
       end else if (row_rd_en) begin
         if ({1'b0, fetch_row} == slot_rows[fetch_idx] - (RowSelW + 1)'(1)) begin
-          fetch_row  <= '0;
-          fetch_slot <= {fetch_slot[FireSlots-2:0], fetch_slot[FireSlots-1]};
+          fetch_row <= '0;
         end else begin
           fetch_row <= fetch_row + 1'b1;
         end
       end
     end
   end
+
+  // Keep a copy of the read enable's registers for the store's address
+  // select. Synthesis would otherwise drive the address select and the
+  // enable pins of every row macro from one net.
+  (* keep *) logic [FireSlots-1:0] pick_pending;
+  (* keep *) logic [FireSlots-1:0] pick_slot;
+  (* keep *) logic [FireSlots-1:0] pick_dropping;
+  (* keep *) logic pick_room;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pick_pending <= '0;
+      pick_slot <= FireSlots'(1);
+      pick_dropping <= '0;
+      pick_room <= 1'b1;
+    end else begin
+      pick_pending <= pending_next;
+      pick_slot <= slot_next;
+      pick_dropping <= dropping_next;
+      pick_room <= room_next;
+    end
+  end
+
+  assign row_rd_pick = |(pick_pending & pick_slot & ~pick_dropping) && pick_room;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < FireSlots; s++) begin
@@ -249,6 +289,8 @@ module mz_tmpl_stream
   assign flush_target = |(out_ptr & dropping) ? {out_ptr[FireSlots-2:0], out_ptr[FireSlots-1]} :
       out_ptr;
 
+  assign dropping_next = (dropping & ~drop_done) | (data_flush ? flush_target : '0);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       out_ptr  <= FireSlots'(1);
@@ -257,7 +299,7 @@ module mz_tmpl_stream
       if (slot_done) begin
         out_ptr <= {out_ptr[FireSlots-2:0], out_ptr[FireSlots-1]};
       end
-      dropping <= (dropping & ~drop_done) | (data_flush ? flush_target : '0);
+      dropping <= dropping_next;
     end
   end
 
