@@ -210,17 +210,21 @@ module mz_tmpl_fix
     end
   end
 
+  // Merge the three sources of each byte by OR reductions, so that no chain
+  // of ORs follows the SUM8 digits
   always_ff @(posedge clk) begin
     for (int i = 0; i < BlockBytes; i++) begin
       logic [7:0] merged;
-      merged = (f3_early[i] ? early_bytes[f3_source[i]] : 8'h00) |
-          (f3_plain[i] ? f3_blocks[i*8+:8] : 8'h00);
-      for (int j = 0; j < MaxPatches; j++) begin
-        for (int d = 0; d < Sum8Digits; d++) begin
-          if (f3_field_hot[i][j] && f3_digit_hot[i][d]) begin
-            merged = merged | sum8_bytes[j][d];
+      for (int b = 0; b < 8; b++) begin
+        logic [MaxPatches*Sum8Digits-1:0] digit_bits;
+        for (int j = 0; j < MaxPatches; j++) begin
+          for (int d = 0; d < Sum8Digits; d++) begin
+            digit_bits[j*Sum8Digits+d] = f3_field_hot[i][j] && f3_digit_hot[i][d] &&
+                sum8_bytes[j][d][b];
           end
         end
+        merged[b] = (|digit_bits) || (f3_early[i] && early_bytes[f3_source[i]][b]) ||
+            (f3_plain[i] && f3_blocks[i*8+b]);
       end
       gh_fix.blocks[i/16][(i%16)*8+:8] <= merged;
     end
