@@ -69,9 +69,9 @@ module mz_tmpl_tod
   logic [DayRemW:0] off_trial;
   logic off_shift;
   logic [DayRemW+1:0] day_sum;
-  logic [DayRemW-1:0] day_rem_step;
-  logic [DayRemW-1:0] day_rem_wrap;
-  logic [16:0] sod_rem;
+  (* keep *) logic [DayRemW-1:0] day_rem_step;
+  (* keep *) logic [DayRemW-1:0] day_rem_wrap;
+  (* keep *) logic [16:0] sod_rem;
   logic sod_take;
   logic [5:0] day_step;
   logic [SecW-1:0] track_sec_plus;
@@ -200,8 +200,9 @@ module mz_tmpl_tod
   endfunction
 
   // Form the remainder steps of every state apart from the state, so that
-  // the state selects among finished results and no shared adder waits on
-  // its decode
+  // the state selects among finished results. The results carry the keep
+  // attribute, because synthesis otherwise shares one adder among them and
+  // puts the state decode in front of its carry chain.
   always_comb begin
     day_rem_step = day_step_rem(day_trial);
     if (day_sum >= (SecPerDay << 1)) begin
@@ -248,6 +249,13 @@ module mz_tmpl_tod
 
   always_ff @(posedge clk) begin
     ptp_q <= ptp_time;
+  end
+
+  // Add the two remainders in every cycle. They hold still in SYNC_OFFSET,
+  // so the sum is ready for SYNC_WRAP without a state decode in front of
+  // its adder.
+  always_ff @(posedge clk) begin
+    day_sum <= (DayRemW + 2)'(day_rem) + (DayRemW + 2)'(off_rem) + OffsetBack;
   end
 
   // Divide the offset in the last SecW - OffW cycles of the day division. The
@@ -340,7 +348,6 @@ module mz_tmpl_tod
       end
 
       SYNC_OFFSET: begin
-        day_sum <= (DayRemW + 2)'(day_rem) + (DayRemW + 2)'(off_rem) + OffsetBack;
         sync_state <= SYNC_WRAP;
       end
 
