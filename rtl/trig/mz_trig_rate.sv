@@ -211,7 +211,7 @@ module mz_trig_rate
       count_gen <= '0;
       cur_count <= '0;
       old_count <= '0;
-      old_gen <= '0;
+      old_gen   <= '0;
     end
   end
 

@@ -420,7 +420,9 @@ module mz_trig_upd
       row <= fresh_row;
       if (!rows_new) begin
         current <= reserved_old(
-            reserved_old(fetched, old_hot, old_cam, old_bank, old_bucket, rsv_recent),
+            reserved_old(
+                fetched, old_hot, old_cam, old_bank, old_bucket, rsv_recent
+            ),
             old_hot,
             old_cam,
             old_bank,
@@ -433,7 +435,7 @@ module mz_trig_upd
 
   always_ff @(posedge clk) begin
     if (snoop_on) begin
-      scan_resident <= reserved(scan_resident, scan_loc, rsv_now);
+      scan_resident  <= reserved(scan_resident, scan_loc, rsv_now);
       fetch_resident <= reserved(fetch_resident, fetch_loc, rsv_now);
       if (commit_snoop) begin
         commit_entry[0] <= reserved(commit_entry[0], commit_source, rsv_now);
