@@ -229,226 +229,228 @@ module mz_tmpl_load
     end
   end
 
+  // Sequence one load. The reset comes last and takes the control state
+  // alone, so that it gates no data register.
   always_ff @(posedge clk) begin
+    done <= 1'b0;
+    case (state)
+      L_IDLE: begin
+        if (start) begin
+          head <= cmd_tmpl_load_t'(words[0]);
+          for (int j = 0; j < MaxPatches; j++) begin
+            patch_desc_t word_patch;
+            word_patch = patch_desc_t'(words[1+j/4][32*(j%4)+:$bits(patch_desc_t)]);
+            patch[j] <= word_patch;
+            last_block[j] <= (BlockIdxW + 1)'((9'(word_patch.offset) + 9'(word_patch.width) - 9'd1) >> 4);
+          end
+          nwords_q <= nwords;
+          state <= L_CHECK;
+        end
+      end
+
+      // Per-field checks
+      L_CHECK: begin
+        patched_bytes <= '0;
+        touched <= '0;
+        for (int j = 0; j < MaxPatches; j++) begin
+          valid[j] <= (4'(j) < head.npatch);
+          field_end[j] <= {1'b0, patch[j].offset} + 9'(patch[j].width);
+          is_sum8[j] <= (patch[j].kind == PATCH_SUM8);
+          case (patch[j].kind)
+            PATCH_BIN_CTR:
+            field_error[j] <= (patch[j].width == 5'd0) || (patch[j].width > 5'd8) ||
+                (patch[j].arg >= 8'(AppCtrs));
+            PATCH_ASCII_CTR:
+            field_error[j] <= (patch[j].width == 5'd0) || (patch[j].width > 5'd20) ||
+                (patch[j].arg >= 8'(AppCtrs));
+            PATCH_BCD_TIME: field_error[j] <= (patch[j].width != 5'd6);
+            PATCH_SUM8:
+            field_error[j] <= (patch[j].width != 5'd3) || (patch[j].arg >= patch[j].offset);
+            PATCH_TICK_BIN:
+            field_error[j] <= (patch[j].width == 5'd0) || (patch[j].width > 5'd8) ||
+                (patch[j].arg >= 8'(TickFields));
+            default: field_error[j] <= 1'b1;
+          endcase
+          if (4'(j) < head.npatch) begin
+            if ({1'b0, patch[j].offset} + 9'(patch[j].width) > head.len) begin
+              field_error[j] <= 1'b1;
+            end
+          end
+        end
+        // Accumulate sizes over the listed fields
+        begin
+          logic [8:0] bytes;
+          logic [Blocks-1:0] blocks;
+          bytes  = '0;
+          blocks = '0;
+          for (int j = 0; j < MaxPatches; j++) begin
+            if ((4'(j) < head.npatch) && (patch[j].width != 5'd0)) begin
+              bytes = bytes + 9'(patch[j].width);
+              for (int b = 0; b < Blocks; b++) begin
+                if ((4'(b) >= patch[j].offset[7:4]) && (5'(b) <= last_block[j])) begin
+                  blocks[b] = 1'b1;
+                end
+              end
+            end
+          end
+          patched_bytes <= bytes;
+          touched <= blocks;
+        end
+        state <= L_PAIRS;
+      end
+
+      // Overlaps and SUM8 ranges
+      L_PAIRS: begin
+        logic any_overlap;
+        logic any_sum8_error;
+        any_overlap = 1'b0;
+        any_sum8_error = 1'b0;
+        for (int j = 0; j < MaxPatches; j++) begin
+          for (int k = j + 1; k < MaxPatches; k++) begin
+            if (valid[j] && valid[k] && ({1'b0, patch[j].offset} < field_end[k]) &&
+                ({1'b0, patch[k].offset} < field_end[j])) begin
+              any_overlap = 1'b1;
+            end
+          end
+        end
+        for (int j = 0; j < MaxPatches; j++) begin
+          logic cut_seen;
+          cut_seen = 1'b0;
+          cut_low[j] <= '0;
+          for (int i = 0; i < MaxPatches; i++) begin
+            covered[i][j] <= 1'b0;
+            cut[i][j] <= 1'b0;
+            if (valid[i] && is_sum8[i] && valid[j] && (j != i)) begin
+              logic in_range;
+              logic touches;
+              in_range = (patch[j].offset >= patch[i].arg) &&
+                  (field_end[j] <= {1'b0, patch[i].offset});
+              touches = (patch[j].offset < patch[i].offset) &&
+                  (field_end[j] > {1'b0, patch[i].arg});
+              // A SUM8 inside another range, or a field cut by two range
+              // starts, would need a second pass at fire time
+              if (touches && (is_sum8[j] || (!in_range && cut_seen))) begin
+                any_sum8_error = 1'b1;
+              end
+              if (touches && !is_sum8[j] && !in_range) begin
+                cut_seen = 1'b1;
+                cut_low[j] <= 5'(field_end[j] - {1'b0, patch[i].arg});
+              end
+              covered[i][j] <= touches && in_range && !is_sum8[j];
+              cut[i][j] <= touches && !in_range && !is_sum8[j];
+            end
+          end
+        end
+        overlap <= any_overlap;
+        sum8_error <= any_sum8_error;
+        state <= L_DECIDE;
+      end
+
+      // Statuses in the order the specification lists them
+      L_DECIDE: begin
+        logic [4:0] words_needed;
+        logic [HbufAddrW:0] body_end;
+        words_needed = 5'd1 + 5'((head.npatch + 4'd3) >> 2);
+        body_end = {1'b0, head.hbuf_offset} + (HbufAddrW + 1)'(head.len);
+        state  <= L_IDLE;
+        done   <= 1'b1;
+        detail <= '0;
+        if (({1'b0, head.tmpl} >= (TmplW + 1)'(CfgTemplates)) ||
+            ({1'b0, head.sid} >= (SidW + 1)'(CfgSessions)) || (head.hbuf_offset[3:0] != 4'd0) ||
+            (body_end > (HbufAddrW + 1)'(CfgHostBufBytes)) || ((field_error & valid) != '0) ||
+            overlap || sum8_error) begin
+          status <= ST_BAD_FIELD;
+        end else if ((head.len == '0) || (head.len > TmplLenW'(MaxTmplBytes)) ||
+                     (5'(nwords_q) != words_needed)) begin
+          status <= ST_BAD_LENGTH;
+        end else if ((head.npatch > 4'(MaxPatches)) || (patched_bytes > 9'(MaxPatchedBytes)) ||
+                     (block_count > 5'(MaxPatchedBlocks))) begin
+          status <= ST_PATCH_LIMIT;
+        end else if (!installed[head.sid[SessAddrW-1:0]]) begin
+          status <= ST_NO_SESSION;
+        end else if (tmpl_busy[head.tmpl[DescAddrW-1:0]]) begin
+          status <= ST_TMPL_IN_USE;
+        end else begin
+          done  <= 1'b0;
+          state <= L_DESC_READ;
+        end
+      end
+
+      // Old load count
+      L_DESC_READ: begin
+        if (desc_gnt) begin
+          state <= L_DESC_WAIT;
+        end
+      end
+
+      L_DESC_WAIT: begin
+        load_count <= desc_rdata.load_count;
+        word_idx <= '0;
+        sum8_acc <= '0;
+        state <= L_FETCH;
+      end
+
+      L_FETCH: begin
+        if (hbuf.gnt) begin
+          state <= L_FETCH_WAIT;
+        end
+      end
+
+      // Keep the word, with bytes past the end cleared
+      L_FETCH_WAIT: begin
+        if (hbuf.rvalid) begin
+          byte_idx <= '0;
+          state <= L_SCAN;
+        end
+      end
+
+      // Sums over the bytes that no field covers
+      L_SCAN: begin
+        if (!scan_patched) begin
+          for (int i = 0; i < MaxPatches; i++) begin
+            if (valid[i] && is_sum8[i] && (scan_pos >= patch[i].arg) &&
+                (scan_pos < patch[i].offset)) begin
+              sum8_acc[i] <= sum8_acc[i] + scan_byte;
+            end
+          end
+        end
+        byte_idx <= byte_idx + 4'd1;
+        if (scan_word_end) begin
+          if ((word_idx[1:0] == 2'(WordsPerRow - 1)) || (word_idx == last_word)) begin
+            state <= L_ROW_WRITE;
+          end else begin
+            word_idx <= word_idx + 4'd1;
+            state <= L_FETCH;
+          end
+        end
+      end
+
+      L_ROW_WRITE: begin
+        if (row_wr_gnt) begin
+          if (word_idx == last_word) begin
+            state <= L_DESC_WRITE;
+          end else begin
+            word_idx <= word_idx + 4'd1;
+            state <= L_FETCH;
+          end
+        end
+      end
+
+      L_DESC_WRITE: begin
+        if (desc_gnt) begin
+          done   <= 1'b1;
+          status <= ST_OK;
+          detail <= '0;
+          state  <= L_IDLE;
+        end
+      end
+
+      default: state <= L_IDLE;
+    endcase
+
     if (rst) begin
       state <= L_IDLE;
       done  <= 1'b0;
-    end else begin
-      done <= 1'b0;
-      case (state)
-        L_IDLE: begin
-          if (start) begin
-            head <= cmd_tmpl_load_t'(words[0]);
-            for (int j = 0; j < MaxPatches; j++) begin
-              patch_desc_t word_patch;
-              word_patch = patch_desc_t'(words[1+j/4][32*(j%4)+:$bits(patch_desc_t)]);
-              patch[j] <= word_patch;
-              last_block[j] <= (BlockIdxW + 1)'((9'(word_patch.offset) + 9'(word_patch.width) - 9'd1) >> 4);
-            end
-            nwords_q <= nwords;
-            state <= L_CHECK;
-          end
-        end
-
-        // Per-field checks
-        L_CHECK: begin
-          patched_bytes <= '0;
-          touched <= '0;
-          for (int j = 0; j < MaxPatches; j++) begin
-            valid[j] <= (4'(j) < head.npatch);
-            field_end[j] <= {1'b0, patch[j].offset} + 9'(patch[j].width);
-            is_sum8[j] <= (patch[j].kind == PATCH_SUM8);
-            case (patch[j].kind)
-              PATCH_BIN_CTR:
-              field_error[j] <= (patch[j].width == 5'd0) || (patch[j].width > 5'd8) ||
-                  (patch[j].arg >= 8'(AppCtrs));
-              PATCH_ASCII_CTR:
-              field_error[j] <= (patch[j].width == 5'd0) || (patch[j].width > 5'd20) ||
-                  (patch[j].arg >= 8'(AppCtrs));
-              PATCH_BCD_TIME: field_error[j] <= (patch[j].width != 5'd6);
-              PATCH_SUM8:
-              field_error[j] <= (patch[j].width != 5'd3) || (patch[j].arg >= patch[j].offset);
-              PATCH_TICK_BIN:
-              field_error[j] <= (patch[j].width == 5'd0) || (patch[j].width > 5'd8) ||
-                  (patch[j].arg >= 8'(TickFields));
-              default: field_error[j] <= 1'b1;
-            endcase
-            if (4'(j) < head.npatch) begin
-              if ({1'b0, patch[j].offset} + 9'(patch[j].width) > head.len) begin
-                field_error[j] <= 1'b1;
-              end
-            end
-          end
-          // Accumulate sizes over the listed fields
-          begin
-            logic [8:0] bytes;
-            logic [Blocks-1:0] blocks;
-            bytes  = '0;
-            blocks = '0;
-            for (int j = 0; j < MaxPatches; j++) begin
-              if ((4'(j) < head.npatch) && (patch[j].width != 5'd0)) begin
-                bytes = bytes + 9'(patch[j].width);
-                for (int b = 0; b < Blocks; b++) begin
-                  if ((4'(b) >= patch[j].offset[7:4]) && (5'(b) <= last_block[j])) begin
-                    blocks[b] = 1'b1;
-                  end
-                end
-              end
-            end
-            patched_bytes <= bytes;
-            touched <= blocks;
-          end
-          state <= L_PAIRS;
-        end
-
-        // Overlaps and SUM8 ranges
-        L_PAIRS: begin
-          logic any_overlap;
-          logic any_sum8_error;
-          any_overlap = 1'b0;
-          any_sum8_error = 1'b0;
-          for (int j = 0; j < MaxPatches; j++) begin
-            for (int k = j + 1; k < MaxPatches; k++) begin
-              if (valid[j] && valid[k] && ({1'b0, patch[j].offset} < field_end[k]) &&
-                  ({1'b0, patch[k].offset} < field_end[j])) begin
-                any_overlap = 1'b1;
-              end
-            end
-          end
-          for (int j = 0; j < MaxPatches; j++) begin
-            logic cut_seen;
-            cut_seen = 1'b0;
-            cut_low[j] <= '0;
-            for (int i = 0; i < MaxPatches; i++) begin
-              covered[i][j] <= 1'b0;
-              cut[i][j] <= 1'b0;
-              if (valid[i] && is_sum8[i] && valid[j] && (j != i)) begin
-                logic in_range;
-                logic touches;
-                in_range = (patch[j].offset >= patch[i].arg) &&
-                    (field_end[j] <= {1'b0, patch[i].offset});
-                touches = (patch[j].offset < patch[i].offset) &&
-                    (field_end[j] > {1'b0, patch[i].arg});
-                // A SUM8 inside another range, or a field cut by two range
-                // starts, would need a second pass at fire time
-                if (touches && (is_sum8[j] || (!in_range && cut_seen))) begin
-                  any_sum8_error = 1'b1;
-                end
-                if (touches && !is_sum8[j] && !in_range) begin
-                  cut_seen = 1'b1;
-                  cut_low[j] <= 5'(field_end[j] - {1'b0, patch[i].arg});
-                end
-                covered[i][j] <= touches && in_range && !is_sum8[j];
-                cut[i][j] <= touches && !in_range && !is_sum8[j];
-              end
-            end
-          end
-          overlap <= any_overlap;
-          sum8_error <= any_sum8_error;
-          state <= L_DECIDE;
-        end
-
-        // Statuses in the order the specification lists them
-        L_DECIDE: begin
-          logic [4:0] words_needed;
-          logic [HbufAddrW:0] body_end;
-          words_needed = 5'd1 + 5'((head.npatch + 4'd3) >> 2);
-          body_end = {1'b0, head.hbuf_offset} + (HbufAddrW + 1)'(head.len);
-          state  <= L_IDLE;
-          done   <= 1'b1;
-          detail <= '0;
-          if (({1'b0, head.tmpl} >= (TmplW + 1)'(CfgTemplates)) ||
-              ({1'b0, head.sid} >= (SidW + 1)'(CfgSessions)) || (head.hbuf_offset[3:0] != 4'd0) ||
-              (body_end > (HbufAddrW + 1)'(CfgHostBufBytes)) || ((field_error & valid) != '0) ||
-              overlap || sum8_error) begin
-            status <= ST_BAD_FIELD;
-          end else if ((head.len == '0) || (head.len > TmplLenW'(MaxTmplBytes)) ||
-                       (5'(nwords_q) != words_needed)) begin
-            status <= ST_BAD_LENGTH;
-          end else if ((head.npatch > 4'(MaxPatches)) || (patched_bytes > 9'(MaxPatchedBytes)) ||
-                       (block_count > 5'(MaxPatchedBlocks))) begin
-            status <= ST_PATCH_LIMIT;
-          end else if (!installed[head.sid[SessAddrW-1:0]]) begin
-            status <= ST_NO_SESSION;
-          end else if (tmpl_busy[head.tmpl[DescAddrW-1:0]]) begin
-            status <= ST_TMPL_IN_USE;
-          end else begin
-            done  <= 1'b0;
-            state <= L_DESC_READ;
-          end
-        end
-
-        // Old load count
-        L_DESC_READ: begin
-          if (desc_gnt) begin
-            state <= L_DESC_WAIT;
-          end
-        end
-
-        L_DESC_WAIT: begin
-          load_count <= desc_rdata.load_count;
-          word_idx <= '0;
-          sum8_acc <= '0;
-          state <= L_FETCH;
-        end
-
-        L_FETCH: begin
-          if (hbuf.gnt) begin
-            state <= L_FETCH_WAIT;
-          end
-        end
-
-        // Keep the word, with bytes past the end cleared
-        L_FETCH_WAIT: begin
-          if (hbuf.rvalid) begin
-            byte_idx <= '0;
-            state <= L_SCAN;
-          end
-        end
-
-        // Sums over the bytes that no field covers
-        L_SCAN: begin
-          if (!scan_patched) begin
-            for (int i = 0; i < MaxPatches; i++) begin
-              if (valid[i] && is_sum8[i] && (scan_pos >= patch[i].arg) &&
-                  (scan_pos < patch[i].offset)) begin
-                sum8_acc[i] <= sum8_acc[i] + scan_byte;
-              end
-            end
-          end
-          byte_idx <= byte_idx + 4'd1;
-          if (scan_word_end) begin
-            if ((word_idx[1:0] == 2'(WordsPerRow - 1)) || (word_idx == last_word)) begin
-              state <= L_ROW_WRITE;
-            end else begin
-              word_idx <= word_idx + 4'd1;
-              state <= L_FETCH;
-            end
-          end
-        end
-
-        L_ROW_WRITE: begin
-          if (row_wr_gnt) begin
-            if (word_idx == last_word) begin
-              state <= L_DESC_WRITE;
-            end else begin
-              word_idx <= word_idx + 4'd1;
-              state <= L_FETCH;
-            end
-          end
-        end
-
-        L_DESC_WRITE: begin
-          if (desc_gnt) begin
-            done   <= 1'b1;
-            status <= ST_OK;
-            detail <= '0;
-            state  <= L_IDLE;
-          end
-        end
-
-        default: state <= L_IDLE;
-      endcase
     end
   end
 endmodule
