@@ -72,6 +72,8 @@ module mz_tmpl_ctr
 
   // Pending zeroes and CTR_SET state
   logic [CfgSessions-1:0] zero_pending;
+  logic [CfgSessions-1:0] zero_next;
+  logic zero_any;
   logic zero_issue;
   sid_t zero_pick;
   set_state_e set_state;
@@ -113,7 +115,7 @@ module mz_tmpl_ctr
     end
   end
 
-  assign zero_busy = |zero_pending;
+  assign zero_busy = zero_any;
   assign engine_free = !op_valid;
   assign zero_issue = engine_free && zero_busy;
   assign issue_commit = engine_free && !zero_busy && !rd_en && (queue_count != '0);
@@ -213,90 +215,101 @@ module mz_tmpl_ctr
     end
   end
 
-  // Sessions waiting to be zeroed
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      zero_pending <= '0;
-    end else begin
-      for (int s = 0; s < CfgSessions; s++) begin
-        if (zero_valid && (zero_sid == sid_t'(s))) begin
-          zero_pending[s] <= 1'b1;
-        end else if (zero_issue && (zero_pick == sid_t'(s))) begin
-          zero_pending[s] <= 1'b0;
-        end
+  // Sessions waiting to be zeroed. Whether any waits is a register of its
+  // own, because it gates every other engine operation.
+  always_comb begin
+    zero_next = zero_pending;
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (zero_valid && (zero_sid == sid_t'(s))) begin
+        zero_next[s] = 1'b1;
+      end else if (zero_issue && (zero_pick == sid_t'(s))) begin
+        zero_next[s] = 1'b0;
       end
     end
   end
 
-  // CTR_SET: check, convert to BCD, then write through the engine
   always_ff @(posedge clk) begin
+    if (rst) begin
+      zero_pending <= '0;
+      zero_any <= 1'b0;
+    end else begin
+      zero_pending <= zero_next;
+      zero_any <= |zero_next;
+    end
+  end
+
+  // CTR_SET: check, convert to BCD, then write through the engine. The
+  // command is taken whether or not its fields pass, because the check
+  // arrives late, and only the state follows the check. The reset comes
+  // last and takes the control state alone.
+  always_ff @(posedge clk) begin
+    set_done <= 1'b0;
+    case (set_state)
+      SET_IDLE: begin
+        if (set_start) begin
+          set_sid_q <= set_sid;
+          set_ctr_q <= CtrIdxW'(set_ctr);
+          set_bin   <= set_value;
+          set_shift <= set_value;
+          set_bcd   <= '0;
+          set_step  <= '0;
+          set_extra <= '0;
+          if (({1'b0, set_sid} >= (SidW + 1)'(CfgSessions)) || (set_ctr >= 8'(AppCtrs))) begin
+            set_done   <= 1'b1;
+            set_status <= ST_BAD_FIELD;
+          end else begin
+            set_state <= SET_CONVERT;
+          end
+        end
+      end
+
+      // Double dabble, one bit a cycle
+      SET_CONVERT: begin
+        logic [BcdW-2:0] adjusted;
+        for (int digit = 0; digit < BcdDigits - 1; digit++) begin
+          adjusted[digit*4+:4] = (set_bcd[digit*4+:4] >= 4'd5) ? set_bcd[digit*4+:4] + 4'd3 :
+              set_bcd[digit*4+:4];
+        end
+        // The top digit never reaches 5 for a 64-bit value
+        adjusted[BcdW-2-:3] = set_bcd[BcdW-2-:3];
+        set_bcd   <= {adjusted, set_shift[AppCtrW-1]};
+        set_shift <= set_shift << 1;
+        set_step  <= set_step + 7'd1;
+        set_extra <= set_extra + 5'(set_hit);
+        if (set_step == 7'(ConvSteps - 1)) begin
+          set_state <= SET_QUEUED;
+        end
+      end
+
+      // Add the commits seen so far, one a cycle
+      SET_QUEUED: begin
+        if (set_extra != '0) begin
+          set_bin <= set_bin + AppCtrW'(1);
+          set_bcd <= (&set_bin) ? '0 : bcd_add_small(set_bcd, CtrAddW'(1));
+        end
+        // Form both counts apart from the issue, which arrives late
+        if (set_hit && !issue_set) begin
+          set_extra <= set_extra - 5'(set_extra != '0) + 5'd1;
+        end else begin
+          set_extra <= set_extra - 5'(set_extra != '0);
+        end
+        if (issue_set) begin
+          set_state <= SET_IDLE;
+        end
+      end
+
+      default: set_state <= SET_IDLE;
+    endcase
+
+    // Complete once the word is written
+    if (op_valid && (op_kind == OP_SET)) begin
+      set_done   <= 1'b1;
+      set_status <= ST_OK;
+    end
+
     if (rst) begin
       set_state <= SET_IDLE;
       set_done  <= 1'b0;
-    end else begin
-      set_done <= 1'b0;
-      case (set_state)
-        SET_IDLE: begin
-          if (set_start) begin
-            if (({1'b0, set_sid} >= (SidW + 1)'(CfgSessions)) || (set_ctr >= 8'(AppCtrs))) begin
-              set_done   <= 1'b1;
-              set_status <= ST_BAD_FIELD;
-            end else begin
-              set_sid_q <= set_sid;
-              set_ctr_q <= CtrIdxW'(set_ctr);
-              set_bin   <= set_value;
-              set_shift <= set_value;
-              set_bcd   <= '0;
-              set_step  <= '0;
-              set_extra <= '0;
-              set_state <= SET_CONVERT;
-            end
-          end
-        end
-
-        // Double dabble, one bit a cycle
-        SET_CONVERT: begin
-          logic [BcdW-2:0] adjusted;
-          for (int digit = 0; digit < BcdDigits - 1; digit++) begin
-            adjusted[digit*4+:4] = (set_bcd[digit*4+:4] >= 4'd5) ? set_bcd[digit*4+:4] + 4'd3 :
-                set_bcd[digit*4+:4];
-          end
-          // The top digit never reaches 5 for a 64-bit value
-          adjusted[BcdW-2-:3] = set_bcd[BcdW-2-:3];
-          set_bcd   <= {adjusted, set_shift[AppCtrW-1]};
-          set_shift <= set_shift << 1;
-          set_step  <= set_step + 7'd1;
-          set_extra <= set_extra + 5'(set_hit);
-          if (set_step == 7'(ConvSteps - 1)) begin
-            set_state <= SET_QUEUED;
-          end
-        end
-
-        // Add the commits seen so far, one a cycle
-        SET_QUEUED: begin
-          if (set_extra != '0) begin
-            set_bin <= set_bin + AppCtrW'(1);
-            set_bcd <= (&set_bin) ? '0 : bcd_add_small(set_bcd, CtrAddW'(1));
-          end
-          // Form both counts apart from the issue, which arrives late
-          if (set_hit && !issue_set) begin
-            set_extra <= set_extra - 5'(set_extra != '0) + 5'd1;
-          end else begin
-            set_extra <= set_extra - 5'(set_extra != '0);
-          end
-          if (issue_set) begin
-            set_state <= SET_IDLE;
-          end
-        end
-
-        default: set_state <= SET_IDLE;
-      endcase
-
-      // Complete once the word is written
-      if (op_valid && (op_kind == OP_SET)) begin
-        set_done   <= 1'b1;
-        set_status <= ST_OK;
-      end
     end
   end
 endmodule
