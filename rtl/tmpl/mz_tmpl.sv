@@ -136,63 +136,65 @@ module mz_tmpl
   assign unused_cmd = ^{cmd_word0.body, cmd_word0.words, set_cmd.reserved, set_cmd.reserved_b,
                         set_cmd.tag, set_cmd.words, set_cmd.opcode};
 
+  // Sequence one command. The reset comes last and takes the control state
+  // alone, so that it gates no completion field.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      cmd_state  <= CMD_IDLE;
-      done.valid <= 1'b0;
-    end else begin
-      case (cmd_state)
-        CMD_IDLE: begin
-          if (cmd_accept) begin
-            cmd_tag <= cmd_word0.tag;
-            cmd_opcode <= cmd_word0.opcode;
-            done_is_load <= load_start;
-            if (load_start) begin
-              cmd_state <= CMD_LOAD;
-            end else if (set_start) begin
-              cmd_state <= CMD_SET;
-            end else begin
-              done.valid <= 1'b1;
-              done.tag <= cmd_word0.tag;
-              done.opcode <= cmd_word0.opcode;
-              done.status <= ST_BAD_OPCODE;
-              done.detail <= '0;
-              cmd_state <= CMD_DONE;
-            end
-          end
-        end
-
-        CMD_LOAD: begin
-          if (load_done) begin
+    case (cmd_state)
+      CMD_IDLE: begin
+        if (cmd_accept) begin
+          cmd_tag <= cmd_word0.tag;
+          cmd_opcode <= cmd_word0.opcode;
+          done_is_load <= load_start;
+          if (load_start) begin
+            cmd_state <= CMD_LOAD;
+          end else if (set_start) begin
+            cmd_state <= CMD_SET;
+          end else begin
             done.valid <= 1'b1;
-            done.tag <= cmd_tag;
-            done.opcode <= cmd_opcode;
-            done.status <= load_status;
-            done.detail <= load_detail;
-            cmd_state <= CMD_DONE;
-          end
-        end
-
-        CMD_SET: begin
-          if (set_done) begin
-            done.valid <= 1'b1;
-            done.tag <= cmd_tag;
-            done.opcode <= cmd_opcode;
-            done.status <= set_status;
+            done.tag <= cmd_word0.tag;
+            done.opcode <= cmd_word0.opcode;
+            done.status <= ST_BAD_OPCODE;
             done.detail <= '0;
             cmd_state <= CMD_DONE;
           end
         end
+      end
 
-        CMD_DONE: begin
-          if (done.ready) begin
-            done.valid <= 1'b0;
-            cmd_state  <= CMD_IDLE;
-          end
+      CMD_LOAD: begin
+        if (load_done) begin
+          done.valid <= 1'b1;
+          done.tag <= cmd_tag;
+          done.opcode <= cmd_opcode;
+          done.status <= load_status;
+          done.detail <= load_detail;
+          cmd_state <= CMD_DONE;
         end
+      end
 
-        default: cmd_state <= CMD_IDLE;
-      endcase
+      CMD_SET: begin
+        if (set_done) begin
+          done.valid <= 1'b1;
+          done.tag <= cmd_tag;
+          done.opcode <= cmd_opcode;
+          done.status <= set_status;
+          done.detail <= '0;
+          cmd_state <= CMD_DONE;
+        end
+      end
+
+      CMD_DONE: begin
+        if (done.ready) begin
+          done.valid <= 1'b0;
+          cmd_state  <= CMD_IDLE;
+        end
+      end
+
+      default: cmd_state <= CMD_IDLE;
+    endcase
+
+    if (rst) begin
+      cmd_state  <= CMD_IDLE;
+      done.valid <= 1'b0;
     end
   end
 
