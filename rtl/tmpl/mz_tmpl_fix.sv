@@ -36,7 +36,6 @@ module mz_tmpl_fix
   localparam int unsigned BlockBytes = MaxPatchedBlocks * 16;
   localparam int unsigned PatchW = $clog2(MaxPatches);
   localparam int unsigned OffsetW = $clog2(FieldBytes);
-  localparam int unsigned SourceW = $clog2(MaxPatches * FieldBytes);
   localparam int unsigned Sum8Digits = 3;
   localparam int unsigned BlocksW = MaxPatchedBlocks * 128;
 
@@ -134,7 +133,6 @@ module mz_tmpl_fix
   logic [BlockBytes-1:0] f2_sum8;
   logic [BlockBytes-1:0][PatchW-1:0] f2_field;
   logic [BlockBytes-1:0][OffsetW-1:0] f2_offset;
-  logic [BlockBytes-1:0][SourceW-1:0] f2_source;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < MaxPatches; j++) begin
@@ -157,7 +155,6 @@ module mz_tmpl_fix
         f2_sum8[k*16+q] = 1'b0;
         f2_field[k*16+q] = '0;
         f2_offset[k*16+q] = '0;
-        f2_source[k*16+q] = '0;
         for (int j = 0; j < MaxPatches; j++) begin
           last = f2_list.last[j];
           if (f2_list.valid[j] && (pos >= f2_list.first[j]) && (pos <= last)) begin
@@ -165,7 +162,6 @@ module mz_tmpl_fix
             f2_sum8[k*16+q] = f2_list.sum8[j];
             f2_field[k*16+q] = PatchW'(j);
             f2_offset[k*16+q] = OffsetW'(last - pos);
-            f2_source[k*16+q] = SourceW'(j * FieldBytes) + SourceW'(OffsetW'(last - pos));
           end
         end
       end
@@ -173,27 +169,37 @@ module mz_tmpl_fix
   end
 
   logic [BlocksW-1:0] f3_blocks;
-  logic [BlockBytes-1:0] f3_early;
   logic [BlockBytes-1:0] f3_plain;
-  logic [BlockBytes-1:0][MaxPatches-1:0] f3_field_hot;
-  logic [BlockBytes-1:0][Sum8Digits-1:0] f3_digit_hot;
-  logic [BlockBytes-1:0][SourceW-1:0] f3_source;
+  logic [BlockBytes-1:0][MaxPatches-1:0] f3_sum8_hot;
+  logic [BlockBytes-1:0][MaxPatches-1:0] f3_early_hot;
+  logic [BlockBytes-1:0][OffsetW-1:0] f3_offset;
+  logic [BlockBytes-1:0][FieldBytes-1:0] f3_offset_hot;
 
-  // Hold the SUM8 field and digit of each byte one-hot, because the SUM8
-  // digits arrive last and pass only an AND-OR to the blocks
+  // Hold the field of each block byte one-hot, and decode its byte in the
+  // field from a register, so that the field values and the SUM8 digits,
+  // which arrive late, pass only an AND-OR to the blocks. A binary byte
+  // number would drive every level of a 160-way select.
   always_ff @(posedge clk) begin
     f3_blocks <= f2_blocks;
     for (int i = 0; i < BlockBytes; i++) begin
-      f3_early[i] <= f2_hit[i] && !f2_sum8[i];
       f3_plain[i] <= !f2_hit[i];
-      f3_field_hot[i] <= '0;
+      f3_sum8_hot[i] <= '0;
+      f3_early_hot[i] <= '0;
       if (f2_hit[i] && f2_sum8[i]) begin
-        f3_field_hot[i][f2_field[i]] <= 1'b1;
+        f3_sum8_hot[i][f2_field[i]] <= 1'b1;
       end
-      for (int d = 0; d < Sum8Digits; d++) begin
-        f3_digit_hot[i][d] <= f2_offset[i] == OffsetW'(d);
+      if (f2_hit[i] && !f2_sum8[i]) begin
+        f3_early_hot[i][f2_field[i]] <= 1'b1;
       end
-      f3_source[i] <= f2_source[i];
+      f3_offset[i] <= f2_offset[i];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < BlockBytes; i++) begin
+      for (int o = 0; o < FieldBytes; o++) begin
+        f3_offset_hot[i][o] = f3_offset[i] == OffsetW'(o);
+      end
     end
   end
 
@@ -217,14 +223,18 @@ module mz_tmpl_fix
       logic [7:0] merged;
       for (int b = 0; b < 8; b++) begin
         logic [MaxPatches*Sum8Digits-1:0] digit_bits;
+        logic [MaxPatches*FieldBytes-1:0] early_bits;
         for (int j = 0; j < MaxPatches; j++) begin
           for (int d = 0; d < Sum8Digits; d++) begin
-            digit_bits[j*Sum8Digits+d] = f3_field_hot[i][j] && f3_digit_hot[i][d] &&
+            digit_bits[j*Sum8Digits+d] = f3_sum8_hot[i][j] && f3_offset_hot[i][d] &&
                 sum8_bytes[j][d][b];
           end
+          for (int o = 0; o < FieldBytes; o++) begin
+            early_bits[j*FieldBytes+o] = f3_early_hot[i][j] && f3_offset_hot[i][o] &&
+                early_bytes[j*FieldBytes+o][b];
+          end
         end
-        merged[b] = (|digit_bits) || (f3_early[i] && early_bytes[f3_source[i]][b]) ||
-            (f3_plain[i] && f3_blocks[i*8+b]);
+        merged[b] = (|digit_bits) || (|early_bits) || (f3_plain[i] && f3_blocks[i*8+b]);
       end
       gh_fix.blocks[i/16][(i%16)*8+:8] <= merged;
     end
