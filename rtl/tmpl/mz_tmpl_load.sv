@@ -53,6 +53,7 @@ module mz_tmpl_load
     L_DESC_WAIT,
     L_FETCH,
     L_FETCH_WAIT,
+    L_WORD,
     L_SCAN,
     L_ROW_WRITE,
     L_DESC_WRITE
@@ -140,13 +141,21 @@ module mz_tmpl_load
   assign desc_we = (state == L_DESC_WRITE);
   assign desc_addr = head.tmpl[DescAddrW-1:0];
 
-  // Keep each fetched word, with bytes past the end cleared. The body bytes
-  // take no reset, which keeps the reset out of their paths.
+  // Register each word as the buffer returns it and keep it a cycle later,
+  // with bytes past the end cleared, because the read valid of the buffer
+  // would otherwise enable every bit of the row. The body bytes take no
+  // reset, which keeps the reset out of their paths.
+  logic [AxiDataW-1:0] read_data;
+
   always_ff @(posedge clk) begin
-    if ((state == L_FETCH_WAIT) && hbuf.rvalid) begin
+    read_data <= hbuf.rdata;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == L_WORD) begin
       logic [AxiDataW-1:0] masked;
       for (int b = 0; b < 16; b++) begin
-        masked[b*8+:8] = ({1'b0, word_idx, 4'(b)} < head.len) ? hbuf.rdata[b*8+:8] : 8'h00;
+        masked[b*8+:8] = ({1'b0, word_idx, 4'(b)} < head.len) ? read_data[b*8+:8] : 8'h00;
       end
       word_q <= masked;
       if (word_idx[1:0] == 2'd0) begin
@@ -396,12 +405,16 @@ module mz_tmpl_load
         end
       end
 
-      // Keep the word, with bytes past the end cleared
       L_FETCH_WAIT: begin
         if (hbuf.rvalid) begin
-          byte_idx <= '0;
-          state <= L_SCAN;
+          state <= L_WORD;
         end
+      end
+
+      // Keep the word, with bytes past the end cleared
+      L_WORD: begin
+        byte_idx <= '0;
+        state <= L_SCAN;
       end
 
       // Sums over the bytes that no field covers
