@@ -701,6 +701,267 @@ A ``keep`` attribute on a wire ends a sum there in synthesis. The frame builder 
 The cipher, ring manager, timer and receive units now meet the clock alone with more than 50 ps to spare, by 71.7, 107.9, 96.3 and 156.3 ps. The frame builder still misses, by 141.0 ps in its last run and by 92.5 ps in the run before it. All its failing paths start at input ports. The job's ``prep_alt_id`` and ``alt_lead_id`` reach the job's accept, which loads the payload sums of ``u_ctl`` and ``g_slot.u_hdr`` (65 endpoints in run 6, -141.0 ps), and the late sums ``tag.tcp_sum`` and ``tpl_rd.info_sum`` reach the checksum (12 endpoints). These ports carry the 350 ps input delay here and come from registers of the session and GHASH units in the whole design. Taking the accept off the payload sums' data, so that a free slot loads them with every offered job, is the next fix. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 4 to 6 show how far the frame builder's figure moves between runs of nearly the same RTL.
 
 
+Trigger and template units at full size
+---------------------------------------
+
+The trigger and template units must each keep at least 50 ps of slack when
+they are synthesized alone at the full size (4,096 triggers, 512 templates, 64
+sessions), under ``syn/mz_top.sdc`` as it is. You reproduce the figures with
+``make synth TOP=mz_trig NPROC=2`` and ``make synth TOP=mz_tmpl NPROC=2``. The
+runs below were made with the output folder of each run moved, so that a
+trigger run and a template run could go at once on a machine shared with
+other jobs. As in the earlier unit runs, the inputs of the unit carry the
+350 ps input delay and the report times the ``rst`` port. The worst slack and
+the total negative slack are those of ``timing.txt``, the failing endpoints
+are the lines of ``endpoints.txt``, and the run time is the wall time of the
+make call.
+
+Synthesis sizes each netlist against its estimate of the layout, and stops
+once the estimate meets the clock. The estimate buffers nets of high fan-out,
+and the written netlist does not, so a path that passes several nets of 100
+or more loads can miss in ``timing.txt`` while the estimate meets. Most of the
+changes below therefore take a wide select or enable from a register of its
+own, or keep it apart from the nets that reach the macros, rather than
+shorten the logic. The paths that fail also move from run to run, because a
+change in one place moves how synthesis sizes the rest.
+
+.. list-table:: Unit runs, trigger and template units
+   :header-rows: 1
+
+   * - Unit and run
+     - RTL
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+     - Run time
+   * - ``mz_trig`` 1
+     - As committed before these changes
+     - -44.5
+     - -188.6
+     - 8
+     - 2 min 44 s
+   * - ``mz_trig`` 2
+     - Install registered for the entry counts, generations passed on in the cycle between
+     - -5.9
+     - -5.9
+     - 1
+     - 5 min 26 s
+   * - ``mz_trig`` 3
+     - Arming stamps ordered by a compare tree
+     - -8.9
+     - -19.5
+     - 4
+     - 11 min 14 s
+   * - ``mz_trig`` 4
+     - Generations loaded from the install at once, a delayed copy for the entry counts
+     - -48.5
+     - -1,539.7
+     - 88
+     - 11 min 4 s
+   * - ``mz_trig`` 5
+     - Entry snoop and row fetch of the update unit flagged a cycle ahead (as committed)
+     - +59.4
+     - 0
+     - 0
+     - 5 min 43 s
+   * - ``mz_tmpl`` 1
+     - As committed before these changes
+     - -100.2
+     - -3,415.2
+     - 75
+     - 1 min 49 s
+   * - ``mz_tmpl`` 2
+     - Field bytes placed a stage later, SUM8 parts picked as the byte sums are registered
+     - -245.5
+     - -42,161.8
+     - 309
+     - 5 min 26 s
+   * - ``mz_tmpl`` 3
+     - Also the load's blocks from the loader's mask, the row port without the sweep, the offset division flagged ahead
+     - -292.9
+     - -10,116.9
+     - 58
+     - 8 min 27 s
+   * - ``mz_tmpl`` 4
+     - Also field bytes placed as they are registered, SUM8 digits one-hot, the next time of day by digit reductions
+     - -250.7
+     - -8,589.6
+     - 53
+     - 8 min 55 s
+   * - ``mz_tmpl`` 5
+     - Also the row address select from registers of its own, OR reductions, the day remainders added in every cycle
+     - -49.8
+     - -384.8
+     - 20
+     - 4 min 58 s
+   * - ``mz_tmpl`` 6
+     - Also the loader resets its control state alone, CTR_SET fields taken before their check, the zeroing flag
+     - -86.9
+     - -563.0
+     - 12
+     - 2 min 5 s
+   * - ``mz_tmpl`` 7
+     - Also the command sequencer resets its control state alone, field and byte of each block byte one-hot
+     - -209.0
+     - -18,385.1
+     - 156
+     - 9 min 46 s
+   * - ``mz_tmpl`` 8
+     - Also host buffer words registered in the loader, the byte number decoded from a register (as committed)
+     - -75.8
+     - -693.9
+     - 25
+     - 9 min 40 s
+
+The estimate of the layout met the clock in every run, by 2 to 83 ps.
+
+.. list-table:: Changes and the paths they take on
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Change
+   * - ``install.gen`` port to ``u_rate.old_gen`` (-44.5 ps, ``mz_trig`` 1),
+       then ``u_rate.install_gen_q`` to ``u_rate.tokens`` (-8.9 ps,
+       ``mz_trig`` 3)
+     - The entry counts take the session install a cycle later, against
+       their own copy of the generations. The generations and active flags
+       that hits and the update unit read are still loaded from the install
+       at once, so no cycle figure at the ports changes. Run 2 passed the
+       registered generation on to the hits through a select, which reached
+       the token buckets through the refusal, so run 4 loads the generations
+       from the install again. ``install_block``
+       follows the install a cycle later than before, which is far inside the
+       handback that must come between two installs of a session.
+   * - ``u_upd.commit_place`` to ``u_cmp.beats`` (-5.9 ps, ``mz_trig`` 2 and 3)
+     - The arming stamp order takes the borrow below the top bit from a
+       compare tree instead of a subtraction.
+   * - ``u_upd.state`` to ``u_upd.current`` (-48.5 ps, ``mz_trig`` 4)
+     - The snoop of the update's entry copies and the row fetch are flagged a
+       cycle ahead, from the fixed order of their states.
+   * - ``u_patch.s2_value`` to ``u_patch.s3_word_sum`` (-100.2 ps, ``mz_tmpl`` 1)
+     - The even and odd bytes of each field are summed and placed high or low
+       as they are registered, and the high and low bytes of all fields are
+       added apart and joined in the next stage.
+   * - ``u_patch.s3_desc`` to ``u_fix.gh_fix.blocks`` (-30.4 ps, ``mz_tmpl`` 1)
+     - The SUM8 parts of every field are picked as the byte sums are
+       registered, the SUM8 digits go to the correction blocks without the
+       field select, and the field and byte of each block byte are held
+       one-hot, so the late values pass only an AND-OR.
+   * - ``u_store.init_done`` or ``u_stream.dropping`` to the row macro
+       addresses (+8.4 ps ``mz_tmpl`` 1, -292.9 ps ``mz_tmpl`` 3)
+     - The descriptor sweep no longer gates the row port (a checker asserts
+       that no row write comes before it ends), and the row address select
+       comes from a copy of the stream's read enable registers, apart from
+       the enable pins of the macros.
+   * - ``u_tod.sync_state`` to ``off_rem``, ``day_sum`` and ``day_rem``
+     - The offset division steps are flagged a cycle ahead, the two day
+       remainders are added in every cycle, and the remainder steps carry the
+       ``keep`` attribute so that synthesis shares no adder among them.
+   * - ``u_tod.bcd_next`` to ``bcd_after``
+     - Each digit of the next time of day steps when the digits below are at
+       their top values, found by its own reduction.
+   * - ``u_load.patch`` to ``load_blocks``
+     - The patched blocks of a load come from the loader's registered block
+       mask.
+   * - ``rst`` port to ``u_load.cut_low`` and ``done.opcode``
+     - The loader and the command sequencer reset their control state alone.
+   * - ``u_store.init_done`` to ``u_ctr.set_bcd``, ``u_ctr.zero_pending`` to
+       ``set_extra``
+     - CTR_SET takes its fields before their check, and whether any zeroing
+       waits is a register of its own.
+   * - ``hbuf.rvalid`` port to ``u_load.row_q`` (-209.0 ps, ``mz_tmpl`` 7)
+     - The loader registers each host buffer word before it keeps it, which
+       adds a cycle to each 16-byte word of a TMPL_LOAD.
+
+No change adds a cycle on the fire path or the precompute path, and the tick
+to wire, second fire, re-arm and time-of-day figures of the tests are
+unchanged (README, Measured results).
+
+The trigger unit keeps 59.4 ps in its last run. Its worst paths start at the
+``rst`` port, which has no buffer tree before placement, and end at the
+generation counts of ``u_rate``, which are control state and keep their reset.
+The order stage paths from ``u_order.head`` belong to ``mz_trig_order`` and
+were not changed.
+
+The template unit still misses the clock, by 75.8 ps in its last run and by
+49.8 ps in its best (``mz_tmpl`` 5). Two paths remain in the last run:
+
+- The SUM8 sum of stage 3 of ``u_patch`` into the correction blocks of
+  ``u_fix`` (18 endpoints, -75.8 ps). The 9-term add and the digit table are
+  followed by nets of 51 and 16 loads, because each digit can land in any of
+  the 64 block bytes. Adding the parts in pairs in stage 2, so that stage 3
+  adds four terms, is the next change. It was made in a copy of the tree and
+  is not in these runs.
+- The CTR_SET engine of ``u_ctr`` (7 endpoints, -71.1 ps), from its state to
+  the BCD value stepped by each queued commit, and its 64-bit increment of
+  ``set_bin`` (-13.8 ps). CTR_SET has no cycle figure, so stepping the value
+  every other cycle would cost nothing visible.
+
+Every run's estimate of the layout met the clock, so synthesis did not work
+on these paths further. Paths that met in one run missed in the next with
+their logic unchanged (the row macro addresses at +8.4 ps and -292.9 ps, the
+loader's word register above 60 ps in ``mz_tmpl`` 1 and at -209.0 ps in
+``mz_tmpl`` 7), so a single run
+that reaches 50 ps does not show that the next one will.
+
+.. table:: 20 worst paths of mz_trig, run 5
+
+   ======  ===================  =========================
+   Slack   From                 To
+   ======  ===================  =========================
+   59.4    port rst             ``u_rate.old_gen[150]``
+   59.4    port rst             ``u_rate.old_gen[151]``
+   59.4    port rst             ``u_rate.old_gen[149]``
+   59.4    port rst             ``u_rate.old_gen[148]``
+   75.9    ``u_order.head[0]``  ``u_order.sel1_rec[24]``
+   84.4    ``u_order.head[0]``  ``u_order.sel1_rec[1]``
+   102.4   port rst             ``u_rate.old_gen[193]``
+   102.5   port rst             ``u_rate.old_gen[192]``
+   102.6   port rst             ``u_rate.old_gen[194]``
+   102.6   port rst             ``u_rate.old_gen[195]``
+   111.2   ``u_order.head[0]``  ``u_order.sel1_rec[9]``
+   131.5   port rst             ``u_rate.old_gen[132]``
+   131.5   port rst             ``u_rate.old_gen[133]``
+   131.5   port rst             ``u_rate.old_gen[134]``
+   131.5   port rst             ``u_rate.old_gen[135]``
+   132.6   ``u_order.head[0]``  ``u_order.sel1_rec[208]``
+   134.5   ``u_order.head[0]``  ``u_order.sel1_rec[215]``
+   134.5   ``u_order.head[0]``  ``u_order.sel1_rec[214]``
+   134.5   ``u_order.head[0]``  ``u_order.sel1_rec[216]``
+   135.2   port rst             ``u_rate.old_gen[58]``
+   ======  ===================  =========================
+
+
+.. table:: 20 worst paths of mz_tmpl, run 8
+
+   ======  ========================  ============================
+   Slack   From                      To
+   ======  ========================  ============================
+   -75.8   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[251]``
+   -71.1   ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[78]``
+   -65.1   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[83]``
+   -63.2   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[323]``
+   -62.6   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[411]``
+   -50.2   ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[77]``
+   -40.0   ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[79]``
+   -29.7   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[467]``
+   -29.4   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[307]``
+   -25.5   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[507]``
+   -21.5   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[139]``
+   -21.0   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[233]``
+   -20.3   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[33]``
+   -20.3   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[451]``
+   -17.5   ``u_patch.s3_part[106]``  ``u_fix.gh_fix.blocks[258]``
+   -13.8   ``u_ctr.set_bin[0]``      ``u_ctr.set_bin[60]``
+   -10.7   ``u_patch.s3_part[106]``  ``u_fix.gh_fix.blocks[18]``
+   -10.0   ``u_patch.s3_part[106]``  ``u_fix.gh_fix.blocks[363]``
+   -9.4    ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[59]``
+   -9.4    ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[299]``
+   ======  ========================  ============================
+
+
+
 Results
 -------
 
