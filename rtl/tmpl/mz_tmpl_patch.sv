@@ -75,7 +75,7 @@ module mz_tmpl_patch
   prep_tag_t s3_tag;
   tmpl_desc_t s3_desc;
   field_t [MaxPatches-1:0] s3_value;
-  logic [MaxPatches-1:0][MaxPatches-1:0][7:0] s3_part;
+  logic [MaxPatches-1:0][MaxPatches/2-1:0][7:0] s3_part;
   logic [MaxPatches-1:0][11:0] s3_high_bytes;
   logic [MaxPatches-1:0][11:0] s3_low_bytes;
   logic [TodW-1:0] s3_tod;
@@ -133,7 +133,8 @@ module mz_tmpl_patch
   // Descriptor bits that only the load uses
   logic unused_desc;
   assign unused_desc = ^{s3_desc.loaded, s3_desc.load_count, s3_desc.sid, s3_desc.cut_low,
-                        s3_desc.block_index, s3_desc.sum8_cover, s3_desc.sum8_cut};
+                        s3_desc.block_index, s3_desc.sum8_cover, s3_desc.sum8_cut,
+                        s3_desc.sum8_base};
 
   // Stage 1: counters brought forward, field values formed
   bin_ctr_t [AppCtrs-1:0] ctr_bin;
@@ -258,12 +259,6 @@ module mz_tmpl_patch
     s3_value <= s2_value;
     s3_tod   <= s2_tod;
     for (int j = 0; j < MaxPatches; j++) begin
-      field_t low_bytes;
-      logic [7:0] byte_sum;
-      logic [7:0] cut_sum;
-      for (int b = 0; b < FieldBytes; b++) begin
-        low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
-      end
       // A field that ends on an even position carries its last byte high
       if (s2_high_even[j]) begin
         s3_high_bytes[j] <= alternate_sum(s2_value[j], 1'b0);
@@ -272,18 +267,39 @@ module mz_tmpl_patch
         s3_high_bytes[j] <= alternate_sum(s2_value[j], 1'b1);
         s3_low_bytes[j]  <= alternate_sum(s2_value[j], 1'b0);
       end
-      byte_sum = byte_tree(s2_value[j]);
-      cut_sum  = byte_tree(low_bytes);
+    end
+  end
 
-      // Pick each field's part of every SUM8 here, so that stage 3 starts
-      // its SUM8 adds from registers
-      for (int i = 0; i < MaxPatches; i++) begin
+  // Pick each field's part of every SUM8 and add the parts in pairs, the
+  // first pair with the base, so that stage 3 starts its SUM8 adds from
+  // four registers
+  always_ff @(posedge clk) begin
+    logic [MaxPatches-1:0][7:0] byte_sum;
+    logic [MaxPatches-1:0][7:0] cut_sum;
+    for (int j = 0; j < MaxPatches; j++) begin
+      field_t low_bytes;
+      for (int b = 0; b < FieldBytes; b++) begin
+        low_bytes[b*8+:8] = s2_cut_mask[j][b] ? s2_value[j][b*8+:8] : 8'h00;
+      end
+      byte_sum[j] = byte_tree(s2_value[j]);
+      cut_sum[j]  = byte_tree(low_bytes);
+    end
+    for (int i = 0; i < MaxPatches; i++) begin
+      logic [MaxPatches-1:0][7:0] part;
+      for (int j = 0; j < MaxPatches; j++) begin
         if (s2_desc.sum8_cover[i][j]) begin
-          s3_part[i][j] <= byte_sum;
+          part[j] = byte_sum[j];
         end else if (s2_desc.sum8_cut[i][j]) begin
-          s3_part[i][j] <= cut_sum;
+          part[j] = cut_sum[j];
         end else begin
-          s3_part[i][j] <= 8'h00;
+          part[j] = 8'h00;
+        end
+      end
+      for (int k = 0; k < MaxPatches / 2; k++) begin
+        if (k == 0) begin
+          s3_part[i][k] <= s2_desc.sum8_base[i] + part[2*k] + part[2*k+1];
+        end else begin
+          s3_part[i][k] <= part[2*k] + part[2*k+1];
         end
       end
     end
@@ -306,14 +322,14 @@ module mz_tmpl_patch
     end
   end
 
-  // Add the SUM8 parts and base as one sum, which synthesis builds as a
-  // single carry-save tree
+  // Add the SUM8 pair sums as one sum, which synthesis builds as a single
+  // carry-save tree
   always_comb begin
     for (int i = 0; i < MaxPatches; i++) begin
       logic [7:0] sum8;
-      sum8 = s3_desc.sum8_base[i];
-      for (int j = 0; j < MaxPatches; j++) begin
-        sum8 = sum8 + s3_part[i][j];
+      sum8 = '0;
+      for (int k = 0; k < MaxPatches / 2; k++) begin
+        sum8 = sum8 + s3_part[i][k];
       end
       sum8_ascii[i] = ascii3(sum8);
       if (s3_desc.patch_valid[i] && (s3_desc.patch[i].kind == PATCH_SUM8)) begin
