@@ -807,11 +807,17 @@ change in one place moves how synthesis sizes the rest.
      - 156
      - 9 min 46 s
    * - ``mz_tmpl`` 8
-     - Also host buffer words registered in the loader, the byte number decoded from a register (as committed)
+     - Also host buffer words registered in the loader, the byte number decoded from a register
      - -75.8
      - -693.9
      - 25
      - 9 min 40 s
+   * - ``mz_tmpl`` 9
+     - Also the SUM8 parts added in pairs in stage 2 (as committed)
+     - -46.9
+     - -429.9
+     - 29
+     - 12 min 16 s
 
 The estimate of the layout met the clock in every run, by 2 to 83 ps.
 
@@ -873,10 +879,19 @@ The estimate of the layout met the clock in every run, by 2 to 83 ps.
    * - ``hbuf.rvalid`` port to ``u_load.row_q`` (-209.0 ps, ``mz_tmpl`` 7)
      - The loader registers each host buffer word before it keeps it, which
        adds a cycle to each 16-byte word of a TMPL_LOAD.
+   * - ``u_patch.s3_part`` to ``u_fix.gh_fix.blocks`` (-75.8 ps, ``mz_tmpl`` 8)
+     - The SUM8 parts are added in pairs in stage 2, the first pair with the
+       base, so that stage 3 adds four terms.
 
-No change adds a cycle on the fire path or the precompute path, and the tick
-to wire, second fire, re-arm and time-of-day figures of the tests are
-unchanged (README, Measured results).
+No change adds a cycle on the fire path or the precompute path. In the whole
+test run on the RTL of commit ``a587179`` (``make test NPROC=2``), every
+figure of the trigger and template unit tests and of top_tick_to_wire,
+top_tls_tick_to_wire, top_tls_tick_to_wire_variants, top_dr10_churn,
+top_tls_precompute_load, top_tod_step and the host-send line rate tests
+equals its figure before these changes. That run had not finished all its
+tests when this section was written. The later template changes (runs 7 to 9)
+were run with unit_tmpl, unit_tmpl_rinit, top_second_fire and
+top_tick_to_wire.
 
 The trigger unit keeps 59.4 ps in its last run. Its worst paths start at the
 ``rst`` port, which has no buffer tree before placement, and end at the
@@ -884,19 +899,23 @@ generation counts of ``u_rate``, which are control state and keep their reset.
 The order stage paths from ``u_order.head`` belong to ``mz_trig_order`` and
 were not changed.
 
-The template unit still misses the clock, by 75.8 ps in its last run and by
-49.8 ps in its best (``mz_tmpl`` 5). Two paths remain in the last run:
+The template unit still misses the clock, by 46.9 ps in its last run, which
+is also its best. These paths remain in the last run:
 
-- The SUM8 sum of stage 3 of ``u_patch`` into the correction blocks of
-  ``u_fix`` (18 endpoints, -75.8 ps). The 9-term add and the digit table are
-  followed by nets of 51 and 16 loads, because each digit can land in any of
-  the 64 block bytes. Adding the parts in pairs in stage 2, so that stage 3
-  adds four terms, is the next change. It was made in a copy of the tree and
-  is not in these runs.
-- The CTR_SET engine of ``u_ctr`` (7 endpoints, -71.1 ps), from its state to
-  the BCD value stepped by each queued commit, and its 64-bit increment of
-  ``set_bin`` (-13.8 ps). CTR_SET has no cycle figure, so stepping the value
-  every other cycle would cost nothing visible.
+- The SUM8 digits of stage 3 of ``u_patch`` into the fire slot buffers of
+  ``u_prep`` (4 endpoints, -46.9 ps) and into the correction blocks of
+  ``u_fix`` (12 endpoints, -32.3 ps). The add and the digit table are
+  followed by nets of up to 51 loads, because each digit can land in any of
+  the 64 block bytes.
+- The seconds-of-day division of ``u_tod`` into ``day_rem`` (6 endpoints,
+  -11.4 ps), the pair sums of the SUM8 parts in stage 2 (6 endpoints,
+  -7.6 ps) and the payload sum of stage 4 (-5.8 ps).
+
+The CTR_SET engine of ``u_ctr`` missed in ``mz_tmpl`` 8, from its state to
+the BCD value stepped by each queued commit (-71.1 ps) and at its 64-bit
+increment of ``set_bin`` (-13.8 ps), and met in run 9 with the same logic.
+CTR_SET has no cycle figure, so stepping the value every other cycle would
+cost nothing visible.
 
 Every run's estimate of the layout met the clock, so synthesis did not work
 on these paths further. Paths that met in one run missed in the next with
@@ -933,32 +952,32 @@ that reaches 50 ps does not show that the next one will.
    ======  ===================  =========================
 
 
-.. table:: 20 worst paths of mz_tmpl, run 8
+.. table:: 20 worst paths of mz_tmpl, run 9
 
-   ======  ========================  ============================
-   Slack   From                      To
-   ======  ========================  ============================
-   -75.8   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[251]``
-   -71.1   ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[78]``
-   -65.1   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[83]``
-   -63.2   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[323]``
-   -62.6   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[411]``
-   -50.2   ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[77]``
-   -40.0   ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[79]``
-   -29.7   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[467]``
-   -29.4   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[307]``
-   -25.5   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[507]``
-   -21.5   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[139]``
-   -21.0   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[233]``
-   -20.3   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[33]``
-   -20.3   ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[451]``
-   -17.5   ``u_patch.s3_part[106]``  ``u_fix.gh_fix.blocks[258]``
-   -13.8   ``u_ctr.set_bin[0]``      ``u_ctr.set_bin[60]``
-   -10.7   ``u_patch.s3_part[106]``  ``u_fix.gh_fix.blocks[18]``
-   -10.0   ``u_patch.s3_part[106]``  ``u_fix.gh_fix.blocks[363]``
-   -9.4    ``u_ctr.set_state[1]``    ``u_ctr.set_bcd[59]``
-   -9.4    ``u_patch.s3_part[362]``  ``u_fix.gh_fix.blocks[299]``
-   ======  ========================  ============================
+   ======  =========================  ============================
+   Slack   From                       To
+   ======  =========================  ============================
+   -46.9   ``u_patch.s3_part[129]``   ``u_prep.fill_buf[3][642]``
+   -46.7   ``u_patch.s3_part[129]``   ``u_prep.fill_buf[0][642]``
+   -46.7   ``u_patch.s3_part[129]``   ``u_prep.fill_buf[1][642]``
+   -46.7   ``u_patch.s3_part[129]``   ``u_prep.fill_buf[2][642]``
+   -32.3   ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[466]``
+   -18.9   ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[490]``
+   -16.2   ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[178]``
+   -11.9   ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[298]``
+   -11.4   ``u_tod.sod_div[0]``       ``u_tod.day_rem[9]``
+   -11.4   ``u_tod.sod_div[0]``       ``u_tod.day_rem[11]``
+   -11.4   ``u_tod.sod_div[0]``       ``u_tod.day_rem[12]``
+   -11.4   ``u_tod.sod_div[0]``       ``u_tod.day_rem[13]``
+   -9.8    ``u_tod.sod_div[0]``       ``u_tod.day_rem[7]``
+   -9.8    ``u_tod.sod_div[0]``       ``u_tod.day_rem[8]``
+   -9.0    ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[402]``
+   -7.9    ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[370]``
+   -7.9    ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[258]``
+   -7.9    ``u_patch.s3_part[129]``   ``u_fix.gh_fix.blocks[474]``
+   -7.6    ``u_patch.s2_value[889]``  ``u_patch.s3_part[55]``
+   -7.6    ``u_patch.s2_value[889]``  ``u_patch.s3_part[87]``
+   ======  =========================  ============================
 
 
 
