@@ -888,10 +888,11 @@ test run on the RTL of commit ``a587179`` (``make test NPROC=2``), every
 figure of the trigger and template unit tests and of top_tick_to_wire,
 top_tls_tick_to_wire, top_tls_tick_to_wire_variants, top_dr10_churn,
 top_tls_precompute_load, top_tod_step and the host-send line rate tests
-equals its figure before these changes. That run had not finished all its
-tests when this section was written. The later template changes (runs 7 to 9)
-were run with unit_tmpl, unit_tmpl_rinit, top_second_fire and
-top_tick_to_wire.
+equals its figure before these changes. That run had finished 135 of its 186
+test runs, with no failure outside the known issues, when these figures were
+taken. The later template changes (runs 7 to 9) were run with unit_tmpl,
+unit_tmpl_rinit, top_second_fire, top_tick_to_wire, top_tod_step and
+top_dr7_tmpl_in_use, whose figures are unchanged too.
 
 The trigger unit keeps 59.4 ps in its last run. Its worst paths start at the
 ``rst`` port, which has no buffer tree before placement, and end at the
