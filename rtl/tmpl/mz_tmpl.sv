@@ -101,11 +101,14 @@ module mz_tmpl
 
   // TLS: rows for the precompute, patched blocks for the correction
   logic stream_rd_en;
+  logic stream_rd_pick;
   logic [RowAddrW-1:0] stream_rd_addr;
   logic gh_row_q;
   logic [2:0] gh_quiet;
   field_t [MaxPatches-1:0] early_value;
+  logic [MaxPatches-1:0][23:0] sum8_value;
   logic [MaxTmplBytes/16-1:0] load_blocks;
+  logic [MaxTmplBytes/16-1:0] desc_load_blocks;
 
   assign stat.inc = '0;
   assign stat.ddr_error = 1'b0;
@@ -133,63 +136,65 @@ module mz_tmpl
   assign unused_cmd = ^{cmd_word0.body, cmd_word0.words, set_cmd.reserved, set_cmd.reserved_b,
                         set_cmd.tag, set_cmd.words, set_cmd.opcode};
 
+  // Sequence one command. The reset comes last and takes the control state
+  // alone, so that it gates no completion field.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      cmd_state  <= CMD_IDLE;
-      done.valid <= 1'b0;
-    end else begin
-      case (cmd_state)
-        CMD_IDLE: begin
-          if (cmd_accept) begin
-            cmd_tag <= cmd_word0.tag;
-            cmd_opcode <= cmd_word0.opcode;
-            done_is_load <= load_start;
-            if (load_start) begin
-              cmd_state <= CMD_LOAD;
-            end else if (set_start) begin
-              cmd_state <= CMD_SET;
-            end else begin
-              done.valid <= 1'b1;
-              done.tag <= cmd_word0.tag;
-              done.opcode <= cmd_word0.opcode;
-              done.status <= ST_BAD_OPCODE;
-              done.detail <= '0;
-              cmd_state <= CMD_DONE;
-            end
-          end
-        end
-
-        CMD_LOAD: begin
-          if (load_done) begin
+    case (cmd_state)
+      CMD_IDLE: begin
+        if (cmd_accept) begin
+          cmd_tag <= cmd_word0.tag;
+          cmd_opcode <= cmd_word0.opcode;
+          done_is_load <= load_start;
+          if (load_start) begin
+            cmd_state <= CMD_LOAD;
+          end else if (set_start) begin
+            cmd_state <= CMD_SET;
+          end else begin
             done.valid <= 1'b1;
-            done.tag <= cmd_tag;
-            done.opcode <= cmd_opcode;
-            done.status <= load_status;
-            done.detail <= load_detail;
-            cmd_state <= CMD_DONE;
-          end
-        end
-
-        CMD_SET: begin
-          if (set_done) begin
-            done.valid <= 1'b1;
-            done.tag <= cmd_tag;
-            done.opcode <= cmd_opcode;
-            done.status <= set_status;
+            done.tag <= cmd_word0.tag;
+            done.opcode <= cmd_word0.opcode;
+            done.status <= ST_BAD_OPCODE;
             done.detail <= '0;
             cmd_state <= CMD_DONE;
           end
         end
+      end
 
-        CMD_DONE: begin
-          if (done.ready) begin
-            done.valid <= 1'b0;
-            cmd_state  <= CMD_IDLE;
-          end
+      CMD_LOAD: begin
+        if (load_done) begin
+          done.valid <= 1'b1;
+          done.tag <= cmd_tag;
+          done.opcode <= cmd_opcode;
+          done.status <= load_status;
+          done.detail <= load_detail;
+          cmd_state <= CMD_DONE;
         end
+      end
 
-        default: cmd_state <= CMD_IDLE;
-      endcase
+      CMD_SET: begin
+        if (set_done) begin
+          done.valid <= 1'b1;
+          done.tag <= cmd_tag;
+          done.opcode <= cmd_opcode;
+          done.status <= set_status;
+          done.detail <= '0;
+          cmd_state <= CMD_DONE;
+        end
+      end
+
+      CMD_DONE: begin
+        if (done.ready) begin
+          done.valid <= 1'b0;
+          cmd_state  <= CMD_IDLE;
+        end
+      end
+
+      default: cmd_state <= CMD_IDLE;
+    endcase
+
+    if (rst) begin
+      cmd_state  <= CMD_IDLE;
+      done.valid <= 1'b0;
     end
   end
 
@@ -205,6 +210,7 @@ module mz_tmpl
       .rst(rst),
       .init_done(init_done),
       .row_rd_en(stream_rd_en),
+      .row_rd_pick(stream_rd_pick),
       .row_rd_addr(stream_rd_addr),
       .row_rdata(row_rdata),
       .row_wr_req(row_wr_req),
@@ -248,6 +254,7 @@ module mz_tmpl
       .desc_we(desc_load_we),
       .desc_addr(desc_load_addr),
       .desc_wdata(desc_load_wdata),
+      .desc_blocks(desc_load_blocks),
       .desc_gnt(desc_load_gnt),
       .desc_rdata(desc_rdata)
   );
@@ -311,7 +318,8 @@ module mz_tmpl
       .fill_valid(fill_valid),
       .fill_tag(fill_tag),
       .fill_data(fill_data),
-      .early_value(early_value)
+      .early_value(early_value),
+      .sum8_value(sum8_value)
   );
 
   mz_tmpl_prep u_prep (
@@ -355,6 +363,7 @@ module mz_tmpl
       .fill_data(stream_fill_data),
       .slot_done(slot_done),
       .row_rd_en(stream_rd_en),
+      .row_rd_pick(stream_rd_pick),
       .row_rd_addr(stream_rd_addr),
       .row_rdata(row_rdata),
       .data_valid(tpl_rd.data_valid),
@@ -400,7 +409,7 @@ module mz_tmpl
   // Announce each load with its patched blocks
   always_ff @(posedge clk) begin
     if (desc_load_req && desc_load_we && desc_load_gnt) begin
-      load_blocks <= patched_blocks(desc_load_wdata);
+      load_blocks <= desc_load_blocks;
     end
   end
 
@@ -421,7 +430,7 @@ module mz_tmpl
       .req_alt(prep.alt),
       .desc_rdata(desc_rdata),
       .early_value(early_value),
-      .final_value(fill_data.value),
+      .sum8_value(sum8_value),
       .load_desc(desc_load_wdata),
       .load_row_write(row_wr_req && row_wr_gnt),
       .load_row(row_wr_addr[RowSelW-1:0]),

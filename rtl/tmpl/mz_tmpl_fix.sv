@@ -20,7 +20,7 @@ module mz_tmpl_fix
 
     // Field values and SUM8 values three cycles after the request
     input field_t [MaxPatches-1:0] early_value,
-    input field_t [MaxPatches-1:0] final_value,
+    input logic [MaxPatches-1:0][23:0] sum8_value,
 
     // Template load: patch list, row writes and the closing descriptor write
     input tmpl_desc_t load_desc,
@@ -36,7 +36,6 @@ module mz_tmpl_fix
   localparam int unsigned BlockBytes = MaxPatchedBlocks * 16;
   localparam int unsigned PatchW = $clog2(MaxPatches);
   localparam int unsigned OffsetW = $clog2(FieldBytes);
-  localparam int unsigned SourceW = $clog2(MaxPatches * FieldBytes);
   localparam int unsigned Sum8Digits = 3;
   localparam int unsigned BlocksW = MaxPatchedBlocks * 128;
 
@@ -134,7 +133,6 @@ module mz_tmpl_fix
   logic [BlockBytes-1:0] f2_sum8;
   logic [BlockBytes-1:0][PatchW-1:0] f2_field;
   logic [BlockBytes-1:0][OffsetW-1:0] f2_offset;
-  logic [BlockBytes-1:0][SourceW-1:0] f2_source;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < MaxPatches; j++) begin
@@ -157,7 +155,6 @@ module mz_tmpl_fix
         f2_sum8[k*16+q] = 1'b0;
         f2_field[k*16+q] = '0;
         f2_offset[k*16+q] = '0;
-        f2_source[k*16+q] = '0;
         for (int j = 0; j < MaxPatches; j++) begin
           last = f2_list.last[j];
           if (f2_list.valid[j] && (pos >= f2_list.first[j]) && (pos <= last)) begin
@@ -165,7 +162,6 @@ module mz_tmpl_fix
             f2_sum8[k*16+q] = f2_list.sum8[j];
             f2_field[k*16+q] = PatchW'(j);
             f2_offset[k*16+q] = OffsetW'(last - pos);
-            f2_source[k*16+q] = SourceW'(j * FieldBytes) + SourceW'(OffsetW'(last - pos));
           end
         end
       end
@@ -173,20 +169,37 @@ module mz_tmpl_fix
   end
 
   logic [BlocksW-1:0] f3_blocks;
-  logic [BlockBytes-1:0] f3_early;
-  logic [BlockBytes-1:0] f3_sum8;
-  logic [BlockBytes-1:0][PatchW-1:0] f3_field;
-  logic [BlockBytes-1:0][1:0] f3_digit;
-  logic [BlockBytes-1:0][SourceW-1:0] f3_source;
+  logic [BlockBytes-1:0] f3_plain;
+  logic [BlockBytes-1:0][MaxPatches-1:0] f3_sum8_hot;
+  logic [BlockBytes-1:0][MaxPatches-1:0] f3_early_hot;
+  logic [BlockBytes-1:0][OffsetW-1:0] f3_offset;
+  logic [BlockBytes-1:0][FieldBytes-1:0] f3_offset_hot;
 
+  // Hold the field of each block byte one-hot, and decode its byte in the
+  // field from a register, so that the field values and the SUM8 digits,
+  // which arrive late, pass only an AND-OR to the blocks. A binary byte
+  // number would drive every level of a 160-way select.
   always_ff @(posedge clk) begin
     f3_blocks <= f2_blocks;
     for (int i = 0; i < BlockBytes; i++) begin
-      f3_early[i]  <= f2_hit[i] && !f2_sum8[i];
-      f3_sum8[i]   <= f2_hit[i] && f2_sum8[i];
-      f3_field[i]  <= f2_field[i];
-      f3_digit[i]  <= f2_offset[i][1:0];
-      f3_source[i] <= f2_source[i];
+      f3_plain[i] <= !f2_hit[i];
+      f3_sum8_hot[i] <= '0;
+      f3_early_hot[i] <= '0;
+      if (f2_hit[i] && f2_sum8[i]) begin
+        f3_sum8_hot[i][f2_field[i]] <= 1'b1;
+      end
+      if (f2_hit[i] && !f2_sum8[i]) begin
+        f3_early_hot[i][f2_field[i]] <= 1'b1;
+      end
+      f3_offset[i] <= f2_offset[i];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < BlockBytes; i++) begin
+      for (int o = 0; o < FieldBytes; o++) begin
+        f3_offset_hot[i][o] = f3_offset[i] == OffsetW'(o);
+      end
     end
   end
 
@@ -199,23 +212,35 @@ module mz_tmpl_fix
       for (int b = 0; b < FieldBytes; b++) begin
         early_bytes[j*FieldBytes+b] = early_value[j][b*8+:8];
       end
-      sum8_bytes[j] = final_value[j][Sum8Digits*8-1:0];
+      sum8_bytes[j] = sum8_value[j];
     end
   end
 
+  // Merge the three sources of each byte by OR reductions, so that no chain
+  // of ORs follows the SUM8 digits
   always_ff @(posedge clk) begin
     for (int i = 0; i < BlockBytes; i++) begin
-      if (f3_sum8[i]) begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= sum8_bytes[f3_field[i]][f3_digit[i]];
-      end else if (f3_early[i]) begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= early_bytes[f3_source[i]];
-      end else begin
-        gh_fix.blocks[i/16][(i%16)*8+:8] <= f3_blocks[i*8+:8];
+      logic [7:0] merged;
+      for (int b = 0; b < 8; b++) begin
+        logic [MaxPatches*Sum8Digits-1:0] digit_bits;
+        logic [MaxPatches*FieldBytes-1:0] early_bits;
+        for (int j = 0; j < MaxPatches; j++) begin
+          for (int d = 0; d < Sum8Digits; d++) begin
+            digit_bits[j*Sum8Digits+d] = f3_sum8_hot[i][j] && f3_offset_hot[i][d] &&
+                sum8_bytes[j][d][b];
+          end
+          for (int o = 0; o < FieldBytes; o++) begin
+            early_bits[j*FieldBytes+o] = f3_early_hot[i][j] && f3_offset_hot[i][o] &&
+                early_bytes[j*FieldBytes+o][b];
+          end
+        end
+        merged[b] = (|digit_bits) || (|early_bits) || (f3_plain[i] && f3_blocks[i*8+b]);
       end
+      gh_fix.blocks[i/16][(i%16)*8+:8] <= merged;
     end
   end
 
-  // Only the three digits of a SUM8 value and the patch list are used
+  // Only the patch list of the descriptor is used
   logic unused_inputs;
-  assign unused_inputs = ^{final_value, desc_rdata};
+  assign unused_inputs = ^desc_rdata;
 endmodule

@@ -67,10 +67,11 @@ module mz_tmpl_tod
   logic [OffW-1:0] off_num;
   logic [DayRemW-1:0] off_rem;
   logic [DayRemW:0] off_trial;
+  logic off_shift;
   logic [DayRemW+1:0] day_sum;
-  logic [DayRemW-1:0] day_rem_step;
-  logic [DayRemW-1:0] day_rem_wrap;
-  logic [16:0] sod_rem;
+  (* keep *) logic [DayRemW-1:0] day_rem_step;
+  (* keep *) logic [DayRemW-1:0] day_rem_wrap;
+  (* keep *) logic [16:0] sod_rem;
   logic sod_take;
   logic [5:0] day_step;
   logic [SecW-1:0] track_sec_plus;
@@ -90,46 +91,34 @@ module mz_tmpl_tod
   logic [2:0] sod_quot;
   logic [19:0] sod_bcd;
 
-  // Next time of day in BCD, one microsecond on
+  // Next time of day in BCD, one microsecond on. A digit steps when every
+  // digit below it is at its top value, and each such test is a reduction of
+  // its own, so no carry runs digit by digit.
+  localparam int unsigned TodDigits = TodW / 4;
+  localparam logic [TodDigits-1:0][3:0] TodDigitTop = {
+    4'd0, 4'd0, 4'd5, 4'd9, 4'd5, 4'd9, 4'd9, 4'd9, 4'd9, 4'd9, 4'd9, 4'd9
+  };
+
   function automatic logic [TodW-1:0] tod_inc(input logic [TodW-1:0] value);
     logic [TodW-1:0] result;
-    logic carry;
+    logic [TodDigits-1:0] at_top;
+    logic [TodDigits-1:0] step;
+    for (int digit = 0; digit < TodDigits; digit++) begin
+      at_top[digit] = value[digit*4+:4] == TodDigitTop[digit];
+    end
+    // Hours wrap at 23, so the ones digit of hours is at its top at 9 or at 23
+    // and the tens digit only at 23
+    at_top[TodDigits-2] = (value[43:40] == 4'd9) || (value[47:40] == 8'h23);
+    at_top[TodDigits-1] = value[47:40] == 8'h23;
+    for (int digit = 0; digit < TodDigits; digit++) begin
+      logic [TodDigits-1:0] below;
+      below = TodDigits'((64'(1) << digit) - 1);
+      step[digit] = (at_top & below) == below;
+    end
     result = value;
-    carry  = 1'b1;
-    for (int digit = 0; digit < 6; digit++) begin
-      if (carry) begin
-        if (value[digit*4+:4] == 4'd9) begin
-          result[digit*4+:4] = 4'd0;
-        end else begin
-          result[digit*4+:4] = value[digit*4+:4] + 4'd1;
-          carry = 1'b0;
-        end
-      end
-    end
-    // Seconds and minutes wrap at 59
-    for (int pair = 0; pair < 2; pair++) begin
-      if (carry) begin
-        if (value[24+pair*8+:4] != 4'd9) begin
-          result[24+pair*8+:4] = value[24+pair*8+:4] + 4'd1;
-          carry = 1'b0;
-        end else if (value[28+pair*8+:4] != 4'd5) begin
-          result[24+pair*8+:4] = 4'd0;
-          result[28+pair*8+:4] = value[28+pair*8+:4] + 4'd1;
-          carry = 1'b0;
-        end else begin
-          result[24+pair*8+:8] = 8'h00;
-        end
-      end
-    end
-    // Hours wrap at 23
-    if (carry) begin
-      if (value[47:40] == 8'h23) begin
-        result[47:40] = 8'h00;
-      end else if (value[43:40] == 4'd9) begin
-        result[43:40] = 4'd0;
-        result[47:44] = value[47:44] + 4'd1;
-      end else begin
-        result[43:40] = value[43:40] + 4'd1;
+    for (int digit = 0; digit < TodDigits; digit++) begin
+      if (step[digit]) begin
+        result[digit*4+:4] = at_top[digit] ? 4'd0 : value[digit*4+:4] + 4'd1;
       end
     end
     return result;
@@ -211,8 +200,9 @@ module mz_tmpl_tod
   endfunction
 
   // Form the remainder steps of every state apart from the state, so that
-  // the state selects among finished results and no shared adder waits on
-  // its decode
+  // the state selects among finished results. The results carry the keep
+  // attribute, because synthesis otherwise shares one adder among them and
+  // puts the state decode in front of its carry chain.
   always_comb begin
     day_rem_step = day_step_rem(day_trial);
     if (day_sum >= (SecPerDay << 1)) begin
@@ -259,6 +249,34 @@ module mz_tmpl_tod
 
   always_ff @(posedge clk) begin
     ptp_q <= ptp_time;
+  end
+
+  // Add the two remainders in every cycle. They hold still in SYNC_OFFSET,
+  // so the sum is ready for SYNC_WRAP without a state decode in front of
+  // its adder.
+  always_ff @(posedge clk) begin
+    day_sum <= (DayRemW + 2)'(day_rem) + (DayRemW + 2)'(off_rem) + OffsetBack;
+  end
+
+  // Divide the offset in the last SecW - OffW cycles of the day division. The
+  // shift is flagged a cycle ahead, because the state decode that it needs
+  // reaches every bit of both registers.
+  always_ff @(posedge clk) begin
+    if (sync_state == SYNC_BIAS) begin
+      off_num <= {!offset_q[31], offset_q[30:0]};
+      off_rem <= '0;
+    end else if (off_shift) begin
+      off_rem <= day_step_rem(off_trial);
+      off_num <= off_num << 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    off_shift <= (sync_state == SYNC_DAY) && (day_step != 6'(SecW - 1)) &&
+        (day_step + 6'd1 >= 6'(SecW - OffW));
+    if (rst) begin
+      off_shift <= 1'b0;
+    end
   end
 
   // Form the next microsecond step in every cycle, ahead of its use. A step is
@@ -310,8 +328,6 @@ module mz_tmpl_tod
       SYNC_BIAS: begin
         day_num <= sync_sec;
         day_rem <= '0;
-        off_num <= {!offset_q[31], offset_q[30:0]};
-        off_rem <= '0;
         day_step <= '0;
         ns_num <= sync_ns;
         ns_rem <= '0;
@@ -326,17 +342,12 @@ module mz_tmpl_tod
         day_rem  <= day_rem_step;
         day_num  <= day_num << 1;
         day_step <= day_step + 6'd1;
-        if (day_step >= 6'(SecW - OffW)) begin
-          off_rem <= day_step_rem(off_trial);
-          off_num <= off_num << 1;
-        end
         if (day_step == 6'(SecW - 1)) begin
           sync_state <= SYNC_OFFSET;
         end
       end
 
       SYNC_OFFSET: begin
-        day_sum <= (DayRemW + 2)'(day_rem) + (DayRemW + 2)'(off_rem) + OffsetBack;
         sync_state <= SYNC_WRAP;
       end
 

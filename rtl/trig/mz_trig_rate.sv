@@ -71,6 +71,40 @@ module mz_trig_rate
   logic [CfgSessions-1:0] alloc_old;
   gen_t alloc_gen_step;
 
+  logic [CfgSessions-1:0] install_here;
+  gen_t install_gen_q;
+  gen_t [CfgSessions-1:0] count_gen;
+
+  // Load the generation and active flag of an install at once, as the hits
+  // and the update unit read them
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (install_valid && install_sid == sid_t'(s)) begin
+        active[s]  <= install_active;
+        cur_gen[s] <= install_gen;
+      end
+    end
+
+    if (rst) begin
+      active  <= '0;
+      cur_gen <= '0;
+    end
+  end
+
+  // Register the install for the entry counts, which take it a cycle later
+  // against their own copy of the generations, because the install arrives
+  // late and reaches every session's counts
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      install_here[s] <= install_valid && install_sid == sid_t'(s);
+    end
+    install_gen_q <= install_gen;
+
+    if (rst) begin
+      install_here <= '0;
+    end
+  end
+
   // Register entries made and freed, which are decided deep in the update
   // unit. Each counts by its own generation, so an install between does no harm.
   always_ff @(posedge clk) begin
@@ -100,9 +134,9 @@ module mz_trig_rate
       gen_t counted_gen;
       logic [1:0] cur_next;
       logic [1:0] old_next;
-      counted_gen = cur_gen[s];
-      if (install_valid && install_sid == sid_t'(s)) begin
-        counted_gen = install_gen;
+      counted_gen = count_gen[s];
+      if (install_here[s]) begin
+        counted_gen = install_gen_q;
       end
       alloc_here = alloc_q && alloc_sid_q == sid_t'(s);
       free_here  = free_q && free_sid_q == sid_t'(s);
@@ -157,16 +191,15 @@ module mz_trig_rate
       if (old_count[s] == '0 && alloc_old[s]) begin
         oldest = alloc_gen_step;
       end
-      merged_oldest = zero_after(old_count[s], old_step[s]) ? cur_gen[s] : oldest;
-      if (install_valid && install_sid == sid_t'(s)) begin
-        active[s] <= install_active;
-        if (install_gen != cur_gen[s]) begin
+      merged_oldest = zero_after(old_count[s], old_step[s]) ? count_gen[s] : oldest;
+      if (install_here[s]) begin
+        if (install_gen_q != count_gen[s]) begin
           if (cur_live) begin
             oldest = merged_oldest;
             old = merged;
             cur = '0;
           end
-          cur_gen[s] <= install_gen;
+          count_gen[s] <= install_gen_q;
         end
       end
       cur_count[s] <= cur;
@@ -175,18 +208,17 @@ module mz_trig_rate
     end
 
     if (rst) begin
-      active <= '0;
-      cur_gen <= '0;
+      count_gen <= '0;
       cur_count <= '0;
       old_count <= '0;
-      old_gen <= '0;
+      old_gen   <= '0;
     end
   end
 
   // Block an install that would reuse the oldest live generation
   always_comb begin
     for (int s = 0; s < CfgSessions; s++) begin
-      install_block[s] = (old_count[s] != '0) && (old_gen[s] == cur_gen[s] + 1'b1);
+      install_block[s] = (old_count[s] != '0) && (old_gen[s] == count_gen[s] + 1'b1);
     end
   end
 
