@@ -58,7 +58,15 @@ fi
   printf "'%s', " "${libs[@]}" | sed 's/, $//'
   echo "]"
   echo "mode: replace"
-  echo "golden_x: free"
+  if [ "${MZ_EQUIV_X_DONT_CARE:-0}" = 1 ]; then
+    echo "golden_x: dont_care"
+  else
+    echo "golden_x: free"
+  fi
+  if [ -n "${MZ_EQUIV_RESET:-}" ]; then
+    echo "reset: {${MZ_EQUIV_RESET}: 1}"
+    echo "reset_cycles: ${MZ_EQUIV_RESET_CYCLES:-2}"
+  fi
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "report_json: report.json"

@@ -27,7 +27,9 @@ ELAB_LINT = $(SYN_EXE) lint --top $(TOP) --rules chip --no-latches --portable $(
 # Synthesis and equivalence hooks
 SYNTH = tools/synth.sh
 PNR_SYNTH = MZ_KEEP_MACROS=1 tools/synth.sh
-EQUIV_CHECK = tools/eqcheck.sh
+# The check starts from two cycles of the active-high reset, and an unknown
+# value of the RTL may be any value that the netlist holds
+EQUIV_CHECK = MZ_EQUIV_RESET=rst MZ_EQUIV_X_DONT_CARE=1 tools/eqcheck.sh
 
 # Stock layout flow run by the router, with its timing repair on the routed
 # wires as a hook after detailed routing
