@@ -124,13 +124,24 @@ The routed netlist, without fill, tap and decap cells, is checked against
 the RTL of the same unit. Only a proof of equivalence passes. No answer
 within the wall-clock budget (3,600 s) fails.
 
+The check starts both designs from two cycles with ``rst`` high, and a
+value that the RTL leaves unknown may match any value of the netlist. The
+RTL reads some per-session arrays with a session number that is wider than
+the layout size needs, and such a read past the end is unknown in the RTL
+and an arbitrary value in the netlist. Without these two settings the check
+of the routed ``mz_rtx`` found no relation between the registers and ended
+with no answer. Units checked before the change (``mz_txb``, ``mz_tmr`` and
+``mz_host``) were proved without them, which is the stronger claim.
+
 Results
 -------
 
-The figures of ``mz_txb``, ``mz_tmr``, ``mz_host``, ``mz_rtx`` and ``mz_aes``
-were made with the settings above on the RTL of commit 13112bc, whose last
-change to ``rtl/`` is commit 39da42c (``rtl_commit.txt``, with no file of
-``rtl/`` changed). Later changes to the RTL are not in these layouts.
+The figures of ``mz_txb``, ``mz_tmr``, ``mz_host`` and ``mz_aes`` were made
+with the settings above on the RTL of commit 13112bc, whose last change to
+``rtl/`` is commit 39da42c (``rtl_commit.txt``, with no file of ``rtl/``
+changed). Later changes to the RTL are not in these layouts. ``mz_rtx`` was
+laid out again on the RTL of commit 29fdcaf, with no file of ``rtl/``
+changed, and its routed netlist checked with the reset named.
 ``mz_rx`` was laid out earlier, on the RTL of commit 7964755, without the
 reference flip-flop of the input delays, the routed repair and the check of
 the final layout. The machine was shared with other jobs (a load average of
@@ -143,7 +154,7 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 ``mz_txb``     +171.9      +45.2       +703.8      +11.1       0           proved        passed
 ``mz_tmr``     +323.2      +29.3       +942.3      +7.9        0           proved        passed
 ``mz_host``    +281.0      +38.2       +752.5      +14.1       0           proved        passed
-``mz_rtx``     +65.6       +42.9       +739.6      +13.8       0           no answer     passed
+``mz_rtx``     +127.4      +13.1       +738.1      +12.6       0           proved        passed
 ``mz_aes``     +204.5      +48.2       +816.5      +8.6        0           not finished  passed
 ``mz_rx``      +256.9      +45.5       +849.7      +1.7        0           no result     passed
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
@@ -151,9 +162,10 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 Every unit above has no unrouted net and no port or endpoint without
 constraints, and the check of the final layout of the first five found no
 violation. ``make pnr-unit PNR_TOP=UNIT NPROC=3`` passed for ``mz_txb``,
-``mz_tmr`` and ``mz_host``. For ``mz_rtx`` and ``mz_rx`` it has not passed,
-because their equivalence checks have no answer, and for ``mz_aes`` the
-check had not finished (below).
+``mz_tmr`` and ``mz_host``, and ``make pnr-unit PNR_TOP=mz_rtx NPROC=2``
+passed for ``mz_rtx``. For ``mz_rx`` it has not passed, because its
+equivalence check has no answer, and for ``mz_aes`` the check had not
+finished (below).
 
 Hold is now met at both corners in the three units that missed it. The
 input delays moved the worst hold path of ``mz_txb`` from its input ports
@@ -245,42 +257,42 @@ Sign-off checks (s)                             22
 Equivalence (s)                                 46
 ==============================================  ===================
 
-``mz_rtx`` (``make pnr-synth``, ``pnr-flow``, ``pnr-signoff``, ``pnr-equiv`` and
-``pnr-report`` with ``PNR_TOP=mz_rtx NPROC=3``):
+``mz_rtx`` (``make pnr-unit PNR_TOP=mz_rtx NPROC=2``, ``figures.txt``, RTL of
+commit 29fdcaf):
 
 ==============================================  ===================
 Figure (``mz_rtx``)                             Value
 ==============================================  ===================
-Cells after synthesis, macros kept              30,321
-Standard cells and macros in the layout         47,868 and 16
-Cell and macro area (um²)                       10,103.0
-Die area (um²)                                  20,906.8
+Cells after synthesis, macros kept              29,702
+Standard cells and macros in the layout         47,418 and 16
+Cell and macro area (um²)                       10,060.7
+Die area (um²)                                  20,820.2
 Utilization                                     51.2%
-Worst setup slack at WC and BC (ps)             +65.6 and +739.6
-Worst hold slack at WC and BC (ps)              +42.9 and +13.8
+Worst setup slack at WC and BC (ps)             +127.4 and +738.1
+Worst hold slack at WC and BC (ps)              +13.1 and +12.6
 Router violations, final layout violations      0 and 0
 Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  no answer (exit 2)
-Synthesis (s)                                   64
-Floorplan and macro placement (s)               51
-Placement (s)                                   155
-Clock tree (s)                                  199
-Global route (s)                                60
-Detailed route and routed repair (s)            213
-Fill and final report (s)                       35
-Whole flow, GDS merge included (s)              901
-Sign-off checks (s)                             18
-Equivalence (s)                                 2,822
+Equivalence of the routed netlist with the RTL  proved
+Synthesis (s)                                   235
+Floorplan and macro placement (s)               276
+Placement (s)                                   427
+Clock tree (s)                                  178
+Global route (s)                                143
+Detailed route and routed repair (s)            229
+Fill and final report (s)                       205
+Whole flow, GDS merge included (s)              2,468
+Sign-off checks (s)                             170
+Equivalence (s)                                 479
 ==============================================  ===================
 
-The equivalence check of the routed ``mz_rtx`` ended after 2,822 s without
-an answer (exit code 2, so ``make pnr-equiv`` failed). The checker found no
-relation between the registers of the two netlists, and named two causes
-that it could not rule out: the reset is not named to it,
-so the netlist may start in a state that the RTL cannot reach, and the
-difference may rest on a bit that the RTL leaves unknown. Neither was tried
-again. The rest of ``mz_rtx`` passes, and ``make pnr-report`` was not reached,
-so its figures were read with ``scripts/pnr_report.py`` by hand.
+The run shared the machine with other jobs at a load average of 60 to 97
+on 8 cores. The first layout of ``mz_rtx``, on the RTL of commit 13112bc,
+met the same checks (setup +65.6 ps and hold +42.9 ps at WC), but its
+equivalence check ended after 2,822 s with no answer, because the reset was
+not named to the checker and unknown RTL values had to match exactly (see
+`Sign-off checks`_). The synthesized netlist of commit 29fdcaf was first
+proved with both settings in 226 s. With the reset named alone, the check
+of that netlist had no answer after about 9 minutes, when it was stopped.
 
 ``mz_aes`` (the same steps with ``PNR_TOP=mz_aes NPROC=3``):
 
@@ -481,10 +493,11 @@ What was not run
   ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not synthesized at the layout
   size. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed, and
   the whole block was not laid out.
-- The equivalence checks of ``mz_rtx`` and ``mz_rx`` have no answer. Neither
-  was run again with the reset named to the checker.
-- The equivalence check of ``mz_aes`` did not finish, and ``make pnr-report``
-  was not run on ``mz_aes`` or ``mz_rtx``.
+- The equivalence check of ``mz_rx`` has no answer and that of ``mz_aes`` did
+  not finish. Neither was run again with the reset named, because both need
+  a new layout of the unit (37 and 53 minutes of flow before), which did not
+  fit beside the other layouts on the shared machine.
+- ``make pnr-report`` was not run on ``mz_aes``.
 - ``mz_rx`` was not laid out again with the settings above.
 - The timing report of the whole-block netlist for the gate-level runs
   (``timing.txt``, ``summary.txt``) was not written.
