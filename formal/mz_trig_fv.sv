@@ -228,23 +228,69 @@ module mz_trig_fv
   end
 
 `ifdef MZ_FV_RACE
-  // Race runs: the watched trigger alone, one instrument, two prices, one
-  // session and template, and a session table that never stalls
-  always_comb begin
-    assume (tick_price[2:1] == 2'b00 && cmd_price[2:1] == 2'b00);
-    assume (!tick_instr && !cmd_instr);
-    assume (hit_ready && done_ready && !rpt_valid);
-    if (cmd_valid) begin
-      assume (cmd_trg == watch_id && cmd_tmpl == 2'd0 && cmd_fires != 2'd0);
-      assume (cmd_cond <= 3'(COND_EQ));
-    end
-    if (install_valid) begin
-      assume (install_sid == '0 && install_active);
-    end
-    if (bind_valid) begin
-      assume (bind_tmpl == '0 && bind_sid == '0);
+  // Race runs: the watched trigger alone on one instrument, side and price,
+  // one ARM followed by one DISARM or MODIFY, one install and one binding
+  // as the sweep ends, and a session table that never stalls
+  logic race_setup_done;
+  logic race_tick_beat;
+  logic [1:0] race_cmds;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      race_setup_done <= 1'b0;
+      race_tick_beat <= 1'b0;
+      race_cmds <= '0;
+    end else begin
+      race_setup_done <= race_setup_done || init_done;
+      if (tick.tvalid && tick.tready) begin
+        race_tick_beat <= !race_tick_beat;
+      end
+      if (cmd.valid && cmd.ready && race_cmds != 2'd3) begin
+        race_cmds <= race_cmds + 2'd1;
+      end
     end
   end
+
+  always_comb begin
+    assume (tick_price == '0 && cmd_price == '0);
+    assume (!tick_instr && !cmd_instr && !tick_side && !cmd_side);
+    assume (tick_last == race_tick_beat);
+    assume (hit_ready && done_ready);
+    if (rpt_valid) begin
+      assume (rpt_trg == trg_t'(watch_id));
+    end
+    if (cmd_valid) begin
+      assume (cmd_trg == watch_id && cmd_tmpl == 2'd0 && cmd_fires != 2'd0);
+      assume (cmd_cond == 3'(COND_EQ) && cmd_spec);
+      assume ((race_cmds == 2'd0) == (cmd_kind == 2'd0));
+      assume (race_cmds < 2'd2);
+    end
+    assume (install_valid == (init_done && !race_setup_done && !rst));
+    assume (bind_valid == install_valid);
+    assume (install_sid == '0 && install_gen == gen_t'(1) && install_active);
+    assume (install_burst == '0 && install_period == '0);
+    assume (bind_tmpl == '0 && bind_sid == '0 && bind_ctr_mask == '0);
+    assume (bind_len == TmplLenW'(1));
+  end
+
+`ifdef MZ_FV_RACE_SCRIPT
+  // Reach runs only: the ARM is offered as soon as the binding is in, and the
+  // second command as soon as the ARM has completed
+  logic race_arm_done;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      race_arm_done <= 1'b0;
+    end else if (done.valid && done.ready) begin
+      race_arm_done <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (cmd_valid == (race_setup_done && (race_cmds == 2'd0 ||
+                                              (race_cmds == 2'd1 && race_arm_done))));
+  end
+`endif
 `endif
 
   // Session table, template store and installs
@@ -448,6 +494,20 @@ module mz_trig_fv
   // Reach run: a DISARM of the watched trigger completes after its hit
   a_reach_disarm_after_hit :
   assert property (@(posedge clk) rst || !(watch_disarm_done && fired != '0));
+`endif
+
+`ifdef MZ_FV_REACH_LOST
+  // Reach run: a DISARM of the watched trigger ends LOST
+  a_reach_disarm_lost :
+  assert property (@(posedge clk) rst || !(watch_disarm_done &&
+                                           done.detail[1:0] == 2'(DISARM_LOST)));
+`endif
+
+`ifdef MZ_FV_REACH_WON
+  // Reach run: a DISARM of the watched trigger ends WON after one of its hits
+  a_reach_disarm_won :
+  assert property (@(posedge clk) rst || !(watch_disarm_done && fired != '0 &&
+                                           done.detail[1:0] == 2'(DISARM_WON)));
 `endif
 
 `ifdef MZ_FV_REACH_MODIFY
