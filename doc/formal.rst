@@ -47,36 +47,49 @@ Ticks, commands, installs, bindings and reports are free, with these assumptions
 
 The job runs 28 cycles with every input free, which covers one ARM, its first hits and the start of a second command, but no DISARM or MODIFY that completes after a hit of the same trigger. Those races are reached by race runs, which narrow the inputs with ``MZ_FV_RACE``:
 
-* commands name the watched trigger alone, on instrument 0 with template 0, at least one fire and a valid condition,
-* ticks use instrument 0, prices are 0 and 1, and installs and bindings name session 0 and template 0,
-* the session table takes every hit and completion at once and reports no fire, and there is no kill and no rate timer tick.
+* the watched trigger alone, on instrument 0, side 0 and price 0, with the condition EQ, header speculation, template 0 and 1 to 3 fires,
+* one ARM, then one DISARM or MODIFY, and no further command,
+* one install of session 0 without a rate limit and one binding of template 0, both in the cycle in which the initialization sweep ends,
+* ticks of two beats on instrument 0 at price 0, so every tick after the ARM hits,
+* a session table that takes every hit and completion at once and reports a fire of the watched trigger at any time while one is unreported, and no kill and no rate timer tick.
 
-Every input sequence of the race runs is one that the job also allows, so a race run adds depth and loses no property. The race runs are in ``formal/race/`` and are not part of ``make formal``, because they take too long for CI:
+A DISARM that ends WON after a hit needs that hit's fire to be reported before the DISARM enters the tick order, because WON means that no fire of the ID is outstanding. The race runs therefore let the session table report fires. Earlier race runs reported none, so they could not reach WON after a hit.
+
+Every input sequence of the race runs is one that the job also allows, so a race run adds depth and loses no property. Reach runs (``formal/race/trig_script.sby``, one task for each outcome) add ``MZ_FV_RACE_SCRIPT``, which offers the ARM as soon as the binding is in and the second command as soon as the ARM has completed, and assert that the outcome never happens, so a failing run gives the trace of the outcome. The race runs are in ``formal/race/`` and are not part of ``make formal``, because they take too long for CI:
 
 .. table:: Trigger race runs
 
-   ==============  ================  =============================================================================
-   Run             Engine            Result
-   ==============  ================  =============================================================================
-   ``trig_cover``  ``smtbmc yices``  ``c_watch_hit`` in step 19, ``c_watch_two_hits`` in step 21 and
-                                     ``c_disarm_after_hit`` in step 35. ``c_disarm_lost``,
-                                     ``c_disarm_won_after_hit`` and ``c_modify_after_hit`` were not reached
-                                     in steps 35 and 36, and the run was stopped in step 37 after 62 minutes.
-   ``trig_race``   ``abc bmc3``      Passed 28 cycles, 18 minutes of solver time, and was stopped in the 29th
-                                     cycle after 10 more minutes. It does not reach the races.
-   ==============  ================  =============================================================================
+   ===================  ================  ========================================================================
+   Run                  Engine            Result
+   ===================  ================  ========================================================================
+   ``trig_cover``       ``smtbmc yices``  Before reports were allowed: ``c_watch_hit`` in step 19,
+                                          ``c_watch_two_hits`` in step 21 and ``c_disarm_after_hit`` in step 35.
+                                          ``c_disarm_lost``, ``c_disarm_won_after_hit`` and
+                                          ``c_modify_after_hit`` were not reached in steps 35 and 36, and the run
+                                          was stopped in step 37 after 62 minutes. Not run again.
+   Reach, no script     ``abc bmc3``      ``trig_script`` without ``MZ_FV_RACE_SCRIPT``: no LOST, no WON after a hit and no MODIFY after a
+                                          hit within 27, 29 and 27 steps, when the runs were stopped after 30 to
+                                          43 minutes of solver time.
+   ``trig_script``      ``abc bmc3``      With the script: none of the three outcomes within 28 steps. The runs
+                                          were stopped in step 29 after 22 to 26 minutes of solver time.
+   ``trig_race``        ``abc bmc3``      Every property of the job on the race inputs, with reports: passed 30
+                                          cycles after 75 minutes of solver time, and was stopped in
+                                          the 31st cycle.
+   ===================  ================  ========================================================================
 
-In the cover trace of ``c_disarm_after_hit`` the ARM (two fires) is taken in step 5 and completes in step 19, the DISARM is taken in step 20, both fires hit in steps 28 and 31 while the DISARM reads the rows and waits to enter the tick order, and the DISARM completes with OK and the outcome EXHAUSTED, because both fires were reserved before it entered. This is the shortest race that the unit allows. A DISARM that finds a fire left (LOST or WON) and a MODIFY that completes after a hit need the hit to land between the command's row read and its entry into the tick order with a fire left, and a MODIFY is held back while a hit of its trigger is still queued. Neither was reached within 36 steps.
+Reach runs that skip the first 29 steps (``abc bmc3 -S 30`` on the same tasks) were also started, so that the solver looks for the outcome only from step 30 on. In each of the three, step 30 had no trace after 29 minutes of solver time, and the runs were then stopped. The outcomes need at least 35 cycles (below), so none of the reach runs went deep enough to find them. The reach runs for LOST, WON after a hit and MODIFY after a hit therefore still have no trace, and these outcomes are not shown to be reachable by a formal run.
 
-The properties themselves are therefore proved only to 28 cycles, which is short of every race. The DISARM race reached by the cover trace is checked by the same assertions in the trigger checker in simulation, together with the outcomes that the cover run did not reach (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``). ``trig_race`` keeps the depth of 36 that the races need, for a run on an idle machine.
+In the earlier cover trace of ``c_disarm_after_hit`` the ARM (two fires) is taken in step 5 and completes in step 19, the DISARM is taken in step 20, both fires hit in steps 28 and 31 while the DISARM reads the rows and waits to enter the tick order, and the DISARM completes with OK and the outcome EXHAUSTED, because both fires were reserved before it entered. The unit takes one command at a time, so a DISARM or MODIFY that completes after a hit of its own trigger needs at least 35 cycles from reset, and a MODIFY is also held back while a hit of its trigger is still queued.
 
-These runs were made on the development machine at a load average of 50 to 90 on 8 cores.
+The properties on every input are therefore proved to 28 cycles and on the race inputs to 30, which is short of every race. The races are checked by the same assertions in the trigger checker in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``). ``trig_race`` keeps the depth of 36 that the races need, for a run on an idle machine.
+
+These runs were made on the development machine at a load average of 60 to 117 on 8 cores, where a solver process got between a tenth and a half of a core, so the solver times above are far shorter than the wall-clock times.
 
 The properties are stated at the ports, so the forwarding of updates into the compare stage left them unchanged. The last run, on the RTL as committed, passed after 1,748 s in ``make formal`` on a loaded machine (see `Jobs`_), and the job's time limit is 3,600 s.
 
 To keep the run short, ticks and ARMs use two instruments (0 and 1) and prices from -4 to 3, fires are 0 to 3 per ARM, and trigger IDs and templates are within the build. At the formal size every instrument falls into the same bucket of each bank, so these are enough to fill the ways and to make every price condition true or false. They do not reach the CAM. Each trigger ID has at most one entry, and the four bank places can hold an entry for each of the 4 IDs, so an ARM always finds a free way and no entry is ever placed in the CAM or drained from it. This follows from the sizes and was not shown by a cover run.
 
-Left out: sequences longer than 28 cycles, and with them every DISARM and MODIFY that completes after a hit of the same trigger (the cover run reaches one, but no run proves the properties that deep), moves from the CAM into bucket ways after a DISARM, and the rate limiter past its first timer tick.
+Left out: sequences longer than 28 cycles (30 on the race inputs), and with them every DISARM and MODIFY that completes after a hit of the same trigger (the cover run reaches EXHAUSTED, but no run proves the properties that deep, and LOST, WON after a hit and MODIFY after a hit are not reached), moves from the CAM into bucket ways after a DISARM, and the rate limiter past its first timer tick.
 
 Sequence and record numbers
 ===========================
@@ -183,7 +196,13 @@ Two jobs close by k-induction (``rtx_ring_addr`` and ``txb_tvalid_ctrl``). The b
                                                          ``mz_txb_tls`` to the head frame and its read epoch, and the
                                                          hold of the watched slot to the frames taken, which are not
                                                          written.
+   ``rtx_ring_hold``   ``abc pdr``, 24 minutes of wall   Not decided, at frame 7 when it was stopped (7 minutes of
+                       time                              solver time).
+   ``trig_fires``      ``abc pdr`` on the race inputs    Not decided, at frame 18 when it was stopped after 46
+                       (``MZ_FV_RACE``)                  minutes of wall time.
    ==================  ================================  ===============================================================
+
+The last two rows were run later, at a load average of 60 to 117 on 8 cores. No strengthening invariants are written for any bounded job, so each stays bounded at the depth given under `Jobs`_, and the section of each job says what that depth reaches.
 
 Record nonce
 ============
@@ -195,6 +214,15 @@ A TLS record is encrypted with the keystream of its session key and its record n
 * The read and the encryption. ``txb_nonce`` proves on the frame builder that every byte of ciphertext on the MAC port is encrypted with the keystream block made for the frame's session and record, in the variant that the frame took, and that an aborted fire puts no byte of ciphertext on the port. The checker of the frame builder asserts the same in simulation (``a_ks_own_record``, ``a_cipher_own_block`` and ``a_fire_abort_before_cipher``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
 
 Together, a record number that reaches the wire was taken by exactly one committed frame of its session (``sess_rec``), its keystream sits in its own slot under the current generation until the frame has read it (``aes_ks_nonce``), and the frame encrypts with exactly that keystream (``txb_nonce``). A fire that aborts leaves no ciphertext, so its number may be used again by the second variant of the next fire. The harness of ``txb_nonce`` models that choice, but its depth does not reach a second variant.
+
+The property is not proved end to end. The unit that joins the session table, the keystream buffer, the cipher jobs of host records and the frame builder is the top level, and the largest part proven is the three unit proofs above, each bounded and each joined to the others only through assumed contracts. What they leave open, and what only simulation checks with the concurrent assertions of the checkers (``a_rec_in_order`` and ``a_seq_contiguous`` in the session table's checker, ``a_ks_own_record``, ``a_ks_not_rewritten``, ``a_cipher_own_block`` and ``a_fire_abort_before_cipher`` in the frame builder's), is:
+
+* host records, whose record numbers ``sess_rec`` checks only for the fires its 11 cycles reach (the first host segment commits after 17 cycles), and whose keystream jobs no proof covers,
+* the second variant of a fire after an aborted lead, which ``txb_nonce`` models but does not reach in 17 cycles,
+* second fires and fires after a reinstall, which none of the bounded runs reaches,
+* the start rule of a fire and the slot status that the session table keeps, which ``aes_ks_nonce`` and ``txb_nonce`` assume.
+
+A proof of the start rule on the session table would need a model of the GHASH unit's slot bits and of the keystream buffer's built reports in the session harness, whose inputs for them are free today. It was not written.
 
 Keystream buffer
 ----------------
