@@ -341,6 +341,14 @@ Synthesis, flow and sign-off (s)                97, 2,205 and 21
 The equivalence check of the routed ``mz_rx`` was still searching after
 1,080 s of its 3,600 s budget when it was stopped.
 
+On the RTL of commit 29fdcaf the synthesized netlist of ``mz_rx`` (``make
+pnr-synth PNR_TOP=mz_rx NPROC=2``) was proved equal to the RTL with the
+reset named and unknown RTL values matching any netlist value, in 554 s.
+That check ran ``EQUIV_CHECK`` by hand on the synthesized netlist, because
+no new layout of ``mz_rx`` had finished. A new layout of ``mz_rx`` on that RTL
+was started and stopped in the clock tree step after 30 minutes at a load
+average of 80 to 100, because it could not finish in the time available.
+
 Earlier attempts
 ~~~~~~~~~~~~~~~~
 
@@ -393,21 +401,34 @@ shorts (60 of them).
 Units not laid out
 ------------------
 
-``mz_tmpl`` was synthesized at the layout size (``make pnr-synth
-PNR_TOP=mz_tmpl NPROC=2``) and not laid out. The run time of its flow is
-estimated from ``mz_txb``, ``mz_tmr`` and ``mz_host``, which took 23 to 33 ms
-of flow time per synthesized cell on the shared machine.
+``mz_tmpl``, ``mz_ghash`` and ``mz_trig`` were synthesized at the layout size
+(``make pnr-synth PNR_TOP=UNIT NPROC=2``) and not laid out. The run time of
+a flow is estimated from ``mz_txb``, ``mz_tmr`` and ``mz_host``, which took
+23 to 33 ms of flow time per synthesized cell on the shared machine. The
+second layout of ``mz_rtx`` took 83 ms per cell at a load average of 60 to
+97, so on a loaded machine the times can be two to three times longer.
 
-=============  ===========  ==========  =====================
-Unit           Cells        Area (um²)  Estimated flow time
-=============  ===========  ==========  =====================
-``mz_tmpl``    167,479      36,098.2    66 to 94 min
-=============  ===========  ==========  =====================
+=============  ===========  ==========  ===========  ===============  ===================  =========
+Unit           Cells        Area (um²)  Setup slack  Synthesis (s)    Estimated flow time  RTL
+                                        (ps)
+=============  ===========  ==========  ===========  ===============  ===================  =========
+``mz_tmpl``    167,479      36,098.2                                  66 to 94 min
+``mz_ghash``   264,157      46,727.1    +58          1,062            101 to 145 min       29fdcaf
+``mz_trig``    140,390      28,071.0    +2           854              54 to 77 min         29fdcaf
+=============  ===========  ==========  ===========  ===============  ===================  =========
+
+The setup slack is the estimate of the layout in the synthesis log
+(``FLOW-040``), which includes wires, clock tree and port buffers. ``mz_trig``
+meets the clock by 2 ps on that estimate, far short of the 50 ps margin
+that a unit keeps, so its layout may miss setup at WC. Both flows were
+started and stopped during floorplanning, because on the loaded machine
+(load average 95 to 117) they would have run far past the time available.
+The flow of ``mz_trig`` had taken 26 minutes to reach the tap cells, of
+which floorplanning took 562 s.
 
 ``mz_tmpl`` is larger than ``mz_aes``, so ``mz_aes`` was laid out first. The
 same estimate gave ``mz_aes`` 46 to 66 minutes, and its flow took 53.
-``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not synthesized at the layout
-size.
+``mz_sess`` was not synthesized at the layout size.
 
 Register-file pins
 ------------------
@@ -490,9 +511,9 @@ What was not run
 ----------------
 
 - ``mz_tmpl``, ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not laid out, and
-  ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not synthesized at the layout
-  size. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed, and
-  the whole block was not laid out.
+  ``mz_sess`` was not synthesized at the layout size. ``make pnr`` over all
+  of ``PNR_UNITS`` has therefore not passed, and the whole block was not laid
+  out.
 - The equivalence check of ``mz_rx`` has no answer and that of ``mz_aes`` did
   not finish. Neither was run again with the reset named, because both need
   a new layout of the unit (37 and 53 minutes of flow before), which did not
