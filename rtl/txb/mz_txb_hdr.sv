@@ -61,6 +61,30 @@ module mz_txb_hdr
     return plain[16] ? plus_one[15:0] : plain[15:0];
   endfunction
 
+  // Ones' complement add of two 16-bit words. The end-around carry into each
+  // bit is the generate of the whole ring of 16 bits below it, formed by a
+  // cyclic prefix tree, so no carry ripples and no second add is needed.
+  // All-propagate words give 0xffff, as the fold above does.
+  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
+    logic [15:0] gen;
+    logic [15:0] prop;
+    logic [15:0] half;
+    logic [15:0] next_gen;
+    logic [15:0] next_prop;
+    half = a ^ b;
+    gen  = a & b;
+    prop = half;
+    for (int span = 1; span < 16; span = span * 2) begin
+      for (int i = 0; i < 16; i++) begin
+        next_gen[i]  = gen[i] | (prop[i] & gen[(i+16-span)%16]);
+        next_prop[i] = prop[i] & prop[(i+16-span)%16];
+      end
+      gen  = next_gen;
+      prop = next_prop;
+    end
+    return half ^ {gen[14:0], gen[15]};
+  endfunction
+
   // Captured job fields
   logic [47:0] dst_mac_q;
   logic [47:0] src_mac_q;
@@ -191,8 +215,8 @@ module mz_txb_hdr
   (* keep *)logic [15:0] csum_late;
   (* keep *)logic [15:0] csum_kept;
 
-  assign csum_late = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(late_sum));
-  assign csum_kept = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(pay_sum_q));
+  assign csum_late = ~ones_add(tcp_hdr_sum_q, late_sum);
+  assign csum_kept = ~ones_add(tcp_hdr_sum_q, pay_sum_q);
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
