@@ -38,7 +38,9 @@ module mz_txb
 
   // Header slots
   logic [Slots-1:0] slot_load;
+  logic [Slots-1:0] slot_capture;
   logic [Slots-1:0] slot_sum_load;
+  logic [Slots-1:0] slot_sum_write;
   logic [Slots-1:0][15:0] slot_sum;
   logic [Slots-1:0] slot_late_load;
   logic [Slots-1:0][15:0] slot_late_sum;
@@ -57,6 +59,7 @@ module mz_txb
         .clk(clk),
         .rst(rst),
         .load(slot_load[i]),
+        .capture(slot_capture[i]),
         .dst_mac(job.dst_mac),
         .src_mac(job.src_mac),
         .vlan_en(job.vlan_en),
@@ -77,6 +80,7 @@ module mz_txb
         .tsecr(job.tsecr),
         .pay_len(job.pay_len),
         .pay_sum_load(slot_sum_load[i]),
+        .pay_sum_write(slot_sum_write[i]),
         .pay_sum(slot_sum[i]),
         .late_sum_load(slot_late_load[i]),
         .late_sum(slot_late_sum[i]),
@@ -198,7 +202,6 @@ module mz_txb
   logic [47:0] frame_tod;
   logic copy_push;
   logic [RoomW-1:0] copy_inflight;
-  logic [RoomW-1:0] copy_pending;
   logic [15:0] ring_room_bulk;
   logic ring_room_fire;
   logic verdict_valid;
@@ -211,6 +214,7 @@ module mz_txb
   logic pay_pop;
   logic pay_pop_ahead;
   logic [MacDataW/8-1:0] pay_keep;
+  logic [3:0] pay_bytes;
   logic pay_first;
   logic pay_last;
   logic gen_end;
@@ -267,7 +271,9 @@ module mz_txb
       .tls_pay_valid(tls_pay_valid),
       .tls_pay_data(tls_pay_data),
       .slot_load(slot_load),
+      .slot_capture(slot_capture),
       .slot_sum_load(slot_sum_load),
+      .slot_sum_write(slot_sum_write),
       .slot_sum(slot_sum),
       .slot_late_load(slot_late_load),
       .slot_late_sum(slot_late_sum),
@@ -320,7 +326,8 @@ module mz_txb
       .ring_room_bulk(ring_room_bulk),
       .ring_room_fire(ring_room_fire),
       .copy_inflight(copy_inflight),
-      .copy_pending(copy_pending)
+      .copy_beat(pay_bytes),
+      .copy_ahead(pay_pop_ahead && frame_copy)
   );
 
   // Ring copy of the payload as it is sent
@@ -332,17 +339,16 @@ module mz_txb
       .clk(clk),
       .rst(rst),
       .push(copy_push),
-      .push_ahead(pay_pop_ahead && frame_copy),
       .first(pay_first),
       .last(pay_last),
       .keep(pay_keep),
+      .beat_bytes(pay_bytes),
       .data(pay_data),
       .sid(frame_sid),
       .seq(frame_seq),
       .len(16'(frame_pay_len)),
       .full(copy_block),
       .inflight(copy_inflight),
-      .pending(copy_pending),
       .room_bulk(ring_room_bulk),
       .room_fire(ring_room_fire),
       .ring_wr(ring_wr)
@@ -424,6 +430,7 @@ module mz_txb
       .pay_pop(pay_pop),
       .pay_pop_ahead(pay_pop_ahead),
       .pay_keep(pay_keep),
+      .pay_bytes(pay_bytes),
       .pay_first(pay_first),
       .pay_last(pay_last),
       .active(active),

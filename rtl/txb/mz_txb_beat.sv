@@ -34,6 +34,7 @@ module mz_txb_beat
     output logic pay_pop,
     output logic pay_pop_ahead,
     output logic [MacDataW/8-1:0] pay_keep,
+    output logic [3:0] pay_bytes,
     output logic pay_first,
     output logic pay_last,
 
@@ -168,8 +169,10 @@ module mz_txb_beat
   assign pay_pop = gen && need_pay && !abort;
 
   // Payload pop as if the MAC took the held beat, which keeps the ready of the
-  // MAC off the ring room sums
-  assign pay_pop_ahead = gen_ahead && need_pay && !abort;
+  // MAC off the ring room sums. A frame's first beat never carries payload, so
+  // the pop is written for an active frame, which also keeps the start off
+  // those sums.
+  assign pay_pop_ahead = active && in_ready && !stall && need_pay && !abort;
 
   // Beat contents
   logic [MacDataW-1:0] beat_data;
@@ -201,6 +204,15 @@ module mz_txb_beat
 
   // Payload beat bookkeeping for the ring copy
   assign pay_keep = (pleft >= LenW'(Lanes)) ? '1 : Lanes'({Lanes{1'b1}} >> (LenW'(Lanes) - pleft));
+
+  // Bytes of the payload beat, from both candidates of the bytes left, so
+  // that the ring room sums start from registers
+  logic [3:0] bytes_active;
+  logic [3:0] bytes_first;
+
+  assign bytes_active = (pay_left >= LenW'(Lanes)) ? 4'(Lanes) : 4'(pay_left);
+  assign bytes_first = (pay_len >= LenW'(Lanes)) ? 4'(Lanes) : 4'(pay_len);
+  assign pay_bytes = active ? bytes_active : bytes_first;
   assign pay_first = (pleft == pay_len);
   assign pay_last = (pleft <= LenW'(Lanes));
 

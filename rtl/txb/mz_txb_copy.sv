@@ -10,20 +10,18 @@ module mz_txb_copy
 
     // Payload beat of the head frame as it is sent
     input logic push,
-    input logic push_ahead,
     input logic first,
     input logic last,
     input logic [MacDataW/8-1:0] keep,
+    input logic [3:0] beat_bytes,
     input logic [MacDataW-1:0] data,
     input sid_t sid,
     input seq_t seq,
     input logic [15:0] len,
     output logic full,
 
-    // Bytes pushed and not yet taken by the ring writer, before and after this
-    // cycle's push. The later count takes a beat held only by the MAC as pushed.
+    // Bytes pushed and not yet taken by the ring writer
     output logic [RoomW-1:0] inflight,
-    output logic [RoomW-1:0] pending,
     output logic [15:0] room_bulk,
     output logic room_fire,
 
@@ -35,7 +33,6 @@ module mz_txb_copy
   logic empty;
   logic accept;
   logic [CopyW-1:0] head;
-  logic [3:0] push_bytes;
   logic [3:0] accept_bytes;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] count;
@@ -63,24 +60,25 @@ module mz_txb_copy
   assign room_bulk = ring_wr.room_bulk;
   assign room_fire = ring_wr.room_fire;
 
-  // Count bytes on their way to the ring writer. The count less the head's
-  // bytes is formed whole and the writer's ready picks it at the end, because
-  // the ready settles late. The room count takes a beat held only by the MAC
-  // as pushed, which keeps the MAC's ready off the room sums.
-  logic [RoomW-1:0] pushed;
-  (* keep *)logic [RoomW-1:0] pushed_less;
+  // Count bytes on their way to the ring writer. Every count with and without
+  // this cycle's beat and the head's bytes is formed whole, and the push and
+  // the writer's ready pick one at the end, because both settle late.
+  (* keep *)logic [RoomW-1:0] with_beat;
+  (* keep *)logic [RoomW-1:0] with_beat_less;
+  (* keep *)logic [RoomW-1:0] less_head;
 
-  assign push_bytes = push ? 4'($countones(keep)) : 4'd0;
   assign accept_bytes = 4'($countones(ring_wr.keep));
-  assign pushed = inflight + RoomW'(push_bytes);
-  assign pushed_less = pushed - RoomW'(accept_bytes);
-  assign pending = inflight + (push_ahead ? RoomW'($countones(keep)) : '0);
+  assign with_beat = inflight + RoomW'(beat_bytes);
+  assign with_beat_less = with_beat - RoomW'(accept_bytes);
+  assign less_head = inflight - RoomW'(accept_bytes);
 
   always_ff @(posedge clk) begin
     if (rst) begin
       inflight <= '0;
-    end else begin
-      inflight <= accept ? pushed_less : pushed;
+    end else if (push) begin
+      inflight <= accept ? with_beat_less : with_beat;
+    end else if (accept) begin
+      inflight <= less_head;
     end
   end
 endmodule

@@ -30,7 +30,9 @@ module mz_txb_ctl
 
     // Header slots
     output logic [1:0] slot_load,
+    output logic [1:0] slot_capture,
     output logic [1:0] slot_sum_load,
+    output logic [1:0] slot_sum_write,
     output logic [1:0][15:0] slot_sum,
     output logic [1:0] slot_late_load,
     output logic [1:0][15:0] slot_late_sum,
@@ -87,11 +89,13 @@ module mz_txb_ctl
     output logic drop,
     input  logic drop_room,
 
-    // Ring room and the bytes still on their way to the ring writer
+    // Ring room, the bytes still on their way to the ring writer, the bytes of
+    // this cycle's payload beat and whether that beat is pushed
     input logic [15:0] ring_room_bulk,
     input logic ring_room_fire,
     input logic [RoomW-1:0] copy_inflight,
-    input logic [RoomW-1:0] copy_pending
+    input logic [3:0] copy_beat,
+    input logic copy_ahead
 );
   localparam int unsigned Slots = 2;
   localparam int unsigned JobIds = 2 ** JobIdW;
@@ -199,10 +203,24 @@ module mz_txb_ctl
   logic unused_alt_rec;
   assign unused_alt_rec = ^job.alt_rec_seq[RecW-1:1];
 
+  // Flag each ID a cycle before its tag is due, so that only the tag port's
+  // valid and ID are left in front of the wide loads of an arrival
+  logic [PrepIds-1:0] prep_due;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      prep_due <= '0;
+    end else begin
+      for (int p = 0; p < PrepIds; p++) begin
+        prep_due[p] <= !(tpl_rd.prep_taken && (tpl_rd.prep_id == prep_id_t'(p))) &&
+            prep_fix[p] && !prep_done[p] && (prep_age[p] == AgeW'(mz_ghash_pkg::FixLatency - 2));
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < PrepIds; p++) begin
-      prep_arrive[p] = tag.valid && (tag.id == job_id_t'(p)) && prep_fix[p] && !prep_done[p] &&
-          (prep_age[p] == AgeW'(mz_ghash_pkg::FixLatency - 1));
+      prep_arrive[p] = tag.valid && (tag.id == job_id_t'(p)) && prep_due[p];
     end
   end
 
@@ -302,7 +320,36 @@ module mz_txb_ctl
       .count(info_count)
   );
 
-  // Payload sums for the TCP checksum
+  // Payload sums for the TCP checksum. A free tail slot writes the offered
+  // job's sum in every cycle, taken or not, so that the late accept only
+  // reaches the valid bit. The slot is written again in the cycle it loads.
+  // The tag of a TLS fire is looked up for both variants, and the variant's
+  // pick comes last.
+  prep_id_t offer_id[2];
+  // Arrivals for the offered job and for each slot are decoded from the tag
+  // port apart, so that the wide loads of the ID buffers stay off these picks
+  (* keep *) logic [1:0] offer_arrive;
+  (* keep *) logic [Slots-1:0] slot_arrive;
+  logic [1:0] offer_stale;
+  logic [1:0][15:0] offer_tag_sum;
+  logic [15:0] offer_sum;
+
+  assign offer_id[0] = job.prep_id;
+  assign offer_id[1] = job.prep_alt_id;
+
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      offer_arrive[v]  = tag.valid && (tag.id == job_id_t'(offer_id[v])) && prep_due[offer_id[v]];
+      offer_stale[v]   = offer_arrive[v] ? tag.stale : prep_stale[offer_id[v]];
+      offer_tag_sum[v] = '0;
+      if (job_fire && (job.mode != MODE_TCP) && (prep_done[offer_id[v]] || offer_arrive[v]) &&
+          !offer_stale[v]) begin
+        offer_tag_sum[v] = offer_arrive[v] ? tag.tcp_sum : prep_sum[offer_id[v]];
+      end
+    end
+    offer_sum = (job.kind == JOB_RESEND) ? job.pay_sum : offer_tag_sum[use_alt];
+  end
+
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       slot_load[i] = accept && (tail == 1'(i));
@@ -310,7 +357,6 @@ module mz_txb_ctl
       slot_sum[i] = '0;
       if (slot_load[i] && (job.kind == JOB_RESEND)) begin
         slot_sum_load[i] = 1'b1;
-        slot_sum[i] = job.pay_sum;
       end else if (slot_load[i] && (job.kind == JOB_CTRL)) begin
         slot_sum_load[i] = 1'b1;
       end else if (tpl_rd.info_valid && (info_slot == 1'(i)) && !tls_q[i]) begin
@@ -323,14 +369,27 @@ module mz_txb_ctl
         slot_sum_load[i] = 1'b1;
         slot_sum[i] = stage_done_sum;
       end
+      slot_sum_write[i] = slot_sum_load[i];
+      if (!occ[i]) begin
+        slot_sum_write[i] = job.valid && (tail == 1'(i));
+        slot_sum[i] = offer_sum;
+      end
     end
   end
 
-  // Template and tag sums, which also go straight to the checksum
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      slot_arrive[i] = tag.valid && (tag.id == job_id_t'(pid_q[i])) && prep_due[pid_q[i]];
+    end
+  end
+
+  // Template and tag sums, which also go straight to the checksum. A tag
+  // that arrives with the job's accept goes by the payload sum, so only an
+  // occupied slot is looked at here.
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       slot_late_load[i] = (tpl_rd.info_valid && (info_slot == 1'(i)) && !tls_q[i]) ||
-          (tag_take[i] && tag_now[i] && !slot_load[i] && !tag.stale);
+          (occ[i] && tls_q[i] && !tag_got[i] && slot_arrive[i] && !tag.stale);
       slot_late_sum[i] = tls_q[i] ? tag.tcp_sum : tpl_rd.info_sum;
     end
   end
@@ -409,7 +468,7 @@ module mz_txb_ctl
     for (int i = 0; i < Slots; i++) begin
       if (rst) begin
         kill_q[i] <= 1'b0;
-      end else if (slot_load[i]) begin
+      end else if (slot_capture[i]) begin
         kill_q[i] <= cfg.kill_all || kill_vec[job.sid];
       end else begin
         kill_q[i] <= cfg.kill_all || kill_vec[sid_q[i]];
@@ -459,8 +518,8 @@ module mz_txb_ctl
         tag_take[i] = job_fire && (job.mode != MODE_TCP) &&
             (prep_done[job_pid] || prep_arrive[job_pid]);
       end else begin
-        tag_now[i]  = prep_arrive[pid_q[i]];
-        tag_take[i] = occ[i] && tls_q[i] && !tag_got[i] && prep_arrive[pid_q[i]];
+        tag_now[i]  = slot_arrive[i];
+        tag_take[i] = occ[i] && tls_q[i] && !tag_got[i] && slot_arrive[i];
       end
     end
   end
@@ -479,10 +538,23 @@ module mz_txb_ctl
     end
   end
 
+  // A free tail slot writes the offered fire's tag in every cycle, as with the
+  // payload sums, and tag_got alone waits for the accept. An occupied slot
+  // takes its tag only as it arrives.
+  logic [1:0][127:0] offer_tag;
+
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      offer_tag[v] = offer_arrive[v] ? tag.gcm_tag : prep_tag[offer_id[v]];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (tag_take[i]) begin
-        tag_q[i] <= tag_now[i] ? tag.gcm_tag : prep_tag[take_pid[i]];
+      if (!occ[i]) begin
+        tag_q[i] <= offer_tag[use_alt];
+      end else if (tls_q[i] && !tag_got[i] && slot_arrive[i]) begin
+        tag_q[i] <= tag.gcm_tag;
       end
     end
   end
@@ -494,7 +566,7 @@ module mz_txb_ctl
       pay_lead <= '0;
     end else begin
       for (int i = 0; i < Slots; i++) begin
-        if (slot_load[i]) begin
+        if (slot_capture[i]) begin
           pay_lead[i] <= 1'b0;
         end else if (occ[i] && (prep_age[pid_q[i]] >= AgeW'(PayLead))) begin
           pay_lead[i] <= 1'b1;
@@ -566,56 +638,136 @@ module mz_txb_ctl
   end
 
   // Ring copy of the payload as it is sent
-  logic [RoomW-1:0] pending;
-
   assign frame_sid = sid_q[head];
   assign frame_seq = seq_q[head];
   assign frame_pay_sum = pay_sum_q[head];
   assign frame_ctr_mask = ctr_mask_q[head];
   assign frame_tod = tod_q[head];
   assign frame_kind = head_kind;
-  assign pending = copy_pending;
 
   // Ring room left for the next job once the taken jobs have copied their payloads. The
   // frame on the wire counts whole, although part of it already sits in the FIFO. No room
   // is shown while the next job would find no free slot, so that a host segment is only
   // taken when it can move on at once and never holds a fire back in the session unit.
-  // Both outcomes of this cycle's job are worked out, and the job's accept
-  // picks one at the end, because the accept settles late.
-  logic [RoomW-1:0] queued_copy;
-  logic [RoomW-1:0] queued_with_job;
+  // Every outcome of this cycle's job and of this cycle's payload beat is worked out, and
+  // the job's accept and the beat's push pick one at the end, because both settle late.
+  localparam int unsigned DiffW = RoomW + 3;
+
+  // Sum of two words and a carry by a parallel prefix tree. Synthesis keeps
+  // the tree, where it would build a ripple adder from a plain sum on these
+  // late paths.
+  function automatic logic [DiffW-1:0] prefix_add(input logic [DiffW-1:0] a,
+                                                  input logic [DiffW-1:0] b, input logic carry);
+    logic [DiffW-1:0] gen;
+    logic [DiffW-1:0] prop;
+    logic [DiffW-1:0] half;
+    logic [DiffW-1:0] next_gen;
+    logic [DiffW-1:0] next_prop;
+    half = a ^ b;
+    gen = a & b;
+    prop = half;
+    gen[0] = gen[0] | (prop[0] & carry);
+    for (int span = 1; span < DiffW; span = span * 2) begin
+      next_gen  = gen;
+      next_prop = prop;
+      for (int i = span; i < DiffW; i++) begin
+        next_gen[i]  = gen[i] | (prop[i] & gen[i-span]);
+        next_prop[i] = prop[i] & prop[i-span];
+      end
+      gen  = next_gen;
+      prop = next_prop;
+    end
+    return half ^ {gen[DiffW-2:0], carry};
+  endfunction
+
+  // One carry-save step. The free low bit of the carry word takes a 1.
+  function automatic logic [1:0][DiffW-1:0] save_add(
+      input logic [DiffW-1:0] a, input logic [DiffW-1:0] b, input logic [DiffW-1:0] c);
+    logic [1:0][DiffW-1:0] result;
+    logic [DiffW-2:0] majority;
+    majority  = (DiffW - 1)'((a & b) | (a & c) | (b & c));
+    result[0] = a ^ b ^ c;
+    result[1] = {majority, 1'b1};
+    return result;
+  endfunction
+
+  // Room in the ring copy FIFO less the bytes in flight, this cycle's beat,
+  // the payloads of both slots and a job's payload, 0 when none is left. Each
+  // subtrahend enters inverted, the four carry-save steps add 4 in their free
+  // low bits, and the carry into the prefix sum adds one more, so bulk less
+  // the bytes less one gives the sign apart from the room itself. The late
+  // terms enter last.
+  function automatic logic [15:0] room_after(
+      input logic [15:0] bulk, input logic [RoomW-1:0] base, input logic [15:0] first_len,
+      input logic [15:0] second_len, input logic [3:0] beat_bytes, input logic [15:0] job_len);
+    logic [1:0][DiffW-1:0] step_one;
+    logic [1:0][DiffW-1:0] step_two;
+    logic [1:0][DiffW-1:0] step_three;
+    logic [1:0][DiffW-1:0] step_four;
+    logic [DiffW-1:0] short_by_one;
+    logic [15:0] room;
+    step_one = save_add(~DiffW'(base), ~DiffW'(first_len), ~DiffW'(second_len));
+    step_two = save_add(step_one[0], step_one[1], DiffW'(bulk));
+    step_three = save_add(step_two[0], step_two[1], ~DiffW'(beat_bytes));
+    step_four = save_add(step_three[0], step_three[1], ~DiffW'(job_len));
+    short_by_one = prefix_add(step_four[0], step_four[1], 1'b0);
+    room = 16'(prefix_add(step_four[0], step_four[1], 1'b1));
+    return short_by_one[DiffW-1] ? 16'd0 : room;
+  endfunction
+
+  logic [Slots-1:0][15:0] slot_copy_len;
+  logic [15:0] job_copy_len;
   logic free_kept;
   logic free_taken;
-  // Keep both rooms whole, or synthesis shares one subtractor between them
-  // and feeds the late accept into its carry chain
-  (* keep *) logic [15:0] room_kept;
-  (* keep *) logic [15:0] room_taken;
+  // Keep every room whole, or synthesis shares logic between them and feeds
+  // the late picks into their carry chains
+  (* keep *) logic [1:0][15:0] room_kept;
+  (* keep *) logic [1:0][15:0] room_taken;
 
-  always_comb begin
-    queued_copy = pending;
+  // Keep each slot's copy length in a register of its own, set with the job
+  // and cleared as the slot frees, so that the rooms start from registers
+  always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (occ[i] && slot_copy[i]) begin
-        queued_copy = queued_copy + RoomW'(pay_len_q[i]);
+      if (rst) begin
+        slot_copy_len[i] <= '0;
+      end else if (slot_load[i]) begin
+        slot_copy_len[i] <= job_copy_len;
+      end else if (slot_free[i]) begin
+        slot_copy_len[i] <= '0;
       end
-    end
-    queued_with_job = queued_copy;
-    if (job_fire || (job.kind == JOB_HOST_SEG)) begin
-      queued_with_job = queued_copy + RoomW'(job.pay_len);
     end
   end
 
+  assign job_copy_len = (job_fire || (job.kind == JOB_HOST_SEG)) ? job.pay_len : '0;
   assign free_kept = !(occ[tail] && !slot_free[tail]);
   assign free_taken = !(occ[!tail] && !slot_free[!tail]);
-  assign room_kept = (free_kept && (RoomW'(ring_room_bulk) > queued_copy)) ?
-      16'(RoomW'(ring_room_bulk) - queued_copy) : '0;
-  assign room_taken = (free_taken && (RoomW'(ring_room_bulk) > queued_with_job)) ?
-      16'(RoomW'(ring_room_bulk) - queued_with_job) : '0;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      room_kept[b] = free_kept ? room_after(
+        ring_room_bulk,
+        copy_inflight,
+        slot_copy_len[0],
+        slot_copy_len[1],
+        (b == 1) ? copy_beat : '0,
+        '0
+      ) : '0;
+      room_taken[b] = free_taken ? room_after(
+        ring_room_bulk,
+        copy_inflight,
+        slot_copy_len[0],
+        slot_copy_len[1],
+        (b == 1) ? copy_beat : '0,
+        job_copy_len
+      ) : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
       job.copy_room <= '0;
     end else begin
-      job.copy_room <= accept ? room_taken : room_kept;
+      job.copy_room <= accept ? room_taken[copy_ahead] : room_kept[copy_ahead];
     end
   end
 
@@ -701,7 +853,7 @@ module mz_txb_ctl
     for (int i = 0; i < Slots; i++) begin
       if (rst) begin
         stop_q[i] <= 1'b0;
-      end else if (slot_load[i]) begin
+      end else if (slot_capture[i]) begin
         stop_q[i] <= (job.kind != JOB_RAW) && stop_vec[job.sid];
       end else begin
         stop_q[i] <= (kind_q[i] != JOB_RAW) && stop_vec[sid_q[i]];
@@ -743,6 +895,15 @@ module mz_txb_ctl
       flushing <= 1'b0;
     end else if (flush_start) begin
       flushing <= 1'b1;
+    end
+  end
+
+  // A free tail slot captures the offered job's fields in every cycle, so
+  // that the late accept only reaches the state bits. Nothing reads a free
+  // slot's fields.
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      slot_capture[i] = !occ[i] && (tail == 1'(i));
     end
   end
 
@@ -802,7 +963,7 @@ module mz_txb_ctl
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (slot_load[i]) begin
+      if (slot_capture[i]) begin
         id_q[i] <= job.id;
         kind_q[i] <= job.kind;
         sid_q[i] <= job.sid;
@@ -819,10 +980,8 @@ module mz_txb_ctl
         ctr_mask_q[i] <= tpl_rd.info_ctr_mask;
         tod_q[i] <= tpl_rd.info_tod_bcd;
       end
-      if (slot_sum_load[i]) begin
+      if (slot_sum_write[i]) begin
         pay_sum_q[i] <= slot_sum[i];
-      end else if (slot_load[i]) begin
-        pay_sum_q[i] <= '0;
       end
     end
   end

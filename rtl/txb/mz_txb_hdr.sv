@@ -8,6 +8,7 @@ module mz_txb_hdr
     input logic clk,
     input logic rst,
     input logic load,
+    input logic capture,
     input logic [47:0] dst_mac,
     input logic [47:0] src_mac,
     input logic vlan_en,
@@ -28,6 +29,7 @@ module mz_txb_hdr
     input logic [31:0] tsecr,
     input logic [15:0] pay_len,
     input logic pay_sum_load,
+    input logic pay_sum_write,
     input logic [15:0] pay_sum,
     input logic late_sum_load,
     input logic [15:0] late_sum,
@@ -107,8 +109,10 @@ module mz_txb_hdr
   logic [15:0] pay_len_q;
   logic [15:0] pay_sum_q;
 
+  // Fields are captured while the slot is free and offered a job, and load
+  // marks the one taken
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (capture) begin
       dst_mac_q <= dst_mac;
       src_mac_q <= src_mac;
       vlan_en_q <= vlan_en;
@@ -129,7 +133,7 @@ module mz_txb_hdr
       tsecr_q <= ts_en ? tsecr : '0;
       pay_len_q <= pay_len;
     end
-    if (pay_sum_load) begin
+    if (pay_sum_write) begin
       pay_sum_q <= pay_sum;
     end
   end
