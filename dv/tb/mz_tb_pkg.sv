@@ -120,6 +120,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_stop_host_segment.svh"
   `include "tests/mz_test_fire_order_behind_message.svh"
   `include "tests/mz_test_abort_long_follower.svh"
+  `include "tests/mz_test_stop_queued_segments.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -498,6 +499,10 @@ package mz_tb_pkg;
       end
       "stop_host_segment": begin
         mz_test_stop_host_segment test = new(env);
+        return test;
+      end
+      "stop_queued_segments": begin
+        mz_test_stop_queued_segments test = new(env);
         return test;
       end
       "fire_order_behind_message": begin
