@@ -41,7 +41,7 @@ Stopped sessions
 
 When a session stops at once (RST, the retry limit, a keepalive failure, a DDR error or the drain limit), the session table sets the session's bit of ``job.stop``. From the next cycle on, the frame builder starts no frame of that session. Its jobs that have not started are dropped at the head of the slot queue, in order and without a beat, and each one is reported on the frame result port as an aborted frame, so that the session table rewinds its issued numbers to the committed ones. A job that the session table hands over after the stop is taken and dropped the same way.
 
-A host segment is dropped only once it has been staged, because the staging buffer releases segments in order. A sealing request in progress therefore finishes, and the staged words are then read out of the buffer at one beat a cycle, with no ring copy. A resend waits for its read to start, so that the ring manager sees the read end, and a speculative fire waits for its verdict, which could otherwise arrive after the drop and be taken for the next job with the same ID. Control segments and other fires are dropped at once. The session table sends HANDBACK only after the last drop has been reported, so a session that is installed again never meets staged ciphertext of the old one.
+A host segment is dropped only once it has been staged, because the staging buffer releases segments in order. A sealing request in progress therefore finishes, and the staged words are then read out of the buffer at one beat a cycle, with no ring copy. Note that a TLS segment begun just before the stop still waits for its keystream and, at the end of a record, for its tag. The first segment of a 200-byte ``mss`` took about 60 cycles after the stop in ``top_stop_queued_segments``, more than the ceil(``mss`` / 8) cycles that the interface guide allows for it, so HANDBACK came up to 11 cycles after the guide's bound. A resend waits for its read to start, so that the ring manager sees the read end, and a speculative fire waits for its verdict, which could otherwise arrive after the drop and be taken for the next job with the same ID. Control segments and other fires are dropped at once. The session table sends HANDBACK only after the last drop has been reported, so a session that is installed again never meets staged ciphertext of the old one.
 
 Line rate
 =========
@@ -53,36 +53,41 @@ The GHASH unit keeps eight interleaved Horner chains per session, so it takes a 
 Timing
 ======
 
-The setup of a segment takes two registered steps before the blocks start. Plaintext from the host buffer is realigned as it arrives, and the host buffer data of a plain segment is registered before its realignment. ``make synth TOP=mz_txb NPROC=2`` at the slow corner reports no failing endpoint in the sealing unit, the staging buffer or the drop of stopped sessions' jobs. With the drop added, the unit misses by 199.7 ps with an ideal clock (124.1 ps before it), on 48 endpoints of the paths that start at its ports ``tag.id`` (into the TCP checksum of a TLS fire) and ``job.alt_lead_id`` (through the job's accept into the ring room offered to the session table). The estimate of the layout meets the clock with 3 ps to spare.
+The setup of a segment takes two registered steps before the blocks start. Plaintext from the host buffer is realigned as it arrives, and the host buffer data of a plain segment is registered before its realignment. In the last run of ``make synth TOP=mz_txb NPROC=2`` the unit meets the clock with 25.2 ps to spare, and its worst path is the ready of ``hs_tag`` into the sealing unit's output register (``doc/synthesis.rst``, Frame builder runs).
 
 Tests
 =====
 
 .. table:: Tests of TLS host segments
 
-   ===================  ======================================================================================
-   Test                 What it checks
-   ===================  ======================================================================================
-   unit_txb_tls         Frames, payload sums and ring copies of 132 records sealed by AESGCM
-                        (``dv/unit/txb/gen_tls_vectors.py``): single segments of every tail length, records
-                        in two to four segments with blocks, the header and the tag cut by segment starts,
-                        interleaved sessions, both key sizes, and 1,024-byte messages on 64 sessions on a
-                        port paced at 25 Gb/s. The cipher and GHASH units are models that check every
-                        keystream job and GHASH block against the record.
-   unit_txb             Among its steps, a session stopped with a staged plain segment, a control
-                        segment, a fire and a 1,460-byte segment waiting: all four are dropped without
-                        a beat while the frame on the wire finishes, and the session's next segment
-                        leaves whole. ``unit_txb_tls`` stops a session while the first segment of a
-                        record is sealed, then sends the whole record again.
-   unit_sess            Stops at once with segments waiting in the output stages, before the first
-                        segment of a record, on plain TCP and with the last segment on the wire:
-                        completions, ``partial_bytes``, ``snd_nxt``, the record number and the time of
-                        HANDBACK against the interface guide.
-   unit_ghash_hs        Tags of ``mz_ghash_hs`` on the shared multiplier lanes against AESGCM, with fire
-                        corrections taking lanes, and its block rate on eight sessions at once.
-   unit_aes_host        The keystream jobs of segmented messages on eight sessions of both key sizes, with
-                        record rebuilds alongside, against the AES of Python's cryptography package.
-   ===================  ======================================================================================
+   ==========================  ======================================================================================
+   Test                        What it checks
+   ==========================  ======================================================================================
+   unit_txb_tls                Frames, payload sums and ring copies of 132 records sealed by AESGCM
+                               (``dv/unit/txb/gen_tls_vectors.py``): single segments of every tail length, records
+                               in two to four segments with blocks, the header and the tag cut by segment starts,
+                               interleaved sessions, both key sizes, and 1,024-byte messages on 64 sessions on a
+                               port paced at 25 Gb/s. The cipher and GHASH units are models that check every
+                               keystream job and GHASH block against the record.
+   unit_txb                    Among its steps, a session stopped with a staged plain segment, a control
+                               segment, a fire and a 1,460-byte segment waiting: all four are dropped without
+                               a beat while the frame on the wire finishes, and the session's next segment
+                               leaves whole. ``unit_txb_tls`` stops a session while the first segment of a
+                               record is sealed, then sends the whole record again.
+   top_stop_queued_segments    A RST while the session's message waits in the session unit and the frame
+                               builder, with the first segment on a held port, being staged or on its way:
+                               the HANDBACK against the interface guide's bound, no frame offered after the
+                               stop has reached the frame builder, and the bytes and numbers of the cut
+                               message.
+   unit_sess                   Stops at once with segments waiting in the output stages, before the first
+                               segment of a record, on plain TCP and with the last segment on the wire:
+                               completions, ``partial_bytes``, ``snd_nxt``, the record number and the time of
+                               HANDBACK against the interface guide.
+   unit_ghash_hs               Tags of ``mz_ghash_hs`` on the shared multiplier lanes against AESGCM, with fire
+                               corrections taking lanes, and its block rate on eight sessions at once.
+   unit_aes_host               The keystream jobs of segmented messages on eight sessions of both key sizes, with
+                               record rebuilds alongside, against the AES of Python's cryptography package.
+   ==========================  ======================================================================================
 
 .. table:: Figures measured by ``make test``
 

@@ -701,6 +701,141 @@ A ``keep`` attribute on a wire ends a sum there in synthesis. The frame builder 
 The cipher, ring manager, timer and receive units now meet the clock alone with more than 50 ps to spare, by 71.7, 107.9, 96.3 and 156.3 ps. The frame builder still misses, by 141.0 ps in its last run and by 92.5 ps in the run before it. All its failing paths start at input ports. The job's ``prep_alt_id`` and ``alt_lead_id`` reach the job's accept, which loads the payload sums of ``u_ctl`` and ``g_slot.u_hdr`` (65 endpoints in run 6, -141.0 ps), and the late sums ``tag.tcp_sum`` and ``tpl_rd.info_sum`` reach the checksum (12 endpoints). These ports carry the 350 ps input delay here and come from registers of the session and GHASH units in the whole design. Taking the accept off the payload sums' data, so that a free slot loads them with every offered job, is the next fix. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 4 to 6 show how far the frame builder's figure moves between runs of nearly the same RTL.
 
 
+Frame builder runs
+------------------
+
+The frame builder was taken from -102.5 ps to +25.2 ps at full size with ``syn/mz_top.sdc`` as it is, with no exception added. Each run below is one ``make synth TOP=mz_txb NPROC=2`` after one more change, made one at a time on a machine shared with other jobs, so the run time is the wall time of the make call under load. The worst slack and the total negative slack are those of ``timing.txt``, and the failing endpoints are the lines of ``endpoints.txt``. As in the runs above, inputs carry the 350 ps input delay, and the first run differs from the last one of the table above (-141.0 ps) on the same RTL.
+
+.. list-table:: Frame builder runs
+   :header-rows: 1
+
+   * - Run
+     - Change
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+     - Run time
+   * - 1
+     - As committed before these changes
+     - -102.5
+     - -2,158.1
+     - 45
+     - not timed
+   * - 2
+     - Checksum add by a cyclic prefix tree, free slot loads the offered payload sum
+     - -49.8
+     - -3,080.5
+     - 118
+     - 1 min 8 s
+   * - 3
+     - Tag arrivals flagged a cycle ahead, free slot loads the offered tag
+     - -90.2
+     - -23,016.7
+     - 412
+     - 31 s
+   * - 4
+     - Free slot captures the offered job's fields
+     - -100.2
+     - -1,433.5
+     - 31
+     - 34 s
+   * - 5
+     - Payload pop for the ring room taken only from an active frame
+     - -11.1
+     - -12.6
+     - 2
+     - 50 s
+   * - 6
+     - Ring room formed with and without the payload beat
+     - -131.7
+     - -1,668.8
+     - 16
+     - 43 s
+   * - 7
+     - Ring room by a carry-save step and prefix sums
+     - -43.6
+     - -3,983.9
+     - 238
+     - 1 min 26 s
+   * - 8
+     - Tag arrivals decoded apart for the offered job and each slot
+     - -71.8
+     - -958.6
+     - 32
+     - 46 s
+   * - 9
+     - Ring room from all its terms in one carry-save tree
+     - -68.0
+     - -1,001.0
+     - 16
+     - 1 min 25 s
+   * - 10
+     - Payload beat's bytes as a term of their own
+     - -49.9
+     - -149.1
+     - 7
+     - 20 s
+   * - 11
+     - Slot copy lengths registered, ring copy count picked by push and ready
+     - -6.4
+     - -8.7
+     - 128
+     - 24 s
+   * - 12
+     - An occupied slot's tag loaded only as it arrives
+     - -56.3
+     - -134.1
+     - 6
+     - 20 s
+   * - 13
+     - Beat's bytes from both candidates of the bytes left (as committed)
+     - +25.2
+     - 0
+     - 0
+     - 32 s
+
+The changes follow one pattern. Signals that settle late in a unit run (the job's accept, the variant pick from ``alt_lead_id``, the tag port's ID, the MAC's ready through the payload pop) were taken off wide register loads and long sums, and where a value depends on them, every outcome is formed and the late signal picks one at the end.
+
+* A free job slot captures the offered job's header fields, payload sum and TLS tag in every cycle, taken or not. The accept sets only the slot's state bits, and nothing reads a free slot's fields.
+* The tag of a prepare ID is due at a fixed age, so a flag set a cycle ahead leaves only the tag port's valid and ID in front of an arrival. The arrival is decoded apart for the offered job, for each slot and for the ID buffers, whose 145-bit loads otherwise shared its net.
+* The TCP checksum adds the header sum and the payload sum by a prefix tree whose carry wraps around (ones' complement), because synthesis built two ripple adders from the fold. The tree was compared with the fold for every pair of 16-bit words.
+* The ring room offered to the session unit is worked out for both outcomes of the accept and of this cycle's payload beat. Each room sums five terms (room, bytes in flight, both slots' payloads, the beat and the job) by four carry-save steps and one prefix sum, from registered slot lengths and a beat byte count picked from two registered candidates. The ring copy count is formed with and without the beat and the writer's take in the same way.
+
+No change adds a cycle at a port. ``unit_txb``, ``unit_txb_late``, ``unit_txb_rinit``, ``unit_txb_fire_after_abort`` and ``unit_txb_tls`` passed after the last change. The fire-path and host-send tests were run with the whole ``make test`` (README, Measured results).
+
+The unit still misses the 50 ps margin. The worst endpoints of run 13, from the timing report of its netlist, are below. Of the first 600 endpoints, 19 load the sealing unit's output register from ``hs_tag.ready``, and the next groups are ``u_ctl.pay_sum_q`` from ``job.alt_lead_id`` (+31.3 ps), ``u_ctl.job.copy_room`` from ``ring_wr.room_bulk`` (+61.0 ps) and ``u_ctl.tag_q`` from ``job.alt_lead_id`` (+72.9 ps).
+
+.. table:: Worst endpoints of run 13
+
+   ======  ==========================================  ========================
+   Slack   Endpoint                                    Startpoint
+   ======  ==========================================  ========================
+   +25.2   ``u_seal.u_hs_out.out_data[189]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[216]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[217]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[218]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[220]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[224]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[225]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[233]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[240]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[241]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[248]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[249]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[250]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[251]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[252]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[253]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[254]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[255]``           port ``hs_tag.ready``
+   +25.2   ``u_seal.u_hs_out.out_data[187]``           port ``hs_tag.ready``
+   +31.3   ``u_ctl.pay_sum_q[0][12]``                  port ``job.alt_lead_id[2]``
+   ======  ==========================================  ========================
+
+The ready of ``hs_tag`` enables the 264-bit output register of the sealing unit's register slice. Synthesis drives those loads through four inverters in series, each with 170 to 265 loads, which take 1.2 ns of the path. The path failed in run 3 as well (-23.3 ps), and the reports of the other runs do not give its slack. The fix is an output register whose enable does not take the ready, such as a slice that takes the ready a cycle late into a second entry, or loads split so that synthesis cannot chain them. The payload sum of a free slot waits for the variant pick from ``alt_lead_id``. Loading the sums of both variants and picking with a registered variant bit would take that pick off the path. Neither was built.
+
+
+
 Results
 -------
 
