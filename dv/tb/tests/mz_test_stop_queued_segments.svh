@@ -55,7 +55,7 @@ class mz_test_stop_queued_segments extends mz_tcp_test;
   // the session unit. Timed from the HOST_SEND, it finds the first segments on their way to
   // the frame builder or being staged there with nothing on the wire.
   task cut_round(int round, bit tls, bit held, bit from_command, int delay,
-                 inout longint worst_margin);
+                 inout longint worst_margin, inout bit margin_seen);
     mz_session_cfg cfg = new(Sid);
     mz_start_gate gate = new();
     logic [15:0] tag;
@@ -176,8 +176,8 @@ class mz_test_stop_queued_segments extends mz_tcp_test;
           handed.cycle - rst_end,
           limit - rst_end
           ));
-    if (limit - handed.cycle < worst_margin || worst_margin < 0)
-      worst_margin = limit - handed.cycle;
+    if (!margin_seen || limit - handed.cycle < worst_margin) worst_margin = limit - handed.cycle;
+    margin_seen = 1'b1;
 
     // Held port: only the segment on the wire at the stop leaves, and none when the port was
     // idle
@@ -240,25 +240,26 @@ class mz_test_stop_queued_segments extends mz_tcp_test;
     int open_delays[] = '{4, 30, 70};
     // Cycles from the HOST_SEND to the RST, which reaches the engine about 8 cycles later
     int command_delays[] = '{0, 6, 12, 18, 24, 30, 36, 42, 48, 56};
-    longint worst_margin = -1;
+    longint worst_margin = 0;
+    bit margin_seen = 1'b0;
     int round = 0;
     for (int mode = 0; mode < 2; mode++) begin
       foreach (held_delays[i]) begin
-        cut_round(round, mode == 0, 1'b1, 1'b0, held_delays[i], worst_margin);
+        cut_round(round, mode == 0, 1'b1, 1'b0, held_delays[i], worst_margin, margin_seen);
         round++;
       end
       foreach (open_delays[i]) begin
-        cut_round(round, mode == 0, 1'b0, 1'b0, open_delays[i], worst_margin);
+        cut_round(round, mode == 0, 1'b0, 1'b0, open_delays[i], worst_margin, margin_seen);
         round++;
       end
       foreach (command_delays[i]) begin
-        cut_round(round, mode == 0, 1'b1, 1'b1, command_delays[i], worst_margin);
+        cut_round(round, mode == 0, 1'b1, 1'b1, command_delays[i], worst_margin, margin_seen);
         round++;
       end
     end
-    if (worst_margin >= 0)
+    if (margin_seen)
       $display("FIGURE stop_queued_handback_margin_cycles %0d cycles limit >=0", worst_margin);
-    check(worst_margin >= 0, "every HANDBACK within the guide's bound");
+    check(margin_seen && worst_margin >= 0, "every HANDBACK within the guide's bound");
     drain();
     check_capture();
     run_checker("check_tls.py", {
