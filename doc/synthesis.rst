@@ -801,7 +801,7 @@ The changes follow one pattern. Signals that settle late in a unit run (the job'
 * The TCP checksum adds the header sum and the payload sum by a prefix tree whose carry wraps around (ones' complement), because synthesis built two ripple adders from the fold. The tree was compared with the fold for every pair of 16-bit words.
 * The ring room offered to the session unit is worked out for both outcomes of the accept and of this cycle's payload beat. Each room sums five terms (room, bytes in flight, both slots' payloads, the beat and the job) by four carry-save steps and one prefix sum, from registered slot lengths and a beat byte count picked from two registered candidates. The ring copy count is formed with and without the beat and the writer's take in the same way.
 
-No change adds a cycle at a port. ``unit_txb``, ``unit_txb_late``, ``unit_txb_rinit``, ``unit_txb_fire_after_abort`` and ``unit_txb_tls`` passed after the last change. The fire-path and host-send tests were run with the whole ``make test`` (README, Measured results).
+No change adds a cycle at a port. After the last change ``make test`` passed the frame builder's unit tests and the top-level tests of the fire path, aborts, host sends, handback and random traffic: tick to wire is 10 cycles plain and 12 on TLS (top_tick_to_wire, top_tls_tick_to_wire), a second fire follows in 1 cycle (top_second_fire, top_tls_second_fire_abort), and host sends leave no idle cycle (top_host_send_line_rate, top_tls_host_send_line_rate).
 
 The unit still misses the 50 ps margin. The worst endpoints of run 13, from the timing report of its netlist, are below. Of the first 600 endpoints, 19 load the sealing unit's output register from ``hs_tag.ready``, and the next groups are ``u_ctl.pay_sum_q`` from ``job.alt_lead_id`` (+31.3 ps), ``u_ctl.job.copy_room`` from ``ring_wr.room_bulk`` (+61.0 ps) and ``u_ctl.tag_q`` from ``job.alt_lead_id`` (+72.9 ps).
 
