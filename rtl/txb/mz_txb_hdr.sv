@@ -8,6 +8,7 @@ module mz_txb_hdr
     input logic clk,
     input logic rst,
     input logic load,
+    input logic capture,
     input logic [47:0] dst_mac,
     input logic [47:0] src_mac,
     input logic vlan_en,
@@ -28,6 +29,7 @@ module mz_txb_hdr
     input logic [31:0] tsecr,
     input logic [15:0] pay_len,
     input logic pay_sum_load,
+    input logic pay_sum_write,
     input logic [15:0] pay_sum,
     input logic late_sum_load,
     input logic [15:0] late_sum,
@@ -61,6 +63,30 @@ module mz_txb_hdr
     return plain[16] ? plus_one[15:0] : plain[15:0];
   endfunction
 
+  // Ones' complement add of two 16-bit words. The end-around carry into each
+  // bit is the generate of the whole ring of 16 bits below it, formed by a
+  // cyclic prefix tree, so no carry ripples and no second add is needed.
+  // All-propagate words give 0xffff, as the fold above does.
+  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
+    logic [15:0] gen;
+    logic [15:0] prop;
+    logic [15:0] half;
+    logic [15:0] next_gen;
+    logic [15:0] next_prop;
+    half = a ^ b;
+    gen  = a & b;
+    prop = half;
+    for (int span = 1; span < 16; span = span * 2) begin
+      for (int i = 0; i < 16; i++) begin
+        next_gen[i]  = gen[i] | (prop[i] & gen[(i+16-span)%16]);
+        next_prop[i] = prop[i] & prop[(i+16-span)%16];
+      end
+      gen  = next_gen;
+      prop = next_prop;
+    end
+    return half ^ {gen[14:0], gen[15]};
+  endfunction
+
   // Captured job fields
   logic [47:0] dst_mac_q;
   logic [47:0] src_mac_q;
@@ -83,8 +109,10 @@ module mz_txb_hdr
   logic [15:0] pay_len_q;
   logic [15:0] pay_sum_q;
 
+  // Fields are captured while the slot is free and offered a job, and load
+  // marks the one taken
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (capture) begin
       dst_mac_q <= dst_mac;
       src_mac_q <= src_mac;
       vlan_en_q <= vlan_en;
@@ -105,7 +133,7 @@ module mz_txb_hdr
       tsecr_q <= ts_en ? tsecr : '0;
       pay_len_q <= pay_len;
     end
-    if (pay_sum_load) begin
+    if (pay_sum_write) begin
       pay_sum_q <= pay_sum;
     end
   end
@@ -191,8 +219,8 @@ module mz_txb_hdr
   (* keep *)logic [15:0] csum_late;
   (* keep *)logic [15:0] csum_kept;
 
-  assign csum_late = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(late_sum));
-  assign csum_kept = ~fold_sum(SumW'(tcp_hdr_sum_q) + SumW'(pay_sum_q));
+  assign csum_late = ~ones_add(tcp_hdr_sum_q, late_sum);
+  assign csum_kept = ~ones_add(tcp_hdr_sum_q, pay_sum_q);
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
