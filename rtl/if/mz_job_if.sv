@@ -84,6 +84,12 @@ interface mz_job_if;
   // runs to that beat.
   logic [CfgSessions-1:0] follow;
 
+  // Cycles from the present one until the port frees if the MAC takes every beat,
+  // saturated at 31 and registered: with every taken frame sent whole, and with
+  // the last undecided frame ending at its checksum beat
+  logic [4:0] port_free_in;
+  logic [4:0] abort_free_in;
+
   modport src(
       output valid,
       output id,
@@ -134,7 +140,9 @@ interface mz_job_if;
       output stop,
       output follow,
       input ready,
-      input copy_room
+      input copy_room,
+      input port_free_in,
+      input abort_free_in
   );
   modport dst(
       input valid,
@@ -186,6 +194,8 @@ interface mz_job_if;
       input stop,
       input follow,
       output ready,
-      output copy_room
+      output copy_room,
+      output port_free_in,
+      output abort_free_in
   );
 endinterface

@@ -722,6 +722,10 @@ module mz_sess
   assign gh_rdy.slot = 1'b0;
   assign unused_rdy  = gh_rdy.ready;
 
+  // The port counts are for the prepare requests, which do not wait on them yet
+  logic unused_port_counts;
+  assign unused_port_counts = ^{job.port_free_in, job.abort_free_in};
+
   mz_sess_give u_give (
       .clk(clk),
       .rst(rst),

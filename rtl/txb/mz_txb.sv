@@ -218,10 +218,10 @@ module mz_txb
   logic gen_pass;
   logic drop_room;
   logic frame_end;
+  logic gen;
   /* verilator lint_off UNUSEDSIGNAL */
   // Read by the bound checker only
   logic active;
-  logic gen;
   logic gen_first;
   logic gen_late_verdict;
   logic gen_late_info;
@@ -312,6 +312,7 @@ module mz_txb
       .pay_data(pay_data),
       .pay_pop(pay_pop),
       .active(active),
+      .gen(gen),
       .gen_end(gen_end),
       .gen_abort(gen_abort),
       .gen_pass(gen_pass),

@@ -74,7 +74,10 @@ module mz_txb_chk
     input rec_t job_rec,
     input rec_t job_alt_rec,
     input logic head,
-    input logic job_alt_valid
+    input logic job_alt_valid,
+    input logic [1:0] slot_occ,
+    input logic [4:0] port_free_in,
+    input logic [4:0] abort_free_in
 );
   localparam int unsigned MaxStaged = 2048;
 
@@ -178,6 +181,16 @@ module mz_txb_chk
   assert property (@(posedge clk) disable iff (rst)
     done_valid && !done_silent |-> mac_tvalid && mac_tready && mac_tlast)
   else $error("mz_txb: frame result away from the last beat");
+
+  // Port counts
+  a_abort_count_first :
+  assert property (@(posedge clk) disable iff (rst) abort_free_in <= port_free_in)
+  else $error("mz_txb: the port frees later after an abort than after a whole frame");
+
+  a_port_count_idle :
+  assert property (@(posedge clk) disable iff (rst)
+    slot_occ == '0 && !(job_valid && job_ready) |=> port_free_in == '0)
+  else $error("mz_txb: port count not 0 with no frame taken");
 
   // A session that stops at once starts no frame from the next cycle on
   logic [2**SidW-1:0] stop_seen;
@@ -426,5 +439,8 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .job_rec(job.rec_seq),
     .job_alt_rec(job.alt_rec_seq),
     .head(head),
-    .job_alt_valid(job.alt_valid)
+    .job_alt_valid(job.alt_valid),
+    .slot_occ(u_ctl.occ),
+    .port_free_in(job.port_free_in),
+    .abort_free_in(job.abort_free_in)
 );

@@ -79,6 +79,7 @@ module mz_txb_ctl
     output logic [MacDataW-1:0] pay_data,
     input logic pay_pop,
     input logic active,
+    input logic gen,
     input logic gen_end,
     input logic gen_abort,
     input logic gen_pass,
@@ -743,6 +744,122 @@ module mz_txb_ctl
       flushing <= 1'b0;
     end else if (flush_start) begin
       flushing <= 1'b1;
+    end
+  end
+
+  // Port counts
+  // A taken frame counts its header and payload beats. The head adds the cycles
+  // that a fire still waits for its tag or payload lead, and the beats that it has
+  // sent come off. A frame still before its checksum beat is undecided.
+  localparam int unsigned BeatW = 9;
+  localparam int unsigned CountW = 5;
+  localparam int unsigned CsumBeats = 7;
+  localparam int unsigned HdrPlain = 54;
+  localparam int unsigned TsOption = 12;
+  localparam int unsigned VlanTag = 4;
+
+  logic [BeatW-1:0] beats_q[Slots];
+  logic [BeatW-1:0] sent_q;
+  logic [Slots-1:0] passed_q;
+  logic [BeatW-1:0] job_beats;
+  logic [BeatW-1:0] head_wait;
+  logic [Slots-1:0] undecided;
+  logic [BeatW-1:0] whole_left[Slots];
+  logic [BeatW-1:0] short_left[Slots];
+  logic [BeatW+1:0] whole_sum;
+  logic [BeatW+1:0] short_sum;
+  logic [BeatW+1:0] whole_taken;
+  logic [BeatW+1:0] short_taken;
+  logic last_slot;
+  logic last_undecided;
+
+  function automatic logic [CountW-1:0] port_count(input logic [BeatW+1:0] beats);
+    if (beats == '0) begin
+      return '0;
+    end
+    return (beats > (BeatW + 2)'(2 ** CountW)) ? '1 : CountW'(beats - 1'b1);
+  endfunction
+
+  always_comb begin
+    logic [15:0] bytes;
+    bytes = job.pay_len;
+    if (job.kind != JOB_RAW) begin
+      bytes = bytes + 16'(HdrPlain) + (job.ts_en ? 16'(TsOption) : '0) +
+          (job.vlan_en ? 16'(VlanTag) : '0);
+    end
+    job_beats = BeatW'((bytes + 16'(MacDataW / 8 - 1)) >> $clog2(MacDataW / 8));
+  end
+
+  always_comb begin
+    head_wait = '0;
+    if (!active && (kind_q[head] == JOB_FIRE) && tls_q[head] && !tag_got[head] &&
+        (prep_age[pid_q[head]] < AgeW'(TagLead))) begin
+      head_wait = BeatW'(AgeW'(TagLead) - prep_age[pid_q[head]]);
+    end else if (!active && (kind_q[head] == JOB_FIRE) && !tls_q[head] && !pay_lead[head] &&
+                 (prep_age[pid_q[head]] < AgeW'(PayLead))) begin
+      head_wait = BeatW'(AgeW'(PayLead) - prep_age[pid_q[head]]);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      logic [BeatW-1:0] done;
+      done = ((head == 1'(i)) && active) ? sent_q : '0;
+      undecided[i] = occ[i] && !gen_done[i] && (kind_q[i] == JOB_FIRE) && !passed_q[i];
+      whole_left[i] = '0;
+      short_left[i] = '0;
+      if (occ[i] && !gen_done[i]) begin
+        whole_left[i] = beats_q[i] - done + ((head == 1'(i)) ? head_wait : '0);
+        short_left[i] = ((beats_q[i] < BeatW'(CsumBeats)) ? beats_q[i] : BeatW'(CsumBeats)) -
+            done + ((head == 1'(i)) ? head_wait : '0);
+      end
+    end
+    last_slot = undecided[!head] ? !head : head;
+    last_undecided = undecided[last_slot];
+    whole_sum = (BeatW + 2)'(whole_left[0]) + (BeatW + 2)'(whole_left[1]);
+    short_sum = whole_sum;
+    if (last_undecided) begin
+      short_sum = (BeatW + 2)'(whole_left[!last_slot]) + (BeatW + 2)'(short_left[last_slot]);
+    end
+    whole_taken = whole_sum + (BeatW + 2)'(job_beats);
+    short_taken = job_fire ? whole_sum + (BeatW + 2)'((job_beats < BeatW'(CsumBeats)) ?
+        job_beats : BeatW'(CsumBeats)) : short_sum + (BeatW + 2)'(job_beats);
+  end
+
+  // Both counts of this cycle's job are formed, and the late accept picks one
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      job.port_free_in  <= '0;
+      job.abort_free_in <= '0;
+    end else begin
+      job.port_free_in  <= port_count(accept ? whole_taken : whole_sum);
+      job.abort_free_in <= port_count(accept ? short_taken : short_sum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sent_q   <= '0;
+      passed_q <= '0;
+    end else begin
+      if (gen) begin
+        sent_q <= gen_end ? '0 : sent_q + 1'b1;
+      end
+      for (int i = 0; i < Slots; i++) begin
+        if (slot_load[i]) begin
+          passed_q[i] <= 1'b0;
+        end else if (gen_pass && (head == 1'(i))) begin
+          passed_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (slot_load[i]) begin
+        beats_q[i] <= job_beats;
+      end
     end
   end
 

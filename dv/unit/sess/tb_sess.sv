@@ -308,6 +308,8 @@ module tb_sess;
   always @(posedge clk) prep.ready <= !rst && !(prep.valid && prep.ready && prep.tls);
   // The frame builder model copies no payload, so its ring write FIFO never fills
   assign job.copy_room = 16'hffff;
+  assign job.port_free_in = '0;
+  assign job.abort_free_in = '0;
 
   always @(posedge clk) begin
     if (hit.valid && hit.ready) begin
