@@ -96,6 +96,8 @@ module mz_sess_sched
     input logic out_ready
 );
   localparam int unsigned SessIdxW = $clog2(CfgSessions);
+  localparam int unsigned GroupSize = (CfgSessions < 8) ? CfgSessions : 8;
+  localparam int unsigned Groups = CfgSessions / GroupSize;
 
   // Pending control segments
   logic [CfgSessions-1:0] ack_pend;
@@ -117,7 +119,29 @@ module mz_sess_sched
   logic a_valid;
   job_req_t a_req;
   logic a_fresh;
+  logic a_free;
   logic b_ready;
+
+  // Request waiting for stage A
+  logic q_valid;
+  job_req_t q_req;
+  logic [CfgSessions-1:0] q_hot;
+  logic q_fire;
+  logic q_copy;
+  logic [CfgSessions-1:0] q_hazard;
+  logic [CfgSessions-1:0] q_fire_hot;
+  logic pick_any;
+  logic [CfgSessions-1:0] sel_hazard;
+  logic [CfgSessions-1:0] sel_fire_hot;
+
+  // Resend offer, registered on entry
+  logic rs_valid;
+  logic rs_ready;
+  sid_t rs_sid;
+  seq_t rs_seq;
+  logic [15:0] rs_len;
+  logic [15:0] rs_sum;
+  logic [3:0] rs_slot;
 
   // Session state of the job in stage A, sampled a cycle before use
   logic b_to_c;
@@ -161,6 +185,7 @@ module mz_sess_sched
   logic [CfgSessions-1:0] crowded;
   logic [CfgSessions-1:0] live;
   logic [CfgSessions-1:0] fire_ok;
+  logic [CfgSessions-1:0] pipe_now;
   logic [CfgSessions-1:0] go_q;
   logic out_free;
   logic out_pop;
@@ -192,17 +217,23 @@ module mz_sess_sched
         und   = und + 1'b1;
         ahead = ahead + 1'b1;
       end
-      hazard[s] = a_hazard[s] || c_hazard[s];
+      if (q_valid && q_fire_hot[s]) begin
+        und   = und + 1'b1;
+        ahead = ahead + 1'b1;
+      end
+      hazard[s] = a_hazard[s] || c_hazard[s] || (q_valid && q_hazard[s]);
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = sess_live[s];
       fire_ok[s] = sess_active[s] && !msg_started[s] && !hazard[s] && !crowded[s] && !pend[s] &&
           (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
-      pipe_busy[s] = (a_valid && a_hot[s]) || (c_valid && !c_shadow && c_hot[s]) ||
+      pipe_now[s] = (a_valid && a_hot[s]) || (q_valid && q_hot[s]) ||
+          (c_valid && !c_shadow && c_hot[s]) ||
           (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
-      fire_staged[s] = (a_valid && a_fire && a_hot[s]) || (c_valid && !c_shadow && c_fire_hot[s]) ||
+      fire_staged[s] = (a_valid && a_fire && a_hot[s]) || (q_valid && q_fire && q_hot[s]) ||
+          (c_valid && !c_shadow && c_fire_hot[s]) ||
           (out_valid && !out_ready && out_job.sid == sid_t'(s) && out_job.kind == JOB_FIRE) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind == JOB_FIRE);
     end
@@ -222,19 +253,47 @@ module mz_sess_sched
 
   assign fire_go = go_q & sess_active & ~msg_started & ~pend;
 
-  // Pick a control segment, lowest session first
+  // Register the busy sessions with the job taken in this cycle. A session whose job
+  // leaves the output register stays busy for one cycle more, which only makes its
+  // next fire a follower or holds its handback for that cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pipe_busy <= '0;
+    end else begin
+      pipe_busy <= pipe_now | (issue ? sel_hot : '0);
+    end
+  end
+
+  // Pick a control segment, lowest session first, as a two-level tree: the first
+  // session of each group of eight, then the first group with one
   always_comb begin
+    logic [Groups-1:0] group_any;
+    logic [GroupSize-1:0] group_hot[Groups];
+    logic [SessIdxW-1:0] group_first[Groups];
+    for (int g = 0; g < Groups; g++) begin
+      logic [GroupSize-1:0] part;
+      part = ctrl_ok[g*GroupSize+:GroupSize];
+      group_any[g] = (part != '0);
+      group_hot[g] = part & (~part + 1'b1);
+      group_first[g] = '0;
+      for (int i = GroupSize - 1; i >= 0; i--) begin
+        if (part[i]) begin
+          group_first[g] = SessIdxW'(i);
+        end
+      end
+    end
     ctrl_any  = 1'b0;
     ctrl_pick = '0;
-    for (int s = CfgSessions - 1; s >= 0; s--) begin
-      if (ctrl_ok[s]) begin
+    ctrl_hot  = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
         ctrl_any  = 1'b1;
-        ctrl_pick = SessIdxW'(s);
+        ctrl_pick = SessIdxW'(g * GroupSize) + group_first[g];
+        ctrl_hot  = CfgSessions'(group_hot[g]) << (g * GroupSize);
       end
     end
   end
 
-  assign ctrl_hot = ctrl_ok & (~ctrl_ok + 1'b1);
   assign ctrl_ack = (ack_pend & ctrl_hot) != '0;
 
   // Select the request of highest priority
@@ -242,19 +301,19 @@ module mz_sess_sched
   // new job never needs the builder's ready in its own cycle
   assign out_free = !spare_valid;
   assign out_pop = out_valid && out_ready;
-  assign resend_live = live[resend.rdy_sid] && !hazard[resend.rdy_sid] &&
-      !crowded[resend.rdy_sid] && !pend[resend.rdy_sid];
+  assign resend_live = live[rs_sid] && !hazard[rs_sid] && !crowded[rs_sid] && !pend[rs_sid];
   assign host_first = !raw_valid || $signed(host_order - raw_order) < 0;
 
   // Take a host segment only when the ring write FIFO has room for its copy behind every
   // payload ahead of it, so that it never waits in the frame builder in front of a fire.
   // The TLS overhead keeps the test independent of the session's mode.
-  assign copy_quiet = !(a_valid && a_copy) && !(c_valid && !c_shadow && c_copy) &&
+  assign copy_quiet = !(a_valid && a_copy) && !(q_valid && q_copy) &&
+      !(c_valid && !c_shadow && c_copy) &&
       !(out_valid && out_copy) && !(spare_valid && spare_copy);
   assign host_room = copy_quiet && (17'(copy_room) >= 17'(host_req.len) + 17'(TlsOverhead));
 
   always_comb begin
-    issue = !a_valid || b_advance;
+    issue = !q_valid;
     sel_fire = 1'b0;
     sel_resend = 1'b0;
     sel_ctrl = 1'b0;
@@ -262,7 +321,7 @@ module mz_sess_sched
     sel_raw = 1'b0;
     if (fire_valid) begin
       sel_fire = 1'b1;
-    end else if (resend.rdy_valid && resend_live) begin
+    end else if (rs_valid && resend_live) begin
       sel_resend = 1'b1;
     end else if (ctrl_any) begin
       sel_ctrl = 1'b1;
@@ -280,11 +339,11 @@ module mz_sess_sched
       sel_req = fire_req;
     end else if (sel_resend) begin
       sel_req.kind = JOB_RESEND;
-      sel_req.sid = resend.rdy_sid;
-      sel_req.len = resend.rdy_len;
-      sel_req.rtx_seq = resend.rdy_seq;
-      sel_req.rtx_sum = resend.rdy_sum;
-      sel_req.rtx_slot = resend.rdy_slot;
+      sel_req.sid = rs_sid;
+      sel_req.len = rs_len;
+      sel_req.rtx_seq = rs_seq;
+      sel_req.rtx_sum = rs_sum;
+      sel_req.rtx_slot = rs_slot;
     end else if (sel_ctrl) begin
       sel_req.kind = JOB_CTRL;
       sel_req.sid = sid_t'(ctrl_pick);
@@ -303,7 +362,7 @@ module mz_sess_sched
     if (sel_fire) begin
       sel_hot = CfgSessions'(1) << fire_req.sid;
     end else if (sel_resend) begin
-      sel_hot = CfgSessions'(1) << resend.rdy_sid;
+      sel_hot = CfgSessions'(1) << rs_sid;
     end else if (sel_ctrl) begin
       sel_hot = ctrl_hot;
     end else if (sel_host) begin
@@ -313,12 +372,28 @@ module mz_sess_sched
 
   assign fire_take = issue && sel_fire;
   assign host_take = issue && sel_host;
-  assign raw_take = issue && sel_raw;
+  assign raw_take  = issue && sel_raw;
   // Resends of a stopped session are dropped, the ring manager offers them again
-  assign resend.rdy_ready = (issue && sel_resend) || (resend.rdy_valid && !live[resend.rdy_sid]);
+  assign rs_ready  = (issue && sel_resend) || (rs_valid && !live[rs_sid]);
 
-  assign hdr_re = issue;
-  assign hdr_raddr = sel_req.sid;
+  mz_skid #(
+      .Width($bits(sid_t) + $bits(seq_t) + 16 + 16 + 4)
+  ) u_resend_in (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(resend.rdy_valid),
+      .in_ready(resend.rdy_ready),
+      .in_data({resend.rdy_sid, resend.rdy_seq, resend.rdy_len, resend.rdy_sum, resend.rdy_slot}),
+      .out_valid(rs_valid),
+      .out_ready(rs_ready),
+      .out_data({rs_sid, rs_seq, rs_len, rs_sum, rs_slot})
+  );
+
+  // Read the header of the request that enters stage A, the waiting one first
+  assign pick_any = sel_fire || sel_resend || sel_ctrl || sel_host || sel_raw;
+  assign a_free = !a_valid || b_advance;
+  assign hdr_re = a_free;
+  assign hdr_raddr = q_valid ? q_req.sid : sel_req.sid;
 
   // Register control requests on entry
   // The timer's session selects the peer window ahead of this register, so the decode into
@@ -374,27 +449,56 @@ module mz_sess_sched
       .ts_clock(ts_clock)
   );
 
-  // Stage A: request registered, header read in flight
+  // Stage A buffer: a request enters stage A when it is free, and otherwise waits
+  // in an entry of its own. The pick reads only the entry's registered valid, so a
+  // stall in stage B or C never reaches it.
+  assign sel_hazard = ((sel_req.kind == JOB_HOST_SEG) ||
+                       (sel_req.kind == JOB_FIRE && sel_req.spec == SPEC_NONE)) ? sel_hot : '0;
+  assign sel_fire_hot = (sel_req.kind == JOB_FIRE) ? sel_hot : '0;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       a_valid <= 1'b0;
-    end else if (issue) begin
-      a_valid <= sel_fire || sel_resend || sel_ctrl || sel_host || sel_raw;
+      q_valid <= 1'b0;
+    end else begin
+      if (a_free && q_valid) begin
+        a_valid <= 1'b1;
+        q_valid <= 1'b0;
+      end else if (a_free) begin
+        a_valid <= sel_fire || sel_resend || sel_ctrl || sel_host || sel_raw;
+      end else if (issue) begin
+        q_valid <= pick_any;
+      end
     end
   end
 
   // Decode the session and kind of a request as it is registered, because every
-  // session's hazard reads them
+  // session's hazard reads them. Only a fire reads its tick, so the tick skips the
+  // request pick.
   always_ff @(posedge clk) begin
     if (issue) begin
-      a_req  <= sel_req;
-      a_hot  <= sel_hot;
+      q_req <= sel_req;
+      q_req.tick <= fire_req.tick;
+      q_hot <= sel_hot;
+      q_fire <= (sel_req.kind == JOB_FIRE);
+      q_copy <= (sel_req.kind == JOB_FIRE) || (sel_req.kind == JOB_HOST_SEG);
+      q_hazard <= sel_hazard;
+      q_fire_hot <= sel_fire_hot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_free && q_valid) begin
+      a_req  <= q_req;
+      a_hot  <= q_hot;
+      a_fire <= q_fire;
+      a_copy <= q_copy;
+    end else if (a_free) begin
+      a_req <= sel_req;
+      a_req.tick <= fire_req.tick;
+      a_hot <= sel_hot;
       a_fire <= (sel_req.kind == JOB_FIRE);
       a_copy <= (sel_req.kind == JOB_FIRE) || (sel_req.kind == JOB_HOST_SEG);
-    end
-    // Only a fire reads its tick, so the tick skips the request pick
-    if (issue) begin
-      a_req.tick <= fire_req.tick;
     end
   end
 
@@ -407,10 +511,12 @@ module mz_sess_sched
       a_fire_hot <= '0;
       c_fire_hot <= '0;
     end else begin
-      if (issue) begin
-        a_hazard <= ((sel_req.kind == JOB_HOST_SEG) ||
-                     (sel_req.kind == JOB_FIRE && sel_req.spec == SPEC_NONE)) ? sel_hot : '0;
-        a_fire_hot <= (sel_req.kind == JOB_FIRE) ? sel_hot : '0;
+      if (a_free && q_valid) begin
+        a_hazard   <= q_hazard;
+        a_fire_hot <= q_fire_hot;
+      end else if (a_free) begin
+        a_hazard   <= sel_hazard;
+        a_fire_hot <= sel_fire_hot;
       end
       if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
         c_hazard   <= b_to_c ? a_hot : '0;
