@@ -621,6 +621,7 @@ module mz_sess_fv
   // Committed snd_nxt moves only with a whole frame or an install
   logic [CfgSessions-1:0] nxt_moved_ok;
   logic [CfgSessions-1:0] rec_moved_ok;
+  logic [CfgSessions-1:0] rec_commit_late;
   seq_t nxt_q[CfgSessions];
   rec_t rec_q[CfgSessions];
 
@@ -630,7 +631,9 @@ module mz_sess_fv
       rec_q[s] <= u_sess.com_rec[s];
       nxt_moved_ok[s] <= (data_commit && commit_sid == sid_t'(s)) ||
           (u_sess.inst_valid && u_sess.inst_sid == sid_t'(s));
-      rec_moved_ok[s] <= (data_commit && commit_sid == sid_t'(s)) ||
+      // The committed record steps a cycle after the commit
+      rec_commit_late[s] <= data_commit && commit_sid == sid_t'(s);
+      rec_moved_ok[s] <= (data_commit && commit_sid == sid_t'(s)) || rec_commit_late[s] ||
           (u_sess.inst_valid && u_sess.inst_sid == sid_t'(s));
     end
   end

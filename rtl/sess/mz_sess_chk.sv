@@ -98,12 +98,14 @@ module mz_sess_chk
   seq_t nxt_q[CfgSessions];
   rec_t rec_q[CfgSessions];
   logic [CfgSessions-1:0] moved_q;
+  logic [CfgSessions-1:0] moved_late_q;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
-      nxt_q[s]   <= com_nxt[s];
-      rec_q[s]   <= com_rec[s];
+      nxt_q[s] <= com_nxt[s];
+      rec_q[s] <= com_rec[s];
       moved_q[s] <= (fd_valid && fd_committed) || (inst_valid && inst_sid == sid_t'(s));
+      moved_late_q[s] <= moved_q[s];
     end
   end
 
@@ -121,8 +123,10 @@ module mz_sess_chk
     assert property (@(posedge clk) disable iff (rst) nxt != nxt_q[s] |-> moved_q[s])
     else $error("mz_sess: committed snd_nxt of session %0d moved without a whole frame", s);
 
+    // The record steps a cycle after its commit
     a_rec_whole_frames :
-    assert property (@(posedge clk) disable iff (rst) rec != rec_q[s] |-> moved_q[s])
+    assert property (@(posedge clk) disable iff (rst) rec != rec_q[s] |-> moved_q[s] ||
+                     moved_late_q[s])
     else $error("mz_sess: committed record of session %0d moved without a whole frame", s);
 
     // State bits and the registered fire vector

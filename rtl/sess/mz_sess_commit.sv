@@ -388,15 +388,41 @@ module mz_sess_commit
 
   // Add a frame's bytes to the low half and take an aborted frame's bytes back, in
   // carry-save form. The carry or borrow out of the low half reaches the high half a
-  // cycle later, because one 32-bit add per session does not fit the clock.
+  // cycle later, because one 32-bit add per session does not fit the clock. The upper
+  // ten bits are added for both carries from the lower eight and then selected, because
+  // a ripple add over all 18 bits in each of the 64 sessions misses the clock.
   function automatic logic [17:0] move_low(logic [15:0] value, logic [15:0] add, logic [15:0] sub);
     logic [17:0] low_sum;
     logic [17:0] low_carry;
+    logic [ 8:0] lower;
+    logic [ 9:0] upper_plain;
+    logic [ 9:0] upper_carry;
     low_sum = {2'b00, value} ^ {2'b00, add} ^ ~{2'b00, sub};
     low_carry = (({2'b00, value} & {2'b00, add}) | ({2'b00, value} & ~{2'b00, sub}) |
                  ({2'b00, add} & ~{2'b00, sub})) << 1;
-    return low_sum + low_carry + 18'd1;
+    lower = 9'(low_sum[7:0]) + 9'(low_carry[7:0]) + 9'd1;
+    upper_plain = low_sum[17:8] + low_carry[17:8];
+    upper_carry = low_sum[17:8] + low_carry[17:8] + 10'd1;
+    return {lower[8] ? upper_carry : upper_plain, lower[7:0]};
   endfunction
+
+  // Register a commit's record, and step the session's committed record a cycle
+  // later, because the 64-bit step after the pick of the flight entry and the fan-out
+  // to every session do not fit one cycle. Commits of one session are a frame apart.
+  logic [CfgSessions-1:0] rec_hit;
+  rec_t rec_done;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (rst) begin
+        rec_hit[s] <= 1'b0;
+      end else begin
+        rec_hit[s] <= done_commit && done_data && done_entry.ends_rec &&
+            done_entry.sid == sid_t'(s);
+      end
+    end
+    rec_done <= done_rec;
+  end
 
   // Apply them to every session they name
   always_ff @(posedge clk) begin
@@ -453,9 +479,9 @@ module mz_sess_commit
         end
         if (done_commit && done_data && done_entry.sid == sid_t'(s)) begin
           com_nxt[s] <= done_end;
-          if (done_entry.ends_rec) begin
-            com_rec[s] <= done_rec + 1'b1;
-          end
+        end
+        if (rec_hit[s]) begin
+          com_rec[s] <= rec_done + 1'b1;
         end
       end
     end
