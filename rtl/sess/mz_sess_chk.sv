@@ -417,7 +417,7 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
                 !u_ctl.all_acked[u_ctl.sweep] &&
                 $signed(
         u_ctl.tick_count - u_ctl.deadline[u_ctl.sweep]
-    ) < 0 && !(u_ctl.timer_hb_valid && u_ctl.timer_hb_sid == sid_t'(u_ctl.sweep))),
+    ) < 0 && !(u_ctl.timer_hb_valid && u_ctl.timer_hb_hot[u_ctl.sweep])),
     .drain_sid(sid_t'(u_ctl.sweep)),
     .msg_start_held(u_hsend.host_offer && u_hsend.start_block && u_hsend.start_hold &&
                     u_hsend.confirm_wait == '0)

@@ -144,8 +144,9 @@ module mz_sess_ctl
   sid_t host_hb_sid;
   tag_t host_hb_tag;
   logic timer_hb_valid;
-  sid_t timer_hb_sid;
   handback_reason_e timer_hb_reason;
+  logic [CfgSessions-1:0] timer_hb_hot;
+  logic timer_hb_fin;
 
   // State of the session being handed back, sampled every cycle
   logic flush_seen;
@@ -347,8 +348,9 @@ module mz_sess_ctl
     end else begin
       timer_hb_valid <= tmr_hb_valid;
     end
-    timer_hb_sid <= tmr_hb_sid;
     timer_hb_reason <= tmr_hb_reason;
+    timer_hb_hot <= CfgSessions'(1) << tmr_hb_sid;
+    timer_hb_fin <= (tmr_hb_reason == HB_FIN);
   end
 
   // Register the tick period on entry, because it is compared with a sum
@@ -429,20 +431,24 @@ module mz_sess_ctl
         end
       end
 
-      // Timer request: FIN drains, every other reason stops at once
-      if (timer_hb_valid && state[timer_hb_sid] != SESS_FREE) begin
-        if (timer_hb_reason == HB_FIN) begin
-          if (state[timer_hb_sid] == SESS_ACTIVE) begin
-            state[timer_hb_sid] <= SESS_DRAIN;
-            sess_active[timer_hb_sid] <= 1'b0;
-            hb_reason[timer_hb_sid] <= HB_FIN;
-            drain_msg[timer_hb_sid] <= msg_started[timer_hb_sid] || flight_busy[timer_hb_sid];
+      // Timer request: FIN drains, every other reason stops at once. Each session
+      // reads its own state under the decoded request, so no state is selected by
+      // the request's session.
+      for (int s = 0; s < CfgSessions; s++) begin
+        if (timer_hb_valid && timer_hb_hot[s] && state[s] != SESS_FREE) begin
+          if (timer_hb_fin) begin
+            if (state[s] == SESS_ACTIVE) begin
+              state[s] <= SESS_DRAIN;
+              sess_active[s] <= 1'b0;
+              hb_reason[s] <= HB_FIN;
+              drain_msg[s] <= msg_started[s] || flight_busy[s];
+            end
+          end else if (state[s] != SESS_STOP) begin
+            state[s] <= SESS_STOP;
+            sess_active[s] <= 1'b0;
+            sess_live[s] <= 1'b0;
+            hb_reason[s] <= timer_hb_reason;
           end
-        end else if (state[timer_hb_sid] != SESS_STOP) begin
-          state[timer_hb_sid] <= SESS_STOP;
-          sess_active[timer_hb_sid] <= 1'b0;
-          sess_live[timer_hb_sid] <= 1'b0;
-          hb_reason[timer_hb_sid] <= timer_hb_reason;
         end
       end
 
@@ -450,7 +456,7 @@ module mz_sess_ctl
       // handback, once the peer has acknowledged every byte, or when the limit passes.
       // A lost last segment is resent meanwhile, so the peer never holds part of a
       // record.
-      if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
+      if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_hot[sweep])) begin
         if (drain_done[sweep]) begin
           state[sweep] <= SESS_STOP;
           sess_live[sweep] <= 1'b0;
@@ -480,8 +486,10 @@ module mz_sess_ctl
         deadline[host_hb_sid] <= drain_end;
       end
     end
-    if (timer_hb_valid && timer_hb_reason == HB_FIN && state[timer_hb_sid] == SESS_ACTIVE) begin
-      deadline[timer_hb_sid] <= drain_end;
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (timer_hb_valid && timer_hb_hot[s] && timer_hb_fin && state[s] == SESS_ACTIVE) begin
+        deadline[s] <= drain_end;
+      end
     end
   end
 
