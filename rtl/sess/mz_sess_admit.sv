@@ -21,27 +21,40 @@ module mz_sess_admit
   logic idle;
   logic idle_alt;
 
+  // Whether an end lies at or before a limit in sequence space, the sign of their
+  // difference, with the upper half formed for both borrows and selected by the
+  // lower half's, because the stage advance waits on these results
+  function automatic logic fits(seq_t limit, seq_t last);
+    logic borrow;
+    logic sign_plain;
+    logic sign_borrow;
+    borrow = limit[15:0] < last[15:0];
+    sign_plain = 1'((limit[31:16] - last[31:16]) >> 15);
+    sign_borrow = 1'((limit[31:16] - last[31:16] - 16'd1) >> 15);
+    return !(borrow ? sign_borrow : sign_plain);
+  endfunction
+
   // Compare each end with the session's edges
-  assign wnd_ok = $signed(chk.wnd_edge - chk.end_seq) >= 0;
-  assign cwnd_ok = $signed(chk.cwnd_edge - chk.end_seq) >= 0;
-  assign ring_ok = $signed(chk.ring_edge - chk.end_seq) >= 0;
-  assign wnd_ok_alt = $signed(chk.wnd_edge - chk.alt_end) >= 0;
-  assign cwnd_ok_alt = $signed(chk.cwnd_edge - chk.alt_end) >= 0;
-  assign ring_ok_alt = $signed(chk.ring_edge - chk.alt_end) >= 0;
-  assign msg_fit = $signed(
-      chk.wnd_edge - chk.msg_end
-  ) >= 0 && $signed(
-      chk.cwnd_edge - chk.msg_end
-  ) >= 0 && $signed(
-      chk.ring_edge - chk.msg_end
-  ) >= 0;
-  assign msg_fit_alt = $signed(
-      chk.wnd_edge - chk.alt_msg_end
-  ) >= 0 && $signed(
-      chk.cwnd_edge - chk.alt_msg_end
-  ) >= 0 && $signed(
-      chk.ring_edge - chk.alt_msg_end
-  ) >= 0;
+  assign wnd_ok = fits(chk.wnd_edge, chk.end_seq);
+  assign cwnd_ok = fits(chk.cwnd_edge, chk.end_seq);
+  assign ring_ok = fits(chk.ring_edge, chk.end_seq);
+  assign wnd_ok_alt = fits(chk.wnd_edge, chk.alt_end);
+  assign cwnd_ok_alt = fits(chk.cwnd_edge, chk.alt_end);
+  assign ring_ok_alt = fits(chk.ring_edge, chk.alt_end);
+  assign msg_fit = fits(
+      chk.wnd_edge, chk.msg_end
+  ) && fits(
+      chk.cwnd_edge, chk.msg_end
+  ) && fits(
+      chk.ring_edge, chk.msg_end
+  );
+  assign msg_fit_alt = fits(
+      chk.wnd_edge, chk.alt_msg_end
+  ) && fits(
+      chk.cwnd_edge, chk.alt_msg_end
+  ) && fits(
+      chk.ring_edge, chk.alt_msg_end
+  );
   assign idle = (chk.una == chk.job.seq);
   assign idle_alt = (chk.una == chk.job.alt_seq);
 

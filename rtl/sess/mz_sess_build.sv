@@ -93,15 +93,34 @@ module mz_sess_build
     };
   end
 
+  // Add a length to a sequence number by carry select, because a 32-bit ripple add
+  // behind the pick of the sequence misses the clock. The TLS overhead joins in
+  // carry-save form.
+  function automatic seq_t add_end(seq_t seq, logic [15:0] len, logic [15:0] extra);
+    seq_t sum;
+    seq_t carry;
+    logic [16:0] lower;
+    logic [15:0] upper_plain;
+    logic [15:0] upper_carry;
+    sum = seq ^ 32'(len) ^ 32'(extra);
+    carry = ((seq & 32'(len)) | (seq & 32'(extra)) | (32'(len) & 32'(extra))) << 1;
+    lower = 17'(sum[15:0]) + 17'(carry[15:0]);
+    upper_plain = sum[31:16] + carry[31:16];
+    upper_carry = sum[31:16] + carry[31:16] + 16'd1;
+    return {lower[16] ? upper_carry : upper_plain, lower[15:0]};
+  endfunction
+
   // Build the job and the ends it is checked against
   always_comb begin
     logic [15:0] pay;
+    logic [15:0] overhead;
     sid_t sid;
     sid = a_req.sid;
-    pay = a_req.len;
+    overhead = '0;
     if (a_req.kind == JOB_FIRE && hdr_q.mode != MODE_TCP) begin
-      pay = a_req.len + 16'(TlsOverhead);
+      overhead = 16'(TlsOverhead);
     end
+    pay = a_req.len + overhead;
 
     b_job = '0;
     b_job.kind = a_req.kind;
@@ -188,10 +207,10 @@ module mz_sess_build
     end
 
     b_chk.job = b_job;
-    b_chk.end_seq = b_job.seq + 32'(pay);
-    b_chk.alt_end = b_job.alt_seq + 32'(pay);
-    b_chk.msg_end = b_job.seq + 32'(a_req.msg_len);
-    b_chk.alt_msg_end = b_job.alt_seq + 32'(a_req.msg_len);
+    b_chk.end_seq = add_end(b_job.seq, a_req.len, overhead);
+    b_chk.alt_end = add_end(b_job.alt_seq, a_req.len, overhead);
+    b_chk.msg_end = add_end(b_job.seq, a_req.msg_len, '0);
+    b_chk.alt_msg_end = add_end(b_job.alt_seq, a_req.msg_len, '0);
     b_chk.una = take_una;
     b_chk.wnd_edge = take_wnd_edge;
     b_chk.cwnd_edge = take_cwnd_edge;

@@ -667,23 +667,35 @@ module mz_sess_sched
     end
   end
 
+  // Form the stage C entry from stage B and from itself apart, and let the late
+  // advance only pick one. Kept whole, or synthesis shares one lead and counter
+  // update between them and puts the advance in front of it.
+  (* keep *)check_t c_from_b;
+  (* keep *)check_t c_from_c;
+
+  always_comb begin
+    c_from_b = b_chk;
+    c_from_b.job = settle(resolve(b_job, res_valid, res_idx, res_abort));
+    if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
+      c_from_b.end_seq = b_chk.alt_end;
+      c_from_b.msg_end = b_chk.alt_msg_end;
+    end
+    c_from_c = c_chk;
+    c_from_c.job = settle(resolve(c_chk.job, res_valid, res_idx, res_abort));
+    if (res_valid && res_abort && c_chk.job.has_lead && c_chk.job.lead == res_idx) begin
+      c_from_c.end_seq = c_chk.alt_end;
+      c_from_c.msg_end = c_chk.alt_msg_end;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
-      c_chk <= b_chk;
-      c_chk.job <= settle(resolve(b_job, res_valid, res_idx, res_abort));
-      c_hot <= CfgSessions'(1) << a_req.sid;
-      c_idx <= alloc_idx;
+      c_chk  <= c_from_b;
+      c_hot  <= CfgSessions'(1) << a_req.sid;
+      c_idx  <= alloc_idx;
       c_copy <= a_copy;
-      if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
-        c_chk.end_seq <= b_chk.alt_end;
-        c_chk.msg_end <= b_chk.alt_msg_end;
-      end
     end else if (c_valid) begin
-      c_chk.job <= settle(resolve(c_chk.job, res_valid, res_idx, res_abort));
-      if (res_valid && res_abort && c_chk.job.has_lead && c_chk.job.lead == res_idx) begin
-        c_chk.end_seq <= c_chk.alt_end;
-        c_chk.msg_end <= c_chk.alt_msg_end;
-      end
+      c_chk <= c_from_c;
     end
   end
 
