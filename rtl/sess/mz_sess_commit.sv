@@ -497,6 +497,7 @@ module mz_sess_commit
   logic seg_committed;
   logic [15:0] seg_len;
   logic [15:0] seg_base;
+  logic [15:0] seg_held;
   logic [15:0] seg_next;
   logic [15:0] msg_now;
 
@@ -520,8 +521,9 @@ module mz_sess_commit
     end
   end
 
-  // Register the segment end with its session decoded, and add its bytes a cycle
-  // later to the count as it stands then, so that ends in back-to-back cycles chain
+  // Register the segment end with its session decoded and the count it starts from,
+  // and add its bytes a cycle later. The count is taken with the bytes of an end in
+  // the cycle before, so that ends in back-to-back cycles chain.
   always_ff @(posedge clk) begin
     for (int s = 0; s < CfgSessions; s++) begin
       if (rst) begin
@@ -535,9 +537,10 @@ module mz_sess_commit
     seg_start <= done_entry.msg_start;
     seg_committed <= frame_done.committed;
     seg_len <= frame_done.pay_len;
+    seg_held <= msg_now;
   end
 
-  assign seg_base = seg_start ? '0 : msg_com[seg_sid];
+  assign seg_base = seg_start ? '0 : seg_held;
   assign seg_next = seg_committed ? seg_base + seg_len : seg_base;
 
   always_ff @(posedge clk) begin
