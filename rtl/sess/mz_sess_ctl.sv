@@ -122,7 +122,8 @@ module mz_sess_ctl
 
   logic [15:0] tick_cycles;
   logic [31:0] tick_count;
-  logic [15:0] timer_tick_q;
+  logic [15:0] tick_last;
+  logic tick_always;
   logic [SessIdxW-1:0] sweep;
 
   logic [CfgSessions-1:0] stop_ready;
@@ -325,10 +326,21 @@ module mz_sess_ctl
   assign key.iv = w6.iv;
   assign key.rec = w3.rec_seq;
 
+  // Add the drain limit by carry select, because a 32-bit ripple add misses the clock
+  function automatic logic [31:0] add_split(logic [31:0] left, logic [31:0] right);
+    logic [16:0] lower;
+    logic [15:0] upper_plain;
+    logic [15:0] upper_carry;
+    lower = 17'(left[15:0]) + 17'(right[15:0]);
+    upper_plain = left[31:16] + right[31:16];
+    upper_carry = left[31:16] + right[31:16] + 16'd1;
+    return {lower[16] ? upper_carry : upper_plain, lower[15:0]};
+  endfunction
+
   // Count timer ticks for the drain limit
   always_ff @(posedge clk) begin
     limit <= drain_limit;
-    drain_end <= tick_count + limit;
+    drain_end <= add_split(tick_count, limit);
   end
 
   always_ff @(posedge clk) begin
@@ -353,9 +365,11 @@ module mz_sess_ctl
     timer_hb_fin <= (tmr_hb_reason == HB_FIN);
   end
 
-  // Register the tick period on entry, because it is compared with a sum
+  // Register the last cycle of a tick on entry, so that the count is compared with
+  // a register alone. A period of 0 ticks in every cycle.
   always_ff @(posedge clk) begin
-    timer_tick_q <= timer_tick;
+    tick_last   <= timer_tick - 16'd1;
+    tick_always <= (timer_tick == '0);
   end
 
   always_ff @(posedge clk) begin
@@ -364,7 +378,7 @@ module mz_sess_ctl
       tick_count <= '0;
       sweep <= '0;
     end else begin
-      if (tick_cycles + 16'd1 >= timer_tick_q) begin
+      if (tick_always || tick_cycles >= tick_last) begin
         tick_cycles <= '0;
         tick_count  <= tick_count + 1'b1;
       end else begin
