@@ -268,9 +268,9 @@ On the first fire the plan adds one register, the job register of stage B, and w
           time give writes its request in 7 (P = 8), and the frame
           builder takes the job in 11. Beat 0 comes in cycle 15 (13 on
           a plain session) against 12.
-   SP-4   Three hits of one tick on TLS session A as in the plan's      Medium    A request behind an alt_only job does not wait for that job.  Plan text only. top_sp4_alt_only_neighbour passes with a
-          third-fire table, with F2 committing. F3's alt_only job is              It is presented on port_free_in, which counts the lead sent   port gap of 1 cycle (limit 3).
-          taken in 21 and withdrawn in 30, the cycle after the                    whole and the alt_only job withdrawn. If the lead aborts and
+   SP-4   Three hits of one tick on TLS session A as in the plan's      Medium    A request behind an alt_only job does not wait for that job.  port_free_in is a register of the frame builder, not
+          third-fire table, with F2 committing. F3's alt_only job is              It is presented on port_free_in, which counts the lead sent   yet read. top_sp4_alt_only_neighbour passes with a
+          taken in 21 and withdrawn in 30, the cycle after the                    whole and the alt_only job withdrawn. If the lead aborts and  port gap of 1 cycle (limit 3).
           registered pass of F2's checksum beat (28). A tick whose                the alt_only job is taken, every request behind it is sent
           last beat comes in 20 hits idle TLS session B, whose job is             again under the next round of its ID, as after a MAC hold.
           taken behind F3's. B's request waits until the frame builder

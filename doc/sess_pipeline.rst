@@ -108,6 +108,8 @@ With the fire side's RTL of commit ``5393776`` added to the scheduler side's com
 
 With both sides merged as committed (commit ``8b48692``), the same unit run gives a worst slack of -193.0 ps, a total negative slack of -11,241.6 ps and 168 failing endpoints, the figures of the run above. The worst path starts at the resend port's session (``resend.rdy_sid``), an input that carries 350 ps of input delay in a unit run and comes from a register of the ring manager in the whole design. The tick order of the fire pool, merged after that run, gave -99.4 ps, -4,121.8 ps and 99 endpoints on the fire side's RTL alone, and was not synthesized merged.
 
+With the scheduler side's changes of section `Scheduler side as built`_ (commit ``6fcc56a``), the same unit run gives a worst slack of -90.1 ps, a total negative slack of -2,092.5 ps and 103 failing endpoints. The resend port and the stage C check no longer reach the pick. The synthesis guide, section "Session unit, scheduler side", gives every run and the paths that remain.
+
 Block boundaries
 ================
 
@@ -534,6 +536,46 @@ The fire side lands ``oldest_pick``, ``judge_slots``, ``HitCredits``, ``HeldPlac
    ===========================  =========  ================================================================
 
 Changes of the job interface, owned by the sched side: ``alt_only`` (the job has no commit variant, and the frame builder takes it only after its lead aborted; ``valid`` may fall without a take once the lead has passed its checksum beat), ``follow[CfgSessions]`` (sessions with a fire waiting in ``mz_sess``, registered), and ``port_free_in`` and ``abort_free_in`` from the frame builder. The hit interface change (``credit`` replaces ``ready``, ``busy`` registered) is owned by the fire side. Each side can be simulated against the other's current RTL with a thin adapter until both are in, and the merge needs no change of a signal's cycle.
+
+Scheduler side as built
+=======================
+
+Part of the scheduler side is in the RTL. Every figure of the fire path is unchanged: in ``make test`` a plain fire reaches the wire in 10 cycles and a TLS fire in 12, and the second fire of one tick follows its first frame's last beat by 1 cycle.
+
+.. table:: Scheduler side in the RTL
+
+   ============================  ================================================================================
+   Part                          As built
+   ============================  ================================================================================
+   Port counts                   ``port_free_in`` and ``abort_free_in`` are registers of ``mz_txb_ctl``, saturated
+                                 at 31, on the job interface. The session unit does not read them yet.
+   Stage A entry                 The pick issues while a waiting entry in front of stage A is empty, which is a
+                                 register. A request enters stage A at once when stage A frees in the same cycle,
+                                 and otherwise waits in the entry.
+   Resend offer                  Registered on entry in a skid buffer, so the pick reads the offer's session from
+                                 a register. A resend is taken one cycle later than before.
+   ``pipe_busy``                 Registered from the stages and the job taken in the same cycle
+   Control pick                  Two-level tree of eight groups of eight
+   Timer handback                Session decoded as it is registered on entry, and applied in each session from
+                                 that session's own state
+   Issued and committed numbers  Low half of ``snd_nxt`` added by carry select. The committed record steps one
+                                 cycle after its commit
+   Build and stage C             Ends added and compared with the edges by carry select. The stage C entry is formed
+                                 from stage B and from itself apart, and the advance only picks one
+   ============================  ================================================================================
+
+The port counts follow the frame builder's slots. A taken frame counts the beats of its header (54 bytes, 12 more with timestamps and 4 more with a VLAN tag, none for a raw frame) and payload, and the job taken in the same cycle counts too. The frame at the head of the slots adds the cycles that a fire still waits for its tag or payload lead, and the beats that it has sent come off. A fire before its checksum beat is undecided, and ``abort_free_in`` ends the last undecided frame after 7 beats. A host segment or resend at the head that waits for its staging or its DDR read adds no cycles, so the counts can be low while such a frame waits. The bound checker of the frame builder asserts that ``abort_free_in`` never exceeds ``port_free_in`` and that both read 0 in the cycle after the slots were empty and no job was taken.
+
+The waiting entry counts in every test that reads the pipeline (hazard, crowding, fires ahead, busy sessions and the ring-copy test of host segments), and the pipeline stays in order, because the entry only feeds stage A. On an idle scheduler a request still enters stage A in the cycle of its pick. A registered ``pipe_busy`` shows a session's job one cycle after it has left, which makes a fire of that session a follower or holds its handback for that cycle. The committed record of a session is read only by the handback, several cycles after its last commit, and two commits of one session are a whole frame apart.
+
+The following parts of the plan are not built:
+
+* The registered resend, control and host vectors. These picks still read the hazard, crowding, pending and live bits, which are all flops, in the cycle of the pick.
+* The build split (`Build split`_). The job register costs a cycle on the fire path, which only the hit take of the fire side wins back.
+* The drain sweep read-ahead, ``alt_only``, the wider ``follow`` rule and the job port's withdrawal.
+* The bound checkers of the credits and of ``alt_only`` jobs.
+
+The unit run after these changes is described in the synthesis guide, section "Session unit, scheduler side". What still fails starts in the fire pool, whose oldest ready entry and early ID reach the request registers of the scheduler (``a_req``, ``q_req``) and the registered take of ``mz_sess_prep``. The registered ready bits of the pool (section `Fire pool`_) are meant to cut it.
 
 Checks before the change is done
 ================================

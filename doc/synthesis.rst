@@ -2075,3 +2075,97 @@ the IP checksum pair of ``mz_rx_csum`` reached from ``held_last`` of the
 parser through a chain of full adders. The whole block was not laid out.
 Past 40,000 cells a block is laid out at reduced sizes or unit by unit, and
 this one is laid out unit by unit (``doc/layout.rst``).
+
+Session unit, scheduler side
+----------------------------
+
+The session unit was synthesized alone with ``make synth TOP=mz_sess NPROC=2``
+before the scheduler side of the session unit pipeline and after each step of
+it (the session unit pipeline guide, section "Scheduler side as built"). The
+ports carry the 350 ps input and output delays of ``syn/mz_top.sdc``. The worst
+slack and the total negative slack are those of ``timing.txt`` (ideal clock),
+and the failing endpoints are the lines of ``endpoints.txt``. The machine was
+shared with other jobs, and a run took 10 to 20 minutes.
+
+=======================================  ===========  ===========  ===========  ===========
+Figure                                   Run 0        Run 1        Run 2        Run 3
+=======================================  ===========  ===========  ===========  ===========
+RTL                                      ``29fdcaf``  uncommitted  ``e709589``  ``6fcc56a``
+Worst setup slack (ps)                   -193.0       -299.5       -142.0       -90.1
+Total negative slack (ps)                -11,241.6    -65,709.3    -2,056.5     -2,092.5
+Endpoints with negative slack            168          1,058        79           103
+Cells                                    338,536      339,406      337,057      342,346
+Registers                                68,799       69,572       69,829       69,979
+Area (um²)                               49,994.9     50,262.8     50,167.9     50,545.0
+Estimate of the layout, spare (ps)       44           22           28           59
+=======================================  ===========  ===========  ===========  ===========
+
+Run 0 is the unit as merged, with the figures of the last run in the session
+unit pipeline guide. Run 1, made on RTL between ``bd01978`` and ``4291f00``
+that was not committed as such, had the waiting entry in front of stage A, the
+registered resend offer and the carry select of ``snd_nxt``, but not yet the
+registered ``pipe_busy``. The stage C check then no longer reached the pick
+through the stage advance, but ``pipe_busy`` still carried stage C's valid
+into the ready bits of the fire pool, and from there through the pool's pick
+and early ID into the request registers (829 endpoints from
+``u_sched.c_valid``, -299.5 ps). The timer's handback reason (70 endpoints,
+-130.6 ps) and the committed record (150 endpoints from ``frame_q.id``,
+-93.4 ps) failed as well. Run 2 registered ``pipe_busy``, decoded the timer's
+session on entry and stepped the committed record a cycle later, and those
+paths met. Run 3 added the carry select of the job's ends, of the window
+compares, of the drain limit and of the message count.
+
+What fails in run 3 falls in four groups:
+
+.. table:: Failing endpoints of run 3, by start and end register
+
+   ==============================  ====================================  =========  ================
+   From                            To                                    Endpoints  Worst slack (ps)
+   ==============================  ====================================  =========  ================
+   ``job.copy_room``               ``u_sched.a_req``, ``q_req``,         7          -90.1
+                                   header RAM
+   ``u_fire.entry_session``        ``u_sched.a_req``, ``q_req``,         35         -88.5
+                                   ``go_q``, ``a_hot``,
+                                   ``u_prep`` take registers
+   ``u_sched.a_req``               ``u_sched.c_chk``                     16         -62.5
+   ``u_commit.back_len``           ``u_commit.iss_nxt``,                 45         -56.5
+                                   ``nxt_carry``
+   ==============================  ====================================  =========  ================
+
+The ring-copy room (``job.copy_room``) is an input here, with 350 ps of
+input delay, and a register of the frame builder in the whole design. The host
+pick compares it with the segment length. The fire pool's pick of its oldest
+ready entry and the early ID of that entry reach the request registers, which
+the pool's registered ready bits are to cut. The build of a checked job
+reaches the stage C register, which the build split cuts. The adds of the
+issued ``snd_nxt`` met with 3 ps to spare in run 2 and missed by 56.5 ps in run
+3 on the same RTL, so these figures move by about 60 ps between runs whose RTL
+differs only elsewhere. The unit misses the clock by 90.1 ps, against the
+50 ps of slack that it must keep.
+
+.. table:: The 20 worst endpoints of run 3
+
+   ====  ================================  ======================================  ============
+   Rank  From                              To                                      Slack (ps)
+   ====  ================================  ======================================  ============
+   1     ``job.copy_room[3]``              ``u_sched.a_req[422]``                  -90.1
+   2     ``u_fire.entry_session[0][36]``   ``u_sched.a_req[3]``                    -88.5
+   3     ``u_sched.a_req[427]``            ``u_sched.c_chk[245]``                  -62.5
+   4     ``u_commit.back_len[1]``          ``u_commit.iss_nxt[687]``               -56.5
+   5     ``u_commit.back_len[1]``          ``u_commit.nxt_carry[42]``              -55.3
+   6     ``u_fire.entry_session[0][36]``   ``u_sched.a_req[2]``                    -52.2
+   7     ``u_commit.back_len[1]``          ``u_commit.nxt_carry[43]``              -51.9
+   8     ``u_commit.back_len[1]``          ``u_commit.nxt_carry[112]``             -51.2
+   9     ``u_sched.a_req[427]``            ``u_sched.c_chk[251]``                  -49.4
+   10    ``u_sched.a_req[427]``            ``u_sched.c_chk[253]``                  -46.9
+   11    ``u_sched.a_req[427]``            ``u_sched.c_chk[243]``                  -46.9
+   12    ``u_fire.entry_session[0][36]``   ``u_sched.q_req[3]``                    -45.3
+   13    ``u_sched.a_req[427]``            ``u_sched.c_chk[254]``                  -44.1
+   14    ``u_sched.a_req[427]``            ``u_sched.c_chk[244]``                  -44.1
+   15    ``u_sched.a_req[427]``            ``u_sched.c_chk[250]``                  -43.9
+   16    ``u_commit.back_len[1]``          ``u_commit.nxt_carry[118]``             -43.1
+   17    ``u_sched.a_req[427]``            ``u_sched.c_chk[241]``                  -42.3
+   18    ``u_commit.back_len[1]``          ``u_commit.iss_nxt[1903]``              -40.7
+   19    ``u_commit.back_len[1]``          ``u_commit.nxt_carry[44]``              -39.9
+   20    ``u_sched.a_req[427]``            ``u_sched.c_chk[249]``                  -37.8
+   ====  ================================  ======================================  ============
