@@ -540,7 +540,7 @@ Changes of the job interface, owned by the sched side: ``alt_only`` (the job has
 Scheduler side as built
 =======================
 
-Part of the scheduler side is in the RTL. Every figure of the fire path is unchanged: in ``make test`` a plain fire reaches the wire in 10 cycles and a TLS fire in 12, and the second fire of one tick follows its first frame's last beat by 1 cycle.
+Part of the scheduler side is in the RTL. Every figure of the fire path is unchanged: in ``top_tick_to_wire`` and ``top_tls_tick_to_wire`` a plain fire reaches the wire in 10 cycles and a TLS fire in 12, and in ``top_second_fire`` the second fire of one tick follows its first frame's last beat by 1 cycle.
 
 .. table:: Scheduler side in the RTL
 
@@ -553,7 +553,8 @@ Part of the scheduler side is in the RTL. Every figure of the fire path is uncha
                                  register. A request enters stage A at once when stage A frees in the same cycle,
                                  and otherwise waits in the entry.
    Resend offer                  Registered on entry in a skid buffer, so the pick reads the offer's session from
-                                 a register. A resend is taken one cycle later than before.
+                                 a register. A resend is taken one cycle later than before (197 cycles in
+                                 ``top_fast_retransmit``, limit 220).
    ``pipe_busy``                 Registered from the stages and the job taken in the same cycle
    Control pick                  Two-level tree of eight groups of eight
    Timer handback                Session decoded as it is registered on entry, and applied in each session from
@@ -575,7 +576,7 @@ The following parts of the plan are not built:
 * The drain sweep read-ahead, ``alt_only``, the wider ``follow`` rule and the job port's withdrawal.
 * The bound checkers of the credits and of ``alt_only`` jobs.
 
-The unit run after these changes is described in the synthesis guide, section "Session unit, scheduler side". What still fails starts in the fire pool, whose oldest ready entry and early ID reach the request registers of the scheduler (``a_req``, ``q_req``) and the registered take of ``mz_sess_prep``. The registered ready bits of the pool (section `Fire pool`_) are meant to cut it.
+The unit run after these changes is described in the synthesis guide, section "Session unit, scheduler side", and still misses the clock. The host pick compares the ring-copy room, an input of the unit run, with the segment length in the cycle of the pick. The fire pool's oldest ready entry and its early ID reach the request registers of the scheduler (``a_req``, ``q_req``), which the registered ready bits of the pool (section `Fire pool`_) are meant to cut. The build of a checked job reaches the stage C register, which the build split cuts, and the adds of the issued ``snd_nxt`` miss in some runs.
 
 Checks before the change is done
 ================================
