@@ -122,7 +122,8 @@ module mz_sess_ctl
 
   logic [15:0] tick_cycles;
   logic [31:0] tick_count;
-  logic [15:0] timer_tick_q;
+  logic [15:0] tick_last;
+  logic tick_always;
   logic [SessIdxW-1:0] sweep;
 
   logic [CfgSessions-1:0] stop_ready;
@@ -144,8 +145,9 @@ module mz_sess_ctl
   sid_t host_hb_sid;
   tag_t host_hb_tag;
   logic timer_hb_valid;
-  sid_t timer_hb_sid;
   handback_reason_e timer_hb_reason;
+  logic [CfgSessions-1:0] timer_hb_hot;
+  logic timer_hb_fin;
 
   // State of the session being handed back, sampled every cycle
   logic flush_seen;
@@ -324,10 +326,21 @@ module mz_sess_ctl
   assign key.iv = w6.iv;
   assign key.rec = w3.rec_seq;
 
+  // Add the drain limit by carry select, because a 32-bit ripple add misses the clock
+  function automatic logic [31:0] add_split(logic [31:0] left, logic [31:0] right);
+    logic [16:0] lower;
+    logic [15:0] upper_plain;
+    logic [15:0] upper_carry;
+    lower = 17'(left[15:0]) + 17'(right[15:0]);
+    upper_plain = left[31:16] + right[31:16];
+    upper_carry = left[31:16] + right[31:16] + 16'd1;
+    return {lower[16] ? upper_carry : upper_plain, lower[15:0]};
+  endfunction
+
   // Count timer ticks for the drain limit
   always_ff @(posedge clk) begin
     limit <= drain_limit;
-    drain_end <= tick_count + limit;
+    drain_end <= add_split(tick_count, limit);
   end
 
   always_ff @(posedge clk) begin
@@ -347,13 +360,16 @@ module mz_sess_ctl
     end else begin
       timer_hb_valid <= tmr_hb_valid;
     end
-    timer_hb_sid <= tmr_hb_sid;
     timer_hb_reason <= tmr_hb_reason;
+    timer_hb_hot <= CfgSessions'(1) << tmr_hb_sid;
+    timer_hb_fin <= (tmr_hb_reason == HB_FIN);
   end
 
-  // Register the tick period on entry, because it is compared with a sum
+  // Register the last cycle of a tick on entry, so that the count is compared with
+  // a register alone. A period of 0 ticks in every cycle.
   always_ff @(posedge clk) begin
-    timer_tick_q <= timer_tick;
+    tick_last   <= timer_tick - 16'd1;
+    tick_always <= (timer_tick == '0);
   end
 
   always_ff @(posedge clk) begin
@@ -362,7 +378,7 @@ module mz_sess_ctl
       tick_count <= '0;
       sweep <= '0;
     end else begin
-      if (tick_cycles + 16'd1 >= timer_tick_q) begin
+      if (tick_always || tick_cycles >= tick_last) begin
         tick_cycles <= '0;
         tick_count  <= tick_count + 1'b1;
       end else begin
@@ -429,20 +445,24 @@ module mz_sess_ctl
         end
       end
 
-      // Timer request: FIN drains, every other reason stops at once
-      if (timer_hb_valid && state[timer_hb_sid] != SESS_FREE) begin
-        if (timer_hb_reason == HB_FIN) begin
-          if (state[timer_hb_sid] == SESS_ACTIVE) begin
-            state[timer_hb_sid] <= SESS_DRAIN;
-            sess_active[timer_hb_sid] <= 1'b0;
-            hb_reason[timer_hb_sid] <= HB_FIN;
-            drain_msg[timer_hb_sid] <= msg_started[timer_hb_sid] || flight_busy[timer_hb_sid];
+      // Timer request: FIN drains, every other reason stops at once. Each session
+      // reads its own state under the decoded request, so no state is selected by
+      // the request's session.
+      for (int s = 0; s < CfgSessions; s++) begin
+        if (timer_hb_valid && timer_hb_hot[s] && state[s] != SESS_FREE) begin
+          if (timer_hb_fin) begin
+            if (state[s] == SESS_ACTIVE) begin
+              state[s] <= SESS_DRAIN;
+              sess_active[s] <= 1'b0;
+              hb_reason[s] <= HB_FIN;
+              drain_msg[s] <= msg_started[s] || flight_busy[s];
+            end
+          end else if (state[s] != SESS_STOP) begin
+            state[s] <= SESS_STOP;
+            sess_active[s] <= 1'b0;
+            sess_live[s] <= 1'b0;
+            hb_reason[s] <= timer_hb_reason;
           end
-        end else if (state[timer_hb_sid] != SESS_STOP) begin
-          state[timer_hb_sid] <= SESS_STOP;
-          sess_active[timer_hb_sid] <= 1'b0;
-          sess_live[timer_hb_sid] <= 1'b0;
-          hb_reason[timer_hb_sid] <= timer_hb_reason;
         end
       end
 
@@ -450,7 +470,7 @@ module mz_sess_ctl
       // handback, once the peer has acknowledged every byte, or when the limit passes.
       // A lost last segment is resent meanwhile, so the peer never holds part of a
       // record.
-      if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_sid == sid_t'(sweep))) begin
+      if (state[sweep] == SESS_DRAIN && !(timer_hb_valid && timer_hb_hot[sweep])) begin
         if (drain_done[sweep]) begin
           state[sweep] <= SESS_STOP;
           sess_live[sweep] <= 1'b0;
@@ -480,8 +500,10 @@ module mz_sess_ctl
         deadline[host_hb_sid] <= drain_end;
       end
     end
-    if (timer_hb_valid && timer_hb_reason == HB_FIN && state[timer_hb_sid] == SESS_ACTIVE) begin
-      deadline[timer_hb_sid] <= drain_end;
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (timer_hb_valid && timer_hb_hot[s] && timer_hb_fin && state[s] == SESS_ACTIVE) begin
+        deadline[s] <= drain_end;
+      end
     end
   end
 
