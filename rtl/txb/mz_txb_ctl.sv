@@ -659,26 +659,26 @@ module mz_txb_ctl
   // late paths.
   function automatic logic [DiffW-1:0] prefix_add(input logic [DiffW-1:0] a,
                                                   input logic [DiffW-1:0] b, input logic carry);
-    logic [DiffW-1:0] gen;
+    logic [DiffW-1:0] gen_bits;
     logic [DiffW-1:0] prop;
     logic [DiffW-1:0] half;
-    logic [DiffW-1:0] next_gen;
+    logic [DiffW-1:0] next_gen_bits;
     logic [DiffW-1:0] next_prop;
     half = a ^ b;
-    gen = a & b;
+    gen_bits = a & b;
     prop = half;
-    gen[0] = gen[0] | (prop[0] & carry);
+    gen_bits[0] = gen_bits[0] | (prop[0] & carry);
     for (int span = 1; span < DiffW; span = span * 2) begin
-      next_gen  = gen;
+      next_gen_bits = gen_bits;
       next_prop = prop;
       for (int i = span; i < DiffW; i++) begin
-        next_gen[i]  = gen[i] | (prop[i] & gen[i-span]);
+        next_gen_bits[i] = gen_bits[i] | (prop[i] & gen_bits[i-span]);
         next_prop[i] = prop[i] & prop[i-span];
       end
-      gen  = next_gen;
+      gen_bits = next_gen_bits;
       prop = next_prop;
     end
-    return half ^ {gen[DiffW-2:0], carry};
+    return half ^ {gen_bits[DiffW-2:0], carry};
   endfunction
 
   // One carry-save step. The free low bit of the carry word takes a 1.
