@@ -38,6 +38,9 @@ module mz_trig_rate
 
     output logic [CfgSessions-1:0] active,
     output gen_t [CfgSessions-1:0] cur_gen,
+    // Sessions whose hits the kill or an empty bucket refuses
+    output logic [CfgSessions-1:0] killed,
+    output logic [CfgSessions-1:0] drained,
     output logic [CfgSessions-1:0] install_block
 );
   logic [CfgSessions-1:0][UseW-1:0] cur_count;
@@ -276,6 +279,9 @@ module mz_trig_rate
       kill_sess_q <= kill_sess;
     end
   end
+
+  assign killed  = {CfgSessions{kill_all_q}} | kill_sess_q;
+  assign drained = limited & empty;
 
   // Decide the refusal of one hit
   always_comb begin
