@@ -110,6 +110,10 @@ module mz_trig
   refuse_reason_e reason_held;
   logic refuse;
   refuse_reason_e reason;
+  logic [Cands-1:0] aside_cand;
+  aside_e [Cands-1:0] aside_code;
+  logic out_aside;
+  aside_e out_aside_reason;
 
   // Retirement and use
   logic retire_push;
@@ -138,6 +142,8 @@ module mz_trig
   // Sessions
   logic [CfgSessions-1:0] active;
   gen_t [CfgSessions-1:0] cur_gen;
+  logic [CfgSessions-1:0] killed;
+  logic [CfgSessions-1:0] drained;
   logic alloc_en;
   sid_t alloc_sid;
   gen_t alloc_gen;
@@ -365,6 +371,36 @@ module mz_trig
       .beats(beats)
   );
 
+  // Decide at the compare which candidates the session, kill and rate checks
+  // refuse. Their hits leave beside the arming order, so that they never hold
+  // the hits of a later tick.
+  always_ff @(posedge clk) begin
+    if (compare_pending) begin
+      for (int i = 0; i < Cands; i++) begin
+        logic [SessIdxW-1:0] index;
+        gen_t cand_gen;
+        if (i < BankCands) begin
+          index = SessIdxW'(cmp_entry[i].sid);
+          cand_gen = cmp_entry[i].gen;
+        end else begin
+          index = SessIdxW'(cmp_cam_entry[i-BankCands].sid);
+          cand_gen = cmp_cam_entry[i-BankCands].gen;
+        end
+        aside_cand[i] <= 1'b1;
+        aside_code[i] <= ASIDE_SESSION;
+        if (active[index] && cand_gen == cur_gen[index]) begin
+          if (killed[index]) begin
+            aside_code[i] <= ASIDE_KILL;
+          end else if (drained[index]) begin
+            aside_code[i] <= ASIDE_RATE;
+          end else begin
+            aside_cand[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Reserve fires and write them back
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -399,7 +435,9 @@ module mz_trig
       .clk(clk),
       .rst(rst),
       .in_valid(select_fire),
-      .in_hit(hit_vec),
+      .in_hit(hit_vec & ~aside_cand),
+      .in_aside(hit_vec & aside_cand),
+      .in_aside_reason(aside_code),
       .in_last_fire(last_fire),
       .in_rec(cand_rec),
       .in_beats(beats),
@@ -415,6 +453,8 @@ module mz_trig
       .out_tick(out_tick),
       .out_first(out_first),
       .out_last(out_last),
+      .out_aside(out_aside),
+      .out_aside_reason(out_aside_reason),
       .busy_sessions(hit.busy),
       .query_trg(query_trg),
       .query_match(wait_match)
@@ -428,8 +468,16 @@ module mz_trig
     end
   end
 
-  assign refuse = out_fresh ? refuse_now : refuse_held;
-  assign reason = out_fresh ? reason_now : reason_held;
+  // A hit refused at the compare keeps that refusal
+  always_comb begin
+    refuse = out_fresh ? refuse_now : refuse_held;
+    reason = out_fresh ? reason_now : reason_held;
+    if (out_aside) begin
+      refuse = 1'b1;
+      reason = aside_reason(out_aside_reason);
+    end
+  end
+
   assign out_take = out_valid && hit.ready;
   assign out_room = use_room && (32'(retire_count) + 2 <= RetireDepth);
 
@@ -523,6 +571,8 @@ module mz_trig
       .consume_sid(out_rec.sid),
       .active(active),
       .cur_gen(cur_gen),
+      .killed(killed),
+      .drained(drained),
       .install_block(gen.install_block)
   );
 

@@ -31,6 +31,8 @@ module mz_trig_chk
     input logic retire_full,
     input logic hit_first,
     input logic hit_last,
+    input logic hit_aside,
+    input logic hit_refuse,
     input logic hit_named,
     input logic select_named,
     input logic [1:0] place_used,
@@ -57,7 +59,7 @@ module mz_trig_chk
   always_ff @(posedge clk) begin
     if (rst) begin
       tick_open <= 1'b0;
-    end else if (hit_valid && hit_ready) begin
+    end else if (hit_valid && hit_ready && !hit_aside) begin
       tick_open <= !hit_last;
     end
   end
@@ -134,8 +136,12 @@ module mz_trig_chk
   else $error("mz_trig: retirement queue overflow");
 
   a_first_opens_tick :
-  assert property (@(posedge clk) disable iff (rst) hit_valid |-> hit_first == !tick_open)
+  assert property (@(posedge clk) disable iff (rst) hit_valid && !hit_aside |-> hit_first == !tick_open)
   else $error("mz_trig: tick_first out of step with tick_last");
+
+  a_aside_refused :
+  assert property (@(posedge clk) disable iff (rst) hit_valid && hit_aside |-> hit_refuse)
+  else $error("mz_trig: hit sent beside the arming order without a refusal");
 
   a_select_has_beat1 :
   assert property (@(posedge clk) disable iff (rst) select_fire |-> beat1_held)
@@ -317,6 +323,8 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .retire_full(retire_full),
     .hit_first(hit.tick_first),
     .hit_last(hit.tick_last),
+    .hit_aside(u_order.out_aside),
+    .hit_refuse(hit.refuse),
     .hit_named(hit.busy[$clog2(CfgSessions)'(hit.sid)]),
     .select_named((hit.busy & u_order.in_sessions_q) == u_order.in_sessions_q),
     .place_used(place_en | ((fwd_bank || fwd_cam) ? fwd_place : 2'b00)),

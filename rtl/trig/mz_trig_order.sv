@@ -10,6 +10,8 @@ module mz_trig_order
     // Hits of one tick from the select stage
     input logic in_valid,
     input logic [Cands-1:0] in_hit,
+    input logic [Cands-1:0] in_aside,
+    input aside_e [Cands-1:0] in_aside_reason,
     input logic [Cands-1:0] in_last_fire,
     input hit_rec_t [Cands-1:0] in_rec,
     input logic [Groups-1:0][GroupSize-1:0][GroupSize-1:0] in_beats,
@@ -25,6 +27,8 @@ module mz_trig_order
     output tick_t out_tick,
     output logic out_first,
     output logic out_last,
+    output logic out_aside,
+    output aside_e out_aside_reason,
 
     // Sessions with a hit in a slot or in the output register
     output logic [CfgSessions-1:0] busy_sessions,
@@ -37,7 +41,10 @@ module mz_trig_order
   logic [HitSlots-1:0][Groups-1:0][GroupSize-1:0][GroupSize-1:0] slot_beats;
   tick_t [HitSlots-1:0] slot_tick;
   logic [HitSlots-1:0][Cands-1:0] slot_rem;
+  logic [HitSlots-1:0][Cands-1:0] slot_aside;
+  aside_e [HitSlots-1:0][Cands-1:0] slot_aside_reason;
   logic [HitSlots-1:0] slot_valid;
+  logic [HitSlots-1:0] slot_open;
   logic [HitSlots-1:0] slot_started;
   logic [HitSlots-1:0][CfgSessions-1:0] slot_sessions;
   logic [CfgSessions-1:0] in_sessions;
@@ -47,8 +54,14 @@ module mz_trig_order
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SlotW-1:0] head;
   logic [SlotW-1:0] tail;
+  logic [SlotW-1:0] oldest;
+  logic [SlotW:0] ahead_count;
 
   logic write_slot;
+  logic in_ordered;
+  logic head_skip;
+  logic head_done;
+  logic slot_free;
 
   logic sel_load;
   logic sel_bypass;
@@ -73,17 +86,29 @@ module mz_trig_order
   hit_rec_t [Groups-1:0] sel1_rec;
   logic [Cands-1:0] rem_after;
 
+  logic aside_fire;
+  logic aside_any;
+  logic pick_valid;
+  logic [SlotW-1:0] pick_slot;
+  logic [Cands-1:0] pick_onehot;
+  logic [SlotW-1:0] aside_slot;
+  logic [Cands-1:0] aside_onehot;
+  hit_rec_t aside_rec;
+  aside_e aside_code;
+
   function automatic logic [SlotW-1:0] slot_inc(input logic [SlotW-1:0] index);
     return (index == SlotW'(HitSlots - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  assign write_slot = in_valid && (in_hit != '0);
+  assign in_ordered = in_hit != '0;
+  assign write_slot = in_valid && (in_ordered || in_aside != '0);
 
-  // Choose stage-1 input, the new tick directly when nothing waits. The input
-  // is chosen on the slot state alone, so the hit vector steers no wide mux.
+  // Choose stage-1 input, the new tick directly when no slot waits for the
+  // order. The input is chosen on the slot state alone, so the hit vector
+  // steers no wide mux.
   always_comb begin
-    sel_bypass = slot_valid == '0;
-    sel_load = (in_valid && sel_bypass) || (!sel1_valid && slot_valid[head]);
+    sel_bypass = ahead_count == '0;
+    sel_load = (in_valid && sel_bypass) || (!sel1_valid && !sel_bypass && slot_open[head]);
     sel_slot_next = head;
     sel_rem = slot_rem[head];
     sel_beats = slot_beats[head];
@@ -98,6 +123,9 @@ module mz_trig_order
       end
     end
   end
+
+  // Step over a tick whose hits were all refused at the compare
+  assign head_skip = !sel1_valid && !sel_bypass && !slot_open[head];
 
   // Find the oldest hit of each group
   always_comb begin
@@ -165,13 +193,14 @@ module mz_trig_order
   end
 
   assign sel2_fire = sel1_valid && (!out_valid || out_take) && out_room;
+  assign head_done = sel2_fire && rem_after == '0;
 
   // Stage registers
   always_ff @(posedge clk) begin
     if (rst) begin
       sel1_valid <= 1'b0;
     end else if (sel_load) begin
-      sel1_valid <= sel_bypass ? write_slot : 1'b1;
+      sel1_valid <= sel_bypass ? in_ordered : 1'b1;
     end else if (sel2_fire) begin
       sel1_valid <= 1'b0;
     end
@@ -186,7 +215,47 @@ module mz_trig_order
     end
   end
 
-  // Sessions of a tick's hits, kept until its slot empties
+  // Pick a hit refused at the compare, from the oldest slot that holds one, a
+  // cycle ahead of its send. The pick is not renewed in the cycle of a send, so
+  // refused hits leave at most every other cycle.
+  always_comb begin
+    aside_any  = 1'b0;
+    aside_slot = oldest;
+    for (int k = HitSlots - 1; k >= 0; k--) begin
+      logic [SlotW-1:0] index;
+      index = oldest + SlotW'(k);
+      if (slot_valid[index] && slot_aside[index] != '0) begin
+        aside_any  = 1'b1;
+        aside_slot = index;
+      end
+    end
+    aside_onehot = slot_aside[aside_slot] & (~slot_aside[aside_slot] + 1'b1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pick_valid <= 1'b0;
+    end else begin
+      pick_valid <= aside_any && !aside_fire;
+    end
+    pick_slot   <= aside_slot;
+    pick_onehot <= aside_onehot;
+  end
+
+  always_comb begin
+    aside_rec  = '0;
+    aside_code = ASIDE_SESSION;
+    for (int i = 0; i < Cands; i++) begin
+      if (pick_onehot[i]) begin
+        aside_rec  = aside_rec | slot_rec[pick_slot][i];
+        aside_code = aside_e'(aside_code | slot_aside_reason[pick_slot][i]);
+      end
+    end
+  end
+
+  assign aside_fire = pick_valid && !sel1_valid && (!out_valid || out_take) && out_room;
+
+  // Sessions of a tick's ordered hits, kept until its slot empties
   always_comb begin
     in_sessions = '0;
     for (int i = 0; i < Cands; i++) begin
@@ -206,7 +275,7 @@ module mz_trig_order
   always_comb begin
     busy_sessions = '0;
     for (int s = 0; s < HitSlots; s++) begin
-      if (slot_valid[s]) begin
+      if (slot_open[s]) begin
         busy_sessions = busy_sessions | slot_sessions[s];
       end
     end
@@ -215,21 +284,42 @@ module mz_trig_order
     end
   end
 
+  // Free the oldest slot once its ordered hits have left and the head has
+  // passed it, and its refused hits have left
+  assign slot_free = slot_valid[oldest] && !slot_open[oldest] && slot_aside[oldest] == '0 &&
+      (oldest != head || ahead_count == '0);
+
   // Slot bookkeeping
   always_ff @(posedge clk) begin
     if (rst) begin
       slot_valid <= '0;
+      slot_open <= '0;
       head <= '0;
       tail <= '0;
+      oldest <= '0;
+      ahead_count <= '0;
     end else begin
+      if (slot_free) begin
+        slot_valid[oldest] <= 1'b0;
+        oldest <= slot_inc(oldest);
+      end
       if (write_slot) begin
         slot_valid[tail] <= 1'b1;
+        slot_open[tail] <= in_ordered;
         tail <= slot_inc(tail);
       end
-      if (sel2_fire && rem_after == '0) begin
-        slot_valid[sel1_slot] <= 1'b0;
+      if (head_done) begin
+        slot_open[sel1_slot] <= 1'b0;
+      end
+      // A tick refused whole is passed over at once when nothing waits
+      // ahead of it, and stepped over by the head otherwise
+      if (write_slot && sel_bypass && !in_ordered) begin
+        head <= slot_inc(tail);
+      end else if (head_done || head_skip) begin
         head <= slot_inc(head);
       end
+      ahead_count <= ahead_count + (SlotW + 1)'(write_slot && (!sel_bypass || in_ordered)) -
+          (SlotW + 1)'(head_done || head_skip);
     end
   end
 
@@ -238,6 +328,8 @@ module mz_trig_order
       slot_tick[tail] <= in_tick;
       slot_beats[tail] <= in_beats;
       slot_rem[tail] <= in_hit;
+      slot_aside[tail] <= in_aside;
+      slot_aside_reason[tail] <= in_aside_reason;
       slot_started[tail] <= 1'b0;
       for (int i = 0; i < Cands; i++) begin
         slot_rec[tail][i] <= in_rec[i];
@@ -247,6 +339,9 @@ module mz_trig_order
     if (sel2_fire) begin
       slot_rem[sel1_slot] <= rem_after;
       slot_started[sel1_slot] <= 1'b1;
+    end
+    if (aside_fire) begin
+      slot_aside[pick_slot] <= slot_aside[pick_slot] & ~pick_onehot;
     end
   end
 
@@ -262,9 +357,15 @@ module mz_trig_order
     if (rst) begin
       out_valid <= 1'b0;
       out_fresh <= 1'b0;
+      out_aside <= 1'b0;
     end else begin
       out_fresh <= sel2_fire;
       if (sel2_fire) begin
+        out_aside <= 1'b0;
+      end else if (aside_fire) begin
+        out_aside <= 1'b1;
+      end
+      if (sel2_fire || aside_fire) begin
         out_valid <= 1'b1;
       end else if (out_take) begin
         out_valid <= 1'b0;
@@ -278,6 +379,12 @@ module mz_trig_order
       out_tick  <= slot_tick[sel1_slot];
       out_first <= !slot_started[sel1_slot];
       out_last  <= rem_after == '0;
+    end else if (aside_fire) begin
+      out_rec <= aside_rec;
+      out_tick <= slot_tick[pick_slot];
+      out_first <= 1'b0;
+      out_last <= 1'b0;
+      out_aside_reason <= aside_code;
     end
   end
 
@@ -286,7 +393,8 @@ module mz_trig_order
     query_match[HitSlots*Cands] = out_valid && (out_rec.trg == query_trg);
     for (int s = 0; s < HitSlots; s++) begin
       for (int i = 0; i < Cands; i++) begin
-        query_match[s*Cands+i] = slot_valid[s] && slot_rem[s][i] && (slot_rec[s][i].trg == query_trg);
+        query_match[s*Cands+i] = slot_valid[s] && (slot_rem[s][i] || slot_aside[s][i]) &&
+            (slot_rec[s][i].trg == query_trg);
       end
     end
   end

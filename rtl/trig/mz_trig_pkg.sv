@@ -86,6 +86,21 @@ package mz_trig_pkg;
     logic [Cands-1:0][FiresW-1:0] fires;
   } reserve_t;
 
+  // Refusal of a hit decided at the compare, which sends it beside the arming order
+  typedef enum logic [1:0] {
+    ASIDE_SESSION = 2'd0,
+    ASIDE_KILL = 2'd1,
+    ASIDE_RATE = 2'd2
+  } aside_e;
+
+  function automatic refuse_reason_e aside_reason(input aside_e code);
+    unique case (code)
+      ASIDE_KILL: return RSN_KILL;
+      ASIDE_RATE: return RSN_RATE;
+      default: return RSN_SESSION;
+    endcase
+  endfunction
+
   // Template binding kept per template
   typedef struct packed {
     sid_t sid;

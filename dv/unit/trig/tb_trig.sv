@@ -80,6 +80,8 @@ module tb_trig;
     int len;
     bit refuse;
     refuse_reason_e reason;
+    // Refused at the compare, so it may leave in any order
+    bit aside;
     bit first;
     bit last;
     logic [31:0] instr;
@@ -166,8 +168,11 @@ module tb_trig;
 
   // Hits of one tick in arming order
   function automatic void model_tick(logic [31:0] instr, side_e side, longint price, longint qty);
-    int order [$];
-    int count;
+    int order[$];
+    expected_hit_t items[$];
+    bit drained[Sessions];
+    int first_index = -1;
+    int last_index = -1;
     foreach (triggers[i]) begin
       if (triggers[i].armed && triggers[i].fires > 0 && triggers[i].instr == instr &&
           triggers[i].side == side && condition_met(
@@ -185,7 +190,7 @@ module tb_trig;
         end
       end
     end
-    count = order.size();
+    foreach (drained[s]) drained[s] = sess_burst[s] != 0 && sess_tokens[s] == 0;
     foreach (order[k]) begin
       expected_hit_t item;
       int trg = order[k];
@@ -196,20 +201,23 @@ module tb_trig;
       item.spec = triggers[trg].spec;
       item.ctr = tmpl_ctr[item.tmpl];
       item.len = tmpl_len[item.tmpl];
-      item.first = (k == 0);
-      item.last = (k == count - 1);
+      item.first = 1'b0;
+      item.last = 1'b0;
       item.instr = instr;
       item.price = price;
       item.qty = qty;
       item.refuse = 1'b1;
       item.reason = RSN_SESSION;
+      item.aside = 1'b1;
       if (sess_active[item.sid] && sess_gen[item.sid] == item.gen) begin
         if (kill_all || kill_sess[item.sid]) begin
           item.reason = RSN_KILL;
         end else if (sess_burst[item.sid] != 0 && sess_tokens[item.sid] == 0) begin
           item.reason = RSN_RATE;
+          item.aside  = drained[item.sid];
         end else begin
           item.refuse = 1'b0;
+          item.aside  = 1'b0;
           if (sess_burst[item.sid] != 0) sess_tokens[item.sid]--;
         end
       end
@@ -219,8 +227,21 @@ module tb_trig;
       if (triggers[trg].fires == 0 || (item.refuse && item.reason == RSN_SESSION)) begin
         triggers[trg].armed = 1'b0;
       end
-      expected.push_back(item);
+      items.push_back(item);
     end
+
+    // Mark the first and last of the hits that keep the arming order
+    foreach (items[k]) begin
+      if (!items[k].aside) begin
+        if (first_index < 0) first_index = k;
+        last_index = k;
+      end
+    end
+    if (first_index >= 0) begin
+      items[first_index].first = 1'b1;
+      items[last_index].last   = 1'b1;
+    end
+    foreach (items[k]) expected.push_back(items[k]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -522,6 +543,18 @@ module tb_trig;
   // Session-side model: takes hits, reports fires when told
   // ---------------------------------------------------------------------------
 
+  // A refused hit may match a hit refused at the compare, in any order. Every
+  // other hit matches the oldest hit that keeps the arming order.
+  function automatic int next_expected(bit refuse, int trg);
+    foreach (expected[i]) begin
+      if (refuse && expected[i].aside && expected[i].trg == trg) return i;
+    end
+    foreach (expected[i]) begin
+      if (!expected[i].aside) return i;
+    end
+    return -1;
+  endfunction
+
   // Sample in mid-cycle, where every value is settled
   always @(negedge clk) begin
     if (!rst && hit.valid && hit.ready) begin
@@ -530,10 +563,12 @@ module tb_trig;
       if (stream_watch) begin
         if (hit.trg == trg_t'(stream_trg)) stream_hits++;
         reports.push_back('{trg: int'(hit.trg), tmpl: int'(hit.tmpl)});
-      end else if (expected.size() == 0) begin
+      end else if (next_expected(hit.refuse, int'(hit.trg)) < 0) begin
         fail($sformatf("unexpected hit of trigger %0d", hit.trg));
       end else begin
-        want = expected.pop_front();
+        int index = next_expected(hit.refuse, int'(hit.trg));
+        want = expected[index];
+        expected.delete(index);
         if (hit.trg != trg_t'(want.trg) || hit.tmpl != tmpl_t'(want.tmpl) || hit.sid != sid_t'(want.sid) ||
             hit.gen != gen_t'(want.gen) || hit.spec != want.spec || hit.ctr_mask != ctr_mask_t'(want.ctr) ||
             hit.tmpl_len != TmplLenW'(want.len) || hit.tick_first != want.first ||
