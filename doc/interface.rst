@@ -475,7 +475,7 @@ The event stream carries one event per transfer, with ``tlast`` on its last beat
 
 The event FIFO holds 512 beats, of which the fire reserve keeps 96, two beats for each of the 40 hits and 8 queued fires that can be in flight. Received payload and RX_RAW frames use only the other 416 beats, so with the event stream stopped four RX events of 1,400 bytes (89 beats each) fit and the fifth payload is dropped.
 
-Events from one source keep their order: the DONE events follow command order, the FIRED and REFUSED events of the hits of one tick follow arming order, and the RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
+Events from one source keep their order: the DONE events follow command order, the FIRED and REFUSED events of the hits of one tick follow arming order, and the RX events of one session follow sequence order. The REFUSED event of a hit refused when its tick is compared (see `Refusals`_) is the exception, and may come anywhere among the events of its tick and of later ticks. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
 
 .. table:: DONE
 
@@ -584,7 +584,7 @@ While ticks arrive at most one every two cycles, table updates never hold a tick
 
 All candidates of a tick (8 bucket ways and 32 CAM entries) are compared at once. Every hit reserves one fire of its trigger at once, and the reservation applies to every later tick and every later table update, including moves and MODIFY. A trigger therefore never fires more often than its ``fires`` count, whatever the spacing of ticks and commands. A trigger whose last fire is reserved leaves the table at once and its ID may be armed again; DISARM reports it as EXHAUSTED until that fire is reported.
 
-The hits of one tick go to the session table in arming order, oldest first. A reserved fire always ends in exactly one FIRED or REFUSED event.
+The hits of one tick go to the session table in arming order, oldest first. A hit that the SESSION, KILL or RATE check refuses when its tick is compared is not part of that order. It goes to the session table in a cycle that no hit in arming order takes, so refused hits never hold the hits of a later tick. A reserved fire always ends in exactly one FIRED or REFUSED event.
 
 Refusals
 --------
@@ -605,7 +605,7 @@ Refusals
    8      DESC         The session has no free segment descriptor
    =====  ===========  =================================================================================
 
-The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the fire reaches the head of its session, PEER_WINDOW, CWND, RING, DESC and, until the frame's checksum beat, KILL again. The first that fails gives the reason.
+The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the fire reaches the head of its session, PEER_WINDOW, CWND, RING, DESC and, until the frame's checksum beat, KILL again. The first that fails gives the reason. SESSION, KILL and RATE are first checked with the state of the cycle in which the tick is compared, two cycles after its beat 0 is accepted, and a hit that passes them is checked again as it leaves the trigger unit in arming order. A tick's hits of one session therefore take the bucket's last fires in arming order, and a bucket that was empty at the compare refuses every hit of the tick on that session.
 
 * Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one and every byte of a message that has started, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
