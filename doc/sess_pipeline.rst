@@ -443,7 +443,7 @@ Refused hit
    6      ``mz_trig``'s count has the credit back.
    =====  ============================================================================================
 
-A tick whose hits are all refused must not hold a later tick, and the trigger unit's order stage passes at most one hit every other cycle. ``mz_trig`` therefore makes the SESSION, KILL and RATE checks of every candidate in its compare stage, from its per-session registers (``killed`` and ``drained`` of ``u_rate``, with ``active`` and ``cur_gen``), and registers the result with the compare. A hit that fails them is written into its tick's slot beside the hits in arming order, and never enters the order stage. ``mz_trig_order`` sends such a hit, from the oldest slot that holds one, in a cycle in which its stage 1 holds no hit, with ``refuse`` and its reason set and ``tick_first`` and ``tick_last`` clear. A slot is freed in order once its ordered hits and its refused hits have all left, and a tick whose hits were all refused is passed over by the order stage at once. This is built, and ``unit_trig_refused_ahead`` and ``top_ht2_refused_ahead`` pass with it (12 cycles on the TLS session, limit 12). Hits that pass the early checks are checked again at the output as before, so a bucket with fires left at the compare still gives them to a tick's hits in arming order.
+A tick whose hits are all refused must not hold a later tick, and the trigger unit's order stage passes at most one hit every other cycle. ``mz_trig`` therefore makes the SESSION, KILL and RATE checks of every candidate in its compare stage, from its per-session registers (``killed`` and ``drained`` of ``u_rate``, with ``active`` and ``cur_gen``), and registers the result with the compare. A hit that fails them is written into its tick's slot beside the hits in arming order, and never enters the order stage. ``mz_trig_order`` picks such a hit a cycle ahead, from the oldest slot that holds one, and sends it in a cycle in which its stage 1 holds no hit, with ``refuse`` and its reason set and ``tick_first`` and ``tick_last`` clear. The pick is not renewed in the cycle of a send, so these hits leave at most one every other cycle, and the pick reads registers only. A slot is freed in order once its ordered hits and its refused hits have all left, and a tick whose hits were all refused is passed over by the order stage at once. This is built, and ``unit_trig_refused_ahead`` and ``top_ht2_refused_ahead`` pass with it (12 cycles on the TLS session, limit 12). Hits that pass the early checks are checked again at the output as before, so a bucket with fires left at the compare still gives them to a tick's hits in arming order.
 
 Rules of the specification that change
 ======================================

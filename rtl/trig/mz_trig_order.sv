@@ -93,6 +93,7 @@ module mz_trig_order
   logic [Cands-1:0] pick_onehot;
   logic [SlotW-1:0] aside_slot;
   logic [Cands-1:0] aside_onehot;
+  logic [HitSlots-1:0][Cands-1:0] slot_lowest;
   hit_rec_t aside_rec;
   aside_e aside_code;
 
@@ -219,6 +220,9 @@ module mz_trig_order
   // cycle ahead of its send. The pick is not renewed in the cycle of a send, so
   // refused hits leave at most every other cycle.
   always_comb begin
+    for (int s = 0; s < HitSlots; s++) begin
+      slot_lowest[s] = slot_aside[s] & (~slot_aside[s] + 1'b1);
+    end
     aside_any  = 1'b0;
     aside_slot = oldest;
     for (int k = HitSlots - 1; k >= 0; k--) begin
@@ -229,7 +233,7 @@ module mz_trig_order
         aside_slot = index;
       end
     end
-    aside_onehot = slot_aside[aside_slot] & (~slot_aside[aside_slot] + 1'b1);
+    aside_onehot = slot_lowest[aside_slot];
   end
 
   always_ff @(posedge clk) begin
@@ -266,7 +270,7 @@ module mz_trig_order
   end
 
   always_ff @(posedge clk) begin
-    if (write_slot) begin
+    if (in_valid) begin
       slot_sessions[tail] <= in_sessions;
     end
     in_sessions_q <= in_valid ? in_sessions : '0;
@@ -323,8 +327,12 @@ module mz_trig_order
     end
   end
 
+  // Write every selected tick into the tail slot, hits or not, so that the
+  // wide test for any hit only sets the valid bit. The tail slot is always
+  // free when a tick is selected, because the tick port counts the ticks in
+  // flight against the free slots.
   always_ff @(posedge clk) begin
-    if (write_slot) begin
+    if (in_valid) begin
       slot_tick[tail] <= in_tick;
       slot_beats[tail] <= in_beats;
       slot_rem[tail] <= in_hit;
