@@ -6,6 +6,7 @@ rtl/trig/mz_trig_chk.sv
 rtl/tmpl/mz_tmpl_chk.sv
 rtl/sess/mz_sess_chk.sv
 rtl/sess/mz_sess_prep_chk.sv
+rtl/sess/mz_sess_fire_chk.sv
 rtl/txb/mz_txb_chk.sv
 rtl/txb/mz_txb_prep_chk.sv
 rtl/aes/mz_aes_chk.sv

@@ -62,7 +62,8 @@ module mz_sess_fire
     output refusal_t pool_ref,
     input logic pool_ref_ready,
 
-    // Sessions with a hit registered on entry or waiting in the pool
+    // Sessions with a hit in the skid register, registered on entry or waiting
+    // in the pool
     output logic [CfgSessions-1:0] fire_sessions
 );
   typedef struct packed {
@@ -136,26 +137,72 @@ module mz_sess_fire
   logic [FirePoolW:0] free_count;
   logic [FirePoolW:0] held_count;
 
+  // Hold a hit in the skid register when it cannot enter. The ready is that
+  // register alone, so no pool or refusal count reaches the trigger unit's take.
+  logic skid_valid;
+  pool_entry_t skid_entry;
+  logic skid_refuse;
+  refuse_reason_e skid_reason;
+  logic enter_room;
+  logic in_valid;
+  logic in_take;
+  pool_entry_t in_entry;
+  logic in_refuse;
+  refuse_reason_e in_reason;
+  sid_t in_sid;
+  tmpl_t in_tmpl;
+
+  assign hit.ready  = !skid_valid;
+  assign enter_room = refuse_room && pool_room;
+  assign in_valid   = skid_valid || hit.valid;
+  assign in_take    = in_valid && enter_room;
+  assign in_sid     = in_entry.sid;
+  assign in_tmpl    = in_entry.tmpl;
+
+  always_comb begin
+    in_entry  = skid_entry;
+    in_refuse = skid_refuse;
+    in_reason = skid_reason;
+    if (!skid_valid) begin
+      in_entry = '{
+          trg: hit.trg,
+          tmpl: hit.tmpl,
+          sid: hit.sid,
+          gen: hit.gen,
+          spec: hit.spec,
+          ctr_mask: hit.ctr_mask,
+          tmpl_len: hit.tmpl_len,
+          tick: hit.tick
+      };
+      in_refuse = hit.refuse;
+      in_reason = hit.reason;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      skid_valid <= 1'b0;
+    end else begin
+      skid_valid <= in_valid && !enter_room;
+    end
+    if (!skid_valid) begin
+      skid_entry  <= in_entry;
+      skid_refuse <= in_refuse;
+      skid_reason <= in_reason;
+    end
+  end
+
   // Register the hit on entry. The refusal queue keeps room for it.
   always_ff @(posedge clk) begin
     if (rst) begin
       hit_valid <= 1'b0;
     end else begin
-      hit_valid <= hit.valid && hit.ready;
+      hit_valid <= in_take;
     end
-    hit_entry <= '{
-        trg: hit.trg,
-        tmpl: hit.tmpl,
-        sid: hit.sid,
-        gen: hit.gen,
-        spec: hit.spec,
-        ctr_mask: hit.ctr_mask,
-        tmpl_len: hit.tmpl_len,
-        tick: hit.tick
-    };
-    hit_session <= CfgSessions'(1) << hit.sid;
-    hit_refuse <= hit.refuse;
-    hit_reason <= hit.reason;
+    hit_entry <= in_entry;
+    hit_session <= CfgSessions'(1) << in_entry.sid;
+    hit_refuse <= in_refuse;
+    hit_reason <= in_reason;
     limit <= wait_limit;
   end
 
@@ -205,8 +252,8 @@ module mz_sess_fire
 
   // Look the slots of the hit up on entry, unless its session's record is about to move
   always_ff @(posedge clk) begin
-    {hit_one, hit_pair} <= judge_slots(slot_pair(hit.tmpl), sess_tls[hit.sid], rec_slot[hit.sid],
-                                       pend[hit.sid], stale_now[hit.sid]);
+    {hit_one, hit_pair} <= judge_slots(slot_pair(in_tmpl), sess_tls[in_sid], rec_slot[in_sid],
+                                       pend[in_sid], stale_now[in_sid]);
   end
 
   // Look the slots of the waiting fires up a cycle ahead. A fire entering the pool
@@ -304,9 +351,9 @@ module mz_sess_fire
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       if (hit_write && (free_pick == FirePoolW'(i))) begin
-        same_q[i] <= (hit_entry.sid == hit.sid);
+        same_q[i] <= (hit_entry.sid == in_sid);
       end else begin
-        same_q[i] <= (entry[i].sid == hit.sid);
+        same_q[i] <= (entry[i].sid == in_sid);
       end
     end
   end
@@ -327,12 +374,11 @@ module mz_sess_fire
     if (rst) begin
       pool_room <= 1'b0;
     end else begin
-      pool_room <= (free_count > (FirePoolW + 1)'(hit_valid) + (FirePoolW + 1)'(hit.valid && hit.ready));
+      pool_room <= (free_count > (FirePoolW + 1)'(hit_valid) + (FirePoolW + 1)'(in_take));
     end
   end
 
-  // Classify the hit in the cycle after it arrives
-  assign hit.ready  = refuse_room && pool_room;
+  // Classify the hit in the cycle after it enters
   assign hit_accept = hit_valid;
   // Select the hit's session with its decoded bit, which is quicker than an index
   always_comb begin
@@ -390,9 +436,10 @@ module mz_sess_fire
 
   // Prepare a speculative hit as it arrives on the issued numbers of its
   // session: its only variant when the session is idle, and the variant for
-  // an abort of the frame ahead when it follows one
-  assign prep_hit = hit.valid && hit.ready && !hit.refuse && (hit.spec == SPEC_HEADER) &&
-      fire_go[hit.sid];
+  // an abort of the frame ahead when it follows one. A hit that waited in the
+  // skid register gets its IDs when it is taken instead.
+  assign prep_hit = hit.valid && !skid_valid && enter_room && !hit.refuse &&
+      (hit.spec == SPEC_HEADER) && fire_go[hit.sid];
 
   // Give the fields of the last cycle's take from its entry. A hit taken at once
   // was written into the free entry in the same cycle, which stays intact for
@@ -463,6 +510,9 @@ module mz_sess_fire
 
   always_comb begin
     fire_sessions = hit_valid ? hit_session : '0;
+    if (skid_valid) begin
+      fire_sessions = fire_sessions | (CfgSessions'(1) << skid_entry.sid);
+    end
     for (int i = 0; i < FirePoolDepth; i++) begin
       if (valid[i]) begin
         fire_sessions = fire_sessions | entry_session[i];

@@ -59,4 +59,5 @@ rtl/chk/mz_hs_chk.sv
 rtl/chk/mz_fifo_chk.sv
 rtl/sess/mz_sess_chk.sv
 rtl/sess/mz_sess_prep_chk.sv
+rtl/sess/mz_sess_fire_chk.sv
 dv/unit/sess/tb_sess.sv
