@@ -108,6 +108,22 @@ With the fire side's RTL of commit ``5393776`` added to the scheduler side's com
 
 With both sides merged as committed (commit ``8b48692``), the same unit run gives a worst slack of -193.0 ps, a total negative slack of -11,241.6 ps and 168 failing endpoints, the figures of the run above. The worst path starts at the resend port's session (``resend.rdy_sid``), an input that carries 350 ps of input delay in a unit run and comes from a register of the ring manager in the whole design. The tick order of the fire pool, merged after that run, gave -99.4 ps, -4,121.8 ps and 99 endpoints on the fire side's RTL alone, and was not synthesized merged.
 
+With the skid register of the hit interface in (section `Hit credits`_), at commit ``9af6136``, the same unit run gives a worst slack of -84.3 ps, a total negative slack of -984.9 ps and 39 failing endpoints. None of them is in ``mz_sess_fire``, ``mz_sess_prep`` or ``mz_sess_give``, and no path that starts at the hit interface comes within 50 ps of the clock. Two endpoints of the fire side have less than 50 ps to spare, the entry registers of the scheduler's take in ``u_prep`` (``take_pair_q`` with 3.9 ps and ``take_early_q`` with 23.5 ps), and both paths lie in the scheduler's take and end in a plain register of ``mz_sess_prep``. The synthesis estimate of the layout meets the clock by 33 ps.
+
+.. table:: Failing endpoints with the skid register in (``make synth TOP=mz_sess NPROC=2``)
+
+   ==========================  ============================  =========  ================
+   From                        To                            Endpoints  Worst slack (ps)
+   ==========================  ============================  =========  ================
+   ``rst``                     ``u_ctl.order_next``          14         -84.3
+   ``u_sched.a_req``           ``u_sched.a_req``             10         -51.8
+   ``u_sched.spare_job``       ``u_sched.a_req``             4          -49.3
+   ``u_hsend.seg_total``       ``u_hsend.host_req``          1          -21.9
+   ``u_commit.back_len``       ``u_commit.nxt_carry``,       9          -20.8
+                               ``iss_nxt``
+   ``u_ctl.sweep``             ``u_ctl.sess_live``           1          -3.2
+   ==========================  ============================  =========  ================
+
 Block boundaries
 ================
 
@@ -164,7 +180,7 @@ A hit leaves the buffer in one of three ways, each decided from registers:
 
 The head waits in the buffer while its way out has no room. A full pool therefore fills the buffer, the credits run out, and the hits stay in ``mz_trig``'s hit queue, which holds ticks while it cannot take a full tick's hits. This is the full-pool hold that the architecture describes (section "Fire path"), and no hit on an idle session is refused for lack of room. Such a hit waits until a pool fire leaves, which the slot build of the waiting fires (160 cycles) or ``FIRE_WAIT_LIMIT`` bounds.
 
-Until the credits and the hit buffer are built, the pool alone holds the hit queue. ``hit.ready`` is a register of ``mz_sess_fire``. It is set when the free places of the pool outnumber the hits that may still take one, which are the registered hit and the hit taken in the same cycle, because neither can be known to leave at once. It needs room in the refusal queue as today. A place freed in a cycle is seen one cycle later. A hit is refused with QUEUE_FULL only when it must wait behind a started message while 4 fires of its session, or ``HeldPlaces`` = 6 of all sessions, already wait in the pool.
+The credits and the hit buffer are not built. What is built instead is a skid register on the receiving side, as the architecture allows. ``hit.ready`` is the inverted valid bit of a one-place skid register in ``mz_sess_fire``, so the trigger unit's take, and with it the use counts of ``u_use``, read one flop of the session unit. A hit sent while the skid register is empty enters the hit register at once if the pool and the refusal queue have room, exactly as the registered ready allowed before, and otherwise waits in the skid register, which drops ``hit.ready`` from the next cycle. The room test is the one of the ready before: the free places of the pool must outnumber the registered hit and the hit that enters, and the refusal queue's registered count must have room. A hit that enters from the skid register gets no hit-time ID and is given its IDs when it is taken, because the hit-time give reads the hit's fields on the interface. This happens only behind a full pool or a full refusal queue, where the tick-to-wire figure does not apply. ``fire_busy`` includes the session of a hit in the skid register. A hit is refused with QUEUE_FULL only when it must wait behind a started message while 4 fires of its session, or ``HeldPlaces`` = 6 of all sessions, already wait in the pool.
 
 Fire pool
 =========

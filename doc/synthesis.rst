@@ -366,6 +366,8 @@ the run time is the wall time of the make call.
 
 The order stage that passed one hit a cycle (the first change of ``mz_trig`` in the table) was taken out again after these runs, because it delayed later fires of a tick in the merged design. The ``mz_trig`` figures below are therefore of RTL with that stage, Without it, at commit ``dd8e2ed``, ``make synth TOP=mz_trig NPROC=3`` gives a worst slack of -44.5 ps and a total negative slack of -188.6 ps on 8 endpoints, all of them ``u_rate.old_gen``, and the layout estimate meets the clock by 2 ps.
 
+With the early refusals of the compare stage and the order stage's pick of refused hits (commit ``0529b1a``), ``make synth TOP=mz_trig NPROC=2`` gives a worst slack of -49.4 ps and a total negative slack of -197.6 ps on 4 endpoints, all of them ``u_rate.old_gen`` from the ``install.gen`` input, and the layout estimate meets the clock by 1 ps. No endpoint in ``u_order`` and no path from the compare stage's refusal registers comes within 50 ps of the clock. The path from the output register's session (``u_order.out_rec``) through the refusal of ``u_rate`` to its token counts keeps 12.9 ps. The first version of the refused-hit pick (commit ``147ac24``), which chose a slot and a hit in the cycle of the send, missed by 242.2 ps on ``u_order.out_rec`` with a total negative slack of -4,753.2 ps.
+
 .. list-table:: Unit runs after the sixth run
    :header-rows: 1
 
