@@ -1481,6 +1481,20 @@ module tb_trig;
     kill_all = 1'b0;
     release_reports();
     disarm(trg, outcome, count);
+
+    // A bucket of one fire against three hits of one tick: the last two are
+    // refused in arming order at the output, held there by a slow sink
+    sink_ready_percent = 30;
+    for (int round = 0; round < 4; round++) begin
+      install_session(sid, 1'b0);
+      install_session(sid, 1'b1, 1, 60000);
+      for (int k = 0; k < 3; k++)
+      arm(0, (12 + k) % Triggers, tmpl, instr + 1, SIDE_ASK, COND_ANY, 0, 1);
+      send_tick(instr + 1, SIDE_ASK, 0, 10 + round);
+      drain_hits();
+      release_reports();
+    end
+    sink_ready_percent = 70;
     install_session(sid, 1'b0);
     install_session(sid, 1'b1);
     check_counts();
