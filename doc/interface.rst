@@ -475,7 +475,7 @@ The event stream carries one event per transfer, with ``tlast`` on its last beat
 
 The event FIFO holds 512 beats, of which the fire reserve keeps 96, two beats for each of the 40 hits and 8 queued fires that can be in flight. Received payload and RX_RAW frames use only the other 416 beats, so with the event stream stopped four RX events of 1,400 bytes (89 beats each) fit and the fifth payload is dropped.
 
-Events from one source keep their order: the DONE events follow command order, the FIRED and REFUSED events of the hits of one tick follow arming order, and the RX events of one session follow sequence order. The REFUSED event of a hit refused when its tick is compared (see `Refusals`_) is the exception, and may come anywhere among the events of its tick and of later ticks. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
+Events from one source keep their order: the DONE events follow command order, the FIRED and REFUSED events of the hits of one tick follow arming order, and the RX events of one session follow sequence order. The REFUSED event of a hit refused when its tick is compared (see `Refusals`_) is the exception, and its place among the events of other hits is free. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
 
 .. table:: DONE
 
