@@ -104,6 +104,13 @@ The keystream buffer in ``mz_aes`` announces each slot it starts to rewrite (``c
 
 A context given to a record that is already in the buffer reads the 18 blocks through the read port (read mode), one block a cycle when no fire is reading, with data 2 cycles later. A fire read always wins the port. Reading contexts take the port in turns. A chain uses one block every 4 cycles, so the two records of a newly armed template are read and chained side by side rather than one after the other. Read mode starts only when the newest rebuild of that slot has been written, which the engine tracks by the low record bits of the last clear (``ks_want``). A clear takes a free context ahead of every waiting build request.
 
+Keystream spans
+---------------
+
+The keystream buffer writes each record only up to its session's span, the last block that the session's longest loaded template needs (J0, the body and the content type byte). The engine keeps the same span per session from the TMPL_LOAD events (``span`` in ``mz_ghash_pre``), and takes a slot for reads only when its newest rebuild covers it. The built report comes with the fill of the last block written, so that block is kept with the slot (``ks_cover``). Read mode waits for ``ks_ready`` and a cover that reaches the span. A capture needs no check, because it waits for each block that a listed template needs, and blocks of an extension carry the record of the slot.
+
+A load that lengthens the span makes the buffer extend both current records of the session without a clear: it writes the blocks past the old span for the record that each slot holds. Slot bits of templates already built stay set, because their blocks are unchanged, so their fires are not held. The engine voids every context of the session at the load, because a context in read mode may have read blocks past the old span, and asks for builds of both records again. These builds read the buffer once the extensions are written, and list only the templates whose slots are not built.
+
 Template parts and powers
 =========================
 

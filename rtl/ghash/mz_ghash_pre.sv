@@ -14,7 +14,8 @@ module mz_ghash_pre
     localparam int unsigned ListDepth = 8,
     localparam int unsigned ListCountW = $clog2(ListDepth + 1),
     localparam int unsigned OwedW = 5,
-    localparam int unsigned WantW = 4
+    localparam int unsigned WantW = 4,
+    localparam int unsigned BlockW = $clog2(KsBlocksPerRecord)
 ) (
     input logic clk,
     input logic rst,
@@ -67,7 +68,7 @@ module mz_ghash_pre
   logic ev_fill;
   logic [SessW-1:0] ev_fill_sid;
   logic ev_fill_slot;
-  logic [$clog2(KsBlocksPerRecord)-1:0] ev_fill_block;
+  logic [BlockW-1:0] ev_fill_block;
   gblock_t ev_fill_data;
   rec_t ev_fill_rec;
   logic ev_built;
@@ -92,6 +93,12 @@ module mz_ghash_pre
   logic [CfgSessions-1:0][1:0] ks_ready;
   logic [CfgSessions-1:0][1:0][WantW-1:0] ks_want;
   logic built_current;
+  logic [CfgSessions-1:0][BlockW-1:0] span;
+  logic [CfgSessions-1:0][1:0][BlockW-1:0] ks_cover;
+  logic [CfgSessions-1:0][1:0] ks_open;
+  logic [BlockW-1:0] ev_load_last;
+  logic grow;
+  logic [SessW-1:0] grow_sid;
   logic [CfgSessions-1:0] sess_ok;
 
   // Template state
@@ -130,7 +137,7 @@ module mz_ghash_pre
   logic [CtxW-1:0] start_ctx_q;
   rec_t rec_rdata;
   logic [SessW-1:0] ks_pre_sid;
-  logic [$clog2(KsBlocksPerRecord)-1:0] ks_pre_block;
+  logic [BlockW-1:0] ks_pre_block;
 
   // Template list
   logic scan_out;
@@ -258,7 +265,7 @@ module mz_ghash_pre
     ev_clear_rec <= ks_pre.clear_rec;
     ev_fill_sid <= SessW'(ks_pre.fill_sid);
     ev_fill_slot <= ks_pre.fill_slot;
-    ev_fill_block <= $clog2(KsBlocksPerRecord)'(ks_pre.fill_block);
+    ev_fill_block <= BlockW'(ks_pre.fill_block);
     ev_fill_data <= ks_pre.fill_data;
     ev_fill_rec <= ks_pre.fill_rec;
     ev_built_sid <= SessW'(ks_pre.built_sid);
@@ -300,6 +307,45 @@ module mz_ghash_pre
   // records of one slot in flight differ by multiples of 2, so a few bits of
   // the record tell them apart.
   assign built_current = ev_built && ev_built_rec[WantW:1] == ks_want[ev_built_sid][ev_built_slot];
+
+  // Last keystream block of each session's rebuilds, as the keystream buffer
+  // keeps it: J0, then the body and content type of its longest template
+  assign ev_load_last = BlockW'((32'(ev_load_len) + 32'd16) >> 4);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        span[s] <= BlockW'(1);
+      end
+      grow <= 1'b0;
+    end else begin
+      grow <= ev_load && ev_load_last > span[ev_load_sid];
+      if (ev_load && ev_load_last > span[ev_load_sid]) begin
+        span[ev_load_sid] <= ev_load_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grow_sid <= ev_load_sid;
+  end
+
+  // A slot is read only once its newest rebuild covers the session's span.
+  // The built report comes with the fill of the last block written, which
+  // is the last block covered.
+  always_ff @(posedge clk) begin
+    if (built_current) begin
+      ks_cover[ev_built_sid][ev_built_slot] <= ev_fill_block;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        ks_open[s][k] = ks_ready[s][k] && ks_cover[s][k] >= span[s];
+      end
+    end
+  end
 
   // Session state
   assign sess_ok = sess_active & sess_tls & pow_valid;
@@ -473,7 +519,9 @@ module mz_ghash_pre
       .ev_built_sid(ev_built_sid),
       .ev_built_slot(ev_built_slot),
       .ev_built_rec(ev_built_rec),
-      .ks_ready(ks_ready),
+      .grow(grow),
+      .grow_sid(grow_sid),
+      .ks_ready(ks_open),
       .sess_ok(sess_ok),
       .ctx_busy(ctx_busy),
       .ctx_quiet(ctx_quiet),

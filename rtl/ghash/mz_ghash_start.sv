@@ -41,6 +41,8 @@ module mz_ghash_start
     input logic [SessW-1:0] ev_built_sid,
     input logic ev_built_slot,
     input rec_t ev_built_rec,
+    input logic grow,
+    input logic [SessW-1:0] grow_sid,
     input logic [CfgSessions-1:0][1:0] ks_ready,
     input logic [CfgSessions-1:0] sess_ok,
 
@@ -157,6 +159,10 @@ module mz_ghash_start
         build_req[{p2_sid, 1'b0}] <= 1'b1;
         build_req[{p2_sid, 1'b1}] <= 1'b1;
       end
+      if (grow) begin
+        build_req[{grow_sid, 1'b0}] <= 1'b1;
+        build_req[{grow_sid, 1'b1}] <= 1'b1;
+      end
       if (ev_clear) begin
         build_req[{ev_clear_sid, ev_clear_slot}] <= !free_any;
       end
@@ -262,14 +268,17 @@ module mz_ghash_start
       .rdata(rec_rdata)
   );
 
-  // Clears and installs void the builds of their record or session. A
-  // context is freed once its scan has ended and every listed template is
-  // written, even when its chain is not complete, so that builds of short
-  // templates hold it only as long as their own chain steps.
+  // Clears and installs void the builds of their record or session. A grown
+  // span voids the session's builds too, because a build that reads the
+  // buffer may have read blocks past the old span, and both records are
+  // built again once their extensions are written. A context is freed once
+  // its scan has ended and every listed template is written, even when its
+  // chain is not complete, so that builds of short templates hold it only
+  // as long as their own chain steps.
   always_comb begin
     for (int c = 0; c < BuildContexts; c++) begin
       ctx_kill[c] = (ev_clear && ctx_sid[c] == ev_clear_sid && ctx_slot[c] == ev_clear_slot)
-          || (ev_inst && ctx_sid[c] == ev_inst_sid);
+          || (ev_inst && ctx_sid[c] == ev_inst_sid) || (grow && ctx_sid[c] == grow_sid);
       ctx_release[c] = ctx_busy[c] && ctx_quiet[c] && !scan_pend[c] && owed[c] == '0
           && !(scan_out && scan_ctx == CtxW'(c)) && !(desc_q && desc_ctx_q == CtxW'(c))
           && !(start_valid && free_ctx == CtxW'(c));
