@@ -191,7 +191,7 @@ Record nonce
 A TLS record is encrypted with the keystream of its session key and its record number, so the nonce property has three parts, each checked where its state lives:
 
 * The record number. ``sess_rec`` shows that the committed frames of a session take record numbers in order, one each, so two committed frames of one install never share a number. A fire that aborts ends at or before its checksum beat, before its first byte of ciphertext, so its number may be used again. The checker of the frame builder asserts this in simulation (``a_fire_abort_before_cipher``), and ``txb_nonce`` proves it for its 17 cycles (``a_abort_no_cipher``).
-* The keystream slot. ``aes_ks_nonce`` proves on the keystream buffer (``mz_aes_ksbuf``) that every block a fire reads was written for the fire's session, the session's current generation and the fire's record, and that the slot is not written again until the fire's last read has returned.
+* The keystream slot. ``aes_ks_nonce`` proves on the keystream buffer (``mz_aes_ksbuf``) that every block a fire reads was written for the fire's session, the session's current generation and the fire's record, and that no block the fire can read is written again until its last read has returned.
 * The read and the encryption. ``txb_nonce`` proves on the frame builder that every byte of ciphertext on the MAC port is encrypted with the keystream block made for the frame's session and record, in the variant that the frame took, and that an aborted fire puts no byte of ciphertext on the port. The checker of the frame builder asserts the same in simulation (``a_ks_own_record``, ``a_cipher_own_block`` and ``a_fire_abort_before_cipher``), and that no block of the slot is written while the fire is the head frame (``a_ks_not_rewritten``).
 
 Together, a record number that reaches the wire was taken by exactly one committed frame of its session (``sess_rec``), its keystream sits in its own slot under the current generation until the frame has read it (``aes_ks_nonce``), and the frame encrypts with exactly that keystream (``txb_nonce``). A fire that aborts leaves no ciphertext, so its number may be used again by the second variant of the next fire. The harness of ``txb_nonce`` models that choice, but its depth does not reach a second variant.
@@ -204,16 +204,16 @@ The harness ``mz_aes_ksbuf_fv`` contains the real buffer and models of its neigh
 * The session table installs only a session that is handed back, with a new generation and record numbers that start near zero or near the wrap, hands sessions back, and gives record numbers in order, at most one a cycle. A host message takes its record when it starts, which it does only when no fire of its session is before its checksum beat. A fire gives its record at its checksum beat, with the hold.
 * The template store reports a successful TMPL_LOAD with its session and body length. A load names an installed session and a body of 1 to 256 bytes, and never comes in the cycle of an install or handback of its session, because commands run one at a time. Loads are otherwise free in time, also while a fire of the session is under way.
 * The frame builder reads one fire at a time. A fire starts on its session's next record only when the session table has seen that slot built with that record and not cleared since. It reads blocks of the slot up to the last block of the rebuild that built it, then passes its checksum beat or aborts, and reports its last read (``read_done``) only after every read has returned.
-* The cipher pipeline takes at most two rebuilds, stamps each with the generation of its session at the take, and writes its blocks in order with rising block numbers up to the last block handed over with the take (``rb_last``). It may leave out blocks other than the watched one, which only makes a rebuild faster than the real pipeline.
+* The cipher pipeline takes at most two rebuilds, stamps each with the generation of its session at the take, and writes its blocks in order with rising block numbers from the first to the last block handed over with the take (``rb_first`` and ``rb_last``). It may leave out blocks other than the watched one, which only makes a rebuild faster than the real pipeline.
 
 One block (session, slot and block number) is watched, chosen freely by the solver and then held. The properties are:
 
 * ``a_ks_record``: when a fire reads the watched block, the last write into it was for the fire's record, under the current generation of the session.
-* ``a_ks_held``: the watched block is not written while a fire that reads its slot is under way.
+* ``a_ks_held``: the watched block is not written while a fire that can read it is under way, that is a fire on its slot that started when the slot was built up to the watched block or further.
 
-Because a rebuild now covers J0 and only the blocks of the session's longest loaded template, a fire never reads past the last block of the rebuild that built its slot, and the harness reads no further. The property ``a_ks_held`` still covers every block of the slot.
+A rebuild covers J0 and the blocks of the session's longest loaded template. A load that lengthens that template extends each slot of the session that is not waiting for a rebuild: the blocks past the slot's old last block are written for the record already in the slot, without a clear. A fire reads only blocks of a template that its slot covered when it started, so ``a_ks_held`` excludes the blocks past that point, which an extension may write under the fire. The cover point ``c_extend_under_fire`` shows such a write in step 10.
 
-The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``. It currently fails ``a_ks_held`` in step 11, in about 10 s of solver time (run alone). A longer TMPL_LOAD marks both slots of its session pending again, and the rebuild of a slot that a fire is reading before its checksum beat is taken at once, because the hold is set only with the give. In the counterexample, session 1 is installed in step 1 and a load of 256 bytes on it is reported in step 2. The rebuild of slot 0 taken in step 3 still ends at block 1, because the span grows two cycles after the load, and the grown span marks the slot pending again in step 4. The short rebuild is built in step 6, a fire starts on slot 0 in step 7, and in the same cycle the rebuild for the longer span is taken. Its clear reaches the session table one cycle after the fire started, and it writes block 4 of slot 0 while the fire is under way. The new rebuild writes the same record under the same key, so the values the fire reads are unchanged, but the slot is not held as ``a_ks_held`` requires. The harness lets the fire start there, because the session table learns of a rebuild only from its clear. A run with loads allowed only while a fire of the session is before its checksum beat passed 16 cycles, which is too short for a fire that is already under way when the load comes, so that case is neither shown nor excluded. Deeper runs were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, after 10 cycles, and a read of a block that a rebuild has written a second time after 11. The 12 cycles therefore cover one install, its first rebuilds and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``, and passes in 14 s of solver time (run alone). An earlier form of the buffer marked both slots of the session pending again when a load lengthened its template, and failed ``a_ks_held`` in step 11: the rebuild of a slot that a fire was reading before its checksum beat was taken at once, because the hold is set only with the give, and it wrote the slot again under the fire. The extension replaced that rebuild. Deeper runs of that form were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, in step 10, a read of a block that a rebuild has written a second time in step 11, and a write of an extension into the slot of a fire that is under way in step 10. The 12 cycles therefore cover one install, its first rebuilds and extensions, and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
 
 Left out: the template store (its loads are free within the rules above), the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
 

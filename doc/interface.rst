@@ -399,7 +399,7 @@ Prices compare as signed 64-bit numbers. A tick matches a trigger when the instr
 
 The trigger sends on the session of its template. ARM is rejected with BAD_FIELD for a trigger or template ID beyond the build, ``fires`` of 0 or a condition above 5; NO_TEMPLATE if the template has never been loaded; NO_SESSION if the template's session is not installed; TRG_EXISTS if the ID is armed; and TABLE_FULL if no place is free under the placement rule. On success the DONE detail carries the place in bits [15:0] (bit 15 set for the CAM, then the CAM index in [4:0]; otherwise bank in bit 14, bucket in [13:2] and way in [1:0]) and the arming stamp in bits [47:24].
 
-On a TLS session a newly armed template is fireable on both current records of its session at most 160 cycles after the ARM's completion event, when the session is idle and its keys are installed. A hit before then waits in its session's fire queue like any fire, and is refused with STALE if it waits longer than ``FIRE_WAIT_LIMIT``. After a record is consumed, every armed template of the session is fireable on the record two ahead within 160 cycles of the frame that consumed it. A second fire of one tick starts within 3 cycles of the first frame's last beat when both records were fireable at the tick. If a record of the session was consumed less than about 130 cycles before the tick, the second fire can wait for that rebuild.
+On a TLS session a newly armed template is fireable on both current records of its session at most 160 cycles after the ARM's completion event, when the session is idle and its keys are installed. A hit before then waits in its session's fire queue like any fire, and is refused with STALE if it waits longer than ``FIRE_WAIT_LIMIT``. After a record is consumed, every armed template of the session is fireable on the record two ahead within 160 cycles of the frame that consumed it. A successful TMPL_LOAD of a TLS template that needs more keystream blocks (ceil((``len`` + 1) / 16)) than every template loaded on its session before extends the keystream of both current records of the session. Templates that are fireable at the load stay fireable. A template whose precompute is under way at the load waits for the extension and a new precompute, and the 160-cycle bounds above do not cover it. A second fire of one tick starts within 3 cycles of the first frame's last beat when both records were fireable at the tick. If a record of the session was consumed less than about 130 cycles before the tick, the second fire can wait for that rebuild.
 
 MODIFY takes the same words for an armed ID and replaces its template, side, condition, spec, fires and price. It keeps the arming stamp, so the trigger keeps its place in arming order. If the instrument changes, the trigger is placed again as an ARM would place it. MODIFY is rejected with NO_TRIGGER for an ID that is not armed, including one whose last fire a tick ahead of the MODIFY has reserved, and otherwise as ARM is. The new ``fires`` counts from the MODIFY on: fires reserved before it are not taken from it.
 

@@ -94,6 +94,7 @@ module mz_aes_ksbuf_fv
   sid_t rb_sid;
   logic rb_slot;
   rec_t rb_rec;
+  ks_block_t rb_first;
   ks_block_t rb_last;
   logic wr_valid;
   blk_tag_t wr_tag;
@@ -119,6 +120,7 @@ module mz_aes_ksbuf_fv
       .rb_sid(rb_sid),
       .rb_slot(rb_slot),
       .rb_rec(rb_rec),
+      .rb_first(rb_first),
       .rb_last(rb_last),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),
@@ -307,8 +309,9 @@ module mz_aes_ksbuf_fv
   end
 
   // Cipher pipeline: up to two rebuilds in flight, written in order with
-  // rising block numbers up to the last block of the take. Blocks may be left
-  // out, which only makes a rebuild faster than the real pipeline can.
+  // rising block numbers from the first to the last block of the take.
+  // Blocks may be left out, which only makes a rebuild faster than the real
+  // pipeline can.
   logic [1:0] flight_count;
   logic [SessW-1:0] flight_sid[Flight];
   logic flight_slot[Flight];
@@ -317,6 +320,7 @@ module mz_aes_ksbuf_fv
   logic [Flight-1:0] flight_has_rec;
   logic [Flight-1:0] flight_started;
   ks_block_t flight_block[Flight];
+  ks_block_t flight_first[Flight];
   ks_block_t flight_last[Flight];
   logic rb_take;
   logic rb_take_q;
@@ -344,11 +348,11 @@ module mz_aes_ksbuf_fv
     end
     if (wr_go) begin
       assume (flight_count != '0 && flight_has_rec[0] && !rb_take_q);
-      assume (wr_block <= flight_last[0]);
+      assume (wr_block >= flight_first[0] && wr_block <= flight_last[0]);
       assume (!flight_started[0] || wr_block > flight_block[0]);
       // Only blocks other than the watched one may be left out
       if (flight_sid[0] == watch_sid && flight_slot[0] == watch_slot &&
-          watch_block <= flight_last[0] &&
+          watch_block >= flight_first[0] && watch_block <= flight_last[0] &&
           (!flight_started[0] || flight_block[0] < watch_block)) begin
         assume (wr_block <= watch_block);
       end
@@ -369,6 +373,7 @@ module mz_aes_ksbuf_fv
         flight_slot[0]  <= flight_slot[1];
         flight_gen[0]   <= flight_gen[1];
         flight_rec[0]   <= flight_rec[1];
+        flight_first[0] <= flight_first[1];
         flight_last[0]  <= flight_last[1];
         flight_has_rec  <= {1'b0, flight_has_rec[1]};
         flight_started  <= {1'b0, flight_started[1]};
@@ -381,6 +386,7 @@ module mz_aes_ksbuf_fv
         flight_sid[1'(flight_count-2'(wr_go&&write_last))]  <= SessW'(rb_sid);
         flight_slot[1'(flight_count-2'(wr_go&&write_last))] <= rb_slot;
         flight_gen[1'(flight_count-2'(wr_go&&write_last))]  <= gen[SessW'(rb_sid)];
+        flight_first[1'(flight_count-2'(wr_go&&write_last))] <= rb_first;
         flight_last[1'(flight_count-2'(wr_go&&write_last))] <= rb_last;
       end
       if (rb_take_q) begin
@@ -425,10 +431,13 @@ module mz_aes_ksbuf_fv
   assert property (@(posedge clk) rst || !watch_read ||
                    (shadow_valid && shadow_rec == read_rec && shadow_gen == gen[watch_sid]));
 
-  // and is not written again until the fire's last read has returned
+  // and no block that the fire can read is written again until its last read
+  // has returned. Blocks past the last block of the build that the fire
+  // started on may be written by an extension of the slot.
   a_ks_held :
   assert property (@(posedge clk) rst || !(watch_fill && reading && read_sid == watch_sid &&
-                                           read_rec[0] == watch_slot));
+                                           read_rec[0] == watch_slot &&
+                                           watch_block <= read_last));
 
 `ifdef MZ_FV_COVER
   // Reach of the bounded run
@@ -447,5 +456,9 @@ module mz_aes_ksbuf_fv
 
   c_read_rebuilt :
   cover property (@(posedge clk) !rst && watch_read && watch_fills == 2'd2);
+
+  c_extend_under_fire :
+  cover property (@(posedge clk) !rst && watch_fill && reading && read_sid == watch_sid &&
+                  read_rec[0] == watch_slot && watch_block > read_last);
 `endif
 endmodule

@@ -48,6 +48,7 @@ module mz_aes
   sid_t rb_sid;
   logic rb_slot;
   rec_t rb_rec;
+  ks_block_t rb_first;
   ks_block_t rb_last;
 
   logic wr_valid;
@@ -148,6 +149,7 @@ module mz_aes
       .rb_sid(rb_sid),
       .rb_slot(rb_slot),
       .rb_rec(rb_rec),
+      .rb_first(rb_first),
       .rb_last(rb_last),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),
@@ -196,6 +198,7 @@ module mz_aes
       .rb_sid(rb_sid),
       .rb_slot(rb_slot),
       .rb_rec(rb_rec),
+      .rb_first(rb_first),
       .rb_last(rb_last),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),

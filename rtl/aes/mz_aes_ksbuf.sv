@@ -2,12 +2,18 @@
 
 // Each session has two slots, record r in slot r[0], each holding E_K(J0) and
 // the keystream of counters 2 up to 18. A rebuild writes the blocks up to its
-// session's span, which starts at the whole record (see the span below). A
-// slot waiting for its rebuild is marked pending, and the rebuild of a record given
+// session's span, the last block of its longest loaded template. A slot
+// waiting for its rebuild is marked pending, and the rebuild of a record given
 // to a fire is also held until the frame builder has read that frame's last
 // payload byte. The pipeline cannot stall, so the hold keeps the rebuild from
 // starting rather than holding its writes. The fire port always wins the read
 // port over the precompute port.
+//
+// A span that grows extends every slot of the session that is not pending.
+// The extension writes only the blocks past the slot's old span, for the
+// record already in the slot, and announces no clear. A fire in flight reads
+// only blocks of a template that its slot already covered, so the extension
+// never writes a block that a fire can read.
 module mz_aes_ksbuf
   import mz_pkg::*;
   import mz_aes_pkg::*;
@@ -47,6 +53,7 @@ module mz_aes_ksbuf
     output sid_t rb_sid,
     output logic rb_slot,
     output rec_t rb_rec,
+    output ks_block_t rb_first,
     output ks_block_t rb_last,
 
     // Rebuilt blocks from the pipeline
@@ -63,6 +70,7 @@ module mz_aes_ksbuf
 );
   logic [Slots-1:0] pending;
   logic [Slots-1:0] hold;
+  logic [Slots-1:0] short_slots;
   logic [Slots-1:0] ready_slots;
   logic [Slots-1:0] from_pointer;
   logic [Slots-1:0] above;
@@ -71,13 +79,14 @@ module mz_aes_ksbuf
   logic [SlotW-1:0] pick_q;
   logic pick_valid_q;
   logic take;
+  logic take_full;
+  logic give_here;
 
   ks_block_t [CfgSessions-1:0] span;
+  ks_block_t [Slots-1:0] slot_last;
   logic load_q;
   logic [SessW-1:0] load_sid_q;
   ks_block_t load_last_q;
-  logic grow_q;
-  logic [SessW-1:0] grow_sid_q;
 
   logic [SlotW-1:0] give_slot;
   logic [SlotW-1:0] start_slot;
@@ -139,11 +148,18 @@ module mz_aes_ksbuf
     return result;
   endfunction
 
-  // Round-robin pick of a pending slot that is not held. Both searches run
-  // side by side and the wrap only chooses between their results. The slots
-  // at and above the pointer are kept as a registered mask, decoded from the
-  // pick when it is taken.
-  assign ready_slots = pending & ~hold;
+  // Slots of an installed session built to less than its span
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      short_slots[i] = sess_active[i/2] && !pending[i] && slot_last[i] < span[i/2];
+    end
+  end
+
+  // Round-robin pick of a pending slot that is not held, or of a short slot.
+  // Both searches run side by side and the wrap only chooses between their
+  // results. The slots at and above the pointer are kept as a registered
+  // mask, decoded from the pick when it is taken.
+  assign ready_slots = (pending & ~hold) | short_slots;
   assign above = ready_slots & from_pointer;
 
   assign pick_any = (ready_slots != '0);
@@ -160,9 +176,15 @@ module mz_aes_ksbuf
     end
   end
 
-  assign rb_valid = pick_valid_q && ready_slots[pick_q];
+  // An extension is not taken in the cycle of a give to its slot, because the
+  // record table would hand it the record two ahead
+  assign give_here = rec.give && sess_active[SessW'(rec.give_sid)] && give_slot == pick_q;
+  assign take_full = pending[pick_q];
+
+  assign rb_valid = pick_valid_q && ready_slots[pick_q] && (take_full || !give_here);
   assign rb_sid = sid_t'(pick_q[SlotW-1:1]);
   assign rb_slot = pick_q[0];
+  assign rb_first = take_full ? '0 : slot_last[pick_q] + 1'b1;
   assign rb_last = span[pick_q[SlotW-1:1]];
   assign take = rb_valid && rb_ready;
 
@@ -184,25 +206,30 @@ module mz_aes_ksbuf
   end
 
   always_ff @(posedge clk) begin
-    // Start every span at the whole record. A span that grows re-pends both
-    // slots of its session, and the rebuild of a slot that a fire is reading
-    // before its checksum beat is not held against that, so spans are kept at
-    // the whole record until the grow waits for the fire.
     if (rst) begin
       for (int s = 0; s < CfgSessions; s++) begin
-        span[s] <= ks_block_t'(KsBlocksPerRecord - 1);
+        span[s] <= ks_block_t'(1);
       end
-      grow_q <= 1'b0;
-    end else begin
-      grow_q <= load_q && load_last_q > span[load_sid_q];
-      if (load_q && load_last_q > span[load_sid_q]) begin
-        span[load_sid_q] <= load_last_q;
-      end
+    end else if (load_q && load_last_q > span[load_sid_q]) begin
+      span[load_sid_q] <= load_last_q;
     end
   end
 
+  // Last block written or being written into each slot. A slot of a session
+  // that is not installed reads as long, so that nothing extends it before
+  // the install's own rebuild.
   always_ff @(posedge clk) begin
-    grow_sid_q <= load_sid_q;
+    if (rst) begin
+      slot_last <= '1;
+    end else begin
+      if (take) begin
+        slot_last[pick_q] <= rb_last;
+      end
+      if (drop) begin
+        slot_last[{drop_sid, 1'b0}] <= '1;
+        slot_last[{drop_sid, 1'b1}] <= '1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -239,12 +266,6 @@ module mz_aes_ksbuf
         pending[start_other] <= 1'b1;
         hold[start_slot] <= 1'b0;
         hold[start_other] <= 1'b0;
-      end
-      // Rebuild both records again when a longer template is loaded, so that
-      // the GHASH unit sees them cleared before any ARM of that template
-      if (grow_q && sess_active[grow_sid_q]) begin
-        pending[{grow_sid_q, 1'b0}] <= 1'b1;
-        pending[{grow_sid_q, 1'b1}] <= 1'b1;
       end
       if (drop) begin
         pending[{drop_sid, 1'b0}] <= 1'b0;
@@ -330,12 +351,13 @@ module mz_aes_ksbuf
 
   assign rb_rec = forward_q ? forward_rec_q : rec_rdata[take_slot_q];
 
-  // Tell the readers that a slot is being rewritten
+  // Tell the readers that a slot is being rewritten. An extension keeps the
+  // record and the blocks already written, so it clears nothing.
   always_ff @(posedge clk) begin
     if (rst) begin
       clear_q <= 1'b0;
     end else begin
-      clear_q <= take;
+      clear_q <= take && take_full;
     end
   end
 

@@ -36,6 +36,7 @@ module mz_aes_sched
     input sid_t rb_sid,
     input logic rb_slot,
     input rec_t rb_rec,
+    input ks_block_t rb_first,
     input ks_block_t rb_last,
 
     // Rebuilt blocks to the keystream buffer
@@ -69,6 +70,7 @@ module mz_aes_sched
   logic rb_slot_q;
   gen_t rb_gen_q;
   logic rb_aes256_q;
+  ks_block_t rb_first_q;
   ks_block_t rb_last_q;
   block_t rb_base;
   ks_block_t rb_block;
@@ -137,7 +139,7 @@ module mz_aes_sched
   );
 
   // Rebuild engine: J0 and the counter blocks of one record slot up to the
-  // session's last block
+  // session's last block, or only the blocks past the slot's old last block
   assign rb_ready = (rb_state == ENG_IDLE) && !rec_fifo_full;
   assign rb_want  = (rb_state == ENG_RUN);
 
@@ -168,11 +170,12 @@ module mz_aes_sched
       rb_slot_q <= rb_slot;
       rb_gen_q <= sess_gen[SessW'(rb_sid)];
       rb_aes256_q <= sess_aes256[SessW'(rb_sid)];
+      rb_first_q <= rb_first;
       rb_last_q <= rb_last;
     end
     if (rb_state == ENG_READ) begin
       rb_base  <= base_rdata ^ {32'h0, rb_rec, 32'h0};
-      rb_block <= '0;
+      rb_block <= rb_first_q;
     end else if (rb_issue) begin
       rb_block <= rb_block + 1'b1;
     end

@@ -6,8 +6,11 @@
 // counter k + 1. Keystream bytes are in payload order, byte 0 in data[7:0].
 // clear pulses when a slot starts to be rewritten, built when its blocks up to
 // the one that the session's longest loaded template needs hold record
-// built_rec. Later blocks are stale, and a longer load rewrites both slots of
-// the session with the records they hold. clear_rec is the record that the slot is being
+// built_rec. Later blocks are stale. A longer load extends both slots of the
+// session: the blocks past the old last block are written for the record the
+// slot holds, with fill and built but without clear. built comes with the
+// fill of the last block written, so fill_block then names the last block
+// that the slot holds. clear_rec is the record that the slot is being
 // rewritten with. fill pulses with every block written into the buffer, with
 // the record it belongs to, so that a reader can take a record as it is built.
 interface mz_ks_rd_if;
