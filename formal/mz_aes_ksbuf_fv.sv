@@ -383,11 +383,11 @@ module mz_aes_ksbuf_fv
         flight_block[0]   <= wr_block;
       end
       if (rb_take) begin
-        flight_sid[1'(flight_count-2'(wr_go&&write_last))]  <= SessW'(rb_sid);
-        flight_slot[1'(flight_count-2'(wr_go&&write_last))] <= rb_slot;
-        flight_gen[1'(flight_count-2'(wr_go&&write_last))]  <= gen[SessW'(rb_sid)];
+        flight_sid[1'(flight_count-2'(wr_go&&write_last))]   <= SessW'(rb_sid);
+        flight_slot[1'(flight_count-2'(wr_go&&write_last))]  <= rb_slot;
+        flight_gen[1'(flight_count-2'(wr_go&&write_last))]   <= gen[SessW'(rb_sid)];
         flight_first[1'(flight_count-2'(wr_go&&write_last))] <= rb_first;
-        flight_last[1'(flight_count-2'(wr_go&&write_last))] <= rb_last;
+        flight_last[1'(flight_count-2'(wr_go&&write_last))]  <= rb_last;
       end
       if (rb_take_q) begin
         flight_rec[rb_take_index_q] <= rb_rec;

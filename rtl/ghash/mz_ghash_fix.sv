@@ -167,25 +167,25 @@ module mz_ghash_fix
     end
   end
 
-  // Sum the patched ciphertext onto the slot's sum. Body blocks start at odd
-  // payload offsets, behind the five header bytes.
-  logic [SumW-1:0] s3_sum;
+  // Sum the patched ciphertext blocks, then add them to the slot's sum in the
+  // next cycle, while the products are on their way. Body blocks start at
+  // odd payload offsets, behind the five header bytes.
+  logic [MaxPatchedBlocks-1:0][SumW-1:0] s3_parts;
+  logic [15:0] s3_base;
 
   always_ff @(posedge clk) begin
-    logic [SumW-1:0] total;
-    total = SumW'(s2_sum);
     for (int k = 0; k < MaxPatchedBlocks; k++) begin
-      total = total + block_sum(s2_cipher[k], 1'b1);
+      s3_parts[k] <= block_sum(s2_cipher[k], 1'b1);
     end
-    s3_sum <= total;
+    s3_base <= s2_sum;
   end
 
   // Wait for the products. Stage k of a pipe holds the correction whose
   // second pair was issued k cycles ago.
   logic [MulLatency:1] valid_pipe;
   fire_info_t [MulLatency:1] info_pipe;
-  gblock_t [MulLatency:1] base_pipe;
-  logic [MulLatency:2][SumW-1:0] sum_pipe;
+  gblock_t [MulLatency-1:1] base_pipe;
+  logic [MulLatency-1:2][SumW-1:0] sum_pipe;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -197,8 +197,19 @@ module mz_ghash_fix
 
   always_ff @(posedge clk) begin
     info_pipe <= {info_pipe[MulLatency-1:1], s2_info};
-    base_pipe <= {base_pipe[MulLatency-1:1], s2_base};
-    sum_pipe  <= {sum_pipe[MulLatency-1:2], s3_sum};
+    base_pipe <= {base_pipe[MulLatency-2:1], s2_base};
+  end
+
+  always_ff @(posedge clk) begin
+    logic [SumW-1:0] total;
+    total = SumW'(s3_base);
+    for (int k = 0; k < MaxPatchedBlocks; k++) begin
+      total = total + s3_parts[k];
+    end
+    sum_pipe[2] <= total;
+    for (int k = 3; k < MulLatency; k++) begin
+      sum_pipe[k] <= sum_pipe[k-1];
+    end
   end
 
   // First pair of products arrives a cycle before the second
@@ -210,9 +221,12 @@ module mz_ghash_fix
   logic tag_alt_q;
   logic tag_stale_q;
   logic [SumW-1:0] tag_sum_q;
+  logic [15:0] slot_fold_q;
 
+  // Fold the tag base into the first pair, so the tag takes one XOR level
+  // less in front of its sum
   always_ff @(posedge clk) begin
-    first_pair <= res_p[0] ^ res_p[1];
+    first_pair <= res_p[0] ^ res_p[1] ^ base_pipe[MulLatency-1];
   end
 
   always_ff @(posedge clk) begin
@@ -223,7 +237,13 @@ module mz_ghash_fix
     end
   end
 
-  assign tag_next = first_pair ^ res_p[0] ^ res_p[1] ^ base_pipe[MulLatency];
+  assign tag_next = first_pair ^ res_p[0] ^ res_p[1];
+
+  // Fold the slot's sum to 16 bits a cycle ahead, so that the tag's sum adds
+  // a narrow operand
+  always_ff @(posedge clk) begin
+    slot_fold_q <= fold_sum(sum_pipe[MulLatency-1]);
+  end
 
   // Add the tag, whose first byte follows the content type, then fold the
   // sum in the next cycle
@@ -232,7 +252,7 @@ module mz_ghash_fix
     tag_id_q <= info_pipe[MulLatency].id;
     tag_alt_q <= info_pipe[MulLatency].alt;
     tag_stale_q <= info_pipe[MulLatency].stale;
-    tag_sum_q <= sum_pipe[MulLatency] + block_sum(tag_next, info_pipe[MulLatency].odd_len);
+    tag_sum_q <= block_sum(tag_next, info_pipe[MulLatency].odd_len) + SumW'(slot_fold_q);
   end
 
   always_ff @(posedge clk) begin

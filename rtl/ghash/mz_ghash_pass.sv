@@ -149,6 +149,13 @@ module mz_ghash_pass
   fp_t op_info;
   gblock_t op_a;
   gblock_t op_b;
+  logic op_spare_valid;
+  fp_t op_spare_info;
+  gblock_t op_spare_a;
+  gblock_t op_spare_b;
+  fp_t new_info;
+  gblock_t new_a;
+  gblock_t new_b;
   logic fin_drop;
   logic fin_ready;
   logic head_ready;
@@ -379,10 +386,12 @@ module mz_ghash_pass
   end
 
   // Form the operand a cycle ahead of the request, so that the lane request
-  // starts from registers
+  // starts from registers. A second operand register behind it takes a
+  // finish while the first waits for its lane, so the take never waits on
+  // the grant of the same cycle.
   assign op_go = op_valid && (op_info.drop || mul_gnt);
   assign fin_take = (head_valid || (fin_empty && fin_push)) && (fin_drop || fin_ready)
-      && (!op_valid || op_go);
+      && !op_spare_valid;
 
   // Refill the head from the queue, or from the sum stage when both are
   // empty. The queue write is decided from registers alone, because its
@@ -408,19 +417,7 @@ module mz_ghash_pass
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      op_valid <= 1'b0;
-    end else if (fin_take) begin
-      op_valid <= 1'b1;
-    end else if (op_go) begin
-      op_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fin_take) begin
-      op_info <= '{
+  assign new_info = '{
           fin: '{
               ctx: fin_cand.ctx,
               tmpl: fin_cand.tmpl,
@@ -430,10 +427,35 @@ module mz_ghash_pass
           },
           drop: fin_drop
       };
-      op_a <= chain[fin_cand.ctx][fin_n-1] ^ stream_bytes(
-          stream[fin_cand.ctx][fin_n], fin_n - 1'b1, fin_cand.desc.len
-      );
-      op_b <= h2[fin_cand.ctx];
+  assign new_a = chain[fin_cand.ctx][fin_n-1] ^ stream_bytes(
+      stream[fin_cand.ctx][fin_n], fin_n - 1'b1, fin_cand.desc.len
+  );
+  assign new_b = h2[fin_cand.ctx];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      op_valid <= 1'b0;
+      op_spare_valid <= 1'b0;
+    end else begin
+      if (!op_valid || op_go) begin
+        op_valid <= op_spare_valid || fin_take;
+      end
+      op_spare_valid <= op_valid && !op_go && (op_spare_valid || fin_take);
+    end
+  end
+
+  // The spare register loads on every take behind a full operand, and is
+  // only marked valid when the operand does not leave
+  always_ff @(posedge clk) begin
+    if (fin_take && op_valid) begin
+      op_spare_info <= new_info;
+      op_spare_a <= new_a;
+      op_spare_b <= new_b;
+    end
+    if ((!op_valid || op_go) && (op_spare_valid || fin_take)) begin
+      op_info <= op_spare_valid ? op_spare_info : new_info;
+      op_a <= op_spare_valid ? op_spare_a : new_a;
+      op_b <= op_spare_valid ? op_spare_b : new_b;
     end
   end
 

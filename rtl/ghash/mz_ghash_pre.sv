@@ -96,6 +96,10 @@ module mz_ghash_pre
   logic [CfgSessions-1:0][BlockW-1:0] span;
   logic [CfgSessions-1:0][1:0][BlockW-1:0] ks_cover;
   logic [CfgSessions-1:0][1:0] ks_open;
+  logic [CfgSessions-1:0][BlockW-1:0] span_next;
+  logic [CfgSessions-1:0][1:0] ready_next;
+  logic [CfgSessions-1:0][1:0][BlockW-1:0] cover_next;
+  logic [CfgSessions-1:0][1:0] open_next;
   logic [BlockW-1:0] ev_load_last;
   logic grow;
   logic [SessW-1:0] grow_sid;
@@ -310,19 +314,13 @@ module mz_ghash_pre
 
   // Last keystream block of each session's rebuilds, as the keystream buffer
   // keeps it: J0, then the body and content type of its longest template
-  assign ev_load_last = BlockW'((32'(ev_load_len) + 32'd16) >> 4);
+  assign ev_load_last  = BlockW'((32'(ev_load_len) + 32'd16) >> 4);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      for (int s = 0; s < CfgSessions; s++) begin
-        span[s] <= BlockW'(1);
-      end
       grow <= 1'b0;
     end else begin
       grow <= ev_load && ev_load_last > span[ev_load_sid];
-      if (ev_load && ev_load_last > span[ev_load_sid]) begin
-        span[ev_load_sid] <= ev_load_last;
-      end
     end
   end
 
@@ -332,19 +330,34 @@ module mz_ghash_pre
 
   // A slot is read only once its newest rebuild covers the session's span.
   // The built report comes with the fill of the last block written, which
-  // is the last block covered.
-  always_ff @(posedge clk) begin
+  // is the last block covered. The readiness is registered from the next
+  // values of the slot and span state, so the build pick reads a flag.
+  always_comb begin
+    span_next = span;
+    if (ev_load && ev_load_last > span[ev_load_sid]) begin
+      span_next[ev_load_sid] = ev_load_last;
+    end
+    ready_next = ks_ready;
+    cover_next = ks_cover;
     if (built_current) begin
-      ks_cover[ev_built_sid][ev_built_slot] <= ev_fill_block;
+      ready_next[ev_built_sid][ev_built_slot] = 1'b1;
+      cover_next[ev_built_sid][ev_built_slot] = ev_fill_block;
+    end
+    if (ev_clear) begin
+      ready_next[ev_clear_sid][ev_clear_slot] = 1'b0;
+    end
+    if (ev_inst && !ev_inst_active) begin
+      ready_next[ev_inst_sid] = '0;
+    end
+    for (int s = 0; s < CfgSessions; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        open_next[s][k] = ready_next[s][k] && cover_next[s][k] >= span_next[s];
+      end
     end
   end
 
-  always_comb begin
-    for (int s = 0; s < CfgSessions; s++) begin
-      for (int k = 0; k < 2; k++) begin
-        ks_open[s][k] = ks_ready[s][k] && ks_cover[s][k] >= span[s];
-      end
-    end
+  always_ff @(posedge clk) begin
+    ks_cover <= cover_next;
   end
 
   // Session state
@@ -352,24 +365,24 @@ module mz_ghash_pre
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        span[s] <= BlockW'(1);
+      end
       sess_active <= '0;
       sess_tls <= '0;
       ks_ready <= '0;
+      ks_open <= '0;
       ks_want <= '0;
     end else begin
-      if (built_current) begin
-        ks_ready[ev_built_sid][ev_built_slot] <= 1'b1;
-      end
+      span <= span_next;
+      ks_ready <= ready_next;
+      ks_open <= open_next;
       if (ev_clear) begin
-        ks_ready[ev_clear_sid][ev_clear_slot] <= 1'b0;
-        ks_want[ev_clear_sid][ev_clear_slot]  <= ev_clear_rec[WantW:1];
+        ks_want[ev_clear_sid][ev_clear_slot] <= ev_clear_rec[WantW:1];
       end
       if (ev_inst) begin
         sess_active[ev_inst_sid] <= ev_inst_active;
         sess_tls[ev_inst_sid] <= ev_inst_active && ev_inst_tls;
-        if (!ev_inst_active) begin
-          ks_ready[ev_inst_sid] <= '0;
-        end
       end
     end
   end

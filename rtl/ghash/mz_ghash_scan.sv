@@ -62,6 +62,7 @@ module mz_ghash_scan
   logic [GroupW-1:0] match_next;
   logic [GroupW-1:0] match_first;
   logic [GroupW-1:0] match_following;
+  logic [GroupW-1:0] below;
   logic [GroupW-1:0] lowest;
   logic [MemberW-1:0] member;
   logic take;
@@ -110,7 +111,18 @@ module mz_ghash_scan
 
   assign match_next = queue_pop ? match_first : match_following;
 
-  assign lowest = match & (~match + 1'b1);
+  // Find the members below each match by a prefix OR in log2 steps, so the
+  // pick and its last-pick test need no carry chain across the group
+  always_comb begin
+    logic [GroupW-1:0] prefix;
+    prefix = match << 1;
+    for (int step = 1; step < GroupW; step = step * 2) begin
+      prefix = prefix | (prefix << step);
+    end
+    below = prefix;
+  end
+
+  assign lowest = match & ~below;
 
   always_comb begin
     member = '0;
@@ -122,7 +134,7 @@ module mz_ghash_scan
   end
 
   assign take = active && match != '0 && room && !killed[job.ctx];
-  assign last_pick = (match & ~lowest) == '0;
+  assign last_pick = (match & below) == '0;
   assign last_group = group == GroupIdxW'(Groups - 1);
   assign finish = active && (killed[job.ctx] || (advance && last_group));
 
