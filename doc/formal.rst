@@ -213,7 +213,7 @@ One block (session, slot and block number) is watched, chosen freely by the solv
 
 A rebuild covers J0 and the blocks of the session's longest loaded template. A load that lengthens that template extends each slot of the session that is not waiting for a rebuild: the blocks past the slot's old last block are written for the record already in the slot, without a clear. A fire reads only blocks of a template that its slot covered when it started, so ``a_ks_held`` excludes the blocks past that point, which an extension may write under the fire. The cover point ``c_extend_under_fire`` shows such a write in step 10.
 
-The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``, and passes in 14 s of solver time (run alone). An earlier form of the buffer marked both slots of the session pending again when a load lengthened its template, and failed ``a_ks_held`` in step 11: the rebuild of a slot that a fire was reading before its checksum beat was taken at once, because the hold is set only with the give, and it wrote the slot again under the fire. The extension replaced that rebuild. Deeper runs of that form were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, in step 10, a read of a block that a rebuild has written a second time in step 11, and a write of an extension into the slot of a fire that is under way in step 10. The 12 cycles therefore cover one install, its first rebuilds and extensions, and one fire that meets them, but not a second fire of the same session. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
+The job is bounded at 12 cycles and runs on ``smtbmc bitwuzla``, and passes in 14 s of solver time (run alone). An earlier form of the buffer marked both slots of the session pending again when a load lengthened its template, and failed ``a_ks_held`` in step 11: the rebuild of a slot that a fire was reading before its checksum beat was taken at once, because the hold is set only with the give, and it wrote the slot again under the fire. The extension replaced that rebuild. Deeper runs of that form were tried on a machine shared with other jobs: ``abc bmc3`` took 4.5 minutes for its 12th step and had not finished the 13th after 5 more, and ``smtbmc bitwuzla`` had not finished the 13th step after 8 minutes. A cover run (``MZ_FV_COVER``, ``smtbmc bitwuzla``) reaches a read of the watched block after its fire has passed the checksum beat, with the rebuild of the record two ahead pending and held, in step 10, a read of a block that a rebuild has written a second time in step 11, and a write of an extension into the slot of a fire that is under way in step 10. The 12 cycles therefore cover one install, its first rebuilds and extensions, and one fire that meets them, but not a second fire of the same session. A run of the same job to 16 cycles passed the assertions up to step 13 and stopped at its 30-minute limit in step 14. ``abc pdr`` had not decided the properties after 10 minutes, and no strengthening invariants for k-induction are written, so the job stays bounded.
 
 Left out: the template store (its loads are free within the rules above), the real session table, whose start rule and view of the slot status are assumed here and not proved, the generation check of the install, the cipher pipeline and the keystream values, the precompute reader, the keystream jobs of host messages, and a reinstall of a session while the frame builder still reads its last frame, which is assumed not to happen. The three parts are joined through their contracts, not in one model. The start rule of a fire and the slot status that ``aes_ks_nonce`` and ``txb_nonce`` take from the session table are assumed in both and not proved on the session table. The smallest unit that contains the session table, the frame builder and the keystream buffer is the top level, which is far too large for the solver at the formal size (the session table harness alone is bounded at 11 cycles).
 

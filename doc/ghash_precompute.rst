@@ -125,7 +125,7 @@ Ciphertext TCP sums and finishes
 
 The pass takes the head of the template list and reads the template in 64-byte rows, one row a cycle whenever the template store grants the row port (a fire's payload reads win it). A row waits for the keystream of its four blocks, the last row for every block up to the content type. The pass XORs the row with the keystream, leaves the patched blocks out, and adds the 64 bytes as TCP payload at odd offsets. A body of whole rows (64, 128, 192 or 256 bytes) has its content type byte summed with its last row, so a 256-byte template takes four row cycles. A template's sum, which starts from the TLS header words, is ready 4 cycles after its last row.
 
-The oldest template waiting for its finish is held in a head register in front of the finish queue. When the head and the queue are empty, a template whose chain value is there is finished in the cycle its sum is ready, without passing the queue. A queued template keeps the last two addends of its sum, which are added as it leaves the head.
+The oldest template waiting for its finish is held in a head register in front of the finish queue. When the head and the queue are empty, a template whose chain value is there is finished in the cycle its sum is ready, without passing the queue. A queued template keeps the last two addends of its sum, which are added as it leaves the head. The finish's operands are registered before the lane request, and a second operand register behind them takes the next finish while the first waits for its lane, so a finish is taken without looking at the grant of the same cycle.
 
 The finish multiplies ``Y[n-1] xor KS'[n]`` by H^2. Four cycles later the result is registered while the template's load count and armed state are looked up, then checked against those and the context's kill bit while its index is predecoded, and in the third cycle the slot is written with the tag base (product, T0 and E_K(J0)), the sum folded to 16 bits plus the TLS header, the record number and the keystream under the patched blocks. Only the templates listed by the scan reach the finish queue, and the scan lists only templates whose part is valid, so a finish never waits for a part.
 
@@ -242,7 +242,32 @@ Each of 64 TLS sessions has 8 armed 256-byte templates (512 in all). Fires of 25
 
 Every resource stays below capacity, so rebuilds do not queue. The testbench measures the slowest of 192 rebuilds at 121 cycles from its release (``make test``, unit_ghash_load, figure load_64_sessions_slowest_rebuild_cycles).
 
-With 16-byte templates a TLS frame takes about 15 cycles, and a rebuild needs 18 cipher blocks whatever the template length, so records are consumed faster than the cipher can rebuild them. The engine itself keeps up: with a record consumed every 20 cycles the slowest rebuild of 8 armed 16-byte templates takes 60 cycles. At one every 15 cycles the cipher's backlog grows, and unit_ghash_load reports the slowest rebuild as a plain line, without a limit.
+With 16-byte templates a TLS frame takes about 15 cycles. The testbench's keystream model writes all 18 blocks of every rebuild, one a cycle, whatever the template length, so there records are consumed faster than the model rebuilds them. The engine itself keeps up: with a record consumed every 20 cycles the slowest rebuild of 8 armed 16-byte templates takes 60 cycles. At one every 15 cycles the cipher's backlog grows, and unit_ghash_load reports the slowest rebuild as a plain line, without a limit.
+
+Fires of one short template at the line time
+--------------------------------------------
+
+One TLS session has one armed 16-byte template, and ticks one line time apart (21 cycles at 25 Gb/s) each fire it once. Every fire takes the next record, so the fire on record r + 2 waits for the rebuild that the fire on r released. The rebuild covers J0 and blocks 1 and 2. Cycle 0 is beat 0 of the frame on r. The figures were read from a run of top_tls_short_stream (seed 95) with the simulator's trace of these events.
+
+.. table:: Two fires of a 16-byte template
+
+   =======  ===================================================================================
+   Cycle    Step
+   =======  ===================================================================================
+   0        Beat 0 of the frame on r
+   8        The frame passes its checksum beat
+   9        Record r is given, and the rebuild of r + 2 is held for the frame's reads
+   13       The frame builder reports the frame's last payload read, which releases the hold
+   15       The rebuild is taken, and its clear starts a capture context a cycle later
+   47 - 49  Blocks 0 to 2 are written (28 pipeline stages and the scheduler's 4 cycles)
+   49       The buffer reports the record built, and the chain takes its first step
+   63       The slot of the template on r + 2 is written, after the row, the finish and its
+            multiply
+   69       The session table prepares the fire on r + 2
+   75       Beat 0 of the frame on r + 2
+   =======  ===================================================================================
+
+Two fires therefore take 75 cycles, one every 37 or 38, against the line time of 21 (``make test``, top_tls_short_stream, a known issue). The keystream alone takes 34 cycles from the take, and with the 9 cycles from beat 0 to the give it leaves 43 for two fires even if the hold, the precompute and the preparation took no time. With two records kept per session the line time cannot be met. Each further record kept ahead adds one fire to the loop: with three, about 24 cycles a fire would still be needed (the 71 cycles above without the hold, over three fires), and with four, about 18. That needs the slot number to be the record modulo 4 in the session table, the keystream buffer and the slot table of this engine (4 x 512 slots), and fires prepared on the slot of their record rather than its parity. Within the two records, the hold could be released at the give when the session's span is at most 4 blocks, because the frame builder reads blocks 1 to 4 of a fire as soon as it becomes the head frame, and the precompute of a template of one row could start its row read before the keystream arrives. Each saves a few cycles of the 75, and neither is made.
 
 Special cases
 =============
