@@ -84,6 +84,7 @@ module mz_aes_ksbuf
 
   ks_block_t [CfgSessions-1:0] span;
   ks_block_t [Slots-1:0] slot_last;
+  logic [Slots-1:0] slot_live;
   logic load_q;
   logic [SessW-1:0] load_sid_q;
   ks_block_t load_last_q;
@@ -148,10 +149,10 @@ module mz_aes_ksbuf
     return result;
   endfunction
 
-  // Slots of an installed session built to less than its span
+  // Slots rebuilt since their session's install, to less than its span
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
-      short_slots[i] = sess_active[i/2] && !pending[i] && slot_last[i] < span[i/2];
+      short_slots[i] = slot_live[i] && sess_active[i/2] && !pending[i] && slot_last[i] < span[i/2];
     end
   end
 
@@ -215,19 +216,25 @@ module mz_aes_ksbuf
     end
   end
 
-  // Last block written or being written into each slot. A slot of a session
-  // that is not installed reads as long, so that nothing extends it before
-  // the install's own rebuild.
+  // Last block written or being written into each slot. Only a slot that a
+  // rebuild has taken since the install is extended, so that nothing extends
+  // a slot before the install's own rebuild.
+  always_ff @(posedge clk) begin
+    if (take) begin
+      slot_last[pick_q] <= rb_last;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      slot_last <= '1;
+      slot_live <= '0;
     end else begin
-      if (take) begin
-        slot_last[pick_q] <= rb_last;
+      if (take && take_full) begin
+        slot_live[pick_q] <= 1'b1;
       end
       if (drop) begin
-        slot_last[{drop_sid, 1'b0}] <= '1;
-        slot_last[{drop_sid, 1'b1}] <= '1;
+        slot_live[{drop_sid, 1'b0}] <= 1'b0;
+        slot_live[{drop_sid, 1'b1}] <= 1'b0;
       end
     end
   end
