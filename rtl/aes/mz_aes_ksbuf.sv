@@ -80,7 +80,6 @@ module mz_aes_ksbuf
   logic pick_valid_q;
   logic take;
   logic take_full;
-  logic give_here;
 
   ks_block_t [CfgSessions-1:0] span;
   ks_block_t [Slots-1:0] slot_last;
@@ -177,12 +176,11 @@ module mz_aes_ksbuf
     end
   end
 
-  // An extension is not taken in the cycle of a give to its slot, because the
-  // record table would hand it the record two ahead
-  assign give_here = rec.give && sess_active[SessW'(rec.give_sid)] && give_slot == pick_q;
+  // A give in the cycle of an extension's take writes the record table a
+  // cycle later, so the extension still reads the record in the slot
   assign take_full = pending[pick_q];
 
-  assign rb_valid = pick_valid_q && ready_slots[pick_q] && (take_full || !give_here);
+  assign rb_valid = pick_valid_q && ready_slots[pick_q];
   assign rb_sid = sid_t'(pick_q[SlotW-1:1]);
   assign rb_slot = pick_q[0];
   assign rb_first = take_full ? '0 : slot_last[pick_q] + 1'b1;
