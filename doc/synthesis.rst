@@ -700,6 +700,69 @@ A ``keep`` attribute on a wire ends a sum there in synthesis. The frame builder 
 
 The cipher, ring manager, timer and receive units now meet the clock alone with more than 50 ps to spare, by 71.7, 107.9, 96.3 and 156.3 ps. The frame builder still misses, by 141.0 ps in its last run and by 92.5 ps in the run before it. All its failing paths start at input ports. The job's ``prep_alt_id`` and ``alt_lead_id`` reach the job's accept, which loads the payload sums of ``u_ctl`` and ``g_slot.u_hdr`` (65 endpoints in run 6, -141.0 ps), and the late sums ``tag.tcp_sum`` and ``tpl_rd.info_sum`` reach the checksum (12 endpoints). These ports carry the 350 ps input delay here and come from registers of the session and GHASH units in the whole design. Taking the accept off the payload sums' data, so that a free slot loads them with every offered job, is the next fix. The carry-select add of run 3 made the checksum path worse and was taken out. Runs 4 to 6 show how far the frame builder's figure moves between runs of nearly the same RTL.
 
+Cipher and GHASH units after the keystream spans
+------------------------------------------------
+
+The cipher and GHASH units were synthesized alone again with ``make synth TOP=mz_ghash NPROC=2`` and ``make synth TOP=mz_aes NPROC=2``, on the working tree as it stood at each run, while the machine ran other jobs at a load average of about 60 on 8 cores. The runs were not timed. GHASH run 0 is of the RTL before these changes, and each later run adds to the one before it. The GHASH figures moved by up to 110 ps between runs, and the worst paths of runs 1 to 4 lie mostly in logic that the run did not change, so the table gives every run.
+
+.. list-table:: Unit runs of the cipher and GHASH units
+   :header-rows: 1
+
+   * - Unit and run
+     - RTL
+     - Worst slack (ps)
+     - Total negative slack (ps)
+     - Failing endpoints
+   * - ``mz_ghash`` 0
+     - As committed before these changes
+     - -3.5
+     - -6.7
+     - 3
+   * - ``mz_ghash`` 1
+     - Scan pick by a prefix OR, tag summed as eight words in one adder tree, both first-row sums of the pass formed
+     - -52.3
+     - -200.4
+     - 8
+   * - ``mz_ghash`` 2
+     - Readiness of a slot by its span, spare finish operand, slot sum folded apart from the tag sum
+     - -62.7
+     - -945.0
+     - 40
+   * - ``mz_ghash`` 3
+     - Slot sum folded a cycle ahead and added in the tag stage, patched blocks summed a stage ahead, slot readiness registered, pass addend picked a cycle ahead
+     - -88.0
+     - -87,021.5
+     - 1,047 (1,024 from the ``rst`` port)
+   * - ``mz_ghash`` 4
+     - Pass total as in run 0 (as committed)
+     - -113.1
+     - -847.1
+     - 20
+   * - ``mz_ghash`` 5
+     - Run 4 without the spare finish operand
+     - -112.7
+     - -1,066.9
+     - 35
+   * - ``mz_aes`` 4
+     - Keystream spans, extensions and their slot state, reset to a long slot
+     - +17.7
+     - 0
+     - 0
+   * - ``mz_aes`` 5
+     - Extensions only of slots rebuilt since the install, so the slot state needs no reset
+     - +10.3
+     - 0
+     - 0
+   * - ``mz_aes`` 6
+     - No check of a give in the cycle of an extension's take (as committed)
+     - +116.8
+     - 0
+     - 0
+
+Each change took the path it was made for off the list of the run after it: the tag sum (``u_fix.tag_sum_q``, -2.7 ps in run 0), the operand of the key powers into the build start (``u_pow.pow_valid`` to ``u_chain.next``, -42.5 ps in run 2, which came with the readiness by span), and the scan's match from itself (-0.5 ps in run 0). The pass total written with its addend picked a cycle ahead (run 3) missed by 88 ps and was taken back. In run 4 the worst paths end in the keystream blocks that the pass's current template waits for (``u_pass.cur_need`` from ``u_pass.cur_ctx``, 9 endpoints down to -113.1 ps), in the finish operand from the head's valid bit (down to -30.4 ps), and in the template list count (-7.1 ps). The first was not changed by these runs and met by more than 60 ps in run 0. The second runs through the spare operand register of run 2. Run 5, with the finish operand as in run 0, missed by as much on the pass total (``u_pass.total`` from ``u_pass.c2_info``, -112.7 ps), the same RTL that missed by 3.5 ps in run 0, so the spare register was kept. The GHASH unit therefore misses the 50 ps margin, and the power chain that the architecture names was not among the paths of these runs. Run 3 also failed on 1,024 endpoints of ``u_pre.tmpl_sid`` from the ``rst`` port, whose unbuffered net the run drove through one gate of 512 loads, which no later run repeated.
+
+In ``mz_aes`` run 4 every path within 50 ps starts at the ``rst`` port (``u_ksbuf.from_pointer``, +17.7 ps), whose load had grown by the 640 reset flops of the slot state. Run 5 keeps only a live bit per slot under reset, and its worst paths ran from the port ``rec.give_sid`` through a check that held an extension back in the cycle of a give to its slot, into the host-send job registers of ``u_sched`` (+10.3 ps). The check guarded nothing, because a give writes the record table a cycle after it arrives, so run 6 has it out and the cipher unit meets the clock by 116.8 ps.
+
 
 Results
 -------
