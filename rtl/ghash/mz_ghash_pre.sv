@@ -14,7 +14,8 @@ module mz_ghash_pre
     localparam int unsigned ListDepth = 8,
     localparam int unsigned ListCountW = $clog2(ListDepth + 1),
     localparam int unsigned OwedW = 5,
-    localparam int unsigned WantW = 4
+    localparam int unsigned WantW = 4,
+    localparam int unsigned BlockW = $clog2(KsBlocksPerRecord)
 ) (
     input logic clk,
     input logic rst,
@@ -67,7 +68,7 @@ module mz_ghash_pre
   logic ev_fill;
   logic [SessW-1:0] ev_fill_sid;
   logic ev_fill_slot;
-  logic [$clog2(KsBlocksPerRecord)-1:0] ev_fill_block;
+  logic [BlockW-1:0] ev_fill_block;
   gblock_t ev_fill_data;
   rec_t ev_fill_rec;
   logic ev_built;
@@ -92,6 +93,16 @@ module mz_ghash_pre
   logic [CfgSessions-1:0][1:0] ks_ready;
   logic [CfgSessions-1:0][1:0][WantW-1:0] ks_want;
   logic built_current;
+  logic [CfgSessions-1:0][BlockW-1:0] span;
+  logic [CfgSessions-1:0][1:0][BlockW-1:0] ks_cover;
+  logic [CfgSessions-1:0][1:0] ks_open;
+  logic [CfgSessions-1:0][BlockW-1:0] span_next;
+  logic [CfgSessions-1:0][1:0] ready_next;
+  logic [CfgSessions-1:0][1:0][BlockW-1:0] cover_next;
+  logic [CfgSessions-1:0][1:0] open_next;
+  logic [BlockW-1:0] ev_load_last;
+  logic grow;
+  logic [SessW-1:0] grow_sid;
   logic [CfgSessions-1:0] sess_ok;
 
   // Template state
@@ -130,7 +141,7 @@ module mz_ghash_pre
   logic [CtxW-1:0] start_ctx_q;
   rec_t rec_rdata;
   logic [SessW-1:0] ks_pre_sid;
-  logic [$clog2(KsBlocksPerRecord)-1:0] ks_pre_block;
+  logic [BlockW-1:0] ks_pre_block;
 
   // Template list
   logic scan_out;
@@ -258,7 +269,7 @@ module mz_ghash_pre
     ev_clear_rec <= ks_pre.clear_rec;
     ev_fill_sid <= SessW'(ks_pre.fill_sid);
     ev_fill_slot <= ks_pre.fill_slot;
-    ev_fill_block <= $clog2(KsBlocksPerRecord)'(ks_pre.fill_block);
+    ev_fill_block <= BlockW'(ks_pre.fill_block);
     ev_fill_data <= ks_pre.fill_data;
     ev_fill_rec <= ks_pre.fill_rec;
     ev_built_sid <= SessW'(ks_pre.built_sid);
@@ -301,29 +312,77 @@ module mz_ghash_pre
   // the record tell them apart.
   assign built_current = ev_built && ev_built_rec[WantW:1] == ks_want[ev_built_sid][ev_built_slot];
 
+  // Last keystream block of each session's rebuilds, as the keystream buffer
+  // keeps it: J0, then the body and content type of its longest template
+  assign ev_load_last  = BlockW'((32'(ev_load_len) + 32'd16) >> 4);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      grow <= 1'b0;
+    end else begin
+      grow <= ev_load && ev_load_last > span[ev_load_sid];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grow_sid <= ev_load_sid;
+  end
+
+  // A slot is read only once its newest rebuild covers the session's span.
+  // The built report comes with the fill of the last block written, which
+  // is the last block covered. The readiness is registered from the next
+  // values of the slot and span state, so the build pick reads a flag.
+  always_comb begin
+    span_next = span;
+    if (ev_load && ev_load_last > span[ev_load_sid]) begin
+      span_next[ev_load_sid] = ev_load_last;
+    end
+    ready_next = ks_ready;
+    cover_next = ks_cover;
+    if (built_current) begin
+      ready_next[ev_built_sid][ev_built_slot] = 1'b1;
+      cover_next[ev_built_sid][ev_built_slot] = ev_fill_block;
+    end
+    if (ev_clear) begin
+      ready_next[ev_clear_sid][ev_clear_slot] = 1'b0;
+    end
+    if (ev_inst && !ev_inst_active) begin
+      ready_next[ev_inst_sid] = '0;
+    end
+    for (int s = 0; s < CfgSessions; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        open_next[s][k] = ready_next[s][k] && cover_next[s][k] >= span_next[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ks_cover <= cover_next;
+  end
+
   // Session state
   assign sess_ok = sess_active & sess_tls & pow_valid;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        span[s] <= BlockW'(1);
+      end
       sess_active <= '0;
       sess_tls <= '0;
       ks_ready <= '0;
+      ks_open <= '0;
       ks_want <= '0;
     end else begin
-      if (built_current) begin
-        ks_ready[ev_built_sid][ev_built_slot] <= 1'b1;
-      end
+      span <= span_next;
+      ks_ready <= ready_next;
+      ks_open <= open_next;
       if (ev_clear) begin
-        ks_ready[ev_clear_sid][ev_clear_slot] <= 1'b0;
-        ks_want[ev_clear_sid][ev_clear_slot]  <= ev_clear_rec[WantW:1];
+        ks_want[ev_clear_sid][ev_clear_slot] <= ev_clear_rec[WantW:1];
       end
       if (ev_inst) begin
         sess_active[ev_inst_sid] <= ev_inst_active;
         sess_tls[ev_inst_sid] <= ev_inst_active && ev_inst_tls;
-        if (!ev_inst_active) begin
-          ks_ready[ev_inst_sid] <= '0;
-        end
       end
     end
   end
@@ -473,7 +532,9 @@ module mz_ghash_pre
       .ev_built_sid(ev_built_sid),
       .ev_built_slot(ev_built_slot),
       .ev_built_rec(ev_built_rec),
-      .ks_ready(ks_ready),
+      .grow(grow),
+      .grow_sid(grow_sid),
+      .ks_ready(ks_open),
       .sess_ok(sess_ok),
       .ctx_busy(ctx_busy),
       .ctx_quiet(ctx_quiet),
