@@ -176,6 +176,9 @@ class mz_model_session;
   logic            [ 31:0] recover;
   // Ends of unacknowledged segments, oldest first
   logic            [ 31:0] segment_ends[              $];
+  // Descriptors that an ACK has freed in the model but that the engine had not yet seen at
+  // a fire's check, as the wire showed it to the test
+  int                      desc_unseen;
   // Start of the oldest segment not wholly acknowledged, where ring space ends
   logic            [ 31:0] ring_tail;
   int                      rate_tokens;
@@ -221,6 +224,10 @@ class mz_ref_model;
   localparam int Templates = mz_pkg::CfgTemplates;
   localparam int Triggers = mz_pkg::CfgTriggers;
   localparam int HostQueue = 4;
+  // Descriptors of a session kept for frames issued and not yet committed (the interface
+  // guide, Retransmission), so a fire passes its check with at most 29 of 32 in use
+  localparam int DescReserve = 3;
+  localparam int DescForCheck = mz_pkg::CfgDescPerSession - DescReserve;
 
   mz_tb_env env;
   mz_model_session sessions[Sessions];
@@ -1790,7 +1797,7 @@ class mz_ref_model;
     if (in_flight > ((session.cwnd > floor) ? session.cwnd : floor)) return 1;
     if (longint'(session.snd_nxt - session.ring_tail) + len > (longint'(1) << session.ring_log2))
       return 2;
-    if (session.segment_ends.size() >= mz_pkg::CfgDescPerSession) return 8;
+    if (session.segment_ends.size() + session.desc_unseen > DescForCheck) return 8;
     return -1;
   endfunction
 
