@@ -116,6 +116,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tod_step.svh"
   `include "tests/mz_test_refuse_cwnd.svh"
   `include "tests/mz_test_refuse_desc.svh"
+  `include "tests/mz_test_tick_held.svh"
   `include "tests/mz_test_tmr_backlog.svh"
   `include "tests/mz_test_stop_host_segment.svh"
   `include "tests/mz_test_fire_order_behind_message.svh"
@@ -490,6 +491,10 @@ package mz_tb_pkg;
       end
       "refuse_desc": begin
         mz_test_refuse_desc test = new(env);
+        return test;
+      end
+      "tick_held": begin
+        mz_test_tick_held test = new(env);
         return test;
       end
       "tmr_backlog": begin
