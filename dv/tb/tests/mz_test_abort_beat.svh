@@ -32,6 +32,14 @@ class mz_test_abort_beat extends mz_race_test;
   // latency from a register write to the late kill check, so the hold is long enough for
   // the write (about 6 cycles on the register port) and any settling inside the engine.
   localparam int HoldCycles = 64;
+  // cwnd starts at ten segments (the guide, Timers and congestion control). With 110-byte
+  // segments a 120-byte body leaves 20 bytes of cwnd after 9 plain fires and a 142-byte TLS
+  // record 106 after 7, so the next fire fails and an 8-byte body (30 on TLS) still fits.
+  localparam int CwndMss = 110;
+  localparam int TinyBody = 8;
+  // A fire passes the descriptor check with at most 29 of 32 descriptors in use, because
+  // three are kept for frames issued and not yet committed (the guide, Retransmission)
+  localparam int DescFill = mz_pkg::CfgDescPerSession - 2;
 
   string part;
   mz_session_cfg configs[$];
@@ -51,6 +59,15 @@ class mz_test_abort_beat extends mz_race_test;
       cfg.peer_wnd = 16'd4000;
       cfg.vlan_on = (i == 1);
       cfg.ts_on = (i == 1);
+      // cwnd of ten segments of 110 bytes decides first, or the descriptors with a window
+      // and cwnd floor wider than every fire of the run
+      if (part == "cwnd") begin
+        cfg.mss = CwndMss;
+        cfg.cwnd_floor = 1;
+      end else if (part == "desc") begin
+        cfg.peer_wnd   = 16'hffff;
+        cfg.cwnd_floor = 200;
+      end
       session_mode(cfg, first_sid + i);
       open_session(cfg);
       configs.push_back(cfg);
@@ -353,6 +370,225 @@ class mz_test_abort_beat extends mz_race_test;
     env.scoreboard.flush();
   endtask
 
+  // Refusal by the head check of the part, with the beat the guide gives for it: beat 0
+  // held until after the decision ends a plain frame on beat 1 and a TLS frame, whose beat 0
+  // is offered after the decision, on beat 0; a MAC taking every beat at once sees beat 2 of
+  // a plain fire and beat 0 of a TLS fire (the guide, The fire path)
+  task head_round(mz_session_cfg cfg, int trg, int reason, bit hold_first);
+    int sid = cfg.sid;
+    string what = $sformatf(
+        "session %0d%s, %s",
+        sid,
+        cfg.vlan_on ? " (802.1Q)" : "",
+        hold_first ? "beat 0 held" : "every beat taken"
+    );
+    int expected_beat = tls_mode ? 0 : (hold_first ? 1 : 2);
+    logic [31:0] seq_before = env.model.snd_nxt_of(sid);
+    longint unsigned rec_before = env.model.sessions[sid].rec_seq;
+    int writes_before = env.ddr.writes_accepted;
+    int log_before = env.host.event_log.size();
+    int counts_before[4];
+    int counts_after[4];
+    mz_abort_hold hold = new(env.mac_tx, 0, HoldCycles);
+    mz_tick hit = make_tick(instr_of(sid, 0), 64'd3);
+    mz_event outcome;
+    mz_frame_q frames;
+    read_counts(counts_before);
+    if (hold_first) env.mac_tx.hold_policy = hold;
+    else env.mac_tx.pace_enable = 1'b0;
+    send_tick(hit);
+    wait_outcome(trg, hit.last_beat_cycle, outcome);
+    env.wait_cycles(100);
+    env.mac_tx.hold_policy = null;
+    env.mac_tx.pace_enable = 1'b1;
+    settle_refused_frame(sid, hit.last_beat_cycle);
+    settle_short_aborts(sid);
+    env.scoreboard.flush();
+    check(
+        outcome != null && outcome.etype == mz_pkg::EVT_REFUSED &&
+              int'(outcome.beats[0][39:36]) == reason,
+        $sformatf("%s: REFUSED with reason %0d", what, reason));
+    frames = frames_since(sid, hit.last_beat_cycle);
+    check(frames.size() == 1 && frames[0].aborted, $sformatf(
+          "%s: one frame, aborted (%0d frames)", what, frames.size()));
+    if (frames.size() > 0) begin
+      progress($sformatf(
+               "%s: tick at cycle %0d, refused frame from %0d to %0d, last beat %0d",
+               what,
+               hit.last_beat_cycle,
+               frames[0].first_valid_cycle,
+               frames[0].last_beat_cycle,
+               last_beat_of(
+                   frames[0]
+               )
+               ));
+      check(frames[0].aborted && last_beat_of(frames[0]) == expected_beat, $sformatf(
+            "%s: the refused frame ends on beat %0d, ends on beat %0d",
+            what,
+            expected_beat,
+            last_beat_of(
+                frames[0]
+            )
+            ));
+      if (frames[0].aborted && last_beat_of(frames[0]) <= ChecksumBeat)
+        aborts_by_beat[last_beat_of(frames[0])]++;
+    end
+
+    // Nothing advanced: one REFUSED, no FIRED, no ring write, statistics
+    check(events_of(trg, mz_pkg::EVT_REFUSED, log_before) == 1 && events_of(
+          trg, mz_pkg::EVT_FIRED, log_before) == 0, {what, ": exactly one REFUSED and no FIRED"});
+    check(env.ddr.writes_accepted == writes_before, $sformatf(
+          "%s: no ring write for the aborted frame (%0d writes)",
+          what,
+          env.ddr.writes_accepted - writes_before
+          ));
+    read_counts(counts_after);
+    check(
+        counts_after[0] == counts_before[0] && counts_after[1] == counts_before[1] + 1 &&
+              counts_after[2] == counts_before[2] && counts_after[3] == counts_before[3] + 1,
+        $sformatf(
+        "%s: TX_FRAMES +%0d, TX_ABORTS +%0d, FIRES +%0d, REFUSALS +%0d, expected 0, 1, 0, 1",
+        what,
+        counts_after[0] - counts_before[0],
+        counts_after[1] - counts_before[1],
+        counts_after[2] - counts_before[2],
+        counts_after[3] - counts_before[3]
+        ));
+    check(env.model.snd_nxt_of(sid) == seq_before && env.model.sessions[sid].rec_seq == rec_before,
+          {what, ": the model's numbers did not move"});
+  endtask
+
+  // Fill cwnd or the descriptors with the ACKs held, refuse a fire with beat 0 held and
+  // with every beat taken, then a fire with a younger one behind it, whose frame runs to its
+  // checksum beat. The next fire that leaves takes the refused fires' numbers.
+  task reason_rounds(mz_session_cfg cfg);
+    int sid = cfg.sid;
+    string what = $sformatf("session %0d%s", sid, cfg.vlan_on ? " (802.1Q)" : "");
+    bit by_cwnd = (part == "cwnd");
+    int reason = by_cwnd ? mz_pkg::RSN_CWND : mz_pkg::RSN_DESC;
+    int fills = by_cwnd ? 10 * CwndMss / wire_len(Body) : DescFill;
+    int trg = 10 * sid;
+    int trg_long = 10 * sid + 4;
+    int trg_short = 10 * sid + 3;
+    logic [31:0] seq_before;
+    longint unsigned rec_before;
+    logic [15:0] id_before;
+    mz_tick hit;
+    mz_tick next;
+    mz_event outcome;
+    mz_frame_q frames;
+    int log_before;
+
+    progress($sformatf("%s: %0d fires one at a time with the ACKs held", what, fills));
+    env.peer.suspend_acks(sid, 1'b1);
+    for (int n = 0; n < fills; n++) begin
+      hit = make_tick(instr_of(sid, 0), 64'd1);
+      send_tick(hit);
+      wait_outcome(trg, hit.last_beat_cycle, outcome);
+      check(outcome != null && outcome.etype == mz_pkg::EVT_FIRED, $sformatf(
+            "%s: fire %0d of %0d left", what, n + 1, fills));
+      env.wait_cycles(60);
+    end
+    seq_before = env.model.snd_nxt_of(sid);
+    rec_before = env.model.sessions[sid].rec_seq;
+    id_before  = env.model.sessions[sid].ip_id;
+
+    head_round(cfg, trg, reason, 1'b1);
+    head_round(cfg, trg, reason, 1'b0);
+
+    // The older hit fails its check, so its frame runs to the checksum beat for the younger
+    log_before = env.host.event_log.size();
+    hit = make_tick(instr_of(sid, 2), 64'd1);
+    send_tick(hit);
+    wait_outcome(trg_short, hit.last_beat_cycle, outcome);
+    env.wait_cycles(200);
+    settle_refused_frame(sid, hit.last_beat_cycle);
+    settle_short_aborts(sid);
+    env.scoreboard.flush();
+    check(events_of(trg_long, mz_pkg::EVT_REFUSED, log_before) == 1 && refusals_of(trg_long, reason
+          ) >= 1, $sformatf("%s: the older hit is refused with reason %0d", what, reason));
+    if (by_cwnd)
+      check(
+          outcome != null && outcome.etype == mz_pkg::EVT_FIRED &&
+              outcome.beats[1][111:80] == seq_before &&
+              outcome.beats[0][127:64] == (tls_mode ? rec_before : 64'd0),
+          {what, ": the younger hit fired on the older one's sequence and record numbers"});
+    else
+      check(
+          outcome != null && outcome.etype == mz_pkg::EVT_REFUSED &&
+                int'(outcome.beats[0][39:36]) == reason,
+          $sformatf("%s: the younger hit is refused with reason %0d too", what, reason));
+    frames = frames_since(sid, hit.last_beat_cycle);
+    check(frames.size() == 2 && frames[0].aborted && frames[1].aborted == !by_cwnd, $sformatf(
+          "%s: an aborted frame, then a %s one (%0d frames)",
+          what,
+          by_cwnd ? "whole" : "refused",
+          frames.size()
+          ));
+    if (frames.size() > 0 && frames[0].aborted) begin
+      progress($sformatf(
+               "%s: older hit's frame from %0d to %0d, last beat %0d",
+               what,
+               frames[0].first_valid_cycle,
+               frames[0].last_beat_cycle,
+               last_beat_of(
+                   frames[0]
+               )
+               ));
+      check(last_beat_of(frames[0]) == ChecksumBeat, $sformatf(
+            "%s: the refused frame with a fire behind it ends on its checksum beat, ends on beat %0d",
+            what,
+            last_beat_of(
+                frames[0]
+            )
+            ));
+      if (last_beat_of(frames[0]) <= ChecksumBeat) aborts_by_beat[last_beat_of(frames[0])]++;
+    end
+
+    // Free every descriptor and cwnd; the next fire takes the numbers left by the refusals
+    if (!by_cwnd) begin
+      env.peer.suspend_acks(sid, 1'b0);
+      env.peer.send_ack(env.peer.by_sid(sid));
+      wait_rx_idle();
+      next = make_tick(instr_of(sid, 0), 64'd2);
+      send_tick(next);
+      wait_outcome(trg, next.last_beat_cycle, outcome);
+      env.wait_cycles(100);
+      check(
+          outcome != null && outcome.etype == mz_pkg::EVT_FIRED &&
+              outcome.beats[1][111:80] == seq_before &&
+              outcome.beats[0][127:64] == (tls_mode ? rec_before : 64'd0),
+          {what, ": the next fire leaves on the refused fires' sequence and record numbers"});
+      frames = frames_since(sid, next.last_beat_cycle);
+      check(frames.size() >= 1 && !frames[0].aborted, {what, ": the next fire left whole"});
+      if (frames.size() >= 1)
+        check(mz_parse_frame(frames[0].data).ip_id == id_before, $sformatf(
+              "%s: next fire with IP ID 0x%04x, expected 0x%04x",
+              what,
+              mz_parse_frame(
+                  frames[0].data
+              ).ip_id,
+              id_before
+              ));
+    end else begin
+      frames = frames_since(sid, hit.last_beat_cycle);
+      if (frames.size() == 2)
+        check(mz_parse_frame(frames[1].data).ip_id == id_before, $sformatf(
+              "%s: the younger fire with IP ID 0x%04x, expected 0x%04x",
+              what,
+              mz_parse_frame(
+                  frames[1].data
+              ).ip_id,
+              id_before
+              ));
+      env.peer.suspend_acks(sid, 1'b0);
+      env.peer.send_ack(env.peer.by_sid(sid));
+      wait_rx_idle();
+    end
+    wait_acked(sid);
+    env.scoreboard.flush();
+  endtask
+
   task body();
     open_sessions(tls_mode ? 4 : 44);
     foreach (configs[i]) begin
@@ -364,6 +600,21 @@ class mz_test_abort_beat extends mz_race_test;
 
     if (part == "window") begin
       foreach (configs[i]) window_round(configs[i], 10 * configs[i].sid);
+    end else if (part == "cwnd" || part == "desc") begin
+      foreach (configs[i]) begin
+        int sid = configs[i].sid;
+        mz_patch_cfg none[$];
+        mz_bytes_t tiny;
+        logic [15:0] tag;
+        for (int b = 0; b < TinyBody; b++) tiny.push_back(8'h61 + 8'(b));
+        template_load(2 * sid + 1, sid, tiny, none, 256 * ((2 * sid + 1) % 64), tag);
+        expect_ok(tag, "TMPL_LOAD of the short template");
+        arm_ok(10 * sid + 4, 2 * sid, instr_of(sid, 2), 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1,
+               mz_pkg::COND_ANY);
+        arm_ok(10 * sid + 3, 2 * sid + 1, instr_of(sid, 2), 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1,
+               mz_pkg::COND_ANY);
+        reason_rounds(configs[i]);
+      end
     end else if (part == "follower") begin
       foreach (configs[i]) begin
         int sid = configs[i].sid;
