@@ -233,6 +233,64 @@ and ``TX_FRAMES`` and ``FIRES`` do not, and that the next fire leaves with the
 sequence number, record, IP identification and counters of the aborted one.
 The capture goes through scapy, AESGCM and tshark.
 
+The cwnd and descriptor forms (``top_abort_beat_cwnd``, ``top_abort_beat_desc``
+and their TLS forms) fill the congestion window (ten segments of 110 bytes and a
+floor of one segment) or the descriptors (30 fires, because three of the 32 are
+kept for frames issued and not yet committed) with the acknowledgments held.
+The next fire is then refused three times. With beat 0 held from before it is
+offered, a plain frame must end on beat 1 and a TLS frame on beat 0. With the
+MAC taking every beat, a plain frame must end on beat 2 and a TLS frame on beat
+0. With a younger hit of the same tick behind it, the frame must run to its
+checksum beat. After each refusal the test checks the events, the statistics
+and the ring writes as above. The younger hit under cwnd, and the first fire
+after the acknowledgment under the descriptors, must leave with the sequence
+number, record and IP identification of the refused fires.
+
+The table gives the abort tests by the beat that carries the abort flag. Every
+test runs on a session without and one with 802.1Q and timestamps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Beat
+     - Plain
+     - TLS
+   * - 0
+     - none, because a plain frame offers beat 0 in the cycle in which its checks are decided
+     - cwnd and descriptors, beat 0 held or every beat taken
+   * - 1
+     - late kill; peer window, cwnd and descriptors with beat 0 held
+     - late kill
+   * - 2
+     - late kill; cwnd and descriptors with every beat taken
+     - late kill
+   * - 3 to 5
+     - late kill only, because no other check can end a frame there
+     - late kill only
+   * - 6
+     - late kill; peer window, cwnd and descriptors with a fire behind
+     - the same
+
+The RING check ends frames only in ``top_random_refuse`` and
+``top_resend_partial_ack_tls``, and has no form in this table.
+
+The descriptor test (``top_refuse_desc``) holds the acknowledgments of a plain
+and a TLS session, fires 30 times one at a time and expects the 31st fire to be
+refused with DESC, with spec=header and with spec=none. It then races a fire
+against the ACK that frees one descriptor, with the tick's last beat from 3
+cycles before to 17 cycles after the ACK's last beat. The guide gives no delay
+from an ACK to the descriptor check, so the wire decides between FIRED and DESC,
+the test tells the model which (``desc_unseen``), and the test prints the
+outcome for every offset.
+
+The tick hold test (``top_tick_held``) arms 40 triggers of 20 sessions on one
+instrument, stalls the MAC and sends ticks at the full tick rate until one is
+not taken for 50 cycles. It checks that a tick is held within 14 ticks, that
+``TICK_HOLDS`` moves, that no hit is refused, and, once the MAC is released,
+that every hit fires in arming order, tick after tick. The guide does not give
+the size of the hit queue, so the test cannot say which tick must be held.
+
 The reference model takes a kill that a test sets while a frame is on the
 wire as a condition the test states, as it does for a stale or a full fire
 queue. The test tells the model the beat that the kill reached
