@@ -101,16 +101,17 @@ class mz_test_random extends mz_tls_send_test;
   localparam int FiresInAll = 8;
   localparam int FiresPerSession = 4;
   // Refusal sessions and the check their role fails first with acknowledgments held:
-  // cwnd of 10 segments of 100 to 160 bytes, a 4 KiB ring, or 32 descriptors. A body of at
-  // least 160 bytes reaches the cwnd and ring limits before the 32nd segment (4,096 / 160
-  // is below 26), and 32 bodies of at most 278 bytes fit cwnd 10 x 1,460.
+  // cwnd of 10 segments of 100 to 160 bytes, a 4 KiB ring, or the descriptors, which refuse
+  // the 31st segment held because 3 of 32 are kept for frames not yet committed. A body of
+  // at least 160 bytes reaches the cwnd and ring limits before the 30th segment (4,096 / 160
+  // is below 26), and 31 bodies of at most 278 bytes fit cwnd 10 x 1,460.
   localparam int RoleCwnd = 0;
   localparam int RoleRing = 1;
   localparam int RoleDesc = 2;
   localparam int RoleRate = 3;
   localparam int RefusalBodyMin = 160;
   localparam int RefusalTrigger = TriggersPerSession - 1;
-  // Fires of one run with acknowledgments held, more than the 32 descriptors
+  // Fires of one run with acknowledgments held, more than the 31 the descriptors take
   localparam int RunFires = 36;
   // Reasons the test must reach on every seed
   localparam int Reasons = 9;
@@ -247,9 +248,7 @@ class mz_test_random extends mz_tls_send_test;
   endfunction
 
   // Roles go round the refusal sessions in order. The descriptor role runs only with
-  // +DESC_ROLE, in a test of its own, because the engine refuses a fire with DESC when 30
-  // segments are unacknowledged against the guide's 32, and that failure would take every
-  // seed out of the suite.
+  // +DESC_ROLE, in a test of its own, so that the other seeds keep their traffic.
   function int role_of(int sid);
     int index = 0;
     for (int other = 0; other < sid; other++) if (refusal_session(other)) index++;
