@@ -138,6 +138,8 @@ class mz_test_refuse_desc extends mz_race_test;
       int first_fired = -1;
       string outcomes = "";
       int row[int];
+      logic [31:0] message_seq;
+      logic [15:0] tag;
       progress($sformatf("session %0d: %0d fires one at a time with the ACKs held", sid, FiresToFull
                ));
       env.peer.suspend_acks(sid, 1'b1);
@@ -200,6 +202,19 @@ class mz_test_refuse_desc extends mz_race_test;
       progress(
           $sformatf(
           "session %0d: first tick that saw the freed descriptor at %0d cycles", sid, first_fired));
+
+      // A host segment waits for a descriptor as a fire does, and leaves once an ACK frees one
+      progress($sformatf("session %0d: a host message while every descriptor is in use", sid));
+      message_seq = env.model.snd_nxt_of(sid);
+      start = mz_now();
+      send_message(sid, 16384 + 256 * i, 100, i, tag);
+      env.wait_cycles(3000);
+      check(frames_at(sid, message_seq, start).size() == 0, $sformatf(
+            "session %0d: no host segment leaves while every descriptor is in use", sid));
+      ack_up_to(sid, env.model.sessions[sid].segment_ends[0], ack_end);
+      expect_ok(tag, $sformatf("HOST_SEND on session %0d after the ACK", sid));
+      check(frames_at(sid, message_seq, start).size() == 1, $sformatf(
+            "session %0d: the host segment left after the ACK", sid));
 
       // Every descriptor freed
       env.peer.suspend_acks(sid, 1'b0);
