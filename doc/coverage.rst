@@ -106,7 +106,19 @@ confirmation delay has passed.
 Results
 =======
 
-The last run of ``make coverage``, at commit ``8a5c829`` inside ``.ci/run``, ran 108 tests, all of which passed. They hit 98.2% of the lines (9,532 of 9,710) and 98.3% of the branches (5,674 of 5,772), and reached 43 of the 45 cover points. The two points not reached stand in ``dv/coverage_known.list``. ``c_refused_desc`` is reached only by ``top_refuse_desc``, a known issue that the run leaves out. ``c_tick_held`` was reached by ``top_sr3_slow_session`` before the trigger unit's retirement queue took a whole tick's last fires and a full fire pool came to hold the hit queue, and no test holds a tick now. The late kill of ``top_abort_beat`` reaches ``c_abort_beat1`` and ``c_abort_beat3`` to ``c_abort_beat6``. ``top_tmr_backlog`` reaches ``c_ack_backlog`` and ``c_inst_backlog``, and ``top_refuse_cwnd`` reaches ``c_refused_cwnd``. ``c_commit_backlog`` is reached since the plain fire's payload lead let ``top_tmr_backlog_unpaced`` pass. The table below is of the earlier check by name and was not redone.
+The last run of ``make coverage``, at commit ``8a5c829`` inside ``.ci/run``, ran 108 tests, all of which passed. They hit 98.2% of the lines (9,532 of 9,710) and 98.3% of the branches (5,674 of 5,772), and reached 43 of the 45 cover points. At that commit ``c_refused_desc`` was reached only by ``top_refuse_desc``, then a known issue that the run left out, and ``c_tick_held`` by no test. The late kill of ``top_abort_beat`` reaches ``c_abort_beat1`` and ``c_abort_beat3`` to ``c_abort_beat6``. ``top_tmr_backlog`` reaches ``c_ack_backlog`` and ``c_inst_backlog``, and ``top_refuse_cwnd`` reaches ``c_refused_cwnd``. ``c_commit_backlog`` is reached since the plain fire's payload lead let ``top_tmr_backlog_unpaced`` pass. The table below is of the earlier check by name and was not redone.
+
+Since then, ``dv/scripts/coverage.py`` was run on nine tests only, at commit
+``25d6028``: ``top_refuse_desc`` (without its host-segment step),
+``top_refuse_cwnd``, ``top_tick_held``, ``top_tmr_backlog``,
+``top_tmr_backlog_unpaced`` and the four cwnd and descriptor abort tests. All
+nine passed in the coverage build. ``top_refuse_desc`` and the descriptor abort
+tests reach ``c_refused_desc``, ``top_tick_held`` reaches ``c_tick_held``, the
+two timer tests reach ``c_ack_backlog``, ``c_inst_backlog`` and
+``c_commit_backlog``, and the cwnd tests reach ``c_refused_cwnd``. Every cover
+point has now been reached by some test, so ``dv/coverage_known.list`` lists
+none. The whole of ``make coverage`` was not run again, so the line and branch
+figures above are those of ``8a5c829``.
 
 Before that run, the cover points were checked in the simulator on every run of the
 coverage list, with a copy of the sources in which each ``cover property``
