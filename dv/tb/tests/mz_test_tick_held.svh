@@ -42,6 +42,9 @@ class mz_test_tick_held extends mz_top_test;
     mz_port_stall stall = new();
     int holds_before;
     int holds_after;
+    int holds_end;
+    int held_cycles = 0;
+    bit counting = 1'b1;
     int sent = 0;
     int order = 0;
     bit held = 1'b0;
@@ -65,6 +68,14 @@ class mz_test_tick_held extends mz_top_test;
 
     // Stall the port, then offer ticks until one is held
     read_ticks_held(holds_before);
+
+    // Count the cycles in which a tick is offered and not taken, as TICK_HOLDS does
+    fork
+      while (counting) begin
+        env.wait_cycles(1);
+        if (env.feed.vif.tvalid && !env.feed.vif.tready) held_cycles++;
+      end
+    join_none
     env.mac_tx.hold_policy = stall;
     stall.stalled = 1'b1;
     progress("port stalled, ticks of 40 hits at the full tick rate");
@@ -106,6 +117,13 @@ class mz_test_tick_held extends mz_top_test;
         "port released %0d cycles after the hold was seen, %0d ticks sent", mz_now() - offered, sent
         ));
     wait_events(mz_pkg::EVT_FIRED, Hits * sent, 60000);
+    counting = 1'b0;
+    read_ticks_held(holds_end);
+    check(holds_end - holds_before == held_cycles, $sformatf(
+          "TICK_HOLDS moved by %0d, the tick port held a tick for %0d cycles",
+          holds_end - holds_before,
+          held_cycles
+          ));
     check(count_events(mz_pkg::EVT_REFUSED) == 0, $sformatf(
           "no hit refused, saw %0d REFUSED", count_events(mz_pkg::EVT_REFUSED)));
 
