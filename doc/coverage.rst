@@ -299,7 +299,8 @@ outcome for every offset.
 The tick hold test (``top_tick_held``) arms 40 triggers of 20 sessions on one
 instrument, stalls the MAC and sends ticks at the full tick rate until one is
 not taken for 50 cycles. It checks that a tick is held within 14 ticks, that
-``TICK_HOLDS`` moves, that no hit is refused, and, once the MAC is released,
+``TICK_HOLDS`` moves by exactly the cycles in which the tick port held a tick,
+that no hit is refused, and, once the MAC is released,
 that every hit fires in arming order, tick after tick. The guide does not give
 the size of the hit queue, so the test cannot say which tick must be held.
 
