@@ -27,6 +27,8 @@ class mz_ddr_model;
   // Hold every write channel while set
   bit write_stall;
   int max_outstanding;
+  // Latencies and stalls come from the test's seed
+  mz_prng prng;
 
   // Error responses on demand
   int write_errors_pending;
@@ -63,6 +65,7 @@ class mz_ddr_model;
     ready_stall_percent = 0;
     write_stall = 1'b0;
     max_outstanding = 16;
+    prng = new(2);
     write_errors_pending = 0;
     read_errors_pending = 0;
     error_range_on = 1'b0;
@@ -122,7 +125,7 @@ class mz_ddr_model;
   endfunction
 
   function bit stall();
-    return ready_stall_percent > 0 && $urandom_range(99) < ready_stall_percent;
+    return prng.chance(ready_stall_percent);
   endfunction
 
   task run();
@@ -178,7 +181,7 @@ class mz_ddr_model;
             $error("DDR wlast at beat %0d of %0d", burst.beats_written, burst.beats);
           if (burst.beats_written == burst.beats) begin
             void'(write_addr_queue.pop_front());
-            burst.due_cycle = cycle + $urandom_range(write_latency_max, write_latency_min);
+            burst.due_cycle = cycle + prng.range(write_latency_max, write_latency_min);
             if (write_errors_pending > 0 || in_error_range(burst.addr, burst.beats * 16)) begin
               burst.error = 1'b1;
               if (write_errors_pending > 0) write_errors_pending--;
@@ -212,7 +215,7 @@ class mz_ddr_model;
                  burst.beats);
         end
         if (read_latency_script.size() > 0) latency = read_latency_script.pop_front();
-        else latency = $urandom_range(read_latency_max, read_latency_min);
+        else latency = prng.range(read_latency_max, read_latency_min);
         if (latency > longest_read_latency) longest_read_latency = latency;
         // Data offered from due_cycle is taken one cycle later
         burst.due_cycle = cycle + latency - 1;
@@ -262,9 +265,9 @@ class mz_ddr_model;
         vif.rvalid <= 1'b0;
         vif.rlast  <= 1'b0;
         if (read_queue.size() > 0 && read_queue[0].due_cycle <= cycle &&
-            !(read_beat > 0 && read_gap_percent > 0 && $urandom_range(
-                99
-            ) < read_gap_percent)) begin
+            !(read_beat > 0 && prng.chance(
+                read_gap_percent
+            ))) begin
           mz_ddr_burst burst = read_queue[0];
           logic [127:0] data = '0;
           longint unsigned base = burst.addr + (longint'(read_beat) << burst.size_log2);

@@ -93,6 +93,8 @@ class mz_host;
   mz_event event_log[$];
   // Percent of cycles the event stream is held
   int evt_stall_percent;
+  // Event stream stalls come from the test's seed
+  mz_prng prng;
   bit evt_stop;
   logic [15:0] next_tag;
   int lite_timeout;
@@ -107,6 +109,7 @@ class mz_host;
     read_lock = new(1);
     events = new();
     evt_stall_percent = 0;
+    prng = new(3);
     evt_stop = 1'b0;
     next_tag = 16'd1;
     lite_timeout = 2000;
@@ -382,7 +385,7 @@ class mz_host;
           current = null;
         end
       end
-      evt.tready <= !evt_stop && !(evt_stall_percent > 0 && $urandom_range(99) < evt_stall_percent);
+      evt.tready <= !evt_stop && !prng.chance(evt_stall_percent);
     end
   endtask
 

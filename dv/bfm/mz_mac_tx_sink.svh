@@ -21,8 +21,9 @@ class mz_mac_tx_sink;
   bit pace_enable;
   int credit;
 
-  // Random backpressure, percent of cycles held
+  // Random backpressure, percent of cycles held, drawn from the test's seed
   int stall_percent;
+  mz_prng prng;
   // Backpressure on chosen beats, when set
   mz_tx_hold hold_policy;
 
@@ -39,6 +40,7 @@ class mz_mac_tx_sink;
     frames = new();
     pace_enable = 1'b1;
     stall_percent = 0;
+    prng = new(1);
     credit = 0;
     whole_frames = 0;
     aborted_frames = 0;
@@ -120,7 +122,7 @@ class mz_mac_tx_sink;
       credit += CycleCredit;
       if (credit > 8 * ByteCost) credit = 8 * ByteCost;
       next_ready = pace_enable ? (credit > 0) : 1'b1;
-      if (stall_percent > 0 && $urandom_range(99) < stall_percent) next_ready = 1'b0;
+      if (prng.chance(stall_percent)) next_ready = 1'b0;
       if (hold_policy != null && hold_policy.hold((current == null) ? 0 : current.size() / 8))
         next_ready = 1'b0;
       vif.tready <= next_ready;

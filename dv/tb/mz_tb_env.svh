@@ -44,6 +44,8 @@ class mz_tb_env;
   mz_scoreboard scoreboard;
   mz_keylog keylog;
 
+  // Draws of the tests and bus models, all from the +SEED plusarg
+  mz_prng prng;
   string run_name;
   // Ticks go to the model as they are accepted unless a test sequences them itself
   bit model_ticks;
@@ -54,6 +56,7 @@ class mz_tb_env;
     string base;
     string name;
     string mode;
+    int seed;
     this.ctl = ctl;
     if (!$value$plusargs("TEST=%s", name)) name = "fire_basic";
     // A test's other form (+MODE) writes its own capture
@@ -72,6 +75,12 @@ class mz_tb_env;
     feed = new(tick);
     host = new(lite, win, evt);
     peer = new(mac_rx);
+    // Seed every bus model from the test's seed, each with its own stream
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    prng = new(longint'(seed) ^ 64'h7465_7374);
+    mac_tx.prng = new(longint'(seed) ^ 64'h6d61_6374_7800);
+    ddr.prng = new(longint'(seed) ^ 64'h6464_7200);
+    host.prng = new(longint'(seed) ^ 64'h6576_7400);
     model = new(this);
     scoreboard = new(model);
     begin

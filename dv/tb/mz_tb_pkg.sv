@@ -5,6 +5,7 @@ package mz_tb_pkg;
   typedef class mz_scoreboard;
   typedef class mz_fire_recipe;
 
+  `include "mz_prng.svh"
   `include "mz_frame.svh"
   `include "mz_net.svh"
   `include "mz_pcap_writer.svh"

@@ -671,7 +671,7 @@ virtual class mz_fill_test extends mz_top_test;
     for (int trg = 0; ids.size() < target && trg < mz_pkg::CfgTriggers; trg++) begin
       if (trg % 16 == 15) continue;
       ids.push_back(trg);
-      instrs.push_back({8'h5a, 24'($urandom)});
+      instrs.push_back({8'h5a, 24'(env.prng.word())});
       fill_instr[trg] = instrs[$];
     end
     progress($sformatf("arming %0d triggers, %0d%% of %0d", ids.size(), percent, mz_pkg::CfgTriggers

@@ -67,10 +67,10 @@ class mz_test_dec2_moves extends mz_fill_test;
       send_tick(make_tick(instr, 64'd1));
       begin
         logic [15:0] off_tag;
-        int victim = fill_ids[$urandom_range(fill_ids.size()-1)];
+        int victim = fill_ids[env.prng.range(fill_ids.size()-1)];
         disarm(victim, off_tag);
-        arm(victim, 0, {8'h5c, 24'($urandom)}, 1'b0, mz_pkg::COND_EQ, 64'd1, 1, mz_pkg::SPEC_HEADER,
-            off_tag);
+        arm(victim, 0, {8'h5c, 24'(env.prng.word())}, 1'b0, mz_pkg::COND_EQ, 64'd1, 1,
+            mz_pkg::SPEC_HEADER, off_tag);
       end
       env.wait_cycles(200);
       if (env.model.triggers[trg].armed && (env.model.triggers[trg].bank != bank ||

@@ -21,8 +21,8 @@ class mz_test_dr10_churn extends mz_fill_test;
       logic [1:0] resp;
       int done_before = count_events(mz_pkg::EVT_DONE);
       for (int i = 0; i < 80; i++) begin
-        int trg = fill_ids[$urandom_range(fill_ids.size()-1)];
-        logic [31:0] instr = {8'h5b, 24'($urandom)};
+        int trg = fill_ids[env.prng.range(fill_ids.size()-1)];
+        logic [31:0] instr = {8'h5b, 24'(env.prng.word())};
         mz_pkg::cmd_disarm_t off = '0;
         mz_pkg::cmd_arm_w1_t price = '0;
         logic [127:0] arm_words[$];

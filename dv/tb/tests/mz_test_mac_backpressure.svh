@@ -40,7 +40,7 @@ class mz_test_mac_backpressure extends mz_top_test;
         env.wait_cycles(1);
       end
       send_tick(make_tick(32'h00ab0000, 64'd1));
-      env.wait_cycles($urandom_range(80, 10));
+      env.wait_cycles(env.prng.range(80, 10));
     end
     wait_events(mz_pkg::EVT_FIRED, 36, 40000);
     expect_ok(tag, "HOST_SEND under backpressure");
