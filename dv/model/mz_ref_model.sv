@@ -12,6 +12,12 @@ class mz_model_message;
   // Payload bytes of its frames that left whole
   int                      sent;
   longint                  written_cycle;
+  // The engine was idle when the command was written, so the start rule's decision comes a
+  // fixed time after its last beat (the guide, Host sends and raw frames)
+  bit                      idle_start;
+  longint                  accepted_cycle;
+  // Hits seen by the start rule up to this cycle go ahead of the message
+  longint                  hold_until;
 endclass
 
 // Fire that passed the checks at the hit and waits for its place against a queued message
@@ -22,6 +28,12 @@ class mz_model_fire;
   mz_pkg::spec_e spec;
   int unsigned   generation;
   mz_tick        tick;
+  // Outcome left to the wire, with the outcomes allowed at the hit (bit 0 a whole frame,
+  // bit reason + 1 a refusal)
+  bit            open;
+  int            hit_outcomes;
+  // A rate token taken within one timer tick of a refill edge
+  bit            rate_edge;
 endclass
 
 // Frame the model expects on MAC TX
@@ -69,10 +81,13 @@ class mz_expect_event;
   int key;
   // Trigger whose outstanding fire this event reports
   int report_trg;
+  // Refusal reasons allowed, one bit each at reason + 1, or -1 for the one in beats
+  int reason_set;
   string context_text;
 
   function new();
     report_trg = -1;
+    reason_set = -1;
   endfunction
 endclass
 
@@ -99,6 +114,19 @@ class mz_value_history;
       if (ended >= first && values[i] - base > widest) widest = values[i] - base;
     end
     return widest;
+  endfunction
+
+  // Every value current at some point between two cycles
+  function void during(longint first, longint last, ref logic [31:0] found[$]);
+    foreach (values[i]) begin
+      longint ended = (i + 1 < values.size()) ? cycles[i+1] : last;
+      if (cycles[i] <= last && ended >= first) found.push_back(values[i]);
+    end
+  endfunction
+
+  // Cycle of the last change, or -1
+  function longint changed();
+    return (cycles.size() > 0) ? cycles[$] : -1;
   endfunction
 
   // The value was current at some point between two cycles
@@ -295,6 +323,40 @@ class mz_ref_model;
   int predicted_refusals;
   bit verbose;
 
+  // Fires whose outcome hangs on timing that the guide leaves open wait for the wire, which
+  // must show an outcome the guide allows. Tests that tick among ACKs and register writes
+  // turn this on.
+  bit open_outcomes;
+  int open_fires;
+  int fire_wait_limit;
+  // snd_una and ring_tail over time, for the head checks of open fires
+  mz_value_history una_history[Sessions];
+  mz_value_history tail_history[Sessions];
+  // The session's kill as each register write was issued, and as it was answered
+  mz_value_history kill_issued[Sessions];
+  mz_value_history kill_answered[Sessions];
+  // Reserved fires of each session not yet reported
+  int pending_fires[Sessions];
+  // Outcomes and message starts against the guide, for the scoreboard
+  string outcome_faults[$];
+
+  // The ring space an ACK releases is seen by every tick whose last beat comes 8 or more
+  // cycles after the ACK's last beat, and the window it gives with it (the guide, Where
+  // requests meet). The guide bounds the cwnd and descriptor updates of an ACK nowhere, so
+  // for those checks every state the model still holds counts.
+  localparam int AckSeenCycles = 8;
+  // A kill whose write response comes 3 cycles before a beat ends the frame by that beat
+  localparam int KillSeenCycles = 3;
+  // On an idle engine a start is decided 11 cycles after the HOST_SEND's last beat, a hit is
+  // seen by the start rule from the fourth cycle after its tick, and a fire's frame starts at
+  // least 7 cycles after the fire is taken
+  localparam int StartDecisionCycles = 11;
+  localparam int HitSeenCycles = 4;
+  localparam int TakeToBeatCycles = 7;
+  // Fires held behind started messages: 4 of a session, or 6 of all
+  localparam int HeldPerSession = 4;
+  localparam int HeldInAll = 6;
+
   // PTP time the testbench drives, as the model sees it
   longint unsigned ptp_start_s;
   longint unsigned ptp_start_ns;
@@ -306,6 +368,7 @@ class mz_ref_model;
     ptp_start_s = 64'd1700000000;
     ptp_start_ns = 64'd999000000;
     period_ps = 1739;
+    open_outcomes = 1'b0;
     reset();
   endfunction
 
@@ -333,6 +396,13 @@ class mz_ref_model;
       host_pending[i].delete();
     end
     foreach (rcv_nxt_history[i]) begin
+      una_history[i]   = new();
+      tail_history[i]  = new();
+      kill_issued[i]   = new();
+      kill_answered[i] = new();
+      kill_issued[i].set(0);
+      kill_answered[i].set(0);
+      pending_fires[i] = 0;
       rcv_nxt_history[i] = new();
       ts_recent_history[i] = new();
       window_edge[i] = new();
@@ -371,6 +441,9 @@ class mz_ref_model;
     predicted_refusals = 0;
     place_settled = 1'b0;
     start_violations.delete();
+    outcome_faults.delete();
+    open_fires = 0;
+    fire_wait_limit = 2000;
     deferred_fires = 0;
     fires_before_message = 0;
     messages_before_fire = 0;
@@ -405,9 +478,16 @@ class mz_ref_model;
       12'h014: kill_mask[63:32] = data;
       12'h018: tod_offset = int'(data);
       12'h020: timer_tick = int'(data);
+      12'h048: fire_wait_limit = int'(data);
       12'h050: ts_shift = (data < 12) ? 12 : (data > 40) ? 40 : longint'(data);
       default: ;
     endcase
+    foreach (kill_issued[i]) kill_issued[i].set(32'(kill_all || kill_mask[i]));
+  endfunction
+
+  // The write's response has come back
+  function void register_done(logic [11:0] addr, logic [31:0] data);
+    foreach (kill_answered[i]) kill_answered[i].set(32'(kill_all || kill_mask[i]));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -532,6 +612,7 @@ class mz_ref_model;
     if (trigger.outstanding > 0) begin
       trigger.outstanding--;
       templates[trigger.tmpl].users--;
+      if (pending_fires[trigger.sid] > 0) pending_fires[trigger.sid]--;
     end
   endfunction
 
@@ -543,6 +624,8 @@ class mz_ref_model;
     logic [7:0] opcode = words[0][7:0];
     int count = int'(words[0][15:8]);
     string text = $sformatf("command 0x%02x", opcode);
+    // A later command keeps the engine from being idle for a waiting message
+    engine_busy();
     case (opcode)
       8'h00: expect_done(words[0], (count == 1) ? 8'h00 : 8'h02, '0, '0, "NOP");
       8'h01: install(words);
@@ -620,6 +703,10 @@ class mz_ref_model;
     session.snd_nxt = words[2][127:96];
     session.snd_una = words[2][127:96];
     session.ring_tail = words[2][127:96];
+    una_history[sid] = new();
+    tail_history[sid] = new();
+    una_history[sid].set(words[2][127:96]);
+    tail_history[sid].set(words[2][127:96]);
     session.rcv_nxt = words[3][31:0];
     rcv_nxt_history[sid] = new();
     ts_recent_history[sid] = new();
@@ -1103,9 +1190,62 @@ class mz_ref_model;
     message.wire_len = len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
     message.sent = 0;
     message.written_cycle = mz_now();
+    message.accepted_cycle = -1;
+    message.hold_until = -1;
+    message.idle_start = engine_idle(sid) && session.snd_una == session.snd_nxt &&
+        may_start(sid, message);
     // The message starts only once dispatched, which the ports do not show, so it waits here
     // until the wire shows it or a fire (see resolve_frame)
     waiting[sid].push_back(message);
+  endfunction
+
+  // Nothing is expected on the wire or the event stream but received data, and the session
+  // holds no message or fire
+  function bit engine_idle(int sid);
+    if (frames.size() > 0 || waiting[sid].size() > 0 || sending[sid].size() > 0 ||
+        deferred[sid].size() > 0)
+      return 1'b0;
+    foreach (events[i]) if (events[i].etype != mz_pkg::EVT_RX) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The command's last beat was taken by this cycle
+  function void command_accepted(logic [127:0] word, longint cycle);
+    for (int i = 0; i < Sessions; i++)
+    for (int j = 0; j < waiting[i].size(); j++) begin
+      mz_model_message message = waiting[i][j];
+      if (message.word[31:16] == word[31:16] && message.accepted_cycle < 0) begin
+        message.accepted_cycle = cycle;
+        message.hold_until = cycle + StartDecisionCycles + HitSeenCycles;
+      end
+    end
+  endfunction
+
+  // Only an idle engine gives the start decision its fixed time
+  function void engine_busy(int except_sid = -1);
+    for (int i = 0; i < Sessions; i++)
+    for (int j = 0; j < waiting[i].size(); j++)
+    if (i != except_sid) waiting[i][j].idle_start = 1'b0;
+  endfunction
+
+  // A fire that went ahead of a waiting message must have been seen by the start rule before
+  // the start was confirmed, or while a hit ahead of it still held the start
+  function void check_fire_ahead(int sid, mz_model_fire item, longint taken);
+    mz_model_message message = waiting[sid][0];
+    longint seen = item.tick.last_beat_cycle + HitSeenCycles;
+    if (!message.idle_start || message.accepted_cycle < 0) return;
+    if (seen > message.hold_until)
+      outcome_faults.push_back($sformatf(
+                               "session %0d: message of %0d bytes (tag %0d) started late: the HOST_SEND was taken by cycle %0d on an idle engine, but the fire of trigger %0d from the tick of cycle %0d went ahead of it (start held at most to cycle %0d)",
+                               sid,
+                               message.data.size(),
+                               message.word[31:16],
+                               message.accepted_cycle,
+                               item.trg,
+                               item.tick.last_beat_cycle,
+                               message.hold_until
+                               ));
+    else if (taken > message.hold_until) message.hold_until = taken;
   endfunction
 
   // A message starts when all of it fits the peer window, cwnd and the ring, or when
@@ -1178,8 +1318,14 @@ class mz_ref_model;
         if (has_fire) messages_before_fire++;
         check_start(sid, waiting[sid][0], first_beat);
         start_message(sid);
+      end else if (deferred[sid][0].open) begin
+        // A refused fire may end without a frame, so its event decides and the frame waits
+        return;
       end else begin
-        if (has_message) fires_before_message++;
+        if (has_message) begin
+          fires_before_message++;
+          check_fire_ahead(sid, deferred[sid][0], first_beat - TakeToBeatCycles);
+        end
         fire_head(deferred[sid].pop_front());
       end
     end
@@ -1194,10 +1340,16 @@ class mz_ref_model;
     if (sid < 0) return;
     for (int round = 0; round < 64 && deferred[sid].size() > 0; round++) begin
       mz_model_fire item = deferred[sid][0];
+      // An open fire waits for its own outcome, which comes first from its source
+      if (item.open && item.trg != trg) return;
       if (item.trg == trg && waiting[sid].size() > 0 && sessions[sid].installed) begin
         int now_reason = head_reason(sid, item.tmpl);
         bit agrees = fired ? (now_reason < 0 && seq == sessions[sid].snd_nxt) :
             (now_reason == reason);
+        if (item.open) begin
+          int allowed = allowed_outcomes(item, mz_now());
+          agrees = fired ? (allowed[0] && seq == sessions[sid].snd_nxt) : allowed[reason+1];
+        end
         if (!agrees) begin
           messages_before_fire++;
           check_start(sid, waiting[sid][0], mz_now());
@@ -1206,7 +1358,14 @@ class mz_ref_model;
         end
       end
       void'(deferred[sid].pop_front());
-      if (waiting[sid].size() > 0) fires_before_message++;
+      if (waiting[sid].size() > 0) begin
+        fires_before_message++;
+        if (sessions[sid].installed) check_fire_ahead(sid, item, mz_now());
+      end
+      if (item.open) begin
+        decide_open(item, fired ? -1 : reason, allowed_outcomes(item, mz_now()));
+        return;
+      end
       fire_head(item);
       if (item.trg == trg) return;
     end
@@ -1568,6 +1727,8 @@ class mz_ref_model;
     if (session.snd_una == session.snd_nxt) session.ring_tail = session.snd_una;
     else if ($signed(ack - ring_reserve - session.ring_tail) > 0)
       session.ring_tail = ack - ring_reserve;
+    una_history[sid].set(session.snd_una);
+    tail_history[sid].set(session.ring_tail);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1613,6 +1774,8 @@ class mz_ref_model;
     // Reserve every hit at once
     foreach (hits[i]) begin
       mz_model_trigger trigger = triggers[hits[i]];
+      pending_fires[trigger.sid]++;
+      engine_busy(trigger.sid);
       trigger.fires--;
       trigger.outstanding++;
       templates[trigger.tmpl].users++;
@@ -1743,11 +1906,33 @@ class mz_ref_model;
       expect_refused(trg, sid, trigger.tmpl, 5, text);
       return;
     end
-    if (kill_all || kill_mask[sid]) begin
+    if (open_outcomes) begin
+      int kill = kill_state(sid, tick_item.last_beat_cycle);
+      int rate;
+      if (kill == 2) begin
+        expect_refused(trg, sid, trigger.tmpl, 4, text);
+        return;
+      end
+      if (kill == 1) item.hit_outcomes |= outcome_bit(mz_pkg::RSN_KILL);
+      rate = rate_check(session, tick_item.last_beat_cycle);
+      if (rate == 1) begin
+        item.hit_outcomes |= outcome_bit(mz_pkg::RSN_RATE);
+        if (item.hit_outcomes != outcome_bit(mz_pkg::RSN_RATE)) begin
+          expect_refused_among(trg, sid, trigger.tmpl, item.hit_outcomes, text);
+          return;
+        end
+        expect_refused(trg, sid, trigger.tmpl, 3, text);
+        return;
+      end
+      if (rate == 2) begin
+        item.rate_edge = 1'b1;
+        item.hit_outcomes |= outcome_bit(mz_pkg::RSN_RATE);
+      end
+      if (queue_full_possible(sid)) item.hit_outcomes |= outcome_bit(mz_pkg::RSN_QUEUE_FULL);
+    end else if (kill_all || kill_mask[sid]) begin
       expect_refused(trg, sid, trigger.tmpl, 4, text);
       return;
-    end
-    if (!rate_take(session)) begin
+    end else if (!rate_take(session)) begin
       expect_refused(trg, sid, trigger.tmpl, 3, text);
       return;
     end
@@ -1769,13 +1954,239 @@ class mz_ref_model;
     item.spec = trigger.spec;
     item.generation = trigger.generation;
     item.tick = tick_item;
-    if (waiting[sid].size() > 0 || deferred[sid].size() > 0) begin
+    // Among ACKs, kills and refill edges every fire waits for its event, which must give an
+    // outcome the guide allows
+    if (open_outcomes) begin
+      item.open = 1'b1;
+      open_fires++;
+    end
+    if (waiting[sid].size() > 0 || deferred[sid].size() > 0 || item.open) begin
       note($sformatf("fire of trigger %0d waits for its place against a queued message", trg));
       deferred[sid].push_back(item);
       deferred_fires++;
       return;
     end
     fire_head(item);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Outcomes left to the wire
+  // ---------------------------------------------------------------------------
+
+  // Bit of an outcome in a set: bit 0 a whole frame, bit reason + 1 a refusal
+  function int outcome_bit(int reason);
+    return 1 << (reason + 1);
+  endfunction
+
+  function string outcome_names(int outcomes);
+    string text = "";
+    for (int bit_index = 0; bit_index < 10; bit_index++) begin
+      if (!outcomes[bit_index]) continue;
+      if (text != "") text = {text, ", "};
+      if (bit_index == 0) text = {text, "FIRED"};
+      else begin
+        mz_pkg::refuse_reason_e reason = mz_pkg::refuse_reason_e'(bit_index - 1);
+        text = {text, reason.name()};
+      end
+    end
+    return (text == "") ? "none" : text;
+  endfunction
+
+  // Kill of a session at a tick: 0 off, 1 changing around the tick, 2 on and answered at least
+  // 3 cycles before the tick's last beat, and so before every beat of its frame
+  function int kill_state(int sid, longint tick_cycle);
+    bit on = kill_all || kill_mask[sid];
+    if (on && kill_answered[sid].values[$] == 1 &&
+        kill_answered[sid].changed() <= tick_cycle - KillSeenCycles &&
+        kill_issued[sid].changed() <= tick_cycle - KillSeenCycles)
+      return 2;
+    if (on || kill_issued[sid].held(
+            1, tick_cycle, mz_now()
+        ) || kill_answered[sid].held(
+            1, tick_cycle, mz_now()
+        ))
+      return 1;
+    return 0;
+  endfunction
+
+  // Rate bucket at a hit: 0 a token is taken, 1 empty, 2 a token taken within one timer tick
+  // of a refill edge, which the guide places to within one timer tick
+  function int rate_check(mz_model_session session, longint at);
+    longint period = longint'(session.rate_period) * timer_tick;
+    int tokens_before;
+    if (session.rate_burst == 0) return 0;
+    tokens_before = session.rate_tokens;
+    if (period > 0) begin
+      longint refill = (at - session.rate_cycle) / period;
+      if (refill > 0) begin
+        session.rate_tokens += int'(refill);
+        session.rate_cycle += refill * period;
+        if (session.rate_tokens > session.rate_burst) session.rate_tokens = session.rate_burst;
+      end
+    end
+    if (session.rate_tokens > 0) begin
+      session.rate_tokens--;
+      return (tokens_before == 0 && period > 0 && at - session.rate_cycle < timer_tick) ? 2 : 0;
+    end
+    // Take the next refill early when its edge is within a timer tick
+    if (period > 0 && session.rate_cycle + period - at <= timer_tick) begin
+      session.rate_cycle += period;
+      return 2;
+    end
+    return 1;
+  endfunction
+
+  // Fires that may be held behind started messages fill the session's places or those of
+  // all sessions. Every reserved fire of a session with a message counts, so the set is an
+  // upper bound.
+  function bit queue_full_possible(int sid);
+    int held = 0;
+    int all = 0;
+    foreach (sessions[i]) begin
+      int count = pending_fires[i] - ((i == sid) ? 1 : 0);
+      if (count <= 0 || !(message_open(i) || waiting[i].size() > 0)) continue;
+      all += count;
+      if (i == sid) held = count;
+    end
+    return held >= HeldPerSession || all >= HeldInAll;
+  endfunction
+
+  // Descriptor check, with the rule of head_reason
+  function bit desc_short(int in_use);
+    return in_use >= mz_pkg::CfgDescPerSession;
+  endfunction
+
+  // Outcomes of the head checks for any state the session held between two cycles, and
+  // later states up to a last one
+  function int head_outcomes(int sid, int tmpl, longint tick_cycle, longint last);
+    mz_model_session session = sessions[sid];
+    int len = templates[tmpl].len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
+    logic [31:0] end_seq = session.snd_nxt + 32'(len);
+    longint floor = longint'(session.cwnd_floor) * session.mss;
+    longint ring = longint'(1) << session.ring_log2;
+    longint first = tick_cycle - AckSeenCycles;
+    logic [31:0] found[$];
+    bit window_pass = 1'b0;
+    bit window_fail = 1'b0;
+    bit cwnd_pass = 1'b0;
+    bit cwnd_fail = 1'b0;
+    bit ring_pass = 1'b0;
+    bit ring_fail = 1'b0;
+    longint flight_low = -1;
+    longint flight_high = -1;
+    longint limit_low = -1;
+    longint limit_high = -1;
+    int in_use_high = session.segment_ends.size();
+    int outcomes = 0;
+
+    // Window edges and ring tails from the ACK bound on
+    window_edge[sid].during(first, last, found);
+    foreach (found[i]) begin
+      if ($signed(found[i] - end_seq) >= 0) window_pass = 1'b1;
+      else window_fail = 1'b1;
+    end
+    found.delete();
+    tail_history[sid].during(first, last, found);
+    foreach (found[i]) begin
+      if (longint'(end_seq - found[i]) <= ring) ring_pass = 1'b1;
+      else ring_fail = 1'b1;
+    end
+    if (found.size() == 0) ring_pass = 1'b1;
+
+    // Congestion and descriptors from every state held
+    found.delete();
+    una_history[sid].during(0, last, found);
+    if (found.size() == 0) found.push_back(session.snd_una);
+    foreach (found[i]) begin
+      longint flight = longint'(end_seq - found[i]);
+      if (flight_low < 0 || flight < flight_low) flight_low = flight;
+      if (flight > flight_high) flight_high = flight;
+    end
+    found.delete();
+    cwnd_history[sid].during(0, last, found);
+    if (found.size() == 0) found.push_back(32'(session.cwnd));
+    foreach (found[i]) begin
+      longint limit = (longint'(found[i]) > floor) ? longint'(found[i]) : floor;
+      if (limit_low < 0 || limit < limit_low) limit_low = limit;
+      if (limit > limit_high) limit_high = limit;
+    end
+    cwnd_pass = flight_low <= limit_high;
+    cwnd_fail = flight_high > limit_low;
+    if (una_history[sid].cycles.size() > 0) begin
+      longint oldest = una_history[sid].cycles[0];
+      longint acked[logic [31:0]] = acked_at[sid];
+      foreach (acked[segment_end]) if (acked[segment_end] > oldest) in_use_high++;
+    end
+
+    // Any check that can fail may give the reason, because a message that the wire shows
+    // only later can change which check comes first
+    if (window_fail) outcomes |= outcome_bit(mz_pkg::RSN_PEER_WINDOW);
+    if (cwnd_fail) outcomes |= outcome_bit(mz_pkg::RSN_CWND);
+    if (ring_fail) outcomes |= outcome_bit(mz_pkg::RSN_RING);
+    if (desc_short(in_use_high)) outcomes |= outcome_bit(mz_pkg::RSN_DESC);
+    if (window_pass && cwnd_pass && ring_pass && !desc_short(session.segment_ends.size()))
+      outcomes |= 1;
+    return outcomes;
+  endfunction
+
+  // Outcomes the guide allows an open fire that the wire decides by a cycle
+  function int allowed_outcomes(mz_model_fire item, longint at);
+    mz_model_session session = sessions[item.sid];
+    longint tick_cycle = item.tick.last_beat_cycle;
+    int outcomes = item.hit_outcomes;
+    if (!session.installed || item.generation != session.generation)
+      return outcome_bit(mz_pkg::RSN_SESSION);
+    outcomes |= head_outcomes(item.sid, item.tmpl, tick_cycle, at);
+    if (kill_all || kill_mask[item.sid] || kill_issued[item.sid].held(
+            1, tick_cycle, at
+        ) || kill_answered[item.sid].held(
+            1, tick_cycle, at
+        ))
+      outcomes |= outcome_bit(mz_pkg::RSN_KILL);
+    if (at - tick_cycle > longint'(fire_wait_limit)) outcomes |= outcome_bit(mz_pkg::RSN_STALE);
+    return outcomes;
+  endfunction
+
+  // An aborted frame of the session waits at the scoreboard
+  function bit aborted_frame_waiting(int sid);
+    foreach (env.scoreboard.pending_frames[i]) begin
+      mz_frame   frame = env.scoreboard.pending_frames[i];
+      mz_segment segment;
+      if (!frame.aborted || frame.abort_cause != "tuser") continue;
+      segment = mz_parse_frame(frame.data);
+      if (env.scoreboard.session_of(segment) == sid) return 1'b1;
+      if (!segment.tuple_valid && env.scoreboard.session_by_mac(frame) == sid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function void expect_refused_among(int trg, int sid, int tmpl, int reasons, string text);
+    expect_refused(trg, sid, tmpl, 0, text);
+    events[$].care[0][39:36] = '0;
+    events[$].reason_set = reasons;
+    events[$].context_text =
+        $sformatf("REFUSED of trigger %0d with one of %s: %s", trg, outcome_names(reasons), text);
+  endfunction
+
+  // Settle an open fire with the outcome its event showed: -1 FIRED, or the refusal reason
+  function void decide_open(mz_model_fire item, int seen, int allowed);
+    string text = $sformatf("trigger %0d on %s", item.trg, item.tick.describe());
+    if (!allowed[seen+1])
+      outcome_faults.push_back($sformatf(
+                               "%s: the engine gave %s where the guide allows %s",
+                               text,
+                               outcome_names(
+                                   outcome_bit(seen)
+                               ),
+                               outcome_names(
+                                   allowed
+                               )
+                               ));
+    // A refill that came after the hit leaves the token taken at its edge in the bucket
+    if (seen == mz_pkg::RSN_RATE && item.rate_edge &&
+        sessions[item.sid].rate_tokens < sessions[item.sid].rate_burst)
+      sessions[item.sid].rate_tokens++;
+    fire_head(item, seen);
   endfunction
 
   // First check at the head of the session that fails, or -1
@@ -1794,7 +2205,9 @@ class mz_ref_model;
     return -1;
   endfunction
 
-  function void fire_head(mz_model_fire item);
+  // A fire at the head of its session. An open fire comes with the outcome its event showed:
+  // -1 FIRED, or a refusal reason.
+  function void fire_head(mz_model_fire item, int decided = -2);
     int trg = item.trg;
     mz_tick tick_item = item.tick;
     int sid = item.sid;
@@ -1809,7 +2222,8 @@ class mz_ref_model;
     string text = $sformatf("trigger %0d on %s", trg, tick_item.describe());
 
     // A handback or reinstall since the hit
-    if (!session.installed || item.generation != session.generation) begin
+    if (decided == -2 && (!session.installed || item.generation != session.generation) ||
+        decided == mz_pkg::RSN_SESSION) begin
       expect_refused(trg, sid, tmpl, 5, text);
       return;
     end
@@ -1817,6 +2231,7 @@ class mz_ref_model;
     // Checks at the head of the session
     len = entry.len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
     reason = head_reason(sid, tmpl);
+    if (decided != -2) reason = decided;
 
     recipe = new();
     recipe.body = entry.body;
@@ -1836,8 +2251,11 @@ class mz_ref_model;
 
     if (reason >= 0) begin
       // Behind a started message that the peer window holds, the fire is refused at
-      // once and never starts a frame (fires and messages meet only at boundaries)
-      if (item.spec == mz_pkg::SPEC_HEADER && !(reason == 0 && message_open(sid))) begin
+      // once and never starts a frame (fires and messages meet only at boundaries). The
+      // wire tells whether a refusal that the guide allows with or without a frame had one.
+      bit framed = item.spec == mz_pkg::SPEC_HEADER && !(reason == 0 && message_open(sid));
+      if (decided >= 0) framed = item.spec == mz_pkg::SPEC_HEADER && aborted_frame_waiting(sid);
+      if (framed) begin
         frame.abort = 1'b1;
         frame.abort_by_bytes = 56;
         frames.push_back(frame);
@@ -1847,7 +2265,7 @@ class mz_ref_model;
     end
 
     // A kill seen before the checksum beat refuses a fire that passed every other check
-    if (item.spec == mz_pkg::SPEC_HEADER && late_kill_beat[sid] >= 0) begin
+    if (decided == -2 && item.spec == mz_pkg::SPEC_HEADER && late_kill_beat[sid] >= 0) begin
       frame.abort = 1'b1;
       frame.abort_by_bytes = 8 * (late_kill_beat[sid] + 1);
       frames.push_back(frame);
@@ -1883,6 +2301,8 @@ class mz_ref_model;
     int sid = -1;
     mz_model_session session;
     if (frame.error) return;
+    // The session table takes the frame, so no start decision keeps its idle time
+    engine_busy();
     segment = mz_parse_frame(frame.data);
     if (!segment.valid || !segment.ip_sum_ok || !segment.tcp_sum_ok) begin
       if (segment.valid) return;

@@ -72,6 +72,7 @@ class mz_scoreboard;
       else index++;
     end
     while (model.start_violations.size() > 0) fail(model.start_violations.pop_front());
+    while (model.outcome_faults.size() > 0) fail(model.outcome_faults.pop_front());
   endfunction
 
   function void fail(string text);
@@ -416,6 +417,8 @@ class mz_scoreboard;
     foreach (expected.beats[i]) begin
       if (((item.beats[i] ^ expected.beats[i]) & expected.care[i]) != '0) return 1'b0;
     end
+    // A refusal the wire decided may give any reason of its set
+    if (expected.reason_set >= 0 && !expected.reason_set[int'(item.beats[0][39:36])+1]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -557,6 +560,10 @@ class mz_scoreboard;
     $display(
         "scoreboard: %0d host segments checked against the window, ring and descriptors, %0d resends",
         host_segments_checked, resends);
+    if (model.open_outcomes)
+      $display(
+          "scoreboard: %0d fires decided by the wire within the guide's bounds", model.open_fires
+      );
   endfunction
 endclass
 

@@ -167,6 +167,7 @@ virtual class mz_test;
     env.model.command(words);
     env.scoreboard.flush();
     env.host.command(words);
+    env.model.command_accepted(words[0], mz_now());
   endtask
 
   // Run an outside checker on the capture; it must exit 0
@@ -271,6 +272,7 @@ virtual class mz_test;
   task write_reg(logic [11:0] addr, logic [31:0] data);
     env.model.register_write(addr, data);
     env.host.write_reg(addr, data);
+    env.model.register_done(addr, data);
   endtask
 
   task write_buffer(int offset, mz_bytes_t bytes);
