@@ -13,7 +13,9 @@ class mz_random_step;
     STEP_KILL,
     STEP_REINSTALL,
     STEP_WAIT,
-    STEP_REFUSE
+    STEP_REFUSE,
+    STEP_WINDOW,
+    STEP_KILL_RACE
   } kind_e;
 
   kind_e       kind;
@@ -40,6 +42,8 @@ class mz_random_step;
     weight[STEP_REINSTALL] = 0;
     weight[STEP_WAIT] = 10;
     weight[STEP_REFUSE] = 0;
+    weight[STEP_WINDOW] = 0;
+    weight[STEP_KILL_RACE] = 0;
     sessions = 1;
     max_length = 1;
   endfunction
@@ -90,6 +94,10 @@ class mz_test_random extends mz_tls_send_test;
   mz_prng prng;
   // REFUSED events by reason and refusal steps by action
   int refusal_steps[4];
+  // REFUSED events by reason before the refusal steps, window changes and kill races
+  int traffic_reasons[Reasons];
+  int window_changes;
+  int kill_races;
   bit never_quiet[int];
   // Data segments the peer had received on a session when it was last installed
   int data_at_install[int];
@@ -241,9 +249,8 @@ class mz_test_random extends mz_tls_send_test;
     late_done_status(tag, status, detail);
   endtask
 
-  // Under network faults every fourth session carries host sends alone, with a low cwnd
-  // floor, so that NewReno decides when its messages start. The other sessions keep a high
-  // floor, because a fire's congestion check meets ACKs in flight.
+  // Under network faults every fourth session carries host sends alone, with a floor of two
+  // segments, so that NewReno decides when its messages start
   function bit host_only(int sid);
     return mode == "net" && sid % 4 == 3;
   endfunction
@@ -258,8 +265,8 @@ class mz_test_random extends mz_tls_send_test;
     cfg.peer_wnd = 16'hffff;
     cfg.own_wscale = 7;
     cfg.rcv_wnd = 16'd1024;
-    // A high floor keeps cwnd out of the outcome where the mode does not test it
-    cfg.cwnd_floor = host_only(sid) ? 2 : 200;
+    // A floor as a host sets it, a few segments
+    cfg.cwnd_floor = host_only(sid) ? 2 : prng.range(10, 2);
     cfg.local_port = 16'(next_port);
     next_port++;
     cfg.snd_nxt = prng.word();
@@ -268,9 +275,10 @@ class mz_test_random extends mz_tls_send_test;
     cfg.ts_offset = prng.word();
     cfg.ring_log2 = 20;
     cfg.ring_base = 40'h00_0010_0000 * 40'(sid + 1);
-    if (mode == "churn" && prng.range(3) == 0) begin
-      cfg.rate_burst  = prng.range(4, 1);
-      cfg.rate_period = prng.range(2000, 500);
+    // A rate bucket on one session in four, refilled many times in a run
+    if (!host_only(sid) && prng.range(3) == 0) begin
+      cfg.rate_burst  = prng.range(8, 3);
+      cfg.rate_period = prng.range(12, 4);
     end
     if (refusal_session(sid)) begin
       // A host's own settings: a floor of two segments and an unscaled window
@@ -377,11 +385,17 @@ class mz_test_random extends mz_tls_send_test;
   // A burst of ticks back to back at the feed rate, each on its own instrument. The burst
   // makes at most as many hits as the engine queues, so no fire is refused for room.
   task tick_burst(int count, int first = -1);
+    table_lock.get();
+    tick_burst_held(count, first);
+    table_lock.put();
+  endtask
+
+  // The same with the table lock already taken
+  task tick_burst_held(int count, int first = -1);
     int per_session[int];
     int total = 0;
     int used[int];
     mz_tick burst[$];
-    table_lock.get();
     for (int i = 0; i < count; i++) begin
       int instr = (i == 0 && first >= 0) ? first : prng.range(instrument_count - 1);
       longint price = longint'(prng.range(200)) - 100;
@@ -414,6 +428,57 @@ class mz_test_random extends mz_tls_send_test;
     check(outcomes_seen() >= outcomes_expected, $sformatf(
           "%0d fire outcomes after the burst, saw %0d", outcomes_expected, outcomes_seen()));
     outcomes_expected = outcomes_seen();
+  endtask
+
+  // A session that fires and keeps its own settings: no refusal role, no host sends alone
+  function bit fire_session(int sid);
+    return configs.exists(sid) && !refusal_session(sid) && !host_only(sid);
+  endfunction
+
+  // The peer opens a fire session's window partly, or wholly again, while ticks arrive. A
+  // partial window of one to two segments, rounded up to its scale, never holds a host
+  // segment back for good, so no segment is cut by the persist timer.
+  task window_step(mz_random_step step);
+    int sid = step.session;
+    mz_peer_session peer = env.peer.by_sid(sid);
+    int bytes;
+    if (!fire_session(sid) || peer == null || peer.window_bytes == 0) return;
+    if (step.choice % 3 == 0) bytes = 32'hffff << peer.wscale;
+    else begin
+      bytes = prng.range(2 * configs[sid].mss, configs[sid].mss);
+      bytes = ((bytes + (1 << peer.wscale) - 1) >> peer.wscale) << peer.wscale;
+    end
+    env.peer.set_window(sid, bytes);
+    window_changes++;
+  endtask
+
+  // A session's kill bit set while a burst of ticks on its triggers arrives, then cleared
+  // with ticks held. Sessions with a rate bucket are left out, because the guide does not
+  // say whether a hit that meets a kill on its way takes a token.
+  task kill_race(mz_random_step step);
+    int sid = step.session;
+    int delay = prng.range(40);
+    int first;
+    logic [63:0] mask = kill_mask;
+    if (!fire_session(
+            sid
+        ) || configs[sid].rate_burst != 0 || kill_mask[sid] || kill_all_on || window_closed())
+      return;
+    first = session_instrument(sid);
+    if (first < 0) return;
+    mask[sid] = 1'b1;
+    table_lock.get();
+    fork
+      tick_burst_held(step.count, first);
+      begin
+        env.wait_cycles(delay);
+        write_reg((sid < 32) ? 12'h010 : 12'h014, (sid < 32) ? mask[31:0] : mask[63:32]);
+      end
+    join
+    write_reg((sid < 32) ? 12'h010 : 12'h014, (sid < 32) ? kill_mask[31:0] : kill_mask[63:32]);
+    // Let the clear reach the engine before the next tick
+    env.wait_cycles(16);
+    kill_races++;
     table_lock.put();
   endtask
 
@@ -765,6 +830,8 @@ class mz_test_random extends mz_tls_send_test;
     string decided;
     mask[sid] = 1'b1;
     env.model_ticks = 1'b0;
+    // The replay below states the outcome itself
+    env.model.open_outcomes = 1'b0;
     fork
       send_tick(hit);
       begin
@@ -798,6 +865,7 @@ class mz_test_random extends mz_tls_send_test;
           "refused for another reason";
     end
     env.model_ticks = 1'b1;
+    env.model.open_outcomes = 1'b1;
     settle_short_aborts(sid);
     env.scoreboard.flush();
     outcomes_expected = outcomes_seen();
@@ -894,6 +962,17 @@ class mz_test_random extends mz_tls_send_test;
     end
     env.peer.flush_acks();
     never_quiet.delete();
+    count_reasons(traffic_reasons);
+    foreach (traffic_reasons[i])
+      progress($sformatf("REFUSED with %s from the traffic: %0d", reason_name(i), traffic_reasons[i]
+               ));
+    progress($sformatf(
+             "aborted frames from the traffic: %0d, %0d fires decided by the wire, %0d window changes, %0d kill races",
+             env.mac_tx.aborted_frames,
+             env.model.open_fires,
+             window_changes,
+             kill_races
+             ));
     // A kill left on by the traffic would refuse every tick of the steps below
     kill_all_on = 1'b0;
     kill_mask   = '0;
@@ -969,8 +1048,8 @@ class mz_test_random extends mz_tls_send_test;
       set_timers(58, 400, 200, 20000, 8);
       write_reg(12'h044, 32'd300);
     end
-    // A fire waits behind a started message of its session for as long as the port needs
-    write_reg(12'h048, 32'd1000000);
+    // A limit a few long messages deep, so that fires held behind a window can go stale
+    write_reg(12'h048, 32'(prng.range(12000, 4000)));
     for (int sid = 0; sid < sessions; sid++) begin
       open_random(sid, refusal_session(sid) ? sid / 3 % 3 : sid % 3, status);
       check(status == 8'h00, $sformatf("session %0d installed", sid));
@@ -1142,6 +1221,8 @@ class mz_test_random extends mz_tls_send_test;
     end
     if (mode == "sessions") step.weight[mz_random_step::STEP_REINSTALL] = 8;
     step.weight[mz_random_step::STEP_REFUSE] = 4;
+    step.weight[mz_random_step::STEP_WINDOW] = 6;
+    step.weight[mz_random_step::STEP_KILL_RACE] = 5;
     for (int i = 0; i < steps; i++) begin
       step.draw(prng);
       case (step.kind)
@@ -1150,6 +1231,8 @@ class mz_test_random extends mz_tls_send_test;
         mz_random_step::STEP_RAW_SEND: raw_frame(step);
         mz_random_step::STEP_WAIT: env.wait_cycles(step.pause);
         mz_random_step::STEP_REFUSE: refusal_step(refusal_sid(step.choice), step.count % 4);
+        mz_random_step::STEP_WINDOW: window_step(step);
+        mz_random_step::STEP_KILL_RACE: kill_race(step);
         default: table_step(step);
       endcase
       if (mode == "reset" && i == steps / 2) reset_in_traffic();
@@ -1202,6 +1285,9 @@ class mz_test_random extends mz_tls_send_test;
     kill_mask   = '0;
     kill_all_on = 1'b0;
     progress($sformatf("mode %s, %0d sessions, %0d steps", mode, sessions, steps));
+    // Ticks meet ACKs, window updates, kills and refill edges, so the wire decides those
+    // fires within the guide's bounds
+    env.model.open_outcomes = 1'b1;
     setup();
     if (mode == "churn") fill_table();
     traffic();
