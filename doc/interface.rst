@@ -795,7 +795,7 @@ Where requests meet
    Two ticks on triggers with fires left                   Each fire is reserved by the first tick that hits it; no trigger fires more than its count.
    A tick and a drain move or an ARM displacement          The moved trigger is seen in exactly one place, with every earlier reservation applied.
    Fire and host send on one session                       Message-boundary ordering, under `Host sends and raw frames`_.
-   ACK and a fire's window check                           The check uses the window state of four cycles earlier, so an ACK that reaches the session table in those cycles is not seen.
+   ACK and a fire's window check                           The check uses the window state of four cycles earlier, so an ACK that reaches the session table in those cycles is not seen. The window an ACK gives is seen, with the ring space it releases (`Retransmission`_), by every tick whose last beat comes 8 or more cycles after the ACK frame's last beat.
    Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
    TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
    CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.
