@@ -55,6 +55,8 @@ class mz_expect_frame;
   // The frame must end with the abort flag at or before this byte count
   bit                     abort;
   int                     abort_by_bytes;
+  // A refusal whose frame may not have started; dropped when the session's next frame is whole
+  bit                     optional;
   int                     ip_offset;
   int                     tcp_offset;
   int                     payload_offset;
@@ -1376,6 +1378,9 @@ class mz_ref_model;
     for (int i = 0; i < Sessions; i++)
     for (int j = 0; j < waiting[i].size(); j++) begin
       if (waiting[i][j].word[31:16] == tag) begin
+        // An open fire waits for its own event, and the DONE waits with it, so that the
+        // frames on the wire place the message
+        for (int k = 0; k < deferred[i].size(); k++) if (deferred[i][k].open) return;
         settle_fires(i);
         while (waiting[i].size() > 0 && waiting[i][0].word[31:16] != tag) start_message(i);
         if (waiting[i].size() > 0) start_message(i);
@@ -2254,10 +2259,14 @@ class mz_ref_model;
       // once and never starts a frame (fires and messages meet only at boundaries). The
       // wire tells whether a refusal that the guide allows with or without a frame had one.
       bit framed = item.spec == mz_pkg::SPEC_HEADER && !(reason == 0 && message_open(sid));
-      if (decided >= 0) framed = item.spec == mz_pkg::SPEC_HEADER && aborted_frame_waiting(sid);
+      // The event can come before the aborted frame ends, so a refusal that the event
+      // decides expects a frame only if the wire shows one. A kill read again up to the
+      // checksum beat can also end a spec=none frame that started.
+      if (decided >= 0) framed = item.spec == mz_pkg::SPEC_HEADER || decided == mz_pkg::RSN_KILL;
       if (framed) begin
         frame.abort = 1'b1;
         frame.abort_by_bytes = 56;
+        frame.optional = decided >= 0 && !aborted_frame_waiting(sid);
         frames.push_back(frame);
       end
       expect_refused(trg, sid, tmpl, reason, text);

@@ -200,6 +200,12 @@ class mz_scoreboard;
                         (model.frames[i].kind == mz_expect_frame::KIND_RAW)))
         index = i;
     end
+    // A refusal that may have had no frame gives way to a whole frame of its session
+    while (sid >= 0 && index >= 0 && model.frames[index].optional && !frame.aborted) begin
+      model.frames.delete(index);
+      index = -1;
+      foreach (model.frames[i]) if (index < 0 && model.frames[i].sid == sid) index = i;
+    end
     // An abort may come before the addresses and ports (any beat up to the checksum
     // beat), so take the oldest expected abort whose first bytes it carries
     if (sid < 0 && frame.aborted) index = short_abort_of(frame);
@@ -542,11 +548,12 @@ class mz_scoreboard;
     end
     check_fire_times();
     foreach (model.frames[i])
-    fail($sformatf(
-         "expected frame never seen: %s (%0d bytes)",
-         model.frames[i].context_text,
-         model.frames[i].data.size()
-         ));
+    if (!model.frames[i].optional)
+      fail($sformatf(
+           "expected frame never seen: %s (%0d bytes)",
+           model.frames[i].context_text,
+           model.frames[i].data.size()
+           ));
     foreach (model.events[i]) begin
       if (model.events[i].etype == mz_pkg::EVT_RX && loose_rx.exists(model.events[i].key)) continue;
       fail($sformatf("expected event never seen: %s", model.events[i].context_text));
