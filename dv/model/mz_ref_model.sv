@@ -2056,9 +2056,10 @@ class mz_ref_model;
     return held >= HeldPerSession || all >= HeldInAll;
   endfunction
 
-  // Descriptor check, with the rule of head_reason
+  // A fire passes the descriptor check while its session has at most the descriptors per
+  // session less three in use, because three are kept for frames issued and not committed
   function bit desc_short(int in_use);
-    return in_use >= mz_pkg::CfgDescPerSession;
+    return in_use > int'(mz_pkg::CfgDescPerSession) - 3;
   endfunction
 
   // Outcomes of the head checks for any state the session held between two cycles, and

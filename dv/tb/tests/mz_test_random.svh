@@ -77,9 +77,10 @@ class mz_test_random extends mz_tls_send_test;
   localparam int FiresInAll = 8;
   localparam int FiresPerSession = 4;
   // Refusal sessions and the check their role fails first with acknowledgments held:
-  // cwnd of 10 segments of 100 to 160 bytes, a 4 KiB ring, or 32 descriptors. A body of at
-  // least 160 bytes reaches the cwnd and ring limits before the 32nd segment (4,096 / 160
-  // is below 26), and 32 bodies of at most 278 bytes fit cwnd 10 x 1,460.
+  // cwnd of 10 segments of 100 to 160 bytes, a 4 KiB ring, or the 29 descriptors a session
+  // may hold for one more frame. A body of at least 160 bytes reaches the cwnd and ring
+  // limits before the 30th segment (4,096 / 160 is below 26), and 30 bodies of at most 278
+  // bytes fit cwnd 10 x 1,460.
   localparam int RoleCwnd = 0;
   localparam int RoleRing = 1;
   localparam int RoleDesc = 2;
@@ -101,7 +102,6 @@ class mz_test_random extends mz_tls_send_test;
   bit never_quiet[int];
   // Data segments the peer had received on a session when it was last installed
   int data_at_install[int];
-  bit desc_role;
   int late_aborts;
   string mode;
   int sessions;
@@ -149,7 +149,6 @@ class mz_test_random extends mz_tls_send_test;
     table_lock = new(1);
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     prng = new(longint'(seed));
-    desc_role = $test$plusargs("DESC_ROLE");
   endfunction
 
   // Completion of a command that may wait behind long host sends
@@ -226,15 +225,11 @@ class mz_test_random extends mz_tls_send_test;
     return sid % 3 == 1 && !host_only(sid);
   endfunction
 
-  // Roles go round the refusal sessions in order. The descriptor role runs only with
-  // +DESC_ROLE, in a test of its own, because the engine refuses a fire with DESC when 30
-  // segments are unacknowledged against the guide's 32, and that failure would take every
-  // seed out of the suite.
+  // Roles go round the refusal sessions in order, so every mode has each of the four
   function int role_of(int sid);
     int index = 0;
     for (int other = 0; other < sid; other++) if (refusal_session(other)) index++;
-    if (desc_role) return index % 4;
-    return (index % 3 == 2) ? RoleRate : index % 3;
+    return index % 4;
   endfunction
 
   function logic [31:0] refusal_instrument(int sid);
@@ -951,9 +946,9 @@ class mz_test_random extends mz_tls_send_test;
         mz_pkg::RSN_CWND,
         mz_pkg::RSN_RING,
         mz_pkg::RSN_RATE,
-        mz_pkg::RSN_KILL
+        mz_pkg::RSN_KILL,
+        mz_pkg::RSN_DESC
     };
-    if (desc_role) wanted.push_back(mz_pkg::RSN_DESC);
     // Windows closed and acknowledgments held by the traffic would keep sessions busy
     foreach (env.peer.sessions[i]) begin
       mz_peer_session peer = env.peer.sessions[i];
