@@ -241,33 +241,101 @@ expects its frame to end with the abort flag by that beat.
 
 The random test draws all of its traffic from its own generator, seeded by
 the ``+SEED`` plusarg that both test runners pass, so that the simulator and
-the coverage build draw the same traffic. Every third session (under network
-faults, session 9 in place of session 7) is a refusal session. It has a cwnd
-floor of two segments, an unscaled peer window and one trigger, template and
-instrument of its own that the other steps leave alone. Its role, in turn, is
-a cwnd of ten segments of 100 to 160 bytes, a 4 KiB ring or a rate bucket of
-one to three fires. With ``+DESC_ROLE`` (``top_random_refuse``) the roles also
-take 32 descriptors in a 1 MiB ring. A refusal step waits until
-the session has nothing queued, unacknowledged or predicted, and then runs
-one of:
+the coverage build draw the same traffic. The MAC sink, the DDR model and the
+event reader draw their stalls and latencies from generators of their own,
+seeded from the same plusarg, so both builds also see the same timing.
+
+The sessions that fire run as a host would set them up: a cwnd floor of 2 to
+10 segments, and on one session in four a rate bucket of three to eight fires
+refilled every 4 to 12 timer ticks. ``FIRE_WAIT_LIMIT`` is 4,000 to 12,000
+cycles. While ticks arrive, the peer opens their windows partly (one to two
+segments, rounded up to the window scale, so that no host segment waits for
+the persist timer) or wholly again, and a kill race sets a session's kill bit
+0 to 40 cycles into a burst of ticks on its triggers and clears it with ticks
+held. Sessions with a
+rate bucket take no kill race, because the guide does not say whether a hit
+that meets a kill on its way takes a token.
+
+Every third session (under network faults, session 9 in place of session 7)
+is a refusal session. It has a cwnd floor of two segments, an unscaled peer
+window and one trigger, template and instrument of its own that the other
+steps leave alone. Its role, in turn, is a cwnd of ten segments of 100 to 160
+bytes, a 4 KiB ring, the descriptors of a 1 MiB ring, or a rate bucket of one
+to three fires, so every mode has each role. A refusal step waits until the
+session has nothing queued, unacknowledged or predicted, and then runs one of:
 
 * ticks with acknowledgments held until the role's check refuses one (CWND,
-  RING or DESC), or ticks each acknowledged until the bucket is empty (RATE),
+  RING, or DESC at 30 descriptors in use), or ticks each acknowledged until the
+  bucket is empty (RATE),
   kept two timer ticks and 200 cycles clear of the bucket's refill edges;
 * a peer window opened to between half and twice the segment;
 * the kill bit or the global kill set ahead of the tick;
-* the kill bit set 0 to 24 cycles after the tick starts. The guide gives no
-  latency from the register write to the late kill check, so the wire decides
-  between a refusal at the hit, an abort by the checksum beat and a whole
-  frame, and the model replays the tick with that decision.
+* the kill bit set 0 to 24 cycles after the tick starts, after which the
+  model replays the tick with the wire's decision between a refusal at the
+  hit, an abort by the checksum beat and a whole frame.
 
-Every seed ends with the count of each refusal reason and of aborted frames,
-runs refusal steps for any of PEER_WINDOW, CWND, RING, RATE, KILL, the abort
-and, with the descriptor role, DESC that it has not reached, and fails if one
-is still missing. The
-other sessions keep the cwnd floor of 200 segments and the full or closed
-windows of the earlier random runs, because their ticks meet acknowledgments
-in flight, whose order against a fire's checks the model does not bound.
+Every seed prints the count of each refusal reason and of aborted frames
+that the traffic reached, runs refusal steps for any of PEER_WINDOW, CWND,
+RING, DESC, RATE, KILL and the abort that it has not reached, and fails if one
+is still missing.
+
+Outcomes decided by the wire
+----------------------------
+
+Because the random ticks meet ACKs, window updates, kills and refill edges,
+the model leaves the outcome of every fire of the random test open, and the
+fire's FIRED or REFUSED event decides it. The event must give an outcome that
+the guide allows for some state the session held over the fire's time, from
+the tick's last beat to the event, and the scoreboard fails the run
+otherwise. The frames of the fire wait at the scoreboard until then. A
+refusal's aborted frame is expected only as the wire shows it, because the
+event can come before the frame ends and a refusal decided before the frame
+starts sends none. A kill read again up to the checksum beat can also end a
+spec=none frame that has started. The bounds are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Outcome
+     - Allowed when
+     - Bound in the guide
+   * - PEER_WINDOW, RING
+     - The check fails for a window edge or ring tail current from 8 cycles
+       before the tick's last beat on
+     - Where requests meet, Retransmission
+   * - CWND, DESC
+     - The check fails for any congestion window, snd_una or descriptor count
+       that the model still holds (its last 64 changes)
+     - None stated
+   * - FIRED
+     - Every head check passes for some state in those ranges
+     -
+   * - KILL
+     - The session's kill was on in some cycle from the tick to the event. A
+       kill answered 3 cycles or more before the tick refuses at the hit
+     - The fire path (late kill)
+   * - RATE
+     - The bucket is empty at the hit, or a refill edge lies within one timer
+       tick of it
+     - Refusals (rate)
+   * - QUEUE_FULL
+     - Every reserved fire of a session with a started or waiting message,
+       counted as held, fills 4 places of the session or 6 of all
+     - Refusals (queue)
+   * - STALE
+     - The event comes more than ``FIRE_WAIT_LIMIT`` cycles after the tick
+     - Refusals (stale)
+
+The model also checks the start rule from the other side. A message written
+while the engine is idle (nothing expected on the wire or the event stream,
+no earlier command and no hit of another session since, no ACK received, and
+the start rule met with nothing in flight) is decided 11 cycles after its
+HOST_SEND is taken. A fire that goes ahead of it must come from a tick whose
+last beat was at most that decision cycle, or be seen by the start rule while
+a hit ahead of it still held the start. Its frame starts at least 7 cycles
+after it is taken, which bounds how long it held the start. Any other fire
+ahead of the message is reported as a late start.
 
 Assertions in Verilator
 =======================
