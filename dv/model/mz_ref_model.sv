@@ -32,8 +32,6 @@ class mz_model_fire;
   // bit reason + 1 a refusal)
   bit            open;
   int            hit_outcomes;
-  // A rate token taken within one timer tick of a refill edge
-  bit            rate_edge;
 endclass
 
 // Frame the model expects on MAC TX
@@ -1913,26 +1911,11 @@ class mz_ref_model;
     end
     if (open_outcomes) begin
       int kill = kill_state(sid, tick_item.last_beat_cycle);
-      int rate;
       if (kill == 2) begin
         expect_refused(trg, sid, trigger.tmpl, 4, text);
         return;
       end
       if (kill == 1) item.hit_outcomes |= outcome_bit(mz_pkg::RSN_KILL);
-      rate = rate_check(session, tick_item.last_beat_cycle);
-      if (rate == 1) begin
-        item.hit_outcomes |= outcome_bit(mz_pkg::RSN_RATE);
-        if (item.hit_outcomes != outcome_bit(mz_pkg::RSN_RATE)) begin
-          expect_refused_among(trg, sid, trigger.tmpl, item.hit_outcomes, text);
-          return;
-        end
-        expect_refused(trg, sid, trigger.tmpl, 3, text);
-        return;
-      end
-      if (rate == 2) begin
-        item.rate_edge = 1'b1;
-        item.hit_outcomes |= outcome_bit(mz_pkg::RSN_RATE);
-      end
       if (queue_full_possible(sid)) item.hit_outcomes |= outcome_bit(mz_pkg::RSN_QUEUE_FULL);
     end else if (kill_all || kill_mask[sid]) begin
       expect_refused(trg, sid, trigger.tmpl, 4, text);
@@ -2014,31 +1997,35 @@ class mz_ref_model;
     return 0;
   endfunction
 
-  // Rate bucket at a hit: 0 a token is taken, 1 empty, 2 a token taken within one timer tick
-  // of a refill edge, which the guide places to within one timer tick
-  function int rate_check(mz_model_session session, longint at);
+  // Tokens in the bucket at a cycle, with the refill edges counted from the install. A token
+  // taken just ahead of an edge leaves -1 until that edge.
+  function int tokens_at(mz_model_session session, longint at);
     longint period = longint'(session.rate_period) * timer_tick;
-    int tokens_before;
-    if (session.rate_burst == 0) return 0;
-    tokens_before = session.rate_tokens;
-    if (period > 0) begin
+    longint count = session.rate_tokens;
+    if (period > 0 && at > session.rate_cycle) count += (at - session.rate_cycle) / period;
+    return (count > session.rate_burst) ? session.rate_burst : int'(count);
+  endfunction
+
+  // Rate outcomes of a hit: bit 0 a token may be there, bit RATE + 1 the bucket may be empty,
+  // because the guide places each refill edge to within one timer tick
+  function int rate_outcomes(mz_model_session session, longint at);
+    int outcomes = 0;
+    if (session.rate_burst == 0) return 1;
+    if (tokens_at(session, at + timer_tick) > 0) outcomes |= 1;
+    if (tokens_at(session, at - timer_tick) <= 0) outcomes |= outcome_bit(mz_pkg::RSN_RATE);
+    return outcomes;
+  endfunction
+
+  // Count the edges up to a hit and take its token when the wire shows one was taken
+  function void rate_apply(mz_model_session session, longint at, bit taken);
+    longint period = longint'(session.rate_period) * timer_tick;
+    if (session.rate_burst == 0) return;
+    if (period > 0 && at > session.rate_cycle) begin
       longint refill = (at - session.rate_cycle) / period;
-      if (refill > 0) begin
-        session.rate_tokens += int'(refill);
-        session.rate_cycle += refill * period;
-        if (session.rate_tokens > session.rate_burst) session.rate_tokens = session.rate_burst;
-      end
+      session.rate_tokens = tokens_at(session, at);
+      session.rate_cycle += refill * period;
     end
-    if (session.rate_tokens > 0) begin
-      session.rate_tokens--;
-      return (tokens_before == 0 && period > 0 && at - session.rate_cycle < timer_tick) ? 2 : 0;
-    end
-    // Take the next refill early when its edge is within a timer tick
-    if (period > 0 && session.rate_cycle + period - at <= timer_tick) begin
-      session.rate_cycle += period;
-      return 2;
-    end
-    return 1;
+    if (taken) session.rate_tokens--;
   endfunction
 
   // Fires that may be held behind started messages fill the session's places or those of
@@ -2143,6 +2130,12 @@ class mz_ref_model;
     if (!session.installed || item.generation != session.generation)
       return outcome_bit(mz_pkg::RSN_SESSION);
     outcomes |= head_outcomes(item.sid, item.tmpl, tick_cycle, at);
+    // An empty bucket refuses before every later check
+    begin
+      int rate = rate_outcomes(session, tick_cycle);
+      if (!rate[0]) outcomes = outcome_bit(mz_pkg::RSN_RATE) | (outcomes & item.hit_outcomes);
+      else outcomes |= rate & ~1;
+    end
     if (kill_all || kill_mask[item.sid] || kill_issued[item.sid].held(
             1, tick_cycle, at
         ) || kill_answered[item.sid].held(
@@ -2188,10 +2181,11 @@ class mz_ref_model;
                                    allowed
                                )
                                ));
-    // A refill that came after the hit leaves the token taken at its edge in the bucket
-    if (seen == mz_pkg::RSN_RATE && item.rate_edge &&
-        sessions[item.sid].rate_tokens < sessions[item.sid].rate_burst)
-      sessions[item.sid].rate_tokens++;
+    // Every hit that passes the session and kill checks takes a token, and a kill that the
+    // open fires meet is one settled before the hit (the random test keeps kill races off
+    // sessions with a bucket)
+    rate_apply(sessions[item.sid], item.tick.last_beat_cycle,
+               !(seen inside {mz_pkg::RSN_RATE, mz_pkg::RSN_KILL, mz_pkg::RSN_SESSION}));
     fire_head(item, seen);
   endfunction
 
