@@ -72,6 +72,7 @@ class mz_scoreboard;
       else index++;
     end
     while (model.start_violations.size() > 0) fail(model.start_violations.pop_front());
+    while (model.outcome_faults.size() > 0) fail(model.outcome_faults.pop_front());
   endfunction
 
   function void fail(string text);
@@ -198,6 +199,12 @@ class mz_scoreboard;
       if (index < 0 && ((sid >= 0) ? (model.frames[i].sid == sid) :
                         (model.frames[i].kind == mz_expect_frame::KIND_RAW)))
         index = i;
+    end
+    // A refusal that may have had no frame gives way to a whole frame of its session
+    while (sid >= 0 && index >= 0 && model.frames[index].optional && !frame.aborted) begin
+      model.frames.delete(index);
+      index = -1;
+      foreach (model.frames[i]) if (index < 0 && model.frames[i].sid == sid) index = i;
     end
     // An abort may come before the addresses and ports (any beat up to the checksum
     // beat), so take the oldest expected abort whose first bytes it carries
@@ -416,6 +423,8 @@ class mz_scoreboard;
     foreach (expected.beats[i]) begin
       if (((item.beats[i] ^ expected.beats[i]) & expected.care[i]) != '0) return 1'b0;
     end
+    // A refusal the wire decided may give any reason of its set
+    if (expected.reason_set >= 0 && !expected.reason_set[int'(item.beats[0][39:36])+1]) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -539,11 +548,12 @@ class mz_scoreboard;
     end
     check_fire_times();
     foreach (model.frames[i])
-    fail($sformatf(
-         "expected frame never seen: %s (%0d bytes)",
-         model.frames[i].context_text,
-         model.frames[i].data.size()
-         ));
+    if (!model.frames[i].optional)
+      fail($sformatf(
+           "expected frame never seen: %s (%0d bytes)",
+           model.frames[i].context_text,
+           model.frames[i].data.size()
+           ));
     foreach (model.events[i]) begin
       if (model.events[i].etype == mz_pkg::EVT_RX && loose_rx.exists(model.events[i].key)) continue;
       fail($sformatf("expected event never seen: %s", model.events[i].context_text));
@@ -557,6 +567,10 @@ class mz_scoreboard;
     $display(
         "scoreboard: %0d host segments checked against the window, ring and descriptors, %0d resends",
         host_segments_checked, resends);
+    if (model.open_outcomes)
+      $display(
+          "scoreboard: %0d fires decided by the wire within the guide's bounds", model.open_fires
+      );
   endfunction
 endclass
 

@@ -167,6 +167,7 @@ virtual class mz_test;
     env.model.command(words);
     env.scoreboard.flush();
     env.host.command(words);
+    env.model.command_accepted(words[0], mz_now());
   endtask
 
   // Run an outside checker on the capture; it must exit 0
@@ -271,6 +272,7 @@ virtual class mz_test;
   task write_reg(logic [11:0] addr, logic [31:0] data);
     env.model.register_write(addr, data);
     env.host.write_reg(addr, data);
+    env.model.register_done(addr, data);
   endtask
 
   task write_buffer(int offset, mz_bytes_t bytes);
@@ -671,7 +673,7 @@ virtual class mz_fill_test extends mz_top_test;
     for (int trg = 0; ids.size() < target && trg < mz_pkg::CfgTriggers; trg++) begin
       if (trg % 16 == 15) continue;
       ids.push_back(trg);
-      instrs.push_back({8'h5a, 24'($urandom)});
+      instrs.push_back({8'h5a, 24'(env.prng.word())});
       fill_instr[trg] = instrs[$];
     end
     progress($sformatf("arming %0d triggers, %0d%% of %0d", ids.size(), percent, mz_pkg::CfgTriggers
