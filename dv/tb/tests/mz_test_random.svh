@@ -225,7 +225,7 @@ class mz_test_random extends mz_tls_send_test;
     return sid % 3 == 1 && !host_only(sid);
   endfunction
 
-  // Roles go round the refusal sessions in order, so every mode has each of the four
+  // Roles go round the refusal sessions in order, so every seed has each of the four roles
   function int role_of(int sid);
     int index = 0;
     for (int other = 0; other < sid; other++) if (refusal_session(other)) index++;
