@@ -160,6 +160,7 @@ module mz_sess_sched
   logic c_valid;
   logic c_shadow;
   logic [CfgSessions-1:0] c_hot;
+  logic c_fire;
   flight_idx_t c_idx;
   check_t c_chk;
   logic c_ok;
@@ -507,9 +508,7 @@ module mz_sess_sched
   always_ff @(posedge clk) begin
     if (rst) begin
       a_hazard   <= '0;
-      c_hazard   <= '0;
       a_fire_hot <= '0;
-      c_fire_hot <= '0;
     end else begin
       if (a_free && q_valid) begin
         a_hazard   <= q_hazard;
@@ -518,15 +517,14 @@ module mz_sess_sched
         a_hazard   <= sel_hazard;
         a_fire_hot <= sel_fire_hot;
       end
-      if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
-        c_hazard   <= b_to_c ? a_hot : '0;
-        c_fire_hot <= (b_to_c && a_fire) ? a_hot : '0;
-      end else if (c_advance) begin
-        c_hazard   <= '0;
-        c_fire_hot <= '0;
-      end
     end
   end
+
+  // Stage C's bits come from its one-hot session and two flags. Vectors of their
+  // own would be loaded behind the late advance of stage B, which reaches them
+  // through a tree of 128 loads.
+  assign c_hazard   = (c_valid && !c_shadow) ? c_hot : '0;
+  assign c_fire_hot = (c_valid && !c_shadow && c_fire) ? c_hot : '0;
 
   // The job builder samples the session state of the job in stage A. The sample is
   // used in the next cycle only if no frame event touched the session in either cycle,
@@ -692,6 +690,7 @@ module mz_sess_sched
     if (b_advance && (b_to_c || a_req.kind == JOB_FIRE)) begin
       c_chk  <= c_from_b;
       c_hot  <= CfgSessions'(1) << a_req.sid;
+      c_fire <= a_fire;
       c_idx  <= alloc_idx;
       c_copy <= a_copy;
     end else if (c_valid) begin
