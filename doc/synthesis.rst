@@ -87,6 +87,112 @@ front of its acknowledgment subtract failed by 244.2 ps, 61 endpoints in
 all, although the unit alone met the clock by 96.3 ps. With the margin no
 timer endpoint fails.
 
+Merged design with the synthesis margin
+---------------------------------------
+
+The whole design was synthesized twice with the margin, with ``make synth
+NPROC=2`` on two cores of a machine that other jobs shared. The seventh run is
+of commit ``04397c8``, which merges the unit changes of the sections below
+(trigger, template, frame builder, session unit, cipher and GHASH units). The
+eighth run is of commit ``bb4364b``, which adds one change to the session
+scheduler: the hazard and fire bits of stage C are formed from its one-hot
+session and two flags instead of vectors loaded behind the late advance of
+stage B, which had failed in the seventh run. Every failing endpoint of the
+seventh run was gone in the eighth, but other paths failed instead, as they
+move from run to run.
+
+==========================================  ==================  ==================
+Figure                                      Seventh run         Eighth run
+==========================================  ==================  ==================
+Commit                                      ``04397c8``         ``bb4364b``
+Worst slack, ideal clock (ps)               -32.1               -110.3
+Total negative slack (ps)                   -2,260.8            -3,888.9
+Failing endpoints                           107                 124
+Estimate of the layout (at 100 ps)          met, 72 ps          met, 32 ps
+Cells                                       1,464,687           1,463,658
+Registers                                   283,831             283,703
+Area (um²)                                  436,774.9           436,666.3
+Run time (2 threads)                        14 min 41 s         21 min 11 s
+Memory                                      not measured        7.7 GiB
+==========================================  ==================  ==================
+
+The clock is missed in both runs. The best figure is the seventh run's
+-32.1 ps, against -244.2 ps for commit ``29fdcaf`` without the margin and
+-301.9 ps in the sixth run.
+
+.. table:: Failing endpoints by unit, seventh run
+
+   ==========  =========  ================  =====================
+   Unit        Endpoints  Worst slack (ps)  Total negative (ps)
+   ==========  =========  ================  =====================
+   mz_sess     106        -32.1             -2,254.6
+   mz_txb      0          met               0
+   mz_trig     0          met               0
+   mz_tmpl     0          met               0
+   mz_ghash    1          -7.5              -7.5
+   mz_aes      0          met               0
+   mz_rtx      0          met               0
+   mz_tmr      0          met               0
+   mz_rx       0          met               0
+   mz_host     0          met               0
+   ==========  =========  ================  =====================
+
+.. table:: Failing endpoints by unit, eighth run
+
+   ==========  =========  ================  =====================
+   Unit        Endpoints  Worst slack (ps)  Total negative (ps)
+   ==========  =========  ================  =====================
+   mz_sess     25         -65.5             -548.6
+   mz_txb      1          -8.2              -8.2
+   mz_trig     68         -81.3             -2,709.5
+   mz_tmpl     27         -37.9             -391.3
+   mz_ghash    0          met               0
+   mz_aes      0          met               0
+   mz_rtx      0          met               0
+   mz_tmr      0          met               0
+   mz_rx       3          -110.3            -230.3
+   mz_host     0          met               0
+   ==========  =========  ================  =====================
+
+In the seventh run 106 of the 107 failing endpoints were the stage C hazard
+and fire bits of the session scheduler, from the admission check of stage C
+through the advance of stage B. In the eighth run the worst paths are the
+oldest-entry pick of the trigger unit's order stage (68 endpoints, including
+28 from the session unit's skid register through the order stage's aside
+slot), the template stream's data register from the MAC's ``tready`` input,
+the issued ``snd_nxt`` carry of the session commit block, and one checksum
+pair of the receive unit (-110.3 ps), which met in the seventh run. After the
+scheduler change, the session unit alone (``make synth TOP=mz_sess NPROC=2``)
+gave -30.8 ps with 19 failing endpoints, all from the host command words of
+the control block into the write pointers of the host-send block.
+
+.. table:: The 20 worst endpoints of the eighth run
+
+   ======  ==========================================================  ==========================================
+   Slack   Endpoint                                                    Start
+   ======  ==========================================================  ==========================================
+   -110.3  ``u_rx.u_csum.ip_pair[1][15]``                              ``u_rx.u_parse.held_last``
+   -81.3   ``u_trig.u_order.pick_onehot[8]``                           ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[19]``                          ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[22]``                          ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[26]``                          ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[29]``                          ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[33]``                          ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[35]``                          ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[38]``                          ``u_trig.u_order.oldest[0]``
+   -81.3   ``u_trig.u_order.pick_onehot[5]``                           ``u_trig.u_order.oldest[0]``
+   -75.6   ``u_trig.u_order.pick_onehot[1]``                           ``u_trig.u_order.oldest[0]``
+   -75.6   ``u_trig.u_order.pick_onehot[3]``                           ``u_trig.u_order.oldest[0]``
+   -75.6   ``u_trig.u_order.pick_onehot[9]``                           ``u_trig.u_order.oldest[0]``
+   -75.6   ``u_trig.u_order.pick_onehot[17]``                          ``u_trig.u_order.oldest[0]``
+   -75.6   ``u_trig.u_order.pick_onehot[27]``                          ``u_trig.u_order.oldest[0]``
+   -71.2   ``u_trig.u_order.pick_onehot[30]``                          ``u_trig.u_order.oldest[0]``
+   -70.9   ``u_trig.u_order.pick_onehot[7]``                           ``u_trig.u_order.oldest[0]``
+   -70.9   ``u_trig.u_order.pick_onehot[10]``                          ``u_trig.u_order.oldest[0]``
+   -70.9   ``u_trig.u_order.pick_onehot[18]``                          ``u_trig.u_order.oldest[0]``
+   -70.9   ``u_trig.u_order.pick_onehot[21]``                          ``u_trig.u_order.oldest[0]``
+   ======  ==========================================================  ==========================================
+
 Fourth run, as committed
 ------------------------
 
