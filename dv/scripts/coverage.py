@@ -16,6 +16,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 TARGET_PERCENT = 90.0
+# The coverage runs share the cores with the simulator runs of make test in
+# CI, where three of them went past the test list's wall-clock limit (900 and
+# 2,400 s) although each takes 53 to 278 s alone. They get four times that
+# limit, which still ends a run that hangs.
+TIMEOUT_FACTOR = 4
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 # Compiler optimization of the testbench's per-cycle code. MZ_COVERAGE_CXX_OPT
@@ -82,11 +87,11 @@ def run(test, binary, out_dir, error_re):
     with open(log_path, "w") as log:
         try:
             result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=test.timeout)
+                                    stdin=subprocess.DEVNULL, timeout=test.timeout * TIMEOUT_FACTOR)
             code = result.returncode
         except subprocess.TimeoutExpired:
             code = None
-            reason = f"time-out after {test.timeout} s"
+            reason = f"time-out after {test.timeout * TIMEOUT_FACTOR} s"
     errors, saw_pass, _ = run_tests.check_log(log_path.read_text(errors="replace"), error_re)
     if not reason:
         if code != 0:
