@@ -32,11 +32,14 @@ module mz_rx
   logic frame_live;
   logic beat_valid;
   logic parse_valid;
+  logic beat_next;
   logic beat_first;
   logic beat_last;
   logic beat_user;
   logic [MacDataW-1:0] beat_data;
   logic [MacDataW/8-1:0] beat_keep;
+
+  assign beat_next = mac_rx.tvalid && (mid_frame ? frame_live : init_done);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -51,10 +54,10 @@ module mz_rx
           frame_live <= init_done;
         end
       end
-      beat_valid  <= mac_rx.tvalid && (mid_frame ? frame_live : init_done);
-      // Give the parser a copy of its own, because the fan-out of one
-      // register into the parser and the buffer lost a cycle's margin
-      parse_valid <= mac_rx.tvalid && (mid_frame ? frame_live : init_done);
+      // Give the parser a copy of its own, to split the fan-out of one
+      // register between the parser and the buffer
+      beat_valid  <= beat_next;
+      parse_valid <= beat_next;
     end
   end
 

@@ -230,11 +230,11 @@ module mz_sess_sched
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
       pipe_now[s] = (a_valid && a_hot[s]) || (q_valid && q_hot[s]) ||
-          (c_valid && !c_shadow && c_hot[s]) ||
+          c_hazard[s] ||
           (out_valid && out_job.sid == sid_t'(s) && out_job.kind != JOB_RAW) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind != JOB_RAW);
       fire_staged[s] = (a_valid && a_fire && a_hot[s]) || (q_valid && q_fire && q_hot[s]) ||
-          (c_valid && !c_shadow && c_fire_hot[s]) ||
+          c_fire_hot[s] ||
           (out_valid && !out_ready && out_job.sid == sid_t'(s) && out_job.kind == JOB_FIRE) ||
           (spare_valid && spare_job.sid == sid_t'(s) && spare_job.kind == JOB_FIRE);
     end
