@@ -267,7 +267,7 @@ One TLS session has one armed 16-byte template, and ticks one line time apart (2
    75       Beat 0 of the frame on r + 2
    =======  ===================================================================================
 
-Two fires therefore take 75 cycles, one every 37 or 38, against the line time of 21 (``make test``, top_tls_short_stream, a known issue). The keystream alone takes 34 cycles from the take, and with the 9 cycles from beat 0 to the give it leaves 43 for two fires even if the hold, the precompute and the preparation took no time. With two records kept per session the line time cannot be met. Each further record kept ahead adds one fire to the loop: with three, about 24 cycles a fire would still be needed (the 71 cycles above without the hold, over three fires), and with four, about 18. That needs the slot number to be the record modulo 4 in the session table, the keystream buffer and the slot table of this engine (4 x 512 slots), and fires prepared on the slot of their record rather than its parity. Within the two records, the hold could be released at the give when the session's span is at most 4 blocks, because the frame builder reads blocks 1 to 4 of a fire as soon as it becomes the head frame, and the precompute of a template of one row could start its row read before the keystream arrives. Each saves a few cycles of the 75, and neither is made.
+Two fires therefore take 75 cycles. They leave in pairs, 19 and then 53 to 59 cycles apart, about 36 cycles a fire against the line time of 21 (``make test``, top_tls_short_stream, a known issue). The keystream alone takes 34 cycles from the take, and with the 9 cycles from beat 0 to the give it leaves 43 for two fires even if the hold, the precompute and the preparation took no time. With two records kept per session the line time cannot be met. Each further record kept ahead adds one fire to the loop: with three, about 24 cycles a fire would still be needed (the 71 cycles above without the hold, over three fires), and with four, about 18. That needs the slot number to be the record modulo 4 in the session table, the keystream buffer and the slot table of this engine (4 x 512 slots), and fires prepared on the slot of their record rather than its parity. Within the two records, the hold could be released at the give when the session's span is at most 4 blocks, because the frame builder reads blocks 1 to 4 of a fire as soon as it becomes the head frame, and the precompute of a template of one row could start its row read before the keystream arrives. Each saves a few cycles of the 75, and neither is made.
 
 Special cases
 =============

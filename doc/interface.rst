@@ -21,7 +21,7 @@ Every size is a parameter of the top level ``mz_top``. Three builds are defined.
    Parameter                        Full                 Layout            Formal
    ===============================  ===================  ================  =============
    Sessions                         64                   8                 4
-   Trigger IDs                      4,096 (2 x 512 x 4)  512 (2 x 64 x 4)  8 (2 x 1 x 2)
+   Trigger IDs                      4,096 (2 x 512 x 4)  512 (2 x 64 x 4)  4 (2 x 1 x 2)
    Overflow CAM entries             32                   32                4
    Templates                        512                  64                4
    Host transmit buffer             64 KiB               16 KiB            1 KiB
@@ -39,7 +39,7 @@ The whole engine runs on one clock, ``clk``, at 575 MHz (1.739 ns). All ports ar
 
 Reset clears all control state. Tables held in RAM are cleared by an initialization sweep of their valid bits, which takes one cycle per trigger ID plus a few, at most 4,200 cycles at full size. ``STATUS.ready`` reads 0 until the sweep ends. The first transfer on any other port may be offered in the cycle in which ``STATUS.ready`` first reads 1, and it is accepted normally. Commands wait in the queue until ``CTRL.enable`` is set.
 
-A reset in mid-traffic cuts any frame on ``m_axis_tx`` without ``tlast``. The MAC must treat that frame as aborted. Every session, trigger, template, command and event in the engine is lost, and outstanding DDR transactions are abandoned. The DDR controller must be reset with the engine, or must be allowed to complete them into nothing. The registers return to their reset values.
+A reset in mid-traffic cuts any frame on ``m_axis_tx`` without ``tlast``. The MAC must treat that frame as aborted. Every session, trigger, template, command and event in the engine is lost, and outstanding DDR transactions are abandoned. The DDR controller and the host's AXI masters must be reset with the engine. The registers return to their reset values.
 
 Ports
 =====
@@ -103,12 +103,12 @@ A tick is two 128-bit beats, with ``tlast`` on the second. The lookup starts on 
    127:96  feed_time  Feed time field
    ======  =========  ====================
 
-The engine may hold ``s_axis_tick_tready`` low. It takes at most one tick every two cycles, and it holds ticks while its hit queue cannot take a full tick's hits (40 at full size).
+The engine may hold ``s_axis_tick_tready`` low. It takes at most one tick every two cycles, and it holds ticks while its hit queue cannot take a full tick's hits. The hit queue keeps the hits of 4 ticks: 160 hits at full and layout size, where a tick hits at most 40 triggers, and 32 at formal size, where it hits at most 8.
 
 Time
 ====
 
-``ptp_time`` is the box's PTP time. It must advance monotonically, by the clock period rounded to whole nanoseconds, and it may jump when the PTP servo steps it. Three things are taken from it.
+``ptp_time`` is the box's PTP time. It must advance by 1 or 2 ns a cycle, following the true time or the clock period rounded to whole nanoseconds, and it may jump when the PTP servo steps it. Three things are taken from it.
 
 * The FIRED event reports the value that ``ptp_time`` had at the clock edge before the edge that accepts the frame's first beat on ``m_axis_tx``. The top level registers ``ptp_time`` once, and the event takes that register at the accepting edge.
 * A BCD time field of a template is the time of day at the cycle in which the engine patched that frame. The time of day is ``(seconds + TOD_OFFSET) mod 86400`` split into hours, minutes and seconds, followed by the nanoseconds truncated to microseconds. The patch cycle lies after the tick's last beat and no later than the frame's first beat, so the field lies between the time of day of those two cycles. The engine follows the PTP time one microsecond at a time and never delays a fire for it, also not in the cycle in which it steps to the next microsecond. Only after a jump or a step back of ``ptp_time``, or a write of ``TOD_OFFSET``, does it convert the time anew, and fires patched in the next 80 cycles may wait for that.
@@ -127,7 +127,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    Address  Name                  Access  Reset       Meaning
    =======  ====================  ======  ==========  =========================================================================================
    0x000    ID                    RO      0x4d5a0100  Block identifier and version
-   0x004    CONFIG                RO      build       [7:0] sessions, [15:8] templates / 8, [31:16] trigger IDs / 8
+   0x004    CONFIG                RO      build       [7:0] sessions, [15:8] templates / 8, [31:16] trigger IDs / 8, rounded down (0 at formal size)
    0x008    CTRL                  RW      0           [0] enable, [1] kill all
    0x00c    STATUS                RO      \-          [0] ready, [1] command queue empty
    0x010    KILL_LO               RW      0           Kill mask, sessions 31..0
@@ -146,7 +146,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x048    FIRE_WAIT_LIMIT       RW      2,000       Longest wait of a fire in its session's queue, cycles
    0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback and have it acknowledged, timer ticks
    0x050    TS_SHIFT              RW      20          TCP timestamp unit as 2^TS_SHIFT nanoseconds, 12 to 40; values outside act as the nearest
-   0x060    IRQ_STATUS            RW1C    0           [0] event, [1] command error, [2] DDR error, [3] receive drop
+   0x060    IRQ_STATUS            RW1C    0           [0] event, [1] command error, [2] DDR error, [3] payload or raw frame dropped for lack of room
    0x064    IRQ_ENABLE            RW      0           Same bits as IRQ_STATUS
    0x068    CMDQ_SPACE            RO      \-          Free 128-bit words in the command queue
    0x06c    STAMP_NEXT            RO      0           Next arming stamp
@@ -171,10 +171,10 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x120    RX_NO_ROOM   Session payloads and raw frames dropped for lack of event FIFO or receive buffer room
    0x124    RX_OOO       Out-of-order segments dropped
    0x128    RX_RAW       Non-session frames passed to the host
-   0x12c    DDR_ERRORS   DDR error responses
+   0x12c    DDR_ERRORS   Write bursts answered with an error, and resends whose read got an error in any beat
    0x130    CMD_ERRORS   Commands completed with a status other than OK
    0x134    TICKS        Ticks accepted
-   0x138    TICK_HOLDS   Cycles in which a tick was offered and held
+   0x138    TICK_HOLDS   Cycles in which a tick beat is valid and not taken
    0x13c    EVENTS       Events delivered
    =======  ===========  =====================================================================================
 
@@ -192,7 +192,7 @@ The AXI4 slave port is the command window. It accepts INCR and FIXED bursts of 1
    0x10000-0x1ffff  Host transmit buffer R/W  Payload for HOST_SEND, RAW_SEND and TMPL_LOAD, byte strobes honoured
    ===============  ========================  ====================================================================  ===========================================================================
 
-A read of the command queue region, or an access beyond the host buffer of the build, completes with SLVERR and changes nothing. A write to a full command queue is held (``wready`` low), never dropped. The command queue holds 64 words. Write beats to the command queue with all strobes set; the strobes are not looked at there.
+A read of the command queue region, or an access beyond the host buffer of the build, completes with SLVERR and changes nothing. A write to a full command queue is held (``wready`` low), never dropped. The command queue holds 64 words, and the decoder holds the next command outside it, also while ``CTRL.enable`` is 0, so up to one more command is taken before ``wready`` falls. Write beats to the command queue with all strobes set; the strobes are not looked at there.
 
 Commands
 --------
@@ -345,7 +345,7 @@ Words 1 and 2 each hold four patch descriptors, descriptor *i* in bits [32*(i mo
    1     ASCII_CTR  1 to 20  Counter ``arg`` in ASCII decimal, zero-padded, its low ``width`` digits
    2     BCD_TIME   6        Time of day as packed BCD: HH MM SS then six microsecond digits
    3     SUM8       3        Sum of body bytes [arg, offset) modulo 256, as three ASCII decimal digits
-   4     TICK_BIN   1 to 8   Tick field ``arg`` (0 instr, 1 side, 2 price, 3 qty, 4 feed_seq, 5 feed_time), its low ``width`` bytes, big-endian, as a two's-complement number
+   4     TICK_BIN   1 to 8   Tick field ``arg`` (0 instr, 1 side, 2 price, 3 qty, 4 feed_seq, 5 feed_time), its low ``width`` bytes, big-endian. price and qty are signed, instr, feed_seq and feed_time are zero-extended, side is 0 or 1
    ====  =========  =======  ================================================================================================================================================
 
 SUM8 is computed after every other field has been written, over the body bytes as they are sent, so a FIX checksum ``10=`` field with ``arg`` = 0 covers the whole message before it. The tick fields are those of the tick that fired the trigger.
@@ -354,7 +354,7 @@ TMPL_LOAD is rejected, changing nothing, with:
 
 * BAD_FIELD for a template or session beyond the build, a ``hbuf_offset`` not 16-byte aligned or a body that runs past the buffer, a field that runs past ``len``, two fields that overlap, a width that does not fit its kind, a counter index of 2 or more, a tick field above 5, an unknown kind, or a SUM8 whose range ``[arg, offset)`` is empty (``arg`` not below ``offset``);
 * BAD_LENGTH for ``len`` of 0 or above 256, or ``words`` that does not match ``npatch``;
-* PATCH_LIMIT for more than 8 fields, more than 32 patched bytes, or patched bytes in more than 4 distinct 16-byte blocks of the body (blocks start at body offsets 0, 16, 32 and so on);
+* PATCH_LIMIT for more than 32 patched bytes, or patched bytes in more than 4 distinct 16-byte blocks of the body (blocks start at body offsets 0, 16, 32 and so on);
 * NO_SESSION if the session is not installed;
 * TMPL_IN_USE while any armed trigger, or any reserved fire not yet reported as FIRED or REFUSED, uses the template.
 
@@ -401,7 +401,7 @@ The trigger sends on the session of its template. ARM is rejected with BAD_FIELD
 
 On a TLS session a newly armed template is fireable on both current records of its session at most 160 cycles after the ARM's completion event, when the session is idle and its keys are installed. A hit before then waits in its session's fire queue like any fire, and is refused with STALE if it waits longer than ``FIRE_WAIT_LIMIT``. After a record is consumed, every armed template of the session is fireable on the record two ahead within 160 cycles of the frame that consumed it. A successful TMPL_LOAD of a TLS template that needs more keystream blocks (ceil((``len`` + 1) / 16)) than every template loaded on its session before extends the keystream of both current records of the session. Templates that are fireable at the load stay fireable. A template whose precompute is under way at the load waits for the extension and a new precompute, and the 160-cycle bounds above do not cover it. A second fire of one tick starts within 3 cycles of the first frame's last beat when both records were fireable at the tick. If a record of the session was consumed less than about 130 cycles before the tick, the second fire can wait for that rebuild.
 
-MODIFY takes the same words for an armed ID and replaces its template, side, condition, spec, fires and price. It keeps the arming stamp, so the trigger keeps its place in arming order. If the instrument changes, the trigger is placed again as an ARM would place it. MODIFY is rejected with NO_TRIGGER for an ID that is not armed, including one whose last fire a tick ahead of the MODIFY has reserved, and otherwise as ARM is. The new ``fires`` counts from the MODIFY on: fires reserved before it are not taken from it.
+MODIFY takes the same words for an armed ID and replaces its template, side, condition, spec, fires and price. It keeps the arming stamp, so the trigger keeps its place in arming order. If the instrument changes, the trigger is placed again as an ARM would place it, with its old place counted as free. MODIFY is rejected with NO_TRIGGER for an ID that is not armed, including one whose last fire a tick ahead of the MODIFY has reserved, and otherwise as ARM is. The new ``fires`` counts from the MODIFY on: fires reserved before it are not taken from it.
 
 DISARM
 ~~~~~~
@@ -437,7 +437,7 @@ HOST_SEND and RAW_SEND
 
 HOST_SEND sends ``len`` bytes of your data on a session, as one message (for TLS, as one record). RAW_SEND puts the ``len`` bytes on the wire as one complete frame, unchanged; this is how you send handshakes, ARP and other traffic through the port. A raw frame must be 14 to 1,518 bytes long; a longer one completes with BAD_LENGTH.
 
-Both are rejected with BAD_LENGTH for a length out of range or data that runs past the buffer, and HOST_SEND with NO_SESSION or HANDED_BACK for a session that is not installed or is being handed back. A TLS message must fit one record: at most 16,384 bytes.
+Both are rejected with BAD_LENGTH for a length out of range or data that runs past the buffer, and HOST_SEND with HANDED_BACK for a session that has been or is being handed back, and with NO_SESSION for one not installed since reset. A TLS message must fit one record: at most 16,384 bytes.
 
 The command completes when the last byte has left in a frame that committed. The DONE detail carries ``len``. The buffer range belongs to the engine until then, so do not write it before the completion.
 
@@ -473,9 +473,9 @@ The event stream carries one event per transfer, with ``tlast`` on its last beat
    0x06   HANDBACK  2      The engine returned a session to you
    =====  ========  =====  ================================================
 
-The event FIFO holds 512 beats, of which the fire reserve keeps 96, two beats for each of the 40 hits and 8 queued fires that can be in flight. Received payload and RX_RAW frames use only the other 416 beats, so with the event stream stopped four RX events of 1,400 bytes (89 beats each) fit and the fifth payload is dropped.
+The event FIFO holds 512 beats, of which the fire reserve keeps two beats for each hit of a tick and each of the 8 queued fires: 96 at full and layout size (40 hits) and 32 at formal size (8 hits). Received payload and RX_RAW frames use only the other beats, 416 at full size, so with the event stream stopped four RX events of 1,400 bytes (89 beats each) fit and the fifth payload is dropped.
 
-Events from one source keep their order: the DONE events follow command order, the FIRED and REFUSED events of the hits of one tick follow arming order, and the RX events of one session follow sequence order. The REFUSED event of a hit refused when its tick is compared (see `Refusals`_) is the exception, and its place among the events of other hits is free. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
+Events from one source keep their order. The DONE events of SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND come in the order in which these commands finish, so a send that waits for the window completes after later commands of that group. Every other DONE follows command order. The FIRED events of the hits of one tick follow arming order. A REFUSED event is sent when its refusal is decided, so its place among the events of the other hits is free. The RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
 
 .. table:: DONE
 
@@ -610,7 +610,7 @@ The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the
 * Window: the end of the segment, ``snd_nxt + len``, must not pass ``snd_una + (peer_wnd << peer_wscale)``. Here ``snd_nxt`` includes every frame issued ahead of this one and every byte of a message that has started, and ``len`` is the TCP payload (body length, plus 22 on a TLS session).
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
 * Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. Each ACK that advances snd_una sets ``ring_tail`` to snd_una when nothing is left in flight, and otherwise to ``snd_una - 1,460`` (the largest segment payload) if that is past the present ``ring_tail``. The segment that holds snd_una therefore keeps its whole ring space until its last byte is acknowledged. ``ring_tail`` is snd_nxt after SESS_INSTALL and never moves back.
-* Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install's completion event, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one.
+* Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install's completion event, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one. A fire that the bucket gains between a tick's compare and its second check can go to a later hit of that tick after an earlier one was refused.
 * Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places, or 6 of the 8 places of all sessions, so that two places always stay for sessions with no started message.
 
 A refused fire consumes its reservation and changes no sequence, record or counter state.
@@ -618,7 +618,7 @@ A refused fire consumes its reservation and changes no sequence, record or count
 The fire path
 =============
 
-With ``spec = header`` a fire starts its frame as soon as the trigger hits, before the window, congestion, ring, descriptor and late kill checks are known. They settle before the TCP checksum beat (beat 6, which carries bytes 48 to 55 and so the checksum in bytes 50 and 51, or 54 and 55 with 802.1Q). If one fails, the frame ends at or before that beat with ``tlast`` and ``tuser`` = 1, and a REFUSED event follows. With ``spec = none`` the frame starts only after every check has passed and is never aborted. A fire frame that has passed its checksum beat always completes.
+With ``spec = header`` a fire starts its frame as soon as the trigger hits, before the window, congestion, ring, descriptor and late kill checks are known. They settle before the TCP checksum beat (beat 6, which carries bytes 48 to 55 and so the checksum in bytes 50 and 51, or 54 and 55 with 802.1Q). If one fails, the frame ends at or before that beat with ``tlast`` and ``tuser`` = 1, and a REFUSED event follows. With ``spec = none`` the frame starts only after every check has passed, and only a kill can end it. A fire frame that has passed its checksum beat always completes.
 
 Tick to wire is measured from the cycle in which the tick's last beat is accepted to the cycle in which the frame's first beat is valid on ``m_axis_tx``. It is at most 12 cycles with ``spec = header`` on an idle port, in any session mode, with the table 75% full.
 
@@ -647,7 +647,7 @@ A fire that waits for the port, behind a started message or for its precompute s
 
 The PEER_WINDOW, CWND, RING and DESC checks of the oldest hit of a tick on an idle port are decided in cycle 10 after the tick's last beat, 2 cycles after the frame builder takes the fire. A fire frame that fails one of them ends on the first beat offered after the cycle that follows the decision. With the MAC taking every beat at once, that is beat 2 of a plain fire and beat 0 of a TLS fire. The kill switch is read again for every beat up to the checksum beat. A kill whose register write response is valid at least 3 cycles before beat *k* is offered ends the frame on beat *k* at the latest, for *k* up to the checksum beat. A later kill can let the frame commit. With ``spec = header`` a kill does not end the frame before the beat on which a failed PEER_WINDOW, CWND, RING or DESC check would end it. A frame that fails any check runs to its checksum beat instead while a fire of its session waits behind it. The frame builder forms every beat up to the checksum beat in the cycle before it is offered, so a beat that the MAC holds never lets the next beat pass these checks.
 
-The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. The engine prepares the next frame while the one ahead is on the wire, so a fire whose tick's last beat was accepted at least the tick-to-wire limit of 12 cycles before the cycle that follows that frame's last beat starts in that cycle, and the port does not idle between the two frames. Only a fire whose tick arrives later can leave idle cycles before its frame. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed.
+The port is never preempted. A fire that finds a frame on the wire starts within 3 cycles of that frame's last beat. The engine prepares the next frame while the one ahead is on the wire, so a fire whose tick's last beat was accepted at least the tick-to-wire limit of 12 cycles before the cycle that follows that frame's last beat starts in that cycle, and the port does not idle between the two frames. This holds for fires of different sessions. A later fire of the same session starts within 3 cycles of the last beat of the frame ahead. Only a fire whose tick arrives later can leave idle cycles before its frame. When two triggers on one session hit the same tick, the second frame starts within 3 cycles of the first frame's last beat. It is prepared both on the assumption that the first frame commits and on the assumption that it aborts, and the first frame's checksum beat picks the variant, so its sequence number, record number, IP ID and counters are always the ones left by the frames that committed. A third or later fire of one tick on one TLS session uses a record two or more ahead of the first, so it can wait for that record's rebuild, up to 160 cycles after the frame that consumed a record (`ARM and MODIFY`_). The 3-cycle bound of a fire that finds a frame on the wire does not cover it.
 
 When a frame ends, the engine takes the next ready job in this priority: fire, resend, control segment (ACKs and probes), then host segments and raw frames in command order. This holds for a host segment or raw frame that is already prepared and waits for the port: a fire of another session goes ahead of it. A job of a session is prepared in two variants against at most one earlier frame of that session that has not passed its checksum beat; a further job of the session waits for that beat. A host message starts, and takes its sequence and record numbers, only when no fire of its session is before its checksum beat. A frame after a resend of its session waits for the resend to end, because a resend whose DDR data runs dry can abort at any beat.
 
@@ -716,27 +716,27 @@ Fires and messages meet only at message boundaries. A fire goes ahead of every m
 
 The start of a message is decided in the cycle *d* in which the session table reads the message from its session's queue, and confirmed in cycle *d* + 4, the first cycle in which its first segment can be taken for the frame builder. A hit is seen by the start rule from the fourth cycle after its tick's last beat is accepted until its fire is taken for the frame builder, wherever it waits in between (in the trigger unit's hit queue or in the session's fire queue). A start is held in every cycle from its confirmation on in which a hit of its session is seen. A hit whose tick's last beat is accepted in or before the cycle of the decision therefore always fires ahead of the message. A later hit fires ahead of it only if it is seen while the start is still held, and otherwise waits behind the whole message. On an idle engine the decision comes 11 cycles after the last beat of the HOST_SEND command is accepted on the command window, so a tick whose last beat is accepted up to 11 cycles after that beat fires first.
 
-Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Raw frames queue up to 4 as well. A fifth RAW_SEND completes with BUSY. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
+Each session queues up to 4 messages that have not completed; a further HOST_SEND on it completes with BUSY. Up to 8 raw frames wait in the raw queue, behind those that the engine has already taken for the port, so with the port held 14 RAW_SENDs are taken and the fifteenth completes with BUSY. Raw frames and host segments that are ready at the same frame boundary go in command order, but a raw frame never waits behind a message that its session's window holds back. Raw frames use no session state and are never retransmitted.
 
 Retransmission
 ==============
 
 Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind ``ring_tail`` (the RING check). Host messages wait for the same room. The ring space that an ACK releases is seen by every tick whose last beat comes 8 or more cycles after the ACK frame's last beat, whatever number of segments the ACK frees. While any resend read of a session is outstanding, from the request until the last line of the read has arrived from DDR, the RING check keeps counting from the first byte of the segment being read, even if that segment is acknowledged in the meantime. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
-The engine keeps a descriptor for every unacknowledged segment, 32 per session. Three of them are kept for frames issued and not yet committed, so a fire or host segment passes the descriptor check only while its session has at most 29 descriptors in use (the descriptors per session less three in a smaller build). A session that sends one frame at a time therefore has at most 30 segments unacknowledged. An ACK frees the descriptors of the segments it covers at most one a cycle. A resend sends the segment byte for byte as first sent, with a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
+The engine keeps a descriptor for every unacknowledged segment, 32 per session. Three of them are kept for frames issued and not yet committed, so a fire or host segment passes the descriptor check only while its session has at most 29 descriptors in use (the descriptors per session less three in a smaller build). A session that sends one frame at a time therefore has at most 30 segments unacknowledged. An ACK frees the descriptors of the segments it covers at most one a cycle. A resend sends the segment byte for byte as first sent, with ACK as its only flag and a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
 
 A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una), by a partial ACK in recovery, or by the retransmission timeout. After a timeout the engine goes back N from snd_una. The timeout resends the segment that holds snd_una, and every later ACK that moves snd_una but stays below the recovery point (snd_nxt at the timeout) starts the resend of the next segment not wholly acknowledged, as cwnd allows. Each such resend follows its ACK's last beat by at most the 220 cycles of a fast retransmit. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
 
 Receive path
 ============
 
-Every received frame is parsed at line rate and held until both checksums are known at its last beat. A frame with a bad IPv4 or TCP checksum, or with ``tuser`` set, is dropped and counted. A frame whose four-tuple (source and destination address and port, seen from the engine) matches no installed session goes to you whole as RX_RAW.
+Every received frame is parsed at line rate and held until both checksums are known at its last beat. A frame with a bad IPv4 or TCP checksum, or with ``tuser`` set, is dropped and counted. A frame whose four-tuple (source and destination address and port, seen from the engine) matches no installed session goes to you whole as RX_RAW. A frame with IPv4 options or an 802.1Q tag is taken as a segment of the session that its four-tuple names, whatever the session's ``vlan_en``. A frame is kept only if it fits the 16 KiB receive FIFO, and its event must fit the event FIFO outside the fire reserve, head included. The longest RX_RAW frame, and the longest payload of one RX event, is therefore 6,640 bytes at full and layout size and 7,664 bytes at formal size. A longer one is dropped and counted in ``RX_NO_ROOM``.
 
 A session segment is processed in this order:
 
 * RST with a sequence number in the receive window, ``rcv_nxt`` up to but not including ``rcv_nxt + (rcv_wnd << own_wscale)``, hands the session back (reason RST). Nothing else of that segment is taken, so HANDBACK reports snd_una and the peer window as they were before it. Any other RST is ignored.
 * The acknowledgment number: if it lies after snd_una and not after the committed snd_nxt, snd_una moves to it, descriptors of fully acknowledged segments are freed, and RTT and congestion state are updated. If it equals snd_una, carries no payload, does not change the window and data is outstanding, it counts as a duplicate ACK. The window field, scaled by ``peer_wscale``, becomes the peer window. TSval becomes ``ts_recent`` when the segment is in order.
-* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once, as a control segment. On an idle port its first beat follows the segment's last beat within 200 cycles. If the event FIFO has no room for the payload's whole event outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
+* Payload at ``rcv_nxt`` is delivered as an RX event and ``rcv_nxt`` advances. Payload at any other sequence number is dropped and a duplicate ACK (a pure ACK for ``rcv_nxt``) is sent at once, as a control segment. A segment that starts before ``rcv_nxt`` and ends after it is dropped whole in the same way, and its TSval is taken. On an idle port its first beat follows the segment's last beat within 200 cycles. If the event FIFO has no room for the payload's whole event outside the fire reserve, the payload (and a FIN with it) is dropped unacknowledged and counted, and ``rcv_nxt`` does not move. The segment's acknowledgment number, window and timestamp are still taken.
 * FIN in order hands the session back (reason FIN) after the FIN's sequence number; ``rcv_nxt`` in the HANDBACK event does not include the FIN.
 
 A session is stopped from the moment it stops (at once for RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT, at the end of its drain for HOST and FIN) until its HANDBACK event. The receive path learns of the stop within three cycles. From then on, payload and FIN of the session are dropped: no RX event is sent, no acknowledgment is queued, no counter moves and ``rcv_nxt`` stays. The peer sends that data again after you take the session back. Payload delivered before the receive path learned of the stop is counted, so ``rcv_nxt`` in the HANDBACK event always ends at the last RX event of the session.
@@ -769,7 +769,7 @@ Handback
    6      DRAIN_LIMIT  A started message could not finish in ``HANDBACK_DRAIN_LIMIT``
    =====  ===========  ==============================================================
 
-A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. When the handback finds a started message or a frame of the session in flight, the drain ends once the last byte of the message has left in a frame that committed and the peer has acknowledged every byte of the session (snd_una equals snd_nxt). A segment that the peer loses meanwhile is resent as any lost segment. Otherwise the drain ends at once. The HOST_SEND completes with OK when its last byte has left, before the HANDBACK event. If the drain cannot end within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. The bytes from ``snd_una`` to ``snd_nxt`` of the HANDBACK event are then unacknowledged, and you can resend them from the ring, where each byte lies at ``ring_base + (seq mod ring size)``. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
+A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. When the handback finds a started message or a frame of the session in flight (issued to the frame builder and not yet ended), the drain ends once the last byte of the message has left in a frame that committed and the peer has acknowledged every byte of the session (snd_una equals snd_nxt). A segment that the peer loses meanwhile is resent as any lost segment. Otherwise the drain ends at once, also with bytes unacknowledged, which the HANDBACK event then reports. The HOST_SEND completes with OK when its last byte has left, before the HANDBACK event. If the drain cannot end within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. The bytes from ``snd_una`` to ``snd_nxt`` of the HANDBACK event are then unacknowledged, and you can resend them from the ring, where each byte lies at ``ring_base + (seq mod ring size)``. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
 
 For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once. Every frame of the session that has not started by then is dropped without a beat, whether it is a host segment, a fire, a control segment or a resend. A dropped fire is reported as REFUSED with reason SESSION. Acknowledgments and windows that arrive after the stop are not taken, so ``snd_una``, ``rcv_nxt``, ``ts_recent`` and ``peer_wnd`` in the HANDBACK event are those of the stop. The other fields are taken after the frame on the wire has ended:
 

@@ -9,8 +9,9 @@
  * Registers sit on the 32-bit AXI4-Lite port at byte offsets below. A read
  * of an unmapped offset returns 0 and a write to it or to a read-only
  * register is ignored, both with an OKAY response. Byte strobes are
- * honoured. Like every other port, the register port takes no transfer
- * until initialization has ended, so a read of STATUS issued earlier waits.
+ * honoured. The register port takes transfers from the second edge after
+ * reset is released, so that STATUS can be polled. Every other port waits
+ * until initialization has ended.
  */
 
 #define MZ_REG_ID                   0x000u
@@ -222,8 +223,8 @@ static inline void mz_put(mz_word_t *word, unsigned lsb, unsigned width, uint64_
  * completes once every earlier command has completed. An unknown opcode
  * completes with BAD_OPCODE, and a WORDS field that does not match the
  * opcode with BAD_LENGTH. Such a command consumes WORDS words (one when
- * WORDS is 0) and reaches no unit. TMPL_LOAD with more than 8 patches goes
- * on with 1 to 3 words so that it completes with PATCH_LIMIT.
+ * WORDS is 0) and reaches no unit. TMPL_LOAD with more than 8 patches
+ * matches no word count of 1 to 3, so it completes with BAD_LENGTH.
  */
 #define MZ_WORDS_NOP              1u
 
@@ -440,9 +441,11 @@ static inline void mz_put(mz_word_t *word, unsigned lsb, unsigned width, uint64_
 
 /*
  * Event stream: 128-bit beats with tlast on the last beat of each event.
- * tkeep is all ones except on the last beat of RX and RX_RAW. Events of one
- * kind keep their order, and a completion follows every completion of an
- * earlier command.
+ * tkeep is all ones except on the last beat of RX and RX_RAW. The DONE
+ * events of SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND come in the
+ * order these commands finish, and every other DONE in command order. The
+ * FIRED events of one tick follow arming order, and a REFUSED event comes
+ * when its refusal is decided, in no fixed place among the others.
  */
 #define MZ_EVT_DONE     0x01u
 #define MZ_EVT_FIRED    0x02u
