@@ -72,12 +72,14 @@ module mz_sess
   logic host_take;
   logic host_res_valid;
   logic host_res_ok;
+  logic host_res_window;
   logic raw_valid;
   job_req_t raw_req;
   order_t raw_order;
   logic raw_take;
   logic [CfgSessions-1:0] msg_started;
   logic [CfgSessions-1:0] msg_blocked;
+  logic [CfgSessions-1:0] msg_window;
   logic [15:0] msg_com[CfgSessions];
   logic [CfgSessions-1:0] cut_seen;
   logic [CfgSessions-1:0] cut_new;
@@ -350,12 +352,14 @@ module mz_sess
       .host_take(host_take),
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
+      .host_res_window(host_res_window),
       .raw_valid(raw_valid),
       .raw_req(raw_req),
       .raw_order(raw_order),
       .raw_take(raw_take),
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
+      .msg_window(msg_window),
       .msg_flush_bytes(msg_flush_bytes),
       .flush_req(flush_req),
       .flush_sid(flush_sid),
@@ -382,7 +386,7 @@ module mz_sess
       .state(fire_state),
       .gen(sess_gen),
       .msg_started(msg_started),
-      .msg_blocked(msg_blocked),
+      .msg_window(msg_window),
       .fire_go(fire_go),
       .pend(pend),
       .pipe_busy(pipe_busy),
@@ -445,6 +449,7 @@ module mz_sess
       .copy_room(job.copy_room),
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
+      .host_res_window(host_res_window),
       .raw_valid(raw_valid),
       .raw_req(raw_req),
       .raw_order(raw_order),

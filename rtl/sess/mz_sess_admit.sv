@@ -58,7 +58,9 @@ module mz_sess_admit
   assign idle = (chk.una == chk.job.seq);
   assign idle_alt = (chk.una == chk.job.alt_seq);
 
-  // A message starts whole, or alone on an idle session; later segments need the peer window
+  // A message starts whole, or alone on an idle session; later segments need the peer window.
+  // A segment's reason tells a window block, which refuses the fires behind it, from a
+  // wait for ring room or a descriptor.
   always_comb begin
     reason = RSN_PEER_WINDOW;
     reason_alt = RSN_PEER_WINDOW;
@@ -66,6 +68,20 @@ module mz_sess_admit
       ok = ring_ok && chk.desc && (chk.job.msg_start ? (msg_fit || (idle && wnd_ok)) : wnd_ok);
       ok_alt = ring_ok_alt && chk.desc &&
           (chk.job.msg_start ? (msg_fit_alt || (idle_alt && wnd_ok_alt)) : wnd_ok_alt);
+      if (!wnd_ok) begin
+        reason = RSN_PEER_WINDOW;
+      end else if (!ring_ok) begin
+        reason = RSN_RING;
+      end else begin
+        reason = RSN_DESC;
+      end
+      if (!wnd_ok_alt) begin
+        reason_alt = RSN_PEER_WINDOW;
+      end else if (!ring_ok_alt) begin
+        reason_alt = RSN_RING;
+      end else begin
+        reason_alt = RSN_DESC;
+      end
     end else begin
       ok = wnd_ok && cwnd_ok && ring_ok && chk.desc;
       ok_alt = wnd_ok_alt && cwnd_ok_alt && ring_ok_alt && chk.desc;

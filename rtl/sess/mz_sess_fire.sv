@@ -13,7 +13,7 @@ module mz_sess_fire
     input sess_state_e state[CfgSessions],
     input gen_t gen[CfgSessions],
     input logic [CfgSessions-1:0] msg_started,
-    input logic [CfgSessions-1:0] msg_blocked,
+    input logic [CfgSessions-1:0] msg_window,
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
     // Sessions whose issued record lags this cycle
@@ -291,10 +291,12 @@ module mz_sess_fire
   assign unused_rec = ^{rec_give_rec[RecW-1:2], ks_built_rec[RecW-1:2], ks_built_rec[0]};
 
   // Find the entries to refuse a cycle ahead. Readiness needs no doom flag in time,
-  // because the session state and messages it covers also stop fire_go.
+  // because the session state and messages it covers also stop fire_go. Only a message
+  // that the peer window holds refuses its fires, and one that waits for ring room or a
+  // descriptor keeps them waiting.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      blocked[i] = msg_started[entry[i].sid] && msg_blocked[entry[i].sid];
+      blocked[i] = msg_started[entry[i].sid] && msg_window[entry[i].sid];
       doom_session[i] = state[entry[i].sid] != SESS_ACTIVE || gen[entry[i].sid] != entry[i].gen;
       doomed_now[i] = doom_session[i] || late[i] || blocked[i];
     end
@@ -388,7 +390,7 @@ module mz_sess_fire
   end
 
   assign hit_stale = (hit_session & session_live) == '0;
-  assign hit_window = (hit_session & msg_started & msg_blocked) != '0;
+  assign hit_window = (hit_session & msg_started & msg_window) != '0;
   assign hit_go = (hit_one && ((hit_session & go_single) != '0)) ||
       (hit_pair && ((hit_session & fire_go) != '0));
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&

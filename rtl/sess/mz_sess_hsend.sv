@@ -49,6 +49,7 @@ module mz_sess_hsend
     input logic host_take,
     input logic host_res_valid,
     input logic host_res_ok,
+    input logic host_res_window,
 
     // Next raw frame to the builder
     output logic raw_valid,
@@ -59,6 +60,8 @@ module mz_sess_hsend
     // Started messages, for fires and handback
     output logic [CfgSessions-1:0] msg_started,
     output logic [CfgSessions-1:0] msg_blocked,
+    // Blocked by the peer window, not by ring room or a descriptor
+    output logic [CfgSessions-1:0] msg_window,
     // Committed bytes of the started message, reported when it is flushed
     input logic [15:0] msg_flush_bytes[CfgSessions],
 
@@ -473,6 +476,7 @@ module mz_sess_hsend
     if (rst) begin
       msg_started <= '0;
       msg_blocked <= '0;
+      msg_window  <= '0;
       persist_go  <= '0;
       for (int s = 0; s < CfgSessions; s++) begin
         wr_ptr[s] <= '0;
@@ -493,6 +497,7 @@ module mz_sess_hsend
       end
       if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
         msg_blocked[ev_sid] <= 1'b1;
+        msg_window[ev_sid]  <= host_res_window;
       end
 
       // Flush pops the queue and drops the started message
@@ -506,20 +511,25 @@ module mz_sess_hsend
 
       if (wake_valid) begin
         msg_blocked[wake_sid] <= 1'b0;
+        msg_window[wake_sid]  <= 1'b0;
       end
       if (wake2_valid) begin
         msg_blocked[wake2_sid] <= 1'b0;
+        msg_window[wake2_sid]  <= 1'b0;
       end
       if (wake3_valid) begin
         msg_blocked[wake3_sid] <= 1'b0;
+        msg_window[wake3_sid]  <= 1'b0;
       end
       if (persist_q_valid) begin
         msg_blocked[persist_q_sid] <= 1'b0;
+        msg_window[persist_q_sid]  <= 1'b0;
         persist_go[persist_q_sid]  <= 1'b1;
       end
       if (inst_valid) begin
         msg_started[inst_sid] <= 1'b0;
         msg_blocked[inst_sid] <= 1'b0;
+        msg_window[inst_sid] <= 1'b0;
         persist_go[inst_sid] <= 1'b0;
         rd_ptr[inst_sid] <= wr_ptr[inst_sid];
       end

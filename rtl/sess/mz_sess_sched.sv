@@ -33,6 +33,7 @@ module mz_sess_sched
     input logic [15:0] copy_room,
     output logic host_res_valid,
     output logic host_res_ok,
+    output logic host_res_window,
     input logic raw_valid,
     input job_req_t raw_req,
     input order_t raw_order,
@@ -618,6 +619,8 @@ module mz_sess_sched
   assign host_res_valid = (c_valid && !c_shadow && c_chk.job.kind == JOB_HOST_SEG) &&
       ((c_pass && out_free && alloc_ok) || c_drop);
   assign host_res_ok = c_pass;
+  assign host_res_window = (c_reason == RSN_PEER_WINDOW) &&
+      (!c_chk.job.has_lead || (c_reason_alt == RSN_PEER_WINDOW));
 
   // Follow the fate of the fire ahead
   function automatic job_t resolve(job_t pending, logic valid, flight_idx_t idx, logic abort);
