@@ -80,6 +80,11 @@ module mz_sess
   logic [CfgSessions-1:0] msg_started;
   logic [CfgSessions-1:0] msg_blocked;
   logic [CfgSessions-1:0] msg_window;
+  logic [CfgSessions-1:0] msg_tail;
+  logic tail_pass_valid;
+  sid_t tail_pass_sid;
+  logic tail_end_valid;
+  sid_t tail_end_sid;
   logic [15:0] msg_com[CfgSessions];
   logic [CfgSessions-1:0] cut_seen;
   logic [CfgSessions-1:0] cut_new;
@@ -353,6 +358,10 @@ module mz_sess
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
       .host_res_window(host_res_window),
+      .tail_pass_valid(tail_pass_valid),
+      .tail_pass_sid(tail_pass_sid),
+      .tail_end_valid(tail_end_valid),
+      .tail_end_sid(tail_end_sid),
       .raw_valid(raw_valid),
       .raw_req(raw_req),
       .raw_order(raw_order),
@@ -360,6 +369,7 @@ module mz_sess
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
       .msg_window(msg_window),
+      .msg_tail(msg_tail),
       .msg_flush_bytes(msg_flush_bytes),
       .flush_req(flush_req),
       .flush_sid(flush_sid),
@@ -387,6 +397,7 @@ module mz_sess
       .gen(sess_gen),
       .msg_started(msg_started),
       .msg_window(msg_window),
+      .msg_tail(msg_tail),
       .fire_go(fire_go),
       .pend(pend),
       .pipe_busy(pipe_busy),
@@ -450,6 +461,10 @@ module mz_sess
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
       .host_res_window(host_res_window),
+      .tail_pass_valid(tail_pass_valid),
+      .tail_pass_sid(tail_pass_sid),
+      .tail_end_valid(tail_end_valid),
+      .tail_end_sid(tail_end_sid),
       .raw_valid(raw_valid),
       .raw_req(raw_req),
       .raw_order(raw_order),
@@ -475,6 +490,10 @@ module mz_sess
       .lead_idx(lead_idx),
       .pend(pend),
       .flight(flight),
+      .pass_valid(frame_q.pass_valid),
+      .pass_idx(flight_idx_t'(frame_q.pass_id)),
+      .end_valid(frame_q.valid),
+      .end_idx(flight_idx_t'(frame_q.id)),
       .res_valid(res_valid),
       .res_idx(res_idx),
       .res_abort(res_abort),
@@ -496,6 +515,7 @@ module mz_sess
       .c_ref(c_ref),
       .c_ref_ready(c_ref_ready),
       .pipe_busy(pipe_busy),
+      .msg_tail(msg_tail),
       .fire_staged(fire_staged),
       .out_valid(out_valid),
       .out_job(out_job),

@@ -14,6 +14,8 @@ module mz_sess_fire
     input gen_t gen[CfgSessions],
     input logic [CfgSessions-1:0] msg_started,
     input logic [CfgSessions-1:0] msg_window,
+    // Sessions whose message's last segment is issued and before its checksum beat
+    input logic [CfgSessions-1:0] msg_tail,
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
     // Sessions whose issued record lags this cycle
@@ -93,6 +95,8 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
   logic [FirePoolDepth-1:0] behind;
+  logic [CfgSessions-1:0] held_sessions;
+  logic [FirePoolDepth-1:0] entry_held;
 
   logic [FirePoolDepth-1:0] ready;
   logic [FirePoolDepth-1:0] doomed;
@@ -311,6 +315,16 @@ module mz_sess_fire
     end
   end
 
+  // Sessions whose fires wait behind their own message, until its last segment
+  // passes its checksum beat
+  assign held_sessions = msg_started | msg_tail;
+
+  always_comb begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      entry_held[i] = (entry_session[i] & held_sessions) != '0;
+    end
+  end
+
   // Entry readiness and the oldest ready entry. An entry is ready only as the
   // oldest of its session, so that fires of one session leave in arming order.
   always_comb begin
@@ -368,7 +382,7 @@ module mz_sess_fire
     held_count = '0;
     for (int i = 0; i < FirePoolDepth; i++) begin
       free_count = free_count + (FirePoolW + 1)'(!valid[i]);
-      held_count = held_count + (FirePoolW + 1)'(valid[i] && ((entry_session[i] & msg_started) != '0));
+      held_count = held_count + (FirePoolW + 1)'(valid[i] && entry_held[i]);
     end
   end
 
@@ -397,7 +411,7 @@ module mz_sess_fire
       hit_go && (same_sid == '0);
   // Only a fire held behind a started message is refused for room, so that at
   // least two places stay open for fires that can go
-  assign hit_held = (hit_session & msg_started) != '0;
+  assign hit_held = (hit_session & held_sessions) != '0;
   assign hit_full = !free_any || hit_held && ((32'(same_sid) >= FirePerSession) ||
                                               (32'(held_count) >= HeldPlaces));
 

@@ -50,6 +50,10 @@ module mz_sess_hsend
     input logic host_res_valid,
     input logic host_res_ok,
     input logic host_res_window,
+    input logic tail_pass_valid,
+    input sid_t tail_pass_sid,
+    input logic tail_end_valid,
+    input sid_t tail_end_sid,
 
     // Next raw frame to the builder
     output logic raw_valid,
@@ -62,6 +66,8 @@ module mz_sess_hsend
     output logic [CfgSessions-1:0] msg_blocked,
     // Blocked by the peer window, not by ring room or a descriptor
     output logic [CfgSessions-1:0] msg_window,
+    // Last segment issued and not yet past its checksum beat
+    output logic [CfgSessions-1:0] msg_tail,
     // Committed bytes of the started message, reported when it is flushed
     input logic [15:0] msg_flush_bytes[CfgSessions],
 
@@ -476,8 +482,9 @@ module mz_sess_hsend
     if (rst) begin
       msg_started <= '0;
       msg_blocked <= '0;
-      msg_window  <= '0;
-      persist_go  <= '0;
+      msg_window <= '0;
+      msg_tail <= '0;
+      persist_go <= '0;
       for (int s = 0; s < CfgSessions; s++) begin
         wr_ptr[s] <= '0;
         rd_ptr[s] <= '0;
@@ -487,13 +494,22 @@ module mz_sess_hsend
         wr_ptr[send_sid] <= wr_ptr[send_sid] + 1'b1;
       end
 
+      // Release the fires behind the last segment at its checksum beat
+      if (tail_pass_valid) begin
+        msg_tail[tail_pass_sid] <= 1'b0;
+      end
+      if (tail_end_valid) begin
+        msg_tail[tail_end_sid] <= 1'b0;
+      end
+
       // Segment issued: start or advance the message
       if (seg_issued) begin
         if (host_req.msg_start) begin
           rd_ptr[ev_sid] <= rd_ptr[ev_sid] + 1'b1;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
-        persist_go[ev_sid]  <= 1'b0;
+        msg_tail[ev_sid] <= host_req.msg_last;
+        persist_go[ev_sid] <= 1'b0;
       end
       if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
         msg_blocked[ev_sid] <= 1'b1;
@@ -530,6 +546,7 @@ module mz_sess_hsend
         msg_started[inst_sid] <= 1'b0;
         msg_blocked[inst_sid] <= 1'b0;
         msg_window[inst_sid] <= 1'b0;
+        msg_tail[inst_sid] <= 1'b0;
         persist_go[inst_sid] <= 1'b0;
         rd_ptr[inst_sid] <= wr_ptr[inst_sid];
       end
