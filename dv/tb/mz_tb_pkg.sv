@@ -121,6 +121,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tmr_backlog.svh"
   `include "tests/mz_test_stop_host_segment.svh"
   `include "tests/mz_test_fire_order_behind_message.svh"
+  `include "tests/mz_test_tick_order_sessions.svh"
   `include "tests/mz_test_held_pool_neighbour.svh"
   `include "tests/mz_test_abort_long_follower.svh"
   `include "tests/mz_test_stop_queued_segments.svh"
@@ -514,6 +515,10 @@ package mz_tb_pkg;
       end
       "fire_order_behind_message": begin
         mz_test_fire_order_behind_message test = new(env);
+        return test;
+      end
+      "tick_order_sessions": begin
+        mz_test_tick_order_sessions test = new(env);
         return test;
       end
       "held_pool_neighbour": begin

@@ -77,6 +77,7 @@ module mz_sess_fire
     ctr_mask_t ctr_mask;
     logic [TmplLenW-1:0] tmpl_len;
     tick_t tick;
+    logic tick_first;
   } pool_entry_t;
 
   localparam int unsigned TmplIdxW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1;
@@ -95,6 +96,11 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
   logic [FirePoolDepth-1:0] behind;
+  // mate[j][i]: entry j is an earlier hit of the tick of entry i
+  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] mate;
+  logic [FirePoolDepth-1:0] tick_open;
+  logic [FirePoolDepth-1:0] barred;
+  logic [FirePoolDepth-1:0] blocking;
   logic [CfgSessions-1:0] held_sessions;
   logic [FirePoolDepth-1:0] entry_held;
 
@@ -138,6 +144,7 @@ module mz_sess_fire
   logic doom_pop;
   logic pool_room;
   logic hit_held;
+  logic hit_barred;
   logic [FirePoolW:0] free_count;
   logic [FirePoolW:0] held_count;
 
@@ -176,7 +183,8 @@ module mz_sess_fire
           spec: hit.spec,
           ctr_mask: hit.ctr_mask,
           tmpl_len: hit.tmpl_len,
-          tick: hit.tick
+          tick: hit.tick,
+          tick_first: hit.tick_first
       };
       in_refuse = hit.refuse;
       in_reason = hit.reason;
@@ -325,18 +333,44 @@ module mz_sess_fire
     end
   end
 
+  // Register the entries that hold back the later hits of their tick: valid in the
+  // next cycle, not held behind a message and not about to be refused. The order
+  // across sessions then reads flops only. The held, late and doom bits are a cycle
+  // old. A stale late or doom bit holds a later hit one cycle longer, and a stale
+  // held bit lets it pass in the one cycle in which the entry's own fire_go is still
+  // low after its message.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      blocking <= '0;
+    end else begin
+      for (int i = 0; i < FirePoolDepth; i++) begin
+        if (hit_push && (free_pick == FirePoolW'(i))) begin
+          blocking[i] <= !hit_held;
+        end else begin
+          blocking[i] <= valid[i] && !entry_held[i] && !late[i] && !doomed_q[i] &&
+              !(pool_pop && pool_pick == FirePoolW'(i)) && !(doom_pop && doom_pick == FirePoolW'(i));
+        end
+      end
+    end
+  end
+
   // Entry readiness and the oldest ready entry. An entry is ready only as the
-  // oldest of its session, so that fires of one session leave in arming order.
+  // oldest of its session, so that fires of one session leave in arming order,
+  // and only once no earlier hit of its tick waits, so that the hits of one tick
+  // leave in arming order across sessions. A hit held behind its own message or
+  // about to be refused holds back no other session.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       behind[i] = 1'b0;
+      barred[i] = 1'b0;
       for (int j = 0; j < FirePoolDepth; j++) begin
         behind[i] = behind[i] || (valid[j] && older[j][i] && same_session[j][i]);
+        barred[i] = barred[i] || (blocking[j] && mate[j][i]);
       end
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
       doomed[i] = valid[i] && doomed_q[i];
-      ready[i] = valid[i] && !late[i] && !doomed_q[i] && !behind[i] &&
+      ready[i] = valid[i] && !late[i] && !doomed_q[i] && !behind[i] && !barred[i] &&
           ((built_one[i] && ((entry_session[i] & go_single) != '0)) ||
            (built_pair[i] && ((entry_session[i] & fire_go) != '0)));
     end
@@ -407,8 +441,10 @@ module mz_sess_fire
   assign hit_window = (hit_session & msg_started & msg_window) != '0;
   assign hit_go = (hit_one && ((hit_session & go_single) != '0)) ||
       (hit_pair && ((hit_session & fire_go) != '0));
+  // A hit goes straight to the scheduler only when no earlier hit of its tick waits
+  assign hit_barred = !hit_entry.tick_first && ((tick_open & blocking) != '0);
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
-      hit_go && (same_sid == '0);
+      !hit_barred && hit_go && (same_sid == '0);
   // Only a fire held behind a started message is refused for room, so that at
   // least two places stay open for fires that can go
   assign hit_held = (hit_session & held_sessions) != '0;
@@ -582,6 +618,23 @@ module mz_sess_fire
         older[free_pick][j] <= 1'b0;
         older[j][free_pick] <= valid[j];
         same_session[j][free_pick] <= (entry[j].sid == hit_entry.sid);
+        mate[free_pick][j] <= 1'b0;
+        mate[j][free_pick] <= valid[j] && tick_open[j] && !hit_entry.tick_first;
+      end
+    end
+  end
+
+  // Mark the entries of the tick whose hits are arriving. The first hit of a tick
+  // closes the earlier ticks, pushed or not.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tick_open <= '0;
+    end else begin
+      if (hit_accept && hit_entry.tick_first) begin
+        tick_open <= '0;
+      end
+      if (hit_write) begin
+        tick_open[free_pick] <= 1'b1;
       end
     end
   end
