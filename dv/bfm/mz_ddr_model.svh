@@ -8,6 +8,9 @@ class mz_ddr_burst;
   longint                due_cycle;
   bit                    error;
   int                    beats_written;
+  // Cycles of the request and of its response (B) or last read beat
+  longint                request_cycle;
+  longint                done_cycle;
 endclass
 
 class mz_ddr_model;
@@ -22,6 +25,8 @@ class mz_ddr_model;
   int write_latency_max;
   // Percent of cycles without read data inside a burst
   int read_gap_percent;
+  // Cycles from one offered read beat to the next; 2 gives half rate
+  int read_beat_period;
   // Percent of cycles with a request or write channel held
   int ready_stall_percent;
   // Hold every write channel while set
@@ -45,6 +50,9 @@ class mz_ddr_model;
   mz_ddr_burst write_addr_queue[$];
   mz_ddr_burst write_resp_queue[$];
   mz_ddr_burst read_queue[$];
+  // Every request taken, in order, with its completion cycle once it has one
+  mz_ddr_burst write_log[$];
+  mz_ddr_burst read_log[$];
 
   int reads_accepted;
   int writes_accepted;
@@ -62,6 +70,7 @@ class mz_ddr_model;
     write_latency_min = 10;
     write_latency_max = 30;
     read_gap_percent = 10;
+    read_beat_period = 1;
     ready_stall_percent = 0;
     write_stall = 1'b0;
     max_outstanding = 16;
@@ -108,6 +117,20 @@ class mz_ddr_model;
     write_addr_queue.delete();
     write_resp_queue.delete();
     read_queue.delete();
+    write_log.delete();
+    read_log.delete();
+  endfunction
+
+  // Requests of an address range still open at a cycle, or completed after it
+  function int open_at(bit reads, longint unsigned lo, longint unsigned hi, longint cycle);
+    mz_ddr_burst bursts[$] = reads ? read_log : write_log;
+    int count = 0;
+    foreach (bursts[i]) begin
+      if (bursts[i].addr < lo || bursts[i].addr >= hi) continue;
+      if (bursts[i].request_cycle > cycle) continue;
+      if (bursts[i].done_cycle < 0 || bursts[i].done_cycle >= cycle) count++;
+    end
+    return count;
   endfunction
 
   function void drive_idle();
@@ -132,6 +155,7 @@ class mz_ddr_model;
     int read_beat;
     bit b_busy;
     bit r_busy;
+    longint read_offer_cycle = -1;
     drive_idle();
     read_beat = 0;
     b_busy = 1'b0;
@@ -158,6 +182,9 @@ class mz_ddr_model;
         burst.size_log2 = int'(vif.awsize);
         burst.beats_written = 0;
         burst.error = 1'b0;
+        burst.request_cycle = cycle;
+        burst.done_cycle = -1;
+        write_log.push_back(burst);
         if (vif.awburst != 2'b01) $error("DDR write burst type %0d is not INCR", vif.awburst);
         if (vif.awsize != 3'd4) $error("DDR write size %0d is not 16 bytes", vif.awsize);
         if ((vif.awaddr & 40'hfff) + (burst.beats << burst.size_log2) > 40'h1000)
@@ -193,6 +220,7 @@ class mz_ddr_model;
 
       // Finish a write response
       if (vif.bvalid && vif.bready) begin
+        write_resp_queue[0].done_cycle = cycle;
         void'(write_resp_queue.pop_front());
         write_bursts_done++;
         b_busy = 1'b0;
@@ -206,6 +234,9 @@ class mz_ddr_model;
         burst.addr = vif.araddr;
         burst.beats = int'(vif.arlen) + 1;
         burst.size_log2 = int'(vif.arsize);
+        burst.request_cycle = cycle;
+        burst.done_cycle = -1;
+        read_log.push_back(burst);
         if (vif.arburst != 2'b01) $error("DDR read burst type %0d is not INCR", vif.arburst);
         if ((vif.araddr & 40'hfff) + (burst.beats << burst.size_log2) > 40'h1000)
           $error("DDR read burst at 0x%010x crosses a 4 KiB boundary", vif.araddr);
@@ -240,6 +271,7 @@ class mz_ddr_model;
       if (vif.rvalid && vif.rready) begin
         read_beat++;
         if (read_beat == read_queue[0].beats) begin
+          read_queue[0].done_cycle = cycle;
           void'(read_queue.pop_front());
           read_beat = 0;
           read_bursts_done++;
@@ -265,7 +297,7 @@ class mz_ddr_model;
         vif.rvalid <= 1'b0;
         vif.rlast  <= 1'b0;
         if (read_queue.size() > 0 && read_queue[0].due_cycle <= cycle &&
-            !(read_beat > 0 && prng.chance(
+            cycle - read_offer_cycle >= read_beat_period && !(read_beat > 0 && prng.chance(
                 read_gap_percent
             ))) begin
           mz_ddr_burst burst = read_queue[0];
@@ -280,6 +312,7 @@ class mz_ddr_model;
           vif.rresp <= burst.error ? 2'b10 : 2'b00;
           vif.rlast <= (read_beat == burst.beats - 1);
           if (burst.error && read_beat == 0) errors_sent++;
+          read_offer_cycle = cycle;
           r_busy = 1'b1;
         end
       end
