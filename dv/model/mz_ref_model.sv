@@ -302,6 +302,9 @@ class mz_ref_model;
   mz_model_message sending[Sessions][$];
   // Fires that hit while a message of the session waited; the wire decides which went first
   mz_model_fire deferred[Sessions][$];
+  // Fires held behind a started message that the peer window does not block; each reaches
+  // the head of its session once the message has left
+  mz_model_fire behind[Sessions][$];
   // A message that left against the start rule, for the scoreboard
   string start_violations[$];
   // Fires that waited for the wire to order them against a message, and how each ended
@@ -398,6 +401,7 @@ class mz_ref_model;
       waiting[i].delete();
       sending[i].delete();
       deferred[i].delete();
+      behind[i].delete();
       rx_no_room[i]  = 1'b0;
       piece_limit[i] = 0;
       host_pending[i].delete();
@@ -1511,6 +1515,32 @@ class mz_ref_model;
     while (sending[frame.sid].size() > 0 &&
            sending[frame.sid][0].sent >= sending[frame.sid][0].wire_len)
     void'(sending[frame.sid].pop_front());
+    if (!message_open(frame.sid)) release_behind(frame.sid);
+  endfunction
+
+  // The next segment of the started message does not fit the peer window
+  function bit message_window_blocked(int sid);
+    mz_model_session session = sessions[sid];
+    logic [31:0] right_edge = session.snd_una + 32'(longint'(session.peer_wnd) << session.peer_wscale);
+    for (int i = 0; i < sending[sid].size(); i++) begin
+      mz_model_message message = sending[sid][i];
+      int left = message.wire_len - message.sent;
+      if (left <= 0) continue;
+      if (left > session.mss) left = session.mss;
+      return $signed((message.seq + 32'(message.sent + left)) - right_edge) > 0;
+    end
+    return 1'b0;
+  endfunction
+
+  function int held_behind(int sid = -1);
+    int count = 0;
+    foreach (behind[i]) if (sid < 0 || i == sid) count += behind[i].size();
+    return count;
+  endfunction
+
+  // Fires held behind a message reach the head of their session in order
+  function void release_behind(int sid);
+    while (behind[sid].size() > 0) fire_head(behind[sid].pop_front());
   endfunction
 
   // A segment of a cut message that starts this many cycles after the RST's last beat should
@@ -1526,6 +1556,12 @@ class mz_ref_model;
   // Hand a session back once its open message, if any, has stopped on the wire
   function void hand_back(int sid, int reason, longint at = -1);
     stopping[sid] = 1'b1;
+    // Fires not yet started are refused
+    while (behind[sid].size() > 0) begin
+      mz_model_fire item = behind[sid].pop_front();
+      expect_refused(item.trg, sid, item.tmpl, 5, $sformatf(
+                     "trigger %0d held behind a message at the handback", item.trg));
+    end
     if (!message_open(sid)) begin
       expect_handback(sid, reason, 0);
       return;
@@ -1955,6 +1991,21 @@ class mz_ref_model;
       item.open = 1'b1;
       open_fires++;
     end
+    // Behind a started message the fire waits, unless the peer window blocks that message,
+    // and at most 4 of a session or 6 of all sessions are held
+    if (waiting[sid].size() == 0 && deferred[sid].size() == 0 && !item.open && message_open(
+            sid
+        ) && !message_window_blocked(
+            sid
+        )) begin
+      if (held_behind(sid) >= HeldPerSession || held_behind() >= HeldInAll) begin
+        expect_refused(trg, sid, trigger.tmpl, 7, {text, ", behind a full held queue"});
+        return;
+      end
+      note($sformatf("fire of trigger %0d held behind the started message", trg));
+      behind[sid].push_back(item);
+      return;
+    end
     if (waiting[sid].size() > 0 || deferred[sid].size() > 0 || item.open) begin
       note($sformatf("fire of trigger %0d waits for its place against a queued message", trg));
       deferred[sid].push_back(item);
@@ -2307,6 +2358,12 @@ class mz_ref_model;
   // Received frames
   // ---------------------------------------------------------------------------
 
+  // Beats field of an RX or RX_RAW head, which stops at 255
+  function logic [7:0] event_beats(int bytes);
+    int beats = 1 + (bytes + 15) / 16;
+    return (beats > 255) ? 8'd255 : 8'(beats);
+  endfunction
+
   function void rx_frame(mz_frame frame);
     mz_segment segment;
     int sid = -1;
@@ -2345,7 +2402,7 @@ class mz_ref_model;
       logic [127:0] head = '0;
       logic [127:0] care = '0;
       head[7:0]   = 8'h05;
-      head[15:8]  = 8'(1 + (frame.size() + 15) / 16);
+      head[15:8]  = event_beats(frame.size());
       head[47:32] = 16'(frame.size());
       care[15:0]  = '1;
       care[47:32] = '1;
@@ -2401,7 +2458,7 @@ class mz_ref_model;
       logic [127:0] head = '0;
       logic [127:0] care = '0;
       head[7:0]   = 8'h04;
-      head[15:8]  = 8'(1 + (segment.payload.size() + 15) / 16);
+      head[15:8]  = event_beats(segment.payload.size());
       head[21:16] = 6'(sid);
       head[31:24] = segment.flags;
       head[47:32] = 16'(segment.payload.size());
