@@ -1735,6 +1735,14 @@ class mz_ref_model;
     note($sformatf("session %0d: timeout resend, ssthresh %0d", sid, session.ssthresh));
   endfunction
 
+  // End of what the session has sent: a started message counts up to its bytes that left
+  function logic [31:0] sent_end(int sid);
+    for (int i = 0; i < sending[sid].size(); i++)
+    if (sending[sid][i].sent < sending[sid][i].wire_len)
+      return sending[sid][i].seq + 32'(sending[sid][i].sent);
+    return sessions[sid].snd_nxt;
+  endfunction
+
   function void acknowledge(int sid, logic [31:0] ack);
     mz_model_session session = sessions[sid];
     longint acked = longint'(ack - session.snd_una);
@@ -1769,8 +1777,9 @@ class mz_ref_model;
     end
 
     // Ring space ends at the ACK when nothing is in flight, and otherwise one
-    // largest segment before it, never moving back
-    if (session.snd_una == session.snd_nxt) session.ring_tail = session.snd_una;
+    // largest segment before it, never moving back. The model takes a started message's
+    // numbers at its start, so only the bytes that have left count as in flight.
+    if (session.snd_una == sent_end(sid)) session.ring_tail = session.snd_una;
     else if ($signed(ack - ring_reserve - session.ring_tail) > 0)
       session.ring_tail = ack - ring_reserve;
     una_history[sid].set(session.snd_una);
