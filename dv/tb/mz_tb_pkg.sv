@@ -123,6 +123,13 @@ package mz_tb_pkg;
   `include "tests/mz_test_fire_order_behind_message.svh"
   `include "tests/mz_test_abort_long_follower.svh"
   `include "tests/mz_test_stop_queued_segments.svh"
+  `include "tests/mz_wire_test.svh"
+  `include "tests/mz_test_checker_legal.svh"
+  `include "tests/mz_test_tmr_queues.svh"
+  `include "tests/mz_test_hit_order_sessions.svh"
+  `include "tests/mz_test_fire_behind_message.svh"
+  `include "tests/mz_test_fire_pool_sessions.svh"
+  `include "tests/mz_test_handback_ring.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -517,6 +524,30 @@ package mz_tb_pkg;
       end
       "abort_long_follower": begin
         mz_test_abort_long_follower test = new(env);
+        return test;
+      end
+      "checker_legal": begin
+        mz_test_checker_legal test = new(env);
+        return test;
+      end
+      "tmr_queues": begin
+        mz_test_tmr_queues test = new(env);
+        return test;
+      end
+      "hit_order_sessions": begin
+        mz_test_hit_order_sessions test = new(env);
+        return test;
+      end
+      "fire_behind_message": begin
+        mz_test_fire_behind_message test = new(env);
+        return test;
+      end
+      "fire_pool_sessions": begin
+        mz_test_fire_pool_sessions test = new(env);
+        return test;
+      end
+      "handback_ring": begin
+        mz_test_handback_ring test = new(env);
         return test;
       end
       default: return null;
