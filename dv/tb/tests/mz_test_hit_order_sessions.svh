@@ -5,7 +5,6 @@ class mz_test_hit_order_sessions extends mz_wire_test;
   localparam int Sessions = 8;
   localparam int TicksPerRound = 10;
   localparam int Rounds = 18;
-  localparam int Ticks = TicksPerRound * Rounds;
   localparam logic [31:0] Instr = 32'h00c1_0030;
 
   function new(mz_tb_env env);
@@ -19,6 +18,7 @@ class mz_test_hit_order_sessions extends mz_wire_test;
     mz_event fired[Sessions][$];
     int wire_faults = 0;
     int event_faults = 0;
+    int ticks[2] = '{0, 0};
     mz_rate_hold slow_mac = new(3);
 
     // One session, template and trigger each, armed in session order
@@ -38,27 +38,35 @@ class mz_test_hit_order_sessions extends mz_wire_test;
     end
     env.wait_cycles(200);
 
-    // Rounds of ticks at different spacings, the last with random gaps
+    // Rounds of ticks at different spacings, every sixth with random gaps and 30 ticks, and
+    // odd rounds on the first group alone. No trigger runs out of its 255 fires.
     for (int round = 0; round < Rounds; round++) begin
       int gaps[6] = '{0, 6, 12, 20, 30, 45};
       int gap = gaps[round%6];
+      int count = (round % 6 == 5) ? 3 * TicksPerRound : TicksPerRound;
+      bit both = round % 2 == 0;
       // A third of the rounds each at line rate, with the MAC taking every beat at once, and
       // with the MAC taking 3 beats in 10
       env.mac_tx.pace_enable = round < 6;
       env.mac_tx.hold_policy = (round >= 12) ? slow_mac : null;
       progress($sformatf(
-               "round %0d: %0d ticks hitting every trigger, %0d cycles apart, MAC %s",
+               "round %0d: %0d ticks on %s, %0d cycles apart, MAC %s",
                round,
-               TicksPerRound,
+               count,
+               both ? "both groups" : "the first group",
                gap,
                (round < 6) ? "paced" : (round < 12) ? "unpaced" : "at 3 beats in 10"
                ));
-      repeat (TicksPerRound) begin
+      repeat (count) begin
         send_tick(make_tick(Instr, 64'd1));
-        send_tick(make_tick(Instr + 1, 64'd1));
+        ticks[0]++;
+        if (both) begin
+          send_tick(make_tick(Instr + 1, 64'd1));
+          ticks[1]++;
+        end
         env.wait_cycles((round % 6 == 5) ? int'(env.prng.range(60)) : gap);
       end
-      wait_events(mz_pkg::EVT_FIRED, Sessions * TicksPerRound * (round + 1), 5000);
+      wait_events(mz_pkg::EVT_FIRED, 4 * (ticks[0] + ticks[1]), 20000);
       drain();
     end
 
@@ -66,15 +74,15 @@ class mz_test_hit_order_sessions extends mz_wire_test;
     for (int i = 0; i < Sessions; i++) begin
       frames[i] = session_frames(sids[i], 1'b1);
       fire_events(triggers[i], fired[i]);
-      check(frames[i].size() == Ticks && fired[i].size() == Ticks, $sformatf(
+      check(frames[i].size() == ticks[i/4] && fired[i].size() == ticks[i/4], $sformatf(
             "session %0d: %0d frames and %0d events for %0d ticks",
             sids[i],
             frames[i].size(),
             fired[i].size(),
-            Ticks
+            ticks[i/4]
             ));
     end
-    for (int n = 0; n < Ticks; n++) begin
+    for (int n = 0; n < ticks[0]; n++) begin
       for (int i = 1; i < Sessions; i++) begin
         if (i % 4 == 0) continue;
         if (frames[i].size() <= n || fired[i].size() <= n) continue;
