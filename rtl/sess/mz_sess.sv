@@ -80,9 +80,7 @@ module mz_sess
   logic [CfgSessions-1:0] msg_started;
   logic [CfgSessions-1:0] msg_blocked;
   logic [CfgSessions-1:0] msg_window;
-  logic [CfgSessions-1:0] msg_tail;
-  logic tail_pass_valid;
-  sid_t tail_pass_sid;
+  logic [CfgSessions-1:0] msg_held;
   logic tail_end_valid;
   sid_t tail_end_sid;
   logic [15:0] msg_com[CfgSessions];
@@ -358,8 +356,6 @@ module mz_sess
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
       .host_res_window(host_res_window),
-      .tail_pass_valid(tail_pass_valid),
-      .tail_pass_sid(tail_pass_sid),
       .tail_end_valid(tail_end_valid),
       .tail_end_sid(tail_end_sid),
       .raw_valid(raw_valid),
@@ -369,7 +365,7 @@ module mz_sess
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
       .msg_window(msg_window),
-      .msg_tail(msg_tail),
+      .msg_held(msg_held),
       .msg_flush_bytes(msg_flush_bytes),
       .flush_req(flush_req),
       .flush_sid(flush_sid),
@@ -397,7 +393,7 @@ module mz_sess
       .gen(sess_gen),
       .msg_started(msg_started),
       .msg_window(msg_window),
-      .msg_tail(msg_tail),
+      .msg_held(msg_held),
       .fire_go(fire_go),
       .pend(pend),
       .pipe_busy(pipe_busy),
@@ -461,8 +457,6 @@ module mz_sess
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
       .host_res_window(host_res_window),
-      .tail_pass_valid(tail_pass_valid),
-      .tail_pass_sid(tail_pass_sid),
       .tail_end_valid(tail_end_valid),
       .tail_end_sid(tail_end_sid),
       .raw_valid(raw_valid),
@@ -490,8 +484,6 @@ module mz_sess
       .lead_idx(lead_idx),
       .pend(pend),
       .flight(flight),
-      .pass_valid(frame_q.pass_valid),
-      .pass_idx(flight_idx_t'(frame_q.pass_id)),
       .end_valid(frame_q.valid),
       .end_idx(flight_idx_t'(frame_q.id)),
       .res_valid(res_valid),
@@ -515,7 +507,7 @@ module mz_sess
       .c_ref(c_ref),
       .c_ref_ready(c_ref_ready),
       .pipe_busy(pipe_busy),
-      .msg_tail(msg_tail),
+      .msg_held(msg_held),
       .fire_staged(fire_staged),
       .out_valid(out_valid),
       .out_job(out_job),

@@ -14,8 +14,9 @@ module mz_sess_fire
     input gen_t gen[CfgSessions],
     input logic [CfgSessions-1:0] msg_started,
     input logic [CfgSessions-1:0] msg_window,
-    // Sessions whose message's last segment is issued and before its checksum beat
-    input logic [CfgSessions-1:0] msg_tail,
+    // Sessions whose fires wait behind their own message, until its last segment
+    // has left
+    input logic [CfgSessions-1:0] msg_held,
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
     // Sessions whose issued record lags this cycle
@@ -101,7 +102,6 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] tick_open;
   logic [FirePoolDepth-1:0] barred;
   logic [FirePoolDepth-1:0] blocking;
-  logic [CfgSessions-1:0] held_sessions;
   logic [FirePoolDepth-1:0] entry_held;
 
   logic [FirePoolDepth-1:0] ready;
@@ -323,13 +323,9 @@ module mz_sess_fire
     end
   end
 
-  // Sessions whose fires wait behind their own message, until its last segment
-  // passes its checksum beat
-  assign held_sessions = msg_started | msg_tail;
-
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      entry_held[i] = (entry_session[i] & held_sessions) != '0;
+      entry_held[i] = (entry_session[i] & msg_held) != '0;
     end
   end
 
@@ -447,7 +443,7 @@ module mz_sess_fire
       !hit_barred && hit_go && (same_sid == '0);
   // Only a fire held behind a started message is refused for room, so that at
   // least two places stay open for fires that can go
-  assign hit_held = (hit_session & held_sessions) != '0;
+  assign hit_held = (hit_session & msg_held) != '0;
   assign hit_full = !free_any || hit_held && ((32'(same_sid) >= FirePerSession) ||
                                               (32'(held_count) >= HeldPlaces));
 

@@ -50,8 +50,6 @@ module mz_sess_hsend
     input logic host_res_valid,
     input logic host_res_ok,
     input logic host_res_window,
-    input logic tail_pass_valid,
-    input sid_t tail_pass_sid,
     input logic tail_end_valid,
     input sid_t tail_end_sid,
 
@@ -66,8 +64,8 @@ module mz_sess_hsend
     output logic [CfgSessions-1:0] msg_blocked,
     // Blocked by the peer window, not by ring room or a descriptor
     output logic [CfgSessions-1:0] msg_window,
-    // Last segment issued and not yet past its checksum beat
-    output logic [CfgSessions-1:0] msg_tail,
+    // Started messages until their last segment has left, for the fires held behind them
+    output logic [CfgSessions-1:0] msg_held,
     // Committed bytes of the started message, reported when it is flushed
     input logic [15:0] msg_flush_bytes[CfgSessions],
 
@@ -483,7 +481,7 @@ module mz_sess_hsend
       msg_started <= '0;
       msg_blocked <= '0;
       msg_window <= '0;
-      msg_tail <= '0;
+      msg_held <= '0;
       persist_go <= '0;
       for (int s = 0; s < CfgSessions; s++) begin
         wr_ptr[s] <= '0;
@@ -494,12 +492,10 @@ module mz_sess_hsend
         wr_ptr[send_sid] <= wr_ptr[send_sid] + 1'b1;
       end
 
-      // Release the fires behind the last segment at its checksum beat
-      if (tail_pass_valid) begin
-        msg_tail[tail_pass_sid] <= 1'b0;
-      end
-      if (tail_end_valid) begin
-        msg_tail[tail_end_sid] <= 1'b0;
+      // Release the fires behind the last segment at its end, unless the next message
+      // of the session has started since
+      if (tail_end_valid && !msg_started[tail_end_sid]) begin
+        msg_held[tail_end_sid] <= 1'b0;
       end
 
       // Segment issued: start or advance the message
@@ -508,7 +504,7 @@ module mz_sess_hsend
           rd_ptr[ev_sid] <= rd_ptr[ev_sid] + 1'b1;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
-        msg_tail[ev_sid] <= host_req.msg_last;
+        msg_held[ev_sid] <= 1'b1;
         persist_go[ev_sid] <= 1'b0;
       end
       if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
@@ -520,6 +516,7 @@ module mz_sess_hsend
       if (fl_state == FL_PUSH && flush_done_ready) begin
         if (fl_msg) begin
           msg_started[fl_sid] <= 1'b0;
+          msg_held[fl_sid] <= 1'b0;
         end else begin
           rd_ptr[fl_sid] <= rd_ptr[fl_sid] + 1'b1;
         end
@@ -546,7 +543,7 @@ module mz_sess_hsend
         msg_started[inst_sid] <= 1'b0;
         msg_blocked[inst_sid] <= 1'b0;
         msg_window[inst_sid] <= 1'b0;
-        msg_tail[inst_sid] <= 1'b0;
+        msg_held[inst_sid] <= 1'b0;
         persist_go[inst_sid] <= 1'b0;
         rd_ptr[inst_sid] <= wr_ptr[inst_sid];
       end

@@ -34,10 +34,8 @@ module mz_sess_sched
     output logic host_res_valid,
     output logic host_res_ok,
     output logic host_res_window,
-    input logic [CfgSessions-1:0] msg_tail,
-    // Last segment of a message past its checksum beat, or ended without it
-    output logic tail_pass_valid,
-    output sid_t tail_pass_sid,
+    input logic [CfgSessions-1:0] msg_held,
+    // Last segment of a message ended on the port
     output logic tail_end_valid,
     output sid_t tail_end_sid,
     input logic raw_valid,
@@ -69,8 +67,6 @@ module mz_sess_sched
     input flight_idx_t lead_idx[CfgSessions],
     input logic [CfgSessions-1:0] pend,
     input flight_t flight[FlightDepth],
-    input logic pass_valid,
-    input flight_idx_t pass_idx,
     input logic end_valid,
     input flight_idx_t end_idx,
     input logic res_valid,
@@ -236,8 +232,8 @@ module mz_sess_sched
       hazard[s] = a_hazard[s] || c_hazard[s] || (q_valid && q_hazard[s]);
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = sess_live[s];
-      fire_ok[s] = sess_active[s] && !msg_started[s] && !msg_tail[s] && !hazard[s] &&
-          !crowded[s] && !pend[s] && (ahead < 3'(MaxAhead));
+      fire_ok[s] = sess_active[s] && !msg_held[s] && !hazard[s] && !crowded[s] && !pend[s] &&
+          (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
       pipe_now[s] = (a_valid && a_hot[s]) || (q_valid && q_hot[s]) ||
@@ -632,20 +628,16 @@ module mz_sess_sched
   assign host_res_window = (c_reason == RSN_PEER_WINDOW) &&
       (!c_chk.job.has_lead || (c_reason_alt == RSN_PEER_WINDOW));
 
-  // Report the last segment of a message at its checksum beat, or at its end if it
-  // never gets there, which releases the fires held behind the message
+  // Report the end of the last segment of a message, which releases the fires held
+  // behind the message
   always_ff @(posedge clk) begin
     if (rst) begin
-      tail_pass_valid <= 1'b0;
-      tail_end_valid  <= 1'b0;
+      tail_end_valid <= 1'b0;
     end else begin
-      tail_pass_valid <= pass_valid && flight[pass_idx].kind == JOB_HOST_SEG &&
-          flight[pass_idx].msg_last;
       tail_end_valid <= end_valid && flight[end_idx].kind == JOB_HOST_SEG &&
           flight[end_idx].msg_last;
     end
-    tail_pass_sid <= flight[pass_idx].sid;
-    tail_end_sid  <= flight[end_idx].sid;
+    tail_end_sid <= flight[end_idx].sid;
   end
 
   // Follow the fate of the fire ahead
