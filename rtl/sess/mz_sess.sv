@@ -72,12 +72,17 @@ module mz_sess
   logic host_take;
   logic host_res_valid;
   logic host_res_ok;
+  logic host_res_window;
   logic raw_valid;
   job_req_t raw_req;
   order_t raw_order;
   logic raw_take;
   logic [CfgSessions-1:0] msg_started;
   logic [CfgSessions-1:0] msg_blocked;
+  logic [CfgSessions-1:0] msg_window;
+  logic [CfgSessions-1:0] msg_held;
+  logic tail_end_valid;
+  sid_t tail_end_sid;
   logic [15:0] msg_com[CfgSessions];
   logic [CfgSessions-1:0] cut_seen;
   logic [CfgSessions-1:0] cut_new;
@@ -350,12 +355,17 @@ module mz_sess
       .host_take(host_take),
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
+      .host_res_window(host_res_window),
+      .tail_end_valid(tail_end_valid),
+      .tail_end_sid(tail_end_sid),
       .raw_valid(raw_valid),
       .raw_req(raw_req),
       .raw_order(raw_order),
       .raw_take(raw_take),
       .msg_started(msg_started),
       .msg_blocked(msg_blocked),
+      .msg_window(msg_window),
+      .msg_held(msg_held),
       .msg_flush_bytes(msg_flush_bytes),
       .flush_req(flush_req),
       .flush_sid(flush_sid),
@@ -382,7 +392,8 @@ module mz_sess
       .state(fire_state),
       .gen(sess_gen),
       .msg_started(msg_started),
-      .msg_blocked(msg_blocked),
+      .msg_window(msg_window),
+      .msg_held(msg_held),
       .fire_go(fire_go),
       .pend(pend),
       .pipe_busy(pipe_busy),
@@ -445,6 +456,9 @@ module mz_sess
       .copy_room(job.copy_room),
       .host_res_valid(host_res_valid),
       .host_res_ok(host_res_ok),
+      .host_res_window(host_res_window),
+      .tail_end_valid(tail_end_valid),
+      .tail_end_sid(tail_end_sid),
       .raw_valid(raw_valid),
       .raw_req(raw_req),
       .raw_order(raw_order),
@@ -470,6 +484,8 @@ module mz_sess
       .lead_idx(lead_idx),
       .pend(pend),
       .flight(flight),
+      .end_valid(frame_q.valid),
+      .end_idx(flight_idx_t'(frame_q.id)),
       .res_valid(res_valid),
       .res_idx(res_idx),
       .res_abort(res_abort),
@@ -491,6 +507,7 @@ module mz_sess
       .c_ref(c_ref),
       .c_ref_ready(c_ref_ready),
       .pipe_busy(pipe_busy),
+      .msg_held(msg_held),
       .fire_staged(fire_staged),
       .out_valid(out_valid),
       .out_job(out_job),

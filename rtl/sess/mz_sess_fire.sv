@@ -13,7 +13,10 @@ module mz_sess_fire
     input sess_state_e state[CfgSessions],
     input gen_t gen[CfgSessions],
     input logic [CfgSessions-1:0] msg_started,
-    input logic [CfgSessions-1:0] msg_blocked,
+    input logic [CfgSessions-1:0] msg_window,
+    // Sessions whose fires wait behind their own message, until its last segment
+    // has left
+    input logic [CfgSessions-1:0] msg_held,
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
     // Sessions whose issued record lags this cycle
@@ -75,6 +78,7 @@ module mz_sess_fire
     ctr_mask_t ctr_mask;
     logic [TmplLenW-1:0] tmpl_len;
     tick_t tick;
+    logic tick_first;
   } pool_entry_t;
 
   localparam int unsigned TmplIdxW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1;
@@ -93,6 +97,12 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
   logic [FirePoolDepth-1:0] behind;
+  // mate[j][i]: entry j is an earlier hit of the tick of entry i
+  logic [FirePoolDepth-1:0][FirePoolDepth-1:0] mate;
+  logic [FirePoolDepth-1:0] tick_open;
+  logic [FirePoolDepth-1:0] barred;
+  logic [FirePoolDepth-1:0] blocking;
+  logic [FirePoolDepth-1:0] entry_held;
 
   logic [FirePoolDepth-1:0] ready;
   logic [FirePoolDepth-1:0] doomed;
@@ -134,6 +144,7 @@ module mz_sess_fire
   logic doom_pop;
   logic pool_room;
   logic hit_held;
+  logic hit_barred;
   logic [FirePoolW:0] free_count;
   logic [FirePoolW:0] held_count;
 
@@ -172,7 +183,8 @@ module mz_sess_fire
           spec: hit.spec,
           ctr_mask: hit.ctr_mask,
           tmpl_len: hit.tmpl_len,
-          tick: hit.tick
+          tick: hit.tick,
+          tick_first: hit.tick_first
       };
       in_refuse = hit.refuse;
       in_reason = hit.reason;
@@ -291,10 +303,12 @@ module mz_sess_fire
   assign unused_rec = ^{rec_give_rec[RecW-1:2], ks_built_rec[RecW-1:2], ks_built_rec[0]};
 
   // Find the entries to refuse a cycle ahead. Readiness needs no doom flag in time,
-  // because the session state and messages it covers also stop fire_go.
+  // because the session state and messages it covers also stop fire_go. Only a message
+  // that the peer window holds refuses its fires, and one that waits for ring room or a
+  // descriptor keeps them waiting.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      blocked[i] = msg_started[entry[i].sid] && msg_blocked[entry[i].sid];
+      blocked[i] = msg_started[entry[i].sid] && msg_window[entry[i].sid];
       doom_session[i] = state[entry[i].sid] != SESS_ACTIVE || gen[entry[i].sid] != entry[i].gen;
       doomed_now[i] = doom_session[i] || late[i] || blocked[i];
     end
@@ -309,18 +323,50 @@ module mz_sess_fire
     end
   end
 
+  always_comb begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      entry_held[i] = (entry_session[i] & msg_held) != '0;
+    end
+  end
+
+  // Register the entries that hold back the later hits of their tick: valid in the
+  // next cycle, not held behind a message and not about to be refused. The order
+  // across sessions then reads flops only. The held, late and doom bits are a cycle
+  // old. A stale late or doom bit holds a later hit one cycle longer, and a stale
+  // held bit lets it pass in the one cycle in which the entry's own fire_go is still
+  // low after its message.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      blocking <= '0;
+    end else begin
+      for (int i = 0; i < FirePoolDepth; i++) begin
+        if (hit_push && (free_pick == FirePoolW'(i))) begin
+          blocking[i] <= !hit_held;
+        end else begin
+          blocking[i] <= valid[i] && !entry_held[i] && !late[i] && !doomed_q[i] &&
+              !(pool_pop && pool_pick == FirePoolW'(i)) && !(doom_pop && doom_pick == FirePoolW'(i));
+        end
+      end
+    end
+  end
+
   // Entry readiness and the oldest ready entry. An entry is ready only as the
-  // oldest of its session, so that fires of one session leave in arming order.
+  // oldest of its session, so that fires of one session leave in arming order,
+  // and only once no earlier hit of its tick waits, so that the hits of one tick
+  // leave in arming order across sessions. A hit held behind its own message or
+  // about to be refused holds back no other session.
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       behind[i] = 1'b0;
+      barred[i] = 1'b0;
       for (int j = 0; j < FirePoolDepth; j++) begin
         behind[i] = behind[i] || (valid[j] && older[j][i] && same_session[j][i]);
+        barred[i] = barred[i] || (blocking[j] && mate[j][i]);
       end
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
       doomed[i] = valid[i] && doomed_q[i];
-      ready[i] = valid[i] && !late[i] && !doomed_q[i] && !behind[i] &&
+      ready[i] = valid[i] && !late[i] && !doomed_q[i] && !behind[i] && !barred[i] &&
           ((built_one[i] && ((entry_session[i] & go_single) != '0)) ||
            (built_pair[i] && ((entry_session[i] & fire_go) != '0)));
     end
@@ -366,7 +412,7 @@ module mz_sess_fire
     held_count = '0;
     for (int i = 0; i < FirePoolDepth; i++) begin
       free_count = free_count + (FirePoolW + 1)'(!valid[i]);
-      held_count = held_count + (FirePoolW + 1)'(valid[i] && ((entry_session[i] & msg_started) != '0));
+      held_count = held_count + (FirePoolW + 1)'(valid[i] && entry_held[i]);
     end
   end
 
@@ -388,14 +434,16 @@ module mz_sess_fire
   end
 
   assign hit_stale = (hit_session & session_live) == '0;
-  assign hit_window = (hit_session & msg_started & msg_blocked) != '0;
+  assign hit_window = (hit_session & msg_started & msg_window) != '0;
   assign hit_go = (hit_one && ((hit_session & go_single) != '0)) ||
       (hit_pair && ((hit_session & fire_go) != '0));
+  // A hit goes straight to the scheduler only when no earlier hit of its tick waits
+  assign hit_barred = !hit_entry.tick_first && ((tick_open & blocking) != '0);
   assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
-      hit_go && (same_sid == '0);
+      !hit_barred && hit_go && (same_sid == '0);
   // Only a fire held behind a started message is refused for room, so that at
   // least two places stay open for fires that can go
-  assign hit_held = (hit_session & msg_started) != '0;
+  assign hit_held = (hit_session & msg_held) != '0;
   assign hit_full = !free_any || hit_held && ((32'(same_sid) >= FirePerSession) ||
                                               (32'(held_count) >= HeldPlaces));
 
@@ -566,6 +614,23 @@ module mz_sess_fire
         older[free_pick][j] <= 1'b0;
         older[j][free_pick] <= valid[j];
         same_session[j][free_pick] <= (entry[j].sid == hit_entry.sid);
+        mate[free_pick][j] <= 1'b0;
+        mate[j][free_pick] <= valid[j] && tick_open[j] && !hit_entry.tick_first;
+      end
+    end
+  end
+
+  // Mark the entries of the tick whose hits are arriving. The first hit of a tick
+  // closes the earlier ticks, pushed or not.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tick_open <= '0;
+    end else begin
+      if (hit_accept && hit_entry.tick_first) begin
+        tick_open <= '0;
+      end
+      if (hit_write) begin
+        tick_open[free_pick] <= 1'b1;
       end
     end
   end

@@ -49,6 +49,9 @@ module mz_sess_hsend
     input logic host_take,
     input logic host_res_valid,
     input logic host_res_ok,
+    input logic host_res_window,
+    input logic tail_end_valid,
+    input sid_t tail_end_sid,
 
     // Next raw frame to the builder
     output logic raw_valid,
@@ -59,6 +62,10 @@ module mz_sess_hsend
     // Started messages, for fires and handback
     output logic [CfgSessions-1:0] msg_started,
     output logic [CfgSessions-1:0] msg_blocked,
+    // Blocked by the peer window, not by ring room or a descriptor
+    output logic [CfgSessions-1:0] msg_window,
+    // Started messages until their last segment has left, for the fires held behind them
+    output logic [CfgSessions-1:0] msg_held,
     // Committed bytes of the started message, reported when it is flushed
     input logic [15:0] msg_flush_bytes[CfgSessions],
 
@@ -473,7 +480,9 @@ module mz_sess_hsend
     if (rst) begin
       msg_started <= '0;
       msg_blocked <= '0;
-      persist_go  <= '0;
+      msg_window <= '0;
+      msg_held <= '0;
+      persist_go <= '0;
       for (int s = 0; s < CfgSessions; s++) begin
         wr_ptr[s] <= '0;
         rd_ptr[s] <= '0;
@@ -483,22 +492,31 @@ module mz_sess_hsend
         wr_ptr[send_sid] <= wr_ptr[send_sid] + 1'b1;
       end
 
+      // Release the fires behind the last segment at its end, unless the next message
+      // of the session has started since
+      if (tail_end_valid && !msg_started[tail_end_sid]) begin
+        msg_held[tail_end_sid] <= 1'b0;
+      end
+
       // Segment issued: start or advance the message
       if (seg_issued) begin
         if (host_req.msg_start) begin
           rd_ptr[ev_sid] <= rd_ptr[ev_sid] + 1'b1;
         end
         msg_started[ev_sid] <= !host_req.msg_last;
-        persist_go[ev_sid]  <= 1'b0;
+        msg_held[ev_sid] <= 1'b1;
+        persist_go[ev_sid] <= 1'b0;
       end
       if (ev_state == EV_WAIT && host_res_valid && !host_res_ok && !ev_woken && !ev_wake) begin
         msg_blocked[ev_sid] <= 1'b1;
+        msg_window[ev_sid]  <= host_res_window;
       end
 
       // Flush pops the queue and drops the started message
       if (fl_state == FL_PUSH && flush_done_ready) begin
         if (fl_msg) begin
           msg_started[fl_sid] <= 1'b0;
+          msg_held[fl_sid] <= 1'b0;
         end else begin
           rd_ptr[fl_sid] <= rd_ptr[fl_sid] + 1'b1;
         end
@@ -506,20 +524,26 @@ module mz_sess_hsend
 
       if (wake_valid) begin
         msg_blocked[wake_sid] <= 1'b0;
+        msg_window[wake_sid]  <= 1'b0;
       end
       if (wake2_valid) begin
         msg_blocked[wake2_sid] <= 1'b0;
+        msg_window[wake2_sid]  <= 1'b0;
       end
       if (wake3_valid) begin
         msg_blocked[wake3_sid] <= 1'b0;
+        msg_window[wake3_sid]  <= 1'b0;
       end
       if (persist_q_valid) begin
         msg_blocked[persist_q_sid] <= 1'b0;
+        msg_window[persist_q_sid]  <= 1'b0;
         persist_go[persist_q_sid]  <= 1'b1;
       end
       if (inst_valid) begin
         msg_started[inst_sid] <= 1'b0;
         msg_blocked[inst_sid] <= 1'b0;
+        msg_window[inst_sid] <= 1'b0;
+        msg_held[inst_sid] <= 1'b0;
         persist_go[inst_sid] <= 1'b0;
         rd_ptr[inst_sid] <= wr_ptr[inst_sid];
       end

@@ -33,6 +33,11 @@ module mz_sess_sched
     input logic [15:0] copy_room,
     output logic host_res_valid,
     output logic host_res_ok,
+    output logic host_res_window,
+    input logic [CfgSessions-1:0] msg_held,
+    // Last segment of a message ended on the port
+    output logic tail_end_valid,
+    output sid_t tail_end_sid,
     input logic raw_valid,
     input job_req_t raw_req,
     input order_t raw_order,
@@ -62,6 +67,8 @@ module mz_sess_sched
     input flight_idx_t lead_idx[CfgSessions],
     input logic [CfgSessions-1:0] pend,
     input flight_t flight[FlightDepth],
+    input logic end_valid,
+    input flight_idx_t end_idx,
     input logic res_valid,
     input flight_idx_t res_idx,
     input logic res_abort,
@@ -225,7 +232,7 @@ module mz_sess_sched
       hazard[s] = a_hazard[s] || c_hazard[s] || (q_valid && q_hazard[s]);
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = sess_live[s];
-      fire_ok[s] = sess_active[s] && !msg_started[s] && !hazard[s] && !crowded[s] && !pend[s] &&
+      fire_ok[s] = sess_active[s] && !msg_held[s] && !hazard[s] && !crowded[s] && !pend[s] &&
           (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
@@ -618,6 +625,20 @@ module mz_sess_sched
   assign host_res_valid = (c_valid && !c_shadow && c_chk.job.kind == JOB_HOST_SEG) &&
       ((c_pass && out_free && alloc_ok) || c_drop);
   assign host_res_ok = c_pass;
+  assign host_res_window = (c_reason == RSN_PEER_WINDOW) &&
+      (!c_chk.job.has_lead || (c_reason_alt == RSN_PEER_WINDOW));
+
+  // Report the end of the last segment of a message, which releases the fires held
+  // behind the message
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tail_end_valid <= 1'b0;
+    end else begin
+      tail_end_valid <= end_valid && flight[end_idx].kind == JOB_HOST_SEG &&
+          flight[end_idx].msg_last;
+    end
+    tail_end_sid <= flight[end_idx].sid;
+  end
 
   // Follow the fate of the fire ahead
   function automatic job_t resolve(job_t pending, logic valid, flight_idx_t idx, logic abort);
