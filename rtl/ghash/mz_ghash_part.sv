@@ -203,7 +203,7 @@ module mz_ghash_part
   always_ff @(posedge clk) begin
     for (int i = 0; i < GroupW; i++) begin
       logic [TmplIdxW-1:0] t;
-      t = TmplIdxW'(scan_group) * TmplIdxW'(GroupW) + TmplIdxW'(i);
+      t = TmplIdxW'({scan_group, MemberW'(i)});
       look_free[i] <= tmpl_busy[t] && tmpl_loaded[t] && !part_valid[t] && !started[t];
       look_sid[i]  <= tmpl_sid[t];
     end
@@ -240,7 +240,7 @@ module mz_ghash_part
 
   assign pick_member = need_q & (~need_q + 1'b1);
 
-  assign pick_tmpl = TmplIdxW'(group) * TmplIdxW'(GroupW) + TmplIdxW'(member);
+  assign pick_tmpl = TmplIdxW'({group, member});
   assign pick = fetch == F_IDLE && need_q != '0;
 
   // Fetch the descriptor and rows into the free buffer

@@ -9,6 +9,11 @@ module mz_ghash_pre
     localparam int unsigned SlotAddrW = TmplIdxW + 1,
     localparam int unsigned GroupW = (CfgTemplates < 32) ? CfgTemplates : 32,
     localparam int unsigned Groups = CfgTemplates / GroupW,
+    localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
+    localparam int unsigned MemberW = (GroupW > 1) ? $clog2(GroupW) : 1,
+    // A template index split into group and member, one bit wider than the
+    // index when a single group holds every template
+    localparam int unsigned SplitIdxW = GroupIdxW + MemberW,
     localparam int unsigned PowAddrW = $clog2(CfgSessions * Powers),
     localparam int unsigned HsPowAddrW = SessW + HsChainW,
     localparam int unsigned ListDepth = 8,
@@ -299,12 +304,12 @@ module mz_ghash_pre
   // Predecoded template index: its group, and its member in the group on the
   // given slot
   function automatic logic [Groups-1:0] group_onehot(input logic [TmplIdxW-1:0] tmpl_index);
-    return Groups'(1) << (tmpl_index / TmplIdxW'(GroupW));
+    return Groups'(1) << (SplitIdxW'(tmpl_index) >> MemberW);
   endfunction
 
   function automatic logic [2*GroupW-1:0] member_onehot(input logic [TmplIdxW-1:0] tmpl_index,
                                                         input logic slot);
-    return (2 * GroupW)'(1) << {tmpl_index % TmplIdxW'(GroupW), slot};
+    return (2 * GroupW)'(1) << {MemberW'(tmpl_index), slot};
   endfunction
 
   // A slot is ready for reads only when its newest rebuild is written. The

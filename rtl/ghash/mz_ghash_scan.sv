@@ -103,7 +103,7 @@ module mz_ghash_scan
       match_first[i] = tmpl_busy[i] && tmpl_loaded[i] && part_valid[i]
           && tmpl_sid[i] == queue_head.sid
           && (queue_head.all || !slot_valid[{TmplIdxW'(i), queue_head.slot}]);
-      t = TmplIdxW'(group_after) * TmplIdxW'(GroupW) + TmplIdxW'(i);
+      t = TmplIdxW'({group_after, MemberW'(i)});
       match_following[i] = tmpl_busy[t] && tmpl_loaded[t] && part_valid[t] && tmpl_sid[t] == job.sid
           && (job.all || !slot_valid[{t, job.slot}]);
     end
@@ -167,7 +167,7 @@ module mz_ghash_scan
 
   assign out_valid = take;
   assign out_ctx = job.ctx;
-  assign out_tmpl = TmplIdxW'(group) * TmplIdxW'(GroupW) + TmplIdxW'(member);
+  assign out_tmpl = TmplIdxW'({group, member});
   assign done_valid = finish;
   assign done_ctx = job.ctx;
 endmodule

@@ -8,7 +8,12 @@ module mz_ghash_slots
     localparam int unsigned TmplIdxW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1,
     localparam int unsigned SlotAddrW = TmplIdxW + 1,
     localparam int unsigned GroupW = (CfgTemplates < 32) ? CfgTemplates : 32,
-    localparam int unsigned Groups = CfgTemplates / GroupW
+    localparam int unsigned Groups = CfgTemplates / GroupW,
+    localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
+    localparam int unsigned MemberW = (GroupW > 1) ? $clog2(GroupW) : 1,
+    // A template index split into group and member, one bit wider than the
+    // index when a single group holds every template
+    localparam int unsigned SplitIdxW = GroupIdxW + MemberW
 ) (
     input logic clk,
     input logic rst,
@@ -73,12 +78,12 @@ module mz_ghash_slots
   // Predecoded template index: its group, and its member in the group on the
   // given slot
   function automatic logic [Groups-1:0] group_onehot(input logic [TmplIdxW-1:0] tmpl_index);
-    return Groups'(1) << (tmpl_index / TmplIdxW'(GroupW));
+    return Groups'(1) << (SplitIdxW'(tmpl_index) >> MemberW);
   endfunction
 
   function automatic logic [2*GroupW-1:0] member_onehot(input logic [TmplIdxW-1:0] tmpl_index,
                                                         input logic slot);
-    return (2 * GroupW)'(1) << {tmpl_index % TmplIdxW'(GroupW), slot};
+    return (2 * GroupW)'(1) << {MemberW'(tmpl_index), slot};
   endfunction
 
   // Session compares against every template get a cycle of their own

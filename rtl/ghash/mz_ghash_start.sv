@@ -139,7 +139,7 @@ module mz_ghash_start
   always_ff @(posedge clk) begin
     arm_group_q <= arm_group;
     arm_lowest_q <= arm_lowest;
-    arm_tmpl_q <= TmplIdxW'(arm_group) * TmplIdxW'(GroupW) + TmplIdxW'(arm_member);
+    arm_tmpl_q <= TmplIdxW'({arm_group, arm_member});
     arm_sid_q <= tmpl_sid[arm_tmpl_q];
   end
 
@@ -199,8 +199,7 @@ module mz_ghash_start
         pick_group = PickGroupW'(g);
       end
     end
-    build_pick = RecSlotW'(pick_group) * RecSlotW'(PickMembers)
-        + RecSlotW'(pick_group_low[pick_group]);
+    build_pick = RecSlotW'({pick_group, pick_group_low[pick_group]});
   end
 
   always_ff @(posedge clk) begin
