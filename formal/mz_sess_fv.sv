@@ -688,7 +688,7 @@ module mz_sess_fv
   logic ring_write;
   frame_t ring_frame;
   seq_t ring_una;
-  logic [32:0] ring_span;
+  seq_t ring_span;
 
   cmd_install_w7_t taken_w7;
 
@@ -703,11 +703,11 @@ module mz_sess_fv
   assign ring_write = (pass && head.kind == JOB_FIRE) || (accept && incoming.kind == JOB_HOST_SEG);
   assign ring_frame = (pass && head.kind == JOB_FIRE) ? head : incoming;
   assign ring_una   = u_sess.snd_una[ring_frame.sid[1:0]];
-  assign ring_span  = 33'(ring_frame.seq + 32'(ring_frame.pay_len) - ring_una);
+  assign ring_span  = ring_frame.seq + 32'(ring_frame.pay_len) - ring_una;
 
   a_ring_room :
   assert property (@(posedge clk) rst || !ring_write ||
-                   ring_span <= (33'd1 << ring_log2_q[ring_frame.sid[1:0]]));
+                   33'(ring_span) <= (33'd1 << ring_log2_q[ring_frame.sid[1:0]]));
 `endif
 
 `ifdef MZ_FV_COVER

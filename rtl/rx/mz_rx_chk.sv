@@ -105,9 +105,17 @@ module mz_rx_chk
       !(install_write && commit_held && txcommit_valid))
   else $error("mz_rx: committed snd_nxt write lost");
 
-  // Event framing: tlast falls on the beat that the head announces
+  // Event framing: the head's len gives ceil(len / 16) data beats, and tlast falls
+  // on the last of them. The beats field stops at 255, so it is checked apart.
+  localparam int unsigned DataBeatsW = 13;
+
   logic in_event;
-  logic [7:0] beats_left;
+  logic [DataBeatsW-1:0] beats_left;
+  logic [DataBeatsW-1:0] head_data_beats;
+  logic [DataBeatsW:0] head_beats;
+
+  assign head_data_beats = DataBeatsW'((17'(evt_data[47:32]) + 17'd15) >> 4);
+  assign head_beats = (DataBeatsW + 1)'(head_data_beats) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -116,18 +124,24 @@ module mz_rx_chk
     end else if (evt_valid && evt_ready) begin
       if (!in_event) begin
         in_event   <= !evt_last;
-        beats_left <= evt_data[15:8] - 8'd1;
+        beats_left <= head_data_beats;
       end else begin
         in_event   <= !evt_last;
-        beats_left <= beats_left - 8'd1;
+        beats_left <= beats_left - 1'b1;
       end
     end
   end
 
   a_event_length :
   assert property (@(posedge clk) disable iff (rst)
-      evt_valid && in_event && beats_left != 8'd0 && beats_left < 8'd254 |-> evt_last == (beats_left == 8'd1))
-  else $error("mz_rx: event length differs from its head");
+      evt_valid && in_event |-> beats_left != '0 && evt_last == (beats_left == DataBeatsW'(1)))
+  else $error("mz_rx: event length differs from the len of its head");
+
+  a_event_beats_field :
+  assert property (@(posedge clk) disable iff (rst)
+      evt_valid && !in_event |->
+      evt_data[15:8] == ((head_beats > (DataBeatsW + 1)'(255)) ? 8'd255 : 8'(head_beats)))
+  else $error("mz_rx: beats field of an event differs from its len");
 
   // A segment's facts leave two cycles after its session's stop is sampled
   logic [CfgSessions-1:0] stop_d1;

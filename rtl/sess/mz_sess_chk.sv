@@ -55,6 +55,7 @@ module mz_sess_chk
     input logic job_tls_seg,
     input logic job_alt_valid,
     input rec_t job_rec_seq,
+    input rec_t job_alt_rec_seq,
     input logic [RecBytesW-1:0] job_rec_off,
     input logic [RecBytesW-1:0] job_rec_len,
     input logic host_give_lost,
@@ -170,22 +171,24 @@ module mz_sess_chk
       commit_rec == com_rec[commit_sid[SessIdxW-1:0]])
   else $error("mz_sess: record %0d of session %0d used out of order", commit_rec, commit_sid);
 
-  // Payload bytes copied to the ring stay within one ring size of snd_una
+  // Payload bytes copied to the ring stay within one ring size of snd_una. The
+  // distance is taken in sequence space, modulo 2^32.
   seq_t seg_seq;
+  seq_t fire_span;
+  seq_t seg_span;
 
-  assign seg_seq = job_alt_used ? job_alt_seq : job_seq;
+  assign seg_seq   = job_alt_used ? job_alt_seq : job_seq;
+  assign fire_span = pass_seq + seq_t'(pass_pay_len) - snd_una[pass_sid[SessIdxW-1:0]];
+  assign seg_span  = seg_seq + seq_t'(job_pay_len) - snd_una[job_sid[SessIdxW-1:0]];
 
   a_ring_room_fire :
   assert property (@(posedge clk) disable iff (rst)
-    pass_valid && pass_kind == JOB_FIRE |->
-      33'(pass_seq + 32'(pass_pay_len) - snd_una[pass_sid[SessIdxW-1:0]]) <=
-      33'(ring_size[pass_sid[SessIdxW-1:0]]))
+    pass_valid && pass_kind == JOB_FIRE |-> fire_span <= ring_size[pass_sid[SessIdxW-1:0]])
   else $error("mz_sess: fire payload passes the ring of session %0d", pass_sid);
 
   a_ring_room_segment :
   assert property (@(posedge clk) disable iff (rst)
-    job_seg |-> 33'(seg_seq + 32'(job_pay_len) - snd_una[job_sid[SessIdxW-1:0]]) <=
-      33'(ring_size[job_sid[SessIdxW-1:0]]))
+    job_seg |-> seg_span <= ring_size[job_sid[SessIdxW-1:0]])
   else $error("mz_sess: host segment passes the ring of session %0d", job_sid);
 
   // Segments of a TLS record go in order, each within the record and on its record number
@@ -201,9 +204,15 @@ module mz_sess_chk
     end
   end
 
-  a_tls_seg_single :
-  assert property (@(posedge clk) disable iff (rst) job_tls_seg |-> !job_alt_valid)
-  else $error("mz_sess: TLS segment of session %0d built in two variants", job_sid);
+  // A TLS segment is sealed once for both outcomes of the frame ahead, so its two
+  // variants may differ only in the IP ID, which a resend ahead takes
+  a_tls_seg_one_sealing :
+  assert property (@(posedge clk) disable iff (rst)
+    job_tls_seg && job_alt_valid |-> job_alt_seq == job_seq && job_alt_rec_seq == job_rec_seq)
+  else
+    $error(
+        "mz_sess: variants of a TLS segment of session %0d differ in sequence or record", job_sid
+    );
 
   a_tls_seg_within :
   assert property (@(posedge clk) disable iff (rst)
@@ -404,6 +413,7 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     .job_tls_seg(job.valid && job.ready && job.kind == JOB_HOST_SEG && job.mode != MODE_TCP),
     .job_alt_valid(job.alt_valid),
     .job_rec_seq(job.rec_seq),
+    .job_alt_rec_seq(job.alt_rec_seq),
     .job_rec_off(job.rec_off),
     .job_rec_len(job.rec_len),
     .host_give_lost(u_give.host_give && u_give.fire_give && u_give.host_start),
