@@ -181,6 +181,7 @@ module mz_sess
   logic stat_fired;
   logic stat_refused;
   logic host_seg_committed;
+  logic resend_committed;
 
   // Timer requests split by kind
   logic tmr_hb_valid;
@@ -552,7 +553,8 @@ module mz_sess
       .fdone(fdone),
       .ctr(ctr),
       .txcommit(txcommit),
-      .host_seg_committed(host_seg_committed)
+      .host_seg_committed(host_seg_committed),
+      .resend_committed(resend_committed)
   );
 
   // Refusals from the check stage go ahead of those from the pool
@@ -744,6 +746,7 @@ module mz_sess
     stat.inc[int'(STAT_FIRES)] = stat_fired;
     stat.inc[int'(STAT_REFUSALS)] = stat_refused;
     stat.inc[int'(STAT_HOST_SEGS)] = host_seg_committed;
+    stat.inc[int'(STAT_RESENDS)] = resend_committed;
   end
   assign stat.ddr_error = 1'b0;
   assign stat.rx_drop   = 1'b0;

@@ -73,7 +73,8 @@ module mz_sess_commit
     output done_t fdone,
     mz_ctr_if.src ctr,
     mz_txcommit_if.src txcommit,
-    output logic host_seg_committed
+    output logic host_seg_committed,
+    output logic resend_committed
 );
   localparam int unsigned CountW = $clog2(FlightDepth + 1);
 
@@ -566,6 +567,7 @@ module mz_sess_commit
       ctr.valid <= 1'b0;
       txcommit.valid <= 1'b0;
       host_seg_committed <= 1'b0;
+      resend_committed <= 1'b0;
     end else begin
       report_push <= frame_done.valid && used[done_idx] && done_entry.kind == JOB_FIRE;
       fdone_push <= frame_done.valid && used[done_idx] &&
@@ -573,6 +575,7 @@ module mz_sess_commit
       ctr.valid <= done_commit && done_entry.kind == JOB_FIRE && done_entry.ctr_mask != '0;
       txcommit.valid <= done_commit && done_entry.kind != JOB_RAW;
       host_seg_committed <= done_commit && done_entry.kind == JOB_HOST_SEG;
+      resend_committed <= done_commit && done_entry.kind == JOB_RESEND;
     end
     report.fired <= frame_done.committed;
     report.refusal.trg <= done_entry.trg;
