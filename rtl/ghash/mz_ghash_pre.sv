@@ -307,9 +307,9 @@ module mz_ghash_pre
     return Groups'(1) << (SplitIdxW'(tmpl_index) >> MemberW);
   endfunction
 
-  function automatic logic [2*GroupW-1:0] member_onehot(input logic [TmplIdxW-1:0] tmpl_index,
+  function automatic logic [2*GroupW-1:0] member_onehot(input logic [MemberW-1:0] member,
                                                         input logic slot);
-    return (2 * GroupW)'(1) << {MemberW'(tmpl_index), slot};
+    return (2 * GroupW)'(1) << {member, slot};
   endfunction
 
   // A slot is ready for reads only when its newest rebuild is written. The
@@ -476,7 +476,7 @@ module mz_ghash_pre
 
   always_ff @(posedge clk) begin
     load_group  <= group_onehot(ev_load_tmpl);
-    load_member <= member_onehot(ev_load_tmpl, 1'b0);
+    load_member <= member_onehot(MemberW'(ev_load_tmpl), 1'b0);
   end
 
   // Slot table of the armed templates
@@ -835,7 +835,7 @@ module mz_ghash_pre
     p2_sid <= p1_sid;
     p2_value <= p1_value;
     p2_group <= group_onehot(p1_tmpl);
-    p2_member <= member_onehot(p1_tmpl, 1'b0);
+    p2_member <= member_onehot(MemberW'(p1_tmpl), 1'b0);
   end
 
   mz_ram_1r1w #(

@@ -81,9 +81,9 @@ module mz_ghash_slots
     return Groups'(1) << (SplitIdxW'(tmpl_index) >> MemberW);
   endfunction
 
-  function automatic logic [2*GroupW-1:0] member_onehot(input logic [TmplIdxW-1:0] tmpl_index,
+  function automatic logic [2*GroupW-1:0] member_onehot(input logic [MemberW-1:0] member,
                                                         input logic slot);
-    return (2 * GroupW)'(1) << {MemberW'(tmpl_index), slot};
+    return (2 * GroupW)'(1) << {member, slot};
   endfunction
 
   // Session compares against every template get a cycle of their own
@@ -151,7 +151,7 @@ module mz_ghash_slots
     w1_data <= slot_wdata_pass;
     w2_ctx <= w1_ctx;
     w2_group <= group_onehot(w1_tmpl);
-    w2_member <= member_onehot(w1_tmpl, w1_slot);
+    w2_member <= member_onehot(MemberW'(w1_tmpl), w1_slot);
   end
 
   // The slot RAM registers the write per macro column, which stands for the
