@@ -112,7 +112,7 @@ Ring room
 
 Three jobs cover the rule that no ring byte is overwritten before it is acknowledged.
 
-``sess_ring`` uses the session harness and checks ``a_ring_room``: whenever payload is copied to the ring, ``seq + len - snd_una`` is at most the ring size of the session. For a fire the copy starts at its checksum beat, for a host segment when the frame builder takes its job, and the check uses snd_una of that cycle. snd_una only moves forward, so the bound holds for the whole copy.
+``sess_ring`` uses the session harness and checks ``a_ring_room``: whenever payload is copied to the ring, ``seq + len - snd_una``, taken modulo 2^32, is at most the ring size of the session. For a fire the copy starts at its checksum beat, for a host segment when the frame builder takes its job, and the check uses snd_una of that cycle. snd_una only moves forward, so the bound holds for the whole copy.
 
 ``rtx_ring_addr`` proves on the ring writer of the ring manager (``mz_rtx_wr``) that the burst for byte ``seq`` of a segment starts at ``ring_base + (seq mod ring size)`` rounded down to a DDR line, that the bursts of a segment cover exactly its bytes, and that no burst runs past the ring end or a 4 KiB page. Ring sizes are 4 KiB to 1 GiB with the base aligned to the size, and segment heads are 1 to 1,518 bytes. The proof closes by k-induction with depth 4, using cursor invariants that are asserted and proved with it.
 
