@@ -123,6 +123,7 @@ module mz_rtx_wr_fv
       .wt_valid(wt_valid),
       .wt_sid(wt_sid),
       .wt_seq(wt_seq),
+      .resp_valid(),
       .err_valid(err_valid),
       .err_sid(err_sid)
   );

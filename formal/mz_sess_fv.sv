@@ -336,6 +336,22 @@ module mz_sess_fv
     end
   end
 
+  // DDR answers every committed ring write in the next cycle
+  logic resp_valid;
+  sid_t resp_sid;
+  logic [15:0] resp_low;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resp_valid <= 1'b0;
+    end else begin
+      resp_valid <= txcommit.valid && txcommit.pay_len != 16'd0 &&
+          (txcommit.kind == JOB_FIRE || txcommit.kind == JOB_HOST_SEG);
+    end
+    resp_sid <= txcommit.sid;
+    resp_low <= 16'(txcommit.seq + seq_t'(txcommit.pay_len));
+  end
+
   // Resends ready to schedule, held until taken
   always_comb begin
     resend.rdy_valid = rtx_valid;
@@ -354,9 +370,10 @@ module mz_sess_fv
     resend.dry = 1'b0;
     resend.rd_done = 1'b0;
     ring_stat.desc_avail = desc_avail;
-    ring_stat.wt_valid = 1'b0;
-    ring_stat.wt_sid = '0;
-    ring_stat.wt_seq = '0;
+    ring_stat.resp_valid = resp_valid;
+    ring_stat.resp_sid = resp_sid;
+    ring_stat.resp_low = resp_low;
+    ring_stat.rd_busy = '0;
     ring_stat.edge_valid = ring_edge_valid && 32'(ring_edge_sid) < CfgSessions;
     ring_stat.edge_sid = ring_edge_sid;
     ring_stat.edge_seq = u_sess.snd_una[ring_edge_sid[1:0]] +

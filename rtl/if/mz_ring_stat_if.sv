@@ -5,10 +5,14 @@ interface mz_ring_stat_if;
 
   // A segment descriptor is free for each session
   logic [CfgSessions-1:0] desc_avail;
-  // Highest sequence number whose ring write has been acknowledged by DDR
-  logic wt_valid;
-  sid_t wt_sid;
-  seq_t wt_seq;
+  // Low half of the end sequence number of each ring write burst as DDR
+  // answers it, with OKAY or an error
+  logic resp_valid;
+  sid_t resp_sid;
+  logic [15:0] resp_low;
+
+  // Sessions with a resend read taken and not yet wholly returned by DDR
+  logic [CfgSessions-1:0] rd_busy;
 
   // New ring edge of a session: one ring size past the first byte of its
   // oldest segment not wholly acknowledged. The edge stays put while a resend
@@ -19,18 +23,20 @@ interface mz_ring_stat_if;
 
   modport src(
       output desc_avail,
-      output wt_valid,
-      output wt_sid,
-      output wt_seq,
+      output resp_valid,
+      output resp_sid,
+      output resp_low,
+      output rd_busy,
       output edge_valid,
       output edge_sid,
       output edge_seq
   );
   modport dst(
       input desc_avail,
-      input wt_valid,
-      input wt_sid,
-      input wt_seq,
+      input resp_valid,
+      input resp_sid,
+      input resp_low,
+      input rd_busy,
       input edge_valid,
       input edge_sid,
       input edge_seq

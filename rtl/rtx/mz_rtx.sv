@@ -41,6 +41,7 @@ module mz_rtx
   logic wt_valid;
   sid_t wt_sid;
   seq_t wt_value;
+  logic resp_valid;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < Sessions; s++) begin
@@ -154,13 +155,14 @@ module mz_rtx
       .wt_valid(wt_valid),
       .wt_sid(wt_sid),
       .wt_seq(wt_value),
+      .resp_valid(resp_valid),
       .err_valid(wr_err_valid),
       .err_sid(wr_err_sid)
   );
 
-  assign ring_stat.wt_valid = wt_valid;
-  assign ring_stat.wt_sid   = wt_sid;
-  assign ring_stat.wt_seq   = wt_value;
+  assign ring_stat.resp_valid = resp_valid;
+  assign ring_stat.resp_sid   = wt_sid;
+  assign ring_stat.resp_low   = wt_value[15:0];
 
   // ---------------------------------------------------------------------------
   // Descriptors and ring edges
@@ -249,6 +251,7 @@ module mz_rtx
       .req_valid(req_valid),
       .req_ready(req_ready),
       .req_sid(req_sid),
+      .stop(install.stop[Sessions-1:0]),
       .head_valid(head_valid),
       .head_seq(head_seq),
       .head_len(head_len),
@@ -276,6 +279,15 @@ module mz_rtx
       .err_sid(rd_err_sid),
       .rd_hold(rd_hold)
   );
+
+  // Sessions with a resend read outstanding, for the handback
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ring_stat.rd_busy <= '0;
+    end else begin
+      ring_stat.rd_busy <= CfgSessions'(rd_hold);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // DDR errors to the timers

@@ -16,9 +16,11 @@ module mz_rtx_rd
     input logic rst,
 
     // Resend requests
-    input  logic req_valid,
+    input logic req_valid,
     output logic req_ready,
-    input  sid_t req_sid,
+    input sid_t req_sid,
+    // Sessions stopped for their handback
+    input logic [Sessions-1:0] stop,
 
     // Head descriptors and written-through points
     input logic [Sessions-1:0] head_valid,
@@ -117,7 +119,8 @@ module mz_rtx_rd
   // the oldest unacknowledged segment is the one read
   assign req_ready = free_found && !aq_full && !head_settling[req_sid];
   assign req_fire  = req_valid && req_ready;
-  assign req_alloc = req_fire && head_valid[req_sid];
+  // A stopped session takes no new read, so its handback waits for reads already taken only
+  assign req_alloc = req_fire && head_valid[req_sid] && !stop[req_sid];
   assign req_seq   = head_seq[req_sid];
   assign req_len   = head_len[req_sid];
 
@@ -177,6 +180,7 @@ module mz_rtx_rd
   seq_t cur_wt;
   seq_t cur_acked;
   logic cur_fresh;
+  logic cur_stop;
   logic [15:0] take_q;
   seq_t wt_gap;
   seq_t ack_gap;
@@ -200,14 +204,16 @@ module mz_rtx_rd
   always_ff @(posedge clk) begin
     cur_wt <= wt_seq[cur_sid];
     cur_acked <= acked[cur_sid];
+    cur_stop <= stop[cur_sid];
     cur_fresh <= aq_pop;
   end
 
   assign wt_gap = cur_wt - cur_end;
   assign ack_gap = cur_acked - cur_end;
   // A segment acknowledged while its read waits is dropped, because its ring
-  // bytes may already hold newer data
-  assign rd_drop = (rd_state == RD_WAIT_WT) && !cur_fresh && !ack_gap[SeqW-1];
+  // bytes may already hold newer data. So is the segment of a stopped session,
+  // whose failed write would otherwise hold the read and the handback forever.
+  assign rd_drop = (rd_state == RD_WAIT_WT) && !cur_fresh && (!ack_gap[SeqW-1] || cur_stop);
   assign to_page = 13'd4096 - {1'b0, cur_off[11:0]};
   assign page_short = {3'b000, to_page} < cur_left;
   assign take_bytes = page_short ? {3'b000, to_page} : cur_left;

@@ -44,10 +44,11 @@ module mz_rtx_wr
     input logic bvalid,
     output logic bready,
 
-    // Written-through sequence and errors
+    // Written-through sequence, every response, and errors
     output logic wt_valid,
     output sid_t wt_sid,
     output seq_t wt_seq,
+    output logic resp_valid,
     output logic err_valid,
     output sid_t err_sid
 );
@@ -221,11 +222,13 @@ module mz_rtx_wr
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      wt_valid  <= 1'b0;
-      err_valid <= 1'b0;
+      wt_valid   <= 1'b0;
+      resp_valid <= 1'b0;
+      err_valid  <= 1'b0;
     end else begin
-      wt_valid  <= b_fire && (bresp == 2'b00);
-      err_valid <= b_fire && (bresp != 2'b00);
+      wt_valid   <= b_fire && (bresp == 2'b00);
+      resp_valid <= b_fire;
+      err_valid  <= b_fire && (bresp != 2'b00);
     end
   end
 

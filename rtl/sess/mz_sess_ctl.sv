@@ -3,7 +3,10 @@
 module mz_sess_ctl
   import mz_pkg::*;
   import mz_sess_pkg::*;
-(
+#(
+    // Low bits of a ring write response kept per session
+    localparam int unsigned RespW = 16
+) (
     input logic clk,
     input logic rst,
 
@@ -47,6 +50,10 @@ module mz_sess_ctl
     input logic [CfgSessions-1:0] msg_open,
     input logic [15:0] msg_sent_bytes[CfgSessions],
     input logic [CfgSessions-1:0] flight_busy,
+    input logic ring_resp_valid,
+    input sid_t ring_resp_sid,
+    input logic [RespW-1:0] ring_resp_low,
+    input logic [CfgSessions-1:0] ring_rd_busy,
     input seq_t com_nxt[CfgSessions],
     input rec_t com_rec[CfgSessions],
     input mode_e mode[CfgSessions],
@@ -100,6 +107,7 @@ module mz_sess_ctl
   logic [CmdMaxWords-1:0][AxiDataW-1:0] words;
   cmd_head_t head;
   cmd_install_w0_t w0;
+  cmd_install_w2_t w2;
   cmd_install_w3_t w3;
   cmd_install_w6_t w6;
   cmd_install_w7_t w7;
@@ -126,6 +134,8 @@ module mz_sess_ctl
   logic tick_always;
   logic [SessIdxW-1:0] sweep;
 
+  logic [RespW-1:0] resp_low[CfgSessions];
+  logic [CfgSessions-1:0] ring_idle;
   logic [CfgSessions-1:0] stop_ready;
   logic stop_any;
   logic [SessIdxW-1:0] stop_first;
@@ -164,6 +174,7 @@ module mz_sess_ctl
 
   assign head = cmd_head_t'(words[0]);
   assign w0 = cmd_install_w0_t'(words[0]);
+  assign w2 = cmd_install_w2_t'(words[2]);
   assign w3 = cmd_install_w3_t'(words[3]);
   assign w6 = cmd_install_w6_t'(words[6]);
   assign w7 = cmd_install_w7_t'(words[7]);
@@ -398,12 +409,32 @@ module mz_sess_ctl
     end
   end
 
-  // Pick a stopped session with nothing left on the wire
+  // Keep the low half of each session's last ring write response. What a session has
+  // committed and DDR has not answered stays below 32 KiB (the ring write FIFO and 16
+  // bursts of at most one segment), so the low half decides whether it meets snd_nxt.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      if (inst_valid && inst_sid == sid_t'(s)) begin
+        resp_low[s] <= RespW'(w2.snd_nxt);
+      end else if (ring_resp_valid && ring_resp_sid == sid_t'(s)) begin
+        resp_low[s] <= ring_resp_low;
+      end
+    end
+  end
+
+  // Sessions with every ring write answered and no resend read outstanding
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < CfgSessions; s++) begin
+      ring_idle[s] <= resp_low[s] == RespW'(com_nxt[s]) && !ring_rd_busy[s];
+    end
+  end
+
+  // Pick a stopped session with nothing left on the wire or in DDR
   always_comb begin
     stop_any   = 1'b0;
     stop_first = '0;
     for (int s = CfgSessions - 1; s >= 0; s--) begin
-      stop_ready[s] = (state[s] == SESS_STOP) && !flight_busy[s];
+      stop_ready[s] = (state[s] == SESS_STOP) && !flight_busy[s] && ring_idle[s];
       if (stop_ready[s]) begin
         stop_any   = 1'b1;
         stop_first = SessIdxW'(s);
@@ -573,10 +604,14 @@ module mz_sess_ctl
             hb_state <= HB_SETTLE;
           end
         end
-        // Wait one more cycle, so that payload the receive path delivered before it
-        // saw the stop has reached rcv_nxt
+        // Wait at least one more cycle, so that payload the receive path delivered
+        // before it saw the stop has reached rcv_nxt. The ring is checked again here,
+        // three cycles or more after the stop, because a resend read taken in the
+        // cycle of the stop reaches ring_idle only then.
         HB_SETTLE: begin
-          hb_state <= HB_FORM;
+          if (ring_idle[hb_sid]) begin
+            hb_state <= HB_FORM;
+          end
         end
         HB_FORM: begin
           hb_evt_valid <= 1'b1;

@@ -542,6 +542,7 @@ module tb_rtx;
 
   initial begin
     install.valid = 1'b0;
+    install.stop = '0;
     ring_wr.valid = 1'b0;
     txcommit.valid = 1'b0;
     ackupd.valid = 1'b0;

@@ -84,6 +84,19 @@ module tb_sess;
   assign ring_stat.edge_valid = 1'b0;
   assign ring_stat.edge_sid = '0;
   assign ring_stat.edge_seq = '0;
+  assign ring_stat.rd_busy = '0;
+
+  // Answer every committed ring write in the next cycle
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ring_stat.resp_valid <= 1'b0;
+    end else begin
+      ring_stat.resp_valid <= txcommit.valid && txcommit.pay_len != 16'd0 &&
+          (txcommit.kind == JOB_FIRE || txcommit.kind == JOB_HOST_SEG);
+    end
+    ring_stat.resp_sid <= txcommit.sid;
+    ring_stat.resp_low <= 16'(txcommit.seq + seq_t'(txcommit.pay_len));
+  end
   assign done.ready = 1'b1;
   assign evt.ready = 1'b1;
   assign tmr_req.cwnd_valid = 1'b0;
