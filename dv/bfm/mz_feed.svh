@@ -105,6 +105,16 @@ class mz_feed;
     if (verbose) $display("[%0d] feed: %s", tick.last_beat_cycle, tick.describe());
   endtask
 
+  // Drive a lone beat with tlast and return when it is taken
+  task send_lone_beat(logic [127:0] data);
+    vif.tdata  <= data;
+    vif.tlast  <= 1'b1;
+    vif.tvalid <= 1'b1;
+    do @(posedge vif.clk); while (!(vif.tvalid && vif.tready) || vif.rst);
+    idle();
+    if (verbose) $display("[%0d] feed: lone beat with tlast", mz_now());
+  endtask
+
   task run();
     idle();
     forever begin

@@ -123,6 +123,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_fire_order_behind_message.svh"
   `include "tests/mz_test_abort_long_follower.svh"
   `include "tests/mz_test_stop_queued_segments.svh"
+  `include "tests/mz_test_tick_lone_beat.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -517,6 +518,10 @@ package mz_tb_pkg;
       end
       "abort_long_follower": begin
         mz_test_abort_long_follower test = new(env);
+        return test;
+      end
+      "tick_lone_beat": begin
+        mz_test_tick_lone_beat test = new(env);
         return test;
       end
       default: return null;
