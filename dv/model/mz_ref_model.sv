@@ -344,6 +344,12 @@ class mz_ref_model;
   mz_value_history kill_answered[Sessions];
   // Reserved fires of each session not yet reported
   int pending_fires[Sessions];
+  // Spans in which CTRL.enable was 0, from the answer of the write that cleared it to the
+  // issue of the write that set it again; -1 while a span is open
+  longint disabled_from[$];
+  longint disabled_until[$];
+  // Resent segments that left whole, as RESENDS counts them
+  int resends_whole;
   // Outcomes and message starts against the guide, for the scoreboard
   string outcome_faults[$];
 
@@ -354,6 +360,8 @@ class mz_ref_model;
   localparam int AckSeenCycles = 8;
   // A kill whose write response comes 3 cycles before a beat ends the frame by that beat
   localparam int KillSeenCycles = 3;
+  // CTRL.enable = 0 holds ticks and frames from the third cycle after its write response, as a kill
+  localparam int EnableSeenCycles = 3;
   // On an idle engine a start is decided 11 cycles after the HOST_SEND's last beat, a hit is
   // seen by the start rule from the fourth cycle after its tick, and a fire's frame starts at
   // least 7 cycles after the fire is taken
@@ -452,6 +460,9 @@ class mz_ref_model;
     open_fires = 0;
     fire_wait_limit = 2000;
     deferred_fires = 0;
+    disabled_from.delete();
+    disabled_until.delete();
+    resends_whole = 0;
     fires_before_message = 0;
     messages_before_fire = 0;
   endfunction
@@ -480,6 +491,8 @@ class mz_ref_model;
       12'h008: begin
         enable   = data[0];
         kill_all = data[1];
+        if (data[0] && disabled_until.size() > 0 && disabled_until[$] < 0)
+          disabled_until[$] = mz_now();
       end
       12'h010: kill_mask[31:0] = data;
       12'h014: kill_mask[63:32] = data;
@@ -494,6 +507,10 @@ class mz_ref_model;
 
   // The write's response has come back
   function void register_done(logic [11:0] addr, logic [31:0] data);
+    if (addr == 12'h008 && !data[0] && !(disabled_until.size() > 0 && disabled_until[$] < 0)) begin
+      disabled_from.push_back(mz_now());
+      disabled_until.push_back(-1);
+    end
     foreach (kill_answered[i]) kill_answered[i].set(32'(kill_all || kill_mask[i]));
   endfunction
 
@@ -1691,6 +1708,7 @@ class mz_ref_model;
   function void resend_seen(int sid, logic [31:0] seq);
     mz_model_session session = sessions[sid];
     longint flight = longint'(session.snd_nxt - session.snd_una);
+    resends_whole++;
     if (session.in_recovery || seq != session.snd_una || session.dup_acks >= 3) return;
     session.ssthresh = max_of(flight / 2, 2 * longint'(session.mss));
     session.cwnd = session.mss;
@@ -1763,8 +1781,33 @@ class mz_ref_model;
     return distance != 0 && distance < 24'h800000;
   endfunction
 
+  // The cycle lies where CTRL.enable = 0 holds the engine
+  function bit disabled_at(longint cycle);
+    foreach (disabled_from[i])
+      if (cycle > disabled_from[i] + EnableSeenCycles &&
+          (disabled_until[i] < 0 || cycle <= disabled_until[i]))
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A frame on the wire started while CTRL.enable was 0
+  function void frame_seen(mz_frame frame);
+    if (disabled_at(frame.first_valid_cycle))
+      outcome_faults.push_back($sformatf(
+                               "frame of %0d bytes started at cycle %0d while CTRL.enable was 0",
+                               frame.size(),
+                               frame.first_valid_cycle
+                               ));
+  endfunction
+
   function void tick(mz_tick tick_item);
     int hits[$];
+    if (disabled_at(tick_item.last_beat_cycle))
+      outcome_faults.push_back($sformatf(
+                               "%s taken at cycle %0d while CTRL.enable was 0",
+                               tick_item.describe(),
+                               tick_item.last_beat_cycle
+                               ));
     foreach (triggers[i]) begin
       mz_model_trigger trigger = triggers[i];
       if (trigger.armed && trigger.fires > 0 && trigger.instr == tick_item.instr &&

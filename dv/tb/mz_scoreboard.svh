@@ -50,6 +50,7 @@ class mz_scoreboard;
   endfunction
 
   function void actual_frame(mz_frame frame);
+    model.frame_seen(frame);
     pending_frames.push_back(frame);
     flush();
   endfunction

@@ -124,6 +124,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_abort_long_follower.svh"
   `include "tests/mz_test_stop_queued_segments.svh"
   `include "tests/mz_test_tick_lone_beat.svh"
+  `include "tests/mz_test_enable_hold.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -522,6 +523,10 @@ package mz_tb_pkg;
       end
       "tick_lone_beat": begin
         mz_test_tick_lone_beat test = new(env);
+        return test;
+      end
+      "enable_hold": begin
+        mz_test_enable_hold test = new(env);
         return test;
       end
       default: return null;
