@@ -125,6 +125,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_stop_queued_segments.svh"
   `include "tests/mz_test_tick_lone_beat.svh"
   `include "tests/mz_test_enable_hold.svh"
+  `include "tests/mz_test_stat_resends.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -527,6 +528,10 @@ package mz_tb_pkg;
       end
       "enable_hold": begin
         mz_test_enable_hold test = new(env);
+        return test;
+      end
+      "stat_resends": begin
+        mz_test_stat_resends test = new(env);
         return test;
       end
       default: return null;
