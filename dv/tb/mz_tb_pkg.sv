@@ -126,6 +126,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tick_lone_beat.svh"
   `include "tests/mz_test_enable_hold.svh"
   `include "tests/mz_test_stat_resends.svh"
+  `include "tests/mz_test_formal_tls_templates.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -532,6 +533,10 @@ package mz_tb_pkg;
       end
       "stat_resends": begin
         mz_test_stat_resends test = new(env);
+        return test;
+      end
+      "formal_tls_templates": begin
+        mz_test_formal_tls_templates test = new(env);
         return test;
       end
       default: return null;
