@@ -127,6 +127,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_enable_hold.svh"
   `include "tests/mz_test_stat_resends.svh"
   `include "tests/mz_test_formal_tls_templates.svh"
+  `include "tests/mz_test_arm_after_reserve.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -537,6 +538,10 @@ package mz_tb_pkg;
       end
       "formal_tls_templates": begin
         mz_test_formal_tls_templates test = new(env);
+        return test;
+      end
+      "arm_after_reserve": begin
+        mz_test_arm_after_reserve test = new(env);
         return test;
       end
       default: return null;
