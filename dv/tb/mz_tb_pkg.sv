@@ -128,6 +128,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_stat_resends.svh"
   `include "tests/mz_test_formal_tls_templates.svh"
   `include "tests/mz_test_arm_after_reserve.svh"
+  `include "tests/mz_test_drain_lowest.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -542,6 +543,10 @@ package mz_tb_pkg;
       end
       "arm_after_reserve": begin
         mz_test_arm_after_reserve test = new(env);
+        return test;
+      end
+      "drain_lowest": begin
+        mz_test_drain_lowest test = new(env);
         return test;
       end
       default: return null;
