@@ -1784,9 +1784,9 @@ class mz_ref_model;
   // The cycle lies where CTRL.enable = 0 holds the engine
   function bit disabled_at(longint cycle);
     foreach (disabled_from[i])
-      if (cycle > disabled_from[i] + EnableSeenCycles &&
+    if (cycle > disabled_from[i] + EnableSeenCycles &&
           (disabled_until[i] < 0 || cycle <= disabled_until[i]))
-        return 1'b1;
+      return 1'b1;
     return 1'b0;
   endfunction
 

@@ -25,8 +25,9 @@ class mz_test_arm_after_reserve extends mz_top_test;
     mz_pkg::cmd_arm_w1_t w1 = '0;
     tag = env.host.take_tag();
     words = {
-      arm_word0(mz_pkg::OP_ARM, trg, Tmpl, instr, 1'b1, mz_pkg::COND_ANY, 1, mz_pkg::SPEC_HEADER,
-                tag),
+      arm_word0(
+          mz_pkg::OP_ARM, trg, Tmpl, instr, 1'b1, mz_pkg::COND_ANY, 1, mz_pkg::SPEC_HEADER, tag
+      ),
       w1
     };
   endfunction
@@ -40,7 +41,7 @@ class mz_test_arm_after_reserve extends mz_top_test;
     mz_tick others[$];
     logic [127:0] words[$];
     logic [15:0] tag;
-    logic [ 7:0] status;
+    logic [7:0] status;
     logic [63:0] detail;
     logic [15:0] expected_place;
     bit third_hit;
@@ -48,9 +49,10 @@ class mz_test_arm_after_reserve extends mz_top_test;
     // Two residents, bank 0 way 0 and bank 1 way 0
     arm_ok(first, Tmpl, instr, 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
     arm_ok(first + 1, Tmpl, instr, 64'd0, 1, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
-    check(!env.model.triggers[first].in_cam && env.model.triggers[first].bank == 0 &&
+    check(
+        !env.model.triggers[first].in_cam && env.model.triggers[first].bank == 0 &&
               !env.model.triggers[first+1].in_cam && env.model.triggers[first+1].bank == 1,
-          "the two residents sit in bank 0 and bank 1");
+        "the two residents sit in bank 0 and bank 1");
     env.wait_cycles(100);
     arm_words(third, instr, words, tag);
 
@@ -117,7 +119,7 @@ class mz_test_arm_after_reserve extends mz_top_test;
     open_session(cfg);
     load_order(Tmpl, Sid, 80);
     env.model.place_settled = 1'b1;
-    after_tick  = 0;
+    after_tick = 0;
     before_tick = 0;
     for (int lead = FirstLead; lead >= LastLead; lead -= LeadStep) begin
       trial(index, lead);

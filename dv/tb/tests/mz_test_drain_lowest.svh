@@ -47,8 +47,13 @@ class mz_test_drain_lowest extends mz_top_test;
       arm(next_trg, Tmpl, Instr, 1'b0, mz_pkg::COND_EQ, 64'd0, 1, mz_pkg::SPEC_HEADER, tag);
       expected_place = env.model.place_code(next_trg);
       done_status(tag, status, detail);
-      progress($sformatf("trial %0d: way %0d freed, ARM placed at 0x%04x, expected 0x%04x", trial,
-                         way, detail[15:0], expected_place));
+      progress($sformatf(
+               "trial %0d: way %0d freed, ARM placed at 0x%04x, expected 0x%04x",
+               trial,
+               way,
+               detail[15:0],
+               expected_place
+               ));
       check(status == 8'h00 && detail[15:0] == expected_place, $sformatf(
             "ARM after the drain placed at 0x%04x with status 0x%02x, expected 0x%04x",
             detail[15:0],

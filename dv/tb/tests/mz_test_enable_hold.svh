@@ -39,10 +39,14 @@ class mz_test_enable_hold extends mz_top_test;
       end
     join_none
     env.wait_cycles(HeldCycles);
-    watching = 1'b0;
+    watching   = 1'b0;
     held_until = mz_now();
-    progress($sformatf("tick offered for %0d cycles: %0d beats taken, %0d frame beats valid",
-                       HeldCycles, taken, frame_beats));
+    progress($sformatf(
+             "tick offered for %0d cycles: %0d beats taken, %0d frame beats valid",
+             HeldCycles,
+             taken,
+             frame_beats
+             ));
     check(taken == 0, $sformatf(
           "s_axis_tick_tready stays low while CTRL.enable is 0, %0d beats taken", taken));
     check(frame_beats == 0 && env.mac_tx.history.size() == frames_before, $sformatf(
@@ -53,9 +57,10 @@ class mz_test_enable_hold extends mz_top_test;
     progress("CTRL.enable set");
     write_reg(12'h008, 32'h1);
     wait_events(mz_pkg::EVT_FIRED, 1, 2000);
-    check(hit.last_beat_cycle >= held_until, $sformatf(
-          "tick taken at cycle %0d, after the hold that ended at %0d", hit.last_beat_cycle,
-          held_until));
+    check(
+        hit.last_beat_cycle >= held_until, $sformatf(
+        "tick taken at cycle %0d, after the hold that ended at %0d", hit.last_beat_cycle, held_until
+        ));
     drain();
     check(frames_of(Trg) == 1, $sformatf("1 fire frame, saw %0d", frames_of(Trg)));
     check_capture();

@@ -44,8 +44,8 @@ class mz_test_formal_tls_templates extends mz_top_test;
       progress($sformatf("template %0d: tick to wire %0d cycles", tmpl, latency));
       check(fires_of(tmpl) == 1, $sformatf("trigger %0d fired once, saw %0d", tmpl, fires_of(tmpl)
             ));
-      check(refusals_of(tmpl) == 0, $sformatf("trigger %0d refused %0d times", tmpl, refusals_of(
-            tmpl)));
+      check(refusals_of(tmpl) == 0, $sformatf(
+            "trigger %0d refused %0d times", tmpl, refusals_of(tmpl)));
       check(latency >= 0 && latency <= TickToWireLimit, $sformatf(
             "template %0d: tick to wire %0d cycles, limit %0d", tmpl, latency, TickToWireLimit));
       env.wait_cycles(200);

@@ -43,13 +43,17 @@ class mz_test_stat_resends extends mz_recovery_test;
 
     // Compare the counters with the resends the model saw
     read_stat(RegResends, resends);
-    progress($sformatf("RESENDS moved by %0d, model resends %0d", resends - resends_before,
-                       env.model.resends_whole));
+    progress(
+        $sformatf(
+        "RESENDS moved by %0d, model resends %0d", resends - resends_before, env.model.resends_whole
+        ));
     check(env.model.resends_whole == 1, $sformatf(
           "the timeout resent the segment once, saw %0d", env.model.resends_whole));
     check(resends - resends_before == env.model.resends_whole, $sformatf(
-          "RESENDS moved by %0d, %0d resent segments left whole", resends - resends_before,
-          env.model.resends_whole));
+          "RESENDS moved by %0d, %0d resent segments left whole",
+          resends - resends_before,
+          env.model.resends_whole
+          ));
     check_capture();
   endtask
 endclass

@@ -44,8 +44,8 @@ class mz_test_tick_lone_beat extends mz_top_test;
     check(count_events(mz_pkg::EVT_REFUSED) == 0, $sformatf(
           "no fire refused, saw %0d", count_events(mz_pkg::EVT_REFUSED)));
     drain();
-    check(frames_of(Trg) == 3, $sformatf("3 fire frames of trigger %0d, saw %0d", Trg, frames_of(
-          Trg)));
+    check(frames_of(Trg) == 3, $sformatf(
+          "3 fire frames of trigger %0d, saw %0d", Trg, frames_of(Trg)));
     check_capture();
   endtask
 endclass
