@@ -129,6 +129,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_formal_tls_templates.svh"
   `include "tests/mz_test_arm_after_reserve.svh"
   `include "tests/mz_test_drain_lowest.svh"
+  `include "tests/mz_test_tls_short_fire.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -547,6 +548,10 @@ package mz_tb_pkg;
       end
       "drain_lowest": begin
         mz_test_drain_lowest test = new(env);
+        return test;
+      end
+      "tls_short_fire": begin
+        mz_test_tls_short_fire test = new(env);
         return test;
       end
       default: return null;
