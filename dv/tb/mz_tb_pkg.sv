@@ -130,6 +130,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_arm_after_reserve.svh"
   `include "tests/mz_test_drain_lowest.svh"
   `include "tests/mz_test_tls_short_fire.svh"
+  `include "tests/mz_test_fire_behind_frame.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -552,6 +553,10 @@ package mz_tb_pkg;
       end
       "tls_short_fire": begin
         mz_test_tls_short_fire test = new(env);
+        return test;
+      end
+      "fire_behind_frame": begin
+        mz_test_fire_behind_frame test = new(env);
         return test;
       end
       default: return null;
