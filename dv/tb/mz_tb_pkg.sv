@@ -131,6 +131,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_drain_lowest.svh"
   `include "tests/mz_test_tls_short_fire.svh"
   `include "tests/mz_test_fire_behind_frame.svh"
+  `include "tests/mz_test_formal_fire_behind_frame.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -557,6 +558,10 @@ package mz_tb_pkg;
       end
       "fire_behind_frame": begin
         mz_test_fire_behind_frame test = new(env);
+        return test;
+      end
+      "formal_fire_behind_frame": begin
+        mz_test_formal_fire_behind_frame test = new(env);
         return test;
       end
       default: return null;
