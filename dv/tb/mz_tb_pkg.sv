@@ -132,6 +132,13 @@ package mz_tb_pkg;
   `include "tests/mz_test_tls_short_fire.svh"
   `include "tests/mz_test_fire_behind_frame.svh"
   `include "tests/mz_test_formal_fire_behind_frame.svh"
+  `include "tests/mz_wire_test.svh"
+  `include "tests/mz_test_checker_legal.svh"
+  `include "tests/mz_test_tmr_queues.svh"
+  `include "tests/mz_test_hit_order_sessions.svh"
+  `include "tests/mz_test_fire_behind_message.svh"
+  `include "tests/mz_test_fire_pool_sessions.svh"
+  `include "tests/mz_test_handback_ring.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -562,6 +569,30 @@ package mz_tb_pkg;
       end
       "formal_fire_behind_frame": begin
         mz_test_formal_fire_behind_frame test = new(env);
+        return test;
+      end
+      "checker_legal": begin
+        mz_test_checker_legal test = new(env);
+        return test;
+      end
+      "tmr_queues": begin
+        mz_test_tmr_queues test = new(env);
+        return test;
+      end
+      "hit_order_sessions": begin
+        mz_test_hit_order_sessions test = new(env);
+        return test;
+      end
+      "fire_behind_message": begin
+        mz_test_fire_behind_message test = new(env);
+        return test;
+      end
+      "fire_pool_sessions": begin
+        mz_test_fire_pool_sessions test = new(env);
+        return test;
+      end
+      "handback_ring": begin
+        mz_test_handback_ring test = new(env);
         return test;
       end
       default: return null;
