@@ -199,6 +199,16 @@ module mz_rtx_rd
   logic [TrackW-1:0] track_rdata;
   logic [LineAddrW-1:0] r_line;
 
+  // Add a length to a sequence number by carry select, because a 32-bit ripple
+  // add behind the slot pick leaves no slack
+  function automatic seq_t end_of(seq_t seq, logic [15:0] len);
+    logic [16:0] lower;
+    logic [15:0] upper_carry;
+    lower = 17'(seq[15:0]) + 17'(len);
+    upper_carry = seq[31:16] + 16'd1;
+    return {lower[16] ? upper_carry : seq[31:16], lower[15:0]};
+  endfunction
+
   // The session's points are registered before the compare, so the first
   // cycle of a wait still shows the previous session and is skipped
   always_ff @(posedge clk) begin
@@ -208,12 +218,22 @@ module mz_rtx_rd
     cur_fresh <= aq_pop;
   end
 
-  assign wt_gap = cur_wt - cur_end;
+  assign wt_gap  = cur_wt - cur_end;
   assign ack_gap = cur_acked - cur_end;
   // A segment acknowledged while its read waits is dropped, because its ring
   // bytes may already hold newer data. So is the segment of a stopped session,
   // whose failed write would otherwise hold the read and the handback forever.
   assign rd_drop = (rd_state == RD_WAIT_WT) && !cur_fresh && (!ack_gap[SeqW-1] || cur_stop);
+  // Step the offset by carry select, because a 40-bit ripple add leaves the
+  // cursor short of slack
+  logic [16:0] off_low;
+  logic [DdrAddrW-17:0] off_high_carry;
+  logic [DdrAddrW-1:0] off_next;
+
+  assign off_low = 17'(cur_off[15:0]) + 17'(take_q);
+  assign off_high_carry = cur_off[DdrAddrW-1:16] + 1'b1;
+  assign off_next = {off_low[16] ? off_high_carry : cur_off[DdrAddrW-1:16], off_low[15:0]};
+
   assign to_page = 13'd4096 - {1'b0, cur_off[11:0]};
   assign page_short = {3'b000, to_page} < cur_left;
   assign take_bytes = page_short ? {3'b000, to_page} : cur_left;
@@ -270,14 +290,14 @@ module mz_rtx_rd
       cur_mask <= ring_mask[slot_sid[aq_slot]];
       cur_off  <= DdrAddrW'(slot_seq[aq_slot]) & ring_mask[slot_sid[aq_slot]];
       cur_left <= slot_len[aq_slot];
-      cur_end  <= slot_seq[aq_slot] + SeqW'(slot_len[aq_slot]);
+      cur_end  <= end_of(slot_seq[aq_slot], slot_len[aq_slot]);
       cur_line <= '0;
     end else if (rd_state == RD_BURST) begin
       araddr <= cur_base | {cur_off[DdrAddrW-1:4], 4'h0};
       arlen  <= page_short ? page_arlen : left_arlen;
       take_q <= take_bytes;
     end else if (ar_fire) begin
-      cur_off  <= (cur_off + DdrAddrW'(take_q)) & cur_mask;
+      cur_off  <= off_next & cur_mask;
       cur_left <= cur_left - take_q;
       cur_line <= cur_line + LineAddrW'(arlen) + 1'b1;
     end

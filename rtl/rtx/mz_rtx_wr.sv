@@ -102,7 +102,15 @@ module mz_rtx_wr
   // page end has 256 - seg_off[11:4] lines, so its length needs no adder.
   assign last_line = 8'((17'(seg_off[3:0]) + 17'(seg_left) - 17'd1) >> 4);
   assign burst_len = ({3'b000, to_page} < seg_left) ? ~seg_off[11:4] : last_line;
-  assign next_off = (seg_off + DdrAddrW'(take_q)) & seg_mask;
+  // Step the offset by carry select, because a 40-bit ripple add leaves the
+  // cursor short of slack
+  logic [16:0] off_low;
+  logic [DdrAddrW-17:0] off_high_carry;
+
+  assign off_low = 17'(seg_off[15:0]) + 17'(take_q);
+  assign off_high_carry = seg_off[DdrAddrW-1:16] + 1'b1;
+  assign next_off = {off_low[16] ? off_high_carry : seg_off[DdrAddrW-1:16], off_low[15:0]} &
+      seg_mask;
   assign burst_end = seg_seq + SeqW'(take_q);
 
   assign hdr_ready = (plan_state == PLAN_IDLE);
