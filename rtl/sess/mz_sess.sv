@@ -186,6 +186,7 @@ module mz_sess
   logic stat_fired;
   logic stat_refused;
   logic host_seg_committed;
+  logic resend_committed;
 
   // Timer requests split by kind
   logic tmr_hb_valid;
@@ -299,6 +300,10 @@ module mz_sess
       .msg_open(msg_open),
       .msg_sent_bytes(msg_sent_bytes),
       .flight_busy(flight_busy | pipe_busy),
+      .ring_resp_valid(ring_stat.resp_valid),
+      .ring_resp_sid(ring_stat.resp_sid),
+      .ring_resp_low(ring_stat.resp_low),
+      .ring_rd_busy(ring_stat.rd_busy),
       .com_nxt(com_nxt),
       .com_rec(com_rec),
       .mode(mode),
@@ -569,7 +574,8 @@ module mz_sess
       .fdone(fdone),
       .ctr(ctr),
       .txcommit(txcommit),
-      .host_seg_committed(host_seg_committed)
+      .host_seg_committed(host_seg_committed),
+      .resend_committed(resend_committed)
   );
 
   // Refusals from the check stage go ahead of those from the pool
@@ -761,6 +767,7 @@ module mz_sess
     stat.inc[int'(STAT_FIRES)] = stat_fired;
     stat.inc[int'(STAT_REFUSALS)] = stat_refused;
     stat.inc[int'(STAT_HOST_SEGS)] = host_seg_committed;
+    stat.inc[int'(STAT_RESENDS)] = resend_committed;
   end
   assign stat.ddr_error = 1'b0;
   assign stat.rx_drop   = 1'b0;
