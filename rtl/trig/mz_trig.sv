@@ -20,6 +20,8 @@ module mz_trig
 );
   // Tick intake
   logic beat1_expected;
+  logic ticks_enabled;
+  logic beat0_accept;
   logic beat0_take;
   logic beat1_take;
   tick_beat0_t beat0_in;
@@ -157,14 +159,27 @@ module mz_trig
   assign beat0_in = tick_beat0_t'(tick.tdata);
   assign slot_room = (32'(slots_used) + 32'(compare_valid) + 32'(compare_pending) + 32'(read_tick)) <
       HitSlots;
-  assign tick.tready = beat1_expected || (init_sweep_done && slot_room);
-  assign beat0_take = tick.tvalid && tick.tready && !beat1_expected;
+  assign tick.tready = beat1_expected || (init_sweep_done && ticks_enabled && slot_room);
+  assign beat0_accept = tick.tvalid && tick.tready && !beat1_expected;
   assign beat1_take = tick.tvalid && tick.tready && beat1_expected;
-  assign init_done = init_sweep_done;
+
+  // Drop a beat 0 that carries tlast. A beat 1 is taken whatever its tlast.
+  assign beat0_take = beat0_accept && !tick.tlast;
+
+  // Hold new ticks while CTRL.enable is 0. A tick whose beat 0 is in still
+  // takes its beat 1, so the lookup never waits on a half tick.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ticks_enabled <= 1'b0;
+    end else begin
+      ticks_enabled <= cfg.enable;
+    end
+  end
+  assign init_done  = init_sweep_done;
 
   // Updates read in any cycle in which no tick reads, and enter the tick
   // order only where the tick ahead also has its beat 1
-  assign read_slot = !beat0_take;
+  assign read_slot  = !beat0_take;
   assign enter_slot = !read_tick && (!beat1_expected || beat1_take);
 
   // Register the rows to read next, a beat 0 ahead of an update. The table
