@@ -119,10 +119,12 @@ module mz_trig
 
   // Retirement and use
   logic retire_push;
+  logic retire_push_q;
+  retire_t retire_in;
+  retire_t retire_out;
   logic retire_pop;
   logic retire_empty;
   logic retire_full;
-  trg_t retire_trg;
   logic [$clog2(RetireDepth+1)-1:0] retire_count;
   logic use_room;
   trg_t query_trg;
@@ -494,7 +496,8 @@ module mz_trig
   end
 
   assign out_take = out_valid && hit.ready;
-  assign out_room = use_room && (32'(retire_count) + 2 <= RetireDepth);
+  // The push is registered, so one more place is kept for it
+  assign out_room = use_room && (32'(retire_count) + 3 <= RetireDepth);
 
   // Fields this unit has no use for
   assign unused_fields = ^{out_rec.stamp, beat0_q.reserved, beat0_q.reserved_b, install_head[95:0]};
@@ -513,20 +516,36 @@ module mz_trig
   assign hit.refuse = refuse;
   assign hit.reason = refuse ? reason : RSN_PEER_WINDOW;
 
-  // Free entries after their last fire or a stale hit. An entry with no fires
-  // left matches nothing, so it keeps its place until its last hit leaves.
+  // Retire a trigger after its last fire or a stale hit. The table has freed
+  // the place of a last fire already, so the record carries the template and
+  // session that the place may no longer hold.
   assign retire_push = out_take && (out_rec.last_fire || (refuse && reason == RSN_SESSION));
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      retire_push_q <= 1'b0;
+    end else begin
+      retire_push_q <= retire_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_in.trg  <= out_rec.trg;
+    retire_in.tmpl <= out_rec.tmpl;
+    retire_in.sid  <= out_rec.sid;
+    retire_in.gen  <= out_rec.gen;
+  end
+
   mz_fifo #(
-      .Width(TrgW),
+      .Width($bits(retire_t)),
       .Depth(RetireDepth)
   ) u_retire (
       .clk  (clk),
       .rst  (rst),
-      .push (retire_push),
-      .wdata(out_rec.trg),
+      .push (retire_push_q),
+      .wdata(retire_in),
       .pop  (retire_pop),
-      .rdata(retire_trg),
+      .rdata(retire_out),
       .empty(retire_empty),
       .full (retire_full),
       .count(retire_count)
@@ -624,11 +643,12 @@ module mz_trig
       .done_status(done.status),
       .done_detail(done.detail),
       .retire_valid(!retire_empty),
-      .retire_trg(retire_trg),
+      .retire_rec(retire_out),
       .retire_pop(retire_pop),
       .read_slot(read_slot),
       .enter_slot(enter_slot),
       .rsv_now(rsv_now),
+      .gone_now(hit_vec & last_fire),
       .rsv_recent(rsv_recent),
       .free_ways(free_ways),
       .cam_entry(cam_entry),

@@ -319,7 +319,7 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .use_free(u_use.insert_onehot != '0),
     .select_fire(select_fire),
     .beat1_held(beat1_held),
-    .retire_push(retire_push),
+    .retire_push(retire_push_q),
     .retire_full(retire_full),
     .hit_first(hit.tick_first),
     .hit_last(hit.tick_last),

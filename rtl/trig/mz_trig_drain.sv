@@ -6,10 +6,14 @@ module mz_trig_drain
 (
     input logic clk,
     input logic rst,
-    input logic idle,
     input logic [1:0] place_en,
     input loc_t [1:0] place_loc,
     input entry_t [1:0] place_entry,
+    input logic vacate_en,
+    input logic vacate_bank,
+    input logic [BucketW-1:0] vacate_bucket,
+    input logic [Banks-1:0] freed_en,
+    input logic [Banks-1:0][BucketW-1:0] freed_bucket,
     input logic [CfgCamEntries-1:0] cam_valid,
     input logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways,
     output logic [CamW-1:0] drain_ptr,
@@ -18,10 +22,15 @@ module mz_trig_drain
     output logic drain_go
 );
   logic [CfgCamEntries-1:0][Banks-1:0][BucketW-1:0] cam_bucket;
-  logic [Banks-1:0][BucketW-1:0] drain_here;
-  logic [CfgCamEntries-1:0] drain_next_hot;
-  logic [Banks-1:0][BucketW-1:0] drain_ahead;
+  logic [CfgCamEntries-1:0] can_move;
+  logic [CfgCamEntries-1:0] pick_hot;
+  logic [CamW-1:0] pick_index;
+  logic [Banks-1:0][BucketW-1:0] pick_bucket;
+  logic vacated;
+  logic vacated_bank;
+  logic [BucketW-1:0] vacated_bucket;
   logic drain_valid;
+  logic fits;
 
   // Keep the two buckets of every CAM entry, hashed as it is placed
   always_ff @(posedge clk) begin
@@ -34,36 +43,79 @@ module mz_trig_drain
     end
   end
 
-  // Look for a CAM entry that fits a bucket again. The pointer has a one-hot
-  // copy, and the buckets of the entry it points at are held in a register,
-  // loaded with those of the next entry as the pointer moves on. A place
-  // commits two states before the scan resumes, so the register has reloaded.
-  assign drain_next_hot = {drain_hot[CfgCamEntries-2:0], drain_hot[CfgCamEntries-1]};
-
-  always_comb begin
-    drain_here  = '0;
-    drain_ahead = '0;
-    drain_valid = 1'b0;
-    for (int c = 0; c < CfgCamEntries; c++) begin
-      drain_here  = drain_here | (drain_hot[c] ? cam_bucket[c] : '0);
-      drain_ahead = drain_ahead | (drain_next_hot[c] ? cam_bucket[c] : '0);
-      drain_valid = drain_valid | (drain_hot[c] && cam_valid[c]);
+  // Register a vacated bank way
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      vacated <= 1'b0;
+    end else begin
+      vacated <= vacate_en;
     end
-    drain_go = drain_valid && ((free_ways[0][drain_bucket[0]] != '0) ||
-        (free_ways[1][drain_bucket[1]] != '0));
+    vacated_bank   <= vacate_bank;
+    vacated_bucket <= vacate_bucket;
   end
 
+  // Check the entry picked last cycle against the free ways of its buckets
+  always_comb begin
+    drain_valid = (drain_hot & cam_valid) != '0;
+    fits = (free_ways[0][drain_bucket[0]] != '0) || (free_ways[1][drain_bucket[1]] != '0);
+    drain_go = drain_valid && fits;
+  end
+
+  // Mark the entries that may fit again. A way that frees sets the mark of
+  // every entry with that bucket, and a failed check clears it. The marks
+  // are set a cycle after the free ways change, so a check made on the old
+  // free ways is always overruled.
   always_ff @(posedge clk) begin
-    drain_bucket <= (idle && !drain_go) ? drain_ahead : drain_here;
+    if (rst) begin
+      can_move <= '0;
+    end else begin
+      for (int c = 0; c < CfgCamEntries; c++) begin
+        if (drain_hot[c] && drain_valid && !fits) begin
+          can_move[c] <= 1'b0;
+        end
+        for (int b = 0; b < Banks; b++) begin
+          if (freed_en[b] && cam_bucket[c][b] == freed_bucket[b]) begin
+            can_move[c] <= 1'b1;
+          end
+        end
+        if (vacated && cam_bucket[c][vacated_bank] == vacated_bucket) begin
+          can_move[c] <= 1'b1;
+        end
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (place_en[p] && place_loc[p].cam) begin
+          can_move[place_loc[p].cam_index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pick the lowest marked entry
+  always_comb begin
+    logic [CfgCamEntries-1:0] marked;
+    marked = can_move & cam_valid;
+    pick_hot = '0;
+    pick_index = '0;
+    for (int c = CfgCamEntries - 1; c >= 0; c--) begin
+      if (marked[c]) begin
+        pick_hot = '0;
+        pick_hot[c] = 1'b1;
+        pick_index = CamW'(c);
+      end
+    end
+    pick_bucket = '0;
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      pick_bucket = pick_bucket | (pick_hot[c] ? cam_bucket[c] : '0);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      drain_ptr <= '0;
-      drain_hot <= CfgCamEntries'(1);
-    end else if (idle && !drain_go) begin
-      drain_ptr <= (drain_ptr == CamW'(CfgCamEntries - 1)) ? '0 : drain_ptr + 1'b1;
-      drain_hot <= drain_next_hot;
+      drain_hot <= '0;
+    end else begin
+      drain_hot <= pick_hot;
     end
+    drain_ptr <= pick_index;
+    drain_bucket <= pick_bucket;
   end
 endmodule

@@ -78,6 +78,14 @@ package mz_trig_pkg;
     logic last_fire;
   } hit_rec_t;
 
+  // Trigger to retire, with the template and session of its last hit
+  typedef struct packed {
+    trg_t  trg;
+    tmpl_t tmpl;
+    sid_t  sid;
+    gen_t  gen;
+  } retire_t;
+
   // Reservations of one select stage, as the fires each hit leaves
   typedef struct packed {
     logic valid;

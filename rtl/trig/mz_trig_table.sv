@@ -131,11 +131,16 @@ module mz_trig_table
     end
   end
 
-  // Track free ways
+  // Track free ways. A way whose last fire a tick reserved is free at once.
   always_ff @(posedge clk) begin
     if (rst) begin
       free_ways <= '1;
     end else begin
+      for (int i = 0; i < BankCands; i++) begin
+        if (wb_en[i] && wb_entry[i].fires == '0) begin
+          free_ways[i/CfgWays][wb_bucket[i/CfgWays]][i%CfgWays] <= 1'b1;
+        end
+      end
       if (vacate_en && !vacate_loc.cam) begin
         free_ways[vacate_loc.bank][vacate_loc.bucket][vacate_loc.way] <= 1'b1;
       end
@@ -158,6 +163,13 @@ module mz_trig_table
       for (int p = 0; p < 2; p++) begin
         if (place_en[p] && place_loc[p].cam) begin
           cam_valid[place_loc[p].cam_index] <= 1'b1;
+        end
+      end
+
+      // A reservation of the same cycle lands on top of a place
+      for (int c = 0; c < CfgCamEntries; c++) begin
+        if (cam_fires_en[c] && cam_fires[c] == '0) begin
+          cam_valid[c] <= 1'b0;
         end
       end
     end

@@ -14,6 +14,7 @@ module mz_trig_target
     input logic own_bank,
     input logic [BucketW-1:0] own_bucket,
     input logic [WayW-1:0] own_way,
+    output logic [Banks-1:0][BucketW-1:0] bucket,
     output logic pick_found,
     output loc_t pick_loc
 );
@@ -21,6 +22,8 @@ module mz_trig_target
   loc_t place_pick;
   logic [Banks-1:0][BucketW-1:0] place_bucket;
   logic [Banks-1:0][CfgWays-1:0] place_free;
+
+  assign bucket = place_bucket;
 
   // Hash the entry to place ahead of the decision: the command's instrument
   // as it is checked, or the drained entry's stored buckets while idle

@@ -21,9 +21,9 @@ module mz_trig_upd
     output logic [63:0] done_detail,
 
     // Entries to free after their last or stale hit
-    input  logic retire_valid,
-    input  trg_t retire_trg,
-    output logic retire_pop,
+    input  logic    retire_valid,
+    input  retire_t retire_rec,
+    output logic    retire_pop,
 
     // Cycles free for an update: a read, and an entry into the tick order
     input logic read_slot,
@@ -33,6 +33,9 @@ module mz_trig_upd
     // write-back the row read cannot see yet
     input reserve_t rsv_now,
     input reserve_t rsv_recent,
+
+    // Hits of the select stage that took the last fire of their entry
+    input logic [Cands-1:0] gone_now,
 
     // Table
     input logic [Banks-1:0][CfgBankBuckets-1:0][CfgWays-1:0] free_ways,
@@ -155,6 +158,22 @@ module mz_trig_upd
   logic snoop_on;
   logic committed;
   logic map2_en;
+  logic left_now;
+  logic trigger_left;
+  (* keep *) trg_t check_trg;
+  logic trg_match;
+  tmpl_t retire_tmpl;
+  sid_t retire_sid;
+  gen_t retire_gen;
+  logic [Banks-1:0][BucketW-1:0] place_bucket;
+  logic [Banks-1:0] bank_gone;
+  logic bucket_gone;
+  logic cam_gone;
+  logic late_bucket;
+  logic late_cam;
+  logic late_place;
+  logic [Banks-1:0] freed_en;
+  logic [Banks-1:0][BucketW-1:0] freed_bucket;
   logic [TrgIdxW-1:0] map2_trg;
   locmap_t map2_data;
   locmap_t map1_data;
@@ -251,6 +270,19 @@ module mz_trig_upd
     return result;
   endfunction
 
+  // The trigger has left the table once its last fire is reserved, and its
+  // place may hold another trigger since. The ID is compared as the entry is
+  // fetched, against a copy of its own, because the ID register also drives
+  // the wide fire count compares.
+  always_ff @(posedge clk) begin
+    check_trg <= trg;
+    if (fetching && !rows_new) begin
+      trg_match <= fetched.trg == check_trg;
+    end
+  end
+
+  assign left_now = !trg_match || current.fires == '0;
+
   assign old_cam = old_loc.cam;
   assign old_bank = old_loc.bank;
   assign old_bucket = old_loc.bucket;
@@ -287,9 +319,43 @@ module mz_trig_upd
       .own_bank(old_loc.bank),
       .own_bucket(old_loc.bucket),
       .own_way(old_loc.way),
+      .bucket(place_bucket),
       .pick_found(pick_found),
       .pick_loc(pick_loc)
   );
+
+  // Find the places that a tick ahead frees with their last fire after the
+  // pick above has read the free ways
+  always_comb begin
+    bucket_gone = 1'b0;
+    for (int b = 0; b < Banks; b++) begin
+      bank_gone[b] = rsv_now.valid && (gone_now[b*CfgWays+:CfgWays] != '0);
+      bucket_gone  = bucket_gone || (bank_gone[b] && rsv_now.bucket[b] == place_bucket[b]);
+    end
+    cam_gone = rsv_now.valid && (gone_now[Cands-1:BankCands] != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == E_IDLE || (state == E_SNOOP && late_place)) begin
+      late_bucket <= 1'b0;
+      late_cam <= 1'b0;
+    end else begin
+      late_bucket <= late_bucket || bucket_gone;
+      late_cam <= late_cam || cam_gone;
+    end
+  end
+
+  assign late_place = late_bucket || bucket_gone || ((late_cam || cam_gone) && commit_loc[0].cam);
+
+  // Tell the drain which bank rows the write-back frees
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      freed_en <= '0;
+    end else begin
+      freed_en <= bank_gone;
+    end
+    freed_bucket <= rsv_now.bucket;
+  end
 
   // Location map
   mz_trig_map u_map (
@@ -307,10 +373,14 @@ module mz_trig_upd
   mz_trig_drain u_drain (
       .clk(clk),
       .rst(rst),
-      .idle(state == E_IDLE),
       .place_en(place_en),
       .place_loc(place_loc),
       .place_entry(place_entry),
+      .vacate_en(vacate_en && !vacate_loc.cam),
+      .vacate_bank(vacate_loc.bank),
+      .vacate_bucket(vacate_loc.bucket),
+      .freed_en(freed_en),
+      .freed_bucket(freed_bucket),
       .cam_valid(cam_valid),
       .free_ways(free_ways),
       .drain_ptr(drain_ptr),
@@ -377,13 +447,13 @@ module mz_trig_upd
         if (commit_ok) begin
           place_en = commit_place;
           vacate_en = commit_vacate;
-          map_we = kind != K_DRAIN || commit_place[0];
+          map_we = (kind != K_DRAIN || commit_place[0]) && !trigger_left;
           if (kind == K_DRAIN) begin
             map_waddr = TrgIdxW'(commit_entry[0].trg);
           end
           arm_inc  = kind inside {K_ARM, K_MODIFY};
           alloc_en = kind inside {K_ARM, K_MODIFY};
-          free_en  = kind inside {K_MODIFY, K_DISARM, K_RETIRE};
+          free_en  = kind inside {K_MODIFY, K_DISARM, K_RETIRE} && !trigger_left;
         end
       end
       E_MAP2: begin
@@ -458,9 +528,13 @@ module mz_trig_upd
         commit_snoop <= 1'b0;
         committed <= 1'b0;
         map2_en <= 1'b0;
+        trigger_left <= 1'b0;
         if (retire_valid) begin
-          kind  <= K_RETIRE;
-          trg   <= retire_trg;
+          kind <= K_RETIRE;
+          trg <= retire_rec.trg;
+          retire_tmpl <= retire_rec.tmpl;
+          retire_sid <= retire_rec.sid;
+          retire_gen <= retire_rec.gen;
           state <= E_LOOKUP;
         end else if (held) begin
           held  <= 1'b0;
@@ -560,8 +634,9 @@ module mz_trig_upd
             end
           end
           default: begin
-            if (map_rd.valid && (query_pending || retire_valid)) begin
-              // Let a pending retirement of this ID go first
+            if ((map_rd.valid || kind == K_ARM) && (query_pending || retire_valid)) begin
+              // Let a pending retirement of this ID go first, also one of an
+              // earlier trigger of the ID that a DISARM has taken out
               held  <= 1'b1;
               state <= E_IDLE;
             end else if (kind == K_MODIFY && !map_rd.valid) begin
@@ -603,21 +678,26 @@ module mz_trig_upd
         state <= E_ENTER;
         unique case (kind)
           K_RETIRE: begin
-            old_tmpl <= current.tmpl;
-            old_sid  <= current.sid;
-            old_gen  <= current.gen;
-            if (current.fires == '0 || !active[SessIdxW'(current.sid)] || current.gen != cur_gen[SessIdxW'(current.sid)]) begin
-              commit_vacate <= 1'b1;
-              map1_data <= '0;
-            end else begin
+            // Take the template and session from the record where the place
+            // holds another trigger already
+            old_tmpl  <= trg_match ? current.tmpl : retire_tmpl;
+            old_sid   <= trg_match ? current.sid : retire_sid;
+            old_gen   <= trg_match ? current.gen : retire_gen;
+            map1_data <= '0;
+            if (!left_now && active[SessIdxW'(current.sid)] &&
+                current.gen == cur_gen[SessIdxW'(current.sid)]) begin
               state <= E_IDLE;
             end
+            commit_vacate <= !left_now;
           end
           K_DISARM: begin
+            // A trigger that has left with its last fire keeps its map entry
+            // and counts, which the retirement of that fire frees
             old_tmpl <= current.tmpl;
             old_sid <= current.sid;
             old_gen <= current.gen;
-            commit_vacate <= 1'b1;
+            commit_vacate <= !left_now;
+            trigger_left <= left_now;
             map1_data <= '0;
           end
           K_DRAIN: begin
@@ -635,7 +715,7 @@ module mz_trig_upd
             end
           end
           K_MODIFY: begin
-            if (!rows_new && current.fires == '0) begin
+            if (!rows_new && left_now) begin
               // A tick ahead reserved the last fire, so the trigger has left
               done_status <= ST_NO_TRIGGER;
               state <= E_DONE;
@@ -778,11 +858,24 @@ module mz_trig_upd
 
       // Take the reservations of the last tick ahead. A MODIFY whose
       // trigger has lost its last fire to them changes nothing.
+      // A place whose way a tick ahead freed after the pick is made again,
+      // and a drain move is dropped and picked again later.
       E_SNOOP: begin
-        commit_ok <= !(kind == K_MODIFY && reserved_old(
-            current, old_hot, old_cam, old_bank, old_bucket, rsv_now
-        ).fires == '0);
-        state <= E_SHOW;
+        if ((kind == K_ARM || moving) && late_place) begin
+          commit_ok <= 1'b0;
+          commit_place <= '0;
+          commit_vacate <= 1'b0;
+          commit_snoop <= 1'b0;
+          map2_en <= 1'b0;
+          moving <= 1'b0;
+          rows_new <= kind == K_ARM;
+          state <= E_READ;
+        end else begin
+          commit_ok <= !(kind inside {K_MODIFY, K_DRAIN} && reserved_old(
+              current, old_hot, old_cam, old_bank, old_bucket, rsv_now
+          ).fires == '0) && !(kind == K_DRAIN && late_place);
+          state <= E_SHOW;
+        end
       end
 
       E_SHOW: begin
@@ -809,7 +902,7 @@ module mz_trig_upd
       E_MAP2: begin
         if (kind == K_DISARM) begin
           done_detail[15:8] <= query_count;
-          if (current.fires == '0) begin
+          if (trigger_left || current.fires == '0) begin
             if (query_count != '0) begin
               done_detail[1:0] <= DISARM_EXHAUSTED;
             end else begin
@@ -840,7 +933,7 @@ module mz_trig_upd
           done_valid <= 1'b1;
         end else if (done_ready) begin
           done_valid <= 1'b0;
-          state <= (kind inside {K_MODIFY, K_DISARM} && committed) ? E_WAIT : E_IDLE;
+          state <= (kind inside {K_MODIFY, K_DISARM} && committed && !trigger_left) ? E_WAIT : E_IDLE;
         end
       end
 
