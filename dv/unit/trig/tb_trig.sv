@@ -114,6 +114,7 @@ module tb_trig;
   bit sink_stall;
   bit kill_all;
   logic [Sessions-1:0] kill_sess;
+  bit ticks_enable;
 
   int table_full_count;
   int max_tick_to_hit;
@@ -753,7 +754,7 @@ module tb_trig;
   assign cfg.kill_sess = kill_sess;
   assign cfg.timer_tick = 16'd575;
   assign cfg.ready = 1'b1;
-  assign cfg.enable = 1'b1;
+  assign cfg.enable = ticks_enable;
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -1608,6 +1609,248 @@ module tb_trig;
     check_counts();
   endtask
 
+  // Drive one beat and wait until it is taken
+  task automatic drive_beat(logic [127:0] data, bit last);
+    @(negedge clk);
+    tick.tdata  = data;
+    tick.tlast  = last;
+    tick.tvalid = 1'b1;
+    while (!tick.tready) @(negedge clk);
+    @(negedge clk);
+    tick.tvalid = 1'b0;
+    tick.tlast  = 1'b0;
+  endtask
+
+  // A beat 0 with tlast is dropped, and a beat 1 without tlast ends its tick
+  task automatic test_tick_framing();
+    logic [31:0] instr = 32'h00f5_0000;
+    int trg = 11 % Triggers;
+    tick_beat0_t beat0;
+    tick_beat1_t beat1;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test tick framing by tlast", cycle);
+    arm(0, trg, 0, instr, SIDE_BID, COND_ANY, 0, 255);
+    send_tick(instr, SIDE_BID, 0, 1);
+    drain_hits();
+
+    // Send a lone beat 0 with tlast, which must match nothing
+    beat0 = '0;
+    beat0.instr = instr;
+    beat0.side = SIDE_BID;
+    $display("[%0d]   lone beat 0 with tlast, then two ticks", cycle);
+    hits_seen = 0;
+    drive_beat(128'(beat0), 1'b1);
+    wait_cycles(20);
+    if (hits_seen != 0) fail($sformatf("a beat 0 with tlast gave %0d hits", hits_seen));
+
+    // Send two whole ticks, which must both hit with their own quantities
+    send_ticks(2, instr, SIDE_BID, 0, 100);
+    drain_hits();
+
+    // Send a tick whose beat 1 has no tlast, then a whole one
+    $display("[%0d]   beat 1 without tlast, then a tick", cycle);
+    beat1 = '0;
+    beat1.qty = 200;
+    beat1.feed_seq = 32'd200;
+    drive_beat(128'(beat0), 1'b0);
+    drive_beat(128'(beat1), 1'b0);
+    model_tick(instr, SIDE_BID, 0, 200);
+    send_tick(instr, SIDE_BID, 0, 201);
+    drain_hits();
+    release_reports();
+    disarm(trg, outcome, count);
+    check_counts();
+  endtask
+
+  // Ticks wait while CTRL.enable is 0
+  task automatic test_enable_hold();
+    logic [31:0] instr = 32'h00e7_0000;
+    int trg = 12 % Triggers;
+    tick_beat0_t beat0;
+    tick_beat1_t beat1;
+    disarm_outcome_e outcome;
+    int count;
+    int ready_cycles;
+    $display("[%0d] test ticks held while CTRL.enable is 0", cycle);
+    arm(0, trg, 0, instr, SIDE_BID, COND_ANY, 0, 20);
+    ticks_enable = 0;
+    wait_cycles(100);
+    beat0 = '0;
+    beat0.instr = instr;
+    beat0.side = SIDE_BID;
+    hits_seen = 0;
+    ready_cycles = 0;
+    @(negedge clk);
+    tick.tdata  = 128'(beat0);
+    tick.tlast  = 1'b0;
+    tick.tvalid = 1'b1;
+    repeat (200) begin
+      if (tick.tready) ready_cycles++;
+      @(negedge clk);
+    end
+    if (ready_cycles != 0 || hits_seen != 0) begin
+      fail($sformatf(
+           "tready high in %0d cycles while CTRL.enable is 0, %0d hits", ready_cycles, hits_seen));
+    end
+    ticks_enable = 1;
+    while (!tick.tready) @(negedge clk);
+    @(negedge clk);
+    beat1 = '0;
+    beat1.qty = 7;
+    beat1.feed_seq = 32'd7;
+    tick.tdata = 128'(beat1);
+    tick.tlast = 1'b1;
+    while (!tick.tready) @(negedge clk);
+    @(negedge clk);
+    tick.tvalid = 1'b0;
+    model_tick(instr, SIDE_BID, 0, 7);
+    drain_hits();
+
+    // A tick whose beat 0 is in keeps its beat 1 when the enable drops
+    $display("[%0d]   enable dropped between the beats", cycle);
+    drive_beat(128'(beat0), 1'b0);
+    ticks_enable = 0;
+    @(negedge clk);
+    beat1.qty = 8;
+    beat1.feed_seq = 32'd8;
+    tick.tdata = 128'(beat1);
+    tick.tlast = 1'b1;
+    tick.tvalid = 1'b1;
+    if (!tick.tready) fail("beat 1 held while CTRL.enable is 0");
+    @(negedge clk);
+    tick.tvalid = 1'b0;
+    model_tick(instr, SIDE_BID, 0, 8);
+    drain_hits();
+    ticks_enable = 1;
+    release_reports();
+    disarm(trg, outcome, count);
+    check_counts();
+  endtask
+
+  // Place code of the ARM completion detail
+  function automatic logic [63:0] bank_place(int bank, int bucket, int way);
+    logic [63:0] code;
+    code = '0;
+    code[14] = 1'(bank);
+    code[13:2] = 12'(bucket);
+    code[1:0] = 2'(way);
+    return code;
+  endfunction
+
+  function automatic logic [63:0] cam_place(int index);
+    logic [63:0] code;
+    code = '0;
+    code[63] = 1'b1;
+    code[15] = 1'b1;
+    code[14:0] = 15'(index);
+    return code;
+  endfunction
+
+  // Two triggers with one fire each hold one way of each bucket of their
+  // instrument. An ARM offered some cycles before the tick that exhausts
+  // them takes way 0 of bank 0 when it enters after that tick, and way 1 of
+  // bank 0 when it enters before it (it is hit by the tick then).
+  task automatic test_exhaust_then_arm(int spacing);
+    logic [31:0] own = 32'h0f00_0000 + 32'(spacing) * 32'h0000_0100;
+    int base = Triggers / 2 + 20;
+    int newcomer = base + 2;
+    int bucket0 = bucket_of(0, own);
+    int bucket1 = bucket_of(1, own);
+    logic [63:0] want;
+    cmd_arm_w1_t word1;
+    $display("[%0d] test ARM %0d cycles ahead of a tick that exhausts its buckets", cycle, spacing);
+    place_check = 1;
+    place_want  = bank_place(0, bucket0, 0);
+    arm(0, base, 0, own, SIDE_ASK, COND_ANY, 0, 1);
+    place_want = bank_place(1, bucket1, 0);
+    arm(0, base + 1, 1 % Templates, own, SIDE_ASK, COND_ANY, 0, 1);
+    place_check = 0;
+    sink_ready_percent = 100;
+    stream_trg = newcomer;
+    stream_hits = 0;
+    stream_watch = 1;
+    word1 = '0;
+    tag_next++;
+    fork
+      do_command(arm_word0(
+                 0, newcomer, 2 % Templates, own, SIDE_ASK, COND_ANY, 1, SPEC_HEADER, tag_next),
+                 128'(word1), 2, race_status, race_detail);
+      begin
+        wait_cycles(spacing);
+        send_tick(own, SIDE_ASK, 0, 1);
+      end
+    join
+    wait_cycles(20);
+    if (race_status != ST_OK) fail($sformatf("ARM status %s", race_status.name()));
+    want = (stream_hits != 0) ? bank_place(0, bucket0, 1) : bank_place(0, bucket0, 0);
+    $display("[%0d]   newcomer hit %0d, placed at %0h", cycle, stream_hits, race_detail[15:0]);
+    if (race_detail[63] != want[63] || race_detail[15:0] != want[15:0]) begin
+      fail($sformatf(
+           "ARM after the tick placed at %0h, rule gives %0h", race_detail[15:0], want[15:0]));
+    end
+    model_stamp++;
+    if (stream_hits == 0) disarm_raw(newcomer);
+    for (int i = 0; i <= 2; i++) begin
+      triggers[base+i].armed = 0;
+      fires_total[base+i] = 0;
+    end
+    wait_cycles(20);
+    stream_watch = 0;
+    expected.delete();
+    sink_ready_percent = 70;
+    release_reports();
+    foreach (triggers[i]) triggers[i].outstanding = 0;
+    check_counts();
+  endtask
+
+  // Two instruments with full buckets and two CAM entries each. A way that
+  // frees in the second instrument's bucket must take its lower CAM entry.
+  task automatic test_drain_lowest(int delay);
+    logic [31:0] next = 32'h0d00_0000 + 32'(delay) * 32'h0001_0000;
+    logic [31:0] first;
+    logic [31:0] second;
+    int base = Triggers / 2 + 40;
+    int bucket0;
+    int bucket1;
+    disarm_outcome_e outcome;
+    int count;
+    $display("[%0d] test drain of the lowest CAM entry that fits, %0d cycles", cycle, delay);
+    first = next;
+    bucket0 = bucket_of(0, first);
+    bucket1 = bucket_of(1, first);
+    second = instr_in((bucket0 + 1) % Buckets, (bucket1 + 1) % Buckets, next);
+    place_check = 1;
+    for (int i = 0; i < Ways; i++) begin
+      place_want = bank_place(0, bucket0, i);
+      arm(0, base + 2 * i, 0, first, SIDE_BID, COND_ANY, 0, 5);
+      place_want = bank_place(1, bucket1, i);
+      arm(0, base + 2 * i + 1, 0, first, SIDE_BID, COND_ANY, 0, 5);
+    end
+    for (int i = 0; i < Ways; i++) begin
+      place_want = bank_place(0, (bucket0 + 1) % Buckets, i);
+      arm(0, base + 2 * Ways + 2 * i, 0, second, SIDE_BID, COND_ANY, 0, 5);
+      place_want = bank_place(1, (bucket1 + 1) % Buckets, i);
+      arm(0, base + 2 * Ways + 2 * i + 1, 0, second, SIDE_BID, COND_ANY, 0, 5);
+    end
+    for (int i = 0; i < 4; i++) begin
+      place_want = cam_place(i);
+      arm(0, base + 4 * Ways + i, 0, (i < 2) ? first : second, SIDE_BID, COND_ANY, 0, 5);
+    end
+    place_check = 0;
+
+    // Free way 2 of the second instrument's bank 0 bucket
+    wait_cycles(delay);
+    disarm(base + 2 * Ways + 4, outcome, count);
+    wait_cycles(40);
+    if (dut.cam_valid[3:0] != 4'b1011) begin
+      fail($sformatf("drain left CAM entries %b, rule gives 1011", dut.cam_valid[3:0]));
+    end
+    for (int i = 0; i < 4 * Ways + 4; i++)
+      if (triggers[base+i].armed) disarm(base + i, outcome, count);
+    check_counts();
+  endtask
+
   // Reset in mid-traffic, then an access in the first cycle after it
   task automatic test_reset_mid_traffic();
     logic [31:0] instr = 32'h00bb_0000;
@@ -1652,6 +1895,7 @@ module tb_trig;
     sink_stall = 0;
     kill_all = 0;
     kill_sess = '0;
+    ticks_enable = 1;
     measure_latency = 0;
     max_tick_to_hit = 0;
     place_check = 0;
@@ -1677,6 +1921,18 @@ module tb_trig;
       else $display("TEST FAILED");
       $finish;
     end
+    if ($test$plusargs("placement")) begin
+      test_tick_framing();
+      test_enable_hold();
+      if (Buckets >= 4) begin
+        for (int spacing = 0; spacing < 32; spacing++) test_exhaust_then_arm(spacing);
+        for (int delay = 0; delay < 32; delay++) test_drain_lowest(delay);
+      end
+      $display("tb_trig: %0d hits checked, %0d errors", hits_seen, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
     test_order();
     $display("FIGURE trig_tick_to_hit %0d cycles limit %0d", max_tick_to_hit, HitLatency);
     if (max_tick_to_hit > HitLatency)
@@ -1684,6 +1940,8 @@ module tb_trig;
     for (int gap = 0; gap < 3; gap++) test_back_to_back(0, gap);
     test_back_to_back(1, 0);
     test_conditions();
+    test_tick_framing();
+    test_enable_hold();
     test_rearm_exhausted();
     for (int shift = 0; shift < 4; shift++) begin
       test_same_cycle(0, shift);
