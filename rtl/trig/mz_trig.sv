@@ -112,6 +112,12 @@ module mz_trig
   refuse_reason_e reason_held;
   logic refuse;
   refuse_reason_e reason;
+  typedef struct packed {
+    logic   cand;
+    aside_e code;
+  } aside_t;
+  aside_t [1:0] place_aside;
+  aside_t [Cands-1:0] cand_aside;
   logic [Cands-1:0] aside_cand;
   aside_e [Cands-1:0] aside_code;
   logic out_aside;
@@ -390,30 +396,52 @@ module mz_trig
 
   // Decide at the compare which candidates the session, kill and rate checks
   // refuse. Their hits leave beside the arming order, so that they never hold
-  // the hits of a later tick.
+  // the hits of a later tick. The places of the update in flight are checked
+  // on their own and picked last, so that the wide forward selects do not
+  // lead into the session lookup.
+  function automatic aside_t session_aside(input logic [SessIdxW-1:0] index, input gen_t cand_gen);
+    aside_t result;
+    result.cand = 1'b1;
+    result.code = ASIDE_SESSION;
+    if (active[index] && cand_gen == cur_gen[index]) begin
+      if (killed[index]) begin
+        result.code = ASIDE_KILL;
+      end else if (drained[index]) begin
+        result.code = ASIDE_RATE;
+      end else begin
+        result.cand = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      place_aside[p] = session_aside(SessIdxW'(place_entry[p].sid), place_entry[p].gen);
+    end
+    for (int i = 0; i < BankCands; i++) begin
+      cand_aside[i] = session_aside(SessIdxW'(rd_entry[i].sid), rd_entry[i].gen);
+      for (int p = 0; p < 2; p++) begin
+        if (fwd_bank && fwd_place[p] && place_here[p][i]) begin
+          cand_aside[i] = place_aside[p];
+        end
+      end
+    end
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      cand_aside[BankCands+c] = session_aside(SessIdxW'(cam_entry[c].sid), cam_entry[c].gen);
+      for (int p = 0; p < 2; p++) begin
+        if (fwd_cam && fwd_place[p] && place_cam_here[p][c]) begin
+          cand_aside[BankCands+c] = place_aside[p];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (compare_pending) begin
       for (int i = 0; i < Cands; i++) begin
-        logic [SessIdxW-1:0] index;
-        gen_t cand_gen;
-        if (i < BankCands) begin
-          index = SessIdxW'(cmp_entry[i].sid);
-          cand_gen = cmp_entry[i].gen;
-        end else begin
-          index = SessIdxW'(cmp_cam_entry[i-BankCands].sid);
-          cand_gen = cmp_cam_entry[i-BankCands].gen;
-        end
-        aside_cand[i] <= 1'b1;
-        aside_code[i] <= ASIDE_SESSION;
-        if (active[index] && cand_gen == cur_gen[index]) begin
-          if (killed[index]) begin
-            aside_code[i] <= ASIDE_KILL;
-          end else if (drained[index]) begin
-            aside_code[i] <= ASIDE_RATE;
-          end else begin
-            aside_cand[i] <= 1'b0;
-          end
-        end
+        aside_cand[i] <= cand_aside[i].cand;
+        aside_code[i] <= cand_aside[i].code;
       end
     end
   end
