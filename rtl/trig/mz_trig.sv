@@ -170,6 +170,7 @@ module mz_trig
   assign tick.tready = beat1_expected || (init_sweep_done && ticks_enabled && slot_room);
   assign beat0_accept = tick.tvalid && tick.tready && !beat1_expected;
   assign beat1_take = tick.tvalid && tick.tready && beat1_expected;
+  assign init_done = init_sweep_done;
 
   // Drop a beat 0 that carries tlast. A beat 1 is taken whatever its tlast.
   assign beat0_take = beat0_accept && !tick.tlast;
@@ -183,7 +184,6 @@ module mz_trig
       ticks_enabled <= cfg.enable;
     end
   end
-  assign init_done  = init_sweep_done;
 
   // Updates read in any cycle in which no tick reads, and enter the tick
   // order only where the tick ahead also has its beat 1

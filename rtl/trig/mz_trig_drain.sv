@@ -62,9 +62,9 @@ module mz_trig_drain
   end
 
   // Mark the entries that may fit again. A way that frees sets the mark of
-  // every entry with that bucket, and a failed check clears it. The marks
-  // are set a cycle after the free ways change, so a check made on the old
-  // free ways is always overruled.
+  // every entry with that bucket, and a failed check clears it. A mark is
+  // set no earlier than its free way shows, and a set wins over a clear of
+  // the same cycle, so a check made on the old free ways never drops it.
   always_ff @(posedge clk) begin
     if (rst) begin
       can_move <= '0;
