@@ -2784,3 +2784,56 @@ differs only elsewhere. The unit misses the clock by 90.1 ps, against the
    19    ``u_commit.back_len[1]``          ``u_commit.nxt_carry[44]``              -39.9
    20    ``u_sched.a_req[427]``            ``u_sched.c_chk[249]``                  -37.8
    ====  ================================  ======================================  ============
+
+Trigger unit with immediate retirement and the ordered drain
+-------------------------------------------------------------
+
+These runs follow the changes that free a trigger's place when its last fire
+is reserved, drain the lowest CAM entry that fits, drop a tick beat 0 that
+carries ``tlast`` and hold ticks while ``CTRL.enable`` is 0. You reproduce
+them with ``make synth TOP=mz_trig NPROC=2``. Slack is that of ``timing.txt``
+(ideal clock), and the estimate is the layout estimate of ``synth.log``.
+
+.. list-table:: Unit runs, trigger unit
+   :header-rows: 1
+
+   * - Run
+     - RTL
+     - Worst slack (ps)
+     - Estimate meets the clock by (ps)
+     - Cells
+     - Area (um²)
+   * - Before
+     - At ``4f9a740``
+     - +86.4
+     - 3
+     - 269,217
+     - 74,374.8
+   * - 1
+     - Trigger ID compared against the fetched entry in the decision cycle
+     - -14.5
+     - 11
+     - 276,187
+     - 75,225.7
+   * - 2
+     - ID compared as the entry is fetched, against a kept copy
+     - +4.9
+     - 15
+     - 276,239
+     - 75,248.3
+   * - 3
+     - Session check of a forwarded place made on its own and selected last
+       (as committed)
+     - +99.9
+     - 20
+     - 278,640
+     - 75,570.6
+
+In run 1 the update unit's trigger ID, which also drives the fire count
+compares of the hit order and the fire table (240 loads), reached the
+decision registers through the new ID compare. In run 2 the worst paths ran
+from the forward selects of the update's places into the session lookup of
+the compare stage (``aside_code``), which had kept 170 to 300 ps in the run
+before. Run 3 looks up the session of each place on its own and picks it
+after the lookup. The worst path of run 3 ends in the update unit's
+``commit_entry`` (+99.9 ps), and the order stage keeps 102.2 ps.
