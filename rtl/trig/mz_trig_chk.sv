@@ -9,6 +9,9 @@ module mz_trig_chk
     input logic init_done,
     input logic tick_valid,
     input logic tick_ready,
+    input logic tick_last,
+    input logic beat1_expected,
+    input logic ticks_enabled,
     input logic beat0_take,
     input logic read_tick,
     input logic read_upd,
@@ -95,6 +98,15 @@ module mz_trig_chk
   a_no_hit_before_init :
   assert property (@(posedge clk) disable iff (rst) !init_done |-> !hit_valid && !done_valid)
   else $error("mz_trig: output valid before init_done");
+
+  // Ticks framed by tlast and held while the engine is disabled
+  a_beat0_without_last :
+  assert property (@(posedge clk) disable iff (rst) beat0_take |-> !tick_last)
+  else $error("mz_trig: beat 0 with tlast looked up");
+
+  a_tick_held_disabled :
+  assert property (@(posedge clk) disable iff (rst) !ticks_enabled && !beat1_expected |-> !tick_ready)
+  else $error("mz_trig: tick taken while CTRL.enable is 0");
 
   a_tready_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(tick_ready))
@@ -288,6 +300,9 @@ bind mz_trig mz_trig_chk u_mz_trig_chk (
     .init_done(init_done),
     .tick_valid(tick.tvalid),
     .tick_ready(tick.tready),
+    .tick_last(tick.tlast),
+    .beat1_expected(beat1_expected),
+    .ticks_enabled(ticks_enabled),
     .beat0_take(beat0_take),
     .read_tick(read_tick),
     .read_upd(read_upd),
