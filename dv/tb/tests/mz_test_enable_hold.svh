@@ -7,9 +7,27 @@ class mz_test_enable_hold extends mz_top_test;
   localparam logic [31:0] Instr = 32'h0051_00a7;
   localparam int OffCycles = 100;
   localparam int HeldCycles = 400;
+  localparam int PeerBytes = 100;
 
   function new(mz_tb_env env);
     super.new(env, "enable_hold");
+  endfunction
+
+  function mz_bytes_t payload(int count, int seed);
+    mz_bytes_t bytes;
+    for (int i = 0; i < count; i++) bytes.push_back(8'(i * 5 + seed * 41));
+    return bytes;
+  endfunction
+
+  // A frame of the session on the wire acknowledges a sequence number
+  function bit acked(logic [31:0] ack);
+    foreach (env.mac_tx.history[i]) begin
+      mz_segment segment = mz_parse_frame(env.mac_tx.history[i].data);
+      if (segment.valid && segment.src_port == env.model.sessions[Sid].src_port &&
+          segment.ack == ack)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task body();
@@ -61,6 +79,34 @@ class mz_test_enable_hold extends mz_top_test;
         hit.last_beat_cycle >= held_until, $sformatf(
         "tick taken at cycle %0d, after the hold that ended at %0d", hit.last_beat_cycle, held_until
         ));
+    env.wait_cycles(200);
+
+    // Clear CTRL.enable again, then send two segments that the engine must acknowledge
+    progress("CTRL.enable cleared, two segments from the peer");
+    write_reg(12'h008, 32'h0);
+    env.wait_cycles(OffCycles);
+    frames_before = env.mac_tx.history.size();
+    frame_beats = 0;
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        env.wait_cycles(1);
+        if (env.mac_tx.vif.tvalid) frame_beats++;
+      end
+    join_none
+    env.peer.send_data(Sid, payload(PeerBytes, 1));
+    env.peer.send_data(Sid, payload(PeerBytes, 2));
+    env.wait_cycles(HeldCycles);
+    watching = 1'b0;
+    progress($sformatf("%0d frame beats valid while CTRL.enable was 0", frame_beats));
+    check(frame_beats == 0 && env.mac_tx.history.size() == frames_before, $sformatf(
+          "no ACK starts while CTRL.enable is 0, %0d beats valid", frame_beats));
+
+    // Set CTRL.enable; the ACK goes
+    progress("CTRL.enable set");
+    write_reg(12'h008, 32'h1);
+    env.wait_cycles(HeldCycles);
+    check(acked(env.peer.by_sid(Sid).snd_nxt), "the engine acknowledges both segments");
     drain();
     check(frames_of(Trg) == 1, $sformatf("1 fire frame, saw %0d", frames_of(Trg)));
     check_capture();
