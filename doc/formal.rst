@@ -72,16 +72,16 @@ Every input sequence of the race runs is one that the job also allows, so a race
                                           43 minutes of solver time.
    ``trig_script``      ``abc bmc3``      With the script: none of the three outcomes within 28 steps. The runs
                                           were stopped in step 29 after 22 to 26 minutes of solver time.
-   ``trig_race``        ``abc bmc3``      Every property of the job on the race inputs, with reports: passed 30
-                                          cycles after 75 minutes of solver time, and was stopped in
-                                          the 31st cycle.
+   ``trig_race``        ``abc bmc3``      Every property of the job on the race inputs, with reports: passed all
+                                          36 cycles after 28 minutes of solver time, with the
+                                          immediate retirement of exhausted triggers.
    ===================  ================  ========================================================================
 
 Reach runs that skip the first 29 steps (``abc bmc3 -S 30`` on the same tasks) were also started, so that the solver looks for the outcome only from step 30 on. In each of the three, step 30 had no trace after 29 minutes of solver time, and the runs were then stopped. The outcomes need at least 35 cycles (below), so none of the reach runs went deep enough to find them. The reach runs for LOST, WON after a hit and MODIFY after a hit therefore still have no trace, and these outcomes are not shown to be reachable by a formal run.
 
 In the earlier cover trace of ``c_disarm_after_hit`` the ARM (two fires) is taken in step 5 and completes in step 19, the DISARM is taken in step 20, both fires hit in steps 28 and 31 while the DISARM reads the rows and waits to enter the tick order, and the DISARM completes with OK and the outcome EXHAUSTED, because both fires were reserved before it entered. The unit takes one command at a time, so a DISARM or MODIFY that completes after a hit of its own trigger needs at least 35 cycles from reset, and a MODIFY is also held back while a hit of its trigger is still queued.
 
-The properties on every input are therefore proved to 28 cycles and on the race inputs to 30, which is short of every race. The races are checked by the same assertions in the trigger checker in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``). ``trig_race`` keeps the depth of 36 that the races need, for a run on an idle machine.
+The properties on every input are therefore proved to 28 cycles and on the race inputs to 36, which reaches only the earliest races, those that complete within 36 cycles of reset. The races are checked by the same assertions in the trigger checker in simulation (``unit_trig``, ``top_disarm_race``, ``top_dr2_two_ticks``). ``trig_race`` keeps the depth of 36 that the races need, for a run on an idle machine.
 
 These runs were made on the development machine at a load average of 60 to 117 on 8 cores, where a solver process got between a tenth and a half of a core, so the solver times above are far shorter than the wall-clock times.
 
