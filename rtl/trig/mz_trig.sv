@@ -20,6 +20,8 @@ module mz_trig
 );
   // Tick intake
   logic beat1_expected;
+  logic ticks_enabled;
+  logic beat0_accept;
   logic beat0_take;
   logic beat1_take;
   tick_beat0_t beat0_in;
@@ -110,6 +112,12 @@ module mz_trig
   refuse_reason_e reason_held;
   logic refuse;
   refuse_reason_e reason;
+  typedef struct packed {
+    logic   cand;
+    aside_e code;
+  } aside_t;
+  aside_t [1:0] place_aside;
+  aside_t [Cands-1:0] cand_aside;
   logic [Cands-1:0] aside_cand;
   aside_e [Cands-1:0] aside_code;
   logic out_aside;
@@ -117,10 +125,12 @@ module mz_trig
 
   // Retirement and use
   logic retire_push;
+  logic retire_push_q;
+  retire_t retire_in;
+  retire_t retire_out;
   logic retire_pop;
   logic retire_empty;
   logic retire_full;
-  trg_t retire_trg;
   logic [$clog2(RetireDepth+1)-1:0] retire_count;
   logic use_room;
   trg_t query_trg;
@@ -157,14 +167,27 @@ module mz_trig
   assign beat0_in = tick_beat0_t'(tick.tdata);
   assign slot_room = (32'(slots_used) + 32'(compare_valid) + 32'(compare_pending) + 32'(read_tick)) <
       HitSlots;
-  assign tick.tready = beat1_expected || (init_sweep_done && slot_room);
-  assign beat0_take = tick.tvalid && tick.tready && !beat1_expected;
+  assign tick.tready = beat1_expected || (init_sweep_done && ticks_enabled && slot_room);
+  assign beat0_accept = tick.tvalid && tick.tready && !beat1_expected;
   assign beat1_take = tick.tvalid && tick.tready && beat1_expected;
   assign init_done = init_sweep_done;
 
+  // Drop a beat 0 that carries tlast. A beat 1 is taken whatever its tlast.
+  assign beat0_take = beat0_accept && !tick.tlast;
+
+  // Hold new ticks while CTRL.enable is 0. A tick whose beat 0 is in still
+  // takes its beat 1, so the lookup never waits on a half tick.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ticks_enabled <= 1'b0;
+    end else begin
+      ticks_enabled <= cfg.enable;
+    end
+  end
+
   // Updates read in any cycle in which no tick reads, and enter the tick
   // order only where the tick ahead also has its beat 1
-  assign read_slot = !beat0_take;
+  assign read_slot  = !beat0_take;
   assign enter_slot = !read_tick && (!beat1_expected || beat1_take);
 
   // Register the rows to read next, a beat 0 ahead of an update. The table
@@ -373,30 +396,52 @@ module mz_trig
 
   // Decide at the compare which candidates the session, kill and rate checks
   // refuse. Their hits leave beside the arming order, so that they never hold
-  // the hits of a later tick.
+  // the hits of a later tick. The places of the update in flight are checked
+  // on their own and picked last, so that the wide forward selects do not
+  // lead into the session lookup.
+  function automatic aside_t session_aside(input logic [SessIdxW-1:0] index, input gen_t cand_gen);
+    aside_t result;
+    result.cand = 1'b1;
+    result.code = ASIDE_SESSION;
+    if (active[index] && cand_gen == cur_gen[index]) begin
+      if (killed[index]) begin
+        result.code = ASIDE_KILL;
+      end else if (drained[index]) begin
+        result.code = ASIDE_RATE;
+      end else begin
+        result.cand = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      place_aside[p] = session_aside(SessIdxW'(place_entry[p].sid), place_entry[p].gen);
+    end
+    for (int i = 0; i < BankCands; i++) begin
+      cand_aside[i] = session_aside(SessIdxW'(rd_entry[i].sid), rd_entry[i].gen);
+      for (int p = 0; p < 2; p++) begin
+        if (fwd_bank && fwd_place[p] && place_here[p][i]) begin
+          cand_aside[i] = place_aside[p];
+        end
+      end
+    end
+    for (int c = 0; c < CfgCamEntries; c++) begin
+      cand_aside[BankCands+c] = session_aside(SessIdxW'(cam_entry[c].sid), cam_entry[c].gen);
+      for (int p = 0; p < 2; p++) begin
+        if (fwd_cam && fwd_place[p] && place_cam_here[p][c]) begin
+          cand_aside[BankCands+c] = place_aside[p];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (compare_pending) begin
       for (int i = 0; i < Cands; i++) begin
-        logic [SessIdxW-1:0] index;
-        gen_t cand_gen;
-        if (i < BankCands) begin
-          index = SessIdxW'(cmp_entry[i].sid);
-          cand_gen = cmp_entry[i].gen;
-        end else begin
-          index = SessIdxW'(cmp_cam_entry[i-BankCands].sid);
-          cand_gen = cmp_cam_entry[i-BankCands].gen;
-        end
-        aside_cand[i] <= 1'b1;
-        aside_code[i] <= ASIDE_SESSION;
-        if (active[index] && cand_gen == cur_gen[index]) begin
-          if (killed[index]) begin
-            aside_code[i] <= ASIDE_KILL;
-          end else if (drained[index]) begin
-            aside_code[i] <= ASIDE_RATE;
-          end else begin
-            aside_cand[i] <= 1'b0;
-          end
-        end
+        aside_cand[i] <= cand_aside[i].cand;
+        aside_code[i] <= cand_aside[i].code;
       end
     end
   end
@@ -479,7 +524,8 @@ module mz_trig
   end
 
   assign out_take = out_valid && hit.ready;
-  assign out_room = use_room && (32'(retire_count) + 2 <= RetireDepth);
+  // The push is registered, so one more place is kept for it
+  assign out_room = use_room && (32'(retire_count) + 3 <= RetireDepth);
 
   // Fields this unit has no use for
   assign unused_fields = ^{out_rec.stamp, beat0_q.reserved, beat0_q.reserved_b, install_head[95:0]};
@@ -498,20 +544,36 @@ module mz_trig
   assign hit.refuse = refuse;
   assign hit.reason = refuse ? reason : RSN_PEER_WINDOW;
 
-  // Free entries after their last fire or a stale hit. An entry with no fires
-  // left matches nothing, so it keeps its place until its last hit leaves.
+  // Retire a trigger after its last fire or a stale hit. The table has freed
+  // the place of a last fire already, so the record carries the template and
+  // session that the place may no longer hold.
   assign retire_push = out_take && (out_rec.last_fire || (refuse && reason == RSN_SESSION));
 
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      retire_push_q <= 1'b0;
+    end else begin
+      retire_push_q <= retire_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_in.trg  <= out_rec.trg;
+    retire_in.tmpl <= out_rec.tmpl;
+    retire_in.sid  <= out_rec.sid;
+    retire_in.gen  <= out_rec.gen;
+  end
+
   mz_fifo #(
-      .Width(TrgW),
+      .Width($bits(retire_t)),
       .Depth(RetireDepth)
   ) u_retire (
       .clk  (clk),
       .rst  (rst),
-      .push (retire_push),
-      .wdata(out_rec.trg),
+      .push (retire_push_q),
+      .wdata(retire_in),
       .pop  (retire_pop),
-      .rdata(retire_trg),
+      .rdata(retire_out),
       .empty(retire_empty),
       .full (retire_full),
       .count(retire_count)
@@ -609,11 +671,12 @@ module mz_trig
       .done_status(done.status),
       .done_detail(done.detail),
       .retire_valid(!retire_empty),
-      .retire_trg(retire_trg),
+      .retire_rec(retire_out),
       .retire_pop(retire_pop),
       .read_slot(read_slot),
       .enter_slot(enter_slot),
       .rsv_now(rsv_now),
+      .gone_now(hit_vec & last_fire),
       .rsv_recent(rsv_recent),
       .free_ways(free_ways),
       .cam_entry(cam_entry),
