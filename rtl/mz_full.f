@@ -139,4 +139,5 @@ rtl/tmr/mz_tmr_cc.sv
 rtl/tmr/mz_tmr_rtt.sv
 rtl/tmr/mz_tmr_state.sv
 rtl/tmr/mz_tmr_sweep.sv
+rtl/tmr/mz_tmr_pend.sv
 rtl/top/mz_top.sv

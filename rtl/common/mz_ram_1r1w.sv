@@ -3,10 +3,12 @@
 // Read data appears one cycle after re. A read of the address written in the
 // same cycle returns the old contents. With InputRegs every port is
 // registered first, so a write lands and read data appears a cycle later.
+// Arrays of up to FlopBits bits are built from registers.
 module mz_ram_1r1w #(
     parameter  int unsigned Depth     = 64,
     parameter  int unsigned Width     = 32,
     parameter  bit          InputRegs = 1'b0,
+    parameter  int unsigned FlopBits  = mz_pkg::RamBitsInFlops,
     localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
@@ -21,7 +23,7 @@ module mz_ram_1r1w #(
 
   localparam int unsigned Bits = Depth * Width;
 
-  if (Bits <= RamBitsInFlops) begin : g_flops
+  if (Bits <= FlopBits) begin : g_flops
     logic [Width-1:0] mem[Depth];
     logic mem_we;
     logic [AddrW-1:0] mem_waddr;

@@ -106,11 +106,7 @@ module mz_tmr
   // Queue levels, read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic inst_full;
-  logic ack_full;
-  logic commit_full;
   logic [InCountW-1:0] inst_count;
-  logic [InCountW-1:0] ack_count;
-  logic [InCountW-1:0] commit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic inst_empty;
@@ -132,71 +128,62 @@ module mz_tmr
       .count(inst_count)
   );
 
-  tmr_ack_t ack_in;
+  // Segment facts and commits cannot be held, so each session keeps one
+  // record of each, into which every later broadcast is merged
   logic ack_push;
-  logic ack_empty;
+  logic ack_valid;
   tmr_ack_t ack_head;
   logic ack_take;
-
-  always_comb begin
-    ack_in.sid = ackupd.sid;
-    ack_in.una_valid = ackupd.una_valid;
-    ack_in.snd_una = ackupd.snd_una;
-    ack_in.peer_wnd = ackupd.peer_wnd;
-    ack_in.dup_ack = ackupd.dup_ack;
-    ack_in.data_in_order = ackupd.data_in_order;
-    ack_in.rst = ackupd.rst;
-    ack_in.fin = ackupd.fin;
-  end
-
-  assign ack_push = ackupd.valid && in_build(ackupd.sid);
-
-  mz_fifo #(
-      .Width($bits(tmr_ack_t)),
-      .Depth(InQueueDepth)
-  ) u_ack_q (
-      .clk  (clk),
-      .rst  (rst),
-      .push (ack_push),
-      .wdata(ack_in),
-      .pop  (ack_take),
-      .rdata(ack_head),
-      .empty(ack_empty),
-      .full (ack_full),
-      .count(ack_count)
-  );
-
-  tmr_commit_t commit_in;
   logic commit_push;
-  logic commit_empty;
+  logic commit_valid;
   tmr_commit_t commit_head;
   logic commit_take;
   logic commit_payload;
+  logic commit_data;
+  logic commit_resend;
+  logic [Sessions-1:0] busy;
+  logic tmr_room;
+  logic rtx_room;
+  logic ack_room;
+  seq_t fact_snd_una;
+  logic [WndW-1:0] fact_peer_wnd;
+  seq_t fact_snd_nxt;
 
-  assign commit_payload = txcommit.pay_len != '0;
-
-  always_comb begin
-    commit_in.sid = txcommit.sid;
-    commit_in.snd_nxt = txcommit.snd_nxt;
-    commit_in.data = commit_payload && (txcommit.kind == JOB_FIRE || txcommit.kind == JOB_HOST_SEG);
-    commit_in.resend = commit_payload && txcommit.kind == JOB_RESEND;
-  end
-
+  assign ack_push = ackupd.valid && in_build(ackupd.sid);
   assign commit_push = txcommit.valid && in_build(txcommit.sid) && txcommit.kind != JOB_RAW;
+  assign commit_payload = txcommit.pay_len != '0;
+  assign commit_data = commit_payload && (txcommit.kind == JOB_FIRE || txcommit.kind == JOB_HOST_SEG);
+  assign commit_resend = commit_payload && txcommit.kind == JOB_RESEND;
+  assign ack_room = tmr_room && rtx_room;
 
-  mz_fifo #(
-      .Width($bits(tmr_commit_t)),
-      .Depth(InQueueDepth)
-  ) u_commit_q (
-      .clk  (clk),
-      .rst  (rst),
-      .push (commit_push),
-      .wdata(commit_in),
-      .pop  (commit_take),
-      .rdata(commit_head),
-      .empty(commit_empty),
-      .full (commit_full),
-      .count(commit_count)
+  mz_tmr_pend u_pend (
+      .clk(clk),
+      .rst(rst),
+      .ack_push(ack_push),
+      .ack_sid(ackupd.sid),
+      .ack_una_valid(ackupd.una_valid),
+      .ack_snd_una(ackupd.snd_una),
+      .ack_peer_wnd(ackupd.peer_wnd),
+      .ack_dup(ackupd.dup_ack),
+      .ack_in_order(ackupd.data_in_order),
+      .ack_rst(ackupd.rst),
+      .ack_fin(ackupd.fin),
+      .commit_push(commit_push),
+      .commit_sid(txcommit.sid),
+      .commit_snd_nxt(txcommit.snd_nxt),
+      .commit_data(commit_data),
+      .commit_resend(commit_resend),
+      .busy(busy),
+      .ack_room(ack_room),
+      .ack_valid(ack_valid),
+      .ack_head(ack_head),
+      .ack_take(ack_take),
+      .commit_valid(commit_valid),
+      .commit_head(commit_head),
+      .commit_take(commit_take),
+      .fact_snd_una(fact_snd_una),
+      .fact_peer_wnd(fact_peer_wnd),
+      .fact_snd_nxt(fact_snd_nxt)
   );
 
   // DDR errors are kept as one pending bit per session, so a burst of error
@@ -302,12 +289,15 @@ module mz_tmr
       .inst_valid(!inst_empty),
       .inst_head(inst_head),
       .inst_take(inst_take),
-      .ack_valid(!ack_empty),
+      .ack_valid(ack_valid),
       .ack_head(ack_head),
       .ack_take(ack_take),
-      .commit_valid(!commit_empty),
+      .commit_valid(commit_valid),
       .commit_head(commit_head),
       .commit_take(commit_take),
+      .fact_snd_una(fact_snd_una),
+      .fact_peer_wnd(fact_peer_wnd),
+      .fact_snd_nxt(fact_snd_nxt),
       .err_valid(err_valid),
       .err_sid(err_sid),
       .err_take(err_take),
@@ -315,9 +305,10 @@ module mz_tmr
       .visit_sid(visit_sid),
       .visit_take(visit_take),
       .hold(hold_q),
-      .tmr_room(tmr_count <= ReqCountW'(RoomLimit)),
+      .busy(busy),
+      .tmr_room(tmr_room),
       .tmr_full(tmr_full),
-      .rtx_room(rtx_count <= ReqCountW'(RoomLimit)),
+      .rtx_room(rtx_room),
       .rtx_full(rtx_full),
       .tmr_push(tmr_push),
       .tmr_push_data(tmr_push_data),
@@ -343,6 +334,8 @@ module mz_tmr
       .count(tmr_count)
   );
 
+  assign tmr_room = tmr_count <= ReqCountW'(RoomLimit);
+  assign rtx_room = rtx_count <= ReqCountW'(RoomLimit);
   assign tmr_req.valid = !tmr_empty;
   assign tmr_req.sid = tmr_head.sid;
   assign tmr_req.kind = tmr_head.kind;

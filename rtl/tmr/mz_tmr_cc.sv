@@ -12,6 +12,7 @@ module mz_tmr_cc
     input logic [31:0] acked,
     input logic [31:0] flight,
     input logic [15:0] mss,
+    input logic [StepW-1:0] step,
     input logic [FloorW-1:0] floor,
     output logic [31:0] cwnd_out,
     output logic [31:0] ssthresh_out,
@@ -27,17 +28,20 @@ module mz_tmr_cc
   logic [31:0] bytes_acked_a;
   logic [15:0] mss_a;
   logic [FloorW-1:0] floor_a;
-  logic acked_ge_mss_a;
+  logic acked_ge_step_a;
+  logic [StepW-1:0] step_a;
+  logic [31:0] cwnd_plus_step_a;
   logic [31:0] ssthresh_new_a;
   logic [32:0] cwnd_less_acked_a;
   logic [32:0] bytes_sum_a;
   logic [31:0] cwnd_plus_mss_a;
-  logic [17:0] mss3_a;
   logic [32:0] slow_start_step_a;
   logic [32:0] partial_step_a;
   logic [31:0] mss2;
   logic [32:0] cwnd_less_acked;
   logic [32:0] cwnd_plus_mss;
+  logic [32:0] cwnd_plus_step;
+  logic acked_ge_step;
   logic [32:0] bytes_sum;
 
   mz_tmr_add #(
@@ -69,6 +73,17 @@ module mz_tmr_cc
       .sum(cwnd_plus_mss)
   );
 
+  mz_tmr_add #(
+      .Width(33)
+  ) u_plus_step_add (
+      .a({1'b0, cwnd}),
+      .b(33'(step)),
+      .carry_in(1'b0),
+      .sum(cwnd_plus_step)
+  );
+
+  assign acked_ge_step = acked >= 32'(step);
+
   always_ff @(posedge clk) begin
     action_hot_a <= 8'(1) << action;
     cwnd_a <= cwnd;
@@ -76,14 +91,15 @@ module mz_tmr_cc
     bytes_acked_a <= bytes_acked;
     mss_a <= mss;
     floor_a <= floor;
-    acked_ge_mss_a <= acked >= 32'(mss);
+    acked_ge_step_a <= acked_ge_step;
+    step_a <= step;
+    cwnd_plus_step_a <= cwnd_plus_step[32] ? WindowMax : cwnd_plus_step[31:0];
     ssthresh_new_a <= ((flight >> 1) > mss2) ? (flight >> 1) : mss2;
     cwnd_less_acked_a <= cwnd_less_acked;
     bytes_sum_a <= bytes_sum;
     cwnd_plus_mss_a <= cwnd_plus_mss[32] ? WindowMax : cwnd_plus_mss[31:0];
-    mss3_a <= 18'(mss) + (18'(mss) << 1);
-    slow_start_step_a <= (acked >= 32'(mss)) ? 33'(mss) : {1'b0, acked};
-    partial_step_a <= (acked >= 32'(mss)) ? 33'(mss) : 33'd0;
+    slow_start_step_a <= acked_ge_step ? 33'(step) : {1'b0, acked};
+    partial_step_a <= acked_ge_step ? 33'(step) : 33'd0;
   end
 
   // Stage B: the window sums
@@ -119,7 +135,7 @@ module mz_tmr_cc
       .Width(33)
   ) u_fast_add (
       .a({1'b0, ssthresh_new_a}),
-      .b(33'(mss3_a)),
+      .b(33'(step_a)),
       .carry_in(1'b0),
       .sum(fast_sum)
   );
@@ -139,6 +155,7 @@ module mz_tmr_cc
   logic [31:0] ssthresh_new_b;
   logic [31:0] mss_b;
   logic [31:0] cwnd_plus_mss_b;
+  logic [31:0] cwnd_plus_step_b;
   logic [31:0] slow_start_b;
   logic [31:0] partial_b;
   logic [31:0] deflated_b;
@@ -157,9 +174,10 @@ module mz_tmr_cc
     ssthresh_new_b <= ssthresh_new_a;
     mss_b <= 32'(mss_a);
     cwnd_plus_mss_b <= cwnd_plus_mss_a;
+    cwnd_plus_step_b <= cwnd_plus_step_a;
     slow_start_b <= slow_start_sum[32] ? WindowMax : slow_start_sum[31:0];
     partial_b <= partial_sum[32] ? WindowMax : partial_sum[31:0];
-    deflated_b <= acked_ge_mss_a ? 32'(mss_a) : '0;
+    deflated_b <= acked_ge_step_a ? 32'(step_a) : '0;
     partial_over_b <= cwnd_less_acked_a[32];
     fast_b <= fast_sum[32] ? WindowMax : fast_sum[31:0];
     avoid_grow_b <= !avoid_diff[33];
@@ -208,7 +226,7 @@ module mz_tmr_cc
         bytes_acked_c <= '0;
       end
       action_hot_b[CC_INFLATE]: begin
-        cwnd_c <= cwnd_plus_mss_b;
+        cwnd_c <= cwnd_plus_step_b;
         bytes_acked_c <= '0;
       end
       action_hot_b[CC_FAST_RTX]: begin

@@ -12,6 +12,12 @@ package mz_tmr_pkg;
   localparam int unsigned ProbesW = 8;
   localparam int unsigned DupCountW = 2;
 
+  // Merged facts of a session. A window is kept to one bit past any mss, and
+  // advance, duplicate and in-order counts saturate at 7.
+  localparam int unsigned WndW = 17;
+  localparam int unsigned FactCountW = 3;
+  localparam int unsigned StepW = 20;
+
   // Congestion control constants in segments
   localparam int unsigned InitCwndSegs = 10;
   localparam int unsigned DupThresh = 3;
@@ -90,19 +96,21 @@ package mz_tmr_pkg;
     logic short_wnd;
   } tmr_inst_t;
 
-  // Facts of one received segment
+  // Merged facts of the received segments of a session. The sequence and
+  // window words come from their fact RAMs a cycle after the pick.
   typedef struct packed {
     sid_t sid;
     logic una_valid;
+    logic [FactCountW-1:0] advances;
     seq_t snd_una;
-    logic [31:0] peer_wnd;
-    logic dup_ack;
-    logic data_in_order;
+    logic [WndW-1:0] peer_wnd;
+    logic [FactCountW-1:0] dups;
+    logic [FactCountW-1:0] in_order;
     logic rst;
     logic fin;
   } tmr_ack_t;
 
-  // One committed frame
+  // Merged commits of a session
   typedef struct packed {
     sid_t sid;
     seq_t snd_nxt;

@@ -19,6 +19,9 @@ module mz_tmr_state
     input logic commit_valid,
     input tmr_commit_t commit_head,
     output logic commit_take,
+    input seq_t fact_snd_una,
+    input logic [WndW-1:0] fact_peer_wnd,
+    input seq_t fact_snd_nxt,
     input logic err_valid,
     input sid_t err_sid,
     output logic err_take,
@@ -26,6 +29,7 @@ module mz_tmr_state
     input sid_t visit_sid,
     output logic visit_take,
     input logic [CfgSessions-1:0] hold,
+    output logic [CfgSessions-1:0] busy,
 
     input logic tmr_room,
     input logic tmr_full,
@@ -143,7 +147,6 @@ module mz_tmr_state
   // An operation writes its session's word ten cycles after the pick. One
   // on a session still in flight waits, so no stage needs a bypass.
 
-  logic [Sessions-1:0] busy;
   logic issued_valid;
   tmr_op_t issued_op;
   logic issued_install;
@@ -273,6 +276,9 @@ module mz_tmr_state
     rd_op <= issued_op;
     rd_install <= issued_install;
     s1_op <= rd_op;
+    s1_op.ack.snd_una <= fact_snd_una;
+    s1_op.ack.peer_wnd <= fact_peer_wnd;
+    s1_op.commit.snd_nxt <= fact_snd_nxt;
     s1_install <= rd_install;
     s1_word <= tmr_state_t'(ram_rdata);
   end
@@ -322,6 +328,9 @@ module mz_tmr_state
   logic s2_probes_out;
   logic s2_short_wnd;
   logic s2_hold;
+  logic [3:0] s2_dup_sum;
+  logic [StepW-1:0] s2_step;
+  logic [3:0] step_segs;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -356,8 +365,23 @@ module mz_tmr_state
     s2_persist_start <= (s1_cur.persist_intvl == '0) ? set.persist : s1_cur.persist_intvl;
     s2_retries_out <= ({1'b0, s1_cur.backoff} + 1'b1) >= {1'b0, set.retry_limit};
     s2_probes_out <= s1_cur.ka_probes >= set.keepalive_probes;
-    s2_short_wnd <= s1_op.ack.peer_wnd < 32'(s1_cur.mss);
+    s2_short_wnd <= s1_op.ack.peer_wnd < WndW'(s1_cur.mss);
     s2_hold <= hold[idx_t'(s1_op.sid)];
+    s2_dup_sum <= 4'(s1_word.dup_count) + 4'(s1_op.ack.dups);
+    s2_step <= StepW'(s1_word.mss) * StepW'(step_segs);
+  end
+
+  // Segments per congestion step: one for each merged advance, each
+  // duplicate in recovery, or the three duplicates and any past them at a
+  // fast retransmit
+  always_comb begin
+    if (s1_op.ack.una_valid) begin
+      step_segs = 4'(s1_op.ack.advances);
+    end else if (s1_word.in_recovery) begin
+      step_segs = 4'(s1_op.ack.dups);
+    end else begin
+      step_segs = 4'(s1_word.dup_count) + 4'(s1_op.ack.dups);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -458,10 +482,10 @@ module mz_tmr_state
                 d2.st.timed_valid = 1'b0;
               end
             end
-          end else if (s2_op.ack.dup_ack && !s2_cur.rto_recovery) begin
+          end else if (s2_op.ack.dups != '0 && !s2_cur.rto_recovery) begin
             if (s2_cur.in_recovery) begin
               cc_action = CC_INFLATE;
-            end else if (s2_cur.dup_count == DupCountW'(DupThresh - 1)) begin
+            end else if (s2_cur.dup_count < DupCountW'(DupThresh) && s2_dup_sum >= 4'(DupThresh)) begin
               // Third duplicate: fast retransmit and enter recovery
               cc_action = CC_FAST_RTX;
               d2.st.dup_count = DupCountW'(DupThresh);
@@ -470,7 +494,7 @@ module mz_tmr_state
               d2.st.timed_valid = 1'b0;
               d2.rtx_push = 1'b1;
             end else begin
-              d2.st.dup_count = s2_cur.dup_count + 1'b1;
+              d2.st.dup_count = DupCountW'(s2_dup_sum);
             end
           end
 
@@ -482,16 +506,15 @@ module mz_tmr_state
             d2.persist_arm = ARM_STOP;
           end
 
-          // Acknowledge every second in-order segment at once
-          if (s2_op.ack.data_in_order) begin
-            if (s2_cur.delack_count) begin
-              d2.st.delack_count = 1'b0;
-              d2.delack_arm = ARM_STOP;
+          // Acknowledge every second in-order segment at once. Merged
+          // segments are answered by one ACK, and an odd one left over
+          // starts the delayed-ACK timer.
+          if (s2_op.ack.in_order != '0) begin
+            d2.st.delack_count = s2_cur.delack_count ^ s2_op.ack.in_order[0];
+            d2.delack_arm = d2.st.delack_count ? ARM_START : ARM_STOP;
+            if (s2_cur.delack_count || s2_op.ack.in_order > FactCountW'(1)) begin
               d2.tmr_push = 1'b1;
               d2.tmr_req.kind = TMR_ACK_NOW;
-            end else begin
-              d2.st.delack_count = 1'b1;
-              d2.delack_arm = ARM_START;
             end
           end
 
@@ -502,7 +525,7 @@ module mz_tmr_state
             d2.tmr_push = 1'b1;
             d2.tmr_req.kind = TMR_HANDBACK;
             d2.tmr_req.reason = HB_FIN;
-            if (s2_op.ack.data_in_order) begin
+            if (s2_op.ack.in_order != '0) begin
               d2.delack_arm = ARM_START;
             end
           end
@@ -621,6 +644,7 @@ module mz_tmr_state
       .acked(s2_acked),
       .flight(s2_flight),
       .mss(s2_cur.mss),
+      .step(s2_step),
       .floor(s2_cur.floor),
       .cwnd_out(cc_cwnd),
       .ssthresh_out(cc_ssthresh),

@@ -18,6 +18,7 @@ rtl/tmr/mz_tmr_add.sv
 rtl/tmr/mz_tmr_rtt.sv
 rtl/tmr/mz_tmr_cc.sv
 rtl/tmr/mz_tmr_sweep.sv
+rtl/tmr/mz_tmr_pend.sv
 rtl/tmr/mz_tmr_state.sv
 rtl/tmr/mz_tmr.sv
 rtl/tmr/mz_tmr_chk.sv

@@ -61,6 +61,10 @@ module tb_tmr;
 
   // Resends and timer requests by session, for the hand-computed checks
   bit [31:0] rtx_seqs[int][$];
+  bit hand[int];
+  int hand_tmr[int][$];
+  longint hand_tmr_ticks[int][$];
+  bit [31:0] hand_cwnd[int][$];
   int rtx_kinds[int][$];
   longint persist_ticks[int][$];
   int handbacks[int][$];
@@ -119,7 +123,13 @@ module tb_tmr;
   endfunction
 
   always @(negedge clk) begin
-    if (!rst && tmr_req.valid && tmr_req.ready) begin
+    if (!rst && tmr_req.valid && tmr_req.ready && hand.exists(int'(tmr_req.sid))) begin
+      hand_tmr[int'(tmr_req.sid)].push_back(
+          (tmr_req.kind == TMR_HANDBACK) ? 16 + int'(tmr_req.reason) : int'(tmr_req.kind));
+      hand_tmr_ticks[int'(tmr_req.sid)].push_back(tb_now);
+      $display("[%0t] tick %0d sid %0d %s%s", $time, tb_now, tmr_req.sid, tmr_req.kind.name(),
+               (tmr_req.kind == TMR_HANDBACK) ? {" ", tmr_req.reason.name()} : "");
+    end else if (!rst && tmr_req.valid && tmr_req.ready) begin
       automatic int idx = -1;
       foreach (model.exp_tmr[i]) begin
         if (idx < 0 && model.exp_tmr[i].sid == int'(tmr_req.sid)) idx = i;
@@ -152,7 +162,13 @@ module tb_tmr;
       end
     end
 
-    if (!rst && rtx_req.valid && rtx_req.ready) begin
+    if (!rst && rtx_req.valid && rtx_req.ready && hand.exists(int'(rtx_req.sid))) begin
+      rtx_seqs[int'(rtx_req.sid)].push_back(rtx_req.seq);
+      rtx_kinds[int'(rtx_req.sid)].push_back(int'(rtx_req.kind));
+      seen_rtx[rtx_req.kind]++;
+      $display("[%0t] tick %0d sid %0d resend %s seq %0d", $time, tb_now, rtx_req.sid,
+               rtx_req.kind.name(), rtx_req.seq);
+    end else if (!rst && rtx_req.valid && rtx_req.ready) begin
       automatic int idx = -1;
       foreach (model.exp_rtx[i]) begin
         if (idx < 0 && model.exp_rtx[i].sid == int'(rtx_req.sid)) idx = i;
@@ -179,7 +195,10 @@ module tb_tmr;
       end
     end
 
-    if (!rst && tmr_req.cwnd_valid) begin
+    if (!rst && tmr_req.cwnd_valid && hand.exists(int'(tmr_req.cwnd_sid))) begin
+      hand_cwnd[int'(tmr_req.cwnd_sid)].push_back(tmr_req.cwnd);
+      seen_cwnd++;
+    end else if (!rst && tmr_req.cwnd_valid) begin
       automatic int idx = -1;
       foreach (model.exp_cwnd[i]) begin
         if (idx < 0 && model.exp_cwnd[i].sid == int'(tmr_req.cwnd_sid)) idx = i;
@@ -705,6 +724,309 @@ module tb_tmr;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Commits and segment facts at the full rate, checked by hand
+  // ---------------------------------------------------------------------------
+
+  // A frame of 11 beats leaves every 11 cycles, and the receive path can
+  // report a minimal segment every 8 cycles
+  localparam int FrameCycles = 11;
+  localparam int SegmentCycles = 8;
+
+  task automatic hand_install(int sid, int mss, bit [31:0] snd_nxt);
+    hand[sid] = 1'b1;
+    hand_tmr[sid].delete();
+    hand_tmr_ticks[sid].delete();
+    hand_cwnd[sid].delete();
+    rtx_seqs[sid].delete();
+    rtx_kinds[sid].delete();
+    slot();
+    install.valid = 1'b1;
+    install.sid = sid_t'(sid);
+    install.gen = '0;
+    install.active = 1'b1;
+    install.words = install_words(sid, mss, 0, snd_nxt, 16'd65535);
+    @(negedge clk);
+    install.valid = 1'b0;
+    gap();
+  endtask
+
+  task automatic hand_release(int sid);
+    slot();
+    install.valid = 1'b1;
+    install.sid = sid_t'(sid);
+    install.active = 1'b0;
+    install.words = '0;
+    @(negedge clk);
+    install.valid = 1'b0;
+    gap();
+    hand.delete(sid);
+  endtask
+
+  // Drive one cycle of a commit and of segment facts, either of them optional
+  task automatic hand_cycle(bit commit, int commit_sid, bit [31:0] seq, int len, bit ack,
+                            int ack_sid, bit una_valid, bit [31:0] una, bit dup, bit in_order,
+                            bit rst_flag, bit fin_flag);
+    txcommit.valid = commit;
+    txcommit.sid = sid_t'(commit_sid);
+    txcommit.kind = JOB_FIRE;
+    txcommit.seq = seq;
+    txcommit.pay_len = 16'(len);
+    txcommit.pay_sum = '0;
+    txcommit.tcp_flags = 8'h18;
+    txcommit.snd_nxt = seq + len;
+    txcommit.tsval = '0;
+    ackupd.valid = ack;
+    ackupd.sid = sid_t'(ack_sid);
+    ackupd.una_valid = una_valid;
+    ackupd.snd_una = una;
+    ackupd.peer_wnd = 32'd65535;
+    ackupd.rcv_nxt = '0;
+    ackupd.ts_recent = '0;
+    ackupd.dup_ack = dup;
+    ackupd.dup_count = '0;
+    ackupd.ts_present = 1'b0;
+    ackupd.ts_ecr = '0;
+    ackupd.rtt_valid = 1'b0;
+    ackupd.rtt_sample = '0;
+    ackupd.data_in_order = in_order;
+    ackupd.out_of_order = 1'b0;
+    ackupd.rst = rst_flag;
+    ackupd.fin = fin_flag;
+    @(negedge clk);
+    txcommit.valid = 1'b0;
+    ackupd.valid   = 1'b0;
+  endtask
+
+  task automatic hand_segment(int sid, bit una_valid, bit [31:0] una, bit dup, bit in_order,
+                              bit rst_flag, bit fin_flag);
+    hand_cycle(1'b0, 0, '0, 0, 1'b1, sid, una_valid, una, dup, in_order, rst_flag, fin_flag);
+    repeat (SegmentCycles - 1) @(negedge clk);
+  endtask
+
+  task automatic hand_error(string what);
+    $error("tb_tmr: %s", what);
+    errors++;
+  endtask
+
+  task automatic expect_no_resend(int sid, int ticks, string what);
+    int earlier = rtx_seqs[sid].size();
+    wait_ticks(ticks);
+    if (rtx_seqs[sid].size() != earlier)
+      hand_error($sformatf("%s: resend after every byte was acknowledged", what));
+  endtask
+
+  task automatic expect_cwnd(int sid, bit [31:0] cwnd, string what);
+    if (hand_cwnd[sid].size() == 0 || hand_cwnd[sid][$] != cwnd) begin
+      hand_error($sformatf(
+                 "%s: window %0d after updates %p, expected %0d",
+                 what,
+                 (hand_cwnd[sid].size() == 0) ? 0 : hand_cwnd[sid][$],
+                 hand_cwnd[sid],
+                 cwnd
+                 ));
+    end else begin
+      $display("tb_tmr: %s: window %0d as computed, %0d updates", what, cwnd,
+               hand_cwnd[sid].size());
+    end
+  endtask
+
+  // Thirty 11-beat frames back to back: the first is timed, the last sets snd_nxt
+  task automatic phase_full_rate_commits();
+    int sid = sid_of(24);
+    bit [31:0] base = 32'hffff_f000;
+    longint start;
+    $display("tb_tmr: phase thirty frames back to back");
+    hand_install(sid, 1000, base);
+    slot();
+    start = tb_now;
+    for (int i = 0; i < 30; i++) begin
+      hand_cycle(1'b1, sid, base + 32'(i * 100), 100, 1'b0, 0, 1'b0, '0, 1'b0, 1'b0, 1'b0, 1'b0);
+      repeat (FrameCycles - 1) @(negedge clk);
+    end
+
+    // One ACK of all 3000 bytes 10 ticks after the first frame. Slow start
+    // adds one mss: 10 * 1000 + 1000. The sample of 10 ticks gives SRTT 10,
+    // RTTVAR 5 and RTO 10 + 4 * 5 = 30.
+    wait_ticks(int'(start + 10 - tb_now));
+    slot();
+    hand_segment(sid, 1'b1, base + 32'd3000, 1'b0, 1'b0, 1'b0, 1'b0);
+    gap();
+    expect_cwnd(sid, 32'd11000, "thirty frames");
+    expect_no_resend(sid, 40, "thirty frames");
+
+    slot();
+    hand_cycle(1'b1, sid, base + 32'd3000, 100, 1'b0, 0, 1'b0, '0, 1'b0, 1'b0, 1'b0, 1'b0);
+    start = tb_now;
+    expect_rto_after(sid, start, 30);
+    hand_release(sid);
+  endtask
+
+  // Frames every 11 cycles and an ACK of one segment every 8 cycles, spread
+  // over the given sessions in turn. Each ACK covers one mss in slow start,
+  // so every session ends at 10 + segs segments of window.
+  task automatic full_rate_stream(int sids[$], int segs, string what);
+    bit [31:0] base[$];
+    int sent[$];
+    int acked[$];
+    int next_commit = 0;
+    int next_ack = 0;
+    int done = 0;
+    int n = 0;
+    foreach (sids[i]) begin
+      base.push_back(32'h7fff_c000 + 32'(i) * 32'h0100_0000);
+      sent.push_back(0);
+      acked.push_back(0);
+      hand_install(sids[i], 1000, base[i]);
+    end
+    slot();
+    while (done < sids.size()) begin
+      bit do_commit = 1'b0;
+      bit do_ack = 1'b0;
+      int ci = next_commit % sids.size();
+      int ai = next_ack % sids.size();
+      if (n % FrameCycles == 0 && sent[ci] < segs) begin
+        do_commit = 1'b1;
+        next_commit++;
+      end
+      // Start the ACKs once the first 4 frames of every session have left
+      if (n % SegmentCycles == 0 && n >= 4 * sids.size() * FrameCycles && acked[ai] < sent[ai]) begin
+        do_ack = 1'b1;
+        next_ack++;
+      end
+      hand_cycle(do_commit, sids[ci], base[ci] + 32'(sent[ci] * 1000), 1000, do_ack, sids[ai], 1'b1,
+                 base[ai] + 32'((acked[ai] + 1) * 1000), 1'b0, 1'b0, 1'b0, 1'b0);
+      if (do_commit) sent[ci]++;
+      if (do_ack) begin
+        acked[ai]++;
+        if (acked[ai] == segs) done++;
+      end
+      n++;
+    end
+    // Let the last operation of every session leave the pipeline
+    repeat (4 * FrameCycles) @(negedge clk);
+    foreach (sids[i]) expect_cwnd(sids[i], 32'(10000 + segs * 1000), what);
+    foreach (sids[i]) expect_no_resend(sids[i], (i == 0) ? 40 : 0, what);
+    foreach (sids[i]) hand_release(sids[i]);
+  endtask
+
+  // Fast retransmit on the third duplicate, then partial ACKs of one
+  // segment every 8 cycles and a full ACK
+  task automatic phase_full_rate_recovery();
+    int sid = sid_of(25);
+    bit [31:0] base = 32'h0000_1000;
+    int seen_seqs;
+    $display("tb_tmr: phase fast retransmit and partial ACKs at the full rate");
+    hand_install(sid, 1000, base);
+    slot();
+    for (int i = 0; i < 10; i++) begin
+      hand_cycle(1'b1, sid, base + 32'(i * 1000), 1000, 1'b0, 0, 1'b0, '0, 1'b0, 1'b0, 1'b0, 1'b0);
+      repeat (FrameCycles - 1) @(negedge clk);
+    end
+    wait_ticks(2);
+    slot();
+
+    // ACK of segment 1: 11000. Third duplicate: flight 9000, ssthresh 4500,
+    // window 4500 + 3 * 1000. Two more duplicates inflate it to 9500.
+    hand_segment(sid, 1'b1, base + 32'd1000, 1'b0, 1'b0, 1'b0, 1'b0);
+    repeat (5) hand_segment(sid, 1'b0, base + 32'd1000, 1'b1, 1'b0, 1'b0, 1'b0);
+
+    // Each partial ACK takes 1000 off and gives one mss back, so the window
+    // stays at 9500, and the full ACK deflates it to ssthresh
+    for (int i = 2; i <= 9; i++)
+      hand_segment(sid, 1'b1, base + 32'(i * 1000), 1'b0, 1'b0, 1'b0, 1'b0);
+    repeat (60) @(negedge clk);
+    hand_segment(sid, 1'b1, base + 32'd10000, 1'b0, 1'b0, 1'b0, 1'b0);
+    repeat (4 * FrameCycles) @(negedge clk);
+
+    if (!(7500 inside {hand_cwnd[sid]}) || !(9500 inside {hand_cwnd[sid]})) begin
+      hand_error($sformatf("recovery: windows %p, expected 7500 and 9500 on the way", hand_cwnd[sid]
+                 ));
+    end
+    expect_cwnd(sid, 32'd4500, "recovery");
+    seen_seqs = rtx_seqs[sid].size();
+    if (seen_seqs < 2 || rtx_seqs[sid][0] != base + 32'd1000 || rtx_seqs[sid][$] != base + 32'd9000) begin
+      hand_error($sformatf(
+                 "recovery: resends %p, expected %0d first and %0d last",
+                 rtx_seqs[sid],
+                 base + 32'd1000,
+                 base + 32'd9000
+                 ));
+    end else begin
+      for (int i = 1; i < seen_seqs; i++) begin
+        if (!tmr_model::serial_ge(
+                rtx_seqs[sid][i], rtx_seqs[sid][i-1] + 32'd1000
+            ) || rtx_kinds[sid][i] != RTX_FAST) begin
+          hand_error($sformatf("recovery: resends %p out of order", rtx_seqs[sid]));
+          break;
+        end
+      end
+      $display("tb_tmr: recovery: %0d resends from %0d to %0d", seen_seqs, rtx_seqs[sid][0],
+               rtx_seqs[sid][$]);
+    end
+    expect_no_resend(sid, 40, "recovery");
+    hand_release(sid);
+  endtask
+
+  // Five in-order segments 8 cycles apart, then a FIN and a RST
+  task automatic phase_full_rate_delack();
+    int sid = sid_of(26);
+    longint start;
+    int immediate = 0;
+    $display("tb_tmr: phase in-order segments, FIN and RST at the full rate");
+    hand_install(sid, 1000, 32'd500);
+    slot();
+    start = tb_now;
+    repeat (5) hand_segment(sid, 1'b0, 32'd500, 1'b0, 1'b1, 1'b0, 1'b0);
+    wait_ticks(2);
+    immediate = hand_tmr[sid].size();
+
+    // The fifth segment is odd, so the delayed ACK follows DELACK ticks later
+    wait_ticks(int'(mcfg.delack) + 2);
+    if (immediate < 1 || immediate > 2 || hand_tmr[sid].size() != immediate + 1
+        || hand_tmr_ticks[sid][$] < start + mcfg.delack || hand_tmr_ticks[sid][$] > start + mcfg.delack + 1) begin
+      hand_error($sformatf(
+                 "in-order: %0d ACK_NOW at once and requests %p at ticks %p from tick %0d",
+                 immediate,
+                 hand_tmr[sid],
+                 hand_tmr_ticks[sid],
+                 start
+                 ));
+    end else begin
+      $display("tb_tmr: in-order: %0d ACK_NOW at once, one after the delay", immediate);
+    end
+    foreach (hand_tmr[sid][i]) begin
+      if (hand_tmr[sid][i] != TMR_ACK_NOW) hand_error("in-order: a request other than ACK_NOW");
+    end
+
+    hand_tmr[sid].delete();
+    slot();
+    hand_segment(sid, 1'b0, 32'd500, 1'b0, 1'b0, 1'b0, 1'b1);
+    hand_segment(sid, 1'b0, 32'd500, 1'b0, 1'b0, 1'b1, 1'b0);
+    wait_ticks(2);
+    if (hand_tmr[sid].size() != 2 || hand_tmr[sid][0] != 16 + HB_FIN || hand_tmr[sid][1] != 16 + HB_RST) begin
+      hand_error($sformatf(
+                 "FIN and RST: requests %p, expected the FIN then the RST handback", hand_tmr[sid]
+                 ));
+    end else begin
+      $display("tb_tmr: FIN and RST 8 cycles apart: both handed back in order");
+    end
+    hand_release(sid);
+  endtask
+
+  task automatic phase_full_rate();
+    int many[$];
+    phase_full_rate_commits();
+    $display("tb_tmr: phase frames and ACKs of one session at the full rate");
+    full_rate_stream('{sid_of(27)}, 40, "one session");
+    $display("tb_tmr: phase frames and ACKs of three sessions at the full rate");
+    many = '{sid_of(28), sid_of(29), sid_of(30)};
+    if (Sessions < 8) many = '{sid_of(1), sid_of(2)};
+    full_rate_stream(many, 20, "three sessions");
+    phase_full_rate_recovery();
+    phase_full_rate_delack();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random traffic on a group of sessions
   // ---------------------------------------------------------------------------
 
@@ -851,6 +1173,7 @@ module tb_tmr;
     phase_go_back_n();
     phase_persist_small();
     phase_fin_drain();
+    phase_full_rate();
     phase_random(random_events);
 
     // Every kind of request must have been seen
