@@ -94,7 +94,7 @@ checker of the unit that decides the event.
      - A host message start is held back for a hit queued on its session
    * - ``c_ack_backlog``, ``c_commit_backlog``, ``c_inst_backlog``
      - ``mz_tmr_chk``
-     - Two acknowledgments, frame commits or installs wait in the timer unit's input queue at once
+     - The facts of two segments or two frame commits are merged into one record of a session in the timer unit, or two installs wait in its input queue at once
    * - ``c_tick_held``, ``c_update_after_tick``, ``c_tick_sees_update``
      - ``mz_trig_chk``
      - The trigger unit holds a tick, or a table update meets a tick in the compare pipeline

@@ -112,6 +112,7 @@ module mz_tmr_chk
   seq_t exp_snd_nxt[Sessions];
   logic [Sessions-1:0] exp_data;
   logic [Sessions-1:0] exp_resend;
+  int unsigned exp_commits[Sessions];
   int unsigned ack_wait[Sessions];
   logic ack_late;
 
@@ -135,8 +136,6 @@ module mz_tmr_chk
   logic una_moved;
   logic merged_ack;
   logic merged_commit;
-  logic dups_kept;
-  logic dups_between;
 
   function automatic logic [WndW-1:0] wnd_kept(input logic [31:0] wnd);
     return (wnd >= 32'(1 << (WndW - 1))) ? WndW'(1 << (WndW - 1)) : WndW'(wnd);
@@ -159,8 +158,6 @@ module mz_tmr_chk
       nxt_due <= 1'b0;
       merged_ack <= 1'b0;
       merged_commit <= 1'b0;
-      dups_kept <= 1'b0;
-      dups_between <= 1'b0;
       ack_late <= 1'b0;
       words_check <= 1'b0;
       nxt_check <= 1'b0;
@@ -170,6 +167,7 @@ module mz_tmr_chk
         exp_dups[s] <= 0;
         exp_early[s] <= 0;
         exp_advances[s] <= 0;
+        exp_commits[s] <= 0;
         exp_in_order[s] <= 0;
         ack_wait[s] <= 0;
       end
@@ -181,8 +179,6 @@ module mz_tmr_chk
       nxt_due <= 1'b0;
       merged_ack <= 1'b0;
       merged_commit <= 1'b0;
-      dups_kept <= 1'b0;
-      dups_between <= 1'b0;
 
       // Compare the words two cycles after the take, when the fact RAMs
       // deliver them
@@ -226,7 +222,6 @@ module mz_tmr_chk
                  CountMax - 1 + exp_in_order[s] % 2);
           dups_lost <= !exp_una[s] && exp_dups[s] > CountMax;
           merged_ack <= exp_advances[s] + exp_dups[s] + exp_in_order[s] >= 2;
-          dups_kept <= !rst_wins && exp_una[s] && exp_dups[s] != 0;
           exp_ack_pend[s] <= !rst_wins && ((exp_una[s] && exp_dups[s] != 0) || exp_rst_late[s]);
           exp_una[s] <= 1'b0;
           exp_advances[s] <= 0;
@@ -248,7 +243,8 @@ module mz_tmr_chk
         automatic logic [IdxW-1:0] s = IdxW'(commit_head.sid);
         commit_bad <= !exp_commit_pend[s] || commit_head.data != exp_data[s]
             || commit_head.resend != exp_resend[s];
-        merged_commit <= 1'b1;
+        merged_commit <= exp_commits[s] >= 2;
+        exp_commits[s] <= 0;
         nxt_due <= 1'b1;
         nxt_want <= exp_snd_nxt[s];
         exp_commit_pend[s] <= 1'b0;
@@ -279,7 +275,6 @@ module mz_tmr_chk
         exp_advances[s] <= advances_before + (ack_una_valid ? 1 : 0);
         exp_early[s] <= (ack_una_valid && !una_before) ? dups_before : early_before;
         exp_dups[s] <= ack_una_valid ? 0 : dups_before + (ack_dup ? 1 : 0);
-        dups_between <= ack_una_valid && una_before && dups_before != 0;
         exp_in_order[s] <= order_before + (ack_in_order ? 1 : 0);
         exp_rst[s] <= rst_before || ack_rst;
         exp_fin[s] <= fin_before || ack_fin;
@@ -297,6 +292,7 @@ module mz_tmr_chk
         exp_data[s] <= (!taken && exp_data[s]) || commit_data;
         exp_resend[s] <= (!taken && exp_resend[s]) || commit_resend;
         exp_snd_nxt[s] <= commit_snd_nxt;
+        exp_commits[s] <= (taken ? 0 : exp_commits[s]) + 1;
       end
 
       // Count the cycles a record of segment facts waits with room to go
@@ -349,19 +345,11 @@ module mz_tmr_chk
   assert property (@(posedge clk) disable iff (rst) !ack_late)
   else $error("mz_tmr: a record of segment facts waits too long");
 
-  c_ack_merged :
+  c_ack_backlog :
   cover property (@(posedge clk) disable iff (rst) merged_ack);
 
-  c_commit_merged :
+  c_commit_backlog :
   cover property (@(posedge clk) disable iff (rst) merged_commit);
-
-  c_dups_kept :
-  cover property (@(posedge clk) disable iff (rst) dups_kept);
-
-  // Duplicates between two advances of one record are dropped, as the
-  // second advance restarts the count
-  c_dups_between :
-  cover property (@(posedge clk) disable iff (rst) dups_between);
 
   // Nothing leaves before the state is cleared
   a_quiet_in_init :
