@@ -9,8 +9,11 @@ module mz_tmr_pend
 
     // Sessions outside the build are dropped ahead of this module
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic ack_push,
     input sid_t ack_sid,
+    input sid_t commit_sid,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic ack_push,
     input logic ack_una_valid,
     input seq_t ack_snd_una,
     input logic [31:0] ack_peer_wnd,
@@ -19,8 +22,6 @@ module mz_tmr_pend
     input logic ack_rst,
     input logic ack_fin,
     input logic commit_push,
-    input sid_t commit_sid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input seq_t commit_snd_nxt,
     input logic commit_data,
     input logic commit_resend,
@@ -50,8 +51,8 @@ module mz_tmr_pend
     return (count == CountMax) ? count : count + 1'b1;
   endfunction
 
-  // Count in-order segments up to 3 and keep the parity beyond, which is all
-  // the delayed acknowledgment needs
+  // Count in-order segments to the top and keep the parity beyond, which is
+  // all the delayed acknowledgment needs
   function automatic count_t order_up(input count_t count);
     return (count == CountMax) ? CountMax - 1'b1 : count + 1'b1;
   endfunction
