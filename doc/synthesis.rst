@@ -2784,3 +2784,34 @@ differs only elsewhere. The unit misses the clock by 90.1 ps, against the
    19    ``u_commit.back_len[1]``          ``u_commit.nxt_carry[44]``              -39.9
    20    ``u_sched.a_req[427]``            ``u_sched.c_chk[249]``                  -37.8
    ====  ================================  ======================================  ============
+
+Timer unit with session records
+-------------------------------
+
+You reproduce these figures with ``make synth TOP=mz_tmr NPROC=2``. The
+before column is the RTL of commit ``4f9a740``, the after column that of
+commit ``34a1ace``. The unit no longer queues segment facts and commits in
+two 4-entry input queues. It keeps one record of each for every session, into
+which every broadcast is merged, and the state pipeline picks a session from
+the registered vector of records. The flags of the records are registers,
+and their words (snd_una with the window, and snd_nxt) are two RAMs, which go
+to register-file macros at the full size.
+
+==============================================  ===============  ===============
+Figure (``make synth TOP=mz_tmr NPROC=2``)      Before           After
+==============================================  ===============  ===============
+Worst setup slack, ideal clock (ps)             +100.8           +64.6
+Total negative slack (ps)                       0                0
+Failing endpoints                               0                0
+Cells                                           28,731           35,791
+Registers                                       10,607           11,643
+Register-file macros                            10               12
+Area (um²)                                      7,399.6          8,820.5
+Estimate of the layout, spare (ps)              4                1
+==============================================  ===============  ===============
+
+The worst path now runs from the registered candidate session of the records
+through the multiplexers of their flags to the operation issued at stage 0
+(``u_state.issued_op``). The RTT error of stage 3 did not change and moved
+from +100.8 ps to +67.8 ps between the two runs. The unit keeps the 50 ps of
+slack that it must keep, now with 14.6 ps to spare against 50.8 ps before.
