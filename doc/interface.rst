@@ -79,7 +79,7 @@ MAC receive
 Ticks
 =====
 
-A tick is two 128-bit beats, with ``tlast`` on the second. The lookup starts on beat 0, so put everything the match needs there. A beat 0 that carries ``tlast`` is discarded, and the next beat is taken as a new beat 0.
+A tick is two 128-bit beats, with ``tlast`` on the second. The lookup starts on beat 0, so put everything the match needs there. A beat 0 that carries ``tlast`` is discarded, and the next beat is taken as a new beat 0. The beat after a beat 0 is taken as beat 1 whether or not it carries ``tlast``.
 
 .. table:: Tick beat 0
 
@@ -164,7 +164,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x104    TX_ABORTS    Frames ended with the abort flag
    0x108    FIRES        FIRED events
    0x10c    REFUSALS     REFUSED events
-   0x110    HOST_SEGS    Host-send segments that left whole
+   0x110    HOST_SEGS    Host-send segments that left whole on their first transmission
    0x114    RESENDS      Resent segments that left whole
    0x118    RX_FRAMES    Frames received, those dropped for an error included
    0x11c    RX_BAD_CSUM  Frames dropped for an IPv4 or TCP checksum error or ``tuser``
@@ -475,7 +475,7 @@ The event stream carries one event per transfer, with ``tlast`` on its last beat
 
 The event FIFO holds 512 beats, of which the fire reserve keeps two beats for each hit of a tick and each of the 8 queued fires: 96 at full and layout size (40 hits) and 32 at formal size (8 hits). Received payload and RX_RAW frames use only the other beats (416 at full and layout size), so with the event stream stopped four RX events of 1,400 bytes (89 beats each) fit and the fifth payload is dropped.
 
-Events from one source keep their order. The DONE events of SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND come in the order in which these commands finish, so a send that waits for the window completes after later commands of that group. Every other DONE follows command order. The FIRED events of the hits of one tick follow arming order. A REFUSED event is sent when its refusal is decided, so its place among the events of the other hits is free. The RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
+Events from one source keep their order. The DONE events of SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND come in the order in which these commands finish, so a send that waits for the window completes after later commands of that group. Every other DONE follows command order. The FIRED events of the hits of one tick follow arming order. A REFUSED event is sent when its refusal is decided, so its place among the events of the other hits, earlier hits of the same trigger included, is free. The RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
 
 .. table:: DONE
 
@@ -584,7 +584,7 @@ While ticks arrive at most one every two cycles, table updates never hold a tick
 
 All candidates of a tick (8 bucket ways and 32 CAM entries) are compared at once. Every hit reserves one fire of its trigger at once, and the reservation applies to every later tick and every later table update, including moves and MODIFY. A trigger therefore never fires more often than its ``fires`` count, whatever the spacing of ticks and commands. A trigger whose last fire is reserved leaves the table at once and its ID may be armed again; DISARM reports it as EXHAUSTED until that fire is reported.
 
-The hits of one tick go to the session table in arming order, oldest first. A hit that the SESSION, KILL or RATE check refuses when its tick is compared is not part of that order. It goes to the session table in a cycle that no hit in arming order takes, so refused hits never hold the hits of a later tick. A reserved fire always ends in exactly one FIRED or REFUSED event.
+The hits of one tick go to the session table in arming order, oldest first, and their frames start on ``m_axis_tx`` in that order, also when they are on different sessions. A hit held behind a started message of its own session, or refused before its frame starts, does not hold back the later hits of its tick. A hit that the SESSION, KILL or RATE check refuses when its tick is compared is not part of that order. It goes to the session table in a cycle that no hit in arming order takes, so refused hits never hold the hits of a later tick. A reserved fire always ends in exactly one FIRED or REFUSED event.
 
 Refusals
 --------
@@ -611,7 +611,7 @@ The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
 * Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. Each ACK that advances snd_una sets ``ring_tail`` to snd_una when nothing is left in flight, and otherwise to ``snd_una - 1,460`` (the largest segment payload) if that is past the present ``ring_tail``. The segment that holds snd_una therefore keeps its whole ring space until its last byte is acknowledged. ``ring_tail`` is snd_nxt after SESS_INSTALL and never moves back.
 * Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install's completion event, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one. A fire that the bucket gains between a tick's compare and its second check can go to a later hit of that tick after an earlier one was refused.
-* Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places, or 6 of the 8 places of all sessions, so that two places always stay for sessions with no started message.
+* Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is held behind a started message of its session from its hit until the message's last segment has left the port. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places, or 6 of the 8 places of all sessions, so that two places always stay for sessions with no started message.
 
 A refused fire consumes its reservation and changes no sequence, record or counter state.
 
@@ -712,7 +712,7 @@ On a TLS session the message is sent as one record of ``len + 22`` bytes: the fi
 
 All three segments carry record r, and PSH is set on segment 3 only.
 
-Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If that message is blocked by the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
+Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If the next segment of that message does not fit the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A message that waits for ring room or a segment descriptor keeps the fire waiting. A fire waits behind a started message until the message's last segment has left the port, and is then checked at the head of its session. Its frame starts at most 13 cycles after that segment's last beat, so the 3-cycle bound of a fire that finds a frame on the wire does not apply to it. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
 
 The start of a message is decided in the cycle *d* in which the session table reads the message from its session's queue, and confirmed in cycle *d* + 4, the first cycle in which its first segment can be taken for the frame builder. A hit is seen by the start rule from the fourth cycle after its tick's last beat is accepted until its fire is taken for the frame builder, wherever it waits in between (in the trigger unit's hit queue or in the session's fire queue). A start is held in every cycle from its confirmation on in which a hit of its session is seen. A hit whose tick's last beat is accepted in or before the cycle of the decision therefore always fires ahead of the message. A later hit fires ahead of it only if it is seen while the start is still held, and otherwise waits behind the whole message. On an idle engine the decision comes 11 cycles after the last beat of the HOST_SEND command is accepted on the command window, so a tick whose last beat is accepted up to 11 cycles after that beat fires first.
 
@@ -750,6 +750,8 @@ The engine keeps the RFC 6298 retransmission timer. One segment per round trip i
 
 Congestion control is NewReno (RFC 6582) with slow start and congestion avoidance by byte counting (RFC 5681). The congestion window starts at ten segments, and the window used for the congestion check never falls below ``cwnd_floor * mss``. The third duplicate ACK outside recovery sets ssthresh to max(flight / 2, 2 * mss), resends the segment at snd_una and sets cwnd to ssthresh + 3 * mss. Each further duplicate ACK in recovery adds mss. A partial ACK resends the next segment and takes the newly acknowledged bytes off cwnd, adding mss back when at least mss was acknowledged. An ACK at or beyond the recovery point sets cwnd to ssthresh and ends recovery. A timeout sets ssthresh the same way and cwnd to one segment.
 
+The timers take the facts of every received segment and every committed frame at any rate the ports allow. Segments of one session that arrive before the timers have handled the earlier ones are handled together. The newest snd_una and window then count. In slow start the window grows by at most ``mss`` for each ACK that advanced snd_una, and a partial ACK resends only the segment at the newest snd_una. Duplicate ACKs that come before the first or after the last advance handled together count one by one, and duplicates between two such advances are not counted. In-order segments handled together are acknowledged by one pure ACK, and one left over starts the delayed-ACK timer. A round trip is timed from the cycle in which the timers handle the commit of the timed segment, at most a few tens of cycles after it left.
+
 A pure ACK goes out after the second in-order segment, or ``DELACK`` timer ticks after the first, unless a frame of the session carries the acknowledgment first. A host segment that fits the peer window is sent whatever the window is against ``mss``, so a short last segment goes into a window between its length and ``mss`` at once. The persist timer runs only while the next host segment of the session does not fit the peer window and nothing of the session is in flight. It starts at the first timer tick at which both hold, and it stops when a segment with payload is sent or when the window reaches ``mss``. Its first interval is ``PERSIST`` timer ticks, and the interval doubles after every probe or persist send up to ``RTO_MAX``. When the window is zero, each interval ends with a probe while a segment waits, until the window opens. When the window is not zero but smaller than the next segment of a started message, the interval ends with a persist send of the part of that segment that fits the window, at least one byte and never past the window. The rest of the segment is then the next segment. The interval goes back to ``PERSIST`` when a segment fits the window again. A message that has not started waits for the start rule of `Host sends and raw frames`_ and sends no persist segment. When ``KEEPALIVE_IDLE`` is not zero and nothing has been received for that long, keepalive probes go every ``KEEPALIVE_INTVL``, and the ``KEEPALIVE_PROBES``-th unanswered probe hands the session back (reason KEEPALIVE). That is, ``KEEPALIVE_PROBES`` probes go on the wire, and the handback comes one ``KEEPALIVE_INTVL`` after the last of them. A probe of either kind is a pure ACK with the sequence number ``snd_una - 1``. Retransmission and the persist timer keep running while a handback drains a started message. Every interval is at most 2^31 - 1 timer ticks.
 
 Handback
@@ -771,15 +773,15 @@ Handback
 
 A handback stops new messages and fires on the session at once; hits that arrive later are refused with SESSION. A frame already on the wire finishes. Queued sends complete with HANDED_BACK. For HOST and FIN, a message that has already started is finished first, so the peer never holds part of a record. When the handback finds a started message or a frame of the session in flight (issued to the frame builder and not yet ended), the drain ends once the last byte of the message has left in a frame that committed and the peer has acknowledged every byte of the session (snd_una equals snd_nxt). A segment that the peer loses meanwhile is resent as any lost segment. Otherwise the drain ends at once, also with bytes unacknowledged, which the HANDBACK event then reports. The HOST_SEND completes with OK when its last byte has left, before the HANDBACK event. If the drain cannot end within ``HANDBACK_DRAIN_LIMIT`` timer ticks, the session stops as for RST and the event reason is DRAIN_LIMIT. The bytes from ``snd_una`` to ``snd_nxt`` of the HANDBACK event are then unacknowledged, and you can resend them from the ring, where each byte lies at ``ring_base + (seq mod ring size)``. While it drains, the session keeps every timer, and a RST, the retry limit or a keepalive failure stops it with that reason.
 
-For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once. Every frame of the session that has not started by then is dropped without a beat, whether it is a host segment, a fire, a control segment or a resend. A dropped fire is reported as REFUSED with reason SESSION. Acknowledgments and windows that arrive after the stop are not taken, so ``snd_una``, ``rcv_nxt``, ``ts_recent`` and ``peer_wnd`` in the HANDBACK event are those of the stop. The other fields are taken after the frame on the wire has ended:
+For RST, RETRIES, KEEPALIVE, DDR_ERROR and DRAIN_LIMIT the session stops at once. A session stops 22 cycles after the last beat of an in-window RST segment when the timer unit has nothing else waiting. Segments and frames of other sessions that wait ahead of it in the timer unit can add up to 36 cycles plus one per session (100 at full size), as long as the session table takes the timer unit's requests. Every frame of the session that has not started by then is dropped without a beat, whether it is a host segment, a fire, a control segment or a resend. A dropped fire is reported as REFUSED with reason SESSION. Acknowledgments and windows that arrive after the stop are not taken, so ``snd_una``, ``rcv_nxt``, ``ts_recent`` and ``peer_wnd`` in the HANDBACK event are those of the stop. The other fields are taken after the frame on the wire has ended:
 
 * ``partial_bytes`` holds the bytes of the cut message that left in committed frames. On a TLS session these are record bytes as they went on the wire, header and tag bytes included. If the frame on the wire carried the last segment of the message, the message is complete, its HOST_SEND completes with OK and ``partial_bytes`` is 0.
 * ``snd_nxt`` is the first sequence number of the cut message plus ``partial_bytes``.
 * A cut record counts as consumed only if at least one byte of it was sent. ``rec_seq`` is then one past the cut record. When no byte was sent, the record is given back and ``rec_seq`` is the number of the cut record, which you use for your next record.
 
-A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes`` (0 when none was sent). The HANDBACK event is sent only after every drop is done, every ring write of the session has its DDR response and no resend read of it is outstanding. A reinstall of the session can therefore never meet a frame of the old one. The ring contents stay in DDR for you.
+A message that is cut completes with HANDED_BACK, and its DONE detail carries the bytes already sent, the same number as ``partial_bytes`` (0 when none was sent). The HANDBACK event is sent only after every drop is done, every ring write of the session has its DDR response and no resend read of it is outstanding. An error response counts as the response of a ring write. From the stop on, the session starts no new resend read, and a resend read that still waits for the write response of its segment is dropped unread. A read already issued runs to its last beat before the HANDBACK event. A reinstall of the session can therefore never meet a frame of the old one. The ring contents stay in DDR for you.
 
-A host segment that the frame builder has taken but not yet begun to stage is dropped without being read or sealed. A segment that it has begun to stage is finished, a TLS segment sealed at 16 bytes in two cycles, and then dropped from the staging buffer unread. When the stop finds ``m_axis_tx`` idle, ``m_axis_evt`` ready and no ring write or resend read of the session outstanding, a HANDBACK for RST therefore starts on ``m_axis_evt`` at most ceil(``mss`` / 8) + 64 cycles after the last beat of the RST segment on ``s_axis_rx``. The 64 cycles cover the path from the receive port to the frame builder, the start and end of the staging, and the path from the drop to the event stream. When a frame of the session is on ``m_axis_tx`` or ring writes of it are outstanding, the same bound counts from the later of the frame's last beat and the DDR write response of the session's last ring write.
+A host segment that the frame builder has taken but not yet begun to stage is dropped without being read or sealed. A segment that it has begun to stage is finished, a TLS segment sealed at 16 bytes in two cycles, and then dropped from the staging buffer unread. When the stop finds ``m_axis_tx`` idle, ``m_axis_evt`` ready and no ring write or resend read of the session outstanding, a HANDBACK for RST therefore starts on ``m_axis_evt`` at most ceil(``mss`` / 8) + 64 cycles after the last beat of the RST segment on ``s_axis_rx``. The 64 cycles cover the path from the receive port to the frame builder, the start and end of the staging, and the path from the drop to the event stream. When a frame of the session is on ``m_axis_tx``, or ring writes or a resend read of it are outstanding, the same bound counts from the latest of the frame's last beat, the DDR write response of the session's last ring write and the last beat of that resend read.
 
 A session that has been handed back can be installed again in any mode. Its sequence and record numbers, queues and segmentation then come from the new install alone, so a session that moves between plain TCP, AES-128 and AES-256 keeps nothing of the earlier mode.
 
