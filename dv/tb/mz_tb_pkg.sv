@@ -139,6 +139,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_fire_behind_message.svh"
   `include "tests/mz_test_fire_pool_sessions.svh"
   `include "tests/mz_test_handback_ring.svh"
+  `include "tests/mz_test_resend_stopped.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -277,6 +278,10 @@ package mz_tb_pkg;
       end
       "keepalive": begin
         mz_test_keepalive test = new(env);
+        return test;
+      end
+      "resend_stopped": begin
+        mz_test_resend_stopped test = new(env);
         return test;
       end
       "rst_fin": begin
