@@ -12,6 +12,10 @@ interface mz_resend_if;
   logic [15:0] rdy_sum;
   logic [3:0] rdy_slot;
 
+  // Segment dropped by the scheduler for a stopped session
+  logic drop_valid;
+  logic [3:0] drop_slot;
+
   // Data of the slot being sent
   logic rd_start;
   logic [3:0] rd_slot;
@@ -31,6 +35,8 @@ interface mz_resend_if;
       output rdy_sum,
       output rdy_slot,
       input rdy_ready,
+      input drop_valid,
+      input drop_slot,
       input rd_start,
       input rd_slot,
       output data_valid,
@@ -48,7 +54,9 @@ interface mz_resend_if;
       input rdy_len,
       input rdy_sum,
       input rdy_slot,
-      output rdy_ready
+      output rdy_ready,
+      output drop_valid,
+      output drop_slot
   );
   modport reader(
       output rd_start,

@@ -51,7 +51,10 @@ module mz_rtx_chk
     input logic stream_last,
     input logic [SlotW-1:0] stream_slot,
     input logic offer,
-    input logic [SlotW-1:0] offer_slot
+    input logic [SlotW-1:0] offer_slot,
+    input logic drop,
+    input logic [3:0] drop_slot,
+    input logic [Slots-1:0] slot_offered
 );
   // Payload copies are never refused: the frame builder checked room first
   a_ring_wr_accepted :
@@ -195,6 +198,11 @@ module mz_rtx_chk
   a_offer_once :
   assert property (@(posedge clk) disable iff (rst) offer |-> !streamed[offer_slot])
   else $error("mz_rtx: resend offered again after all of it was sent");
+
+  // Only an offered resend that was never read can be dropped
+  a_drop_offered :
+  assert property (@(posedge clk) disable iff (rst) drop |-> slot_offered[drop_slot[SlotW-1:0]])
+  else $error("mz_rtx: resend dropped from a slot that was not offered");
 endmodule
 
 bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
@@ -236,5 +244,8 @@ bind mz_rtx mz_rtx_chk u_mz_rtx_chk (
     .stream_last(u_rd.beat_fire && resend.last),
     .stream_slot(u_rd.out_slot),
     .offer(resend.rdy_valid && resend.rdy_ready),
-    .offer_slot(u_rd.shown_slot)
+    .offer_slot(u_rd.shown_slot),
+    .drop(resend.drop_valid),
+    .drop_slot(resend.drop_slot),
+    .slot_offered(u_rd.busy & u_rd.rdy_sent & ~u_rd.reading & ~u_rd.dropped)
 );

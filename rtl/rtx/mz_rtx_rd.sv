@@ -76,6 +76,7 @@ module mz_rtx_rd
   logic [Slots-1:0] busy;
   logic [Slots-1:0] failed;
   logic [Slots-1:0] rdy_sent;
+  logic [Slots-1:0] dropped;
   logic [Slots-1:0] reading;
   logic [Slots-1:0] wait_full;
   sid_t slot_sid[Slots];
@@ -552,7 +553,7 @@ module mz_rtx_rd
   logic [Slots-1:0] slot_done;
 
   for (genvar i = 0; i < Slots; i++) begin : g_done
-    assign slot_done[i] = failed[i] && lines_rcvd[i] == lines_total[i];
+    assign slot_done[i] = (failed[i] || dropped[i]) && lines_rcvd[i] == lines_total[i];
   end
 
   always_ff @(posedge clk) begin
@@ -560,6 +561,7 @@ module mz_rtx_rd
       busy <= '0;
       failed <= '0;
       rdy_sent <= '0;
+      dropped <= '0;
       reading <= '0;
       wait_full <= '0;
       err_valid <= 1'b0;
@@ -573,6 +575,7 @@ module mz_rtx_rd
           busy[i] <= 1'b1;
           failed[i] <= 1'b0;
           rdy_sent[i] <= 1'b0;
+          dropped[i] <= 1'b0;
           reading[i] <= 1'b0;
           wait_full[i] <= 1'b0;
           lines_rcvd[i] <= '0;
@@ -588,6 +591,11 @@ module mz_rtx_rd
           end
           if (resend.rdy_valid && resend.rdy_ready && shown_slot == SlotW'(i)) begin
             rdy_sent[i] <= 1'b1;
+          end
+          // A resend dropped for its stopped session frees the slot once its lines are in,
+          // because no read of the slot will follow
+          if (resend.drop_valid && resend.drop_slot[SlotW-1:0] == SlotW'(i)) begin
+            dropped[i] <= 1'b1;
           end
           if (resend.rd_start && resend.rd_slot[SlotW-1:0] == SlotW'(i)) begin
             reading[i] <= 1'b1;

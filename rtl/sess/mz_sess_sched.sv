@@ -374,8 +374,17 @@ module mz_sess_sched
   assign fire_take = issue && sel_fire;
   assign host_take = issue && sel_host;
   assign raw_take  = issue && sel_raw;
-  // Resends of a stopped session are dropped, the ring manager offers them again
+  // Drop resends of a stopped session and hand their slots back
   assign rs_ready  = (issue && sel_resend) || (rs_valid && !live[rs_sid]);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      resend.drop_valid <= 1'b0;
+    end else begin
+      resend.drop_valid <= rs_valid && !live[rs_sid];
+    end
+    resend.drop_slot <= rs_slot;
+  end
 
   mz_skid #(
       .Width($bits(sid_t) + $bits(seq_t) + 16 + 16 + 4)

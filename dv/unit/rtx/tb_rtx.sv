@@ -447,6 +447,34 @@ module tb_rtx;
     end
   endtask
 
+  // Stop the session while its resend read is out, then take the offer and drop it
+  // a cycle later as the scheduler does
+  task automatic drop_stopped(int sid);
+    bit taken;
+    int slot;
+    int reads_before;
+    reads_before = reads_issued;
+    request_resend(sid);
+    while (reads_issued == reads_before) tick();
+    install.stop[sid] = 1'b1;
+    resend.rdy_ready  = 1'b1;
+    do begin
+      #0.1;
+      taken = resend.rdy_valid;
+      slot  = int'(resend.rdy_slot);
+      tick();
+    end while (!taken);
+    resend.rdy_ready = 1'b0;
+    tick();
+    resend.drop_valid = 1'b1;
+    resend.drop_slot  = 4'(slot);
+    tick();
+    resend.drop_valid = 1'b0;
+    while (rd_q.size() != 0) tick();
+    repeat (5) tick();
+    install.stop[sid] = 1'b0;
+  endtask
+
   // A resend after a partial ACK, with the ring filled up to its edge before
   // and while the read is out
   task automatic partial_ack_resend(int sid);
@@ -553,6 +581,8 @@ module tb_rtx;
     resend.rd_slot = '0;
     resend.data_ready = 1'b0;
     resend.rd_done = 1'b0;
+    resend.drop_valid = 1'b0;
+    resend.drop_slot = '0;
     repeat (5) tick();
     rst = 1'b0;
     while (!init_done) tick();
@@ -624,6 +654,19 @@ module tb_rtx;
     do_install(2, 13, 40'h00_3000_0000, 32'hffff_f800);
     partial_ack_resend(0);
     partial_ack_resend(2);
+
+    // Free both slots by drops, then resend on another session
+    repeat (200) tick();
+    $display("tb_rtx: two resends dropped for a stopped session, then a resend of another");
+    send_to_edge(2, 700);
+    repeat (100) tick();
+    drop_stopped(2);
+    drop_stopped(2);
+    ack_to(2, snd_nxt[2]);
+    send_to_edge(0, 400);
+    repeat (100) tick();
+    resend_head(0);
+    ack_to(0, snd_nxt[0]);
 
     repeat (200) tick();
     $display("tb_rtx: %0d ring edges checked", edges_seen);
