@@ -3,6 +3,13 @@
 class mz_test_resend_stopped extends mz_tcp_test;
   // A read this slow is still in DDR when the RST has stopped its session
   localparam int SlowRead = 800;
+  localparam int TickCycles = 100;
+  localparam int RtoInit = 40;
+  localparam int RtoMin = 30;
+  localparam int RtoMax = 150;
+  // The timeout falls on a timer tick, and its resend follows within the 220 cycles of a fast
+  // retransmit
+  localparam int Slack = 2 * TickCycles + 400;
 
   function new(mz_tb_env env);
     super.new(env, "resend_stopped");
@@ -20,8 +27,8 @@ class mz_test_resend_stopped extends mz_tcp_test;
     mz_event handed;
 
     // Send the message with its second segment lost
-    progress($sformatf("session %0d: message loses a segment, DDR reads %0d cycles late", sid,
-                       SlowRead));
+    progress($sformatf(
+             "session %0d: message loses a segment, DDR reads %0d cycles late", sid, SlowRead));
     env.ddr.set_read_latency(SlowRead, SlowRead);
     peer.drop_list.push_back(peer.data_segments + 1);
     send_message(sid, offset, 6000, sid, tag);
@@ -51,20 +58,51 @@ class mz_test_resend_stopped extends mz_tcp_test;
           "session %0d: the lost segment was not sent again after the RST", sid));
   endtask
 
+  // Hold the ACKs of one segment; its first resend is due RTO_INIT after it was sent
+  task timeout_resend(int sid, int offset);
+    logic [15:0] tag;
+    logic [31:0] seq;
+    mz_frame_q copies;
+    longint gap;
+    progress($sformatf("session %0d: segment unacknowledged until its timeout", sid));
+    env.peer.suspend_acks(sid, 1'b1);
+    seq = env.model.snd_nxt_of(sid);
+    send_message(sid, offset, 400, sid, tag);
+    expect_ok(tag, $sformatf("HOST_SEND of 400 bytes on session %0d", sid));
+    for (int i = 0; i < 2 * RtoInit * TickCycles && frames_at(sid, seq).size() < 2; i++)
+      env.wait_cycles(1);
+    copies = frames_at(sid, seq);
+    check(copies.size() >= 2, $sformatf("session %0d: the segment is resent", sid));
+    if (copies.size() < 2) return;
+    env.keylog.induced(sid, seq);
+    gap = copies[1].first_valid_cycle - copies[0].first_valid_cycle;
+    progress($sformatf("session %0d: first resend after %0d cycles", sid, gap));
+    check(gap >= RtoInit * TickCycles - Slack && gap <= RtoInit * TickCycles + Slack, $sformatf(
+          "session %0d: first resend after %0d cycles, expected %0d", sid, gap, RtoInit * TickCycles
+          ));
+    env.peer.suspend_acks(sid, 1'b0);
+    env.peer.send_ack(env.peer.by_sid(sid));
+    wait_rx_idle();
+  endtask
+
   task body();
     mz_session_cfg first = new(50);
     mz_session_cfg second = new(51);
     mz_session_cfg third = new(52);
+    mz_session_cfg fourth = new(53);
     longint delay;
-    first.mss = 1000;
+    first.mss  = 1000;
     second.mss = 1000;
-    third.mss = 1000;
+    third.mss  = 1000;
     log_plain(first);
     log_plain(second);
     log_plain(third);
+    log_plain(fourth);
+    set_timers(TickCycles, RtoInit, RtoMin, RtoMax, 8);
     open_session(first);
     open_session(second);
     open_session(third);
+    open_session(fourth);
 
     // Stop two sessions, one after the other, with a resend each on its way
     stop_during_read(50, 0);
@@ -76,7 +114,10 @@ class mz_test_resend_stopped extends mz_tcp_test;
     check(delay >= 0 && delay <= 220, $sformatf(
           "session 52: resend %0d cycles after the third duplicate ACK, limit 220", delay));
     if (delay >= 0) $display("FIGURE fast_retransmit_cycles %0d cycles limit 220", delay);
-    check(env.scoreboard.resends == 1, $sformatf("one resend, saw %0d", env.scoreboard.resends));
+
+    // So is a timeout resend after its RTO
+    timeout_resend(53, 24576);
+    check(env.scoreboard.resends == 2, $sformatf("two resends, saw %0d", env.scoreboard.resends));
     drain();
     check_capture();
   endtask
