@@ -572,7 +572,9 @@ Part of the scheduler side is in the RTL. Every figure of the fire path is uncha
                                  and otherwise waits in the entry.
    Resend offer                  Registered on entry in a skid buffer, so the pick reads the offer's session from
                                  a register. A resend is taken one cycle later than before (197 cycles in
-                                 ``top_fast_retransmit``, limit 220).
+                                 ``top_fast_retransmit``, limit 220). An offer of a stopped session is dropped,
+                                 and its slot goes back to the ring manager in a register (``drop_valid``,
+                                 ``drop_slot``). The ring manager frees the slot once all its lines are in.
    ``pipe_busy``                 Registered from the stages and the job taken in the same cycle
    Control pick                  Two-level tree of eight groups of eight
    Timer handback                Session decoded as it is registered on entry, and applied in each session from

@@ -200,8 +200,12 @@ module mz_rtx_chk
   else $error("mz_rtx: resend offered again after all of it was sent");
 
   // Only an offered resend that was never read can be dropped
+  logic drop_known;
+
+  assign drop_known = drop_slot < 4'(Slots) && slot_offered[drop_slot[SlotW-1:0]];
+
   a_drop_offered :
-  assert property (@(posedge clk) disable iff (rst) drop |-> slot_offered[drop_slot[SlotW-1:0]])
+  assert property (@(posedge clk) disable iff (rst) drop |-> drop_known)
   else $error("mz_rtx: resend dropped from a slot that was not offered");
 endmodule
 

@@ -551,6 +551,18 @@ module mz_rtx_rd
   // ---------------------------------------------------------------------------
 
   logic [Slots-1:0] slot_done;
+  logic [Slots-1:0] drop_q;
+
+  // Register the scheduler's drops by slot
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drop_q <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        drop_q[i] <= resend.drop_valid && resend.drop_slot == 4'(i);
+      end
+    end
+  end
 
   for (genvar i = 0; i < Slots; i++) begin : g_done
     assign slot_done[i] = (failed[i] || dropped[i]) && lines_rcvd[i] == lines_total[i];
@@ -594,7 +606,7 @@ module mz_rtx_rd
           end
           // A resend dropped for its stopped session frees the slot once its lines are in,
           // because no read of the slot will follow
-          if (resend.drop_valid && resend.drop_slot[SlotW-1:0] == SlotW'(i)) begin
+          if (drop_q[i]) begin
             dropped[i] <= 1'b1;
           end
           if (resend.rd_start && resend.rd_slot[SlotW-1:0] == SlotW'(i)) begin
