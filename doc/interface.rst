@@ -725,7 +725,7 @@ Every committed payload, ciphertext and tag included, is written to its session'
 
 The engine keeps a descriptor for every unacknowledged segment, 32 per session. Three of them are kept for frames issued and not yet committed, so a fire or host segment passes the descriptor check only while its session has at most 29 descriptors in use (the descriptors per session less three in a smaller build). A session that sends one frame at a time therefore has at most 30 segments unacknowledged. An ACK frees the descriptors of the segments it covers at most one a cycle. A resend sends the segment byte for byte as first sent, with ACK as its only flag and a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
 
-A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una), by a partial ACK in recovery, or by the retransmission timeout. After a timeout the engine goes back N from snd_una. The timeout resends the segment that holds snd_una, and every later ACK that moves snd_una but stays below the recovery point (snd_nxt at the timeout) starts the resend of the next segment not wholly acknowledged, as cwnd allows. Each such resend follows its ACK's last beat by at most the 220 cycles of a fast retransmit. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped.
+A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una), by a partial ACK in recovery, or by the retransmission timeout. After a timeout the engine goes back N from snd_una. The timeout resends the segment that holds snd_una, and every later ACK that moves snd_una but stays below the recovery point (snd_nxt at the timeout) starts the resend of the next segment not wholly acknowledged, as cwnd allows. Each such resend follows its ACK's last beat by at most the 220 cycles of a fast retransmit. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped. A resend of a session that stops before the resend is sent is dropped, and its read buffer is freed once its read has arrived from DDR, so it never delays a resend of another session.
 
 Receive path
 ============
