@@ -39,8 +39,10 @@ def prepare(root, row, out_dir):
         return work, "line gone: file missing"
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    # Compare with white space folded, because the formatter realigns columns
+    old_text = " ".join(row["old"].split())
+    if index >= len(lines) or " ".join(lines[index].split()) != old_text:
+        matches = [number for number, text in enumerate(lines) if " ".join(text.split()) == old_text]
         if len(matches) != 1:
             return work, "line gone: text not found once"
         index = matches[0]
