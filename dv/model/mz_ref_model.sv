@@ -1342,13 +1342,72 @@ class mz_ref_model;
     end
   endfunction
 
+  // A fire of the trigger still waits for the wire to decide it
+  function bit fire_undecided(int trg);
+    for (int i = 0; i < Sessions; i++)
+    for (int j = 0; j < deferred[i].size(); j++) if (deferred[i][j].trg == trg) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Refusals an open fire can get before it reaches the head of its session: QUEUE_FULL as it
+  // joins the fire queue, and SESSION, KILL or RATE at the compare of its tick
+  function int early_outcomes(mz_model_fire item);
+    mz_model_session session = sessions[item.sid];
+    int at_hit = outcome_bit(mz_pkg::RSN_QUEUE_FULL) | outcome_bit(mz_pkg::RSN_KILL);
+    int outcomes = item.hit_outcomes & at_hit;
+    outcomes |= rate_outcomes(session, item.tick.last_beat_cycle) & outcome_bit(mz_pkg::RSN_RATE);
+    if (!session.installed || item.generation != session.generation)
+      outcomes |= outcome_bit(mz_pkg::RSN_SESSION);
+    return outcomes;
+  endfunction
+
+  // Settle an open fire with a refusal decided before the head of its session
+  function bit resolve_early(int sid, int trg, int reason);
+    int index = -1;
+    mz_model_fire item;
+    mz_model_fire head = deferred[sid][0];
+    if (!(reason inside {mz_pkg::RSN_QUEUE_FULL, mz_pkg::RSN_RATE, mz_pkg::RSN_KILL,
+                         mz_pkg::RSN_SESSION}))
+      return 1'b0;
+
+    // Leave a refusal that the head of the session allows to the head
+    if (reason != mz_pkg::RSN_QUEUE_FULL && head.open && head.trg == trg) begin
+      int allowed = allowed_outcomes(head, mz_now());
+      if (allowed[reason+1]) return 1'b0;
+    end
+
+    // Take the newest fire of the trigger that allows it, because such a refusal is sent as
+    // its hit is decided while older fires of the trigger may still wait behind a message.
+    // A hit reaches the session table no sooner than the fourth cycle after its tick.
+    for (int j = deferred[sid].size() - 1; j >= 0 && index < 0; j--) begin
+      mz_model_fire candidate = deferred[sid][j];
+      int early = early_outcomes(candidate);
+      if (candidate.open && candidate.trg == trg && early[reason+1] &&
+          candidate.tick.last_beat_cycle + HitSeenCycles <= mz_now())
+        index = j;
+    end
+    if (index < 0) return 1'b0;
+
+    // Refuse it without a frame
+    item = deferred[sid][index];
+    deferred[sid].delete(index);
+    rate_apply(sessions[sid], item.tick.last_beat_cycle,
+               !(reason inside {mz_pkg::RSN_RATE, mz_pkg::RSN_KILL, mz_pkg::RSN_SESSION}));
+    expect_refused(trg, sid, item.tmpl, reason, $sformatf(
+                   "trigger %0d on %s, before the head of its session", trg, item.tick.describe()));
+    return 1'b1;
+  endfunction
+
   // A FIRED or REFUSED event of a deferred fire arrived before any frame decided its place.
   // The fire went first if its outcome now matches the event, otherwise the message did.
+  // FIRED and the refusals of the head keep session order. A refusal decided earlier goes to
+  // the newest fire of its trigger that can have it.
   function void resolve_outcome(int trg, bit fired, int reason, logic [31:0] seq);
     int sid = -1;
     for (int i = 0; i < Sessions; i++)
     for (int j = 0; j < deferred[i].size(); j++) if (sid < 0 && deferred[i][j].trg == trg) sid = i;
     if (sid < 0) return;
+    if (!fired && resolve_early(sid, trg, reason)) return;
     for (int round = 0; round < 64 && deferred[sid].size() > 0; round++) begin
       mz_model_fire item = deferred[sid][0];
       // An open fire waits for its own outcome, which comes first from its source

@@ -436,15 +436,23 @@ class mz_scoreboard;
     endcase
   endfunction
 
+  // Oldest expected event of the type and key, or for a REFUSED event the oldest that it
+  // matches, because a refusal is sent when it is decided; -1 when none
+  function int find_event(mz_event item, int key);
+    foreach (model.events[i]) begin
+      if (model.events[i].etype != item.etype || model.events[i].key != key) continue;
+      if (item.etype != mz_pkg::EVT_REFUSED || event_matches(item, model.events[i])) return i;
+    end
+    return -1;
+  endfunction
+
   // Match an event against the oldest expected event of its type and key
   function bit match_event(mz_event item);
     int key = event_key(item);
     int index = -1;
     if (item.etype == mz_pkg::EVT_RX && loose_rx.exists(key)) return 1'b1;
     if (item.etype == mz_pkg::EVT_HANDBACK) model.handback_seen(key);
-    foreach (model.events[i]) begin
-      if (index < 0 && model.events[i].etype == item.etype && model.events[i].key == key) index = i;
-    end
+    index = find_event(item, key);
     // An outcome or completion that no prediction covers settles a deferred fire or message
     if (index < 0) begin
       case (item.etype)
@@ -454,6 +462,12 @@ class mz_scoreboard;
         mz_pkg::EVT_DONE: model.resolve_done(16'(key));
         default: ;
       endcase
+      index = find_event(item, key);
+    end
+
+    // Show a REFUSED event that nothing matches against the oldest of its trigger, unless a
+    // fire of the trigger is still open
+    if (index < 0 && item.etype == mz_pkg::EVT_REFUSED && !model.fire_undecided(key)) begin
       foreach (model.events[i]) begin
         if (index < 0 && model.events[i].etype == item.etype && model.events[i].key == key)
           index = i;
