@@ -32,6 +32,8 @@ class mz_model_fire;
   // bit reason + 1 a refusal)
   bit            open;
   int            hit_outcomes;
+  // Place of the hit among every hit the model has seen
+  int            order;
 endclass
 
 // Frame the model expects on MAC TX
@@ -347,6 +349,9 @@ class mz_ref_model;
   mz_value_history kill_answered[Sessions];
   // Reserved fires of each session not yet reported
   int pending_fires[Sessions];
+  // Hits counted in order, and the last hit of each session refused with QUEUE_FULL
+  int hit_count;
+  int queue_full_order[Sessions];
   // Outcomes and message starts against the guide, for the scoreboard
   string outcome_faults[$];
 
@@ -414,6 +419,7 @@ class mz_ref_model;
       kill_issued[i].set(0);
       kill_answered[i].set(0);
       pending_fires[i] = 0;
+      queue_full_order[i] = -1;
       rcv_nxt_history[i] = new();
       ts_recent_history[i] = new();
       window_edge[i] = new();
@@ -449,6 +455,7 @@ class mz_ref_model;
     frames.delete();
     events.delete();
     predicted_fires = 0;
+    hit_count = 0;
     predicted_refusals = 0;
     place_settled = 1'b0;
     start_violations.delete();
@@ -1376,21 +1383,32 @@ class mz_ref_model;
       if (allowed[reason+1]) return 1'b0;
     end
 
-    // Take the newest fire of the trigger that allows it, because such a refusal is sent as
-    // its hit is decided while older fires of the trigger may still wait behind a message.
-    // A hit reaches the session table no sooner than the fourth cycle after its tick.
-    for (int j = deferred[sid].size() - 1; j >= 0 && index < 0; j--) begin
+    // Such a refusal is sent as its hit is decided, while older fires of the trigger may still
+    // wait behind a message. Hits join their session's fire queue in order, so a QUEUE_FULL
+    // goes to the oldest fire of the trigger that hit after the session's last QUEUE_FULL.
+    // A refusal at the compare goes to the newest fire of the trigger that allows it. A hit
+    // reaches the session table no sooner than the fourth cycle after its tick.
+    for (int j = 0; j < deferred[sid].size(); j++) begin
       mz_model_fire candidate = deferred[sid][j];
       int early = early_outcomes(candidate);
-      if (candidate.open && candidate.trg == trg && early[reason+1] &&
-          candidate.tick.last_beat_cycle + HitSeenCycles <= mz_now())
-        index = j;
+      if (!candidate.open || candidate.trg != trg || !early[reason+1] ||
+          candidate.tick.last_beat_cycle + HitSeenCycles > mz_now())
+        continue;
+      if (reason != mz_pkg::RSN_QUEUE_FULL) index = j;
+      else if (candidate.order > queue_full_order[sid] && index < 0) index = j;
     end
     if (index < 0) return 1'b0;
 
     // Refuse it without a frame
     item = deferred[sid][index];
     deferred[sid].delete(index);
+    if (reason == mz_pkg::RSN_QUEUE_FULL) queue_full_order[sid] = item.order;
+    note($sformatf(
+         "REFUSED of trigger %0d reason %0d settles its fire from %s",
+         trg,
+         reason,
+         item.tick.describe()
+         ));
     rate_apply(sessions[sid], item.tick.last_beat_cycle,
                !(reason inside {mz_pkg::RSN_RATE, mz_pkg::RSN_KILL, mz_pkg::RSN_SESSION}));
     expect_refused(trg, sid, item.tmpl, reason, $sformatf(
@@ -1400,8 +1418,8 @@ class mz_ref_model;
 
   // A FIRED or REFUSED event of a deferred fire arrived before any frame decided its place.
   // The fire went first if its outcome now matches the event, otherwise the message did.
-  // FIRED and the refusals of the head keep session order. A refusal decided earlier goes to
-  // the newest fire of its trigger that can have it.
+  // FIRED and the refusals of the head keep session order. A refusal decided before the head
+  // goes to a fire of its trigger that can have it, wherever that fire waits.
   function void resolve_outcome(int trg, bit fired, int reason, logic [31:0] seq);
     int sid = -1;
     for (int i = 0; i < Sessions; i++)
@@ -2053,6 +2071,7 @@ class mz_ref_model;
     item.spec = trigger.spec;
     item.generation = trigger.generation;
     item.tick = tick_item;
+    item.order = hit_count++;
     // Among ACKs, kills and refill edges every fire waits for its event, which must give an
     // outcome the guide allows
     if (open_outcomes) begin
