@@ -611,7 +611,7 @@ The checks are made in the order SESSION, KILL, RATE, QUEUE_FULL, then, when the
 * Congestion: ``snd_nxt + len - snd_una`` must not exceed the larger of cwnd and ``cwnd_floor * mss``.
 * Ring: ``snd_nxt + len - ring_tail`` must not exceed the ring size. Each ACK that advances snd_una sets ``ring_tail`` to snd_una when nothing is left in flight, and otherwise to ``snd_una - 1,460`` (the largest segment payload) if that is past the present ``ring_tail``. The segment that holds snd_una therefore keeps its whole ring space until its last byte is acknowledged. ``ring_tail`` is snd_nxt after SESS_INSTALL and never moves back.
 * Rate: each session has a bucket of ``rate_burst`` fires that gains one fire every ``rate_period`` timer ticks, up to ``rate_burst``. The bucket is full after SESS_INSTALL, and the period is counted from the install's completion event, to within one timer tick. A fire that finds it empty is refused; every hit that passes the session and kill checks takes one. A fire that the bucket gains between a tick's compare and its second check can go to a later hit of that tick after an earlier one was refused.
-* Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is held behind a started message of its session from its hit until the message's last segment has left the port. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places, or 6 of the 8 places of all sessions, so that two places always stay for sessions with no started message.
+* Queue: the hits of a tick wait in the hit queue for the port and are never refused for that. A fire is held behind a started message of its session from its hit until the message's last segment has left the port. A fire is refused with QUEUE_FULL only when it must join its session's fire queue while fires held behind a started message fill that session's 4 places, or 6 of the 8 places of all sessions, so that two places always stay for sessions with no started message. QUEUE_FULL is decided as the hit reaches the session table, so the QUEUE_FULL refusals of one session follow the order of their hits.
 
 A refused fire consumes its reservation and changes no sequence, record or counter state.
 
