@@ -40,12 +40,6 @@ module mz_tmpl_stream
   // Field bytes padded to a power of two for the lane select
   localparam int unsigned FieldPad = 32;
 
-  typedef struct packed {
-    logic [FireSlots-1:0] slot;
-    logic [RowSelW-1:0] row;
-    logic [RowW-1:0] bytes;
-  } row_entry_t;
-
   // Slot state
   logic [FireSlots-1:0] fetch_pending;
   logic [FireSlots-1:0] slot_ready;
@@ -61,12 +55,11 @@ module mz_tmpl_stream
   logic read_inflight;
   logic [FireSlots-1:0] read_slot;
   logic [RowSelW-1:0] read_row;
-  row_entry_t fifo_wdata;
-  row_entry_t fifo_head;
+  logic [RowSelW-1:0] head_row;
+  logic [RowW-1:0] head_bytes;
   logic fifo_push;
   logic fifo_pop;
   logic fifo_empty;
-  logic fifo_full;
   logic [RowCountW-1:0] fifo_count;
 
   // Beat pipeline
@@ -105,8 +98,18 @@ module mz_tmpl_stream
   logic [FireSlots-1:0] row_busy;
   logic head_drop;
 
+  // Row queues of the fire slots
+  localparam int unsigned SlotRows = RowsPerTmpl;
+  localparam int unsigned SlotCountW = $clog2(SlotRows + 1);
+
+  logic [FireSlots-1:0] row_ptr;
+  logic [FireSlots-1:0] slot_empty;
+  logic [FireSlots-1:0][SlotCountW-1:0] slot_count;
+  logic [RowW-1:0] slot_bytes[FireSlots];
+  logic [RowSelW-1:0] slot_row[FireSlots];
+
   assign fetch_idx = fetch_slot[FireSlots-1];
-  assign head_idx  = fifo_head.slot[FireSlots-1];
+  assign head_idx  = row_ptr[FireSlots-1];
 
   // Read the rows of each fire in turn while the row FIFO has room, and skip
   // the rows of a flushed fire. The room is judged a cycle ahead without the
@@ -215,51 +218,62 @@ module mz_tmpl_stream
 
   assign fifo_push = read_inflight;
 
-  // Room is checked before each read
-  logic unused_full;
-  assign unused_full = fifo_full;
-  assign fifo_wdata  = '{slot: read_slot, row: read_row, bytes: row_rdata};
+  // Rows queue by fire slot, and the stream reads the slots in allocation
+  // order. A flushed slot's queue is held in reset, so that its rows go at
+  // once and the next fire's first row is at the head in the cycle after.
+  for (genvar g = 0; g < FireSlots; g++) begin : g_rows
+    logic unused_full;
 
-  // The row bytes and their tags queue apart, so each array stays within
-  // the size kept in flops
-  logic [RowW-1:0] fifo_bytes;
-  logic [$bits(row_entry_t)-RowW-1:0] fifo_tag;
+    mz_fifo #(
+        .Width(RowW),
+        .Depth(SlotRows)
+    ) u_rows (
+        .clk  (clk),
+        .rst  (rst || dropping[g]),
+        .push (fifo_push && read_slot[g]),
+        .wdata(row_rdata),
+        .pop  (fifo_pop && row_ptr[g]),
+        .rdata(slot_bytes[g]),
+        .empty(slot_empty[g]),
+        .full (unused_full),
+        .count(slot_count[g])
+    );
 
-  mz_fifo #(
-      .Width(RowW),
-      .Depth(RowFifoDepth)
-  ) u_rows (
-      .clk  (clk),
-      .rst  (rst),
-      .push (fifo_push),
-      .wdata(fifo_wdata.bytes),
-      .pop  (fifo_pop),
-      .rdata(fifo_bytes),
-      .empty(fifo_empty),
-      .full (fifo_full),
-      .count(fifo_count)
-  );
+    mz_fifo #(
+        .Width(RowSelW),
+        .Depth(SlotRows)
+    ) u_row_tags (
+        .clk  (clk),
+        .rst  (rst || dropping[g]),
+        .push (fifo_push && read_slot[g]),
+        .wdata(read_row),
+        .pop  (fifo_pop && row_ptr[g]),
+        .rdata(slot_row[g]),
+        .empty(),
+        .full (),
+        .count()
+    );
+  end
 
-  mz_fifo #(
-      .Width($bits(row_entry_t) - RowW),
-      .Depth(RowFifoDepth)
-  ) u_row_tags (
-      .clk  (clk),
-      .rst  (rst),
-      .push (fifo_push),
-      .wdata({fifo_wdata.slot, fifo_wdata.row}),
-      .pop  (fifo_pop),
-      .rdata(fifo_tag),
-      .empty(),
-      .full (),
-      .count()
-  );
+  always_comb begin
+    fifo_count = '0;
+    for (int g = 0; g < FireSlots; g++) begin
+      fifo_count = fifo_count + RowCountW'(slot_count[g]);
+    end
+  end
 
-  assign fifo_head = '{
-          slot: fifo_tag[$bits(fifo_tag)-1-:FireSlots],
-          row: fifo_tag[RowSelW-1:0],
-          bytes: fifo_bytes
-      };
+  assign fifo_empty = slot_empty[head_idx];
+  assign head_row   = slot_row[head_idx];
+  assign head_bytes = slot_bytes[head_idx];
+
+  // Move to the next slot after the last row of a fire, or past a flushed one
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      row_ptr <= FireSlots'(1);
+    end else if (head_drop || (advance && head_go && head_last)) begin
+      row_ptr <= {row_ptr[FireSlots-2:0], row_ptr[FireSlots-1]};
+    end
+  end
 
   // Slot contents arrive once the field values are final
   always_ff @(posedge clk) begin
@@ -307,7 +321,7 @@ module mz_tmpl_stream
   always_comb begin
     for (int s = 0; s < FireSlots; s++) begin
       row_busy[s] = fetch_pending[s] || (read_inflight && read_slot[s]) ||
-          (!fifo_empty && fifo_head.slot[s]) || (b1_valid && (b1_slot == 1'(s))) ||
+          !slot_empty[s] || (b1_valid && (b1_slot == 1'(s))) ||
           (b2_valid && (b2_slot == 1'(s))) || (out_valid && (out_slot == 1'(s)));
       drop_done[s] = dropping[s] && out_ptr[s] && slot_ready[s] && !row_busy[s];
     end
@@ -316,14 +330,13 @@ module mz_tmpl_stream
   assign data_valid = out_valid && !dropping[out_slot];
 
   // Stage 0: pick the next beat of the head row
-  assign head_drop = !fifo_empty && dropping[head_idx];
+  assign head_drop = dropping[head_idx];
   assign advance = !data_valid || data_ready;
   assign head_go = !fifo_empty && slot_ready[head_idx] && !dropping[head_idx];
-  assign head_pos = {fifo_head.row, beat_idx, 3'b000};
+  assign head_pos = {head_row, beat_idx, 3'b000};
   assign head_len = slot_data[head_idx].len;
   assign head_last = ({1'b0, head_pos} + TmplLenW'(Lanes) >= head_len);
-  assign fifo_pop  = head_drop || (advance && head_go &&
-      (head_last || (beat_idx == 3'(BeatsPerRow - 1))));
+  assign fifo_pop = advance && head_go && (head_last || (beat_idx == 3'(BeatsPerRow - 1)));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -348,7 +361,7 @@ module mz_tmpl_stream
     if (advance) begin
       b1_slot <= head_idx;
       b1_pos  <= head_pos;
-      b1_data <= fifo_head.bytes[beat_idx*MacDataW+:MacDataW];
+      b1_data <= head_bytes[beat_idx*MacDataW+:MacDataW];
       b1_last <= head_last;
       for (int l = 0; l < Lanes; l++) begin
         b1_keep[l] <= ({1'b0, head_pos} + TmplLenW'(l) < head_len);
