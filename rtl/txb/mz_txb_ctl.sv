@@ -580,8 +580,14 @@ module mz_txb_ctl
   assign tls_sid = sid_q[head];
   assign tls_rec_slot = rec_slot_q[head];
   assign tls_body_len = TmplLenW'(pay_len_q[head] - 16'(TlsOverhead));
-  assign tls_tag_valid = tag_got[head];
-  assign tls_tag = tag_q[head];
+  // Hand the head's tag to the record in the cycle it arrives, because the
+  // first record beat of a body of 6 bytes or less holds tag bytes and is due
+  // at the checksum beat
+  logic head_tag_now;
+
+  assign head_tag_now = occ[head] && tls_q[head] && !tag_got[head] && slot_arrive[head];
+  assign tls_tag_valid = tag_got[head] || head_tag_now;
+  assign tls_tag = tag_got[head] ? tag_q[head] : tag.gcm_tag;
 
   // The record's keystream may be rebuilt once the frame has read it
   assign rec.read_done = head_end && !head_abort && tls_active;
@@ -826,6 +832,29 @@ module mz_txb_ctl
   assign hold_head = head_idle && (fire_offered || fire_behind);
   assign swap = head_idle && ((accept && job_fire && offered_other) || fire_behind);
 
+  // The template unit has a fire's first payload beat out 7 cycles after its
+  // request at the earliest. A TLS record beat is formed a cycle after its
+  // plaintext, so a TLS fire whose payload starts in the checksum beat starts
+  // 2 cycles after its request. A plain fire is in time from the cycle after.
+  logic [Slots-1:0] req_lead;
+  logic [Slots-1:0] pay_at_csum;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      req_lead <= '0;
+    end else begin
+      req_lead <= occ;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (slot_capture[i]) begin
+        pay_at_csum[i] <= !job.ts_en && !job.vlan_en;
+      end
+    end
+  end
+
   // Start condition of the head frame
   always_comb begin
     startable = occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
@@ -834,8 +863,8 @@ module mz_txb_ctl
         // A fire starts once its payload, or its tag and sum, will be in by the
         // checksum beat
         startable = startable && ring_ok_q[head] &&
-            (tls_q[head] ? (tag_got[head] ||
-             (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead)))) :
+            (tls_q[head] ? ((req_lead[head] || !pay_at_csum[head]) && (tag_got[head] ||
+             (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead))))) :
              (pay_lead[head] || (prep_age[pid_q[head]] >= AgeW'(PayLead))));
       end
       JOB_HOST_SEG: startable = startable && staged[head] && !skipped[head] && ring_ok_q[head];
