@@ -970,14 +970,19 @@ module mz_txb_ctl
     return (beats > (BeatW + 2)'(2 ** CountW)) ? '1 : CountW'(beats - 1'b1);
   endfunction
 
+  // Count the payload's whole beats apart from the header and the payload's
+  // last bytes, which keeps the wide sum off the late job fields
+  localparam int unsigned LaneBits = $clog2(MacDataW / 8);
+
   always_comb begin
-    logic [15:0] bytes;
-    bytes = job.pay_len;
+    logic [7:0] hdr_bytes;
+    logic [7:0] tail_bytes;
+    hdr_bytes = '0;
     if (job.kind != JOB_RAW) begin
-      bytes = bytes + 16'(HdrPlain) + (job.ts_en ? 16'(TsOption) : '0) +
-          (job.vlan_en ? 16'(VlanTag) : '0);
+      hdr_bytes = 8'(HdrPlain) + (job.ts_en ? 8'(TsOption) : '0) + (job.vlan_en ? 8'(VlanTag) : '0);
     end
-    job_beats = BeatW'((bytes + 16'(MacDataW / 8 - 1)) >> $clog2(MacDataW / 8));
+    tail_bytes = hdr_bytes + 8'(job.pay_len[LaneBits-1:0]) + 8'(MacDataW / 8 - 1);
+    job_beats  = BeatW'(job.pay_len >> LaneBits) + BeatW'(tail_bytes >> LaneBits);
   end
 
   always_comb begin
@@ -1012,8 +1017,9 @@ module mz_txb_ctl
       short_sum = (BeatW + 2)'(whole_left[!last_slot]) + (BeatW + 2)'(short_left[last_slot]);
     end
     whole_taken = whole_sum + (BeatW + 2)'(job_beats);
-    short_taken = job_fire ? whole_sum + (BeatW + 2)'((job_beats < BeatW'(CsumBeats)) ?
-        job_beats : BeatW'(CsumBeats)) : short_sum + (BeatW + 2)'(job_beats);
+    // A fire's header alone takes the beats up to the checksum beat
+    short_taken = job_fire ? whole_sum + (BeatW + 2)'(CsumBeats) :
+        short_sum + (BeatW + 2)'(job_beats);
   end
 
   // Both counts of this cycle's job are formed, and the late accept picks one
