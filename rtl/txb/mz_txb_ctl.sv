@@ -857,7 +857,7 @@ module mz_txb_ctl
 
   // Start condition of the head frame
   always_comb begin
-    startable = occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
+    startable = cfg.enable && occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
     unique case (head_kind)
       JOB_FIRE: begin
         // A fire starts once its payload, or its tag and sum, will be in by the
