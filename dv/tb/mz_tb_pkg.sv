@@ -130,6 +130,8 @@ package mz_tb_pkg;
   `include "tests/mz_test_arm_after_reserve.svh"
   `include "tests/mz_test_drain_lowest.svh"
   `include "tests/mz_test_tls_short_fire.svh"
+  `include "tests/mz_test_short_body_fire.svh"
+  `include "tests/mz_test_fire_behind_abort.svh"
   `include "tests/mz_test_fire_behind_frame.svh"
   `include "tests/mz_test_formal_fire_behind_frame.svh"
 
@@ -554,6 +556,14 @@ package mz_tb_pkg;
       end
       "tls_short_fire": begin
         mz_test_tls_short_fire test = new(env);
+        return test;
+      end
+      "short_body_fire": begin
+        mz_test_short_body_fire test = new(env);
+        return test;
+      end
+      "fire_behind_abort": begin
+        mz_test_fire_behind_abort test = new(env);
         return test;
       end
       "fire_behind_frame": begin
