@@ -959,6 +959,8 @@ module mz_txb_ctl
   logic [BeatW+1:0] whole_sum;
   logic [BeatW+1:0] short_sum;
   logic [BeatW+1:0] whole_taken;
+  (* keep *) logic [BeatW+1:0] whole_base;
+  (* keep *) logic [BeatW+1:0] short_base;
   logic [BeatW+1:0] short_taken;
   logic last_slot;
   logic last_undecided;
@@ -970,9 +972,14 @@ module mz_txb_ctl
     return (beats > (BeatW + 2)'(2 ** CountW)) ? '1 : CountW'(beats - 1'b1);
   endfunction
 
-  // Count the payload's whole beats apart from the header and the payload's
-  // last bytes, which keeps the wide sum off the late job fields
+  // Count the offered job's beats as the payload's whole beats plus a small
+  // term for the header and the payload's last bytes. The term comes from the
+  // late header flags and is added last.
   localparam int unsigned LaneBits = $clog2(MacDataW / 8);
+  localparam int unsigned TailW = 4;
+
+  logic [BeatW-1:0] job_whole;
+  logic [TailW-1:0] job_tail;
 
   always_comb begin
     logic [7:0] hdr_bytes;
@@ -982,7 +989,9 @@ module mz_txb_ctl
       hdr_bytes = 8'(HdrPlain) + (job.ts_en ? 8'(TsOption) : '0) + (job.vlan_en ? 8'(VlanTag) : '0);
     end
     tail_bytes = hdr_bytes + 8'(job.pay_len[LaneBits-1:0]) + 8'(MacDataW / 8 - 1);
-    job_beats  = BeatW'(job.pay_len >> LaneBits) + BeatW'(tail_bytes >> LaneBits);
+    job_whole  = BeatW'(job.pay_len >> LaneBits);
+    job_tail   = TailW'(tail_bytes >> LaneBits);
+    job_beats  = job_whole + BeatW'(job_tail);
   end
 
   always_comb begin
@@ -1016,20 +1025,31 @@ module mz_txb_ctl
     if (last_undecided) begin
       short_sum = (BeatW + 2)'(whole_left[!last_slot]) + (BeatW + 2)'(short_left[last_slot]);
     end
-    whole_taken = whole_sum + (BeatW + 2)'(job_beats);
+    whole_base = whole_sum + (BeatW + 2)'(job_whole);
+    short_base = short_sum + (BeatW + 2)'(job_whole);
+    whole_taken = whole_base + (BeatW + 2)'(job_tail);
     // A fire's header alone takes the beats up to the checksum beat
     short_taken = job_fire ? whole_sum + (BeatW + 2)'(CsumBeats) :
-        short_sum + (BeatW + 2)'(job_beats);
+        short_base + (BeatW + 2)'(job_tail);
   end
 
-  // Both counts of this cycle's job are formed, and the late accept picks one
+  // Both counts of this cycle's job are formed, and the late accept picks one.
+  // The counts are kept apart, or synthesis moves the pick ahead of their sums.
+  (* keep *)logic [1:0][CountW-1:0] whole_count;
+  (* keep *)logic [1:0][CountW-1:0] short_count;
+
+  assign whole_count[0] = port_count(whole_sum);
+  assign whole_count[1] = port_count(whole_taken);
+  assign short_count[0] = port_count(short_sum);
+  assign short_count[1] = port_count(short_taken);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       job.port_free_in  <= '0;
       job.abort_free_in <= '0;
     end else begin
-      job.port_free_in  <= port_count(accept ? whole_taken : whole_sum);
-      job.abort_free_in <= port_count(accept ? short_taken : short_sum);
+      job.port_free_in  <= whole_count[accept];
+      job.abort_free_in <= short_count[accept];
     end
   end
 
