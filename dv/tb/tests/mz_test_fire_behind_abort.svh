@@ -15,6 +15,19 @@ class mz_test_fire_behind_abort extends mz_top_test;
           "%s: trigger %0d refused %0d times", label, trg, refusals_of(trg)));
   endfunction
 
+  // Cycles from each frame's last beat to the next frame's first valid beat
+  task measure_gaps(longint after, string label);
+    longint last_end = -1;
+    string text = "";
+    foreach (env.mac_tx.history[i]) begin
+      mz_frame frame = env.mac_tx.history[i];
+      if (frame.first_valid_cycle < after) continue;
+      if (last_end >= 0) text = {text, $sformatf(" %0d", frame.first_valid_cycle - last_end)};
+      last_end = frame.last_beat_cycle;
+    end
+    progress($sformatf("%s: gaps between frames%s", label, text));
+  endtask
+
   // Three fires of a long template behind a raw frame, their ticks a gap apart
   task behind_raw(int sid, int index, int base);
     mz_session_cfg cfg = new(sid);
@@ -41,6 +54,7 @@ class mz_test_fire_behind_abort extends mz_top_test;
     env.wait_cycles(400);
     for (int gap = 8; gap <= 25; gap++) begin
       int fired_before = count_events(mz_pkg::EVT_FIRED);
+      longint start = mz_now();
       host_send(sid, 8192, 110, 1'b1, tag);
       env.wait_cycles(12);
       for (int t = 0; t < 3; t++) begin
@@ -50,6 +64,7 @@ class mz_test_fire_behind_abort extends mz_top_test;
       wait_events(mz_pkg::EVT_FIRED, fired_before + 3, 5000);
       expect_ok(tag, "RAW_SEND");
       env.wait_cycles(1500);
+      measure_gaps(start, $sformatf("%s, ticks %0d cycles apart", label, gap));
       rounds++;
     end
     for (int t = 0; t < 3; t++) expect_fired(base + t, 18, label);
