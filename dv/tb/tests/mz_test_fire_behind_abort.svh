@@ -18,7 +18,7 @@ class mz_test_fire_behind_abort extends mz_top_test;
   // Cycles from each frame's last beat to the next frame's first valid beat
   task measure_gaps(longint after, string label);
     longint last_end = -1;
-    string text = "";
+    string  text = "";
     foreach (env.mac_tx.history[i]) begin
       mz_frame frame = env.mac_tx.history[i];
       if (frame.first_valid_cycle < after) continue;
