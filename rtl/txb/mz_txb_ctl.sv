@@ -269,19 +269,24 @@ module mz_txb_ctl
     end
   end
 
-  // Accept jobs into the tail slot, a second variant once its lead is decided
+  // Accept jobs into the tail slot, a second variant once its lead is decided.
+  // A slot takes its next job in the cycle it frees.
+  logic [Slots-1:0] slot_open;
+  logic tail_open;
   logic accept;
   logic job_fire;
   logic job_staged;
 
+  assign slot_open = ~occ | slot_free;
+  assign tail_open = slot_open[tail];
   assign job_fire = (job.kind == JOB_FIRE);
   assign job_staged = (job.kind == JOB_HOST_SEG) || (job.kind == JOB_RAW);
-  assign job.ready = init_done && !occ[tail] && !alt_wait &&
+  assign job.ready = init_done && tail_open && !alt_wait &&
       (!job_fire || (tpl_rd.req_ready && job_prepared)) && (!job_staged || stage_req_ready);
   assign accept = job.valid && job.ready;
 
   // Request the prepared payload with the job
-  assign tpl_rd.req_valid = job.valid && init_done && !occ[tail] && !alt_wait && job_fire &&
+  assign tpl_rd.req_valid = job.valid && init_done && tail_open && !alt_wait && job_fire &&
       job_prepared;
   assign tpl_rd.req_id = job_pid;
   assign tpl_rd.req_tmpl = job.tmpl;
@@ -371,7 +376,7 @@ module mz_txb_ctl
         slot_sum[i] = stage_done_sum;
       end
       slot_sum_write[i] = slot_sum_load[i];
-      if (!occ[i]) begin
+      if (slot_open[i]) begin
         slot_sum_write[i] = job.valid && (tail == 1'(i));
         slot_sum[i] = offer_sum;
       end
@@ -390,7 +395,7 @@ module mz_txb_ctl
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       slot_late_load[i] = (tpl_rd.info_valid && (info_slot == 1'(i)) && !tls_q[i]) ||
-          (occ[i] && tls_q[i] && !tag_got[i] && slot_arrive[i] && !tag.stale);
+          (!slot_open[i] && tls_q[i] && !tag_got[i] && slot_arrive[i] && !tag.stale);
       slot_late_sum[i] = tls_q[i] ? tag.tcp_sum : tpl_rd.info_sum;
     end
   end
@@ -552,7 +557,7 @@ module mz_txb_ctl
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (!occ[i]) begin
+      if (slot_open[i]) begin
         tag_q[i] <= offer_tag[use_alt];
       end else if (tls_q[i] && !tag_got[i] && slot_arrive[i]) begin
         tag_q[i] <= tag.gcm_tag;
@@ -826,7 +831,7 @@ module mz_txb_ctl
 
   assign head_idle = occ[head] && !gen_done[head] && !active && !flushing && !flush_start &&
       ((yield_kind == JOB_HOST_SEG) || (yield_kind == JOB_RAW));
-  assign fire_offered = job.valid && job_fire && (!occ[tail] || slot_free[tail]) && offered_other;
+  assign fire_offered = job.valid && job_fire && tail_open && offered_other;
   assign fire_behind = occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
       behind_other;
   assign hold_head = head_idle && (fire_offered || fire_behind);
@@ -843,7 +848,7 @@ module mz_txb_ctl
     if (rst) begin
       req_lead <= '0;
     end else begin
-      req_lead <= occ;
+      req_lead <= occ & ~slot_load;
     end
   end
 
@@ -933,7 +938,7 @@ module mz_txb_ctl
   // slot's fields.
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
-      slot_capture[i] = !occ[i] && (tail == 1'(i));
+      slot_capture[i] = slot_open[i] && (tail == 1'(i));
     end
   end
 
