@@ -15,15 +15,26 @@ class mz_test_fire_behind_abort extends mz_top_test;
           "%s: trigger %0d refused %0d times", label, trg, refusals_of(trg)));
   endfunction
 
-  // Cycles from each frame's last beat to the next frame's first valid beat
+  // Cycles from each frame's last beat to the next frame's first valid beat.
+  // The second fire finds the first on the wire and starts within 3 cycles of
+  // its last beat (The fire path).
   task measure_gaps(longint after, string label);
     longint last_end = -1;
     string  text = "";
+    int     count = 0;
     foreach (env.mac_tx.history[i]) begin
       mz_frame frame = env.mac_tx.history[i];
       if (frame.first_valid_cycle < after) continue;
-      if (last_end >= 0) text = {text, $sformatf(" %0d", frame.first_valid_cycle - last_end)};
+      if (last_end >= 0) begin
+        longint gap = frame.first_valid_cycle - last_end;
+        text = {text, $sformatf(" %0d", gap)};
+        if (count == 1) begin
+          check(gap <= 3, $sformatf(
+                "%s: second fire %0d cycles after the first, at most 3", label, gap));
+        end
+      end
       last_end = frame.last_beat_cycle;
+      count++;
     end
     progress($sformatf("%s: gaps between frames%s", label, text));
   endtask
