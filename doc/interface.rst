@@ -618,7 +618,7 @@ A refused fire consumes its reservation and changes no sequence, record or count
 The fire path
 =============
 
-With ``spec = header`` a fire starts its frame as soon as the trigger hits, before the window, congestion, ring, descriptor and late kill checks are known. They settle before the TCP checksum beat (beat 6, which carries bytes 48 to 55 and so the checksum in bytes 50 and 51, or 54 and 55 with 802.1Q). If one fails, the frame ends at or before that beat with ``tlast`` and ``tuser`` = 1, and a REFUSED event follows. With ``spec = none`` the frame starts only after every check has passed, and only a kill can end it. A fire frame that has passed its checksum beat always completes.
+With ``spec = header`` a fire starts its frame as soon as the trigger hits, before the window, congestion, ring, descriptor and late kill checks are known. They settle before the TCP checksum beat (beat 6, which carries bytes 48 to 55 and so the checksum in bytes 50 and 51, or 54 and 55 with 802.1Q). If one fails, the frame ends at or before that beat with ``tlast`` and ``tuser`` = 1, and a REFUSED event follows. With ``spec = none`` the frame starts only after every check has passed, and only a kill can end it. A fire frame that has passed its checksum beat always completes. A fire frame starts only when its payload, and on a TLS session its tag, can reach the checksum beat with the MAC taking every beat.
 
 Tick to wire is measured from the cycle in which the tick's last beat is accepted to the cycle in which the frame's first beat is valid on ``m_axis_tx``. It is at most 12 cycles with ``spec = header`` on an idle port, in any session mode, with the table 75% full.
 
