@@ -2,15 +2,6 @@
 
 Each case gives the stimulus, the outcome the interface guide requires, what the design did, and the unit it most likely comes from. A case is removed when its test passes.
 
-## Hits refused with QUEUE_FULL on idle sessions
-
-Test `full_tick` (seed 97).
-
-* Stimulus: one tick hits 40 triggers of two idle sessions.
-* Expected: every hit waits in the hit queue for the port, and QUEUE_FULL is given only to a fire that must join a session's fire queue while fires held behind a started message fill it (the guide, Refusals).
-* Seen: 8 hits are REFUSED with QUEUE_FULL.
-* Unit: the session table's fire pool refuses a hit when it is full.
-
 ## Third fire of a tick after an aborted second
 
 Test `ht1_third_after_abort` (seed 124).
@@ -20,15 +11,6 @@ Test `ht1_third_after_abort` (seed 124).
 * Seen: 12 cycles.
 * Unit: session table. The third fire's variant for a committed second frame needs record r + 2, whose slot is rebuilt only after the first frame's checksum beat, so the fire is taken only once the second frame has aborted.
 
-## send_time of a fire that waited behind a host record
-
-Test `ht5_send_time` (seed 125).
-
-* Stimulus: a tick on a TLS session while a 1,024-byte host record of the session is on the wire, with a template that patches send_time.
-* Expected: send_time is the PTP time of the frame's first beat within the specification's bound, and the fire is prepared a few cycles before that beat.
-* Seen: send_time lies within the bound, but the fire is prepared when the scheduler takes it into the job queue, up to a frame time before its first beat.
-* Unit: session table and frame builder (the time at which a waiting fire is prepared).
-
 ## Fires of a short TLS template at the line time
 
 Test `tls_short_stream` (seed 95).
@@ -37,15 +19,6 @@ Test `tls_short_stream` (seed 95).
 * Expected: one fire every 21 cycles and no refusal.
 * Seen: one fire every 36 cycles, and 5 of 23 are refused with QUEUE_FULL.
 * Unit: not isolated. The cipher unit rebuilds 18 keystream blocks for every record whatever the length of the armed templates, and the share of that rebuild against the fire preparation was not measured.
-
-## Random mix, seed 201, in the coverage build
-
-Test `random_mix` (seed 201), as ``make coverage`` runs it. The simulator of ``make coverage`` draws different random traffic from the same seed, and under ``make test`` the seed passes.
-
-* Stimulus: random mix of fires and host sends on 12 sessions, 200 steps.
-* Expected: frame 157, for trigger 482 on the tick instr=0x00c0393f side=ask px=-78 qty=165 seq=95, has 249 bytes (reference model).
-* Seen: 209 bytes. The scoreboard stops the run at that frame.
-* Unit: not analysed yet, so the model is not ruled out.
 
 ## Specification questions
 
@@ -59,4 +32,3 @@ The reference model needs these points, which the interface guide leaves open. E
 * Duplicate ACK. "Does not change the window" is read as the same unscaled window field as the segment before.
 * Descriptors in use. The guide keeps three of a session's 32 descriptors for frames issued and not yet committed, and lets a fire pass while at most 29 are in use. It does not say whether a frame issued ahead of the fire and not yet committed counts as in use. The model counts every frame it has predicted ahead of the fire, which is exact when frames go one at a time, as in every test that reaches DESC.
 * Descriptor release. The guide says that an ACK frees descriptors at most one a cycle, but not how soon a tick sees a freed descriptor, as it does for ring room (8 cycles after the ACK's last beat). The model frees descriptors at the ACK's last beat. A test that races a fire against the ACK tells the model the wire's outcome, and checks nothing else of the timing.
-* Hit queue size. The guide holds ticks while the hit queue cannot take a full tick's hits, but gives no size for the queue, so a test cannot say which tick must be held.
