@@ -30,11 +30,14 @@ ELAPSED_RE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]m
 CELLS_RE = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+cells\s*$")
 CORNER_RE = re.compile(
     r"^signoff: corner (\w+) setup slack (-?[\d.]+) ps, hold slack (-?[\d.]+) ps$")
+PORT_HOLD_RE = re.compile(
+    r"^signoff: corner (\w+) port hold slack, inputs (-?[\d.]+|none) ps, outputs (-?[\d.]+|none) ps$")
+CLOCK_RE = re.compile(r"^signoff: earliest register clock (-?[\d.]+) ps$")
 COUNT_RE = re.compile(
     r"^signoff: (unrouted signal nets|router violations|final layout violations) (\d+)$")
 OTHER_RE = re.compile(
     r"^signoff: (unrouted net \S+|constraint findings (none|present)|no router violation report"
-    r"|no final layout violation report"
+    r"|no final layout violation report|no register clock pin"
     r"|FAILED .+|passed)$")
 
 
@@ -81,6 +84,8 @@ def synthesis_cells(area_file):
 
 def signoff_figures(log_file):
     corners = {}
+    port_hold = {}
+    earliest_clock = None
     counts = {}
     for line in read_text(log_file).splitlines():
         if not line.startswith("signoff:"):
@@ -88,6 +93,14 @@ def signoff_figures(log_file):
         match = CORNER_RE.match(line)
         if match:
             corners[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            continue
+        match = PORT_HOLD_RE.match(line)
+        if match:
+            port_hold[match.group(1)] = (match.group(2), match.group(3))
+            continue
+        match = CLOCK_RE.match(line)
+        if match:
+            earliest_clock = float(match.group(1))
             continue
         match = COUNT_RE.match(line)
         if match:
@@ -98,10 +111,14 @@ def signoff_figures(log_file):
     for corner in CORNERS:
         if corner not in corners:
             raise ReportError(f"{log_file} has no slack line for corner {corner}")
+        if corner not in port_hold:
+            raise ReportError(f"{log_file} has no port hold line for corner {corner}")
+    if earliest_clock is None:
+        raise ReportError(f"{log_file} has no earliest register clock line")
     for name in ("unrouted signal nets", "router violations", "final layout violations"):
         if name not in counts:
             raise ReportError(f"{log_file} has no line for {name}")
-    return corners, counts
+    return corners, port_hold, earliest_clock, counts
 
 
 def collect(pnr_dir, top):
@@ -139,11 +156,15 @@ def collect(pnr_dir, top):
     lines.append(f"router_drc_errors {route['detailedroute__route__drc_errors']}")
 
     # Sign-off timing and checks from the extracted wires
-    corners, counts = signoff_figures(pnr_dir / "signoff.log")
+    corners, port_hold, earliest_clock, counts = signoff_figures(pnr_dir / "signoff.log")
     for corner in CORNERS:
         setup, hold = corners[corner]
         lines.append(f"setup_slack_ps_{corner} {setup:.1f}")
         lines.append(f"hold_slack_ps_{corner} {hold:.1f}")
+        inputs, outputs = port_hold[corner]
+        lines.append(f"input_hold_slack_ps_{corner} {inputs}")
+        lines.append(f"output_hold_slack_ps_{corner} {outputs}")
+    lines.append(f"earliest_register_clock_ps {earliest_clock:.1f}")
     lines.append(f"unrouted_nets {counts['unrouted signal nets']}")
     lines.append(f"signoff_router_violations {counts['router violations']}")
     lines.append(f"signoff_final_layout_violations {counts['final layout violations']}")

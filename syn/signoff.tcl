@@ -24,6 +24,37 @@ foreach corner {WC BC} {
   report_checks -corner $corner -path_delay min -digits 1 > $out_dir/hold_$corner.rpt
 }
 
+# Report hold at the ports on their own, because in a unit run they carry
+# the hold budget between units
+proc worst_path_slack { paths } {
+  set worst ""
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if { $worst eq "" || $slack < $worst } { set worst $slack }
+  }
+  if { $worst eq "" } { return "none" }
+  return [format %.1f $worst]
+}
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+foreach corner {WC BC} {
+  set input_hold [worst_path_slack [find_timing_paths -from $data_inputs -path_delay min -corner $corner]]
+  set output_hold [worst_path_slack [find_timing_paths -to [all_outputs] -path_delay min -corner $corner]]
+  puts "signoff: corner $corner port hold slack, inputs $input_hold ps, outputs $output_hold ps"
+}
+
+# Find the earliest clock edge at a register, the base of the hold budget
+set earliest ""
+foreach clock_pin [all_registers -edge_triggered -clock_pins] {
+  set arrival [get_property $clock_pin arrival_min_rise]
+  if { $earliest eq "" || $arrival < $earliest } { set earliest $arrival }
+}
+if { $earliest eq "" } {
+  puts "signoff: no register clock pin"
+  lappend failures "no register clock pin"
+} else {
+  puts "signoff: earliest register clock [format %.1f $earliest] ps"
+}
+
 # Find signal nets without wires
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
