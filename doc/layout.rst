@@ -8,7 +8,8 @@ build). A block past 40,000 cells is laid out at reduced sizes or unit by
 unit, and this one is laid out unit by unit. Every unit is synthesized on its
 own from ``rtl/mz_layout.f`` and placed and routed from the same settings
 (``syn/config.mk``) and constraints (``syn/mz_top.sdc``) as the whole block
-would be, but for the minimum input delays (Settings). The tools that run each step are listed in ``tools/README.rst``.
+would be, but for the minimum delays at the unit's ports (Settings). The
+tools that run each step are listed in ``tools/README.rst``.
 
 Running it
 ----------
@@ -69,29 +70,81 @@ Placement density      0.60
 Macro halo             5 um on each side
 Hold repair margin     20 ps after the clock tree and global routing, 5 ps after detailed routing
 Register-file macros   abstracts with the M4 blockage over the pins (Register-file pins)
-Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed and unit inputs as below
+Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed and the hold budget at the ports of a unit
 =====================  ==========================================================
 
 Every input but ``clk`` has a maximum (350 ps) and a minimum (40 ps) input
 delay, and every output a maximum (350 ps) and a minimum (20 ps) output
-delay. The layout times the reset, which synthesis leaves out.
+delay, all from the clock port. The layout times the reset, which synthesis
+leaves out. Synthesis and a run of the whole block (``PNR_TOP=mz_top``) keep
+these delays.
 
-In a unit run the minimum input delay is taken from the clock pin of the
-unit's first flip-flop (``set_input_delay -reference_pin``), and the other
-delays from the clock port. The inputs of a unit are driven by flip-flops of
-other units on the same clock tree, so they change no earlier than one
-clock-tree latency after the clock edge. Taken from the clock port, the
-minimum delay left that latency out and made every input path a hold miss
-(``mz_txb`` missed by 62 ps at BC, and its hold repair stopped at the buffer
-limit). The 40 ps clock uncertainty covers the skew between the reference
-flip-flop and the capturing ones. Synthesis and the whole block
-(``PNR_TOP=mz_top``) keep the clock port.
+Hold budget between units
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Note that the maximum input delay is still taken from the clock port, so
-the setup slack of an input path includes the tree's latency (about 200 ps
-at WC in ``mz_txb``), and that of an output path lacks the latency of the
-receiving unit's tree. Only a layout of the whole block times these paths
-exactly.
+A unit is laid out and timed alone, so a hold path from one unit to another
+is split at the boundary into two checks that share one figure, the hold
+budget of 110 ps after the edge at the clock port. In a unit run every
+output has a minimum output delay of -110 ps, so the unit meets hold only
+when each output changes no earlier than 110 ps after the edge. Every input
+has a minimum input delay of 110 ps, so the unit counts on its inputs
+holding until then. Both checks carry the 40 ps clock uncertainty as well.
+A run of a small case in the static timer confirmed the sign: a minimum
+output delay of -60 ps with the 40 ps uncertainty sets the required time of
+the output at 100 ps after the edge at the clock port, and a port takes no
+clock latency.
+
+The budget is the earliest time at which a registered output can change at
+BC:
+
+=============================================================  ========
+Term                                                           Value
+=============================================================  ========
+Earliest clock at a register of the routed ``mz_host`` at BC   79.3 ps
+Clock to QN of ``DFFHQNx1`` at BC, driving a ``BUFx2``         31.1 ps
+Budget, the sum rounded down to 5 ps                           110 ps
+=============================================================  ========
+
+Inputs that come straight from ports of the block keep the block's 40 ps,
+because no register of another unit drives them. These are the AXI and
+AXI-Lite ports and ``evt_out.tready`` of ``mz_host``, ``ddr`` of ``mz_rtx``,
+``mac_rx`` of ``mz_rx``, ``tick`` of ``mz_trig`` and ``mac_tx.tready`` of
+``mz_txb``. The constraints stop with an error when one of these names
+matches no port of the unit. Outputs that leave the block keep the budget,
+which is stricter than the block's 20 ps.
+
+The sign-off writes the worst hold slack of the paths from the inputs and
+of the paths to the outputs at each corner, and the earliest clock at a
+register (``figures.txt``). A unit whose earliest clock and clock-to-QN add
+up to less than the budget meets it by delaying its outputs, which its
+output hold slack shows.
+
+What the budget signs off
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A path between two units meets hold when the driving unit meets its output
+check and the receiving unit meets its input check. Hold between units is
+therefore signed off only when every unit has been laid out under the
+budget and has passed sign-off at WC and BC. For a unit that was not laid
+out under it, hold on the paths into and out of that unit is not signed
+off. The units laid out under the budget are listed in `Results`_.
+
+The budget does not cover these:
+
+- The clock of each unit is taken from the unit's own ``clk`` port, so the
+  budget holds in the block only if the block's clock tree reaches the
+  ``clk`` pins of all units at the same time. Skew between those pins must
+  fit in the clock uncertainty that each side carries.
+- The registers of ``mz_top`` itself (``unit_rst`` and ``ptp_q``) and its
+  glue logic are timed only in a run of the whole block, which has not
+  been made. Their outputs are assumed to meet the budget.
+- The maximum input delay is still taken from the clock port, so the setup
+  slack of an input path includes the tree's latency, and that of an output
+  path lacks the latency of the receiving unit's tree. Only a layout of the
+  whole block times these paths exactly.
+
+Note that a path between two units carries the clock uncertainty twice,
+once on each side, which costs hold buffers but never hides a miss.
 
 After detailed routing the router repairs setup and hold once more on the
 extracted wires, with a 5 ps hold margin for the fill cells that go in

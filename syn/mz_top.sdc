@@ -35,18 +35,40 @@ if {[info exists ::env(MZ_SDC_STAGE)] && $::env(MZ_SDC_STAGE) eq "synth"} {
   set_clock_uncertainty 100 [get_clocks clk]
 }
 
-# Time the minimum input delays of a unit layout from the clock pin of one of
-# its flip-flops. The inputs of a unit come from registers of other units on
-# the same clock tree, so a delay taken from the clock port would leave out
-# the tree's latency and ask for hold buffers on every input. The clock
-# uncertainty covers the skew between that flip-flop and the others.
+# Budget hold at the boundaries of a unit layout from the clock port, because
+# a unit is timed alone and never against the unit at the other end. Every
+# output of a unit must change no earlier than the budget after the clock
+# edge, and every input of a unit may count on holding until then. Both
+# checks keep the 40 ps clock uncertainty, so each side carries it.
+#
+# The budget is the earliest that a registered output can change at BC:
+#   earliest clock at a register of the routed mz_host at BC   79.3 ps
+#   clock to QN of DFFHQNx1 at BC, driving a BUFx2              31.1 ps
+#   sum, rounded down to 5 ps                                  110 ps
+set unit_hold_budget 110
+
+# Unit inputs that come straight from ports of the block keep the block's
+# own minimum input delay, because no register of another unit drives them
+set block_port_inputs [dict create \
+  mz_host {axil.* axi.* evt_out.tready} \
+  mz_rtx {ddr.*} \
+  mz_rx {mac_rx.*} \
+  mz_trig {tick.*} \
+  mz_txb {mac_tx.tready}]
+
+# Set the budget on both sides of every unit boundary
 if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) ne "mz_top"
     && !([info exists ::env(MZ_SDC_STAGE)] && $::env(MZ_SDC_STAGE) eq "synth")} {
-  foreach clock_pin [all_registers -edge_triggered -clock_pins] {
-    if {[string match DFF* [get_property [get_cells -of_objects $clock_pin] ref_name]]} {
-      set reference_clock_pin $clock_pin
-      break
+  set unit_inputs $data_inputs
+  if {[dict exists $block_port_inputs $::env(DESIGN_NAME)]} {
+    foreach pattern [dict get $block_port_inputs $::env(DESIGN_NAME)] {
+      set ports [get_ports -quiet $pattern]
+      if {[llength $ports] == 0} {
+        error "no port of $::env(DESIGN_NAME) matches $pattern"
+      }
+      set unit_inputs [delete_from_list $unit_inputs $ports]
     }
   }
-  set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_clock_pin $data_inputs
+  set_input_delay -min $unit_hold_budget -clock clk $unit_inputs
+  set_output_delay -min [expr {-$unit_hold_budget}] -clock clk [all_outputs]
 }
