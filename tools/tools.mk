@@ -36,6 +36,9 @@ EQUIV_CHECK = MZ_EQUIV_RESET=rst MZ_EQUIV_X_DONT_CARE=1 tools/eqcheck.sh
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
   POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl
 
+# Message of a hold repair that stopped at its buffer limit
+PNR_HOLD_LIMIT_MESSAGE := RSZ-0508
+
 # Sign-off checks on the routed layout, run by the router in the flow
 PNR_SIGNOFF = $(PNR_FLOW) $(PNR_FLOW_ARGS) run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=signoff
 
