@@ -189,7 +189,8 @@ pnr-signoff:
 	@grep -qx passed $(PNR_DIR)/signoff/result.txt || { echo "pnr: sign-off of $(PNR_TOP) FAILED"; exit 1; }
 
 pnr-report:
-	$(PYTHON) scripts/pnr_report.py --pnr $(PNR_DIR) --top $(PNR_TOP) --out $(PNR_DIR)/figures.txt
+	$(PYTHON) scripts/pnr_report.py --pnr $(PNR_DIR) --top $(PNR_TOP) --out $(PNR_DIR)/figures.txt \
+	  --hold-limit-message '$(PNR_HOLD_LIMIT_MESSAGE)'
 
 pnr-equiv:
 	@mkdir -p $(PNR_TIMES)

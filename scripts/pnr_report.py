@@ -121,7 +121,15 @@ def signoff_figures(log_file):
     return corners, port_hold, earliest_clock, counts
 
 
-def collect(pnr_dir, top):
+def repair_limit_stages(log_dir, message):
+    stages = []
+    for stage in STAGES:
+        if message in read_text(log_dir / f"{stage}.log"):
+            stages.append(stage)
+    return stages
+
+
+def collect(pnr_dir, top, hold_limit_message):
     flow = pnr_dir / "flow"
     log_dir = flow / "logs" / "asap7" / top / "base"
     lines = []
@@ -171,6 +179,10 @@ def collect(pnr_dir, top):
     verdict = read_text(pnr_dir / "signoff" / "result.txt").splitlines()
     lines.append(f"signoff_result {'passed' if verdict == ['passed'] else 'FAILED'}")
 
+    # Hold repair in the flow's stages, which must never stop at its buffer limit
+    stopped = repair_limit_stages(log_dir, hold_limit_message)
+    lines.append(f"hold_repair_limit_stops {','.join(stopped) if stopped else 'none'}")
+
     # Run times, per flow stage and per step
     for stage in STAGES:
         lines.append(f"seconds_{stage} {stage_seconds(log_dir, stage):.0f}")
@@ -191,11 +203,13 @@ def main():
     parser.add_argument("--pnr", required=True, help="the unit's layout folder, such as build/pnr/mz_host")
     parser.add_argument("--top", required=True, help="the unit's module name")
     parser.add_argument("--out", required=True, help="file for the figures, one name and value a line")
+    parser.add_argument("--hold-limit-message", required=True,
+                        help="log text of a hold repair that stopped at its buffer limit")
     args = parser.parse_args()
 
     print(f"pnr report: reading {args.pnr}")
     try:
-        lines = collect(Path(args.pnr), args.top)
+        lines = collect(Path(args.pnr), args.top, args.hold_limit_message)
     except ReportError as error:
         print(f"pnr report: FAILED, {error}")
         return 1
@@ -203,6 +217,12 @@ def main():
     for line in lines:
         print(f"  {line}")
     print(f"pnr report: figures in {args.out}")
+
+    # Fail after writing the figures, so that they can still be read
+    stopped = [line for line in lines if line.startswith("hold_repair_limit_stops ") and not line.endswith(" none")]
+    if stopped:
+        print(f"pnr report: FAILED, hold repair stopped at its buffer limit ({stopped[0].split()[1]})")
+        return 1
     return 0
 
 
