@@ -33,6 +33,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold repair margin
 export HOLD_SLACK_MARGIN = 20
 
+# Repair after the clock tree in a script of our own, with more room for
+# hold buffers than the stock step allows (syn/cts_repair.tcl)
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(MZ_SYN_DIR)/cts_repair.tcl
+
 # Floorplan and placement
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
