@@ -69,6 +69,7 @@ Core utilization       45%, aspect ratio 1, 2 um margin
 Placement density      0.60
 Macro halo             5 um on each side
 Hold repair margin     20 ps after the clock tree and global routing, 5 ps after detailed routing
+Hold buffers           up to 60% of the cells after the clock tree (``syn/cts_repair.tcl``), 20% after global routing
 Register-file macros   abstracts with the M4 blockage over the pins (Register-file pins)
 Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed and the hold budget at the ports of a unit
 =====================  ==========================================================
@@ -100,10 +101,14 @@ BC:
 =============================================================  ========
 Term                                                           Value
 =============================================================  ========
-Earliest clock at a register of the routed ``mz_host`` at BC   79.3 ps
+Earliest clock at a register of ``mz_host`` at BC              79.3 ps
 Clock to QN of ``DFFHQNx1`` at BC, driving a ``BUFx2``         31.1 ps
 Budget, the sum rounded down to 5 ps                           110 ps
 =============================================================  ========
+
+The earliest clock was read from the first routed layout of ``mz_host``
+under the budget, made with the stock hold repair. The earliest clock of
+every unit laid out since is given in `Results`_.
 
 Inputs that come straight from ports of the block keep the block's 40 ps,
 because no register of another unit drives them. These are the AXI and
@@ -112,6 +117,16 @@ AXI-Lite ports and ``evt_out.tready`` of ``mz_host``, ``ddr`` of ``mz_rtx``,
 ``mz_txb``. The constraints stop with an error when one of these names
 matches no port of the unit. Outputs that leave the block keep the budget,
 which is stricter than the block's 20 ps.
+
+Port delays are the same at both corners, but the unit's own clock tree is
+three to four times later at WC than at BC (about 350 ps against 80 ps in
+``mz_host``). At WC every input path therefore needs about 300 ps of hold
+buffers to meet the budget, although the driving unit's tree would give
+that delay in the block. The stock repair after the clock tree stops when
+its buffers reach 20% of the cells, and it stopped there in ``mz_host`` and
+``mz_rx``. The layout therefore skips that step and repairs timing after the
+clock tree in ``syn/cts_repair.tcl``, with room for 60%. Hold repair that
+stops at its limit in any stage fails the layout report.
 
 The sign-off writes the worst hold slack of the paths from the inputs and
 of the paths to the outputs at each corner, and the earliest clock at a
@@ -144,7 +159,8 @@ The budget does not cover these:
   whole block times these paths exactly.
 
 Note that a path between two units carries the clock uncertainty twice,
-once on each side, which costs hold buffers but never hides a miss.
+once on each side, and the WC corner carries the budget of BC. Both cost
+hold buffers but never hide a miss.
 
 After detailed routing the router repairs setup and hold once more on the
 extracted wires, with a 5 ps hold margin for the fill cells that go in

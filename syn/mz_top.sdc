@@ -42,9 +42,11 @@ if {[info exists ::env(MZ_SDC_STAGE)] && $::env(MZ_SDC_STAGE) eq "synth"} {
 # checks keep the 40 ps clock uncertainty, so each side carries it.
 #
 # The budget is the earliest that a registered output can change at BC:
-#   earliest clock at a register of the routed mz_host at BC   79.3 ps
-#   clock to QN of DFFHQNx1 at BC, driving a BUFx2              31.1 ps
-#   sum, rounded down to 5 ps                                  110 ps
+#   earliest clock at a register of mz_host at BC, first layout   79.3 ps
+#   clock to QN of DFFHQNx1 at BC, driving a BUFx2                31.1 ps
+#   sum, rounded down to 5 ps                                     110 ps
+# A unit with an earlier register clock meets the budget by delaying its
+# outputs, which its own output hold check shows.
 set unit_hold_budget 110
 
 # Unit inputs that come straight from ports of the block keep the block's
