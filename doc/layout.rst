@@ -205,16 +205,86 @@ with no answer. Units checked before the change (``mz_txb``, ``mz_tmr`` and
 Results
 -------
 
-The figures of ``mz_txb``, ``mz_tmr``, ``mz_host`` and ``mz_aes`` were made
-with the settings above on the RTL of commit 13112bc, whose last change to
-``rtl/`` is commit 39da42c (``rtl_commit.txt``, with no file of ``rtl/``
-changed). Later changes to the RTL are not in these layouts. ``mz_rtx`` was
-laid out again on the RTL of commit 29fdcaf, with no file of ``rtl/``
-changed, and its routed netlist checked with the reset named.
-``mz_rx`` was laid out earlier, on the RTL of commit 7964755, without the
-reference flip-flop of the input delays, the routed repair and the check of
-the final layout. The machine was shared with other jobs (a load average of
-35 to 80 on 8 cores), so the run times are long for the design sizes.
+The units below were laid out under the hold budget on the RTL of commit
+16cf7ab (``rtl_commit.txt``, with no file of ``rtl/`` changed), each with
+``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time. Every step of
+each run passed, and the hold repair reached its margin in every stage.
+The machine was shared with other jobs at a load average of 10 to 45 on 8
+cores.
+
+=============  ==========  ==========  ==========  ==========  ==========  ============  ========
+Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
+               (ps)        (ps)        (ps)        (ps)        violations
+=============  ==========  ==========  ==========  ==========  ==========  ============  ========
+``mz_host``    +188.2      +44.0       +741.4      +9.6        0           proved        passed
+``mz_rx``      +284.6      +49.6       +886.1      +12.2       0           proved        passed
+``mz_aes``     +223.5      +51.8       +831.8      +10.9       0           proved        passed
+=============  ==========  ==========  ==========  ==========  ==========  ============  ========
+
+Hold at the ports and the hold buffers of each stage are given in the next
+table. The input and output slacks are those of the hold budget, and every
+unit's outputs change at least 30 ps later at BC than the budget asks.
+
+=============  ==========  ==========  ==========  ==========  ==========  ===========================
+Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold buffers after clock
+               (ps)        (ps)        (ps)        (ps)        clock (ps)  tree, global and detailed
+                                                                           routing
+=============  ==========  ==========  ==========  ==========  ==========  ===========================
+``mz_host``    +123.5      +217.8      +45.4       +85.3       78.7        15,221, 1,608 and 0
+``mz_rx``      +49.6       +186.5      +40.0       +30.4       82.4        14,673, 1,098 and 151
+``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
+=============  ==========  ==========  ==========  ==========  ==========  ===========================
+
+The earliest register clock of the final ``mz_host`` is 0.6 ps earlier than
+that of its first layout, from which the budget was taken, and its outputs
+still meet the budget by 85.3 ps at BC. Most of the hold buffers delay the
+input paths at WC (`Hold budget between units`_), and they cost setup
+slack there. The worst setup path of ``mz_host`` at WC passes 30 hold
+buffers, and its slack is 93 ps below that of the earlier layout.
+
+=========================================  ===============  ===============  ===============
+Figure                                     ``mz_host``      ``mz_rx``        ``mz_aes``
+=========================================  ===============  ===============  ===============
+Cells after synthesis, macros kept         19,371           32,905           122,080
+Standard cells and macros in the layout    47,419 and 18    56,982 and 16    174,647 and 9
+Cell and macro area (um²)                  14,184.1         11,167.7         24,506.4
+Die area (um²)                             28,427.0         22,072.7         46,591.2
+Utilization                                52.4%            53.6%            54.7%
+Final layout violations                    0                0                0
+Unrouted signal nets                       0                0                0
+Synthesis (s)                              4                8                27
+Floorplan and macro placement (s)          10               13               18
+Placement (s)                              25               34               45
+Clock tree and its repair (s)              41               22               58
+Global route (s)                           20               20               54
+Detailed route and routed repair (s)       19               47               77
+Fill and final report (s)                  9                13               29
+Whole flow, GDS merge included (s)         192              218              347
+Sign-off checks (s)                        6                7                14
+Equivalence (s)                            13               31               69
+=========================================  ===============  ===============  ===============
+
+Unit-to-unit hold is signed off only on the paths whose driving and
+receiving units both appear in the first table. These are ``cfg`` from
+``mz_host`` into ``mz_rx`` and ``mz_aes``, and ``rxevt``, ``stat`` and
+``init_done`` from ``mz_rx`` into ``mz_host``. The last two pass through OR
+and AND gates of ``mz_top``, which can only delay them. Unit-to-unit hold
+is not signed off on any path into or out of ``mz_txb``, ``mz_tmr``,
+``mz_rtx``, ``mz_tmpl``, ``mz_ghash``, ``mz_trig`` or ``mz_sess``, because
+none of these was laid out under the budget.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The layouts below were made before the hold budget, with the minimum input
+delay of a unit taken from the clock pin of one of its flip-flops and the
+outputs at 20 ps from the clock port. Their inputs were credited with the
+unit's own tree latency and no run checked the driving side, so they sign
+off no unit-to-unit hold. ``mz_txb``, ``mz_tmr``, ``mz_host`` and ``mz_aes``
+were laid out on the RTL of commit 13112bc (last change to ``rtl/`` in
+39da42c), ``mz_rtx`` on that of commit 29fdcaf, and ``mz_rx`` on that of
+commit 7964755 with the input delays from the clock port, without the
+routed repair and the check of the final layout.
 
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
@@ -228,198 +298,12 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 ``mz_rx``      +256.9      +45.5       +849.7      +1.7        0           no result     passed
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 
-Every unit above has no unrouted net and no port or endpoint without
-constraints, and the check of the final layout of the first five found no
-violation. ``make pnr-unit PNR_TOP=UNIT NPROC=3`` passed for ``mz_txb``,
-``mz_tmr`` and ``mz_host``, and ``make pnr-unit PNR_TOP=mz_rtx NPROC=2``
-passed for ``mz_rtx``. For ``mz_rx`` it has not passed, because its
-equivalence check has no answer, and for ``mz_aes`` the check had not
-finished (below).
-
-Hold is now met at both corners in the three units that missed it. The
-input delays moved the worst hold path of ``mz_txb`` from its input ports
-to a register feeding the write data of a register file, and the routed
-repair lifted the hold slack of ``mz_tmr`` at BC from -5.1 ps to +7.9 ps
-(its own estimate on the routed wires). The hold repair of ``mz_tmr`` found
-9,578 endpoints under the 20 ps margin after the clock tree, and it stopped
-at its buffer limit there (6,700 buffers) and after global routing (8,041
-buffers).
-
-``mz_txb`` (``make pnr-unit PNR_TOP=mz_txb NPROC=3``, ``figures.txt``):
-
-==============================================  ===================
-Figure (``mz_txb``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              37,784
-Standard cells and macros in the layout         55,954 and 4
-Cell and macro area (um²)                       7,957.4
-Die area (um²)                                  15,633.3
-Utilization                                     54.5%
-Worst setup slack at WC and BC (ps)             +171.9 and +703.8
-Worst hold slack at WC and BC (ps)              +45.2 and +11.1
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   52
-Floorplan and macro placement (s)               59
-Placement (s)                                   201
-Clock tree (s)                                  215
-Global route (s)                                155
-Detailed route and routed repair (s)            165
-Fill and final report (s)                       73
-Whole flow, GDS merge included (s)              1,265
-Sign-off checks (s)                             135
-Equivalence (s)                                 566
-==============================================  ===================
-
-``mz_tmr`` (``make pnr-unit PNR_TOP=mz_tmr NPROC=3``, ``figures.txt``):
-
-==============================================  ===================
-Figure (``mz_tmr``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              27,572
-Standard cells and macros in the layout         50,141 and 10
-Cell and macro area (um²)                       9,078.8
-Die area (um²)                                  17,274.6
-Utilization                                     56.1%
-Worst setup slack at WC and BC (ps)             +323.2 and +942.3
-Worst hold slack at WC and BC (ps)              +29.3 and +7.9
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   303
-Floorplan and macro placement (s)               74
-Placement (s)                                   82
-Clock tree (s)                                  72
-Global route (s)                                42
-Detailed route and routed repair (s)            89
-Fill and final report (s)                       32
-Whole flow, GDS merge included (s)              650
-Sign-off checks (s)                             13
-Equivalence (s)                                 46
-==============================================  ===================
-
-``mz_host`` (``make pnr-unit PNR_TOP=mz_host NPROC=3``, ``figures.txt``):
-
-==============================================  ===================
-Figure (``mz_host``)                            Value
-==============================================  ===================
-Cells after synthesis, macros kept              19,367
-Standard cells and macros in the layout         37,009 and 18
-Cell and macro area (um²)                       13,265.2
-Die area (um²)                                  28,417.5
-Utilization                                     49.1%
-Worst setup slack at WC and BC (ps)             +281.0 and +752.5
-Worst hold slack at WC and BC (ps)              +38.2 and +14.1
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   10
-Floorplan and macro placement (s)               25
-Placement (s)                                   77
-Clock tree (s)                                  57
-Global route (s)                                41
-Detailed route and routed repair (s)            80
-Fill and final report (s)                       33
-Whole flow, GDS merge included (s)              455
-Sign-off checks (s)                             22
-Equivalence (s)                                 46
-==============================================  ===================
-
-``mz_rtx`` (``make pnr-unit PNR_TOP=mz_rtx NPROC=2``, ``figures.txt``, RTL of
-commit 29fdcaf):
-
-==============================================  ===================
-Figure (``mz_rtx``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              29,702
-Standard cells and macros in the layout         47,418 and 16
-Cell and macro area (um²)                       10,060.7
-Die area (um²)                                  20,820.2
-Utilization                                     51.2%
-Worst setup slack at WC and BC (ps)             +127.4 and +738.1
-Worst hold slack at WC and BC (ps)              +13.1 and +12.6
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   235
-Floorplan and macro placement (s)               276
-Placement (s)                                   427
-Clock tree (s)                                  178
-Global route (s)                                143
-Detailed route and routed repair (s)            229
-Fill and final report (s)                       205
-Whole flow, GDS merge included (s)              2,468
-Sign-off checks (s)                             170
-Equivalence (s)                                 479
-==============================================  ===================
-
-The run shared the machine with other jobs at a load average of 60 to 97
-on 8 cores. The first layout of ``mz_rtx``, on the RTL of commit 13112bc,
-met the same checks (setup +65.6 ps and hold +42.9 ps at WC), but its
-equivalence check ended after 2,822 s with no answer, because the reset was
-not named to the checker and unknown RTL values had to match exactly (see
-`Sign-off checks`_). The synthesized netlist of commit 29fdcaf was first
-proved with both settings in 226 s. With the reset named alone, the check
-of that netlist had no answer after about 9 minutes, when it was stopped.
-
-``mz_aes`` (the same steps with ``PNR_TOP=mz_aes NPROC=3``):
-
-==============================================  ===================
-Figure (``mz_aes``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              118,574
-Standard cells and macros in the layout         166,657 and 9
-Cell and macro area (um²)                       23,589.1
-Die area (um²)                                  45,515.2
-Utilization                                     53.9%
-Worst setup slack at WC and BC (ps)             +204.5 and +816.5
-Worst hold slack at WC and BC (ps)              +48.2 and +8.6
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  not finished
-Synthesis (s)                                   319
-Floorplan and macro placement (s)               175
-Placement (s)                                   747
-Clock tree (s)                                  450
-Global route (s)                                302
-Detailed route and routed repair (s)            781
-Fill and final report (s)                       159
-Whole flow, GDS merge included (s)              3,154
-Sign-off checks (s)                             117
-==============================================  ===================
-
-The equivalence check of the routed ``mz_aes`` was still searching after
-1,140 s of its 3,600 s budget, when it was stopped, so it has no result
-here, and the figures were read with ``scripts/pnr_report.py`` by hand.
-
-``mz_rx``, on the RTL of commit 7964755 (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
-
-==============================================  ===================
-Figure (``mz_rx``)                              Value
-==============================================  ===================
-Cells after synthesis, macros kept              32,971
-Standard cells and macros                       58,824 and 16
-Cell and macro area (um²)                       11,394.9
-Die area (um²)                                  22,112.9
-Utilization                                     54.5%
-Router violations after the first pass, final   2,471, 0
-Synthesis, flow and sign-off (s)                97, 2,205 and 21
-==============================================  ===================
-
-The equivalence check of the routed ``mz_rx`` was still searching after
-1,080 s of its 3,600 s budget when it was stopped.
-
-On the RTL of commit 29fdcaf the synthesized netlist of ``mz_rx`` (``make
-pnr-synth PNR_TOP=mz_rx NPROC=2``) was proved equal to the RTL with the
-reset named and unknown RTL values matching any netlist value, in 554 s.
-That check ran ``EQUIV_CHECK`` by hand on the synthesized netlist, because
-no new layout of ``mz_rx`` had finished. A new layout of ``mz_rx`` on that RTL
-was started and stopped in the clock tree step after 30 minutes at a load
-average of 80 to 100, because it could not finish in the time available.
+The hold repair of ``mz_tmr`` stopped at its buffer limit after the clock
+tree (6,700 buffers) and after global routing (8,041 buffers), which the
+layout report now counts as a failure.
 
 Earlier attempts
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 Before the fix of the input delays and the routed repair, on the RTL of
 commit 7964755, the three units met setup but missed hold at sign-off:
@@ -579,18 +463,13 @@ Run                    Result on commit 13112bc                                 
 What was not run
 ----------------
 
-- ``mz_tmpl``, ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not laid out, and
-  ``mz_sess`` was not synthesized at the layout size. ``make pnr`` over all
-  of ``PNR_UNITS`` has therefore not passed, and the whole block was not laid
-  out.
-- The equivalence check of ``mz_rx`` has no answer and that of ``mz_aes`` did
-  not finish. Neither was run again with the reset named, because both need
-  a new layout of the unit (37 and 53 minutes of flow before), which did not
-  fit beside the other layouts on the shared machine.
-- ``make pnr-report`` was not run on ``mz_aes``.
-- ``mz_rx`` was not laid out again with the settings above.
+- ``mz_txb``, ``mz_tmr``, ``mz_rtx``, ``mz_tmpl``, ``mz_ghash``, ``mz_trig``
+  and ``mz_sess`` were not laid out under the hold budget, and ``mz_sess``
+  was not synthesized at the layout size. ``make pnr`` over all of
+  ``PNR_UNITS`` has therefore not passed.
+- The whole block was not laid out, so the registers and glue logic of
+  ``mz_top`` and the skew between the ``clk`` pins of the units are not
+  timed, and the setup of paths between units is timed only against the
+  350 ps port delays.
 - The timing report of the whole-block netlist for the gate-level runs
   (``timing.txt``, ``summary.txt``) was not written.
-- The maximum input delay and both output delays of a unit run are taken
-  from the clock port, so the unit runs do not time the paths between units
-  as a whole-block layout would.
