@@ -187,7 +187,9 @@ The script writes its verdict to ``signoff/result.txt``, because the flow's
 reads the flow's metrics, the sign-off log and the step times into
 ``figures.txt``. It fails when a report, a metric, a corner's slack line or
 a stage's run time is missing, or when the sign-off log holds a line it
-cannot parse.
+cannot parse. It also fails, after writing the figures, when the hold
+repair of any stage of the flow stopped at its buffer limit
+(``hold_repair_limit_stops``).
 
 The routed netlist, without fill, tap and decap cells, is checked against
 the RTL of the same unit. Only a proof of equivalence passes. No answer
