@@ -221,11 +221,15 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 ``mz_host``    +188.2      +44.0       +741.4      +9.6        0           proved        passed
 ``mz_rx``      +284.6      +49.6       +886.1      +12.2       0           proved        passed
 ``mz_aes``     +223.5      +51.8       +831.8      +10.9       0           proved        passed
+``mz_txb``     +183.0      +43.9       +617.1      +14.3       0           proved        passed
+``mz_tmr``     +212.0      +55.5       +886.3      +11.5       0           proved        passed
+``mz_rtx``     +158.9      +50.3       +769.5      +15.4       0           proved        passed
+``mz_trig``    +287.3      +62.4       +710.4      +12.8       0           proved        passed
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 
-Hold at the ports and the hold buffers of each stage are given in the next
-table. The input and output slacks are those of the hold budget, and every
-unit's outputs change at least 30 ps later at BC than the budget asks.
+The next table gives the hold slack of the paths from the inputs and to the
+outputs, which carry the budget, the earliest register clock at BC and the
+hold buffers that each stage added.
 
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold buffers after clock
@@ -235,45 +239,56 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_host``    +123.5      +217.8      +45.4       +85.3       78.7        15,221, 1,608 and 0
 ``mz_rx``      +49.6       +186.5      +40.0       +30.4       82.4        14,673, 1,098 and 151
 ``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
+``mz_txb``     +43.9       +85.8       +21.9       +21.0       80.3        20,664, 1,206 and 0
+``mz_tmr``     +55.5       +258.5      +36.7       +71.0       75.6        19,984, 902 and 0
+``mz_rtx``     +57.9       +218.3      +22.4       +59.1       57.1        17,062, 1,156 and 0
+``mz_trig``    +104.9      +266.1      +52.6       +82.5       140.9       38,221, 4,083 and 0
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
-The earliest register clock of the final ``mz_host`` is 0.6 ps earlier than
-that of its first layout, from which the budget was taken, and its outputs
-still meet the budget by 85.3 ps at BC. Most of the hold buffers delay the
-input paths at WC (`Hold budget between units`_), and they cost setup
-slack there. The worst setup path of ``mz_host`` at WC passes 30 hold
-buffers, and its slack is 93 ps below that of the earlier layout.
+Every unit's outputs change at least 21 ps later at BC than the budget
+asks, also in the units whose earliest register clock lies before that of
+``mz_host`` (57.1 ps in ``mz_rtx``). Most of the hold buffers delay the
+input paths at WC (`Hold budget between units`_), and they cost setup slack
+there. The worst setup path of ``mz_host`` at WC passes 30 hold buffers,
+and its slack is 93 ps below that of its earlier layout.
 
-=========================================  ===============  ===============  ===============
-Figure                                     ``mz_host``      ``mz_rx``        ``mz_aes``
-=========================================  ===============  ===============  ===============
-Cells after synthesis, macros kept         19,371           32,905           122,080
-Standard cells and macros in the layout    47,419 and 18    56,982 and 16    174,647 and 9
-Cell and macro area (um²)                  14,184.1         11,167.7         24,506.4
-Die area (um²)                             28,427.0         22,072.7         46,591.2
-Utilization                                52.4%            53.6%            54.7%
-Final layout violations                    0                0                0
-Unrouted signal nets                       0                0                0
-Synthesis (s)                              4                8                27
-Floorplan and macro placement (s)          10               13               18
-Placement (s)                              25               34               45
-Clock tree and its repair (s)              41               22               58
-Global route (s)                           20               20               54
-Detailed route and routed repair (s)       19               47               77
-Fill and final report (s)                  9                13               29
-Whole flow, GDS merge included (s)         192              218              347
-Sign-off checks (s)                        6                7                14
-Equivalence (s)                            13               31               69
-=========================================  ===============  ===============  ===============
+Unit-to-unit hold is signed off on every path whose driving and receiving
+units both appear in the first table. Some of these paths pass through OR
+and AND gates of ``mz_top`` (``stat_in`` and ``units_init_done`` of
+``mz_host``), which can only delay them. Unit-to-unit hold is not signed
+off on any path into or out of ``mz_tmpl``, ``mz_ghash`` or ``mz_sess``,
+because none of these was laid out under the budget.
 
-Unit-to-unit hold is signed off only on the paths whose driving and
-receiving units both appear in the first table. These are ``cfg`` from
-``mz_host`` into ``mz_rx`` and ``mz_aes``, and ``rxevt``, ``stat`` and
-``init_done`` from ``mz_rx`` into ``mz_host``. The last two pass through OR
-and AND gates of ``mz_top``, which can only delay them. Unit-to-unit hold
-is not signed off on any path into or out of ``mz_txb``, ``mz_tmr``,
-``mz_rtx``, ``mz_tmpl``, ``mz_ghash``, ``mz_trig`` or ``mz_sess``, because
-none of these was laid out under the budget.
+The size of each layout is given below.
+
+=============  ===========  ==========  ======  ==========  ==========  ===========
+Unit           Cells after  Standard    Macros  Cell and    Die area    Utilization
+               synthesis    cells               macro area  (um²)
+                                                (um²)
+=============  ===========  ==========  ======  ==========  ==========  ===========
+``mz_host``    19,371       47,419      18      14,184.1    28,427.0    52.4%
+``mz_rx``      32,905       56,982      16      11,167.7    22,072.7    53.6%
+``mz_aes``     122,080      174,647     9       24,506.4    46,591.2    54.7%
+``mz_txb``     39,336       68,416      4       8,993.4     15,990.4    60.2%
+``mz_tmr``     27,635       54,862      10      9,472.2     17,288.6    58.5%
+``mz_rtx``     29,713       56,768      16      10,861.9    20,825.7    55.3%
+``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
+=============  ===========  ==========  ======  ==========  ==========  ===========
+
+Run times are wall-clock seconds (``times/`` and the flow's logs).
+
+=============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
+Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill and  Whole  Sign-off  Equivalence
+                                                tree    route   route     report    flow
+=============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
+``mz_host``    4          10         25         41      20      19        9         192    6         13
+``mz_rx``      8          13         34         22      20      47        13        218    7         31
+``mz_aes``     27         18         45         58      54      77        29        347    14        69
+``mz_txb``     13         18         41         25      17      29        16        217    7         28
+``mz_tmr``     6          10         28         21      14      20        9         163    4         20
+``mz_rtx``     6          12         24         25      19      29        14        189    5         24
+``mz_trig``    36         24         153        195     91      97        51        712    32        146
+=============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -356,34 +371,8 @@ shorts (60 of them).
 Units not laid out
 ------------------
 
-``mz_tmpl``, ``mz_ghash`` and ``mz_trig`` were synthesized at the layout size
-(``make pnr-synth PNR_TOP=UNIT NPROC=2``) and not laid out. The run time of
-a flow is estimated from ``mz_txb``, ``mz_tmr`` and ``mz_host``, which took
-23 to 33 ms of flow time per synthesized cell on the shared machine. The
-second layout of ``mz_rtx`` took 83 ms per cell at a load average of 60 to
-97, so on a loaded machine the times can be two to three times longer.
-
-=============  ===========  ==========  ===========  ===============  ===================  =========
-Unit           Cells        Area (um²)  Setup slack  Synthesis (s)    Estimated flow time  RTL
-                                        (ps)
-=============  ===========  ==========  ===========  ===============  ===================  =========
-``mz_tmpl``    167,479      36,098.2                                  66 to 94 min
-``mz_ghash``   264,157      46,727.1    +58          1,062            101 to 145 min       29fdcaf
-``mz_trig``    140,390      28,071.0    +2           854              54 to 77 min         29fdcaf
-=============  ===========  ==========  ===========  ===============  ===================  =========
-
-The setup slack is the estimate of the layout in the synthesis log
-(``FLOW-040``), which includes wires, clock tree and port buffers. ``mz_trig``
-meets the clock by 2 ps on that estimate, far short of the 50 ps margin
-that a unit keeps, so its layout may miss setup at WC. Both flows were
-started and stopped during floorplanning, because on the loaded machine
-(load average 95 to 117) they would have run far past the time available.
-The flow of ``mz_trig`` had taken 26 minutes to reach the tap cells, of
-which floorplanning took 562 s.
-
-``mz_tmpl`` is larger than ``mz_aes``, so ``mz_aes`` was laid out first. The
-same estimate gave ``mz_aes`` 46 to 66 minutes, and its flow took 53.
-``mz_sess`` was not synthesized at the layout size.
+``mz_tmpl``, ``mz_ghash`` and ``mz_sess`` have not been laid out under the
+hold budget, and ``mz_sess`` has not been synthesized at the layout size.
 
 Register-file pins
 ------------------
@@ -465,10 +454,8 @@ Run                    Result on commit 13112bc                                 
 What was not run
 ----------------
 
-- ``mz_txb``, ``mz_tmr``, ``mz_rtx``, ``mz_tmpl``, ``mz_ghash``, ``mz_trig``
-  and ``mz_sess`` were not laid out under the hold budget, and ``mz_sess``
-  was not synthesized at the layout size. ``make pnr`` over all of
-  ``PNR_UNITS`` has therefore not passed.
+- ``mz_tmpl``, ``mz_ghash`` and ``mz_sess`` were not laid out under the hold
+  budget. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed.
 - The whole block was not laid out, so the registers and glue logic of
   ``mz_top`` and the skew between the ``clk`` pins of the units are not
   timed, and the setup of paths between units is timed only against the
