@@ -226,6 +226,7 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 ``mz_rtx``     +158.9      +50.3       +769.5      +15.4       0           proved        passed
 ``mz_trig``    +287.3      +62.4       +710.4      +12.8       0           proved        passed
 ``mz_tmpl``    +164.6      +62.0       +783.6      +14.3       0           proved        passed
+``mz_ghash``   +75.5       +30.2       +693.4      +14.8       0           proved        passed
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 The next table gives the hold slack of the paths from the inputs and to the
@@ -245,6 +246,7 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_rtx``     +57.9       +218.3      +22.4       +59.1       57.1        17,062, 1,156 and 0
 ``mz_trig``    +104.9      +266.1      +52.6       +82.5       140.9       38,221, 4,083 and 0
 ``mz_tmpl``    +105.9      +241.6      +61.3       +63.3       150.3       40,893, 6,393 and 406
+``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
 Every unit's outputs change at least 21 ps later at BC than the budget
@@ -258,8 +260,8 @@ Unit-to-unit hold is signed off on every path whose driving and receiving
 units both appear in the first table. Some of these paths pass through OR
 and AND gates of ``mz_top`` (``stat_in`` and ``units_init_done`` of
 ``mz_host``), which can only delay them. Unit-to-unit hold is not signed
-off on any path into or out of ``mz_ghash`` or ``mz_sess``, because none of
-these was laid out under the budget.
+off on any path into or out of ``mz_sess``, because it was laid out under
+the budget.
 
 The size of each layout is given below.
 
@@ -276,6 +278,7 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_rtx``     29,713       56,768      16      10,861.9    20,825.7    55.3%
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
 ``mz_tmpl``    156,841      233,460     7       41,267.5    80,413.1    52.9%
+``mz_ghash``   268,902      444,128     31      61,038.0    107,466.0   58.3%
 =============  ===========  ==========  ======  ==========  ==========  ===========
 
 Run times are wall-clock seconds (``times/`` and the flow's logs).
@@ -292,6 +295,7 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_rtx``     6          12         24         25      19      29        14        189    5         24
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
 ``mz_tmpl``    39         29         88         56      84      121       39        492    15        102
+``mz_ghash``   46         24         83         278     69      115       37        692    19        208
 =============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
 
 Earlier layouts
@@ -375,8 +379,8 @@ shorts (60 of them).
 Units not laid out
 ------------------
 
-``mz_ghash`` and ``mz_sess`` have not been laid out under the hold budget,
-and ``mz_sess`` has not been synthesized at the layout size.
+``mz_sess`` has not been laid out under the hold budget, nor synthesized at
+the layout size.
 
 Register-file pins
 ------------------
@@ -458,7 +462,7 @@ Run                    Result on commit 13112bc                                 
 What was not run
 ----------------
 
-- ``mz_ghash`` and ``mz_sess`` were not laid out under the hold budget. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed.
+- ``mz_sess`` was not laid out under the hold budget. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed.
 - The whole block was not laid out, so the registers and glue logic of
   ``mz_top`` and the skew between the ``clk`` pins of the units are not
   timed, and the setup of paths between units is timed only against the
