@@ -260,8 +260,8 @@ Unit-to-unit hold is signed off on every path whose driving and receiving
 units both appear in the first table. Some of these paths pass through OR
 and AND gates of ``mz_top`` (``stat_in`` and ``units_init_done`` of
 ``mz_host``), which can only delay them. Unit-to-unit hold is not signed
-off on any path into or out of ``mz_sess``, because it was laid out under
-the budget.
+off on any path into or out of ``mz_sess``, because it was not laid out
+under the budget.
 
 The size of each layout is given below.
 
