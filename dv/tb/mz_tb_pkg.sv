@@ -123,6 +123,17 @@ package mz_tb_pkg;
   `include "tests/mz_test_fire_order_behind_message.svh"
   `include "tests/mz_test_abort_long_follower.svh"
   `include "tests/mz_test_stop_queued_segments.svh"
+  `include "tests/mz_test_tick_lone_beat.svh"
+  `include "tests/mz_test_enable_hold.svh"
+  `include "tests/mz_test_stat_resends.svh"
+  `include "tests/mz_test_formal_tls_templates.svh"
+  `include "tests/mz_test_arm_after_reserve.svh"
+  `include "tests/mz_test_drain_lowest.svh"
+  `include "tests/mz_test_tls_short_fire.svh"
+  `include "tests/mz_test_short_body_fire.svh"
+  `include "tests/mz_test_fire_behind_abort.svh"
+  `include "tests/mz_test_fire_behind_frame.svh"
+  `include "tests/mz_test_formal_fire_behind_frame.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -517,6 +528,50 @@ package mz_tb_pkg;
       end
       "abort_long_follower": begin
         mz_test_abort_long_follower test = new(env);
+        return test;
+      end
+      "tick_lone_beat": begin
+        mz_test_tick_lone_beat test = new(env);
+        return test;
+      end
+      "enable_hold": begin
+        mz_test_enable_hold test = new(env);
+        return test;
+      end
+      "stat_resends": begin
+        mz_test_stat_resends test = new(env);
+        return test;
+      end
+      "formal_tls_templates": begin
+        mz_test_formal_tls_templates test = new(env);
+        return test;
+      end
+      "arm_after_reserve": begin
+        mz_test_arm_after_reserve test = new(env);
+        return test;
+      end
+      "drain_lowest": begin
+        mz_test_drain_lowest test = new(env);
+        return test;
+      end
+      "tls_short_fire": begin
+        mz_test_tls_short_fire test = new(env);
+        return test;
+      end
+      "short_body_fire": begin
+        mz_test_short_body_fire test = new(env);
+        return test;
+      end
+      "fire_behind_abort": begin
+        mz_test_fire_behind_abort test = new(env);
+        return test;
+      end
+      "fire_behind_frame": begin
+        mz_test_fire_behind_frame test = new(env);
+        return test;
+      end
+      "formal_fire_behind_frame": begin
+        mz_test_formal_fire_behind_frame test = new(env);
         return test;
       end
       default: return null;

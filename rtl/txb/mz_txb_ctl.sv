@@ -580,8 +580,14 @@ module mz_txb_ctl
   assign tls_sid = sid_q[head];
   assign tls_rec_slot = rec_slot_q[head];
   assign tls_body_len = TmplLenW'(pay_len_q[head] - 16'(TlsOverhead));
-  assign tls_tag_valid = tag_got[head];
-  assign tls_tag = tag_q[head];
+  // Hand the head's tag to the record in the cycle it arrives, because the
+  // first record beat of a body of 6 bytes or less holds tag bytes and is due
+  // at the checksum beat
+  logic head_tag_now;
+
+  assign head_tag_now = occ[head] && tls_q[head] && !tag_got[head] && slot_arrive[head];
+  assign tls_tag_valid = tag_got[head] || head_tag_now;
+  assign tls_tag = tag_got[head] ? tag_q[head] : tag.gcm_tag;
 
   // The record's keystream may be rebuilt once the frame has read it
   assign rec.read_done = head_end && !head_abort && tls_active;
@@ -826,16 +832,39 @@ module mz_txb_ctl
   assign hold_head = head_idle && (fire_offered || fire_behind);
   assign swap = head_idle && ((accept && job_fire && offered_other) || fire_behind);
 
+  // The template unit has a fire's first payload beat out 7 cycles after its
+  // request at the earliest. A TLS record beat is formed a cycle after its
+  // plaintext, so a TLS fire whose payload starts in the checksum beat starts
+  // 2 cycles after its request. A plain fire is in time from the cycle after.
+  logic [Slots-1:0] req_lead;
+  logic [Slots-1:0] pay_at_csum;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      req_lead <= '0;
+    end else begin
+      req_lead <= occ;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (slot_capture[i]) begin
+        pay_at_csum[i] <= !job.ts_en && !job.vlan_en;
+      end
+    end
+  end
+
   // Start condition of the head frame
   always_comb begin
-    startable = occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
+    startable = cfg.enable && occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
     unique case (head_kind)
       JOB_FIRE: begin
         // A fire starts once its payload, or its tag and sum, will be in by the
         // checksum beat
         startable = startable && ring_ok_q[head] &&
-            (tls_q[head] ? (tag_got[head] ||
-             (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead)))) :
+            (tls_q[head] ? ((req_lead[head] || !pay_at_csum[head]) && (tag_got[head] ||
+             (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead))))) :
              (pay_lead[head] || (prep_age[pid_q[head]] >= AgeW'(PayLead))));
       end
       JOB_HOST_SEG: startable = startable && staged[head] && !skipped[head] && ring_ok_q[head];
@@ -930,6 +959,8 @@ module mz_txb_ctl
   logic [BeatW+1:0] whole_sum;
   logic [BeatW+1:0] short_sum;
   logic [BeatW+1:0] whole_taken;
+  (* keep *) logic [BeatW+1:0] whole_base;
+  (* keep *) logic [BeatW+1:0] short_base;
   logic [BeatW+1:0] short_taken;
   logic last_slot;
   logic last_undecided;
@@ -941,14 +972,26 @@ module mz_txb_ctl
     return (beats > (BeatW + 2)'(2 ** CountW)) ? '1 : CountW'(beats - 1'b1);
   endfunction
 
+  // Count the offered job's beats as the payload's whole beats plus a small
+  // term for the header and the payload's last bytes. The term comes from the
+  // late header flags and is added last.
+  localparam int unsigned LaneBits = $clog2(MacDataW / 8);
+  localparam int unsigned TailW = 4;
+
+  logic [BeatW-1:0] job_whole;
+  logic [TailW-1:0] job_tail;
+
   always_comb begin
-    logic [15:0] bytes;
-    bytes = job.pay_len;
+    logic [7:0] hdr_bytes;
+    logic [7:0] tail_bytes;
+    hdr_bytes = '0;
     if (job.kind != JOB_RAW) begin
-      bytes = bytes + 16'(HdrPlain) + (job.ts_en ? 16'(TsOption) : '0) +
-          (job.vlan_en ? 16'(VlanTag) : '0);
+      hdr_bytes = 8'(HdrPlain) + (job.ts_en ? 8'(TsOption) : '0) + (job.vlan_en ? 8'(VlanTag) : '0);
     end
-    job_beats = BeatW'((bytes + 16'(MacDataW / 8 - 1)) >> $clog2(MacDataW / 8));
+    tail_bytes = hdr_bytes + 8'(job.pay_len[LaneBits-1:0]) + 8'(MacDataW / 8 - 1);
+    job_whole  = BeatW'(job.pay_len >> LaneBits);
+    job_tail   = TailW'(tail_bytes >> LaneBits);
+    job_beats  = job_whole + BeatW'(job_tail);
   end
 
   always_comb begin
@@ -982,19 +1025,31 @@ module mz_txb_ctl
     if (last_undecided) begin
       short_sum = (BeatW + 2)'(whole_left[!last_slot]) + (BeatW + 2)'(short_left[last_slot]);
     end
-    whole_taken = whole_sum + (BeatW + 2)'(job_beats);
-    short_taken = job_fire ? whole_sum + (BeatW + 2)'((job_beats < BeatW'(CsumBeats)) ?
-        job_beats : BeatW'(CsumBeats)) : short_sum + (BeatW + 2)'(job_beats);
+    whole_base = whole_sum + (BeatW + 2)'(job_whole);
+    short_base = short_sum + (BeatW + 2)'(job_whole);
+    whole_taken = whole_base + (BeatW + 2)'(job_tail);
+    // A fire's header alone takes the beats up to the checksum beat
+    short_taken = job_fire ? whole_sum + (BeatW + 2)'(CsumBeats) :
+        short_base + (BeatW + 2)'(job_tail);
   end
 
-  // Both counts of this cycle's job are formed, and the late accept picks one
+  // Both counts of this cycle's job are formed, and the late accept picks one.
+  // The counts are kept apart, or synthesis moves the pick ahead of their sums.
+  (* keep *)logic [1:0][CountW-1:0] whole_count;
+  (* keep *)logic [1:0][CountW-1:0] short_count;
+
+  assign whole_count[0] = port_count(whole_sum);
+  assign whole_count[1] = port_count(whole_taken);
+  assign short_count[0] = port_count(short_sum);
+  assign short_count[1] = port_count(short_taken);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       job.port_free_in  <= '0;
       job.abort_free_in <= '0;
     end else begin
-      job.port_free_in  <= port_count(accept ? whole_taken : whole_sum);
-      job.abort_free_in <= port_count(accept ? short_taken : short_sum);
+      job.port_free_in  <= whole_count[accept];
+      job.abort_free_in <= short_count[accept];
     end
   end
 
