@@ -207,27 +207,32 @@ with no answer. Units checked before the change (``mz_txb``, ``mz_tmr`` and
 Results
 -------
 
-The units below were laid out under the hold budget on the RTL of commit
-16cf7ab (``rtl_commit.txt``, with no file of ``rtl/`` changed), each with
-``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time. Every step of
-each run passed, and the hold repair reached its margin in every stage.
+The units below were laid out under the hold budget, each with ``make
+pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time. ``mz_txb`` and ``mz_tmr``
+were laid out on the RTL of commit 133267d, and the others on that of commit
+16cf7ab (``rtl_commit.txt``, with no file of ``rtl/`` changed in either).
+Commit 133267d changes the frame builder, the timer and
+``rtl/tmpl/mz_tmpl_stream.sv`` of the template unit, so the layout of
+``mz_tmpl`` below is of the older RTL. It also adds a parameter to
+``mz_ram_1r1w`` whose default keeps every other unit as it was. Every step
+of each run passed, and the hold repair reached its margin in every stage.
 The machine was shared with other jobs at a load average of 10 to 45 on 8
 cores.
 
-=============  ==========  ==========  ==========  ==========  ==========  ============  ========
-Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
-               (ps)        (ps)        (ps)        (ps)        violations
-=============  ==========  ==========  ==========  ==========  ==========  ============  ========
-``mz_host``    +188.2      +44.0       +741.4      +9.6        0           proved        passed
-``mz_rx``      +284.6      +49.6       +886.1      +12.2       0           proved        passed
-``mz_aes``     +223.5      +51.8       +831.8      +10.9       0           proved        passed
-``mz_txb``     +183.0      +43.9       +617.1      +14.3       0           proved        passed
-``mz_tmr``     +212.0      +55.5       +886.3      +11.5       0           proved        passed
-``mz_rtx``     +158.9      +50.3       +769.5      +15.4       0           proved        passed
-``mz_trig``    +287.3      +62.4       +710.4      +12.8       0           proved        passed
-``mz_tmpl``    +164.6      +62.0       +783.6      +14.3       0           proved        passed
-``mz_ghash``   +75.5       +30.2       +693.4      +14.8       0           proved        passed
-=============  ==========  ==========  ==========  ==========  ==========  ============  ========
+=============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
+Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
+                        (ps)        (ps)        (ps)        (ps)        violations
+=============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
+``mz_host``    16cf7ab  +188.2      +44.0       +741.4      +9.6        0           proved        passed
+``mz_rx``      16cf7ab  +284.6      +49.6       +886.1      +12.2       0           proved        passed
+``mz_aes``     16cf7ab  +223.5      +51.8       +831.8      +10.9       0           proved        passed
+``mz_txb``     133267d  +156.8      +51.3       +605.7      +11.1       0           proved        passed
+``mz_tmr``     133267d  +206.7      +53.0       +855.8      +10.9       0           proved        passed
+``mz_rtx``     16cf7ab  +158.9      +50.3       +769.5      +15.4       0           proved        passed
+``mz_trig``    16cf7ab  +287.3      +62.4       +710.4      +12.8       0           proved        passed
+``mz_tmpl``    16cf7ab  +164.6      +62.0       +783.6      +14.3       0           proved        passed
+``mz_ghash``   16cf7ab  +75.5       +30.2       +693.4      +14.8       0           proved        passed
+=============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 The next table gives the hold slack of the paths from the inputs and to the
 outputs, which carry the budget, the earliest register clock at BC and the
@@ -241,8 +246,8 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_host``    +123.5      +217.8      +45.4       +85.3       78.7        15,221, 1,608 and 0
 ``mz_rx``      +49.6       +186.5      +40.0       +30.4       82.4        14,673, 1,098 and 151
 ``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
-``mz_txb``     +43.9       +85.8       +21.9       +21.0       80.3        20,664, 1,206 and 0
-``mz_tmr``     +55.5       +258.5      +36.7       +71.0       75.6        19,984, 902 and 0
+``mz_txb``     +51.3       +84.0       +21.5       +21.5       86.6        21,599, 3,513 and 0
+``mz_tmr``     +66.6       +256.3      +43.8       +66.8       82.2        19,917, 889 and 0
 ``mz_rtx``     +57.9       +218.3      +22.4       +59.1       57.1        17,062, 1,156 and 0
 ``mz_trig``    +104.9      +266.1      +52.6       +82.5       140.9       38,221, 4,083 and 0
 ``mz_tmpl``    +105.9      +241.6      +61.3       +63.3       150.3       40,893, 6,393 and 406
@@ -255,6 +260,10 @@ asks, also in the units whose earliest register clock lies before that of
 input paths at WC (`Hold budget between units`_), and they cost setup slack
 there. The worst setup path of ``mz_host`` at WC passes 30 hold buffers,
 and its slack is 93 ps below that of its earlier layout.
+
+``mz_txb`` and ``mz_tmr`` were also laid out under the budget on the RTL of
+commit 16cf7ab, and every step passed. Their setup slack at WC was +183.0
+and +212.0 ps, and their hold slack at BC +14.3 and +11.5 ps.
 
 Unit-to-unit hold is signed off on every path whose driving and receiving
 units both appear in the first table. Some of these paths pass through OR
@@ -273,8 +282,8 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_host``    19,371       47,419      18      14,184.1    28,427.0    52.4%
 ``mz_rx``      32,905       56,982      16      11,167.7    22,072.7    53.6%
 ``mz_aes``     122,080      174,647     9       24,506.4    46,591.2    54.7%
-``mz_txb``     39,336       68,416      4       8,993.4     15,990.4    60.2%
-``mz_tmr``     27,635       54,862      10      9,472.2     17,288.6    58.5%
+``mz_txb``     39,412       71,674      4       9,245.9     16,027.3    61.7%
+``mz_tmr``     29,869       56,581      10      9,802.2     17,984.7    58.0%
 ``mz_rtx``     29,713       56,768      16      10,861.9    20,825.7    55.3%
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
 ``mz_tmpl``    156,841      233,460     7       41,267.5    80,413.1    52.9%
@@ -290,8 +299,8 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_host``    4          10         25         41      20      19        9         192    6         13
 ``mz_rx``      8          13         34         22      20      47        13        218    7         31
 ``mz_aes``     27         18         45         58      54      77        29        347    14        69
-``mz_txb``     13         18         41         25      17      29        16        217    7         28
-``mz_tmr``     6          10         28         21      14      20        9         163    4         20
+``mz_txb``     11         11         28         24      22      23        12        176    7         22
+``mz_tmr``     5          4          13         12      10      12        8         103    3         15
 ``mz_rtx``     6          12         24         25      19      29        14        189    5         24
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
 ``mz_tmpl``    39         29         88         56      84      121       39        492    15        102
@@ -462,7 +471,8 @@ Run                    Result on commit 13112bc                                 
 What was not run
 ----------------
 
-- ``mz_sess`` was not laid out under the hold budget. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed.
+- ``mz_sess`` was not laid out under the hold budget, and ``mz_tmpl`` was
+  not laid out again on the RTL of commit 133267d. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed.
 - The whole block was not laid out, so the registers and glue logic of
   ``mz_top`` and the skew between the ``clk`` pins of the units are not
   timed, and the setup of paths between units is timed only against the
