@@ -207,17 +207,16 @@ with no answer. Units checked before the change (``mz_txb``, ``mz_tmr`` and
 Results
 -------
 
-The units below were laid out under the hold budget, each with ``make
-pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time. ``mz_txb`` and ``mz_tmr``
-were laid out on the RTL of commit 133267d, and the others on that of commit
-16cf7ab (``rtl_commit.txt``, with no file of ``rtl/`` changed in either).
-Commit 133267d changes the frame builder, the timer and
-``rtl/tmpl/mz_tmpl_stream.sv`` of the template unit, so the layout of
-``mz_tmpl`` below is of the older RTL. It also adds a parameter to
-``mz_ram_1r1w`` whose default keeps every other unit as it was. Every step
-of each run passed, and the hold repair reached its margin in every stage.
-The machine was shared with other jobs at a load average of 10 to 45 on 8
-cores.
+Every unit of ``PNR_UNITS`` was laid out under the hold budget, each with
+``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time. ``mz_txb``,
+``mz_tmr``, ``mz_tmpl`` and ``mz_sess`` were laid out on the RTL of commit
+133267d, and the others on that of commit 16cf7ab (``rtl_commit.txt``, with
+no file of ``rtl/`` changed in either). Between the two commits the RTL
+changes only in the frame builder, the timer and
+``rtl/tmpl/mz_tmpl_stream.sv``, and in a parameter of ``mz_ram_1r1w`` whose
+default keeps every other unit as it was. Every step of each run passed,
+and the hold repair reached its margin in every stage. The machine was
+shared with other jobs at a load average of 10 to 45 on 8 cores.
 
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
@@ -230,8 +229,9 @@ Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router  
 ``mz_tmr``     133267d  +206.7      +53.0       +855.8      +10.9       0           proved        passed
 ``mz_rtx``     16cf7ab  +158.9      +50.3       +769.5      +15.4       0           proved        passed
 ``mz_trig``    16cf7ab  +287.3      +62.4       +710.4      +12.8       0           proved        passed
-``mz_tmpl``    16cf7ab  +164.6      +62.0       +783.6      +14.3       0           proved        passed
+``mz_tmpl``    133267d  +164.8      +68.4       +740.0      +10.0       0           proved        passed
 ``mz_ghash``   16cf7ab  +75.5       +30.2       +693.4      +14.8       0           proved        passed
+``mz_sess``    133267d  +154.0      +69.2       +693.4      +13.6       0           proved        passed
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 The next table gives the hold slack of the paths from the inputs and to the
@@ -250,27 +250,30 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_tmr``     +66.6       +256.3      +43.8       +66.8       82.2        19,917, 889 and 0
 ``mz_rtx``     +57.9       +218.3      +22.4       +59.1       57.1        17,062, 1,156 and 0
 ``mz_trig``    +104.9      +266.1      +52.6       +82.5       140.9       38,221, 4,083 and 0
-``mz_tmpl``    +105.9      +241.6      +61.3       +63.3       150.3       40,893, 6,393 and 406
+``mz_tmpl``    +99.9       +227.0      +48.5       +63.1       153.3       40,058, 6,170 and 402
 ``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
+``mz_sess``    +122.4      +216.4      +61.6       +56.9       146.5       52,225, 8,387 and 0
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
 Every unit's outputs change at least 21 ps later at BC than the budget
 asks, also in the units whose earliest register clock lies before that of
-``mz_host`` (57.1 ps in ``mz_rtx``). Most of the hold buffers delay the
-input paths at WC (`Hold budget between units`_), and they cost setup slack
-there. The worst setup path of ``mz_host`` at WC passes 30 hold buffers,
-and its slack is 93 ps below that of its earlier layout.
+``mz_host`` (57.1 ps in ``mz_rtx``). The count of hold buffers follows
+from the budget that the inputs carry at WC (`Hold budget between units`_),
+and the buffers cost setup slack there. The worst setup path of ``mz_host``
+at WC passes 30 hold buffers, and its slack is 93 ps below that of its
+earlier layout.
 
-``mz_txb`` and ``mz_tmr`` were also laid out under the budget on the RTL of
-commit 16cf7ab, and every step passed. Their setup slack at WC was +183.0
-and +212.0 ps, and their hold slack at BC +14.3 and +11.5 ps.
+``mz_txb``, ``mz_tmr`` and ``mz_tmpl`` were also laid out under the budget
+on the RTL of commit 16cf7ab, and every step passed. Their setup slack at
+WC was +183.0, +212.0 and +164.6 ps, and their hold slack at BC +14.3,
++11.5 and +14.3 ps.
 
 Unit-to-unit hold is signed off on every path whose driving and receiving
-units both appear in the first table. Some of these paths pass through OR
-and AND gates of ``mz_top`` (``stat_in`` and ``units_init_done`` of
-``mz_host``), which can only delay them. Unit-to-unit hold is not signed
-off on any path into or out of ``mz_sess``, because it was not laid out
-under the budget.
+units both appear in the first table, within the limits given in `What the
+budget signs off`_. Some of these paths pass through OR and AND gates of
+``mz_top`` (``stat_in`` and ``units_init_done`` of ``mz_host``), which can
+only delay them. As every unit appears there, this covers every path
+between two units.
 
 The size of each layout is given below.
 
@@ -286,8 +289,9 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_tmr``     29,869       56,581      10      9,802.2     17,984.7    58.0%
 ``mz_rtx``     29,713       56,768      16      10,861.9    20,825.7    55.3%
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
-``mz_tmpl``    156,841      233,460     7       41,267.5    80,413.1    52.9%
+``mz_tmpl``    155,950      231,602     7       41,143.0    80,387.0    52.7%
 ``mz_ghash``   268,902      444,128     31      61,038.0    107,466.0   58.3%
+``mz_sess``    130,429      208,837     0       25,712.3    44,147.5    60.7%
 =============  ===========  ==========  ======  ==========  ==========  ===========
 
 Run times are wall-clock seconds (``times/`` and the flow's logs).
@@ -303,8 +307,9 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_tmr``     5          4          13         12      10      12        8         103    3         15
 ``mz_rtx``     6          12         24         25      19      29        14        189    5         24
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
-``mz_tmpl``    39         29         88         56      84      121       39        492    15        102
+``mz_tmpl``    36         23         49         31      39      73        22        297    10        57
 ``mz_ghash``   46         24         83         278     69      115       37        692    19        208
+``mz_sess``    24         8          43         47      33      38        27        250    10        60
 =============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
 
 Earlier layouts
@@ -384,12 +389,6 @@ iterations on the command line, so that its routed netlist could be
 checked. Its routed netlist was proved equivalent to the RTL in 41 s, but
 the flow's final report stopped, because extraction refuses a layout with
 shorts (60 of them).
-
-Units not laid out
-------------------
-
-``mz_sess`` has not been laid out under the hold budget, nor synthesized at
-the layout size.
 
 Register-file pins
 ------------------
@@ -471,8 +470,9 @@ Run                    Result on commit 13112bc                                 
 What was not run
 ----------------
 
-- ``mz_sess`` was not laid out under the hold budget, and ``mz_tmpl`` was
-  not laid out again on the RTL of commit 133267d. ``make pnr`` over all of ``PNR_UNITS`` has therefore not passed.
+- ``make pnr`` over all of ``PNR_UNITS`` was not run as one command. Each
+  unit passed ``make pnr-unit`` on its own, on the two RTL commits given in
+  `Results`_.
 - The whole block was not laid out, so the registers and glue logic of
   ``mz_top`` and the skew between the ``clk`` pins of the units are not
   timed, and the setup of paths between units is timed only against the
