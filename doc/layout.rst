@@ -208,15 +208,15 @@ Results
 -------
 
 Every unit of ``PNR_UNITS`` was laid out under the hold budget, each with
-``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time. ``mz_txb``,
-``mz_tmr``, ``mz_tmpl`` and ``mz_sess`` were laid out on the RTL of commit
-133267d, and the others on that of commit 16cf7ab (``rtl_commit.txt``, with
-no file of ``rtl/`` changed in either). Between the two commits the RTL
-changes only in the frame builder, the timer and
-``rtl/tmpl/mz_tmpl_stream.sv``, and in a parameter of ``mz_ram_1r1w`` whose
-default keeps every other unit as it was. Every step of each run passed,
-and the hold repair reached its margin in every stage. The machine was
-shared with other jobs at a load average of 10 to 45 on 8 cores.
+``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time, on the RTL of the
+commit given in the table (``rtl_commit.txt``, with no file of ``rtl/``
+changed). From commit 16cf7ab to commit caaa289 the RTL changes only in the
+frame builder, the timer and ``rtl/tmpl/mz_tmpl_stream.sv``, and in a
+parameter of ``mz_ram_1r1w`` whose default keeps every other unit as it
+was. From commit 133267d to commit caaa289 it changes only in
+``rtl/txb/mz_txb_ctl.sv``. Every step of each run passed, and the hold
+repair reached its margin in every stage. The machine was shared with other
+jobs at a load average of 10 to 45 on 8 cores.
 
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
@@ -225,7 +225,7 @@ Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router  
 ``mz_host``    16cf7ab  +188.2      +44.0       +741.4      +9.6        0           proved        passed
 ``mz_rx``      16cf7ab  +284.6      +49.6       +886.1      +12.2       0           proved        passed
 ``mz_aes``     16cf7ab  +223.5      +51.8       +831.8      +10.9       0           proved        passed
-``mz_txb``     133267d  +156.8      +51.3       +605.7      +11.1       0           proved        passed
+``mz_txb``     caaa289  +195.2      +34.1       +617.1      +12.0       0           proved        passed
 ``mz_tmr``     133267d  +206.7      +53.0       +855.8      +10.9       0           proved        passed
 ``mz_rtx``     16cf7ab  +158.9      +50.3       +769.5      +15.4       0           proved        passed
 ``mz_trig``    16cf7ab  +287.3      +62.4       +710.4      +12.8       0           proved        passed
@@ -246,7 +246,7 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_host``    +123.5      +217.8      +45.4       +85.3       78.7        15,221, 1,608 and 0
 ``mz_rx``      +49.6       +186.5      +40.0       +30.4       82.4        14,673, 1,098 and 151
 ``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
-``mz_txb``     +51.3       +84.0       +21.5       +21.5       86.6        21,599, 3,513 and 0
+``mz_txb``     +34.1       +87.4       +23.1       +13.5       78.2        19,657, 724 and 0
 ``mz_tmr``     +66.6       +256.3      +43.8       +66.8       82.2        19,917, 889 and 0
 ``mz_rtx``     +57.9       +218.3      +22.4       +59.1       57.1        17,062, 1,156 and 0
 ``mz_trig``    +104.9      +266.1      +52.6       +82.5       140.9       38,221, 4,083 and 0
@@ -255,18 +255,27 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_sess``    +122.4      +216.4      +61.6       +56.9       146.5       52,225, 8,387 and 0
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
-Every unit's outputs change at least 21 ps later at BC than the budget
+Every unit's outputs change at least 13 ps later at BC than the budget
 asks, also in the units whose earliest register clock lies before that of
-``mz_host`` (57.1 ps in ``mz_rtx``). The count of hold buffers follows
-from the budget that the inputs carry at WC (`Hold budget between units`_),
-and the buffers cost setup slack there. The worst setup path of ``mz_host``
-at WC passes 30 hold buffers, and its slack is 93 ps below that of its
-earlier layout.
+``mz_host`` (57.1 ps in ``mz_rtx``). The count of hold buffers follows from
+the budget that the inputs carry at WC (`Hold budget between units`_), and
+the buffers cost setup slack there. The worst setup path of ``mz_host`` at
+WC passes 30 hold buffers, and its slack is 93 ps below that of its earlier
+layout.
 
 ``mz_txb``, ``mz_tmr`` and ``mz_tmpl`` were also laid out under the budget
-on the RTL of commit 16cf7ab, and every step passed. Their setup slack at
-WC was +183.0, +212.0 and +164.6 ps, and their hold slack at BC +14.3,
-+11.5 and +14.3 ps.
+on the RTL of commit 16cf7ab, and ``mz_txb`` on that of commit 133267d.
+Every step of these runs passed, with the figures below.
+
+=============  =======  ==========  ==========
+Unit           RTL      Setup WC    Hold BC
+                        (ps)        (ps)
+=============  =======  ==========  ==========
+``mz_txb``     16cf7ab  +183.0      +14.3
+``mz_tmr``     16cf7ab  +212.0      +11.5
+``mz_tmpl``    16cf7ab  +164.6      +14.3
+``mz_txb``     133267d  +156.8      +11.1
+=============  =======  ==========  ==========
 
 Unit-to-unit hold is signed off on every path whose driving and receiving
 units both appear in the first table, within the limits given in `What the
@@ -285,7 +294,7 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_host``    19,371       47,419      18      14,184.1    28,427.0    52.4%
 ``mz_rx``      32,905       56,982      16      11,167.7    22,072.7    53.6%
 ``mz_aes``     122,080      174,647     9       24,506.4    46,591.2    54.7%
-``mz_txb``     39,412       71,674      4       9,245.9     16,027.3    61.7%
+``mz_txb``     39,462       66,841      4       8,869.4     16,022.0    59.2%
 ``mz_tmr``     29,869       56,581      10      9,802.2     17,984.7    58.0%
 ``mz_rtx``     29,713       56,768      16      10,861.9    20,825.7    55.3%
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
@@ -303,7 +312,7 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_host``    4          10         25         41      20      19        9         192    6         13
 ``mz_rx``      8          13         34         22      20      47        13        218    7         31
 ``mz_aes``     27         18         45         58      54      77        29        347    14        69
-``mz_txb``     11         11         28         24      22      23        12        176    7         22
+``mz_txb``     8          4          23         14      8       9         6         106    4         16
 ``mz_tmr``     5          4          13         12      10      12        8         103    3         15
 ``mz_rtx``     6          12         24         25      19      29        14        189    5         24
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
@@ -471,7 +480,7 @@ What was not run
 ----------------
 
 - ``make pnr`` over all of ``PNR_UNITS`` was not run as one command. Each
-  unit passed ``make pnr-unit`` on its own, on the two RTL commits given in
+  unit passed ``make pnr-unit`` on its own, on the RTL commits given in
   `Results`_.
 - The whole block was not laid out, so the registers and glue logic of
   ``mz_top`` and the skew between the ``clk`` pins of the units are not
