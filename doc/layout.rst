@@ -8,7 +8,8 @@ build). A block past 40,000 cells is laid out at reduced sizes or unit by
 unit, and this one is laid out unit by unit. Every unit is synthesized on its
 own from ``rtl/mz_layout.f`` and placed and routed from the same settings
 (``syn/config.mk``) and constraints (``syn/mz_top.sdc``) as the whole block
-would be, but for the minimum input delays (Settings). The tools that run each step are listed in ``tools/README.rst``.
+would be, but for the minimum delays at the unit's ports (Settings). The
+tools that run each step are listed in ``tools/README.rst``.
 
 Running it
 ----------
@@ -68,30 +69,98 @@ Core utilization       45%, aspect ratio 1, 2 um margin
 Placement density      0.60
 Macro halo             5 um on each side
 Hold repair margin     20 ps after the clock tree and global routing, 5 ps after detailed routing
+Hold buffers           up to 60% of the cells after the clock tree (``syn/cts_repair.tcl``), 20% after global routing
 Register-file macros   abstracts with the M4 blockage over the pins (Register-file pins)
-Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed and unit inputs as below
+Constraints            ``syn/mz_top.sdc``, as for synthesis, with the reset timed and the hold budget at the ports of a unit
 =====================  ==========================================================
 
 Every input but ``clk`` has a maximum (350 ps) and a minimum (40 ps) input
 delay, and every output a maximum (350 ps) and a minimum (20 ps) output
-delay. The layout times the reset, which synthesis leaves out.
+delay, all from the clock port. The layout times the reset, which synthesis
+leaves out. Synthesis and a run of the whole block (``PNR_TOP=mz_top``) keep
+these delays.
 
-In a unit run the minimum input delay is taken from the clock pin of the
-unit's first flip-flop (``set_input_delay -reference_pin``), and the other
-delays from the clock port. The inputs of a unit are driven by flip-flops of
-other units on the same clock tree, so they change no earlier than one
-clock-tree latency after the clock edge. Taken from the clock port, the
-minimum delay left that latency out and made every input path a hold miss
-(``mz_txb`` missed by 62 ps at BC, and its hold repair stopped at the buffer
-limit). The 40 ps clock uncertainty covers the skew between the reference
-flip-flop and the capturing ones. Synthesis and the whole block
-(``PNR_TOP=mz_top``) keep the clock port.
+Hold budget between units
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Note that the maximum input delay is still taken from the clock port, so
-the setup slack of an input path includes the tree's latency (about 200 ps
-at WC in ``mz_txb``), and that of an output path lacks the latency of the
-receiving unit's tree. Only a layout of the whole block times these paths
-exactly.
+A unit is laid out and timed alone, so a hold path from one unit to another
+is split at the boundary into two checks that share one figure, the hold
+budget of 110 ps after the edge at the clock port. In a unit run every
+output has a minimum output delay of -110 ps, so the unit meets hold only
+when each output changes no earlier than 110 ps after the edge. Every input
+has a minimum input delay of 110 ps, so the unit counts on its inputs
+holding until then. Both checks carry the 40 ps clock uncertainty as well.
+A run of a small case in the static timer confirmed the sign: a minimum
+output delay of -60 ps with the 40 ps uncertainty sets the required time of
+the output at 100 ps after the edge at the clock port, and a port takes no
+clock latency.
+
+The budget is the earliest time at which a registered output can change at
+BC:
+
+=============================================================  ========
+Term                                                           Value
+=============================================================  ========
+Earliest clock at a register of ``mz_host`` at BC              79.3 ps
+Clock to QN of ``DFFHQNx1`` at BC, driving a ``BUFx2``         31.1 ps
+Budget, the sum rounded down to 5 ps                           110 ps
+=============================================================  ========
+
+The earliest clock was read from the first routed layout of ``mz_host``
+under the budget, made with the stock hold repair. The earliest clock of
+every unit laid out since is given in `Results`_.
+
+Inputs that come straight from ports of the block keep the block's 40 ps,
+because no register of another unit drives them. These are the AXI and
+AXI-Lite ports and ``evt_out.tready`` of ``mz_host``, ``ddr`` of ``mz_rtx``,
+``mac_rx`` of ``mz_rx``, ``tick`` of ``mz_trig`` and ``mac_tx.tready`` of
+``mz_txb``. The constraints stop with an error when one of these names
+matches no port of the unit. Outputs that leave the block keep the budget,
+which is stricter than the block's 20 ps.
+
+Port delays are the same at both corners, but the unit's own clock tree is
+three to four times later at WC than at BC (about 350 ps against 80 ps in
+``mz_host``). At WC every input path therefore needs about 300 ps of hold
+buffers to meet the budget, although the driving unit's tree would give
+that delay in the block. The stock repair after the clock tree stops when
+its buffers reach 20% of the cells, and it stopped there in ``mz_host`` and
+``mz_rx``. The layout therefore skips that step and repairs timing after the
+clock tree in ``syn/cts_repair.tcl``, with room for 60%. Hold repair that
+stops at its limit in any stage fails the layout report.
+
+The sign-off writes the worst hold slack of the paths from the inputs and
+of the paths to the outputs at each corner, and the earliest clock at a
+register (``figures.txt``). A unit whose earliest clock and clock-to-QN add
+up to less than the budget meets it by delaying its outputs, which its
+output hold slack shows.
+
+What the budget signs off
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A path between two units meets hold when the driving unit meets its output
+check and the receiving unit meets its input check. Hold between units is
+therefore signed off only when every unit has been laid out under the
+budget and has passed sign-off at WC and BC. For a unit that was not laid
+out under it, hold on the paths into and out of that unit is not signed
+off. The units laid out under the budget are listed in `Results`_.
+
+The budget does not cover these:
+
+- The clock of each unit is taken from the unit's own ``clk`` port, so the
+  budget holds in the block only if the block's clock tree reaches the
+  ``clk`` pins of all units at the same time. Skew between those pins must
+  fit in the clock uncertainty that each side carries.
+- The registers of ``mz_top`` itself (``unit_rst`` and ``ptp_q``) and its
+  glue logic are timed only in a run of the whole block, which has not
+  been made. Their outputs are assumed to meet the budget.
+- The maximum input delay is still taken from the clock port, so the setup
+  slack of an input path includes the tree's latency, and that of an output
+  path lacks the latency of the receiving unit's tree. Only a layout of the
+  whole block times these paths exactly.
+
+Note that a path between two units carries the clock uncertainty twice,
+once on each side, and the WC corner carries the budget of BC. Both cost
+hold buffers but never hide a miss.
 
 After detailed routing the router repairs setup and hold once more on the
 extracted wires, with a 5 ps hold margin for the fill cells that go in
@@ -118,7 +187,9 @@ The script writes its verdict to ``signoff/result.txt``, because the flow's
 reads the flow's metrics, the sign-off log and the step times into
 ``figures.txt``. It fails when a report, a metric, a corner's slack line or
 a stage's run time is missing, or when the sign-off log holds a line it
-cannot parse.
+cannot parse. It also fails, after writing the figures, when the hold
+repair of any stage of the flow stopped at its buffer limit
+(``hold_repair_limit_stops``).
 
 The routed netlist, without fill, tap and decap cells, is checked against
 the RTL of the same unit. Only a proof of equivalence passes. No answer
@@ -136,16 +207,132 @@ with no answer. Units checked before the change (``mz_txb``, ``mz_tmr`` and
 Results
 -------
 
-The figures of ``mz_txb``, ``mz_tmr``, ``mz_host`` and ``mz_aes`` were made
-with the settings above on the RTL of commit 13112bc, whose last change to
-``rtl/`` is commit 39da42c (``rtl_commit.txt``, with no file of ``rtl/``
-changed). Later changes to the RTL are not in these layouts. ``mz_rtx`` was
-laid out again on the RTL of commit 29fdcaf, with no file of ``rtl/``
-changed, and its routed netlist checked with the reset named.
-``mz_rx`` was laid out earlier, on the RTL of commit 7964755, without the
-reference flip-flop of the input delays, the routed repair and the check of
-the final layout. The machine was shared with other jobs (a load average of
-35 to 80 on 8 cores), so the run times are long for the design sizes.
+Every unit of ``PNR_UNITS`` was laid out under the hold budget, each with
+``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time, on the RTL of the
+commit given in the table (``rtl_commit.txt``, with no file of ``rtl/``
+changed). From commit 16cf7ab to commit caaa289 the RTL changes only in the
+frame builder, the timer and ``rtl/tmpl/mz_tmpl_stream.sv``, and in a
+parameter of ``mz_ram_1r1w`` whose default keeps every other unit as it
+was. From commit 133267d to commit caaa289 it changes only in
+``rtl/txb/mz_txb_ctl.sv``. Every step of each run passed, and the hold
+repair reached its margin in every stage. The machine was shared with other
+jobs at a load average of 10 to 45 on 8 cores.
+
+=============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
+Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
+                        (ps)        (ps)        (ps)        (ps)        violations
+=============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
+``mz_host``    16cf7ab  +188.2      +44.0       +741.4      +9.6        0           proved        passed
+``mz_rx``      16cf7ab  +284.6      +49.6       +886.1      +12.2       0           proved        passed
+``mz_aes``     16cf7ab  +223.5      +51.8       +831.8      +10.9       0           proved        passed
+``mz_txb``     caaa289  +195.2      +34.1       +617.1      +12.0       0           proved        passed
+``mz_tmr``     133267d  +206.7      +53.0       +855.8      +10.9       0           proved        passed
+``mz_rtx``     16cf7ab  +158.9      +50.3       +769.5      +15.4       0           proved        passed
+``mz_trig``    16cf7ab  +287.3      +62.4       +710.4      +12.8       0           proved        passed
+``mz_tmpl``    133267d  +164.8      +68.4       +740.0      +10.0       0           proved        passed
+``mz_ghash``   16cf7ab  +75.5       +30.2       +693.4      +14.8       0           proved        passed
+``mz_sess``    133267d  +154.0      +69.2       +693.4      +13.6       0           proved        passed
+=============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
+
+The next table gives the hold slack of the paths from the inputs and to the
+outputs, which carry the budget, the earliest register clock at BC and the
+hold buffers that each stage added.
+
+=============  ==========  ==========  ==========  ==========  ==========  ===========================
+Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold buffers after clock
+               (ps)        (ps)        (ps)        (ps)        clock (ps)  tree, global and detailed
+                                                                           routing
+=============  ==========  ==========  ==========  ==========  ==========  ===========================
+``mz_host``    +123.5      +217.8      +45.4       +85.3       78.7        15,221, 1,608 and 0
+``mz_rx``      +49.6       +186.5      +40.0       +30.4       82.4        14,673, 1,098 and 151
+``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
+``mz_txb``     +34.1       +87.4       +23.1       +13.5       78.2        19,657, 724 and 0
+``mz_tmr``     +66.6       +256.3      +43.8       +66.8       82.2        19,917, 889 and 0
+``mz_rtx``     +57.9       +218.3      +22.4       +59.1       57.1        17,062, 1,156 and 0
+``mz_trig``    +104.9      +266.1      +52.6       +82.5       140.9       38,221, 4,083 and 0
+``mz_tmpl``    +99.9       +227.0      +48.5       +63.1       153.3       40,058, 6,170 and 402
+``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
+``mz_sess``    +122.4      +216.4      +61.6       +56.9       146.5       52,225, 8,387 and 0
+=============  ==========  ==========  ==========  ==========  ==========  ===========================
+
+Every unit's outputs change at least 13 ps later at BC than the budget
+asks, also in the units whose earliest register clock lies before that of
+``mz_host`` (57.1 ps in ``mz_rtx``). The count of hold buffers follows from
+the budget that the inputs carry at WC (`Hold budget between units`_), and
+the buffers cost setup slack there. The worst setup path of ``mz_host`` at
+WC passes 30 hold buffers, and its slack is 93 ps below that of its earlier
+layout.
+
+``mz_txb``, ``mz_tmr`` and ``mz_tmpl`` were also laid out under the budget
+on the RTL of commit 16cf7ab, and ``mz_txb`` on that of commit 133267d.
+Every step of these runs passed, with the figures below.
+
+=============  =======  ==========  ==========
+Unit           RTL      Setup WC    Hold BC
+                        (ps)        (ps)
+=============  =======  ==========  ==========
+``mz_txb``     16cf7ab  +183.0      +14.3
+``mz_tmr``     16cf7ab  +212.0      +11.5
+``mz_tmpl``    16cf7ab  +164.6      +14.3
+``mz_txb``     133267d  +156.8      +11.1
+=============  =======  ==========  ==========
+
+Unit-to-unit hold is signed off on every path whose driving and receiving
+units both appear in the first table, within the limits given in `What the
+budget signs off`_. Some of these paths pass through OR and AND gates of
+``mz_top`` (``stat_in`` and ``units_init_done`` of ``mz_host``), which can
+only delay them. As every unit appears there, this covers every path
+between two units.
+
+The size of each layout is given below.
+
+=============  ===========  ==========  ======  ==========  ==========  ===========
+Unit           Cells after  Standard    Macros  Cell and    Die area    Utilization
+               synthesis    cells               macro area  (um²)
+                                                (um²)
+=============  ===========  ==========  ======  ==========  ==========  ===========
+``mz_host``    19,371       47,419      18      14,184.1    28,427.0    52.4%
+``mz_rx``      32,905       56,982      16      11,167.7    22,072.7    53.6%
+``mz_aes``     122,080      174,647     9       24,506.4    46,591.2    54.7%
+``mz_txb``     39,462       66,841      4       8,869.4     16,022.0    59.2%
+``mz_tmr``     29,869       56,581      10      9,802.2     17,984.7    58.0%
+``mz_rtx``     29,713       56,768      16      10,861.9    20,825.7    55.3%
+``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
+``mz_tmpl``    155,950      231,602     7       41,143.0    80,387.0    52.7%
+``mz_ghash``   268,902      444,128     31      61,038.0    107,466.0   58.3%
+``mz_sess``    130,429      208,837     0       25,712.3    44,147.5    60.7%
+=============  ===========  ==========  ======  ==========  ==========  ===========
+
+Run times are wall-clock seconds (``times/`` and the flow's logs).
+
+=============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
+Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill and  Whole  Sign-off  Equivalence
+                                                tree    route   route     report    flow
+=============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
+``mz_host``    4          10         25         41      20      19        9         192    6         13
+``mz_rx``      8          13         34         22      20      47        13        218    7         31
+``mz_aes``     27         18         45         58      54      77        29        347    14        69
+``mz_txb``     8          4          23         14      8       9         6         106    4         16
+``mz_tmr``     5          4          13         12      10      12        8         103    3         15
+``mz_rtx``     6          12         24         25      19      29        14        189    5         24
+``mz_trig``    36         24         153        195     91      97        51        712    32        146
+``mz_tmpl``    36         23         49         31      39      73        22        297    10        57
+``mz_ghash``   46         24         83         278     69      115       37        692    19        208
+``mz_sess``    24         8          43         47      33      38        27        250    10        60
+=============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The layouts below were made before the hold budget, with the minimum input
+delay of a unit taken from the clock pin of one of its flip-flops and the
+outputs at 20 ps from the clock port. Their inputs were credited with the
+unit's own tree latency and no run checked the driving side, so they sign
+off no unit-to-unit hold. ``mz_txb``, ``mz_tmr``, ``mz_host`` and ``mz_aes``
+were laid out on the RTL of commit 13112bc (last change to ``rtl/`` in
+39da42c), ``mz_rtx`` on that of commit 29fdcaf, and ``mz_rx`` on that of
+commit 7964755 with the input delays from the clock port, without the
+routed repair and the check of the final layout.
 
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
@@ -159,198 +346,12 @@ Unit           Setup WC    Hold WC     Setup BC    Hold BC     Router      Equiv
 ``mz_rx``      +256.9      +45.5       +849.7      +1.7        0           no result     passed
 =============  ==========  ==========  ==========  ==========  ==========  ============  ========
 
-Every unit above has no unrouted net and no port or endpoint without
-constraints, and the check of the final layout of the first five found no
-violation. ``make pnr-unit PNR_TOP=UNIT NPROC=3`` passed for ``mz_txb``,
-``mz_tmr`` and ``mz_host``, and ``make pnr-unit PNR_TOP=mz_rtx NPROC=2``
-passed for ``mz_rtx``. For ``mz_rx`` it has not passed, because its
-equivalence check has no answer, and for ``mz_aes`` the check had not
-finished (below).
-
-Hold is now met at both corners in the three units that missed it. The
-input delays moved the worst hold path of ``mz_txb`` from its input ports
-to a register feeding the write data of a register file, and the routed
-repair lifted the hold slack of ``mz_tmr`` at BC from -5.1 ps to +7.9 ps
-(its own estimate on the routed wires). The hold repair of ``mz_tmr`` found
-9,578 endpoints under the 20 ps margin after the clock tree, and it stopped
-at its buffer limit there (6,700 buffers) and after global routing (8,041
-buffers).
-
-``mz_txb`` (``make pnr-unit PNR_TOP=mz_txb NPROC=3``, ``figures.txt``):
-
-==============================================  ===================
-Figure (``mz_txb``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              37,784
-Standard cells and macros in the layout         55,954 and 4
-Cell and macro area (um²)                       7,957.4
-Die area (um²)                                  15,633.3
-Utilization                                     54.5%
-Worst setup slack at WC and BC (ps)             +171.9 and +703.8
-Worst hold slack at WC and BC (ps)              +45.2 and +11.1
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   52
-Floorplan and macro placement (s)               59
-Placement (s)                                   201
-Clock tree (s)                                  215
-Global route (s)                                155
-Detailed route and routed repair (s)            165
-Fill and final report (s)                       73
-Whole flow, GDS merge included (s)              1,265
-Sign-off checks (s)                             135
-Equivalence (s)                                 566
-==============================================  ===================
-
-``mz_tmr`` (``make pnr-unit PNR_TOP=mz_tmr NPROC=3``, ``figures.txt``):
-
-==============================================  ===================
-Figure (``mz_tmr``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              27,572
-Standard cells and macros in the layout         50,141 and 10
-Cell and macro area (um²)                       9,078.8
-Die area (um²)                                  17,274.6
-Utilization                                     56.1%
-Worst setup slack at WC and BC (ps)             +323.2 and +942.3
-Worst hold slack at WC and BC (ps)              +29.3 and +7.9
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   303
-Floorplan and macro placement (s)               74
-Placement (s)                                   82
-Clock tree (s)                                  72
-Global route (s)                                42
-Detailed route and routed repair (s)            89
-Fill and final report (s)                       32
-Whole flow, GDS merge included (s)              650
-Sign-off checks (s)                             13
-Equivalence (s)                                 46
-==============================================  ===================
-
-``mz_host`` (``make pnr-unit PNR_TOP=mz_host NPROC=3``, ``figures.txt``):
-
-==============================================  ===================
-Figure (``mz_host``)                            Value
-==============================================  ===================
-Cells after synthesis, macros kept              19,367
-Standard cells and macros in the layout         37,009 and 18
-Cell and macro area (um²)                       13,265.2
-Die area (um²)                                  28,417.5
-Utilization                                     49.1%
-Worst setup slack at WC and BC (ps)             +281.0 and +752.5
-Worst hold slack at WC and BC (ps)              +38.2 and +14.1
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   10
-Floorplan and macro placement (s)               25
-Placement (s)                                   77
-Clock tree (s)                                  57
-Global route (s)                                41
-Detailed route and routed repair (s)            80
-Fill and final report (s)                       33
-Whole flow, GDS merge included (s)              455
-Sign-off checks (s)                             22
-Equivalence (s)                                 46
-==============================================  ===================
-
-``mz_rtx`` (``make pnr-unit PNR_TOP=mz_rtx NPROC=2``, ``figures.txt``, RTL of
-commit 29fdcaf):
-
-==============================================  ===================
-Figure (``mz_rtx``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              29,702
-Standard cells and macros in the layout         47,418 and 16
-Cell and macro area (um²)                       10,060.7
-Die area (um²)                                  20,820.2
-Utilization                                     51.2%
-Worst setup slack at WC and BC (ps)             +127.4 and +738.1
-Worst hold slack at WC and BC (ps)              +13.1 and +12.6
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  proved
-Synthesis (s)                                   235
-Floorplan and macro placement (s)               276
-Placement (s)                                   427
-Clock tree (s)                                  178
-Global route (s)                                143
-Detailed route and routed repair (s)            229
-Fill and final report (s)                       205
-Whole flow, GDS merge included (s)              2,468
-Sign-off checks (s)                             170
-Equivalence (s)                                 479
-==============================================  ===================
-
-The run shared the machine with other jobs at a load average of 60 to 97
-on 8 cores. The first layout of ``mz_rtx``, on the RTL of commit 13112bc,
-met the same checks (setup +65.6 ps and hold +42.9 ps at WC), but its
-equivalence check ended after 2,822 s with no answer, because the reset was
-not named to the checker and unknown RTL values had to match exactly (see
-`Sign-off checks`_). The synthesized netlist of commit 29fdcaf was first
-proved with both settings in 226 s. With the reset named alone, the check
-of that netlist had no answer after about 9 minutes, when it was stopped.
-
-``mz_aes`` (the same steps with ``PNR_TOP=mz_aes NPROC=3``):
-
-==============================================  ===================
-Figure (``mz_aes``)                             Value
-==============================================  ===================
-Cells after synthesis, macros kept              118,574
-Standard cells and macros in the layout         166,657 and 9
-Cell and macro area (um²)                       23,589.1
-Die area (um²)                                  45,515.2
-Utilization                                     53.9%
-Worst setup slack at WC and BC (ps)             +204.5 and +816.5
-Worst hold slack at WC and BC (ps)              +48.2 and +8.6
-Router violations, final layout violations      0 and 0
-Unrouted signal nets                            0
-Equivalence of the routed netlist with the RTL  not finished
-Synthesis (s)                                   319
-Floorplan and macro placement (s)               175
-Placement (s)                                   747
-Clock tree (s)                                  450
-Global route (s)                                302
-Detailed route and routed repair (s)            781
-Fill and final report (s)                       159
-Whole flow, GDS merge included (s)              3,154
-Sign-off checks (s)                             117
-==============================================  ===================
-
-The equivalence check of the routed ``mz_aes`` was still searching after
-1,140 s of its 3,600 s budget, when it was stopped, so it has no result
-here, and the figures were read with ``scripts/pnr_report.py`` by hand.
-
-``mz_rx``, on the RTL of commit 7964755 (``make pnr-unit PNR_TOP=mz_rx NPROC=4``):
-
-==============================================  ===================
-Figure (``mz_rx``)                              Value
-==============================================  ===================
-Cells after synthesis, macros kept              32,971
-Standard cells and macros                       58,824 and 16
-Cell and macro area (um²)                       11,394.9
-Die area (um²)                                  22,112.9
-Utilization                                     54.5%
-Router violations after the first pass, final   2,471, 0
-Synthesis, flow and sign-off (s)                97, 2,205 and 21
-==============================================  ===================
-
-The equivalence check of the routed ``mz_rx`` was still searching after
-1,080 s of its 3,600 s budget when it was stopped.
-
-On the RTL of commit 29fdcaf the synthesized netlist of ``mz_rx`` (``make
-pnr-synth PNR_TOP=mz_rx NPROC=2``) was proved equal to the RTL with the
-reset named and unknown RTL values matching any netlist value, in 554 s.
-That check ran ``EQUIV_CHECK`` by hand on the synthesized netlist, because
-no new layout of ``mz_rx`` had finished. A new layout of ``mz_rx`` on that RTL
-was started and stopped in the clock tree step after 30 minutes at a load
-average of 80 to 100, because it could not finish in the time available.
+The hold repair of ``mz_tmr`` stopped at its buffer limit after the clock
+tree (6,700 buffers) and after global routing (8,041 buffers), which the
+layout report now counts as a failure.
 
 Earlier attempts
-~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^
 
 Before the fix of the input delays and the routed repair, on the RTL of
 commit 7964755, the three units met setup but missed hold at sign-off:
@@ -397,38 +398,6 @@ iterations on the command line, so that its routed netlist could be
 checked. Its routed netlist was proved equivalent to the RTL in 41 s, but
 the flow's final report stopped, because extraction refuses a layout with
 shorts (60 of them).
-
-Units not laid out
-------------------
-
-``mz_tmpl``, ``mz_ghash`` and ``mz_trig`` were synthesized at the layout size
-(``make pnr-synth PNR_TOP=UNIT NPROC=2``) and not laid out. The run time of
-a flow is estimated from ``mz_txb``, ``mz_tmr`` and ``mz_host``, which took
-23 to 33 ms of flow time per synthesized cell on the shared machine. The
-second layout of ``mz_rtx`` took 83 ms per cell at a load average of 60 to
-97, so on a loaded machine the times can be two to three times longer.
-
-=============  ===========  ==========  ===========  ===============  ===================  =========
-Unit           Cells        Area (um²)  Setup slack  Synthesis (s)    Estimated flow time  RTL
-                                        (ps)
-=============  ===========  ==========  ===========  ===============  ===================  =========
-``mz_tmpl``    167,479      36,098.2                                  66 to 94 min
-``mz_ghash``   264,157      46,727.1    +58          1,062            101 to 145 min       29fdcaf
-``mz_trig``    140,390      28,071.0    +2           854              54 to 77 min         29fdcaf
-=============  ===========  ==========  ===========  ===============  ===================  =========
-
-The setup slack is the estimate of the layout in the synthesis log
-(``FLOW-040``), which includes wires, clock tree and port buffers. ``mz_trig``
-meets the clock by 2 ps on that estimate, far short of the 50 ps margin
-that a unit keeps, so its layout may miss setup at WC. Both flows were
-started and stopped during floorplanning, because on the loaded machine
-(load average 95 to 117) they would have run far past the time available.
-The flow of ``mz_trig`` had taken 26 minutes to reach the tap cells, of
-which floorplanning took 562 s.
-
-``mz_tmpl`` is larger than ``mz_aes``, so ``mz_aes`` was laid out first. The
-same estimate gave ``mz_aes`` 46 to 66 minutes, and its flow took 53.
-``mz_sess`` was not synthesized at the layout size.
 
 Register-file pins
 ------------------
@@ -510,18 +479,12 @@ Run                    Result on commit 13112bc                                 
 What was not run
 ----------------
 
-- ``mz_tmpl``, ``mz_ghash``, ``mz_trig`` and ``mz_sess`` were not laid out, and
-  ``mz_sess`` was not synthesized at the layout size. ``make pnr`` over all
-  of ``PNR_UNITS`` has therefore not passed, and the whole block was not laid
-  out.
-- The equivalence check of ``mz_rx`` has no answer and that of ``mz_aes`` did
-  not finish. Neither was run again with the reset named, because both need
-  a new layout of the unit (37 and 53 minutes of flow before), which did not
-  fit beside the other layouts on the shared machine.
-- ``make pnr-report`` was not run on ``mz_aes``.
-- ``mz_rx`` was not laid out again with the settings above.
+- ``make pnr`` over all of ``PNR_UNITS`` was not run as one command. Each
+  unit passed ``make pnr-unit`` on its own, on the RTL commits given in
+  `Results`_.
+- The whole block was not laid out, so the registers and glue logic of
+  ``mz_top`` and the skew between the ``clk`` pins of the units are not
+  timed, and the setup of paths between units is timed only against the
+  350 ps port delays.
 - The timing report of the whole-block netlist for the gate-level runs
   (``timing.txt``, ``summary.txt``) was not written.
-- The maximum input delay and both output delays of a unit run are taken
-  from the clock port, so the unit runs do not time the paths between units
-  as a whole-block layout would.
