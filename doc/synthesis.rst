@@ -193,6 +193,55 @@ the control block into the write pointers of the host-send block.
    -70.9   ``u_trig.u_order.pick_onehot[21]``                          ``u_trig.u_order.oldest[0]``
    ======  ==========================================================  ==========================================
 
+Merged design after the port fixes
+----------------------------------
+
+The ninth run is of commit ``115f662``, which merges the fixes of the tick
+framing, the enable hold, the trigger placement, the late fire data, the
+fire pool, the handback's DDR wait, the resend slots and the timer unit's
+session records. It was made with ``make synth NPROC=3`` on a machine that
+other jobs shared. The clock is missed again, and the best figure stays the
+seventh run's -32.1 ps.
+
+==========================================  ==================
+Figure                                      Ninth run
+==========================================  ==================
+Commit                                      ``115f662``
+Worst slack, ideal clock (ps)               -136.4
+Total negative slack (ps)                   -20,478.6
+Failing endpoints                           678
+Estimate of the layout (at 100 ps)          met, 3 ps
+Cells                                       1,485,682
+Registers                                   286,978
+Area (um²)                                  440,312.4
+Run time (3 threads)                        8 min 22 s
+==========================================  ==================
+
+.. table:: Failing endpoints by unit, ninth run
+
+   ==========  =========  ================  =====================
+   Unit        Endpoints  Worst slack (ps)  Total negative (ps)
+   ==========  =========  ================  =====================
+   mz_sess     174        -136.4            -4,907.4
+   mz_txb      0          met               0
+   mz_trig     0          met               0
+   mz_tmpl     0          met               0
+   mz_ghash    0          met               0
+   mz_aes      0          met               0
+   mz_rtx      500        -106.5            -15,545.8
+   mz_tmr      4          -16.5             -24.9
+   mz_rx       0          met               0
+   mz_host     0          met               0
+   ==========  =========  ================  =====================
+
+The session unit's failing endpoints are the stage A request bits of the
+scheduler, from the started-message bits of the host-send block through the
+new block reasons and held-fire bits. The ring manager's 500 endpoints are
+the line registers of the write packer, loaded from the write FIFO's output
+register through an enable of high fan-out. The ring manager alone met the
+clock by 145.8 ps on nearly the same RTL (``make synth TOP=mz_rtx NPROC=2``),
+so its miss here comes from the loads of the whole design.
+
 Fourth run, as committed
 ------------------------
 
