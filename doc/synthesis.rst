@@ -234,9 +234,8 @@ Run time (3 threads)                        8 min 22 s
    mz_host     0          met               0
    ==========  =========  ================  =====================
 
-The session unit's failing endpoints are the stage A request bits of the
-scheduler, from the started-message bits of the host-send block through the
-new block reasons and held-fire bits. The ring manager's 500 endpoints are
+The session unit's worst endpoints are the stage A request bits of the
+scheduler, from the started-message bits of the host-send block. The ring manager's 500 endpoints are
 the line registers of the write packer, loaded from the write FIFO's output
 register through an enable of high fan-out. The ring manager alone met the
 clock by 145.8 ps on nearly the same RTL (``make synth TOP=mz_rtx NPROC=2``),
