@@ -58,51 +58,34 @@ module mz_sess_admit
   assign idle = (chk.una == chk.job.seq);
   assign idle_alt = (chk.una == chk.job.alt_seq);
 
-  // A message starts whole, or alone on an idle session; later segments need the peer window.
-  // A segment's reason tells a window block, which refuses the fires behind it, from a
-  // wait for ring room or a descriptor.
+  // Name the first check that fails. A host segment has no congestion check
+  // of its own, and its reason tells a window block, which refuses the fires
+  // behind it, from a wait for ring room or a descriptor.
+  function automatic refuse_reason_e block_reason(logic host_seg, logic wnd, logic cwnd,
+                                                  logic ring);
+    if (!wnd) begin
+      return RSN_PEER_WINDOW;
+    end
+    if (!host_seg && !cwnd) begin
+      return RSN_CWND;
+    end
+    if (!ring) begin
+      return RSN_RING;
+    end
+    return RSN_DESC;
+  endfunction
+
+  // A message starts whole, or alone on an idle session; later segments need the peer window
   always_comb begin
-    reason = RSN_PEER_WINDOW;
-    reason_alt = RSN_PEER_WINDOW;
     if (chk.job.kind == JOB_HOST_SEG) begin
       ok = ring_ok && chk.desc && (chk.job.msg_start ? (msg_fit || (idle && wnd_ok)) : wnd_ok);
       ok_alt = ring_ok_alt && chk.desc &&
           (chk.job.msg_start ? (msg_fit_alt || (idle_alt && wnd_ok_alt)) : wnd_ok_alt);
-      if (!wnd_ok) begin
-        reason = RSN_PEER_WINDOW;
-      end else if (!ring_ok) begin
-        reason = RSN_RING;
-      end else begin
-        reason = RSN_DESC;
-      end
-      if (!wnd_ok_alt) begin
-        reason_alt = RSN_PEER_WINDOW;
-      end else if (!ring_ok_alt) begin
-        reason_alt = RSN_RING;
-      end else begin
-        reason_alt = RSN_DESC;
-      end
     end else begin
       ok = wnd_ok && cwnd_ok && ring_ok && chk.desc;
       ok_alt = wnd_ok_alt && cwnd_ok_alt && ring_ok_alt && chk.desc;
-      if (!wnd_ok) begin
-        reason = RSN_PEER_WINDOW;
-      end else if (!cwnd_ok) begin
-        reason = RSN_CWND;
-      end else if (!ring_ok) begin
-        reason = RSN_RING;
-      end else begin
-        reason = RSN_DESC;
-      end
-      if (!wnd_ok_alt) begin
-        reason_alt = RSN_PEER_WINDOW;
-      end else if (!cwnd_ok_alt) begin
-        reason_alt = RSN_CWND;
-      end else if (!ring_ok_alt) begin
-        reason_alt = RSN_RING;
-      end else begin
-        reason_alt = RSN_DESC;
-      end
     end
+    reason = block_reason(chk.job.kind == JOB_HOST_SEG, wnd_ok, cwnd_ok, ring_ok);
+    reason_alt = block_reason(chk.job.kind == JOB_HOST_SEG, wnd_ok_alt, cwnd_ok_alt, ring_ok_alt);
   end
 endmodule
