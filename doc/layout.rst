@@ -210,12 +210,14 @@ Results
 Every unit of ``PNR_UNITS`` was laid out under the hold budget, each with
 ``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time, on the RTL of the
 commit given in the table (``rtl_commit.txt``, with no file of ``rtl/``
-changed). From commit 16cf7ab to commit caaa289 the RTL changes only in the
-frame builder, the timer and ``rtl/tmpl/mz_tmpl_stream.sv``, and in a
-parameter of ``mz_ram_1r1w`` whose default keeps every other unit as it
-was. From commit 133267d to commit caaa289 it changes only in
-``rtl/txb/mz_txb_ctl.sv``. Every step of each run passed, and the hold
-repair reached its margin in every stage. The machine was shared with other
+changed). The session, ring manager, trigger and GHASH units were laid out
+on the RTL of commit dead661. The routed netlists of the other six units,
+laid out on earlier RTL, were checked again with ``make pnr-equiv`` against
+the RTL of dead661 and proved equal to it. After dead661 the RTL changes only
+in ``rtl/sess/mz_sess_admit.sv`` (commit fd755ac, the failing check of a job
+named by one function for both variants), and the routed netlist of
+``mz_sess`` was proved equal to that RTL as well. Every step of each run
+passed, and the hold repair reached its margin in every stage. The machine was shared with other
 jobs at a load average of 10 to 45 on 8 cores.
 
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
@@ -227,11 +229,11 @@ Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router  
 ``mz_aes``     16cf7ab  +223.5      +51.8       +831.8      +10.9       0           proved        passed
 ``mz_txb``     caaa289  +195.2      +34.1       +617.1      +12.0       0           proved        passed
 ``mz_tmr``     133267d  +206.7      +53.0       +855.8      +10.9       0           proved        passed
-``mz_rtx``     16cf7ab  +158.9      +50.3       +769.5      +15.4       0           proved        passed
-``mz_trig``    16cf7ab  +287.3      +62.4       +710.4      +12.8       0           proved        passed
+``mz_rtx``     dead661  +133.2      +49.5       +757.2      +11.8       0           proved        passed
+``mz_trig``    dead661  +296.1      +71.3       +729.2      +12.0       0           proved        passed
 ``mz_tmpl``    133267d  +164.8      +68.4       +740.0      +10.0       0           proved        passed
-``mz_ghash``   16cf7ab  +75.5       +30.2       +693.4      +14.8       0           proved        passed
-``mz_sess``    133267d  +154.0      +69.2       +693.4      +13.6       0           proved        passed
+``mz_ghash``   dead661  +75.5       +30.2       +693.4      +14.8       0           proved        passed
+``mz_sess``    dead661  +126.1      +70.8       +613.2      +12.7       0           proved        passed
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 The next table gives the hold slack of the paths from the inputs and to the
@@ -248,16 +250,17 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
 ``mz_txb``     +34.1       +87.4       +23.1       +13.5       78.2        19,657, 724 and 0
 ``mz_tmr``     +66.6       +256.3      +43.8       +66.8       82.2        19,917, 889 and 0
-``mz_rtx``     +57.9       +218.3      +22.4       +59.1       57.1        17,062, 1,156 and 0
-``mz_trig``    +104.9      +266.1      +52.6       +82.5       140.9       38,221, 4,083 and 0
+``mz_rtx``     +59.3       +215.0      +24.3       +56.5       56.5        16,830, 1,286 and none logged
+``mz_trig``    +81.5       +245.6      +43.6       +69.8       129.2       36,364, 3,798 and none logged
 ``mz_tmpl``    +99.9       +227.0      +48.5       +63.1       153.3       40,058, 6,170 and 402
 ``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
-``mz_sess``    +122.4      +216.4      +61.6       +56.9       146.5       52,225, 8,387 and 0
+``mz_sess``    +90.6       +232.9      +40.6       +66.2       158.4       52,277, 7,909 and none logged
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
 Every unit's outputs change at least 13 ps later at BC than the budget
 asks, also in the units whose earliest register clock lies before that of
-``mz_host`` (57.1 ps in ``mz_rtx``). The count of hold buffers follows from
+``mz_host`` (56.5 ps in ``mz_rtx``). "None logged" means that the router's
+log of the repair after detailed routing names no hold buffer. The count of hold buffers follows from
 the budget that the inputs carry at WC (`Hold budget between units`_), and
 the buffers cost setup slack there. The worst setup path of ``mz_host`` at
 WC passes 30 hold buffers, and its slack is 93 ps below that of its earlier
@@ -265,7 +268,9 @@ layout.
 
 ``mz_txb``, ``mz_tmr`` and ``mz_tmpl`` were also laid out under the budget
 on the RTL of commit 16cf7ab, and ``mz_txb`` on that of commit 133267d.
-Every step of these runs passed, with the figures below.
+``mz_rtx``, ``mz_trig`` and ``mz_ghash`` were laid out on 16cf7ab and
+``mz_sess`` on 133267d before their final runs. Every step of these runs
+passed, with the figures below.
 
 =============  =======  ==========  ==========
 Unit           RTL      Setup WC    Hold BC
@@ -275,6 +280,10 @@ Unit           RTL      Setup WC    Hold BC
 ``mz_tmr``     16cf7ab  +212.0      +11.5
 ``mz_tmpl``    16cf7ab  +164.6      +14.3
 ``mz_txb``     133267d  +156.8      +11.1
+``mz_rtx``     16cf7ab  +158.9      +15.4
+``mz_trig``    16cf7ab  +287.3      +12.8
+``mz_ghash``   16cf7ab  +75.5       +14.8
+``mz_sess``    133267d  +154.0      +13.6
 =============  =======  ==========  ==========
 
 Unit-to-unit hold is signed off on every path whose driving and receiving

@@ -241,6 +241,13 @@ register through an enable of high fan-out. The ring manager alone met the
 clock by 145.8 ps on nearly the same RTL (``make synth TOP=mz_rtx NPROC=2``),
 so its miss here comes from the loads of the whole design.
 
+The session unit was synthesized alone on commit ``fd755ac``, which only
+names the failing check of a job by one function in its admission
+(``make synth TOP=mz_sess NPROC=3``). It misses the clock by 167.5 ps, with
+a total negative slack of -16,915.7 ps on 420 endpoints, again the stage A
+request bits from the started-message bits, and its estimate of the layout
+is met by 77 ps.
+
 Fourth run, as committed
 ------------------------
 
