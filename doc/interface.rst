@@ -475,7 +475,7 @@ The event stream carries one event per transfer, with ``tlast`` on its last beat
 
 The event FIFO holds 512 beats, of which the fire reserve keeps two beats for each hit of a tick and each of the 8 queued fires: 96 at full and layout size (40 hits) and 32 at formal size (8 hits). Received payload and RX_RAW frames use only the other beats (416 at full and layout size), so with the event stream stopped four RX events of 1,400 bytes (89 beats each) fit and the fifth payload is dropped.
 
-Events from one source keep their order. The DONE events of SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND come in the order in which these commands finish, so a send that waits for the window completes after later commands of that group. Every other DONE follows command order. The FIRED events of the hits of one tick follow arming order. A REFUSED event is sent when its refusal is decided, so its place among the events of the other hits, earlier hits of the same trigger included, is free. The RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
+Events from one source keep their order. The DONE events of SESS_INSTALL, SESS_HANDBACK, HOST_SEND and RAW_SEND come in the order in which these commands finish, so a send that waits for the window completes after later commands of that group. Every other DONE follows command order. The FIRED events of the hits of one tick follow arming order, except that of a hit held behind a started message of its own session, which comes when its frame commits. A REFUSED event is sent when its refusal is decided, so its place among the events of the other hits, earlier hits of the same trigger included, is free. The RX events of one session follow sequence order. The order between sources is free. No event is ever dropped. The event FIFO keeps room for the events of every fire that can be in flight, which received data never takes.
 
 .. table:: DONE
 
