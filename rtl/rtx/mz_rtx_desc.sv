@@ -167,10 +167,10 @@ module mz_rtx_desc
   logic [IdxW-1:0] next_idx[Sessions];
   logic [Sessions-1:0] refill_wait_hot;
   logic [Sessions-1:0] refill_hot;
+  logic [Sessions-1:0] push_load;
+  logic [Sessions-1:0] refill_load;
   logic [DescW-1:0] ram_rdata;
 
-  // A head is done when its end does not pass the acknowledged point. The
-  // test is registered, so a head loaded in one cycle can pop three cycles later.
   // Register the install, decoded, before it meets every session's state
   seq_t reset_una_q;
 
@@ -196,11 +196,19 @@ module mz_rtx_desc
     assign next_idx[s] = head_idx[s] + 1'b1;
   end
 
+  // A head is done when its end does not pass the acknowledged point. The test
+  // is registered, so it is dropped in any cycle that pops, loads or clears the
+  // head, and never passes to the next head. A head loaded in one cycle can pop
+  // three cycles later.
+  logic [Sessions-1:0] head_change;
+
+  assign head_change = popping | push_load | refill_load | resetting;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       can_pop_q <= '0;
     end else begin
-      can_pop_q <= can_pop;
+      can_pop_q <= can_pop & ~head_change;
     end
   end
 
@@ -293,9 +301,6 @@ module mz_rtx_desc
   // ---------------------------------------------------------------------------
   // Queue state per session
   // ---------------------------------------------------------------------------
-
-  logic [Sessions-1:0] push_load;
-  logic [Sessions-1:0] refill_load;
 
   for (genvar s = 0; s < Sessions; s++) begin : g_load
     assign push_load[s] = pushing[s] && (count[s] == '0 || (popping[s] && count[s] == CountW'(1)));

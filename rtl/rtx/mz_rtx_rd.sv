@@ -564,8 +564,11 @@ module mz_rtx_rd
     end
   end
 
+  // A failed slot that is on offer, or taken and not yet started or dropped, is
+  // kept, because the scheduler still names it and a new read must not take it
   for (genvar i = 0; i < Slots; i++) begin : g_done
-    assign slot_done[i] = (failed[i] || dropped[i]) && lines_rcvd[i] == lines_total[i];
+    assign slot_done[i] = (dropped[i] || (failed[i] && !rdy_sent[i] &&
+        !(resend.rdy_valid && shown_slot == SlotW'(i)))) && lines_rcvd[i] == lines_total[i];
   end
 
   always_ff @(posedge clk) begin
