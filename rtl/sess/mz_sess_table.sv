@@ -171,14 +171,18 @@ module mz_sess_table
   // Register the receive facts. A session that has stopped keeps the facts of
   // its stop for the HANDBACK event, while its frame on the wire finishes. The
   // receive path can still deliver payload for a few cycles after the stop,
-  // and rcv_nxt follows every delivery so that HANDBACK counts it.
+  // and rcv_nxt follows every delivery so that HANDBACK counts it. A free
+  // session takes no facts, so a late segment of a handed-back connection never
+  // meets the install that reuses its session, in the install's cycle or the
+  // setup cycle after it.
   always_ff @(posedge clk) begin
     if (rst) begin
       ack_valid <= 1'b0;
       ack_rcv_valid <= 1'b0;
     end else begin
-      ack_valid <= ackupd.valid && !ackupd.rst && state[ackupd.sid] != SESS_STOP;
-      ack_rcv_valid <= ackupd.valid && !ackupd.rst &&
+      ack_valid <= ackupd.valid && !ackupd.rst && state[ackupd.sid] != SESS_STOP &&
+          state[ackupd.sid] != SESS_FREE;
+      ack_rcv_valid <= ackupd.valid && !ackupd.rst && state[ackupd.sid] != SESS_FREE &&
           (state[ackupd.sid] != SESS_STOP || ackupd.data_in_order);
     end
     ack_sid <= ackupd.sid;
@@ -189,48 +193,50 @@ module mz_sess_table
     ack_ts_recent <= ackupd.ts_recent;
   end
 
-  // Receive-side mirror and window edges
+  // Receive-side mirror and window edges. An install and an ACK of another
+  // session in the same cycle are both written, and for one session the install
+  // is written last.
   always_ff @(posedge clk) begin
+    if (ack_rcv_valid) begin
+      rcv_nxt[ack_sid] <= ack_rcv_nxt;
+    end
+    // A window update can come without new data acknowledged
+    if (ack_valid) begin
+      ts_recent[ack_sid] <= ack_ts_recent;
+      snd_una[ack_sid]   <= ack_una;
+      peer_wnd[ack_sid]  <= ack_wnd;
+    end
     if (inst_valid) begin
       snd_una[inst_sid]   <= w2.snd_nxt;
       peer_wnd[inst_sid]  <= 32'(w3.peer_wnd) << w0.peer_wscale;
       rcv_nxt[inst_sid]   <= w3.rcv_nxt;
       ts_recent[inst_sid] <= w1.ts_recent;
-    end else begin
-      if (ack_rcv_valid) begin
-        rcv_nxt[ack_sid] <= ack_rcv_nxt;
-      end
-      // A window update can come without new data acknowledged
-      if (ack_valid) begin
-        ts_recent[ack_sid] <= ack_ts_recent;
-        snd_una[ack_sid]   <= ack_una;
-        peer_wnd[ack_sid]  <= ack_wnd;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     // The ring manager moves the edge once the acknowledged segments are freed
-    if (ring_edge_valid && !(setup_valid && setup_sid == ring_edge_sid)) begin
+    if (ring_edge_valid) begin
       ring_edge[ring_edge_sid] <= ring_edge_seq;
+    end
+    if (ack_valid) begin
+      wnd_edge[ack_sid] <= ack_una + ack_wnd;
     end
     if (setup_valid) begin
       wnd_edge[setup_sid]    <= setup_nxt + setup_wnd;
       ring_edge[setup_sid]   <= setup_nxt + setup_ring;
       ring_size[setup_sid]   <= setup_ring;
       floor_bytes[setup_sid] <= setup_floor;
-    end else if (ack_valid) begin
-      wnd_edge[ack_sid] <= ack_una + ack_wnd;
     end
   end
 
   // Congestion window from the timers, never below the floor
   always_ff @(posedge clk) begin
-    if (inst_valid) begin
-      cwnd[inst_sid] <= 32'(w0.mss) * 32'(InitCwndSegs);
-    end
     if (cwnd_valid) begin
       cwnd[cwnd_sid] <= cwnd_value;
+    end
+    if (inst_valid) begin
+      cwnd[inst_sid] <= 32'(w0.mss) * 32'(InitCwndSegs);
     end
     if (edge_sum_valid) begin
       cwnd_edge[edge_sum_sid] <= edge_una + edge_window;
