@@ -145,6 +145,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_handback_ring.svh"
   `include "tests/mz_test_resend_stopped.svh"
   `include "tests/mz_test_desc_pop_push.svh"
+  `include "tests/mz_test_ack_beside_install.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -623,6 +624,10 @@ package mz_tb_pkg;
       end
       "desc_pop_push": begin
         mz_test_desc_pop_push test = new(env);
+        return test;
+      end
+      "ack_beside_install": begin
+        mz_test_ack_beside_install test = new(env);
         return test;
       end
       default: return null;
