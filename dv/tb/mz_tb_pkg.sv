@@ -144,6 +144,8 @@ package mz_tb_pkg;
   `include "tests/mz_test_fire_pool_sessions.svh"
   `include "tests/mz_test_handback_ring.svh"
   `include "tests/mz_test_resend_stopped.svh"
+  `include "tests/mz_test_desc_pop_push.svh"
+  `include "tests/mz_test_ack_beside_install.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -618,6 +620,14 @@ package mz_tb_pkg;
       end
       "handback_ring": begin
         mz_test_handback_ring test = new(env);
+        return test;
+      end
+      "desc_pop_push": begin
+        mz_test_desc_pop_push test = new(env);
+        return test;
+      end
+      "ack_beside_install": begin
+        mz_test_ack_beside_install test = new(env);
         return test;
       end
       default: return null;
