@@ -145,6 +145,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_handback_ring.svh"
   `include "tests/mz_test_resend_stopped.svh"
   `include "tests/mz_test_held_fire_start.svh"
+  `include "tests/mz_test_fire_run_sessions.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -623,6 +624,10 @@ package mz_tb_pkg;
       end
       "held_fire_start": begin
         mz_test_held_fire_start test = new(env);
+        return test;
+      end
+      "fire_run_sessions": begin
+        mz_test_fire_run_sessions test = new(env);
         return test;
       end
       default: return null;
