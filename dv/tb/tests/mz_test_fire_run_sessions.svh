@@ -1,7 +1,6 @@
-// Runs of short plain fires of four sessions, back to back at the formal size
+// Runs of short fires of several sessions, back to back at the formal size
 
 class mz_test_fire_run_sessions extends mz_wire_test;
-  localparam int Sessions = 4;
   localparam int FirstTrg = 0;
   localparam int TemplateLen = 1;
   localparam logic [31:0] Instr = 32'h00c7_0400;
@@ -16,9 +15,27 @@ class mz_test_fire_run_sessions extends mz_wire_test;
       mz_pkg::RSN_DESC
   };
 
+  // With +MODE=tls two TLS sessions take the build's 4 trigger IDs, two each, so that every
+  // tick sends two fires of each session and the second can need a record not yet rebuilt
+  bit tls;
+  int sessions;
+  int triggers;
+
   function new(mz_tb_env env);
+    string mode;
     super.new(env, "fire_run_sessions");
     watchdog_cycles = 600000;
+    tls = $value$plusargs("MODE=%s", mode) && mode == "tls";
+    sessions = tls ? 2 : 4;
+    triggers = tls ? 2 : 1;
+  endfunction
+
+  function int trg_of(int sid, int index);
+    return FirstTrg + sid * triggers + index;
+  endfunction
+
+  function int hits();
+    return sessions * triggers;
   endfunction
 
   function int outcomes();
@@ -27,14 +44,23 @@ class mz_test_fire_run_sessions extends mz_wire_test;
 
   function int kills();
     int count = 0;
-    for (int sid = 0; sid < Sessions; sid++) count += refusals_of(FirstTrg + sid, mz_pkg::RSN_KILL);
+    for (int sid = 0; sid < sessions; sid++)
+    for (int i = 0; i < triggers; i++) count += refusals_of(trg_of(sid, i), mz_pkg::RSN_KILL);
+    return count;
+  endfunction
+
+  function int count_refusals(int reason);
+    int count = 0;
+    for (int sid = 0; sid < sessions; sid++)
+    for (int i = 0; i < triggers; i++) count += refusals_of(trg_of(sid, i), reason);
     return count;
   endfunction
 
   // Refusals of a session's trigger whose frame may end before its checksum beat
   function int abort_refusals(int sid);
     int count = 0;
-    foreach (AbortReasons[i]) count += refusals_of(FirstTrg + sid, AbortReasons[i]);
+    for (int i = 0; i < triggers; i++)
+    foreach (AbortReasons[j]) count += refusals_of(trg_of(sid, i), AbortReasons[j]);
     return count;
   endfunction
 
@@ -49,26 +75,26 @@ class mz_test_fire_run_sessions extends mz_wire_test;
              ack_low,
              ack_high
              ));
-    for (int sid = 0; sid < Sessions; sid++) late_acks(sid, ack_low, ack_high);
+    for (int sid = 0; sid < sessions; sid++) late_acks(sid, ack_low, ack_high);
     for (int i = 0; i < TicksPerBurst; i++) begin
       send_tick(make_tick(Instr, 64'(index * TicksPerBurst + i)));
       if (gap > 2) env.wait_cycles(gap - 2);
     end
-    for (int i = 0; i < 6000 && outcomes() < outcomes_before + Sessions * TicksPerBurst; i++)
+    for (int i = 0; i < 6000 && outcomes() < outcomes_before + hits() * TicksPerBurst; i++)
       env.wait_cycles(1);
     env.wait_cycles(200);
     late_acks_on = 1'b0;
     env.wait_cycles(2);
-    for (int sid = 0; sid < Sessions; sid++) begin
+    for (int sid = 0; sid < sessions; sid++) begin
       env.peer.suspend_acks(sid, 1'b0);
       env.peer.send_ack(env.peer.by_sid(sid));
     end
     drain();
-    check(outcomes() == outcomes_before + Sessions * TicksPerBurst, $sformatf(
+    check(outcomes() == outcomes_before + hits() * TicksPerBurst, $sformatf(
           "burst %0d: %0d FIRED or REFUSED events for %0d hits",
           index,
           outcomes() - outcomes_before,
-          Sessions * TicksPerBurst
+          hits() * TicksPerBurst
           ));
     progress($sformatf(
              "burst %0d: %0d FIRED, %0d REFUSED, %0d KILL, %0d frames aborted so far",
@@ -89,15 +115,19 @@ class mz_test_fire_run_sessions extends mz_wire_test;
     int refused = 0;
     int aborts_allowed = 0;
 
-    // Four plain sessions with a 1-byte template each, armed in session order
-    for (int sid = 0; sid < Sessions; sid++) begin
+    // Sessions with a 1-byte template each, armed in session order
+    for (int sid = 0; sid < sessions; sid++) begin
       mz_session_cfg cfg = new(sid);
-      log_plain(cfg);
+      if (tls) begin
+        cfg.rec_seq = 0;
+        tls_session(cfg, 8 + sid);
+      end else log_plain(cfg);
       open_session(cfg);
       plain_template(sid, sid, TemplateLen, 256 * sid);
     end
-    for (int sid = 0; sid < Sessions; sid++)
-      arm_ok(FirstTrg + sid, sid, Instr, 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
+    for (int sid = 0; sid < sessions; sid++)
+      for (int i = 0; i < triggers; i++)
+        arm_ok(trg_of(sid, i), sid, Instr, 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1, mz_pkg::COND_ANY);
     env.wait_cycles(500);
 
     // The descriptor check of a fire meets the ACKs, so the events decide the outcomes, which
@@ -114,45 +144,41 @@ class mz_test_fire_run_sessions extends mz_wire_test;
     end
 
     // Every hit ended in exactly one event, never KILL, and only an allowed refusal aborted
-    for (int sid = 0; sid < Sessions; sid++) begin
-      int trg = FirstTrg + sid;
-      fired += fires_of(trg);
-      refused += refusals_of(trg);
-      check(fires_of(trg) + refusals_of(trg) == Bursts * TicksPerBurst, $sformatf(
-            "trigger %0d: %0d FIRED and %0d REFUSED for %0d hits",
-            trg,
-            fires_of(
-                trg
-            ),
-            refusals_of(
-                trg
-            ),
-            Bursts * TicksPerBurst
-            ));
-      check(fires_of(trg) == frames_of(trg), $sformatf(
-            "trigger %0d: %0d FIRED events for %0d whole fire frames",
-            trg,
-            fires_of(
-                trg
-            ),
-            frames_of(
-                trg
-            )
-            ));
+    for (int sid = 0; sid < sessions; sid++) begin
+      for (int i = 0; i < triggers; i++) begin
+        int trg = trg_of(sid, i);
+        fired += fires_of(trg);
+        refused += refusals_of(trg);
+        check(fires_of(trg) + refusals_of(trg) == Bursts * TicksPerBurst, $sformatf(
+              "trigger %0d: %0d FIRED and %0d REFUSED for %0d hits",
+              trg,
+              fires_of(
+                  trg
+              ),
+              refusals_of(
+                  trg
+              ),
+              Bursts * TicksPerBurst
+              ));
+        check(fires_of(trg) == frames_of(trg), $sformatf(
+              "trigger %0d: %0d FIRED events for %0d whole fire frames",
+              trg,
+              fires_of(
+                  trg
+              ),
+              frames_of(
+                  trg
+              )
+              ));
+      end
       aborts_allowed += abort_refusals(sid);
     end
     progress($sformatf(
              "%0d FIRED, %0d REFUSED (%0d DESC), %0d frames aborted",
              fired,
              refused,
-             refusals_of(
-                 FirstTrg, mz_pkg::RSN_DESC
-             ) + refusals_of(
-                 FirstTrg + 1, mz_pkg::RSN_DESC
-             ) + refusals_of(
-                 FirstTrg + 2, mz_pkg::RSN_DESC
-             ) + refusals_of(
-                 FirstTrg + 3, mz_pkg::RSN_DESC
+             count_refusals(
+                 mz_pkg::RSN_DESC
              ),
              env.mac_tx.aborted_frames
              ));
@@ -164,5 +190,6 @@ class mz_test_fire_run_sessions extends mz_wire_test;
     check(kills() == 0, $sformatf(
           "no fire refused KILL with the kill switch clear, saw %0d", kills()));
     check_capture();
+    if (tls) check_records(1'b0);
   endtask
 endclass
