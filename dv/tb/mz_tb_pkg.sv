@@ -146,6 +146,8 @@ package mz_tb_pkg;
   `include "tests/mz_test_resend_stopped.svh"
   `include "tests/mz_test_desc_pop_push.svh"
   `include "tests/mz_test_ack_beside_install.svh"
+  `include "tests/mz_test_held_fire_start.svh"
+  `include "tests/mz_test_fire_run_sessions.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -628,6 +630,14 @@ package mz_tb_pkg;
       end
       "ack_beside_install": begin
         mz_test_ack_beside_install test = new(env);
+        return test;
+      end
+      "held_fire_start": begin
+        mz_test_held_fire_start test = new(env);
+        return test;
+      end
+      "fire_run_sessions": begin
+        mz_test_fire_run_sessions test = new(env);
         return test;
       end
       default: return null;
