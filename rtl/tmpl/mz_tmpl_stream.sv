@@ -96,6 +96,7 @@ module mz_tmpl_stream
   logic [FireSlots-1:0] dropping_next;
   logic [FireSlots-1:0] done_vec;
   logic [FireSlots-1:0] row_busy;
+  logic [FireSlots-1:0] row_open;
   logic head_drop;
 
   // Row queues of the fire slots
@@ -275,6 +276,23 @@ module mz_tmpl_stream
     end
   end
 
+  // Mark the slots whose fire the row pointer has yet to pass. A fire can be
+  // flushed after its last row has gone on, and the pointer can come round to
+  // its slot again before the flush ends, so only an open slot is skipped.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      row_open <= '0;
+    end else begin
+      for (int s = 0; s < FireSlots; s++) begin
+        if (alloc_valid && alloc_slot[s]) begin
+          row_open[s] <= 1'b1;
+        end else if (row_ptr[s] && (head_drop || (advance && head_go && head_last))) begin
+          row_open[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Slot contents arrive once the field values are final
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -330,7 +348,7 @@ module mz_tmpl_stream
   assign data_valid = out_valid && !dropping[out_slot];
 
   // Stage 0: pick the next beat of the head row
-  assign head_drop = dropping[head_idx];
+  assign head_drop = dropping[head_idx] && row_open[head_idx];
   assign advance = !data_valid || data_ready;
   assign head_go = !fifo_empty && slot_ready[head_idx] && !dropping[head_idx];
   assign head_pos = {head_row, beat_idx, 3'b000};
