@@ -144,6 +144,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_fire_pool_sessions.svh"
   `include "tests/mz_test_handback_ring.svh"
   `include "tests/mz_test_resend_stopped.svh"
+  `include "tests/mz_test_tmr_short_tick.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -618,6 +619,10 @@ package mz_tb_pkg;
       end
       "handback_ring": begin
         mz_test_handback_ring test = new(env);
+        return test;
+      end
+      "tmr_short_tick": begin
+        mz_test_tmr_short_tick test = new(env);
         return test;
       end
       default: return null;
