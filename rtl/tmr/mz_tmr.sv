@@ -142,6 +142,9 @@ module mz_tmr
   logic commit_data;
   logic commit_resend;
   logic [Sessions-1:0] busy;
+  logic pass_valid;
+  sid_t pass_sid;
+  logic [Sessions-1:0] low_block;
   logic tmr_room;
   logic rtx_room;
   logic ack_room;
@@ -175,6 +178,9 @@ module mz_tmr
       .commit_resend(commit_resend),
       .busy(busy),
       .ack_room(ack_room),
+      .pass_valid(pass_valid),
+      .pass_sid(pass_sid),
+      .low_block(low_block),
       .ack_valid(ack_valid),
       .ack_head(ack_head),
       .ack_take(ack_take),
@@ -305,7 +311,10 @@ module mz_tmr
       .visit_sid(visit_sid),
       .visit_take(visit_take),
       .hold(hold_q),
+      .low_block(low_block),
       .busy(busy),
+      .pass_valid(pass_valid),
+      .pass_sid(pass_sid),
       .tmr_room(tmr_room),
       .tmr_full(tmr_full),
       .rtx_room(rtx_room),

@@ -54,6 +54,11 @@ module mz_tmr_chk
     input logic [WndW-1:0] fact_peer_wnd,
     input seq_t fact_snd_nxt,
     input logic ack_room,
+    input logic tmr_room,
+    input logic err_valid,
+    input logic err_take,
+    input logic visit_valid,
+    input logic visit_take,
     input logic issue,
     input sid_t issue_sid,
     input logic retire,
@@ -62,7 +67,13 @@ module mz_tmr_chk
   localparam int unsigned Sessions = CfgSessions;
   localparam int unsigned IdxW = (Sessions > 1) ? $clog2(Sessions) : 1;
   localparam int unsigned CountMax = (1 << FactCountW) - 1;
-  localparam int unsigned AckWaitLimit = 3 * (PipeDepth + 2) + Sessions;
+  // Waits in cycles: spans from one pick of a session to the next, and one
+  // pick of every other session
+  localparam int unsigned Span = PipeDepth + 2;
+  localparam int unsigned RstWaitLimit = 3 * Span + Sessions;
+  localparam int unsigned RecordWaitLimit = 4 * Span + Sessions;
+  localparam int unsigned ErrWaitLimit = 4 * Span + Sessions;
+  localparam int unsigned VisitWaitLimit = 6 * Span + Sessions;
 
   // Handshakes of both request channels
   mz_hs_chk #(
@@ -114,7 +125,11 @@ module mz_tmr_chk
   logic [Sessions-1:0] exp_resend;
   int unsigned exp_commits[Sessions];
   int unsigned ack_wait[Sessions];
+  int unsigned rst_wait[Sessions];
+  int unsigned commit_wait[Sessions];
   logic ack_late;
+  logic rst_late;
+  logic commit_late;
 
   logic ack_bad;
   logic commit_bad;
@@ -159,6 +174,8 @@ module mz_tmr_chk
       merged_ack <= 1'b0;
       merged_commit <= 1'b0;
       ack_late <= 1'b0;
+      rst_late <= 1'b0;
+      commit_late <= 1'b0;
       words_check <= 1'b0;
       nxt_check <= 1'b0;
       una_known <= '0;
@@ -170,6 +187,8 @@ module mz_tmr_chk
         exp_commits[s] <= 0;
         exp_in_order[s] <= 0;
         ack_wait[s] <= 0;
+        rst_wait[s] <= 0;
+        commit_wait[s] <= 0;
       end
     end else begin
       ack_bad <= 1'b0;
@@ -295,17 +314,60 @@ module mz_tmr_chk
         exp_commits[s] <= (taken ? 0 : exp_commits[s]) + 1;
       end
 
-      // Count the cycles a record of segment facts waits with room to go
+      // Count the cycles a record waits, those of segment facts with room
+      // to go, and those since a RST joined it on their own
       ack_late <= 1'b0;
+      rst_late <= 1'b0;
+      commit_late <= 1'b0;
       for (int s = 0; s < Sessions; s++) begin
-        if (ack_wait[s] > AckWaitLimit) begin
+        automatic logic ack_taken = ack_take && 32'(IdxW'(ack_head.sid)) == s;
+        if (ack_wait[s] > RecordWaitLimit) begin
           ack_late <= 1'b1;
         end
-        if (!exp_ack_pend[s] || (ack_take && 32'(IdxW'(ack_head.sid)) == s)) begin
+        if (rst_wait[s] > RstWaitLimit) begin
+          rst_late <= 1'b1;
+        end
+        if (commit_wait[s] > RecordWaitLimit) begin
+          commit_late <= 1'b1;
+        end
+        if (!exp_ack_pend[s] || ack_taken) begin
           ack_wait[s] <= 0;
         end else if (ack_room) begin
           ack_wait[s] <= ack_wait[s] + 1;
         end
+        if (!exp_ack_pend[s] || !exp_rst[s] || exp_rst_late[s] || ack_taken) begin
+          rst_wait[s] <= 0;
+        end else if (ack_room) begin
+          rst_wait[s] <= rst_wait[s] + 1;
+        end
+        if (!exp_commit_pend[s] || (commit_take && 32'(IdxW'(commit_head.sid)) == s)) begin
+          commit_wait[s] <= 0;
+        end else begin
+          commit_wait[s] <= commit_wait[s] + 1;
+        end
+      end
+    end
+  end
+
+  // Count the cycles a DDR error and a visit wait once presented, the error
+  // while its request can queue and the visit while records can go
+  int unsigned err_wait;
+  int unsigned visit_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_wait   <= 0;
+      visit_wait <= 0;
+    end else begin
+      if (!err_valid || err_take) begin
+        err_wait <= 0;
+      end else if (tmr_room) begin
+        err_wait <= err_wait + 1;
+      end
+      if (!visit_valid || visit_take) begin
+        visit_wait <= 0;
+      end else if (ack_room) begin
+        visit_wait <= visit_wait + 1;
       end
     end
   end
@@ -337,13 +399,42 @@ module mz_tmr_chk
   assert property (@(posedge clk) disable iff (rst) !commit_bad && (!nxt_check || fact_snd_nxt == nxt_check_want))
   else $error("mz_tmr: commit lost or changed in its session record");
 
-  // A record of segment facts leaves, while the request queues have room,
-  // within three pick-to-write spans of its session (the operation in
-  // flight, an older commit record and its own) and one pick of every other
-  // session
+  // A record leaves within four spans of its session: the operation in
+  // flight, the one turn of a DDR error or visit, the older record of the
+  // other kind and its own. A record of segment facts counts only while the
+  // request queues have room.
   a_ack_wait :
   assert property (@(posedge clk) disable iff (rst) !ack_late)
   else $error("mz_tmr: a record of segment facts waits too long");
+
+  a_commit_wait :
+  assert property (@(posedge clk) disable iff (rst) !commit_late)
+  else $error("mz_tmr: a record of commits waits too long");
+
+  // No turn passes a RST, so it waits for the operation in flight, an older
+  // commit record and its own pick only
+  a_rst_wait :
+  assert property (@(posedge clk) disable iff (rst) !rst_late)
+  else $error("mz_tmr: a record with a RST waits too long");
+
+  // A DDR error waits for the operation in flight, at most two records that
+  // a visit has passed and one more record. A visit may wait, beyond that,
+  // for a record ahead of its turn, the DDR error's turn and the records
+  // that turn passed.
+  a_err_wait :
+  assert property (@(posedge clk) disable iff (rst) err_wait <= ErrWaitLimit)
+  else $error("mz_tmr: a DDR error waits too long");
+
+  a_visit_wait :
+  assert property (@(posedge clk) disable iff (rst) visit_wait <= VisitWaitLimit)
+  else $error("mz_tmr: a visit waits too long");
+
+  // The arbiter takes one source a cycle, so no take drops its head unused
+  a_one_take :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {inst_take, ack_take, commit_take, err_take, visit_take}
+  ))
+  else $error("mz_tmr: two sources taken in one cycle");
 
   c_ack_backlog :
   cover property (@(posedge clk) disable iff (rst) merged_ack);
@@ -470,6 +561,11 @@ bind mz_tmr mz_tmr_chk u_mz_tmr_chk (
     .fact_peer_wnd(fact_peer_wnd),
     .fact_snd_nxt(fact_snd_nxt),
     .ack_room(ack_room),
+    .tmr_room(tmr_room),
+    .err_valid(err_valid),
+    .err_take(err_take),
+    .visit_valid(visit_valid),
+    .visit_take(visit_take),
     .issue(u_state.issue),
     .issue_sid(u_state.op0.sid),
     .retire(u_state.c8_valid),

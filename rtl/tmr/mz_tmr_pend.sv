@@ -28,6 +28,11 @@ module mz_tmr_pend
 
     input logic [CfgSessions-1:0] busy,
     input logic ack_room,
+    input logic pass_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sid_t pass_sid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [CfgSessions-1:0] low_block,
 
     output logic ack_valid,
     output tmr_ack_t ack_head,
@@ -71,6 +76,8 @@ module mz_tmr_pend
   logic [Sessions-1:0] commit_data_seen;
   logic [Sessions-1:0] commit_resend_seen;
   logic [Sessions-1:0] commit_older;
+  logic [Sessions-1:0] ack_passed;
+  logic [Sessions-1:0] commit_passed;
 
   logic cand_valid;
   idx_t cand_idx;
@@ -93,6 +100,8 @@ module mz_tmr_pend
       commit_data_seen <= '0;
       commit_resend_seen <= '0;
       commit_older <= '0;
+      ack_passed <= '0;
+      commit_passed <= '0;
     end else begin
       for (int s = 0; s < Sessions; s++) begin
         logic   ack_here;
@@ -101,6 +110,7 @@ module mz_tmr_pend
         logic   early_first;
         logic   commit_here;
         logic   commit_taken;
+        logic   passed_here;
         logic   ack_left;
         logic   commit_left;
         logic   una_next;
@@ -118,6 +128,7 @@ module mz_tmr_pend
         ack_taken = ack_take && cand_idx == idx_t'(s);
         commit_here = commit_push && idx_t'(commit_sid) == idx_t'(s);
         commit_taken = commit_take && cand_idx == idx_t'(s);
+        passed_here = pass_valid && idx_t'(pass_sid) == idx_t'(s);
 
         // Take what the operation used. A RST hands the session back and
         // takes the whole record. Duplicates ahead of an advance go alone,
@@ -194,6 +205,18 @@ module mz_tmr_pend
         commit_data_seen[s] <= data_next;
         commit_resend_seen[s] <= resend_next;
 
+        // Mark the records that a DDR error, visit or install has passed
+        if (ack_taken) begin
+          ack_passed[s] <= 1'b0;
+        end else if (passed_here && ack_pend[s]) begin
+          ack_passed[s] <= 1'b1;
+        end
+        if (commit_taken) begin
+          commit_passed[s] <= 1'b0;
+        end else if (passed_here && commit_pend[s]) begin
+          commit_passed[s] <= 1'b1;
+        end
+
         // Serve the older record of a session first, and segment facts
         // first when both arrive together
         if (commit_here && !commit_left) begin
@@ -245,6 +268,11 @@ module mz_tmr_pend
       .raddr(cand_idx),
       .rdata(fact_snd_nxt)
   );
+
+  // Hold back the turn of a DDR error or visit while a record of its session
+  // has waited behind one already or carries a RST
+  assign low_block = (ack_pend & ack_passed) | (commit_pend & commit_passed) |
+      (ack_pend & ack_rst_seen & ~ack_rst_late);
 
   // Pick the lowest session with a record, from registered vectors only:
   // sessions in the pipeline, the one taken in the last cycle and the

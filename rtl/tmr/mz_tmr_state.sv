@@ -29,7 +29,10 @@ module mz_tmr_state
     input sid_t visit_sid,
     output logic visit_take,
     input logic [CfgSessions-1:0] hold,
+    input logic [CfgSessions-1:0] low_block,
     output logic [CfgSessions-1:0] busy,
+    output logic pass_valid,
+    output sid_t pass_sid,
 
     input logic tmr_room,
     input logic tmr_full,
@@ -153,6 +156,7 @@ module mz_tmr_state
   logic s1_valid;
   tmr_op_t s1_op;
   logic s1_install;
+  logic [Sessions-1:0] busy_wide;
   logic inst_ok;
   logic ack_ok;
   logic commit_ok;
@@ -171,7 +175,7 @@ module mz_tmr_state
   // Acknowledgments and DDR errors may queue a request that must not be
   // dropped, so they enter only while every operation ahead can still push
   assign inst_ok = inst_valid && !held(
-      idx_t'(inst_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
+      idx_t'(inst_head.sid), busy_wide, issued_valid, idx_t'(issued_op.sid)
   );
   assign ack_ok = ack_valid && !held(
       idx_t'(ack_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
@@ -180,17 +184,53 @@ module mz_tmr_state
       idx_t'(commit_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
   );
   assign err_ok = err_valid && !held(
-      idx_t'(err_sid), busy, issued_valid, idx_t'(issued_op.sid)
+      idx_t'(err_sid), busy_wide, issued_valid, idx_t'(issued_op.sid)
   ) && tmr_room;
   assign visit_ok = visit_valid && !held(
-      idx_t'(visit_sid), busy, issued_valid, idx_t'(issued_op.sid)
+      idx_t'(visit_sid), busy_wide, issued_valid, idx_t'(issued_op.sid)
   );
 
+  // Records of segment facts and commits go ahead of a DDR error or a visit
+  // of their session. A DDR error or visit that has lost its session to a
+  // record, or a cycle to a record of another session, takes its turn ahead
+  // of the records, unless a record of its session has already waited behind
+  // such a turn or carries a RST. Every record then waits for at most one
+  // turn, and a visit or DDR error for at most a few records.
+  logic err_turn;
+  logic visit_turn;
+  logic err_first;
+  logic visit_first;
+  logic low_first;
+
+  // A turn is tested from registers only, because it gates every take. The
+  // operation just picked is compared in the cycle of the pick, and a turn
+  // ends with its own take, when its session may change.
+  logic err_picked;
+  logic visit_picked;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_picked   <= 1'b0;
+      visit_picked <= 1'b0;
+    end else begin
+      err_picked   <= issue && idx_t'(op0.sid) == idx_t'(err_sid);
+      visit_picked <= issue && idx_t'(op0.sid) == idx_t'(visit_sid);
+    end
+  end
+
+  assign err_first = err_valid && err_turn && tmr_room && !busy_wide[idx_t'(err_sid)] &&
+      !err_picked && !low_block[idx_t'(err_sid)];
+  assign visit_first = visit_valid && visit_turn && !busy_wide[idx_t'(visit_sid)] &&
+      !visit_picked && !low_block[idx_t'(visit_sid)];
+  assign low_first = err_first || visit_first;
+
   assign inst_take = init_done && inst_ok;
-  assign ack_take = init_done && !inst_ok && ack_ok;
-  assign commit_take = init_done && !inst_ok && !ack_ok && commit_ok;
-  assign err_take = init_done && !inst_ok && !ack_ok && !commit_ok && err_ok;
-  assign visit_take = init_done && !inst_ok && !ack_ok && !commit_ok && !err_ok && visit_ok;
+  assign ack_take = init_done && !inst_ok && !low_first && ack_ok;
+  assign commit_take = init_done && !inst_ok && !low_first && !ack_ok && commit_ok;
+  assign err_take = init_done && !inst_ok &&
+      (err_first || (!visit_first && !ack_ok && !commit_ok && err_ok));
+  assign visit_take = init_done && !inst_ok && !err_first &&
+      (visit_first || (!ack_ok && !commit_ok && !err_ok && visit_ok));
   assign issue = inst_take || ack_take || commit_take || err_take || visit_take;
 
   always_comb begin
@@ -202,6 +242,12 @@ module mz_tmr_state
     if (inst_ok) begin
       op0.kind = TMR_OP_INSTALL;
       op0.sid  = inst_head.sid;
+    end else if (err_first) begin
+      op0.kind = TMR_OP_DDR_ERR;
+      op0.sid  = err_sid;
+    end else if (visit_first) begin
+      op0.kind = TMR_OP_VISIT;
+      op0.sid  = visit_sid;
     end else if (ack_ok) begin
       op0.kind = TMR_OP_ACK;
       op0.sid  = ack_head.sid;
@@ -235,16 +281,74 @@ module mz_tmr_state
   assign ram_raddr = idx_t'(issued_op.sid);
 
   // Mark a session from the read until its write
+  logic [Sessions-1:0] busy_set;
+  logic [Sessions-1:0] busy_clear;
+
+  always_comb begin
+    for (int s = 0; s < Sessions; s++) begin
+      busy_set[s]   = issued_valid && idx_t'(issued_op.sid) == idx_t'(s);
+      busy_clear[s] = c8_valid && idx_t'(c8.sid) == idx_t'(s);
+    end
+  end
+
+  // The record picker sees a session free one cycle after its write, so
+  // installs, DDR errors and visits are held for that cycle as well. Every
+  // source then finds the session free in the same cycle, and the order
+  // below decides.
   always_ff @(posedge clk) begin
     if (rst) begin
       busy <= '0;
+      busy_wide <= '0;
     end else begin
-      for (int s = 0; s < Sessions; s++) begin
-        if (issued_valid && idx_t'(issued_op.sid) == idx_t'(s)) begin
-          busy[s] <= 1'b1;
-        end else if (c8_valid && idx_t'(c8.sid) == idx_t'(s)) begin
-          busy[s] <= 1'b0;
-        end
+      busy <= busy_set | (busy & ~busy_clear);
+      busy_wide <= busy_set | busy;
+    end
+  end
+
+  // Report operations other than records a cycle after the read, which a
+  // waiting record of their session counts as its one turn. The session is
+  // busy until long after, and the register keeps the read address off the
+  // record picker.
+  logic record_issued;
+
+  assign record_issued = issued_valid &&
+      (issued_op.kind == TMR_OP_ACK || issued_op.kind == TMR_OP_COMMIT);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pass_valid <= 1'b0;
+    end else begin
+      pass_valid <= issued_valid && !record_issued;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pass_sid <= issued_op.sid;
+  end
+
+  // Give a DDR error or visit its turn once a record has gone ahead of it
+  logic err_lost;
+  logic visit_lost;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_lost   <= 1'b0;
+      visit_lost <= 1'b0;
+      err_turn   <= 1'b0;
+      visit_turn <= 1'b0;
+    end else begin
+      err_lost   <= err_ok && !err_take;
+      visit_lost <= visit_ok && !visit_take;
+      if (!err_valid || err_take) begin
+        err_turn <= 1'b0;
+      end else if (record_issued && (err_lost || idx_t'(issued_op.sid) == idx_t'(err_sid))) begin
+        err_turn <= 1'b1;
+      end
+      if (!visit_valid || visit_take) begin
+        visit_turn <= 1'b0;
+      end else if (record_issued &&
+                   (visit_lost || idx_t'(issued_op.sid) == idx_t'(visit_sid))) begin
+        visit_turn <= 1'b1;
       end
     end
   end
