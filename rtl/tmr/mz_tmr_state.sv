@@ -165,30 +165,23 @@ module mz_tmr_state
   logic issue;
   tmr_op_t op0;
 
-  // A session is busy from the read until its write. The operation just
-  // picked is compared directly, so the busy bits are set from a register.
-  function automatic logic held(input idx_t sid, input logic [Sessions-1:0] busy_now,
-                                input logic issued_now, input idx_t issued_sid);
-    return busy_now[sid] || (issued_now && issued_sid == sid);
-  endfunction
+  // A session is busy from the read until its write. The session just read
+  // is held as well, from a one-hot register of the pick, so every source
+  // tests registered bits and the read address stays off the take path.
+  logic [Sessions-1:0] issued_hot;
+  logic [Sessions-1:0] held_narrow;
+  logic [Sessions-1:0] held_wide;
+
+  assign held_narrow = busy | issued_hot;
+  assign held_wide = busy_wide | issued_hot;
 
   // Acknowledgments and DDR errors may queue a request that must not be
   // dropped, so they enter only while every operation ahead can still push
-  assign inst_ok = inst_valid && !held(
-      idx_t'(inst_head.sid), busy_wide, issued_valid, idx_t'(issued_op.sid)
-  );
-  assign ack_ok = ack_valid && !held(
-      idx_t'(ack_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
-  ) && tmr_room && rtx_room;
-  assign commit_ok = commit_valid && !held(
-      idx_t'(commit_head.sid), busy, issued_valid, idx_t'(issued_op.sid)
-  );
-  assign err_ok = err_valid && !held(
-      idx_t'(err_sid), busy_wide, issued_valid, idx_t'(issued_op.sid)
-  ) && tmr_room;
-  assign visit_ok = visit_valid && !held(
-      idx_t'(visit_sid), busy_wide, issued_valid, idx_t'(issued_op.sid)
-  );
+  assign inst_ok = inst_valid && !held_wide[idx_t'(inst_head.sid)];
+  assign ack_ok = ack_valid && !held_narrow[idx_t'(ack_head.sid)] && tmr_room && rtx_room;
+  assign commit_ok = commit_valid && !held_narrow[idx_t'(commit_head.sid)];
+  assign err_ok = err_valid && !held_wide[idx_t'(err_sid)] && tmr_room;
+  assign visit_ok = visit_valid && !held_wide[idx_t'(visit_sid)];
 
   // Records of segment facts and commits go ahead of a DDR error or a visit
   // of their session. A DDR error or visit that has lost its session to a
@@ -281,13 +274,21 @@ module mz_tmr_state
   assign ram_raddr = idx_t'(issued_op.sid);
 
   // Mark a session from the read until its write
-  logic [Sessions-1:0] busy_set;
+  logic [Sessions-1:0] pick_hot;
   logic [Sessions-1:0] busy_clear;
 
   always_comb begin
     for (int s = 0; s < Sessions; s++) begin
-      busy_set[s]   = issued_valid && idx_t'(issued_op.sid) == idx_t'(s);
+      pick_hot[s]   = issue && idx_t'(op0.sid) == idx_t'(s);
       busy_clear[s] = c8_valid && idx_t'(c8.sid) == idx_t'(s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      issued_hot <= '0;
+    end else begin
+      issued_hot <= pick_hot;
     end
   end
 
@@ -300,8 +301,8 @@ module mz_tmr_state
       busy <= '0;
       busy_wide <= '0;
     end else begin
-      busy <= busy_set | (busy & ~busy_clear);
-      busy_wide <= busy_set | busy;
+      busy <= issued_hot | (busy & ~busy_clear);
+      busy_wide <= issued_hot | busy;
     end
   end
 
