@@ -148,6 +148,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_ack_beside_install.svh"
   `include "tests/mz_test_held_fire_start.svh"
   `include "tests/mz_test_fire_run_sessions.svh"
+  `include "tests/mz_test_tmr_short_tick.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -638,6 +639,10 @@ package mz_tb_pkg;
       end
       "fire_run_sessions": begin
         mz_test_fire_run_sessions test = new(env);
+        return test;
+      end
+      "tmr_short_tick": begin
+        mz_test_tmr_short_tick test = new(env);
         return test;
       end
       default: return null;
