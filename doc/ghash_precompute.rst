@@ -156,7 +156,7 @@ Slots are kept in ``u_slots``, a RAM of 2 x 512 entries addressed by template an
 
 A slot write sets one ``slot_built`` bit from a predecoded index (group and member one-hot). A TMPL_LOAD or a disarm clears both bits of that template and its ``paired`` bit. Because the armed state of a write is looked up a cycle before its check, a disarm in the cycle of the check also blocks the set in the next cycle. A keystream clear clears one bit of every template of the session, and an install both bits. Those two compare the session of every template with one session number, which is done into ``clear_mask`` in one cycle and applied in the next. A clear always wins over a set in the same cycle.
 
-The ``paired`` rule turns a newly armed template fireable on both records in the same cycle. Once paired, a slot that is being rebuilt leaves the other slot fireable. The session table checks both slots itself for a fire that is prepared on both records, and it takes a slot whose record it has given to a frame as not built until the keystream buffer reports the record two ahead in it (``ks_built`` of the readiness interface), because the slot bits describe the given record until its rewrite starts.
+The ``paired`` rule turns a newly armed template fireable on both records in the same cycle. Once paired, a slot that is being rebuilt leaves the other slot fireable. The session table checks both slots itself for a fire that is prepared on both records, and it takes a slot whose record it has given to a frame as not built until the keystream buffer reports the record two ahead in it (``ks_built`` of the readiness interface), because the slot bits describe the given record until its rewrite starts. The report is matched on record bits 1 to 4. A host message gives its record without waiting for the slot's rebuild, so the report of an older rebuild of the slot can come after a later give, and it must not end the mark.
 
 Bounds
 ======

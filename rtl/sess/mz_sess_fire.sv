@@ -82,6 +82,8 @@ module mz_sess_fire
   } pool_entry_t;
 
   localparam int unsigned TmplIdxW = (CfgTemplates > 1) ? $clog2(CfgTemplates) : 1;
+  // Record bits 1 to WantW of the record that clears a stale mark
+  localparam int unsigned WantW = 4;
 
   pool_entry_t entry[FirePoolDepth];
   pool_entry_t hit_entry;
@@ -123,7 +125,7 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] same_q;
 
   logic [CfgSessions-1:0][1:0] slot_stale;
-  logic [CfgSessions-1:0][1:0] stale_phase;
+  logic [CfgSessions-1:0][1:0][WantW-1:0] stale_want;
   logic [CfgSessions-1:0][1:0] stale_now;
   logic [CfgSessions-1:0] go_single;
   logic [FirePoolDepth-1:0] built_one;
@@ -222,6 +224,11 @@ module mz_sess_fire
   // reports the record two ahead in it. Until then the slot bits of the GHASH
   // unit may still describe the given record. A session that is not active
   // drops its marks, because its next install builds both records anew.
+  // Host messages give records without waiting for their rebuilds, so the
+  // report of an older rebuild or extension of the slot can arrive after a
+  // later give. It is told apart by record bits 1 to WantW, which an older
+  // report could only match 16 gives of that slot later, far more than fit in
+  // the time from a rebuild's take to its last block.
   always_comb begin
     for (int s = 0; s < CfgSessions; s++) begin
       for (int p = 0; p < 2; p++) begin
@@ -242,7 +249,7 @@ module mz_sess_fire
           end else if (rec_give && (rec_give_sid == sid_t'(s)) && (rec_give_rec[0] == 1'(p))) begin
             slot_stale[s][p] <= 1'b1;
           end else if (ks_built && (ks_built_sid == sid_t'(s)) && (ks_built_slot == 1'(p)) &&
-                       (ks_built_rec[1] == stale_phase[s][p])) begin
+                       (ks_built_rec[WantW:1] == stale_want[s][p])) begin
             slot_stale[s][p] <= 1'b0;
           end
         end
@@ -252,7 +259,7 @@ module mz_sess_fire
 
   always_ff @(posedge clk) begin
     if (rec_give) begin
-      stale_phase[rec_give_sid][rec_give_rec[0]] <= !rec_give_rec[1];
+      stale_want[rec_give_sid][rec_give_rec[0]] <= rec_give_rec[WantW:1] + 1'b1;
     end
   end
 
@@ -298,9 +305,11 @@ module mz_sess_fire
   // fire a follower, which needs both slots
   assign go_single = fire_go & ~pipe_busy & ~lead_valid & ~pend;
 
-  // Only the slot parity and the phase of the two-ahead record are needed
+  // Only the slot parity and the low bits of the two-ahead record are needed
   logic unused_rec;
-  assign unused_rec = ^{rec_give_rec[RecW-1:2], ks_built_rec[RecW-1:2], ks_built_rec[0]};
+  assign unused_rec = ^{
+    rec_give_rec[RecW-1:WantW+1], ks_built_rec[RecW-1:WantW+1], ks_built_rec[0]
+  };
 
   // Find the entries to refuse a cycle ahead. Readiness needs no doom flag in time,
   // because the session state and messages it covers also stop fire_go. Only a message
