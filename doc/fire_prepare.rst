@@ -80,7 +80,9 @@ The frame builder forms the TCP checksum one cycle after it has the sum, and the
 The job and the stamp check
 ===========================
 
-When the scheduler allocates a fire's frame, ``mz_sess_prep`` compares the request of an ID given earlier with the variant of the job it covers: the record and the counter offsets, both settled by the counter commits of the session in the same way. The job's values are final at that point, because the frame builder only picks between the variants. On a mismatch the request is replaced, and sent again if it was already taken, so the job waits for the next round of that ID. A slot cannot change under a waiting fire: its rebuild waits for the frame that reads its record, TMPL_LOAD is refused while a fire is reserved, and a reinstall refuses the fire.
+When the scheduler allocates a fire's frame, ``mz_sess_prep`` compares the request of an ID given earlier with the variant of the job it covers: the record and the counter offsets, both settled by the counter commits of the session in the same way. The job's values are final at that point, because the frame builder only picks between the variants. On a mismatch the request is replaced, and sent again if it was already taken, so the job waits for the next round of that ID.
+
+The stamp check does not look at the precompute slots. They are judged when the scheduler takes the fire, for the record of each variant that the job can carry, and a fire is taken only when those slots are built and not marked stale. A slot that passed cannot stop holding its record before the correction of the variant reads it. A slot is rebuilt only after its record has been given to a frame, and no frame but the fire's own gives the record of a variant that is used: the frame ahead of a follower gives its record only when it commits, which discards the follower's variant on that record. TMPL_LOAD is refused and a disarm leaves the slot bits set while a fire of the template is reserved, and a reinstall refuses the fire. A TLS fire frame therefore never starts with a tag that the GHASH unit marks stale, which the checker of the frame builder's prepare IDs asserts (``a_tag_fresh``).
 
 The job carries the ID and round of each variant. ``mz_txb`` takes the job only when it has seen that round of the variant it picks, requests the payload from ``mz_tmpl`` by ID, and starts beat 0 no earlier than ``BeatLead`` cycles after the request. It copies the tag and sum into its frame slot when it takes the job, or as they arrive.
 
