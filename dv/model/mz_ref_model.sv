@@ -160,6 +160,16 @@ class mz_fire_recipe;
   longint unsigned         rec_seq;
 endclass
 
+// Descriptor of an acknowledged segment: when the model counted the segment committed, when
+// the ACK came, and the tick from which the free is seen at the latest, before the delay
+// that other sessions' frees add
+class mz_freed_descriptor;
+  logic   [31:0] segment_end;
+  longint        committed;
+  longint        acked;
+  longint        seen_base;
+endclass
+
 class mz_model_session;
   bit                      installed;
   bit                      handed_back;
@@ -289,6 +299,11 @@ class mz_ref_model;
   mz_value_history cwnd_history[Sessions];
   // Cycle in which each segment, by its end, was wholly acknowledged
   longint acked_at[Sessions][logic [31:0]];
+  // Cycle from which the model counts each unacknowledged segment, by its end, as committed:
+  // a fire's event, or the end of a host segment on the wire. The engine commits it no later.
+  longint committed_at[Sessions][logic [31:0]];
+  // Segments acknowledged lately, oldest first, for the descriptor checks of open fires
+  mz_freed_descriptor freed[Sessions][$];
   // Acknowledgment numbers that arrived before the model predicted the data they cover
   logic [31:0] early_ack[Sessions];
   bit early_ack_valid[Sessions];
@@ -362,10 +377,18 @@ class mz_ref_model;
   string outcome_faults[$];
 
   // The ring space an ACK releases is seen by every tick whose last beat comes 8 or more
-  // cycles after the ACK's last beat, and the window it gives with it (the guide, Where
-  // requests meet). The guide bounds the cwnd and descriptor updates of an ACK nowhere, so
-  // for those checks every state the model still holds counts.
+  // cycles after the ACK's last beat, with the window and the first descriptor it frees, and
+  // each further descriptor 5 cycles after the one before it, one cycle later for each
+  // descriptor a lower-numbered session frees meanwhile (the guide, Where requests meet).
+  // The guide bounds the cwnd update of an ACK nowhere, so every cwnd the model still holds
+  // counts.
   localparam int AckSeenCycles = 8;
+  localparam int DescSeenStep = 5;
+  // Lower-numbered sessions' frees counted against a free are those whose ACK came up to this
+  // many cycles before its own, a whole cumulative ACK of descriptors and some margin
+  localparam int DescSeenBack = AckSeenCycles + DescSeenStep * mz_pkg::CfgDescPerSession + 64;
+  // Acknowledged segments kept per session for the descriptor checks
+  localparam int FreedKept = 1024;
   // A kill whose write response comes 3 cycles before a beat ends the frame by that beat
   localparam int KillSeenCycles = 3;
   // CTRL.enable = 0 holds ticks and frames from the third cycle after its write response, as a kill
@@ -766,6 +789,8 @@ class mz_ref_model;
     cwnd_history[sid] = new();
     cwnd_history[sid].set(32'(session.cwnd));
     acked_at[sid].delete();
+    committed_at[sid].delete();
+    freed[sid].delete();
     session.ssthresh = longint'(1) << 40;
     session.acked_bytes = 0;
     session.dup_acks = 0;
@@ -1606,6 +1631,8 @@ class mz_ref_model;
   function void frame_left(mz_expect_frame frame, int payload_bytes);
     if (frame.message == null) return;
     frame.message.sent += payload_bytes;
+    if (committed_at[frame.sid].exists(frame.seq + 32'(payload_bytes)))
+      committed_at[frame.sid][frame.seq+32'(payload_bytes)] = mz_now();
     while (sending[frame.sid].size() > 0 &&
            sending[frame.sid][0].sent >= sending[frame.sid][0].wire_len)
     void'(sending[frame.sid].pop_front());
@@ -1787,6 +1814,7 @@ class mz_ref_model;
     session.snd_nxt += len;
     session.ip_id++;
     session.segment_ends.push_back(session.snd_nxt);
+    committed_at[sid][session.snd_nxt] = mz_now();
     if (early_ack_valid[sid] && $signed(session.snd_nxt - early_ack[sid]) >= 0) begin
       early_ack_valid[sid] = 1'b0;
       if ($signed(early_ack[sid] - session.snd_una) > 0) acknowledge(sid, early_ack[sid]);
@@ -1838,9 +1866,28 @@ class mz_ref_model;
     return sessions[sid].snd_nxt;
   endfunction
 
+  // Record a descriptor that an ACK frees, with the tick from which it is seen at the latest
+  // before lower-numbered sessions' frees are added. Frees of one session go one every
+  // DescSeenStep cycles, also across ACKs handled together.
+  function void free_descriptor(int sid, logic [31:0] segment_end, int index);
+    mz_freed_descriptor entry = new();
+    longint seen = mz_now() + AckSeenCycles + DescSeenStep * index;
+    if (freed[sid].size() > 0 && freed[sid][$].seen_base + DescSeenStep > seen)
+      seen = freed[sid][$].seen_base + DescSeenStep;
+    entry.segment_end = segment_end;
+    entry.committed = committed_at[sid].exists(segment_end) ? committed_at[sid][segment_end] :
+        mz_now();
+    entry.acked = mz_now();
+    entry.seen_base = seen;
+    committed_at[sid].delete(segment_end);
+    freed[sid].push_back(entry);
+    if (freed[sid].size() > FreedKept) void'(freed[sid].pop_front());
+  endfunction
+
   function void acknowledge(int sid, logic [31:0] ack);
     mz_model_session session = sessions[sid];
     longint acked = longint'(ack - session.snd_una);
+    int index = 0;
 
     // NewReno window by byte counting
     session.dup_acks = 0;
@@ -1868,6 +1915,7 @@ class mz_ref_model;
         session.segment_ends[0] - session.snd_una
     ) <= 0) begin
       acked_at[sid][session.segment_ends[0]] = mz_now();
+      free_descriptor(sid, session.segment_ends[0], index++);
       void'(session.segment_ends.pop_front());
     end
 
@@ -2237,6 +2285,63 @@ class mz_ref_model;
     return in_use > int'(mz_pkg::CfgDescPerSession) - 3;
   endfunction
 
+  // Latest tick that surely sees a freed descriptor: its own bound, one cycle later for each
+  // descriptor that a lower-numbered session frees up to then
+  function longint desc_seen(int sid, mz_freed_descriptor entry);
+    longint seen = entry.seen_base;
+    for (int round = 0; round < 256; round++) begin
+      longint later = entry.seen_base;
+      for (int lower = 0; lower < sid; lower++) begin
+        for (int i = freed[lower].size() - 1; i >= 0; i--) begin
+          if (freed[lower][i].acked < entry.acked - DescSeenBack) break;
+          if (freed[lower][i].acked <= seen) later++;
+        end
+      end
+      if (later == seen) break;
+      seen = later;
+    end
+    return seen;
+  endfunction
+
+  // Fewest descriptors in use at some cycle from a tick up to a fire's check. Only segments
+  // that surely committed by then count, because frames issued and not committed, those
+  // ahead of the fire included, use the three kept descriptors. An acknowledged segment can
+  // be free from its ACK on.
+  function int desc_in_use_low(int sid, longint tick_cycle, longint last);
+    mz_model_session session = sessions[sid];
+    longint points[$];
+    int lowest = -1;
+    points.push_back(tick_cycle);
+    for (int i = 0; i < freed[sid].size(); i++)
+    if (freed[sid][i].acked > tick_cycle && freed[sid][i].acked <= last)
+      points.push_back(freed[sid][i].acked);
+    foreach (points[p]) begin
+      int in_use = 0;
+      foreach (session.segment_ends[i]) begin
+        logic [31:0] segment_end = session.segment_ends[i];
+        if (!committed_at[sid].exists(segment_end) || committed_at[sid][segment_end] <= points[p])
+          in_use++;
+      end
+      for (int i = 0; i < freed[sid].size(); i++)
+      if (freed[sid][i].committed <= points[p] && freed[sid][i].acked > points[p]) in_use++;
+      if (lowest < 0 || in_use < lowest) lowest = in_use;
+    end
+    return lowest;
+  endfunction
+
+  // Most descriptors in use that a fire's check can see: every segment that the model has
+  // committed by the decision and not seen acknowledged, and every acknowledged one whose free
+  // the tick does not surely see. Other sessions' frees delay a free by far less than one
+  // for each descriptor of the build, where the search stops.
+  function int desc_in_use_high(int sid, longint tick_cycle);
+    int in_use = sessions[sid].segment_ends.size();
+    for (int i = freed[sid].size() - 1; i >= 0; i--) begin
+      if (freed[sid][i].seen_base + Sessions * mz_pkg::CfgDescPerSession < tick_cycle) break;
+      if (desc_seen(sid, freed[sid][i]) > tick_cycle) in_use++;
+    end
+    return in_use;
+  endfunction
+
   // Outcomes of the head checks for any state the session held between two cycles, and
   // later states up to a last one
   function int head_outcomes(int sid, int tmpl, longint tick_cycle, longint last);
@@ -2257,7 +2362,7 @@ class mz_ref_model;
     longint flight_high = -1;
     longint limit_low = -1;
     longint limit_high = -1;
-    int in_use_high = session.segment_ends.size();
+    bit desc_pass;
     int outcomes = 0;
 
     // Window edges and ring tails from the ACK bound on
@@ -2293,20 +2398,15 @@ class mz_ref_model;
     end
     cwnd_pass = flight_low <= limit_high;
     cwnd_fail = flight_high > limit_low;
-    if (una_history[sid].cycles.size() > 0) begin
-      longint oldest = una_history[sid].cycles[0];
-      longint acked[logic [31:0]] = acked_at[sid];
-      foreach (acked[segment_end]) if (acked[segment_end] > oldest) in_use_high++;
-    end
+    desc_pass = !desc_short(desc_in_use_low(sid, tick_cycle, last));
 
     // Any check that can fail may give the reason, because a message that the wire shows
     // only later can change which check comes first
     if (window_fail) outcomes |= outcome_bit(mz_pkg::RSN_PEER_WINDOW);
     if (cwnd_fail) outcomes |= outcome_bit(mz_pkg::RSN_CWND);
     if (ring_fail) outcomes |= outcome_bit(mz_pkg::RSN_RING);
-    if (desc_short(in_use_high)) outcomes |= outcome_bit(mz_pkg::RSN_DESC);
-    if (window_pass && cwnd_pass && ring_pass && !desc_short(session.segment_ends.size()))
-      outcomes |= 1;
+    if (desc_short(desc_in_use_high(sid, tick_cycle))) outcomes |= outcome_bit(mz_pkg::RSN_DESC);
+    if (window_pass && cwnd_pass && ring_pass && desc_pass) outcomes |= 1;
     return outcomes;
   endfunction
 
