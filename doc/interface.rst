@@ -153,7 +153,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x100    STAT_*                RO      0           Statistics, one 32-bit wrapping counter per word
    =======  ====================  ======  ==========  =========================================================================================
 
-``CTRL.enable`` must be 1 for the engine to take ticks, start frames or dispatch commands. While it is 0, ticks are held, no new frame starts (a frame in flight finishes) and commands wait in the queue. ``CTRL.kill_all`` and the kill mask stop fires, as described under `Refusals`_. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. ``IRQ_STATUS[0]`` is set while the event stream has an event waiting.
+``CTRL.enable`` must be 1 for the engine to take ticks, start frames or dispatch commands. While it is 0, ticks are held, no new frame starts (a frame in flight finishes) and commands wait in the queue. A write of 0 takes effect in the second cycle after its write response. A tick whose beat 0 is offered in that cycle or later is held, and a frame whose first beat would be offered then or later does not start. A command whose last word is accepted 7 or more cycles before the write response is still carried out, and later ones wait. A write of 1 takes effect in the same way, so held ticks are taken and held frames start from the second cycle after its write response. ``CTRL.kill_all`` and the kill mask stop fires, as described under `Refusals`_. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. ``IRQ_STATUS[0]`` is set while the event stream has an event waiting.
 
 .. table:: Statistics counters
 
@@ -192,7 +192,7 @@ The AXI4 slave port is the command window. It accepts INCR and FIXED bursts of 1
    0x10000-0x1ffff  Host transmit buffer R/W  Payload for HOST_SEND, RAW_SEND and TMPL_LOAD, byte strobes honoured
    ===============  ========================  ====================================================================  ===========================================================================
 
-A read of the command queue region, or an access beyond the host buffer of the build, completes with SLVERR and changes nothing. A write to a full command queue is held (``wready`` low), never dropped. The command queue holds 64 words, and the decoder holds the next command outside it, also while ``CTRL.enable`` is 0, so up to one more command is taken before ``wready`` falls. Write beats to the command queue with all strobes set; the strobes are not looked at there.
+A read of the command queue region, or an access beyond the host buffer of the build, completes with SLVERR and changes nothing. A write to a full command queue is held (``wready`` low), never dropped. The command queue holds 64 words. The decoder takes the oldest command out of it whole, also while ``CTRL.enable`` is 0, and two more words wait ahead of the queue. After 64 words are written to an empty queue, ``CMDQ_SPACE`` therefore reads *w* + 2, where *w* is the length in words of the oldest command, and two more write beats are taken before ``wready`` falls. Up to *w* + 4 words beyond the 64 are taken in all, 5 when the oldest command is one word and 12 when it is SESS_INSTALL. Write beats to the command queue with all strobes set; the strobes are not looked at there.
 
 Commands
 --------
@@ -723,7 +723,7 @@ Retransmission
 
 Every committed payload, ciphertext and tag included, is written to its session's ring in DDR at ``ring_base + (seq mod ring size)``. Writes are split at the ring end and at 4 KiB boundaries. A byte is never overwritten before its whole segment is acknowledged, because a segment is only sent when the ring has room for it behind ``ring_tail`` (the RING check). Host messages wait for the same room. The ring space that an ACK releases is seen by every tick whose last beat comes 8 or more cycles after the ACK frame's last beat, whatever number of segments the ACK frees. While any resend read of a session is outstanding, from the request until the last line of the read has arrived from DDR, the RING check keeps counting from the first byte of the segment being read, even if that segment is acknowledged in the meantime. A resend reads the segment back only after every write of it has been acknowledged by DDR. Reads are whole 16-byte lines, so the first and last line of a resend may also cover bytes of a neighbouring segment whose write is still in flight. Those bytes are never used.
 
-The engine keeps a descriptor for every unacknowledged segment, 32 per session. Three of them are kept for frames issued and not yet committed, so a fire or host segment passes the descriptor check only while its session has at most 29 descriptors in use (the descriptors per session less three in a smaller build). A session that sends one frame at a time therefore has at most 30 segments unacknowledged. An ACK frees the descriptors of the segments it covers at most one a cycle. A resend sends the segment byte for byte as first sent, with ACK as its only flag and a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
+The engine keeps a descriptor for every unacknowledged segment, 32 per session. Three of them are kept for frames issued and not yet committed, so a fire or host segment passes the descriptor check only while its session has at most 29 descriptors in use (the descriptors per session less three in a smaller build). A session that sends one frame at a time therefore has at most 30 segments unacknowledged. An ACK frees the descriptors of the segments it covers one every 5 cycles, and at most one descriptor is freed a cycle over all sessions. A resend sends the segment byte for byte as first sent, with ACK as its only flag and a fresh acknowledgment number, window, timestamps, IP identification and checksum. A segment that the peer has acknowledged in part is resent whole, from its first byte. A resend changes no sequence state.
 
 A resend is triggered by the third duplicate ACK (fast retransmit of the segment at snd_una), by a partial ACK in recovery, or by the retransmission timeout. After a timeout the engine goes back N from snd_una. The timeout resends the segment that holds snd_una, and every later ACK that moves snd_una but stays below the recovery point (snd_nxt at the timeout) starts the resend of the next segment not wholly acknowledged, as cwnd allows. Each such resend follows its ACK's last beat by at most the 220 cycles of a fast retransmit. The first beat of a fast retransmit follows the third duplicate ACK's last beat by at most 220 cycles, with DDR read latency of 100 to 160 cycles. A segment read in more than one burst starts at its first burst when that burst has at least 21 beats, and otherwise at the first beat of its last burst. If DDR data then runs dry inside the frame, the frame is aborted and sent again from a full buffer. A resend whose segment is acknowledged before its read is issued is dropped. A resend of a session that stops before the resend is sent is dropped, and its read buffer is freed once its read has arrived from DDR, so it never delays a resend of another session.
 
@@ -797,7 +797,7 @@ Where requests meet
    Two ticks on triggers with fires left                   Each fire is reserved by the first tick that hits it; no trigger fires more than its count.
    A tick and a drain move or an ARM displacement          The moved trigger is seen in exactly one place, with every earlier reservation applied.
    Fire and host send on one session                       Message-boundary ordering, under `Host sends and raw frames`_.
-   ACK and a fire's window check                           The check uses the window state of four cycles earlier, so an ACK that reaches the session table in those cycles is not seen. The window an ACK gives is seen, with the ring space it releases (`Retransmission`_), by every tick whose last beat comes 8 or more cycles after the ACK frame's last beat.
+   ACK and a fire's window check                           The check uses the window state of four cycles earlier, so an ACK that reaches the session table in those cycles is not seen. The window an ACK gives is seen, with the ring space and the first segment descriptor it releases (`Retransmission`_), by every tick whose last beat comes 8 or more cycles after the ACK frame's last beat. Each further descriptor that a cumulative ACK frees is seen 5 cycles after the one before it, and one cycle later for each descriptor that a lower-numbered session frees in the meantime.
    Handback and a fire in flight                           A frame on the wire finishes; fires not yet started are refused with SESSION.
    TMPL_LOAD and an armed trigger or a reserved fire       TMPL_LOAD completes with TMPL_IN_USE.
    CTR_SET and a frame in flight that uses the counter     The counter takes the set value, then advances for each such frame that commits.
