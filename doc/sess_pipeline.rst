@@ -187,7 +187,9 @@ The credits and the hit buffer are not built. What is built instead is a skid re
 Fire pool
 =========
 
-The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire ages only in the pool, as today, so the wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
+The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire held behind its own message is taken when the frame builder has the message's last segment and reports the port free in at most ``HeldLead`` = 9 cycles (``port_free_in``). Its place is kept until that segment has left, so that it still counts as held for QUEUE_FULL, and a hit of such a session always enters the pool. A fire ages only in the pool, as today, so the wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
+
+A held fire taken in this way is checked as if the segment on the wire had committed. The segment's bytes, sequence space, IP ID and record are issued numbers by then, so the window, congestion and ring checks and the fire's own numbers count them, as the commit variant of a follower counts the frame ahead. The segment's descriptor is pushed only when the segment commits at its end. The build therefore marks a ``spec = header`` fire that it samples while ``msg_held`` of its session is set (``desc_late``) and lets it pass DESC in stage C. The commit block holds the verdict of such a frame until ``msg_held`` falls, which is one cycle after ``desc_avail`` has taken in the segment's push, and then fails both variants with DESC unless the session has a free descriptor. The verdict still reaches the frame builder before the fire's checksum beat. A fire with ``spec = none`` gets no verdict, so the pool keeps it unready while its session is held, and it is taken only after the segment has ended. A last segment can be lost only by a stop of its session before its first beat, and the fire behind it is then dropped and reported with SESSION.
 
 An entry is ready only as the oldest entry of its session in the pool. The pool registers, with each entry as it is written, which older entries belong to the same session, so the test reads registers only. Fires of one session therefore leave in arming order, even when an older entry waits for its template's slot and a younger one's slot is current.
 
@@ -209,7 +211,9 @@ The scheduler picks from four registered per-session vectors and from the fire p
    Vector       Set for a session that
    ===========  =======================================================================================
    fire         is active, has no started message, no hazard, is not crowded or pending, and has
-                fewer than ``MaxAhead`` fires ahead (``fire_go``)
+                fewer than ``MaxAhead`` fires ahead (``fire_go``). While its message's last segment
+                has not ended, also the output register is empty and ``port_free_in`` is at most
+                ``HeldLead``
    resend       is live, has no hazard, is not crowded or pending
    control      has an ACK or probe pending and is live, with no hazard, not crowded or pending
    host         has no hazard, is not crowded or pending, and is not a TLS session with an open frame

@@ -513,6 +513,7 @@ module mz_sess
       .c_ref_ready(c_ref_ready),
       .pipe_busy(pipe_busy),
       .msg_held(msg_held),
+      .port_free_in(job.port_free_in),
       .fire_staged(fire_staged),
       .out_valid(out_valid),
       .out_job(out_job),
@@ -541,6 +542,8 @@ module mz_sess
       .chk_reason_alt(chk_reason_alt),
       .frame_done(frame_q),
       .stopped(stopped),
+      .msg_held(msg_held),
+      .desc_avail(ring_stat.desc_avail),
       .go_valid(job.go_valid),
       .go_id(job.go_id),
       .go_ok(job.go_ok),
@@ -745,9 +748,9 @@ module mz_sess
   assign gh_rdy.slot = 1'b0;
   assign unused_rdy  = gh_rdy.ready;
 
-  // The port counts are for the prepare requests, which do not wait on them yet
+  // The abort count is for the prepare requests, which do not wait on it yet
   logic unused_port_counts;
-  assign unused_port_counts = ^{job.port_free_in, job.abort_free_in};
+  assign unused_port_counts = ^job.abort_free_in;
 
   mz_sess_give u_give (
       .clk(clk),

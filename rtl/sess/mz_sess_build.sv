@@ -23,6 +23,7 @@ module mz_sess_build
     input seq_t cwnd_edge[CfgSessions],
     input seq_t ring_edge[CfgSessions],
     input logic [CfgSessions-1:0] desc_avail,
+    input logic [CfgSessions-1:0] msg_held,
     input logic [CfgSessions-1:0] lead_valid,
     input flight_idx_t lead_idx[CfgSessions],
     input flight_t flight[FlightDepth],
@@ -58,6 +59,7 @@ module mz_sess_build
   seq_t take_cwnd_edge;
   seq_t take_ring_edge;
   logic take_desc;
+  logic take_held;
   logic take_lead_valid;
   flight_idx_t take_lead_idx;
   lead_t take_lead;
@@ -77,6 +79,7 @@ module mz_sess_build
     take_cwnd_edge <= cwnd_edge[a_req.sid];
     take_ring_edge <= ring_edge[a_req.sid];
     take_desc <= desc_avail[a_req.sid];
+    take_held <= msg_held[a_req.sid];
     take_lead_valid <= lead_valid[a_req.sid];
     take_lead_idx <= lead_idx[a_req.sid];
     take_lead <= '{
@@ -153,6 +156,9 @@ module mz_sess_build
     b_job.early = a_req.early;
     b_job.early_pair = a_req.early_pair;
     b_job.early_id = a_req.early_id;
+    // The descriptor of the segment on the wire is pushed only at its commit, so the
+    // check of a header fire behind it waits for that commit in the verdict
+    b_job.desc_late = take_held && a_req.kind == JOB_FIRE && a_req.spec == SPEC_HEADER;
     b_job.tcp_flags = 8'(1 << TcpAck);
     b_job.seq = take_nxt;
     case (a_req.kind)
@@ -215,7 +221,7 @@ module mz_sess_build
     b_chk.wnd_edge = take_wnd_edge;
     b_chk.cwnd_edge = take_cwnd_edge;
     b_chk.ring_edge = take_ring_edge;
-    b_chk.desc = take_desc;
+    b_chk.desc = take_desc || b_job.desc_late;
   end
 
 endmodule

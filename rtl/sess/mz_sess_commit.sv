@@ -30,6 +30,9 @@ module mz_sess_commit
 
     mz_frame_done_if.dst frame_done,
     input logic [CfgSessions-1:0] stopped,
+    // Sessions whose message's last segment has not ended, and free descriptors
+    input logic [CfgSessions-1:0] msg_held,
+    input logic [CfgSessions-1:0] desc_avail,
 
     // Verdict for the frame builder
     output logic go_valid,
@@ -85,6 +88,10 @@ module mz_sess_commit
 
   logic verdict_any;
   flight_idx_t verdict_pick;
+  logic [FlightDepth-1:0] desc_now;
+  logic desc_fail;
+  logic tail_q;
+  sid_t tail_q_sid;
 
   flight_t done_entry;
   flight_idx_t done_idx;
@@ -249,12 +256,32 @@ module mz_sess_commit
   assign back_pay_len = drop_back ? ((done_entry.kind == JOB_HOST_SEG) ? done_entry.pay_len : '0) :
       ((aborted.kind == JOB_FIRE) ? aborted.pay_len : '0);
 
+  // Register the end of a message's last segment. The descriptor of a committed one
+  // reaches desc_avail two cycles after its end, the cycle in which the fires built
+  // behind it may take their verdicts.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tail_q <= 1'b0;
+    end else begin
+      tail_q <= frame_done.valid && used[done_idx] && done_entry.kind == JOB_HOST_SEG &&
+          done_entry.msg_last;
+    end
+    tail_q_sid <= done_entry.sid;
+  end
+
+  always_comb begin
+    for (int i = 0; i < FlightDepth; i++) begin
+      desc_now[i] = desc_avail[flight[i].sid];
+    end
+  end
+
   // Next verdict that can be given
   always_comb begin
     verdict_any  = 1'b0;
     verdict_pick = '0;
     for (int i = FlightDepth - 1; i >= 0; i--) begin
-      if (used[i] && flight[i].verdict_due && flight[i].checked && !flight[i].has_lead) begin
+      if (used[i] && flight[i].verdict_due && flight[i].checked && !flight[i].has_lead &&
+          !flight[i].desc_late) begin
         verdict_any  = 1'b1;
         verdict_pick = flight_idx_t'(i);
       end
@@ -294,6 +321,10 @@ module mz_sess_commit
     new_entry.msg_total = alloc_job.msg_total;
     new_entry.tcp_flags = alloc_job.tcp_flags;
     new_entry.tsval = alloc_job.tsval;
+    // A fire built behind a segment that has ended since waits no longer
+    new_entry.desc_late = alloc_job.desc_late && msg_held[alloc_job.sid] &&
+        !(tail_q && tail_q_sid == alloc_job.sid);
+    new_entry.desc_check = alloc_job.desc_late;
     if (res_valid && res_abort && alloc_job.has_lead && alloc_job.lead == res_idx) begin
       new_entry.has_lead = 1'b0;
       new_entry.alt_used = 1'b1;
@@ -326,6 +357,16 @@ module mz_sess_commit
       if (verdict_any) begin
         flight[verdict_pick].verdict_due <= 1'b0;
       end
+      for (int i = 0; i < FlightDepth; i++) begin
+        if (tail_q && flight[i].sid == tail_q_sid) begin
+          flight[i].desc_late <= 1'b0;
+        end
+      end
+      // Fail both variants on DESC, which is the reason of a variant that passed the rest
+      if (verdict_any && desc_fail) begin
+        flight[verdict_pick].ok <= 1'b0;
+        flight[verdict_pick].ok_alt <= 1'b0;
+      end
       if (frame_done.valid) begin
         used[done_idx] <= 1'b0;
       end
@@ -336,6 +377,8 @@ module mz_sess_commit
     end
   end
 
+  assign desc_fail = flight[verdict_pick].desc_check && !desc_now[verdict_pick];
+
   // Verdict pulse
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -344,7 +387,8 @@ module mz_sess_commit
       go_valid <= verdict_any;
     end
     go_id <= job_id_t'(verdict_pick);
-    go_ok <= flight[verdict_pick].alt_used ? flight[verdict_pick].ok_alt : flight[verdict_pick].ok;
+    go_ok <= (flight[verdict_pick].alt_used ? flight[verdict_pick].ok_alt :
+              flight[verdict_pick].ok) && !desc_fail;
     go_reason <= flight[verdict_pick].alt_used ? flight[verdict_pick].reason_alt :
         flight[verdict_pick].reason;
   end

@@ -93,6 +93,10 @@ module mz_sess_fire
   logic [15:0] limit;
   logic [FirePoolDepth-1:0] late;
   logic [FirePoolDepth-1:0] valid;
+  // Places of held fires that the scheduler took while their message's last segment
+  // was on the wire, kept until it has left
+  logic [FirePoolDepth-1:0] gone;
+  logic [FirePoolDepth-1:0] waiting;
   logic [AgeW-1:0] age[FirePoolDepth];
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] older;
   logic [FirePoolDepth-1:0][FirePoolDepth-1:0] same_session;
@@ -119,6 +123,7 @@ module mz_sess_fire
   logic [FirePoolW-1:0] doom_pick;
   logic free_any;
   logic [FirePoolW-1:0] free_pick;
+  logic [FirePoolDepth-1:0] gone_free;
   logic [FirePoolW:0] same_sid;
   logic [FirePoolDepth-1:0] same_q;
 
@@ -287,10 +292,16 @@ module mz_sess_fire
     end
   end
 
+  // Keep a fire with spec = none behind its message until the last segment has ended,
+  // because it must pass DESC before its start and that segment's descriptor is pushed
+  // only at its commit
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      built_one[i]  <= one_now[i] && !(hit_write && free_pick == FirePoolW'(i));
-      built_pair[i] <= pair_now[i] && !(hit_write && free_pick == FirePoolW'(i));
+      logic keep;
+      keep = (hit_write && free_pick == FirePoolW'(i)) ||
+          (entry_held[i] && entry[i].spec != SPEC_HEADER);
+      built_one[i]  <= one_now[i] && !keep;
+      built_pair[i] <= pair_now[i] && !keep;
     end
   end
 
@@ -310,7 +321,7 @@ module mz_sess_fire
     for (int i = 0; i < FirePoolDepth; i++) begin
       blocked[i] = msg_started[entry[i].sid] && msg_window[entry[i].sid];
       doom_session[i] = state[entry[i].sid] != SESS_ACTIVE || gen[entry[i].sid] != entry[i].gen;
-      doomed_now[i] = doom_session[i] || late[i] || blocked[i];
+      doomed_now[i] = !gone[i] && (doom_session[i] || late[i] || blocked[i]);
     end
   end
 
@@ -326,15 +337,17 @@ module mz_sess_fire
   always_comb begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       entry_held[i] = (entry_session[i] & msg_held) != '0;
+      gone_free[i]  = gone[i] && !entry_held[i];
     end
   end
+
+  assign waiting = valid & ~gone;
 
   // Register the entries that hold back the later hits of their tick: valid in the
   // next cycle, not held behind a message and not about to be refused. The order
   // across sessions then reads flops only. The held, late and doom bits are a cycle
   // old. A stale late or doom bit holds a later hit one cycle longer, and a stale
-  // held bit lets it pass in the one cycle in which the entry's own fire_go is still
-  // low after its message.
+  // held bit lets it pass in the cycle after the entry's message has left.
   always_ff @(posedge clk) begin
     if (rst) begin
       blocking <= '0;
@@ -343,7 +356,7 @@ module mz_sess_fire
         if (hit_push && (free_pick == FirePoolW'(i))) begin
           blocking[i] <= !hit_held;
         end else begin
-          blocking[i] <= valid[i] && !entry_held[i] && !late[i] && !doomed_q[i] &&
+          blocking[i] <= waiting[i] && !entry_held[i] && !late[i] && !doomed_q[i] &&
               !(pool_pop && pool_pick == FirePoolW'(i)) && !(doom_pop && doom_pick == FirePoolW'(i));
         end
       end
@@ -360,13 +373,13 @@ module mz_sess_fire
       behind[i] = 1'b0;
       barred[i] = 1'b0;
       for (int j = 0; j < FirePoolDepth; j++) begin
-        behind[i] = behind[i] || (valid[j] && older[j][i] && same_session[j][i]);
+        behind[i] = behind[i] || (waiting[j] && older[j][i] && same_session[j][i]);
         barred[i] = barred[i] || (blocking[j] && mate[j][i]);
       end
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
-      doomed[i] = valid[i] && doomed_q[i];
-      ready[i] = valid[i] && !late[i] && !doomed_q[i] && !behind[i] && !barred[i] &&
+      doomed[i] = waiting[i] && doomed_q[i];
+      ready[i] = waiting[i] && !late[i] && !doomed_q[i] && !behind[i] && !barred[i] &&
           ((built_one[i] && ((entry_session[i] & go_single) != '0)) ||
            (built_pair[i] && ((entry_session[i] & fire_go) != '0)));
     end
@@ -439,8 +452,9 @@ module mz_sess_fire
       (hit_pair && ((hit_session & fire_go) != '0));
   // A hit goes straight to the scheduler only when no earlier hit of its tick waits
   assign hit_barred = !hit_entry.tick_first && ((tick_open & blocking) != '0);
-  assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !pool_any &&
-      !hit_barred && hit_go && (same_sid == '0);
+  // A hit held behind its own message goes through the pool, which counts its place
+  assign hit_direct = hit_accept && !hit_refuse && !hit_stale && !hit_window && !hit_held &&
+      !pool_any && !hit_barred && hit_go && (same_sid == '0);
   // Only a fire held behind a started message is refused for room, so that at
   // least two places stay open for fires that can go
   assign hit_held = (hit_session & msg_held) != '0;
@@ -504,7 +518,7 @@ module mz_sess_fire
 
   // A fire can be offered only from the pool or the registered hit, so the
   // preparation of an entering hit reads these registers to leave room for it
-  assign prep_fire_may = (valid != '0) || (hit_valid && !hit_refuse);
+  assign prep_fire_may = (waiting != '0) || (hit_valid && !hit_refuse);
 
   assign offer_single = pool_any ? (built_one[pool_pick] &&
                                     ((entry_session[pool_pick] & go_single) != '0)) :
@@ -562,7 +576,7 @@ module mz_sess_fire
       fire_sessions = fire_sessions | (CfgSessions'(1) << skid_entry.sid);
     end
     for (int i = 0; i < FirePoolDepth; i++) begin
-      if (valid[i]) begin
+      if (waiting[i]) begin
         fire_sessions = fire_sessions | entry_session[i];
       end
     end
@@ -586,13 +600,22 @@ module mz_sess_fire
     end
   end
 
-  // Pool bookkeeping
+  // Pool bookkeeping. A held fire taken before its message's last segment has left
+  // keeps its place until then, so that QUEUE_FULL counts it as held.
   always_ff @(posedge clk) begin
     if (rst) begin
       valid <= '0;
+      gone  <= '0;
     end else begin
+      for (int i = 0; i < FirePoolDepth; i++) begin
+        if (gone_free[i]) begin
+          valid[i] <= 1'b0;
+          gone[i]  <= 1'b0;
+        end
+      end
       if (pool_pop) begin
-        valid[pool_pick] <= 1'b0;
+        valid[pool_pick] <= entry_held[pool_pick];
+        gone[pool_pick]  <= entry_held[pool_pick];
       end
       if (doom_pop) begin
         valid[doom_pick] <= 1'b0;

@@ -29,6 +29,10 @@ package mz_sess_pkg;
   localparam int unsigned MaxUndecided = 2;
   localparam int unsigned MaxAhead = 3;
 
+  // A fire held behind its own message is taken when the port frees in this many cycles.
+  // Two of them cover the cycles that the checksum beat of the last segment can hold it.
+  localparam int unsigned HeldLead = 9;
+
   // Initial congestion window in segments
   localparam int unsigned InitCwndSegs = 10;
 
@@ -128,6 +132,8 @@ package mz_sess_pkg;
     logic early;
     logic early_pair;
     prep_id_t early_id;
+    // Built behind its message's last segment, so DESC waits for that segment's commit
+    logic desc_late;
   } job_t;
 
   // Frame between its job and its end on the wire
@@ -164,6 +170,9 @@ package mz_sess_pkg;
     tag_t tag;
     logic [7:0] tcp_flags;
     logic [31:0] tsval;
+    // Verdict waits for the end of its message's last segment, then checks DESC again
+    logic desc_late;
+    logic desc_check;
   } flight_t;
 
   // Job in the check stage, with the ends it is checked against

@@ -35,6 +35,8 @@ module mz_sess_sched
     output logic host_res_ok,
     output logic host_res_window,
     input logic [CfgSessions-1:0] msg_held,
+    // Cycles until the port frees if the MAC takes every beat, from the frame builder
+    input logic [4:0] port_free_in,
     // Last segment of a message ended on the port
     output logic tail_end_valid,
     output sid_t tail_end_sid,
@@ -209,6 +211,12 @@ module mz_sess_sched
   logic spare_copy;
   logic alloc_copy;
   logic host_room;
+  logic tail_near;
+
+  // Let a fire held behind its own message be prepared while the message's last segment
+  // is on the wire, once the frame builder has every frame ahead and the port frees in
+  // HeldLead cycles, so that its frame starts as the port frees
+  assign tail_near = !out_valid && (port_free_in <= 5'(HeldLead));
 
   // Stale window facts of a session in the pipeline
   always_comb begin
@@ -232,8 +240,8 @@ module mz_sess_sched
       hazard[s] = a_hazard[s] || c_hazard[s] || (q_valid && q_hazard[s]);
       crowded[s] = (und >= 3'(MaxUndecided));
       live[s] = sess_live[s];
-      fire_ok[s] = sess_active[s] && !msg_held[s] && !hazard[s] && !crowded[s] && !pend[s] &&
-          (ahead < 3'(MaxAhead));
+      fire_ok[s] = sess_active[s] && (!msg_held[s] || tail_near) && !hazard[s] && !crowded[s] &&
+          !pend[s] && (ahead < 3'(MaxAhead));
       ctrl_ok[s] = (ack_pend[s] || probe_pend[s]) && live[s] && !hazard[s] && !crowded[s] &&
           !pend[s];
       pipe_now[s] = (a_valid && a_hot[s]) || (q_valid && q_hot[s]) ||
@@ -575,6 +583,7 @@ module mz_sess_sched
       .cwnd_edge(cwnd_edge),
       .ring_edge(ring_edge),
       .desc_avail(desc_avail),
+      .msg_held(msg_held),
       .lead_valid(lead_valid),
       .lead_idx(lead_idx),
       .flight(flight),
