@@ -124,6 +124,7 @@ module mz_sess
   refusal_t c_ref;
   logic c_ref_ready;
   logic [CfgSessions-1:0] fire_sessions;
+  logic [CfgSessions-1:0] pool_sessions;
 
   // Frames in flight
   seq_t iss_nxt[CfgSessions];
@@ -351,7 +352,7 @@ module mz_sess
       .wake3_valid(ring_stat.edge_valid),
       .wake3_sid(ring_stat.edge_sid),
       .hit_busy(hit.busy),
-      .fire_busy(fire_sessions),
+      .fire_busy(pool_sessions),
       .persist_valid(tmr_persist_valid),
       .persist_sid(tmr_req.sid),
       .host_valid(host_valid),
@@ -432,7 +433,8 @@ module mz_sess
       .pool_ref_valid(pool_ref_valid),
       .pool_ref(pool_ref),
       .pool_ref_ready(pool_ref_ready),
-      .fire_sessions(fire_sessions)
+      .fire_sessions(fire_sessions),
+      .pool_sessions(pool_sessions)
   );
 
   mz_sess_sched u_sched (

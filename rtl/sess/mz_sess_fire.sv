@@ -67,7 +67,9 @@ module mz_sess_fire
 
     // Sessions with a hit in the skid register, registered on entry or waiting
     // in the pool
-    output logic [CfgSessions-1:0] fire_sessions
+    output logic [CfgSessions-1:0] fire_sessions,
+    // The same with the fires taken before their message's last segment has left
+    output logic [CfgSessions-1:0] pool_sessions
 );
   typedef struct packed {
     trg_t trg;
@@ -587,6 +589,15 @@ module mz_sess_fire
     for (int i = 0; i < FirePoolDepth; i++) begin
       if (waiting[i]) begin
         fire_sessions = fire_sessions | entry_session[i];
+      end
+    end
+  end
+
+  always_comb begin
+    pool_sessions = fire_sessions;
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      if (valid[i]) begin
+        pool_sessions = pool_sessions | entry_session[i];
       end
     end
   end
