@@ -90,6 +90,7 @@ module mz_sess_commit
   flight_idx_t verdict_pick;
   logic [FlightDepth-1:0] desc_now;
   logic desc_fail;
+  logic tail_more;
   logic tail_q;
   sid_t tail_q_sid;
 
@@ -256,15 +257,27 @@ module mz_sess_commit
   assign back_pay_len = drop_back ? ((done_entry.kind == JOB_HOST_SEG) ? done_entry.pay_len : '0) :
       ((aborted.kind == JOB_FIRE) ? aborted.pay_len : '0);
 
-  // Register the end of a message's last segment. The descriptor of a committed one
-  // reaches desc_avail two cycles after its end, the cycle in which the fires built
-  // behind it may take their verdicts.
+  // Find another last segment of the ending frame's session still in flight, which a
+  // one-segment message issued behind the ending one leaves
+  always_comb begin
+    tail_more = 1'b0;
+    for (int i = 0; i < FlightDepth; i++) begin
+      if (used[i] && flight_idx_t'(i) != done_idx && flight[i].kind == JOB_HOST_SEG &&
+          flight[i].msg_last && flight[i].sid == done_entry.sid) begin
+        tail_more = 1'b1;
+      end
+    end
+  end
+
+  // Register the end of a session's last message segment in flight. The descriptor of a
+  // committed one reaches desc_avail two cycles after its end, the cycle in which the
+  // fires built behind it may take their verdicts.
   always_ff @(posedge clk) begin
     if (rst) begin
       tail_q <= 1'b0;
     end else begin
       tail_q <= frame_done.valid && used[done_idx] && done_entry.kind == JOB_HOST_SEG &&
-          done_entry.msg_last;
+          done_entry.msg_last && !tail_more;
     end
     tail_q_sid <= done_entry.sid;
   end
@@ -357,8 +370,10 @@ module mz_sess_commit
       if (verdict_any) begin
         flight[verdict_pick].verdict_due <= 1'b0;
       end
+      // Release on the held bit too, for a fire entered after the end's pulse and
+      // before msg_held fell
       for (int i = 0; i < FlightDepth; i++) begin
-        if (tail_q && flight[i].sid == tail_q_sid) begin
+        if ((tail_q && flight[i].sid == tail_q_sid) || !msg_held[flight[i].sid]) begin
           flight[i].desc_late <= 1'b0;
         end
       end

@@ -34,7 +34,8 @@ module mz_sess_hsend
     input sid_t wake3_sid,
 
     // Sessions with a hit between the trigger unit's select stage and the
-    // fire pool; a message of such a session does not start
+    // scheduler, or with a held fire taken while its message's last segment is
+    // on the wire; a message of such a session does not start
     input logic [CfgSessions-1:0] hit_busy,
     input logic [CfgSessions-1:0] fire_busy,
 
@@ -80,6 +81,7 @@ module mz_sess_hsend
   localparam int unsigned SessIdxW = $clog2(CfgSessions);
   localparam int unsigned QueueDepth = CfgSessions * SendPerSession;
   localparam int unsigned QueueAddrW = $clog2(QueueDepth);
+  localparam int unsigned TailW = $clog2(FlightDepth + 1);
 
   // A TLS message is sent as one record, so its wire length carries the overhead
   typedef struct packed {
@@ -120,6 +122,8 @@ module mz_sess_hsend
   logic [SendPtrW:0] wr_ptr[CfgSessions];
   logic [SendPtrW:0] rd_ptr[CfgSessions];
   logic [CfgSessions-1:0] queue_nonempty;
+  // Last segments issued and not yet ended, per session
+  logic [TailW-1:0] tails[CfgSessions];
 
   tag_t msg_tag[CfgSessions];
   logic [HbufAddrW-1:0] msg_offset[CfgSessions];
@@ -486,15 +490,30 @@ module mz_sess_hsend
       for (int s = 0; s < CfgSessions; s++) begin
         wr_ptr[s] <= '0;
         rd_ptr[s] <= '0;
+        tails[s]  <= '0;
       end
     end else begin
+      // Count the last segments between their issue and their end
+      for (int s = 0; s < CfgSessions; s++) begin
+        logic up;
+        logic down;
+        up   = seg_issued && host_req.msg_last && ev_sid == sid_t'(s);
+        down = tail_end_valid && tail_end_sid == sid_t'(s) && tails[s] != '0;
+        if (up && !down) begin
+          tails[s] <= tails[s] + 1'b1;
+        end else if (down && !up) begin
+          tails[s] <= tails[s] - 1'b1;
+        end
+      end
+
       if (ram_we) begin
         wr_ptr[send_sid] <= wr_ptr[send_sid] + 1'b1;
       end
 
       // Release the fires behind the last segment at its end, unless the next message
-      // of the session has started since
-      if (tail_end_valid && !msg_started[tail_end_sid]) begin
+      // of the session has started since. A one-segment message issued while the last
+      // segment ahead is on the wire has a last segment of its own, which must end too.
+      if (tail_end_valid && !msg_started[tail_end_sid] && tails[tail_end_sid] <= TailW'(1)) begin
         msg_held[tail_end_sid] <= 1'b0;
       end
 
@@ -540,6 +559,7 @@ module mz_sess_hsend
         persist_go[persist_q_sid]  <= 1'b1;
       end
       if (inst_valid) begin
+        tails[inst_sid] <= '0;
         msg_started[inst_sid] <= 1'b0;
         msg_blocked[inst_sid] <= 1'b0;
         msg_window[inst_sid] <= 1'b0;
