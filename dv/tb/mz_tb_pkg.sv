@@ -149,6 +149,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_held_fire_start.svh"
   `include "tests/mz_test_fire_run_sessions.svh"
   `include "tests/mz_test_tmr_short_tick.svh"
+  `include "tests/mz_test_held_message_order.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -643,6 +644,10 @@ package mz_tb_pkg;
       end
       "tmr_short_tick": begin
         mz_test_tmr_short_tick test = new(env);
+        return test;
+      end
+      "held_message_order": begin
+        mz_test_held_message_order test = new(env);
         return test;
       end
       default: return null;
