@@ -150,6 +150,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_fire_run_sessions.svh"
   `include "tests/mz_test_tmr_short_tick.svh"
   `include "tests/mz_test_held_message_order.svh"
+  `include "tests/mz_test_held_fire_none.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -648,6 +649,10 @@ package mz_tb_pkg;
       end
       "held_message_order": begin
         mz_test_held_message_order test = new(env);
+        return test;
+      end
+      "held_fire_none": begin
+        mz_test_held_fire_none test = new(env);
         return test;
       end
       default: return null;
