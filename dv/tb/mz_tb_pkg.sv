@@ -151,6 +151,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_tmr_short_tick.svh"
   `include "tests/mz_test_held_message_order.svh"
   `include "tests/mz_test_held_fire_none.svh"
+  `include "tests/mz_test_held_second_fire_desc.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -653,6 +654,10 @@ package mz_tb_pkg;
       end
       "held_fire_none": begin
         mz_test_held_fire_none test = new(env);
+        return test;
+      end
+      "held_second_fire_desc": begin
+        mz_test_held_second_fire_desc test = new(env);
         return test;
       end
       default: return null;
