@@ -11,10 +11,11 @@ class mz_test_held_fire_none extends mz_wire_test;
   // second one and the last one
   localparam int SecondOffsets[4] = '{0, 6, 12, 18};
   localparam int LastOffsets[3] = '{0, 3, 6};
-  // The interface guide gives no start bound for a held fire with spec = none, which is
-  // prepared only after the message's last segment has left. Its earlier edition bounded
-  // every held fire by 13 cycles after that segment's last beat, and that bound is used.
-  localparam int HeldLimit = 13;
+  // Interface guide, Fires and messages: with the MAC taking every beat and no other frame
+  // ahead, a held fire with spec = none starts at most 13 cycles after the last segment's
+  // last beat on a plain session and at most 15 on a TLS session
+  localparam int PlainLimit = 13;
+  localparam int TlsLimit = 15;
   // A tick ends at least the tick-to-wire limit of 12 cycles before the last segment's last
   // beat, so that its hit is seen while the segment is on the wire
   localparam int TickToWire = 12;
@@ -37,6 +38,10 @@ class mz_test_held_fire_none extends mz_wire_test;
 
   function logic [31:0] instr_of(int mode);
     return 32'h00d6_0100 + 32'(mode);
+  endfunction
+
+  function int limit_of(int mode);
+    return (mode == 0) ? PlainLimit : TlsLimit;
   endfunction
 
   function int record_overhead(int mode);
@@ -153,11 +158,11 @@ class mz_test_held_fire_none extends mz_wire_test;
              last_segment.last_beat_cycle,
              gap
              ));
-    check(gap <= HeldLimit, $sformatf(
+    check(gap <= limit_of(mode), $sformatf(
           "%s: the held fire starts %0d cycles after the last segment's last beat, limit %0d",
           label,
           gap,
-          HeldLimit
+          limit_of(mode)
           ));
   endtask
 
@@ -200,10 +205,16 @@ class mz_test_held_fire_none extends mz_wire_test;
       end
     end
     for (int mode = 0; mode < Modes; mode++) begin
-      progress($sformatf("%s: worst held fire start %0d cycles", mode_names[mode], worst[mode]));
-      if (worst[mode] > overall) overall = worst[mode];
+      progress($sformatf(
+               "%s: worst held fire start %0d cycles, limit %0d",
+               mode_names[mode],
+               worst[mode],
+               limit_of(mode)
+               ));
+      if (mode > 0 && worst[mode] > overall) overall = worst[mode];
     end
-    $display("FIGURE held_fire_none %0d cycles limit %0d", overall, HeldLimit);
+    $display("FIGURE held_fire_none_plain %0d cycles limit %0d", worst[0], PlainLimit);
+    $display("FIGURE held_fire_none %0d cycles limit %0d", overall, TlsLimit);
     drain();
     check_capture();
     check_records(1'b1);
