@@ -267,7 +267,10 @@ module mz_sess_sched
     end
   end
 
-  assign fire_go = go_q & sess_active & ~msg_started & ~pend;
+  // The held term is applied again too, because the output register can fill and end
+  // tail_near at the same edge
+  assign fire_go = go_q & sess_active & ~msg_started & ~pend &
+      ~(msg_held & ~{CfgSessions{tail_near}});
 
   // Register the busy sessions with the job taken in this cycle. A session whose job
   // leaves the output register stays busy for one cycle more, which only makes its
