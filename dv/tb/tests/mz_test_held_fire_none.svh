@@ -162,7 +162,9 @@ class mz_test_held_fire_none extends mz_wire_test;
           "%s: the held fire starts %0d cycles after the last segment's last beat, limit %0d",
           label,
           gap,
-          limit_of(mode)
+          limit_of(
+              mode
+          )
           ));
   endtask
 
@@ -209,7 +211,9 @@ class mz_test_held_fire_none extends mz_wire_test;
                "%s: worst held fire start %0d cycles, limit %0d",
                mode_names[mode],
                worst[mode],
-               limit_of(mode)
+               limit_of(
+                   mode
+               )
                ));
       if (mode > 0 && worst[mode] > overall) overall = worst[mode];
     end

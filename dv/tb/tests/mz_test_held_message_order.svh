@@ -113,7 +113,9 @@ class mz_test_held_message_order extends mz_wire_test;
             what,
             k + 1,
             size,
-            mz_parse_frame(frame.data).payload.size()
+            mz_parse_frame(
+                frame.data
+            ).payload.size()
             ));
       if (previous != null)
         check(frame.first_valid_cycle > previous.last_beat_cycle, $sformatf(
@@ -252,8 +254,14 @@ class mz_test_held_message_order extends mz_wire_test;
              ));
 
     // The second message carries its bytes from where the order puts it
-    second_last = check_message(sid, second_start, second_wire, last_segment.first_valid_cycle,
-                                $sformatf("%s: second message", label));
+    second_last = check_message(
+        sid,
+        second_start,
+        second_wire,
+        last_segment.first_valid_cycle,
+        $sformatf(
+            "%s: second message", label)
+    );
     if (second_last == null) return;
     held_behind = (order == FireFirst) ? last_segment : second_last;
 
@@ -271,7 +279,9 @@ class mz_test_held_message_order extends mz_wire_test;
           "%s: the fire's frame carries %0d bytes, saw %0d",
           label,
           fire_len,
-          mz_parse_frame(fire_frame.data).payload.size()
+          mz_parse_frame(
+              fire_frame.data
+          ).payload.size()
           ));
     check(tail.seq == fire_seq, $sformatf(
           "%s: FIRED reports seq 0x%08x, expected 0x%08x", label, tail.seq, fire_seq));
@@ -281,12 +291,13 @@ class mz_test_held_message_order extends mz_wire_test;
           fired.cycle,
           fire_frame.first_valid_cycle
           ));
-    check(first_frame(sid, held_behind.first_valid_cycle) == fire_frame, $sformatf(
-          "%s: the fire's frame is the session's next frame after the message it waited behind",
-          label));
+    check(
+        first_frame(sid, held_behind.first_valid_cycle) == fire_frame, $sformatf(
+        "%s: the fire's frame is the session's next frame after the message it waited behind", label
+        ));
 
     // The held fire starts right behind that message's last segment
-    gap = int'(fire_frame.first_valid_cycle - held_behind.last_beat_cycle);
+    gap   = int'(fire_frame.first_valid_cycle - held_behind.last_beat_cycle);
     bound = held_behind.last_beat_cycle + AfterFrame;
     if (hit.last_beat_cycle + TickToWire > bound) bound = hit.last_beat_cycle + TickToWire;
     if (bound == held_behind.last_beat_cycle + AfterFrame && gap > worst[mode]) worst[mode] = gap;
@@ -335,12 +346,14 @@ class mz_test_held_message_order extends mz_wire_test;
     check(env.model.snd_nxt_of(sid) == total_end, $sformatf(
           "%s: the model ends the session at 0x%08x, expected 0x%08x",
           label,
-          env.model.snd_nxt_of(sid),
+          env.model.snd_nxt_of(
+              sid
+          ),
           total_end
           ));
 
     // The first message completes ahead of the second
-    first_done = event_after(mz_pkg::EVT_DONE, int'(first_tag), begin_cycle);
+    first_done  = event_after(mz_pkg::EVT_DONE, int'(first_tag), begin_cycle);
     second_done = event_after(mz_pkg::EVT_DONE, int'(second_tag), begin_cycle);
     check(first_done != null && second_done != null, $sformatf(
           "%s: both HOST_SENDs completed", label));
@@ -374,8 +387,8 @@ class mz_test_held_message_order extends mz_wire_test;
     end
     for (int mode = 0; mode < Modes; mode++) begin
       plain_template(FirstTmpl + mode, sid_of(mode), TemplateLen, 256 * mode);
-      arm_ok(trg_of(mode), FirstTmpl + mode, instr_of(mode), 64'd0, 255, mz_pkg::SPEC_HEADER,
-             1'b1, mz_pkg::COND_ANY);
+      arm_ok(trg_of(mode), FirstTmpl + mode, instr_of(mode), 64'd0, 255, mz_pkg::SPEC_HEADER, 1'b1,
+             mz_pkg::COND_ANY);
     end
     env.wait_cycles(2000);
 

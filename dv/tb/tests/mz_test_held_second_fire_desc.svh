@@ -36,7 +36,7 @@ class mz_test_held_second_fire_desc extends mz_wire_test;
   endfunction
 
   function bit both_decided(longint after);
-    mz_event first[$];
+    mz_event first [$];
     mz_event second[$];
     outcomes_after(FirstTrg, after, first);
     outcomes_after(SecondTrg, after, second);
@@ -111,9 +111,10 @@ class mz_test_held_second_fire_desc extends mz_wire_test;
     drain();
 
     // The case: the first tick ended while the last segment was offered
-    check(mz_parse_frame(last.data).seq == start + 32'(Mss) &&
-              first_hit.last_beat_cycle >= last.first_valid_cycle &&
-              first_hit.last_beat_cycle <= last.last_beat_cycle, $sformatf(
+    check(mz_parse_frame(last.data
+          ).seq == start + 32'(Mss) && first_hit.last_beat_cycle >= last.first_valid_cycle &&
+              first_hit.last_beat_cycle <= last.last_beat_cycle,
+          $sformatf(
           "%s: first tick at cycle %0d within the last segment, cycles %0d to %0d",
           label,
           first_hit.last_beat_cycle,
@@ -126,30 +127,29 @@ class mz_test_held_second_fire_desc extends mz_wire_test;
     outcomes_after(FirstTrg, begin_cycle, first);
     outcomes_after(SecondTrg, begin_cycle, second);
     check(first.size() == 1, $sformatf(
-          "%s: one outcome of the held fire (trigger %0d), saw %0d", label, FirstTrg, first.size()));
-    check(second.size() == 1, $sformatf(
-          "%s: one outcome of the later fire (trigger %0d), saw %0d",
-          label,
-          SecondTrg,
-          second.size()
+          "%s: one outcome of the held fire (trigger %0d), saw %0d", label, FirstTrg, first.size()
           ));
+    check(
+        second.size() == 1, $sformatf(
+        "%s: one outcome of the later fire (trigger %0d), saw %0d", label, SecondTrg, second.size()
+        ));
     foreach (first[i]) begin
-      progress($sformatf("%s: held fire %s at cycle %0d", label, outcome_text(first[i]),
-                         first[i].cycle));
-      check(first[i].etype == mz_pkg::EVT_FIRED ||
-                int'(first[i].beats[0][39:36]) == mz_pkg::RSN_DESC, $sformatf(
-            "%s: the held fire ended with %s, FIRED or DESC allowed", label, outcome_text(first[i])
-            ));
+      progress($sformatf(
+               "%s: held fire %s at cycle %0d", label, outcome_text(first[i]), first[i].cycle));
+      check(
+          first[i].etype == mz_pkg::EVT_FIRED || int'(first[i].beats[0][39:36]) == mz_pkg::RSN_DESC,
+          $sformatf(
+          "%s: the held fire ended with %s, FIRED or DESC allowed", label, outcome_text(first[i])));
     end
     foreach (second[i]) begin
-      progress($sformatf("%s: later fire %s at cycle %0d", label, outcome_text(second[i]),
-                         second[i].cycle));
-      check(second[i].etype == mz_pkg::EVT_FIRED ||
-                int'(second[i].beats[0][39:36]) == mz_pkg::RSN_DESC, $sformatf(
-            "%s: the later fire ended with %s, FIRED or DESC allowed",
-            label,
-            outcome_text(second[i])
-            ));
+      progress($sformatf(
+               "%s: later fire %s at cycle %0d", label, outcome_text(second[i]), second[i].cycle));
+      check(
+          second[i].etype == mz_pkg::EVT_FIRED ||
+                int'(second[i].beats[0][39:36]) == mz_pkg::RSN_DESC,
+          $sformatf(
+          "%s: the later fire ended with %s, FIRED or DESC allowed", label, outcome_text(second[i])
+          ));
     end
   endtask
 
@@ -175,7 +175,7 @@ class mz_test_held_second_fire_desc extends mz_wire_test;
     env.model.open_outcomes = 1'b1;
 
     // The MAC takes every beat
-    env.mac_tx.pace_enable = 1'b0;
+    env.mac_tx.pace_enable  = 1'b0;
     env.wait_cycles(1000);
     for (int late_second = 0; late_second < 2; late_second++)
       foreach (AckShortest[a])
