@@ -30,5 +30,5 @@ The reference model needs these points, which the interface guide leaves open. E
 * Timeout and recovery. After a timeout the guide sets cwnd to one segment and resends behind later ACKs up to the recovery point. The model grows cwnd by slow start after a timeout and applies the partial-ACK deflation only to fast recovery.
 * Flight size. The model takes the flight of the ssthresh rule as snd_nxt - snd_una, where snd_nxt includes every byte of a started message, as in the window check of a fire.
 * Duplicate ACK. "Does not change the window" is read as the same unscaled window field as the segment before.
-* Descriptors in use. The guide keeps three of a session's 32 descriptors for frames issued and not yet committed, and lets a fire pass while at most 29 are in use. It does not say whether a frame issued ahead of the fire and not yet committed counts as in use. The model counts every frame it has predicted ahead of the fire, which is exact when frames go one at a time, as in every test that reaches DESC.
-* Descriptor release. The guide says that an ACK frees descriptors at most one a cycle, but not how soon a tick sees a freed descriptor, as it does for ring room (8 cycles after the ACK's last beat). The model frees descriptors at the ACK's last beat. A test that races a fire against the ACK tells the model the wire's outcome, and checks nothing else of the timing.
+* Descriptors in use. The guide keeps three of a session's 32 descriptors for frames issued and not yet committed, and lets a fire pass while at most 29 are in use. The model counts only committed, unacknowledged segments as in use, so a frame issued ahead of the fire and not yet committed is one of the three kept.
+* Descriptor release. The guide gives when a tick sees the first descriptor an ACK frees (8 cycles after the ACK's last beat) and each further one (5 cycles apart). The model allows DESC only where a state within those bounds fails the check, and FIRED where one passes it.
