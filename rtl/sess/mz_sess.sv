@@ -81,6 +81,9 @@ module mz_sess
   logic [CfgSessions-1:0] msg_blocked;
   logic [CfgSessions-1:0] msg_window;
   logic [CfgSessions-1:0] msg_held;
+  logic [CfgSessions-1:0] msg_due;
+  logic [CfgSessions-1:0] fire_started;
+  logic [CfgSessions-1:0] fire_held;
   logic tail_end_valid;
   sid_t tail_end_sid;
   logic [15:0] msg_com[CfgSessions];
@@ -372,6 +375,7 @@ module mz_sess
       .msg_blocked(msg_blocked),
       .msg_window(msg_window),
       .msg_held(msg_held),
+      .msg_due(msg_due),
       .msg_flush_bytes(msg_flush_bytes),
       .flush_req(flush_req),
       .flush_sid(flush_sid),
@@ -380,6 +384,10 @@ module mz_sess
       .flush_done(flush_done),
       .flush_done_ready(flush_done_ready)
   );
+
+  // Hold fires behind a message start offered without a hold as behind a started message
+  assign fire_started = msg_started | msg_due;
+  assign fire_held = msg_held | msg_due;
 
   // Present the fire pool with the active bit alone
   // The pool tests a session only for SESS_ACTIVE, so the other states may merge, and its
@@ -399,7 +407,7 @@ module mz_sess
       .gen(sess_gen),
       .msg_started(msg_started),
       .msg_window(msg_window),
-      .msg_held(msg_held),
+      .msg_held(fire_held),
       .fire_go(fire_go),
       .pend(pend),
       .pipe_busy(pipe_busy),
@@ -448,7 +456,7 @@ module mz_sess
       .fire_req(fire_req),
       .fire_take(fire_take),
       .fire_go(fire_go),
-      .msg_started(msg_started),
+      .msg_started(fire_started),
       .resend(resend),
       .ctrl_ack_valid(tmr_ack_valid),
       .ctrl_ack_sid(tmr_req.sid),

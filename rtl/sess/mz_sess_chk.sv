@@ -71,7 +71,8 @@ module mz_sess_chk
     input logic start_held,
     input logic drain_hold,
     input sid_t drain_sid,
-    input logic msg_start_held
+    input logic msg_start_held,
+    input logic fire_past_due
 );
   localparam int unsigned SessIdxW = (CfgSessions > 1) ? $clog2(CfgSessions) : 1;
 
@@ -227,10 +228,15 @@ module mz_sess_chk
   else $error("mz_sess: TLS segment of session %0d out of order in its record", job_sid);
 
   // A message start is never taken while it waits for its confirmation or a hit of
-  // its session is on its way
+  // its session holds it
   a_start_confirmed :
   assert property (@(posedge clk) disable iff (rst) start_take |-> !start_held)
   else $error("mz_sess: message start taken before its confirmation");
+
+  // No fire passes a message start that was offered without a hold
+  a_fire_behind_due :
+  assert property (@(posedge clk) disable iff (rst) !fire_past_due)
+  else $error("mz_sess: fire taken ahead of a message start offered without a hold");
 
   // A drain that met a started message holds until the peer has every byte or
   // the limit passes
@@ -430,5 +436,6 @@ bind mz_sess mz_sess_chk u_mz_sess_chk (
     ) < 0 && !(u_ctl.timer_hb_valid && u_ctl.timer_hb_hot[u_ctl.sweep])),
     .drain_sid(sid_t'(u_ctl.sweep)),
     .msg_start_held(u_hsend.host_offer && u_hsend.start_block && u_hsend.start_hold &&
-                    u_hsend.confirm_wait == '0)
+                    u_hsend.confirm_wait == '0),
+    .fire_past_due(fire_take && msg_due[fire_req.sid])
 );

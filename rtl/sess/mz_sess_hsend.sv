@@ -67,6 +67,8 @@ module mz_sess_hsend
     output logic [CfgSessions-1:0] msg_window,
     // Started messages until their last segment has left, for the fires held behind them
     output logic [CfgSessions-1:0] msg_held,
+    // Message starts offered without a hold and not yet issued, whose fires wait behind them
+    output logic [CfgSessions-1:0] msg_due,
     // Committed bytes of the started message, reported when it is flushed
     input logic [15:0] msg_flush_bytes[CfgSessions],
 
@@ -168,6 +170,8 @@ module mz_sess_hsend
   logic hold_next;
   logic start_next;
   logic start_block;
+  logic start_open;
+  logic start_result;
   sid_t ev_sid;
   logic [15:0] seg_len;
   logic [15:0] seg_full;
@@ -289,8 +293,12 @@ module mz_sess_hsend
   // Confirm a message start four cycles after its queue entry is read, and hold it while
   // a hit of its session is on its way. A hit is named here from the fourth cycle after
   // its tick's last beat, so every tick taken up to the cycle of the read goes first.
+  // The hold ends for good in the first cycle that offers the start, because a hit seen
+  // later must wait behind the message even when another job takes the scheduler first.
+  assign start_open = host_offer && host_req.msg_start && !start_block;
+
   always_comb begin
-    hold_next  = hit_busy[ev_sid] || fire_busy[ev_sid];
+    hold_next  = (hit_busy[ev_sid] || fire_busy[ev_sid]) && !start_open && !msg_due[ev_sid];
     start_next = (ev_state == EV_FORM) ? seg_start : host_req.msg_start;
     if (ev_state == EV_READ) begin
       wait_next = 2'(ConfirmDelay);
@@ -451,6 +459,22 @@ module mz_sess_hsend
           end
         end
       endcase
+    end
+  end
+
+  // Keep the fires of an offered start behind it until its first segment has a result. A
+  // withdrawn offer stays due while its session is pending, so that the next offer is not
+  // held again.
+  assign start_result = ev_state == EV_WAIT && host_res_valid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      msg_due <= '0;
+    end else begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        msg_due[s] <= pending[s] && (msg_due[s] || (start_open && ev_sid == sid_t'(s))) &&
+            !(start_result && ev_sid == sid_t'(s)) && !(inst_valid && inst_sid == sid_t'(s));
+      end
     end
   end
 
