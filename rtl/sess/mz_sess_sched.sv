@@ -213,10 +213,23 @@ module mz_sess_sched
   logic host_room;
   logic tail_near;
 
+  logic port_near_q;
+
   // Let a fire held behind its own message be prepared while the message's last segment
   // is on the wire, once the frame builder has every frame ahead and the port frees in
-  // HeldLead cycles, so that its frame starts as the port frees
-  assign tail_near = !out_valid && (port_free_in <= 5'(HeldLead));
+  // HeldLead cycles, so that its frame starts as the port frees. The port count is
+  // compared a cycle early against one cycle more, so that no input port reaches the
+  // fire vector, and a job taken by the frame builder in that cycle voids the compare
+  // because its frame shows in the count only in the next cycle.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      port_near_q <= 1'b0;
+    end else begin
+      port_near_q <= (port_free_in <= 5'(HeldLead + 1)) && !out_pop;
+    end
+  end
+
+  assign tail_near = !out_valid && port_near_q;
 
   // Stale window facts of a session in the pipeline
   always_comb begin
