@@ -227,11 +227,11 @@ Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router  
 ``mz_host``    16cf7ab  +188.2      +44.0       +741.4      +9.6        0           proved        passed
 ``mz_rx``      16cf7ab  +284.6      +49.6       +886.1      +12.2       0           proved        passed
 ``mz_aes``     16cf7ab  +223.5      +51.8       +831.8      +10.9       0           proved        passed
-``mz_txb``     caaa289  +195.2      +34.1       +617.1      +12.0       0           proved        passed
-``mz_tmr``     133267d  +206.7      +53.0       +855.8      +10.9       0           proved        passed
-``mz_rtx``     dead661  +133.2      +49.5       +757.2      +11.8       0           proved        passed
+``mz_txb``     e25ab1e  +195.2      +34.1       +617.1      +12.0       0           proved        passed
+``mz_tmr``     fba4360  +245.0      +56.9       +904.5      +12.1       0           proved        passed
+``mz_rtx``     961315a  +134.6      +45.8       +746.0      +13.1       0           proved        passed
 ``mz_trig``    dead661  +296.1      +71.3       +729.2      +12.0       0           proved        passed
-``mz_tmpl``    133267d  +164.8      +68.4       +740.0      +10.0       0           proved        passed
+``mz_tmpl``    f0deb00  +65.7       +63.5       +764.9      +14.5       0           proved        passed
 ``mz_ghash``   dead661  +75.5       +30.2       +693.4      +14.8       0           proved        passed
 ``mz_sess``    dead661  +126.1      +70.8       +613.2      +12.7       0           proved        passed
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
@@ -248,11 +248,11 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_host``    +123.5      +217.8      +45.4       +85.3       78.7        15,221, 1,608 and 0
 ``mz_rx``      +49.6       +186.5      +40.0       +30.4       82.4        14,673, 1,098 and 151
 ``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
-``mz_txb``     +34.1       +87.4       +23.1       +13.5       78.2        19,657, 724 and 0
-``mz_tmr``     +66.6       +256.3      +43.8       +66.8       82.2        19,917, 889 and 0
-``mz_rtx``     +59.3       +215.0      +24.3       +56.5       56.5        16,830, 1,286 and none logged
+``mz_txb``     +34.1       +87.4       +23.1       +13.5       78.2        19,657, 724 and none logged
+``mz_tmr``     +56.9       +162.2      +37.7       +18.4       80.3        20,063, 864 and none logged
+``mz_rtx``     +59.2       +220.5      +28.4       +54.7       60.9        16,007, 1,018 and none logged
 ``mz_trig``    +81.5       +245.6      +43.6       +69.8       129.2       36,364, 3,798 and none logged
-``mz_tmpl``    +99.9       +227.0      +48.5       +63.1       153.3       40,058, 6,170 and 402
+``mz_tmpl``    +98.6       +258.8      +55.3       +79.4       163.7       41,010, 6,577 and none logged
 ``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
 ``mz_sess``    +90.6       +232.9      +40.6       +66.2       158.4       52,277, 7,909 and none logged
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
@@ -304,10 +304,10 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_rx``      32,905       56,982      16      11,167.7    22,072.7    53.6%
 ``mz_aes``     122,080      174,647     9       24,506.4    46,591.2    54.7%
 ``mz_txb``     39,462       66,841      4       8,869.4     16,022.0    59.2%
-``mz_tmr``     29,869       56,581      10      9,802.2     17,984.7    58.0%
-``mz_rtx``     29,713       56,768      16      10,861.9    20,825.7    55.3%
+``mz_tmr``     30,810       57,667      10      9,842.7     18,142.2    57.8%
+``mz_rtx``     30,491       56,605      16      10,815.6    20,919.6    54.8%
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
-``mz_tmpl``    155,950      231,602     7       41,143.0    80,387.0    52.7%
+``mz_tmpl``    157,387      230,940     7       41,116.4    80,460.2    52.6%
 ``mz_ghash``   268,902      444,128     31      61,038.0    107,466.0   58.3%
 ``mz_sess``    130,429      208,837     0       25,712.3    44,147.5    60.7%
 =============  ===========  ==========  ======  ==========  ==========  ===========
@@ -321,11 +321,11 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_host``    4          10         25         41      20      19        9         192    6         13
 ``mz_rx``      8          13         34         22      20      47        13        218    7         31
 ``mz_aes``     27         18         45         58      54      77        29        347    14        69
-``mz_txb``     8          4          23         14      8       9         6         106    4         16
-``mz_tmr``     5          4          13         12      10      12        8         103    3         15
-``mz_rtx``     6          12         24         25      19      29        14        189    5         24
+``mz_txb``     7          6          12         9       7       8         5         81     4         11
+``mz_tmr``     4          6          11         9       6       8         6         88     4         19
+``mz_rtx``     6          5          18         24      19      25        10        148    6         16
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
-``mz_tmpl``    36         23         49         31      39      73        22        297    10        57
+``mz_tmpl``    33         15         80         66      46      55        26        357    10        62
 ``mz_ghash``   46         24         83         278     69      115       37        692    19        208
 ``mz_sess``    24         8          43         47      33      38        27        250    10        60
 =============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
