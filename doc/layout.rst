@@ -210,15 +210,19 @@ Results
 Every unit of ``PNR_UNITS`` was laid out under the hold budget, each with
 ``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time, on the RTL of the
 commit given in the table (``rtl_commit.txt``, with no file of ``rtl/``
-changed). The session, ring manager, trigger and GHASH units were laid out
-on the RTL of commit dead661. The routed netlists of the other six units,
-laid out on earlier RTL, were checked again with ``make pnr-equiv`` against
-the RTL of dead661 and proved equal to it. After dead661 the RTL changes only
-in ``rtl/sess/mz_sess_admit.sv`` (commit fd755ac, the failing check of a job
-named by one function for both variants), and the routed netlist of
-``mz_sess`` was proved equal to that RTL as well. Every step of each run
-passed, and the hold repair reached its margin in every stage. The machine was shared with other
-jobs at a load average of 10 to 45 on 8 cores.
+changed). The session, ring manager, template, timer and frame builder
+units were laid out on the RTL of the commits named, and no file of these
+units changed after them up to c9915e0, the last change of ``rtl/``. The
+frame builder's RTL is that of its earlier layout (only its checker, which
+is not synthesized, changed), and its run gave the same figures. The trigger
+and GHASH units were laid out on the RTL of commit dead661. The routed
+netlists of the host, receive and cipher units, laid out on earlier RTL,
+were checked again with ``make pnr-equiv`` against the RTL of dead661 and
+proved equal to it. The files of these five units, the package, the
+interfaces and the shared blocks did not change after dead661. Every step
+of each run passed, and the hold repair reached its margin in every stage.
+The machine was shared with other jobs at a load average of 10 to 45 on 8
+cores.
 
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router      Equivalence   Sign-off
@@ -233,7 +237,7 @@ Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router  
 ``mz_trig``    dead661  +296.1      +71.3       +729.2      +12.0       0           proved        passed
 ``mz_tmpl``    f0deb00  +65.7       +63.5       +764.9      +14.5       0           proved        passed
 ``mz_ghash``   dead661  +75.5       +30.2       +693.4      +14.8       0           proved        passed
-``mz_sess``    dead661  +126.1      +70.8       +613.2      +12.7       0           proved        passed
+``mz_sess``    c9915e0  +110.7      +70.1       +645.2      +14.7       0           proved        passed
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 The next table gives the hold slack of the paths from the inputs and to the
@@ -254,12 +258,12 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_trig``    +81.5       +245.6      +43.6       +69.8       129.2       36,364, 3,798 and none logged
 ``mz_tmpl``    +98.6       +258.8      +55.3       +79.4       163.7       41,010, 6,577 and none logged
 ``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
-``mz_sess``    +90.6       +232.9      +40.6       +66.2       158.4       52,277, 7,909 and none logged
+``mz_sess``    +99.2       +254.3      +51.0       +70.7       163.6       55,078, 8,328 and none logged
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
 Every unit's outputs change at least 13 ps later at BC than the budget
 asks, also in the units whose earliest register clock lies before that of
-``mz_host`` (56.5 ps in ``mz_rtx``). "None logged" means that the router's
+``mz_host`` (60.9 ps in ``mz_rtx``). "None logged" means that the router's
 log of the repair after detailed routing names no hold buffer. The count of hold buffers follows from
 the budget that the inputs carry at WC (`Hold budget between units`_), and
 the buffers cost setup slack there. The worst setup path of ``mz_host`` at
@@ -309,7 +313,7 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
 ``mz_tmpl``    157,387      230,940     7       41,116.4    80,460.2    52.6%
 ``mz_ghash``   268,902      444,128     31      61,038.0    107,466.0   58.3%
-``mz_sess``    130,429      208,837     0       25,712.3    44,147.5    60.7%
+``mz_sess``    131,007      212,953     0       26,244.9    44,689.1    61.1%
 =============  ===========  ==========  ======  ==========  ==========  ===========
 
 Run times are wall-clock seconds (``times/`` and the flow's logs).
@@ -327,7 +331,7 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
 ``mz_tmpl``    33         15         80         66      46      55        26        357    10        62
 ``mz_ghash``   46         24         83         278     69      115       37        692    19        208
-``mz_sess``    24         8          43         47      33      38        27        250    10        60
+``mz_sess``    25         11         70         66      37      48        25        328    13        84
 =============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
 
 Earlier layouts
