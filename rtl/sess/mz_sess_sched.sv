@@ -213,23 +213,25 @@ module mz_sess_sched
   logic host_room;
   logic tail_near;
 
-  logic port_near_q;
+  logic out_valid_next;
+  logic tail_near_q;
 
   // Let a fire held behind its own message be prepared while the message's last segment
   // is on the wire, once the frame builder has every frame ahead and the port frees in
-  // HeldLead cycles, so that its frame starts as the port frees. The port count is
-  // compared a cycle early against one cycle more, so that no input port reaches the
-  // fire vector, and a job taken by the frame builder in that cycle voids the compare
-  // because its frame shows in the count only in the next cycle.
+  // HeldLead cycles, so that its frame starts as the port frees. The test is registered
+  // from the next state of the output register and the port count of the cycle before,
+  // compared against one cycle more, so that neither an input port nor the output
+  // register reaches the fire vector. A job taken by the frame builder in that cycle
+  // voids the compare, because its frame shows in the count only in the next cycle.
   always_ff @(posedge clk) begin
     if (rst) begin
-      port_near_q <= 1'b0;
+      tail_near_q <= 1'b0;
     end else begin
-      port_near_q <= (port_free_in <= 5'(HeldLead + 1)) && !out_pop;
+      tail_near_q <= (port_free_in <= 5'(HeldLead + 1)) && !out_pop && !out_valid_next;
     end
   end
 
-  assign tail_near = !out_valid && port_near_q;
+  assign tail_near = tail_near_q;
 
   // Stale window facts of a session in the pipeline
   always_comb begin
@@ -762,6 +764,8 @@ module mz_sess_sched
   );
   assign alloc_checked = !(b_advance && b_to_out && a_req.kind == JOB_FIRE);
   assign alloc_copy = (b_advance && b_to_out) ? a_copy : c_copy;
+
+  assign out_valid_next = out_pop ? (spare_valid || alloc_valid) : (out_valid || alloc_valid);
 
   always_ff @(posedge clk) begin
     if (rst) begin
