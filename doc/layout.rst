@@ -212,7 +212,7 @@ Every unit of ``PNR_UNITS`` was laid out under the hold budget, each with
 commit given in the table (``rtl_commit.txt``, with no file of ``rtl/``
 changed). The session, ring manager, template, timer and frame builder
 units were laid out on the RTL of the commits named, and no file of these
-units changed after them up to c9915e0, the last change of ``rtl/``. The
+units changed after them up to 97363fb, the last change of ``rtl/``. The
 frame builder's RTL is that of its earlier layout (only its checker, which
 is not synthesized, changed), and its run gave the same figures. The trigger
 and GHASH units were laid out on the RTL of commit dead661. The routed
@@ -237,7 +237,7 @@ Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router  
 ``mz_trig``    dead661  +296.1      +71.3       +729.2      +12.0       0           proved        passed
 ``mz_tmpl``    f0deb00  +65.7       +63.5       +764.9      +14.5       0           proved        passed
 ``mz_ghash``   dead661  +75.5       +30.2       +693.4      +14.8       0           proved        passed
-``mz_sess``    c9915e0  +110.7      +70.1       +645.2      +14.7       0           proved        passed
+``mz_sess``    97363fb  +117.8      +55.2       +708.5      +11.8       0           proved        passed
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 The next table gives the hold slack of the paths from the inputs and to the
@@ -258,7 +258,7 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_trig``    +81.5       +245.6      +43.6       +69.8       129.2       36,364, 3,798 and none logged
 ``mz_tmpl``    +98.6       +258.8      +55.3       +79.4       163.7       41,010, 6,577 and none logged
 ``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
-``mz_sess``    +99.2       +254.3      +51.0       +70.7       163.6       55,078, 8,328 and none logged
+``mz_sess``    +84.9       +226.5      +42.7       +60.6       151.8       51,818, 3,005 and none logged
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
 Every unit's outputs change at least 13 ps later at BC than the budget
@@ -313,7 +313,7 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
 ``mz_tmpl``    157,387      230,940     7       41,116.4    80,460.2    52.6%
 ``mz_ghash``   268,902      444,128     31      61,038.0    107,466.0   58.3%
-``mz_sess``    131,007      212,953     0       26,244.9    44,689.1    61.1%
+``mz_sess``    130,984      203,406     0       25,444.9    44,555.6    59.4%
 =============  ===========  ==========  ======  ==========  ==========  ===========
 
 Run times are wall-clock seconds (``times/`` and the flow's logs).
@@ -331,7 +331,7 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
 ``mz_tmpl``    33         15         80         66      46      55        26        357    10        62
 ``mz_ghash``   46         24         83         278     69      115       37        692    19        208
-``mz_sess``    25         11         70         66      37      48        25        328    13        84
+``mz_sess``    69         24         83         64      105     37        17        412    6         43
 =============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
 
 Earlier layouts
