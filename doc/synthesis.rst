@@ -193,6 +193,77 @@ the control block into the write pointers of the host-send block.
    -70.9   ``u_trig.u_order.pick_onehot[21]``                          ``u_trig.u_order.oldest[0]``
    ======  ==========================================================  ==========================================
 
+Merged design after the timer, descriptor and held-fire fixes
+-------------------------------------------------------------
+
+The tenth run is of commit ``97363fb``. It adds the timer unit's turns for
+installs, DDR errors and visits, the descriptor pop test that is dropped with
+its head, the session table's ACK beside an install, the template stream's
+row pointer, the stale-slot mark on four record bits and the held fire that
+is prepared while its message's last segment is on the wire. It was made with
+``make synth NPROC=3`` on a machine that other jobs shared, and took about 9
+minutes. The clock is missed again, and the best figure stays the seventh
+run's -32.1 ps.
+
+==========================================  ==================
+Figure                                      Tenth run
+==========================================  ==================
+Commit                                      ``97363fb``
+Worst slack, ideal clock (ps)               -181.4
+Total negative slack (ps)                   -64,198.5
+Failing endpoints                           1,042
+Estimate of the layout (at 100 ps)          met, 43 ps
+Cells                                       1,484,797
+Registers                                   287,977
+Area (um²)                                  441,169.5
+==========================================  ==================
+
+.. table:: Failing endpoints by unit, tenth run
+
+   ==========  =========  ================  =====================
+   Unit        Endpoints  Worst slack (ps)  Total negative (ps)
+   ==========  =========  ================  =====================
+   mz_sess     982        -181.4            -62,606.5
+   mz_txb      0          met               0
+   mz_trig     4          -52.4             -98.9
+   mz_tmpl     0          met               0
+   mz_ghash    39         -56.6             -1,398.9
+   mz_aes      0          met               0
+   mz_rtx      0          met               0
+   mz_tmr      6          -12.9             -26.8
+   mz_rx       11         -38.7             -68.4
+   mz_host     0          met               0
+   ==========  =========  ================  =====================
+
+The session unit's worst endpoints are the prepare requests of ``u_prep``
+from the stage C checks of the scheduler, and the stage A request bits from
+the registered held-fire port test. The ring manager's write packer, which
+failed 500 endpoints in the ninth run, meets the clock here, so those paths
+moved with the netlist rather than with its RTL.
+
+Each changed unit was also synthesized alone with ``make synth TOP=unit
+NPROC=2`` on the RTL its own change left.
+
+==========  ========  ================  ==============================================================
+Unit        Commit    Worst slack (ps)  Worst path
+==========  ========  ================  ==============================================================
+mz_tmr      7b79bf2   +26.0             ``u_state.s2_sample`` to ``u_rtt.error_a``, not changed
+mz_rtx      fddc420   +69.4             ``hold_q`` to ``u1_sid`` of the ring-edge refresh pick, not changed
+mz_tmpl     00151be   -110.7            ``u_store.init_done`` to ``u_ctr.set_bcd``, not changed
+mz_txb      4cebe75   +82.9             ``job.alt_lead_id`` to ``u_ctl.tag_q``
+mz_sess     97363fb   -97.3             ``u_table.ack_wnd`` to ``u_table.wnd_edge``
+==========  ========  ================  ==============================================================
+
+The first form of the timer unit's change missed the clock by 15.2 ps on
+the take path, from the read address through the busy test into the record
+picker. The busy test now reads a registered one-hot of the pick, and the
+take path has 102.3 ps of slack. The unit misses the 50 ps margin on the
+round-trip estimator, which it met by 105 ps in a run of the earlier RTL.
+The session unit alone, with the held-fire port test still read from the
+port count in the cycle of the read, missed the clock by 329.8 ps from that
+input. The test is now registered, and no input port or the output register
+reaches the fire vector.
+
 Merged design after the port fixes
 ----------------------------------
 
