@@ -561,6 +561,7 @@ module mz_sess_fv
     frame_done.kind = head.kind;
     frame_done.sid = head.sid;
     frame_done.committed = commit;
+    frame_done.stale = 1'b0;
     frame_done.seq = head.seq;
     frame_done.pay_len = head.pay_len;
     frame_done.pay_sum = '0;

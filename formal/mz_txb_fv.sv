@@ -195,7 +195,8 @@ module mz_txb_fv
     cfg.keepalive_intvl = '0;
     cfg.keepalive_probes = '0;
     cfg.persist = '0;
-    cfg.fire_wait_limit = '0;
+    // No fire waits long enough to be late within the proof depth
+    cfg.fire_wait_limit = '1;
     cfg.handback_drain_limit = '0;
     cfg.ts_shift = '0;
   end
@@ -242,6 +243,7 @@ module mz_txb_fv
     job.prep_round = '0;
     job.rec_seq = '0;
 `endif
+    job.age = '0;
     job.hbuf_offset = job_hbuf_offset;
     job.rtx_slot = job_rtx_slot;
     job.pay_sum = job_pay_sum;

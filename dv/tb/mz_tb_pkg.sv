@@ -127,6 +127,8 @@ package mz_tb_pkg;
   `include "tests/mz_test_stop_queued_segments.svh"
   `include "tests/mz_test_tick_lone_beat.svh"
   `include "tests/mz_test_enable_hold.svh"
+  `include "tests/mz_test_drop_meets_fire.svh"
+  `include "tests/mz_test_fire_wait_disabled.svh"
   `include "tests/mz_test_stat_resends.svh"
   `include "tests/mz_test_formal_tls_templates.svh"
   `include "tests/mz_test_arm_after_reserve.svh"
@@ -566,6 +568,14 @@ package mz_tb_pkg;
       end
       "enable_hold": begin
         mz_test_enable_hold test = new(env);
+        return test;
+      end
+      "drop_meets_fire": begin
+        mz_test_drop_meets_fire test = new(env);
+        return test;
+      end
+      "fire_wait_disabled": begin
+        mz_test_fire_wait_disabled test = new(env);
         return test;
       end
       "stat_resends": begin

@@ -14,6 +14,8 @@ interface mz_frame_done_if;
   job_kind_e kind;
   sid_t sid;
   logic committed;
+  // A fire dropped before its start because it waited past FIRE_WAIT_LIMIT
+  logic stale;
   seq_t seq;
   logic [15:0] pay_len;
   logic [15:0] pay_sum;
@@ -29,6 +31,7 @@ interface mz_frame_done_if;
       output kind,
       output sid,
       output committed,
+      output stale,
       output seq,
       output pay_len,
       output pay_sum,
@@ -44,6 +47,7 @@ interface mz_frame_done_if;
       input kind,
       input sid,
       input committed,
+      input stale,
       input seq,
       input pay_len,
       input pay_sum,

@@ -37,6 +37,10 @@ interface mz_job_if;
   tmpl_t tmpl;
   rec_t rec_seq;
 
+  // Cycles that a fire has waited since it joined its session's fire queue,
+  // counted on in every cycle it is offered and saturating at 65,535
+  logic [15:0] age;
+
   // Host segment, raw frame and resend sources
   logic [HbufAddrW-1:0] hbuf_offset;
   logic [3:0] rtx_slot;
@@ -119,6 +123,7 @@ interface mz_job_if;
       output trg,
       output tmpl,
       output rec_seq,
+      output age,
       output hbuf_offset,
       output rtx_slot,
       output pay_sum,
@@ -173,6 +178,7 @@ interface mz_job_if;
       input trg,
       input tmpl,
       input rec_seq,
+      input age,
       input hbuf_offset,
       input rtx_slot,
       input pay_sum,

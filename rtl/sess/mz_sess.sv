@@ -215,6 +215,7 @@ module mz_sess
     frame_q.kind <= frame_done.kind;
     frame_q.sid <= frame_done.sid;
     frame_q.committed <= frame_done.committed;
+    frame_q.stale <= frame_done.stale;
     frame_q.seq <= frame_done.seq;
     frame_q.pay_len <= frame_done.pay_len;
     frame_q.pay_sum <= frame_done.pay_sum;
@@ -692,6 +693,7 @@ module mz_sess
   assign job.trg = out_job.trg;
   assign job.tmpl = out_job.tmpl;
   assign job.rec_seq = out_job.rec_seq;
+  assign job.age = out_job.age;
   assign job.hbuf_offset = out_job.hbuf_offset;
   assign job.rtx_slot = out_job.rtx_slot;
   assign job.pay_sum = out_job.pay_sum;

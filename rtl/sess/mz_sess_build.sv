@@ -141,6 +141,7 @@ module mz_sess_build
     b_job.trg = a_req.trg;
     b_job.tmpl = a_req.tmpl;
     b_job.tick = a_req.tick;
+    b_job.age = a_req.age;
     b_job.ctr_mask = a_req.ctr_mask;
     b_job.hbuf_offset = a_req.hbuf_offset;
     b_job.rec_off = a_req.rec_off;

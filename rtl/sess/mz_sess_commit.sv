@@ -642,6 +642,8 @@ module mz_sess_commit
     report.refusal.sid <= done_entry.sid;
     if (done_entry.checked && !(done_entry.alt_used ? done_entry.ok_alt : done_entry.ok)) begin
       report.refusal.reason <= done_entry.alt_used ? done_entry.reason_alt : done_entry.reason;
+    end else if (frame_done.stale) begin
+      report.refusal.reason <= RSN_STALE;
     end else if (stopped[done_entry.sid]) begin
       report.refusal.reason <= RSN_SESSION;
     end else begin

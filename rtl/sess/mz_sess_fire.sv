@@ -556,6 +556,7 @@ module mz_sess_fire
       fire_req.ctr_mask = entry[pool_pick].ctr_mask;
       fire_req.tick = entry[pool_pick].tick;
       fire_req.len = 16'(entry[pool_pick].tmpl_len);
+      fire_req.age = age[pool_pick];
     end else begin
       fire_req.sid = hit_entry.sid;
       fire_req.trg = hit_entry.trg;

@@ -90,6 +90,8 @@ package mz_sess_pkg;
     logic early;
     logic early_pair;
     prep_id_t early_id;
+    // Wait of a fire since it joined the pool
+    logic [AgeW-1:0] age;
   } job_req_t;
 
   // Job as built, with its second variant and its bookkeeping
@@ -134,6 +136,7 @@ package mz_sess_pkg;
     prep_id_t early_id;
     // Built behind its message's last segment, so DESC waits for that segment's commit
     logic desc_late;
+    logic [AgeW-1:0] age;
   } job_t;
 
   // Frame between its job and its end on the wire

@@ -518,6 +518,19 @@ module mz_sess_sched
   // Decode the session and kind of a request as it is registered, because every
   // session's hazard reads them. Only a fire reads its tick, so the tick skips the
   // request pick.
+  // Count a fire's wait on in every stage, so that the frame builder counts it
+  // from where the pool left off
+  function automatic logic [AgeW-1:0] age_step(input logic [AgeW-1:0] cycles);
+    return (cycles == '1) ? cycles : cycles + 1'b1;
+  endfunction
+
+  function automatic job_t aged(job_t pending);
+    job_t result;
+    result = pending;
+    result.age = age_step(pending.age);
+    return result;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (issue) begin
       q_req <= sel_req;
@@ -527,13 +540,16 @@ module mz_sess_sched
       q_copy <= (sel_req.kind == JOB_FIRE) || (sel_req.kind == JOB_HOST_SEG);
       q_hazard <= sel_hazard;
       q_fire_hot <= sel_fire_hot;
+    end else begin
+      q_req.age <= age_step(q_req.age);
     end
   end
 
   always_ff @(posedge clk) begin
     if (a_free && q_valid) begin
-      a_req  <= q_req;
-      a_hot  <= q_hot;
+      a_req <= q_req;
+      a_req.age <= age_step(q_req.age);
+      a_hot <= q_hot;
       a_fire <= q_fire;
       a_copy <= q_copy;
     end else if (a_free) begin
@@ -542,6 +558,8 @@ module mz_sess_sched
       a_hot <= sel_hot;
       a_fire <= (sel_req.kind == JOB_FIRE);
       a_copy <= (sel_req.kind == JOB_FIRE) || (sel_req.kind == JOB_HOST_SEG);
+    end else begin
+      a_req.age <= age_step(a_req.age);
     end
   end
 
@@ -730,13 +748,13 @@ module mz_sess_sched
 
   always_comb begin
     c_from_b = b_chk;
-    c_from_b.job = settle(resolve(b_job, res_valid, res_idx, res_abort));
+    c_from_b.job = settle(resolve(aged(b_job), res_valid, res_idx, res_abort));
     if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
       c_from_b.end_seq = b_chk.alt_end;
       c_from_b.msg_end = b_chk.alt_msg_end;
     end
     c_from_c = c_chk;
-    c_from_c.job = settle(resolve(c_chk.job, res_valid, res_idx, res_abort));
+    c_from_c.job = settle(resolve(aged(c_chk.job), res_valid, res_idx, res_abort));
     if (res_valid && res_abort && c_chk.job.has_lead && c_chk.job.lead == res_idx) begin
       c_from_c.end_seq = c_chk.alt_end;
       c_from_c.msg_end = c_chk.alt_msg_end;
@@ -758,9 +776,9 @@ module mz_sess_sched
   // Output register and frame allocation
   assign alloc_valid = (b_advance && b_to_out) || (c_pass && out_free && alloc_ok);
   assign alloc_job = (b_advance && b_to_out) ? resolve(
-      b_job, res_valid, res_idx, res_abort
+      aged(b_job), res_valid, res_idx, res_abort
   ) : resolve(
-      c_chk.job, res_valid, res_idx, res_abort
+      aged(c_chk.job), res_valid, res_idx, res_abort
   );
   assign alloc_checked = !(b_advance && b_to_out && a_req.kind == JOB_FIRE);
   assign alloc_copy = (b_advance && b_to_out) ? a_copy : c_copy;
@@ -788,7 +806,7 @@ module mz_sess_sched
 
   always_ff @(posedge clk) begin
     if (out_pop && spare_valid) begin
-      out_job  <= settle(spare_job);
+      out_job  <= settle(aged(spare_job));
       out_idx  <= spare_idx;
       out_copy <= spare_copy;
     end else if (alloc_valid && (!out_valid || out_pop)) begin
@@ -796,14 +814,14 @@ module mz_sess_sched
       out_idx  <= alloc_idx;
       out_copy <= alloc_copy;
     end else if (out_valid) begin
-      out_job <= settle(out_job);
+      out_job <= settle(aged(out_job));
     end
     if (alloc_valid && out_valid && !out_pop) begin
       spare_job  <= settle(alloc_job);
       spare_idx  <= alloc_idx;
       spare_copy <= alloc_copy;
     end else if (spare_valid) begin
-      spare_job <= settle(spare_job);
+      spare_job <= settle(aged(spare_job));
     end
   end
 endmodule

@@ -111,6 +111,7 @@ module mz_txb
   logic stage_drop_req;
   logic stage_drop_gone;
   logic drop;
+  logic drop_stale;
   logic seal_idle;
   logic stage_done_skip;
   logic [1:0] slot_stop;
@@ -323,6 +324,7 @@ module mz_txb
       .gen_abort(gen_abort),
       .gen_pass(gen_pass),
       .drop(drop),
+      .drop_stale(drop_stale),
       .drop_room(drop_room),
       .ring_room_bulk(ring_room_bulk),
       .ring_room_fire(ring_room_fire),
@@ -363,6 +365,7 @@ module mz_txb
       .gen_end(gen_end),
       .gen_abort(gen_abort),
       .drop(drop),
+      .drop_stale(drop_stale),
       .drop_room(drop_room),
       .frame_id(frame_id),
       .frame_kind(frame_kind),

@@ -76,6 +76,12 @@ module mz_txb_chk
     input logic head,
     input logic job_alt_valid,
     input logic [1:0] slot_occ,
+    input logic [1:0] slot_done,
+    input job_kind_e slot_kind[2],
+    input sid_t slot_sid[2],
+    input logic tail,
+    input logic head_end,
+    input logic frame_active,
     input logic [4:0] port_free_in,
     input logic [4:0] abort_free_in
 );
@@ -356,6 +362,64 @@ module mz_txb_chk
       port_take && mac_tuser && port_kind[port_rd] == JOB_FIRE |-> port_beat <= 16'd6)
   else $error("mz_txb: fire aborted at beat %0d, after its checksum beat", port_beat);
 
+  // Job queue of the two slots. A slot holds a live job from its load to the
+  // end of its frame or its drop. The head names the oldest live job and the
+  // tail the slot that takes the next one.
+  logic [1:0] slot_live;
+  logic [1:0] slot_newer;
+  logic newer_ahead;
+
+  assign slot_live = slot_occ & ~slot_done;
+
+  // Record which live job was taken later
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_newer <= '0;
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        if (job_load[i]) begin
+          slot_newer[i]   <= slot_live[1-i];
+          slot_newer[1-i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign newer_ahead = slot_live == 2'b11 && slot_newer[head];
+
+  a_queue_empty :
+  assert property (@(posedge clk) disable iff (rst) slot_live == '0 |-> head == tail)
+  else $error("mz_txb: empty job queue with head slot %0d and tail slot %0d", head, tail);
+
+  a_queue_one :
+  assert property (@(posedge clk) disable iff (rst) $onehot(
+      slot_live
+  ) |-> slot_live[head] && head != tail)
+  else
+    $error("mz_txb: single job in slot %0d with head %0d and tail %0d", slot_live[1], head, tail);
+
+  a_queue_full :
+  assert property (@(posedge clk) disable iff (rst) slot_live == 2'b11 |-> head == tail)
+  else $error("mz_txb: two jobs queued with head slot %0d and tail slot %0d", head, tail);
+
+  // Jobs leave in the order taken, except a fire that went ahead of a host
+  // segment or raw frame of another session that had not started
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (rst) newer_ahead |->
+      slot_kind[head] == JOB_FIRE &&
+      (slot_kind[!head] == JOB_HOST_SEG || slot_kind[!head] == JOB_RAW) &&
+      (slot_kind[!head] == JOB_RAW || slot_sid[!head] != slot_sid[head]))
+  else
+    $error(
+        "mz_txb: job of kind %0d left ahead of an older one of kind %0d",
+        slot_kind[head],
+        slot_kind[!head]
+    );
+
+  a_head_held_while_sent :
+  assert property (@(posedge clk) disable iff (rst) frame_active && !head_end |=> $stable(head))
+  else $error("mz_txb: head slot changed while its frame was on the wire");
+
   // Both outcomes of a fire prepared in two variants
   logic variant_take;
 
@@ -441,6 +505,12 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .head(head),
     .job_alt_valid(job.alt_valid),
     .slot_occ(u_ctl.occ),
+    .slot_done(u_ctl.gen_done),
+    .slot_kind(u_ctl.kind_q),
+    .slot_sid(u_ctl.sid_q),
+    .tail(u_ctl.tail),
+    .head_end(frame_end),
+    .frame_active(active),
     .port_free_in(job.port_free_in),
     .abort_free_in(job.abort_free_in)
 );

@@ -86,8 +86,10 @@ module mz_txb_ctl
     input logic gen_abort,
     input logic gen_pass,
 
-    // Head job of a stopped session dropped without a beat
+    // Head job of a stopped session, or a fire past FIRE_WAIT_LIMIT, dropped
+    // without a beat
     output logic drop,
+    output logic drop_stale,
     input  logic drop_room,
 
     // Ring room, the bytes still on their way to the ring writer, the bytes of
@@ -190,7 +192,13 @@ module mz_txb_ctl
   end
 
   assign alt_wait = job.alt_valid && !lead_known[job.alt_lead_id] && !lead_doomed;
-  assign use_alt = job.alt_valid && (lead_aborted[job.alt_lead_id] || lead_doomed);
+  assign use_alt  = job.alt_valid && (lead_aborted[job.alt_lead_id] || lead_doomed);
+
+  // The tag registers pick their variant with a copy of their own, so that
+  // their 256 selects do not load the pick of the other fields
+  (* keep *) logic tag_alt;
+
+  assign tag_alt = job.alt_valid && (lead_aborted[job.alt_lead_id] || lead_doomed);
   assign job_seq = use_alt ? job.alt_seq : job.seq;
   assign job_ip_id = use_alt ? job.alt_ip_id : job.ip_id;
 
@@ -558,7 +566,7 @@ module mz_txb_ctl
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
       if (slot_open[i]) begin
-        tag_q[i] <= offer_tag[use_alt];
+        tag_q[i] <= offer_tag[tag_alt];
       end else if (tls_q[i] && !tag_got[i] && slot_arrive[i]) begin
         tag_q[i] <= tag.gcm_tag;
       end
@@ -729,10 +737,15 @@ module mz_txb_ctl
 
   logic [Slots-1:0][15:0] slot_copy_len;
   logic [15:0] job_copy_len;
+  logic job_copies;
   logic free_kept;
   logic free_taken;
   // Keep every room whole, or synthesis shares logic between them and feeds
-  // the late picks into their carry chains
+  // the late picks into their carry chains. The room with the job's payload
+  // counts its whole length, and the job's kind only picks it at the end,
+  // because the kind decode drives many loads.
+  (* keep *) logic [1:0][15:0] room_alone;
+  (* keep *) logic [1:0][15:0] room_with_job;
   (* keep *) logic [1:0][15:0] room_kept;
   (* keep *) logic [1:0][15:0] room_taken;
 
@@ -750,28 +763,31 @@ module mz_txb_ctl
     end
   end
 
-  assign job_copy_len = (job_fire || (job.kind == JOB_HOST_SEG)) ? job.pay_len : '0;
+  assign job_copies = job_fire || (job.kind == JOB_HOST_SEG);
+  assign job_copy_len = job_copies ? job.pay_len : '0;
   assign free_kept = !(occ[tail] && !slot_free[tail]);
   assign free_taken = !(occ[!tail] && !slot_free[!tail]);
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      room_kept[b] = free_kept ? room_after(
+      room_alone[b] = room_after(
         ring_room_bulk,
         copy_inflight,
         slot_copy_len[0],
         slot_copy_len[1],
         (b == 1) ? copy_beat : '0,
         '0
-      ) : '0;
-      room_taken[b] = free_taken ? room_after(
+      );
+      room_with_job[b] = room_after(
         ring_room_bulk,
         copy_inflight,
         slot_copy_len[0],
         slot_copy_len[1],
         (b == 1) ? copy_beat : '0,
-        job_copy_len
-      ) : '0;
+        job.pay_len
+      );
+      room_kept[b] = free_kept ? room_alone[b] : '0;
+      room_taken[b] = free_taken ? (job_copies ? room_with_job[b] : room_alone[b]) : '0;
     end
   end
 
@@ -835,7 +851,10 @@ module mz_txb_ctl
   assign fire_behind = occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
       behind_other;
   assign hold_head = head_idle && (fire_offered || fire_behind);
-  assign swap = head_idle && ((accept && job_fire && offered_other) || fire_behind);
+  // A head that ends in this cycle moves the head on its own, and a fire taken
+  // beside it is then the next head already. Swapping as well would move the
+  // head twice and hold the tail, which parts the pointers.
+  assign swap = head_idle && !head_end && ((accept && job_fire && offered_other) || fire_behind);
 
   // The template unit has a fire's first payload beat out 7 cycles after its
   // request at the earliest. A TLS record beat is formed a cycle after its
@@ -860,14 +879,42 @@ module mz_txb_ctl
     end
   end
 
+  // Count the wait of each slot's fire on from the wait that it brings with
+  // it, and mark it late at FIRE_WAIT_LIMIT, as the session unit's fire pool
+  // does. A free tail slot takes the offered job's wait in every cycle, as
+  // with its other fields.
+  logic [15:0] wait_limit;
+  logic [15:0] fire_wait[Slots];
+  logic [Slots-1:0] late_q;
+
+  function automatic logic [15:0] wait_step(input logic [15:0] cycles);
+    return (cycles == '1) ? cycles : cycles + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    wait_limit <= cfg.fire_wait_limit;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (slot_capture[i]) begin
+        fire_wait[i] <= wait_step(job.age);
+        late_q[i] <= wait_step(job.age) >= wait_limit;
+      end else begin
+        fire_wait[i] <= wait_step(fire_wait[i]);
+        late_q[i] <= wait_step(fire_wait[i]) >= wait_limit;
+      end
+    end
+  end
+
   // Start condition of the head frame
   always_comb begin
     startable = cfg.enable && occ[head] && !gen_done[head] && !hold_head && !stop_q[head];
     unique case (head_kind)
       JOB_FIRE: begin
-        // A fire starts once its payload, or its tag and sum, will be in by the
-        // checksum beat
-        startable = startable && ring_ok_q[head] &&
+        // A fire starts before it is late, and once its payload, or its tag
+        // and sum, will be in by the checksum beat
+        startable = startable && !late_q[head] && ring_ok_q[head] &&
             (tls_q[head] ? ((req_lead[head] || !pay_at_csum[head]) && (tag_got[head] ||
              (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead))))) :
              (pay_lead[head] || (prep_age[pid_q[head]] >= AgeW'(PayLead))));
@@ -896,16 +943,17 @@ module mz_txb_ctl
     end
   end
 
-  // Drop the head job of a stopped session before it starts. A host segment
-  // that the staging buffer has not begun is skipped there unread and
-  // unsealed. One that it has begun is staged, then dropped from the staged
+  // Drop the head job of a stopped session, or a late fire, before it starts.
+  // A host segment that the staging buffer has not begun is skipped there
+  // unread and unsealed. One that it has begun is staged, then dropped from the staged
   // queue unread. A resend waits for its read, so that the ring manager sees
   // the read end. A speculative fire waits for its verdict, which could
   // otherwise arrive after the drop and be taken for the next job with the
   // same ID.
   assign slot_stop = stop_q;
   assign drop_head = occ[head] && !gen_done[head] && !active &&
-      (stop_q[head] || skipped[head] || flushing);
+      (stop_q[head] || skipped[head] || flushing || (frame_fire && late_q[head]));
+  assign drop_stale = frame_fire && late_q[head] && !stop_q[head];
   assign flush_start = drop_head && (head_kind == JOB_HOST_SEG) && staged[head] && !skipped[head];
   assign stage_drop_req = flush_start;
 

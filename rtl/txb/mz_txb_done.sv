@@ -13,6 +13,7 @@ module mz_txb_done
 
     // Head job dropped without a beat, and room to report it
     input logic drop,
+    input logic drop_stale,
     output logic drop_room,
     input job_id_t frame_id,
     input job_kind_e frame_kind,
@@ -33,7 +34,7 @@ module mz_txb_done
     mz_frame_done_if.src frame_done,
     mz_stat_if.src stat
 );
-  localparam int unsigned DoneW = 1 + JobIdW + 3 + SidW + 1 + SeqW + 16 + 16 + AppCtrs + 48;
+  localparam int unsigned DoneW = 2 + JobIdW + 3 + SidW + 1 + SeqW + 16 + 16 + AppCtrs + 48;
 
   logic [DoneW-1:0] head;
   logic pop;
@@ -56,6 +57,7 @@ module mz_txb_done
       .push(gen_end || drop),
       .wdata({
         drop,
+        drop && drop_stale,
         frame_id,
         frame_kind,
         frame_sid,
@@ -85,7 +87,7 @@ module mz_txb_done
   end
 
   assign frame_done.valid = pop;
-  assign {silent, frame_done.id, kind, frame_done.sid, frame_done.committed, frame_done.seq,
+  assign {silent, frame_done.stale, frame_done.id, kind, frame_done.sid, frame_done.committed, frame_done.seq,
           frame_done.pay_len, frame_done.pay_sum, frame_done.ctr_mask, frame_done.tod_bcd} = head;
   assign frame_done.kind = kind;
   assign frame_done.time_first_beat = out_first ? ptp_time : first_time;

@@ -412,6 +412,7 @@ module tb_sess;
       frame_done.kind <= r.kind;
       frame_done.sid <= r.sid;
       frame_done.committed <= commit;
+      frame_done.stale <= 1'b0;
       frame_done.seq <= seq;
       frame_done.pay_len <= r.pay_len;
       frame_done.pay_sum <= '0;

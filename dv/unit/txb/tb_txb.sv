@@ -135,7 +135,7 @@ module tb_txb;
     cfg.keepalive_intvl = '0;
     cfg.keepalive_probes = '0;
     cfg.persist = '0;
-    cfg.fire_wait_limit = '0;
+    cfg.fire_wait_limit = 16'd2000;
     cfg.handback_drain_limit = '0;
     cfg.ts_shift = '0;
   end
@@ -760,6 +760,7 @@ module tb_txb;
     job.prep_id = '0;
     job.prep_round = '0;
     job.rec_seq = j.rec_seq;
+    job.age = '0;
     job.hbuf_offset = 16'(j.hbuf_offset);
     job.rtx_slot = 4'(j.rtx_slot);
     job.pay_sum = j.payload_sum();
@@ -1065,6 +1066,43 @@ module tb_txb;
         stop_session(3, 1'b0);
         drive(after);
         wait_drained();
+      end
+
+      // Drop the stopped head in the cycle a fire of another session is taken
+      // into the slot that the drop before it freed, then take one more job
+      $display("[%0d] txb: drop beside a fire taken into the freed slot", cyc);
+      for (int round = 0; round < 8; round++) begin
+        txb_job segments[2];
+        txb_job fire;
+        txb_job next;
+        int drops_before;
+        bit stop_first;
+        fire = new_job(JOB_FIRE, 40, 1'b0, 1'b0);
+        next = new_job(JOB_CTRL, 0, 1'b0, 1'b0);
+        drops_before = drops_seen;
+        stop_first = round[0];
+        foreach (segments[i]) begin
+          segments[i] = new_job(JOB_HOST_SEG, 100 + 300 * (round / 2), 1'b0, 1'b0);
+          segments[i].sid = 3;
+        end
+        fire.sid = 5;
+        fire.spec_header = 1'b0;
+        next.sid = 5;
+        ready_pct = 100;
+        if (stop_first) stop_session(3, 1'b1);
+        drive(segments[0]);
+        drive(segments[1]);
+        if (!stop_first) stop_session(3, 1'b1);
+        drive(fire);
+        idle(40);
+        drive(next);
+        wait_drained();
+        if (drops_seen != drops_before + 2) begin
+          fail($sformatf(
+               "%0d segments dropped beside the fire, expected 2", drops_seen - drops_before));
+        end
+        if (next.beat0_valid_cycle < 0) fail("the job after the fire did not start");
+        stop_session(3, 1'b0);
       end
     end
     repeat (100) @(posedge clk);
