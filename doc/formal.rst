@@ -148,6 +148,8 @@ The sources keep their specified contracts:
 
 Job lengths are those the session table issues: fires of 1 to 256 bytes, host segments and resends of 1 to 1,460 bytes, raw frames of 14 to 1,518 bytes and control segments without payload.
 
+Every job comes with age 0 and ``FIRE_WAIT_LIMIT`` is held at 65,535, so no fire becomes late within the bound and the drop of a late fire is not covered by these jobs. It is covered in simulation only.
+
 ``txb_tvalid`` is bounded at 20 cycles. It was bounded at 22 until the harness held each session's stop to its contract (below). The counters of that contract make every step slower, and a run alone on a loaded machine reached step 20 after 1,013 s of engine time and had not finished step 22 when it was stopped, so the job was cut to 20 cycles. The ring writer leaves reset at any fill level, as earlier traffic may have left it, so that a short run also meets a nearly full ring and the room check of the frame builder. A third property, ``a_ring_never_refused``, shows that the room check keeps every payload copy acceptable to the ring writer. Runs with the condition asserted false show that the first whole fire leaves after 12 cycles and the first whole host segment after 20, so 22 cycles cover one or two frames of each kind with their staging, but not a frame longer than about 12 beats.
 
 ``txb_tvalid`` failed in step 17 on a harness that let ``job.stop`` change in any cycle: a host segment of a stopped session was staged and being flushed when the stop cleared, so it was dropped and started in the same cycle. The session unit holds a stop until every job of the session has ended, and the harness now assumes that contract. In ``mz_txb_ctl`` nothing else keeps a host segment whose drop is under way from starting, because ``startable`` does not look at ``flushing``.

@@ -36,12 +36,16 @@ The last ciphertext block and the first tag bytes can share a word. That word is
 
 Only one segment is sealed at a time, in staging order. A segment that finishes a record holds the sealing unit until its tag has arrived, even when it carries no tag byte, so that the kept tag is written before any later segment of the session reads it.
 
-Stopped sessions
-================
+Dropped jobs
+============
 
 When a session stops at once (RST, the retry limit, a keepalive failure, a DDR error or the drain limit), the session table sets the session's bit of ``job.stop``. From the next cycle on, the frame builder starts no frame of that session. Its jobs that have not started are dropped at the head of the slot queue, in order and without a beat, and each one is reported on the frame result port as an aborted frame, so that the session table rewinds its issued numbers to the committed ones. A job that the session table hands over after the stop is taken and dropped the same way.
 
 A host segment is dropped only once it has been staged, because the staging buffer releases segments in order. A sealing request in progress therefore finishes, and the staged words are then read out of the buffer at one beat a cycle, with no ring copy. Note that a TLS segment begun just before the stop still waits for its keystream and, at the end of a record, for its tag. The first segment of a 200-byte ``mss`` took about 60 cycles after the stop in ``top_stop_queued_segments``, more than the ceil(``mss`` / 8) cycles that the interface guide allows for it, so HANDBACK came up to 11 cycles after the guide's bound. A resend waits for its read to start, so that the ring manager sees the read end, and a speculative fire waits for its verdict, which could otherwise arrive after the drop and be taken for the next job with the same ID. Control segments and other fires are dropped at once. The session table sends HANDBACK only after the last drop has been reported, so a session that is installed again never meets staged ciphertext of the old one.
+
+A fire whose wait passes ``FIRE_WAIT_LIMIT`` before its frame starts is dropped at the head of the slot queue in the same way, also on a live session and while ``CTRL.enable`` is 0. Each slot counts the wait on from the age that the job carries, and marks the fire late one cycle ahead, as the fire pool does, so the frame never starts once the fire is late. A speculative fire still waits for its verdict. The frame result marks the drop as stale (``frame_done.stale``), and the session table reports the hit REFUSED with reason STALE and gives back its numbers as for any dropped fire.
+
+A drop changes the head slot in the same cycle in which a job can be taken into the other slot, which the drop before it may have just freed. The head then moves once for the drop and the tail once for the take. A fire of another session that is taken in that cycle becomes the next head by the drop alone, so it does not also swap ahead of the dropped job. The frame builder's checker asserts the queue of the two slots: with no live job the head and the tail name the same slot, a single live job is the head, and jobs leave in the order taken, except a fire that went ahead of a host segment or raw frame of another session that had not started.
 
 Line rate
 =========

@@ -143,7 +143,7 @@ The AXI4-Lite port has 32-bit registers at these byte addresses. Unlisted addres
    0x03c    KEEPALIVE_INTVL       RW      1,000,000   Time between keepalive probes, timer ticks
    0x040    KEEPALIVE_PROBES      RW      5           Unanswered probes before handback
    0x044    PERSIST               RW      200,000     First persist interval, timer ticks
-   0x048    FIRE_WAIT_LIMIT       RW      2,000       Longest wait of a fire in its session's queue, cycles
+   0x048    FIRE_WAIT_LIMIT       RW      2,000       Longest wait of a fire for its frame to start, cycles
    0x04c    HANDBACK_DRAIN_LIMIT  RW      100,000     Longest time to finish a started message at handback and have it acknowledged, timer ticks
    0x050    TS_SHIFT              RW      20          TCP timestamp unit as 2^TS_SHIFT nanoseconds, 12 to 40; values outside act as the nearest
    0x060    IRQ_STATUS            RW1C    0           [0] event, [1] command error, [2] DDR error, [3] payload or raw frame dropped for lack of room
@@ -600,7 +600,7 @@ Refusals
    3      RATE         The session's rate limit has no fire left
    4      KILL         ``CTRL.kill_all`` or the session's kill bit was set
    5      SESSION      The trigger's session was handed back or reinstalled
-   6      STALE        The fire waited in its session's queue longer than ``FIRE_WAIT_LIMIT``
+   6      STALE        The fire waited longer than ``FIRE_WAIT_LIMIT`` for its frame to start
    7      QUEUE_FULL   The fire queue was full: 4 fires of the session, or 6 of all sessions
    8      DESC         The session has no free segment descriptor
    =====  ===========  =================================================================================
@@ -712,7 +712,7 @@ On a TLS session the message is sent as one record of ``len + 22`` bytes: the fi
 
 All three segments carry record r, and PSH is set on segment 3 only.
 
-Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If the next segment of that message does not fit the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A message that waits for ring room or a segment descriptor keeps the fire waiting. A fire waits behind a started message until the message's last segment has left the port, and is then checked at the head of its session, with that segment counted as committed. With ``spec = header`` it is prepared while that segment is on the wire, and its frame starts within 3 cycles of the segment's last beat, as for a fire that finds a frame on the wire. A fire with ``spec = none`` must pass every check before its frame starts, so it is prepared only after that segment has left. With the MAC taking every beat and no other frame going ahead of it, its frame starts at most 13 cycles after that segment's last beat on a plain session and at most 15 cycles after it on a TLS session. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE.
+Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If the next segment of that message does not fit the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A message that waits for ring room or a segment descriptor keeps the fire waiting. A fire waits behind a started message until the message's last segment has left the port, and is then checked at the head of its session, with that segment counted as committed. With ``spec = header`` it is prepared while that segment is on the wire, and its frame starts within 3 cycles of the segment's last beat, as for a fire that finds a frame on the wire. A fire with ``spec = none`` must pass every check before its frame starts, so it is prepared only after that segment has left. With the MAC taking every beat and no other frame going ahead of it, its frame starts at most 13 cycles after that segment's last beat on a plain session and at most 15 cycles after it on a TLS session. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE. The wait counts from the cycle in which the fire joins its session's fire queue until its frame starts, so a fire that has been taken for the port and then waits behind other frames or while ``CTRL.enable`` is 0 is refused too, and its frame never starts.
 
 The start of a message is decided in the cycle *d* in which the session table reads the message from its session's queue, and confirmed in cycle *d* + 4, the first cycle in which its first segment can be taken for the frame builder. A hit is seen by the start rule from the fourth cycle after its tick's last beat is accepted until its fire is taken for the frame builder, wherever it waits in between (in the trigger unit's hit queue or in the session's fire queue). From its confirmation on, a start is held in every cycle in which a hit of its session is seen, until the first cycle in which it is offered without a hold. From then on it counts as started for the fires of its session. A hit whose tick's last beat is accepted in or before the cycle of the decision therefore always fires ahead of the message. A later hit fires ahead of it only if it is seen while the start is still held, and otherwise waits behind the whole message. On an idle engine the decision comes 11 cycles after the last beat of the HOST_SEND command is accepted on the command window, so a tick whose last beat is accepted up to 11 cycles after that beat fires first.
 

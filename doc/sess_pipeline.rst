@@ -187,7 +187,7 @@ The credits and the hit buffer are not built. What is built instead is a skid re
 Fire pool
 =========
 
-The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire held behind its own message is taken when the frame builder has the message's last segment and reports the port free in at most ``HeldLead`` = 9 cycles (``port_free_in``). Its place is kept until that segment has left, so that it still counts as held for QUEUE_FULL, and a hit of such a session always enters the pool. The kept place also holds the start of the session's next message, as a waiting fire does, so the next message starts only after the segment has left and never while the fire's place is kept. A fire ages only in the pool, as today, so the wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
+The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire held behind its own message is taken when the frame builder has the message's last segment and reports the port free in at most ``HeldLead`` = 9 cycles (``port_free_in``). Its place is kept until that segment has left, so that it still counts as held for QUEUE_FULL, and a hit of such a session always enters the pool. The kept place also holds the start of the session's next message, as a waiting fire does, so the next message starts only after the segment has left and never while the fire's place is kept. A fire ages from its entry into the pool until its frame starts. The pool refuses a fire that becomes late there with STALE. Once the scheduler takes it, every stage that holds the job counts its age on, the job carries it to the frame builder (``job.age``), and the frame builder counts it on in the job's slot, so a fire that waits for the port or for ``CTRL.enable`` is dropped there when it becomes late. A fire taken from the hit register starts from age 0. The wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
 
 A held fire taken in this way is checked as if the segment on the wire had committed. The segment's bytes, sequence space, IP ID and record are issued numbers by then, so the window, congestion and ring checks and the fire's own numbers count them, as the commit variant of a follower counts the frame ahead. The segment's descriptor is pushed only when the segment commits at its end. The build therefore marks a ``spec = header`` fire that it samples while ``msg_held`` of its session is set (``desc_late``) and lets it pass DESC in stage C. The commit block holds the verdict of such a frame until ``msg_held`` falls, which is one cycle after ``desc_avail`` has taken in the segment's push, and then fails both variants with DESC unless the session has a free descriptor. The verdict still reaches the frame builder before the fire's checksum beat. A fire with ``spec = none`` gets no verdict, so the pool keeps it unready while its session is held, and it is taken only after the segment has ended. A last segment can be lost only by a stop of its session before its first beat, and the fire behind it is then dropped and reported with SESSION.
 
