@@ -129,6 +129,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_enable_hold.svh"
   `include "tests/mz_test_drop_meets_fire.svh"
   `include "tests/mz_test_fire_wait_disabled.svh"
+  `include "tests/mz_test_fire_disabled_stale.svh"
   `include "tests/mz_test_stat_resends.svh"
   `include "tests/mz_test_formal_tls_templates.svh"
   `include "tests/mz_test_arm_after_reserve.svh"
@@ -577,6 +578,10 @@ package mz_tb_pkg;
       end
       "fire_wait_disabled": begin
         mz_test_fire_wait_disabled test = new(env);
+        return test;
+      end
+      "fire_disabled_stale": begin
+        mz_test_fire_disabled_stale test = new(env);
         return test;
       end
       "stat_resends": begin
