@@ -141,7 +141,6 @@ module mz_sess_build
     b_job.trg = a_req.trg;
     b_job.tmpl = a_req.tmpl;
     b_job.tick = a_req.tick;
-    b_job.age = a_req.age;
     b_job.ctr_mask = a_req.ctr_mask;
     b_job.hbuf_offset = a_req.hbuf_offset;
     b_job.rec_off = a_req.rec_off;
@@ -225,4 +224,7 @@ module mz_sess_build
     b_chk.desc = take_desc || b_job.desc_late;
   end
 
+  // The scheduler counts the age of the request in stage A
+  logic unused_age;
+  assign unused_age = ^a_req.age;
 endmodule

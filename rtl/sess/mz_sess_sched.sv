@@ -515,9 +515,6 @@ module mz_sess_sched
     end
   end
 
-  // Decode the session and kind of a request as it is registered, because every
-  // session's hazard reads them. Only a fire reads its tick, so the tick skips the
-  // request pick.
   // Count a fire's wait on in every stage, so that the frame builder counts it
   // from where the pool left off
   function automatic logic [AgeW-1:0] age_step(input logic [AgeW-1:0] cycles);
@@ -531,6 +528,13 @@ module mz_sess_sched
     return result;
   endfunction
 
+  logic [AgeW-1:0] q_age;
+  logic [AgeW-1:0] a_age;
+  job_t b_aged;
+
+  // Decode the session and kind of a request as it is registered, because every
+  // session's hazard reads them. Only a fire reads its tick, so the tick skips the
+  // request pick.
   always_ff @(posedge clk) begin
     if (issue) begin
       q_req <= sel_req;
@@ -540,16 +544,13 @@ module mz_sess_sched
       q_copy <= (sel_req.kind == JOB_FIRE) || (sel_req.kind == JOB_HOST_SEG);
       q_hazard <= sel_hazard;
       q_fire_hot <= sel_fire_hot;
-    end else begin
-      q_req.age <= age_step(q_req.age);
     end
   end
 
   always_ff @(posedge clk) begin
     if (a_free && q_valid) begin
-      a_req <= q_req;
-      a_req.age <= age_step(q_req.age);
-      a_hot <= q_hot;
+      a_req  <= q_req;
+      a_hot  <= q_hot;
       a_fire <= q_fire;
       a_copy <= q_copy;
     end else if (a_free) begin
@@ -558,8 +559,27 @@ module mz_sess_sched
       a_hot <= sel_hot;
       a_fire <= (sel_req.kind == JOB_FIRE);
       a_copy <= (sel_req.kind == JOB_FIRE) || (sel_req.kind == JOB_HOST_SEG);
+    end
+  end
+
+  // Ages of the requests in the stage A buffer and in stage A, in registers
+  // of their own. Only a fire reads its age, so the age skips the request
+  // pick, as the tick does.
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      q_age <= fire_req.age;
     end else begin
-      a_req.age <= age_step(a_req.age);
+      q_age <= age_step(q_age);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_free && q_valid) begin
+      a_age <= age_step(q_age);
+    end else if (a_free) begin
+      a_age <= fire_req.age;
+    end else begin
+      a_age <= age_step(a_age);
     end
   end
 
@@ -740,6 +760,12 @@ module mz_sess_sched
     end
   end
 
+  // Give the built job its age as it leaves stage A
+  always_comb begin
+    b_aged = b_job;
+    b_aged.age = age_step(a_age);
+  end
+
   // Form the stage C entry from stage B and from itself apart, and let the late
   // advance only pick one. Kept whole, or synthesis shares one lead and counter
   // update between them and puts the advance in front of it.
@@ -748,7 +774,7 @@ module mz_sess_sched
 
   always_comb begin
     c_from_b = b_chk;
-    c_from_b.job = settle(resolve(aged(b_job), res_valid, res_idx, res_abort));
+    c_from_b.job = settle(resolve(b_aged, res_valid, res_idx, res_abort));
     if (res_valid && res_abort && b_job.has_lead && b_job.lead == res_idx) begin
       c_from_b.end_seq = b_chk.alt_end;
       c_from_b.msg_end = b_chk.alt_msg_end;
@@ -776,7 +802,7 @@ module mz_sess_sched
   // Output register and frame allocation
   assign alloc_valid = (b_advance && b_to_out) || (c_pass && out_free && alloc_ok);
   assign alloc_job = (b_advance && b_to_out) ? resolve(
-      aged(b_job), res_valid, res_idx, res_abort
+      b_aged, res_valid, res_idx, res_abort
   ) : resolve(
       aged(c_chk.job), res_valid, res_idx, res_abort
   );
