@@ -264,6 +264,25 @@ port count in the cycle of the read, missed the clock by 329.8 ps from that
 input. The test is now registered, and no input port or the output register
 reaches the fire vector.
 
+The frame builder and the session unit were synthesized alone again after
+the frame builder began to drop fires that wait past ``FIRE_WAIT_LIMIT`` and
+to move its head only once when a drop meets a fire (commit ``3010eb6``,
+``make synth TOP=unit NPROC=2``). The frame builder meets the clock by
+3.0 ps, on the path from ``job.prep_alt_id`` through ``job.ready`` and the
+accept into ``u_ctl.pay_sum_q``, which is short of the 50 ps margin. A run
+of the earlier RTL on the same machine gave 82.9 ps. The copy room of a
+taken job now adds the job's whole payload length and lets the job's kind
+pick the room at the end, and the tag registers pick their variant with a
+copy of their own. Before these two changes the unit missed the clock by
+8.8 ps on the copy room, and after the first it met the clock by 0.9 ps on
+the tag registers. The session unit misses the clock by 51.4 ps from the
+``rst`` port, which has no buffer tree before placement, and by 40.3 ps
+from ``u_sched.tail_near_q`` to the stage A request ``u_sched.a_req``, with
+a total negative slack of -280.8 ps on 20 endpoints. A run of the earlier
+RTL on the same machine gave -97.3 ps, -12,856.1 ps and 271 endpoints, with
+-17.9 ps on the stage A path. The fire's age joins the fire pool's take and
+the stage A registers, so the stage A path is one that the change reaches.
+
 Merged design after the port fixes
 ----------------------------------
 
