@@ -72,6 +72,8 @@ module mz_rtx_desc_fv
   seq_t push_seq;
   seq_t una_seq;
   logic [Sessions-1:0] desc_avail;
+  logic [Sessions-1:0] desc_after_one;
+  logic [Sessions-1:0] desc_after_two;
 
   assign push_seq = ref_nxt[push_sid[0]];
   assign una_seq  = ref_una[una_sid[0]] + 32'(una_step);
@@ -248,6 +250,8 @@ module mz_rtx_desc_fv
       .una_seq(una_seq),
       .rd_hold(rd_hold),
       .desc_avail(desc_avail),
+      .desc_after_one(desc_after_one),
+      .desc_after_two(desc_after_two),
       .head_valid(head_valid),
       .head_seq(head_seq),
       .head_len(head_len),
@@ -286,6 +290,11 @@ module mz_rtx_desc_fv
   assert property (@(posedge clk) rst || !floor_valid || !read_out[floor_sid] || $signed(
       read_gap
   ) <= 0);
+
+  // Room after further pushes implies room after fewer
+  a_desc_after :
+  assert property (@(posedge clk) rst || ((desc_after_two & ~desc_after_one) == '0 &&
+                                          (desc_after_one & ~desc_avail) == '0));
 
   // The head names the oldest segment whenever a read may take it
   a_head_oldest :

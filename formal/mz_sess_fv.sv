@@ -71,6 +71,8 @@ module mz_sess_fv
     input logic [15:0] rtx_len,
     input logic [3:0] rtx_slot,
     input logic [CfgSessions-1:0] desc_avail,
+    input logic [CfgSessions-1:0] desc_after_one,
+    input logic [CfgSessions-1:0] desc_after_two,
     input logic ring_edge_valid,
     input sid_t ring_edge_sid,
     input logic [15:0] ring_edge_back,
@@ -370,6 +372,8 @@ module mz_sess_fv
     resend.dry = 1'b0;
     resend.rd_done = 1'b0;
     ring_stat.desc_avail = desc_avail;
+    ring_stat.desc_after_one = desc_after_one & desc_avail;
+    ring_stat.desc_after_two = desc_after_two & desc_after_one & desc_avail;
     ring_stat.resp_valid = resp_valid;
     ring_stat.resp_sid = resp_sid;
     ring_stat.resp_low = resp_low;

@@ -5,6 +5,9 @@ interface mz_ring_stat_if;
 
   // A segment descriptor is free for each session
   logic [CfgSessions-1:0] desc_avail;
+  // The same after one or two further pushes of the session
+  logic [CfgSessions-1:0] desc_after_one;
+  logic [CfgSessions-1:0] desc_after_two;
   // Low half of the end sequence number of each ring write burst as DDR
   // answers it, with OKAY or an error
   logic resp_valid;
@@ -23,6 +26,8 @@ interface mz_ring_stat_if;
 
   modport src(
       output desc_avail,
+      output desc_after_one,
+      output desc_after_two,
       output resp_valid,
       output resp_sid,
       output resp_low,
@@ -33,6 +38,8 @@ interface mz_ring_stat_if;
   );
   modport dst(
       input desc_avail,
+      input desc_after_one,
+      input desc_after_two,
       input resp_valid,
       input resp_sid,
       input resp_low,

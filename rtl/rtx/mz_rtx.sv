@@ -175,6 +175,8 @@ module mz_rtx
   seq_t acked[Sessions];
   logic [Sessions-1:0] head_settling;
   logic [Sessions-1:0] desc_avail;
+  logic [Sessions-1:0] desc_after_one;
+  logic [Sessions-1:0] desc_after_two;
   logic [Sessions-1:0] rd_hold;
   logic desc_push;
 
@@ -200,6 +202,8 @@ module mz_rtx
       .una_seq(ackupd.snd_una),
       .rd_hold(rd_hold),
       .desc_avail(desc_avail),
+      .desc_after_one(desc_after_one),
+      .desc_after_two(desc_after_two),
       .head_valid(head_valid),
       .head_seq(head_seq),
       .head_len(head_len),
@@ -213,7 +217,11 @@ module mz_rtx
 
   always_comb begin
     ring_stat.desc_avail = '0;
+    ring_stat.desc_after_one = '0;
+    ring_stat.desc_after_two = '0;
     ring_stat.desc_avail[Sessions-1:0] = desc_avail;
+    ring_stat.desc_after_one[Sessions-1:0] = desc_after_one;
+    ring_stat.desc_after_two[Sessions-1:0] = desc_after_two;
   end
 
   // ---------------------------------------------------------------------------

@@ -40,6 +40,9 @@ module mz_rtx_desc
     input logic [Sessions-1:0] rd_hold,
 
     output logic [Sessions-1:0] desc_avail,
+    // A descriptor is still free after one or two further pushes
+    output logic [Sessions-1:0] desc_after_one,
+    output logic [Sessions-1:0] desc_after_two,
     output logic [Sessions-1:0] head_valid,
     output seq_t head_seq[Sessions],
     output logic [15:0] head_len[Sessions],
@@ -374,12 +377,18 @@ module mz_rtx_desc
   always_ff @(posedge clk) begin
     if (rst) begin
       desc_avail <= '0;
+      desc_after_one <= '0;
+      desc_after_two <= '0;
     end else begin
       for (int s = 0; s < Sessions; s++) begin
-        desc_avail[s] <= ({1'b0, count[s]} + (CountW + 1)'(pushing[s]) +
-            (CountW + 1)'(push_early_hot[s]) +
-            (CountW + 1)'(push_valid && push_sid[SidIdxW-1:0] == SidIdxW'(s)) +
-            (CountW + 1)'(InFlight)) < (CountW + 1)'(PerSession + 1);
+        logic [CountW+1:0] taken;
+        taken = (CountW + 2)'(count[s]) + (CountW + 2)'(pushing[s]) +
+            (CountW + 2)'(push_early_hot[s]) +
+            (CountW + 2)'(push_valid && push_sid[SidIdxW-1:0] == SidIdxW'(s)) +
+            (CountW + 2)'(InFlight);
+        desc_avail[s] <= taken < (CountW + 2)'(PerSession + 1);
+        desc_after_one[s] <= taken < (CountW + 2)'(PerSession);
+        desc_after_two[s] <= taken < (CountW + 2)'(PerSession - 1);
       end
     end
   end

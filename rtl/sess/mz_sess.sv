@@ -142,6 +142,10 @@ module mz_sess
   rec_t com_rec[CfgSessions];
   logic [1:0] undecided[CfgSessions];
   logic [1:0] fires_ahead[CfgSessions];
+  logic [CfgSessions-1:0] held_desc;
+  logic c_ref_early;
+  logic c_ref_early_pair;
+  prep_id_t c_ref_early_id;
   logic [CfgSessions-1:0] lead_valid;
   flight_idx_t lead_idx[CfgSessions];
   logic [CfgSessions-1:0] flight_busy;
@@ -408,6 +412,7 @@ module mz_sess
       .msg_started(msg_started),
       .msg_window(msg_window),
       .msg_held(fire_held),
+      .held_desc(held_desc),
       .fire_go(fire_go),
       .pend(pend),
       .pipe_busy(pipe_busy),
@@ -488,6 +493,7 @@ module mz_sess
       .cwnd_edge(cwnd_edge),
       .ring_edge(ring_edge),
       .desc_avail(ring_stat.desc_avail),
+      .held_desc(held_desc),
       .iss_nxt(iss_nxt),
       .nxt_carry(nxt_carry),
       .iss_ip_id(iss_ip_id),
@@ -521,6 +527,9 @@ module mz_sess
       .c_ref_valid(c_ref_valid),
       .c_ref(c_ref),
       .c_ref_ready(c_ref_ready),
+      .c_ref_early(c_ref_early),
+      .c_ref_early_pair(c_ref_early_pair),
+      .c_ref_early_id(c_ref_early_id),
       .pipe_busy(pipe_busy),
       .msg_held(msg_held),
       .port_free_in(job.port_free_in),
@@ -554,6 +563,8 @@ module mz_sess
       .stopped(stopped),
       .msg_held(msg_held),
       .desc_avail(ring_stat.desc_avail),
+      .desc_after_one(ring_stat.desc_after_one),
+      .desc_after_two(ring_stat.desc_after_two),
       .go_valid(job.go_valid),
       .go_id(job.go_id),
       .go_ok(job.go_ok),
@@ -567,6 +578,7 @@ module mz_sess
       .com_rec(com_rec),
       .undecided(undecided),
       .fires_ahead(fires_ahead),
+      .held_desc(held_desc),
       .lead_valid(lead_valid),
       .lead_idx(lead_idx),
       .flight_busy(flight_busy),
@@ -729,6 +741,9 @@ module mz_sess
       .alloc_idx(alloc_idx),
       .alloc_job(alloc_job),
       .refuse(c_ref_valid && c_ref_ready),
+      .refuse_early(c_ref_early),
+      .refuse_early_pair(c_ref_early_pair),
+      .refuse_early_id(c_ref_early_id),
       .ctr_commit_valid(ctr_commit_valid),
       .ctr_commit_sid(ctr_commit_sid),
       .ctr_commit_mask(ctr_commit_mask),

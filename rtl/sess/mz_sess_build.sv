@@ -23,6 +23,8 @@ module mz_sess_build
     input seq_t cwnd_edge[CfgSessions],
     input seq_t ring_edge[CfgSessions],
     input logic [CfgSessions-1:0] desc_avail,
+    // A descriptor is free once the frames ahead have committed, a cycle old
+    input logic [CfgSessions-1:0] held_desc,
     input logic [CfgSessions-1:0] msg_held,
     input logic [CfgSessions-1:0] lead_valid,
     input flight_idx_t lead_idx[CfgSessions],
@@ -60,6 +62,7 @@ module mz_sess_build
   seq_t take_ring_edge;
   logic take_desc;
   logic take_held;
+  logic take_held_desc;
   logic take_lead_valid;
   flight_idx_t take_lead_idx;
   lead_t take_lead;
@@ -79,6 +82,7 @@ module mz_sess_build
     take_cwnd_edge <= cwnd_edge[a_req.sid];
     take_ring_edge <= ring_edge[a_req.sid];
     take_desc <= desc_avail[a_req.sid];
+    take_held_desc <= held_desc[a_req.sid];
     take_held <= msg_held[a_req.sid];
     take_lead_valid <= lead_valid[a_req.sid];
     take_lead_idx <= lead_idx[a_req.sid];
@@ -222,6 +226,11 @@ module mz_sess_build
     b_chk.cwnd_edge = take_cwnd_edge;
     b_chk.ring_edge = take_ring_edge;
     b_chk.desc = take_desc || b_job.desc_late;
+    // Check a spec = none fire behind its message's last segment as if the frames ahead
+    // had committed. The sample is a cycle older, which only misses descriptors freed since.
+    if (take_held && a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE) begin
+      b_chk.desc = take_held_desc;
+    end
   end
 
 endmodule

@@ -33,6 +33,8 @@ module mz_sess_commit
     // Sessions whose message's last segment has not ended, and free descriptors
     input logic [CfgSessions-1:0] msg_held,
     input logic [CfgSessions-1:0] desc_avail,
+    input logic [CfgSessions-1:0] desc_after_one,
+    input logic [CfgSessions-1:0] desc_after_two,
 
     // Verdict for the frame builder
     output logic go_valid,
@@ -50,6 +52,9 @@ module mz_sess_commit
     output rec_t com_rec[CfgSessions],
     output logic [1:0] undecided[CfgSessions],
     output logic [1:0] fires_ahead[CfgSessions],
+    // Sessions with a descriptor free once the frames in flight that can no longer
+    // abort have pushed theirs
+    output logic [CfgSessions-1:0] held_desc,
     output logic [CfgSessions-1:0] lead_valid,
     output flight_idx_t lead_idx[CfgSessions],
     output logic [CfgSessions-1:0] flight_busy,
@@ -116,6 +121,8 @@ module mz_sess_commit
   logic [CfgSessions-1:0] busy_now;
   logic [1:0] undecided_now[CfgSessions];
   logic [1:0] fires_now[CfgSessions];
+  logic [1:0] owed_now[CfgSessions];
+  logic [1:0] push_owed[CfgSessions];
   logic [CfgSessions-1:0] lead_now;
   flight_idx_t lead_idx_now[CfgSessions];
 
@@ -174,6 +181,7 @@ module mz_sess_commit
     for (int s = 0; s < CfgSessions; s++) begin
       undecided_now[s] = '0;
       fires_now[s] = '0;
+      owed_now[s] = '0;
       lead_now[s] = 1'b0;
       lead_idx_now[s] = '0;
       busy_now[s] = 1'b0;
@@ -182,6 +190,10 @@ module mz_sess_commit
           busy_now[s] = 1'b1;
           if (flight[i].kind == JOB_FIRE) begin
             fires_now[s] = fires_now[s] + 1'b1;
+          end
+          if ((flight[i].kind == JOB_HOST_SEG || (flight[i].kind == JOB_FIRE &&
+                                                  !flight[i].undecided)) && owed_now[s] != 2'd3) begin
+            owed_now[s] = owed_now[s] + 1'b1;
           end
           if (flight[i].undecided) begin
             undecided_now[s] = undecided_now[s] + 1'b1;
@@ -196,8 +208,27 @@ module mz_sess_commit
   always_ff @(posedge clk) begin
     undecided <= undecided_now;
     fires_ahead <= fires_now;
+    push_owed <= owed_now;
     lead_valid <= lead_now;
     lead_idx <= lead_idx_now;
+  end
+
+  // Register, for the fires held behind a message, whether a descriptor is free once
+  // the frames ahead that owe a push have committed. The count and the descriptor bits
+  // are one cycle apart in the same way, so a frame that ends is counted exactly once.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_desc <= '0;
+    end else begin
+      for (int s = 0; s < CfgSessions; s++) begin
+        case (push_owed[s])
+          2'd0: held_desc[s] <= desc_avail[s];
+          2'd1: held_desc[s] <= desc_after_one[s];
+          2'd2: held_desc[s] <= desc_after_two[s];
+          default: held_desc[s] <= 1'b0;
+        endcase
+      end
+    end
   end
 
   // Sessions touched by a frame event in this cycle

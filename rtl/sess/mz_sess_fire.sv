@@ -17,6 +17,8 @@ module mz_sess_fire
     // Sessions whose fires wait behind their own message, until its last segment
     // has left
     input logic [CfgSessions-1:0] msg_held,
+    // Sessions whose held fires find a descriptor free once the frames ahead commit
+    input logic [CfgSessions-1:0] held_desc,
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
     // Sessions whose issued record lags this cycle
@@ -111,6 +113,7 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] barred;
   logic [FirePoolDepth-1:0] blocking;
   logic [FirePoolDepth-1:0] entry_held;
+  logic [FirePoolDepth-1:0] early_kind;
 
   logic [FirePoolDepth-1:0] ready;
   logic [FirePoolDepth-1:0] doomed;
@@ -301,14 +304,15 @@ module mz_sess_fire
     end
   end
 
-  // Keep a fire with spec = none behind its message until the last segment has ended,
-  // because it must pass DESC before its start and that segment's descriptor is pushed
-  // only at its commit
+  // Keep a fire with spec = none behind its message while no descriptor would be left
+  // for it once the frames ahead have committed. It must pass DESC before its start,
+  // and it is checked again after the last segment has ended, when an ACK may have
+  // freed one.
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
       logic keep;
       keep = (hit_write && free_pick == FirePoolW'(i)) ||
-          (entry_held[i] && entry[i].spec != SPEC_HEADER);
+          (entry[i].spec != SPEC_HEADER && (entry_session[i] & msg_held & ~held_desc) != '0);
       built_one[i]  <= one_now[i] && !keep;
       built_pair[i] <= pair_now[i] && !keep;
     end
@@ -349,6 +353,15 @@ module mz_sess_fire
     for (int i = 0; i < FirePoolDepth; i++) begin
       entry_held[i] = (entry_session[i] & msg_held) != '0;
       gone_free[i]  = gone[i] && !entry_held[i];
+    end
+  end
+
+  // Register which entries are prepared as they are taken. A fire with spec = none is,
+  // only behind its message, where it is taken before the port frees. The bit is a
+  // cycle old, and a fresh entry is not built before it is current.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      early_kind[i] <= entry[i].spec == SPEC_HEADER || entry_held[i];
     end
   end
 
@@ -536,7 +549,7 @@ module mz_sess_fire
       (hit_one && ((hit_session & go_single) != '0));
   assign offer_spec = !pool_any && prep_spec_valid;
   assign offer_early = (offer_single && prep_early_ok || offer_spec) &&
-      ((pool_any ? entry[pool_pick].spec : hit_entry.spec) == SPEC_HEADER);
+      (pool_any ? early_kind[pool_pick] : (hit_entry.spec == SPEC_HEADER));
 
   // Offer the oldest ready pool entry, else the hit itself
   always_comb begin

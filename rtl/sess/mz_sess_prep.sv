@@ -43,6 +43,10 @@ module mz_sess_prep
     input job_t alloc_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic refuse,
+    // The refused fire's own ID, if it was prepared as it was taken
+    input logic refuse_early,
+    input logic refuse_early_pair,
+    input prep_id_t refuse_early_id,
 
     // Counter commits, as the scheduler settles its jobs
     input logic ctr_commit_valid,
@@ -175,6 +179,10 @@ module mz_sess_prep
   flight_idx_t alloc_idx_q;
   alloc_fire_t alloc_fire_q;
   logic refuse_q;
+  logic refuse_early_q;
+  logic refuse_pair_q;
+  prep_id_t refuse_id_q;
+  logic cancel;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -188,6 +196,9 @@ module mz_sess_prep
       give_q   <= {give_two, give_one};
       refuse_q <= refuse;
     end
+    refuse_early_q <= refuse_early;
+    refuse_pair_q <= refuse_early_pair;
+    refuse_id_q <= refuse_early_id;
     take_early_q <= take_req.early;
     take_pair_q <= take_req.early_pair;
     take_id_q <= take_req.early_id;
@@ -492,6 +503,9 @@ module mz_sess_prep
       push[low_id[1]] = 1'b1;
       grab[low_id[1]] = 1'b1;
     end
+    if (cancel) begin
+      drop[refuse_id_q] = 1'b1;
+    end
     if (job_take) begin
       drop[job_prep.id] = 1'b1;
       if (job_prep.two) begin
@@ -506,7 +520,8 @@ module mz_sess_prep
       reserved <= '0;
     end else begin
       reserved <= CountW'(reserve_now) - ((alloc_now && !alloc_job.early) ? CountW'(2) : '0) -
-          CountW'(alloc_now_early && alloc_job.early_pair) - (refuse_q ? CountW'(2) : '0);
+          CountW'(alloc_now_early && alloc_job.early_pair) -
+          (refuse_q ? (refuse_early_q ? CountW'(refuse_pair_q) : CountW'(2)) : '0);
     end
   end
 
@@ -575,6 +590,8 @@ module mz_sess_prep
           want[i] <= 1'b1;
         end else if (load_out && pick_any && (pick_id == prep_id_t'(i))) begin
           want[i] <= 1'b0;
+        end else if (cancel && (refuse_id_q == prep_id_t'(i))) begin
+          want[i] <= 1'b0;
         end
       end
     end
@@ -593,6 +610,9 @@ module mz_sess_prep
       end
     end
   end
+
+  // Withdraw the request of a fire refused after it was prepared as it was taken
+  assign cancel = refuse_q && refuse_early_q;
 
   // Ownership, request counts, and the time left until the results drain
   always_ff @(posedge clk) begin

@@ -56,6 +56,7 @@ module mz_sess_sched
     input seq_t cwnd_edge[CfgSessions],
     input seq_t ring_edge[CfgSessions],
     input logic [CfgSessions-1:0] desc_avail,
+    input logic [CfgSessions-1:0] held_desc,
 
     // Issued numbers and frames in flight
     input seq_t iss_nxt[CfgSessions],
@@ -95,6 +96,10 @@ module mz_sess_sched
     output logic c_ref_valid,
     output refusal_t c_ref,
     input logic c_ref_ready,
+    // Prepare ID that the refused fire took when it was taken
+    output logic c_ref_early,
+    output logic c_ref_early_pair,
+    output prep_id_t c_ref_early_id,
 
     output logic [CfgSessions-1:0] pipe_busy,
     output logic [CfgSessions-1:0] fire_staged,
@@ -601,6 +606,7 @@ module mz_sess_sched
       .cwnd_edge(cwnd_edge),
       .ring_edge(ring_edge),
       .desc_avail(desc_avail),
+      .held_desc(held_desc),
       .msg_held(msg_held),
       .lead_valid(lead_valid),
       .lead_idx(lead_idx),
@@ -650,6 +656,10 @@ module mz_sess_sched
           sid: c_chk.job.sid,
           reason: !live[c_chk.job.sid] ? RSN_SESSION : c_reason
       };
+
+  assign c_ref_early = c_chk.job.early;
+  assign c_ref_early_pair = c_chk.job.early_pair;
+  assign c_ref_early_id = c_chk.job.early_id;
 
   assign chk_valid = c_valid && c_shadow;
   assign chk_idx = c_idx;

@@ -81,6 +81,8 @@ module tb_sess;
   assign cfg.ts_shift = 32'd10;
   assign gen.install_block = '0;
   assign ring_stat.desc_avail = '1;
+  assign ring_stat.desc_after_one = '1;
+  assign ring_stat.desc_after_two = '1;
   assign ring_stat.edge_valid = 1'b0;
   assign ring_stat.edge_sid = '0;
   assign ring_stat.edge_seq = '0;
