@@ -2,20 +2,20 @@
 
 class mz_test_held_fire_none extends mz_wire_test;
   localparam int Modes = 3;
-  localparam int FirstSid = 40;
-  localparam int FirstTmpl = 400;
-  localparam int FirstTrg = 4000;
+  localparam bit Formal = mz_pkg::CfgSessions == 4;
+  localparam int FirstSid = Formal ? 1 : 40;
+  localparam int FirstTmpl = Formal ? 1 : 400;
+  localparam int FirstTrg = Formal ? 1 : 4000;
   localparam int Mss = 128;
   localparam int TemplateLen = 30;
   // Cycles from the first offer of the segment to the tick, and the segments swept: the
   // second one and the last one
   localparam int SecondOffsets[4] = '{0, 6, 12, 18};
   localparam int LastOffsets[3] = '{0, 3, 6};
-  // Interface guide, Fires and messages: with the MAC taking every beat and no other frame
-  // ahead, a held fire with spec = none starts at most 13 cycles after the last segment's
-  // last beat on a plain session and at most 15 on a TLS session
-  localparam int PlainLimit = 13;
-  localparam int TlsLimit = 15;
+  // Interface guide, Fires and messages: a held fire starts within 3 cycles of the last
+  // segment's last beat, on a plain and on a TLS session
+  localparam int PlainLimit = 3;
+  localparam int TlsLimit = 3;
   // A tick ends at least the tick-to-wire limit of 12 cycles before the last segment's last
   // beat, so that its hit is seen while the segment is on the wire
   localparam int TickToWire = 12;
@@ -103,7 +103,8 @@ class mz_test_held_fire_none extends mz_wire_test;
              offset,
              target
              ));
-    send_message(sid, 4096 + 1024 * (index % 2), len, index + 16 * mode, tag);
+    send_message(sid, Formal ? 512 * (index % 2) : 4096 + 1024 * (index % 2), len,
+                 index + 16 * mode, tag);
     for (int i = 0; i < 5000 && target_frame == null; i++) begin
       mz_frame offered;
       env.wait_cycles(1);
@@ -194,14 +195,19 @@ class mz_test_held_fire_none extends mz_wire_test;
 
     // The MAC takes every beat
     env.mac_tx.pace_enable = 1'b0;
+    // The formal build keeps 4 descriptors a session, one of them for a committed segment,
+    // so a fire behind a longer message would find none free: it sends one-segment
+    // messages and ticks into that segment
     for (int mode = 0; mode < Modes; mode++) begin
-      foreach (SecondOffsets[i]) begin
-        round(mode, index, 4 + int'(env.prng.range(3, 0)), 1'b0, SecondOffsets[i]);
-        index++;
-        env.wait_cycles(400);
+      if (!Formal) begin
+        foreach (SecondOffsets[i]) begin
+          round(mode, index, 4 + int'(env.prng.range(3, 0)), 1'b0, SecondOffsets[i]);
+          index++;
+          env.wait_cycles(400);
+        end
       end
       foreach (LastOffsets[i]) begin
-        round(mode, index, 3 + int'(env.prng.range(3, 0)), 1'b1, LastOffsets[i]);
+        round(mode, index, Formal ? 1 : 3 + int'(env.prng.range(3, 0)), 1'b1, LastOffsets[i]);
         index++;
         env.wait_cycles(400);
       end
