@@ -412,7 +412,6 @@ module mz_sess
       .msg_started(msg_started),
       .msg_window(msg_window),
       .msg_held(fire_held),
-      .held_desc(held_desc),
       .fire_go(fire_go),
       .pend(pend),
       .pipe_busy(pipe_busy),

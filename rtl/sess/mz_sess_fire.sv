@@ -17,8 +17,6 @@ module mz_sess_fire
     // Sessions whose fires wait behind their own message, until its last segment
     // has left
     input logic [CfgSessions-1:0] msg_held,
-    // Sessions whose held fires find a descriptor free once the frames ahead commit
-    input logic [CfgSessions-1:0] held_desc,
     // Session can take a fire now
     input logic [CfgSessions-1:0] fire_go,
     // Sessions whose issued record lags this cycle
@@ -304,17 +302,10 @@ module mz_sess_fire
     end
   end
 
-  // Keep a fire with spec = none behind its message while no descriptor would be left
-  // for it once the frames ahead have committed. It must pass DESC before its start,
-  // and it is checked again after the last segment has ended, when an ACK may have
-  // freed one.
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      logic keep;
-      keep = (hit_write && free_pick == FirePoolW'(i)) ||
-          (entry[i].spec != SPEC_HEADER && (entry_session[i] & msg_held & ~held_desc) != '0);
-      built_one[i]  <= one_now[i] && !keep;
-      built_pair[i] <= pair_now[i] && !keep;
+      built_one[i]  <= one_now[i] && !(hit_write && free_pick == FirePoolW'(i));
+      built_pair[i] <= pair_now[i] && !(hit_write && free_pick == FirePoolW'(i));
     end
   end
 
