@@ -189,7 +189,9 @@ Fire pool
 
 The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 places a session applies only to fires held behind a started message, and such fires may take at most ``HeldPlaces`` = 6 places in all, so that at least two places stay open for fires that can go. A fire of an idle session may take any free place. The place of a fire is freed when the scheduler takes it, except for an abort-only follower, whose place is kept until the frame builder takes its job. A fire held behind its own message is taken when the frame builder has the message's last segment and reports the port free in at most ``HeldLead`` = 9 cycles (``port_free_in``). Its place is kept until that segment has left, so that it still counts as held for QUEUE_FULL, and a hit of such a session always enters the pool. The kept place also holds the start of the session's next message, as a waiting fire does, so the next message starts only after the segment has left and never while the fire's place is kept. A fire ages only in the pool, as today, so the wait in the hit queue and the hit buffer does not count towards ``FIRE_WAIT_LIMIT``.
 
-A held fire taken in this way is checked as if the segment on the wire had committed. The segment's bytes, sequence space, IP ID and record are issued numbers by then, so the window, congestion and ring checks and the fire's own numbers count them, as the commit variant of a follower counts the frame ahead. The segment's descriptor is pushed only when the segment commits at its end. The build therefore marks a ``spec = header`` fire that it samples while ``msg_held`` of its session is set (``desc_late``) and lets it pass DESC in stage C. The commit block holds the verdict of such a frame until ``msg_held`` falls, which is one cycle after ``desc_avail`` has taken in the segment's push, and then fails both variants with DESC unless the session has a free descriptor. The verdict still reaches the frame builder before the fire's checksum beat. A fire with ``spec = none`` gets no verdict, so the pool keeps it unready while its session is held, and it is taken only after the segment has ended. A last segment can be lost only by a stop of its session before its first beat, and the fire behind it is then dropped and reported with SESSION.
+A held fire taken in this way is checked as if the segment on the wire had committed. The segment's bytes, sequence space, IP ID and record are issued numbers by then, so the window, congestion and ring checks and the fire's own numbers count them, as the commit variant of a follower counts the frame ahead. The segment's descriptor is pushed only when the segment commits at its end. The build therefore marks a ``spec = header`` fire that it samples while ``msg_held`` of its session is set (``desc_late``) and lets it pass DESC in stage C. The commit block holds the verdict of such a frame until ``msg_held`` falls, which is one cycle after ``desc_avail`` has taken in the segment's push, and then fails both variants with DESC unless the session has a free descriptor. The verdict still reaches the frame builder before the fire's checksum beat.
+
+A fire with ``spec = none`` gets no verdict, so its DESC check is made in stage C. The commit block counts, for every session, the frames in flight that will push a descriptor and can no longer abort (host segments, and fires past their checksum beat), and registers whether a descriptor is still free once they have pushed (``held_desc``). The ring manager gives the room after one and after two further pushes (``desc_after_one``, ``desc_after_two``) beside ``desc_avail``, and the count lags the flight table by the cycle by which ``desc_avail`` lags a commit, so a frame that ends is counted once. The build samples ``held_desc`` for a ``spec = none`` fire taken while its session is held, and stage C refuses the fire with DESC if it is clear. The sample is one cycle old, which can only miss a descriptor freed in that cycle. Such a fire is prepared as it is taken, like a ``spec = header`` fire, because it is taken before the port frees. If stage C refuses a fire prepared in this way, its prepare request is withdrawn and its ID freed. A last segment can be lost only by a stop of its session before its first beat, and the fire behind it is then dropped and reported with SESSION.
 
 An entry is ready only as the oldest entry of its session in the pool. The pool registers, with each entry as it is written, which older entries belong to the same session, so the test reads registers only. Fires of one session therefore leave in arming order, even when an older entry waits for its template's slot and a younger one's slot is current.
 
