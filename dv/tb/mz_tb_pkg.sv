@@ -157,6 +157,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_held_second_fire_desc.svh"
   `include "tests/mz_test_drop_beside_fire.svh"
   `include "tests/mz_test_meeting_stress.svh"
+  `include "tests/mz_test_held_none_start.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -683,6 +684,10 @@ package mz_tb_pkg;
       end
       "meeting_stress": begin
         mz_test_meeting_stress test = new(env);
+        return test;
+      end
+      "held_none_start": begin
+        mz_test_held_none_start test = new(env);
         return test;
       end
       default: return null;

@@ -111,6 +111,7 @@ module mz_sess_fire
   logic [FirePoolDepth-1:0] barred;
   logic [FirePoolDepth-1:0] blocking;
   logic [FirePoolDepth-1:0] entry_held;
+  logic [FirePoolDepth-1:0] early_kind;
 
   logic [FirePoolDepth-1:0] ready;
   logic [FirePoolDepth-1:0] doomed;
@@ -301,16 +302,10 @@ module mz_sess_fire
     end
   end
 
-  // Keep a fire with spec = none behind its message until the last segment has ended,
-  // because it must pass DESC before its start and that segment's descriptor is pushed
-  // only at its commit
   always_ff @(posedge clk) begin
     for (int i = 0; i < FirePoolDepth; i++) begin
-      logic keep;
-      keep = (hit_write && free_pick == FirePoolW'(i)) ||
-          (entry_held[i] && entry[i].spec != SPEC_HEADER);
-      built_one[i]  <= one_now[i] && !keep;
-      built_pair[i] <= pair_now[i] && !keep;
+      built_one[i]  <= one_now[i] && !(hit_write && free_pick == FirePoolW'(i));
+      built_pair[i] <= pair_now[i] && !(hit_write && free_pick == FirePoolW'(i));
     end
   end
 
@@ -349,6 +344,15 @@ module mz_sess_fire
     for (int i = 0; i < FirePoolDepth; i++) begin
       entry_held[i] = (entry_session[i] & msg_held) != '0;
       gone_free[i]  = gone[i] && !entry_held[i];
+    end
+  end
+
+  // Register which entries are prepared as they are taken. A fire with spec = none is,
+  // only behind its message, where it is taken before the port frees. The bit is a
+  // cycle old, and a fresh entry is not built before it is current.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FirePoolDepth; i++) begin
+      early_kind[i] <= entry[i].spec == SPEC_HEADER || entry_held[i];
     end
   end
 
@@ -536,7 +540,7 @@ module mz_sess_fire
       (hit_one && ((hit_session & go_single) != '0));
   assign offer_spec = !pool_any && prep_spec_valid;
   assign offer_early = (offer_single && prep_early_ok || offer_spec) &&
-      ((pool_any ? entry[pool_pick].spec : hit_entry.spec) == SPEC_HEADER);
+      (pool_any ? early_kind[pool_pick] : (hit_entry.spec == SPEC_HEADER));
 
   // Offer the oldest ready pool entry, else the hit itself
   always_comb begin
