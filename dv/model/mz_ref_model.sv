@@ -1634,8 +1634,13 @@ class mz_ref_model;
     if (committed_at[frame.sid].exists(frame.seq + 32'(payload_bytes)))
       committed_at[frame.sid][frame.seq+32'(payload_bytes)] = mz_now();
     while (sending[frame.sid].size() > 0 &&
-           sending[frame.sid][0].sent >= sending[frame.sid][0].wire_len)
-    void'(sending[frame.sid].pop_front());
+           sending[frame.sid][0].sent >= sending[frame.sid][0].wire_len) begin
+      mz_model_message message = sending[frame.sid].pop_front();
+      // The last segment was on the wire when its session stopped, so the message is whole
+      if (cut_reason[frame.sid] >= 0)
+        expect_done(message.word, 8'h00, 64'(message.data.size()), '1,
+                    "HOST_SEND whose last segment left at the handback");
+    end
     if (!message_open(frame.sid)) release_behind(frame.sid);
   endfunction
 

@@ -153,6 +153,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_held_fire_none.svh"
   `include "tests/mz_test_held_second_fire_desc.svh"
   `include "tests/mz_test_drop_beside_fire.svh"
+  `include "tests/mz_test_stop_random.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -663,6 +664,10 @@ package mz_tb_pkg;
       end
       "drop_beside_fire": begin
         mz_test_drop_beside_fire test = new(env);
+        return test;
+      end
+      "stop_random": begin
+        mz_test_stop_random test = new(env);
         return test;
       end
       default: return null;

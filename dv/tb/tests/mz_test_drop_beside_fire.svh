@@ -337,18 +337,22 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
     end
   endtask
 
+  // Rounds at evenly spaced tick delays
+  task sweep(int rst_delay, int first, int last, int step);
+    for (int delay = first; delay <= last; delay += step) begin
+      round(rounds_run, rst_delay, delay);
+    end
+  endtask
+
   task body();
-    int rst_delays  [$];
-    int tick_delays [$];
     int first_delay;
     int last_delay;
     int step;
-    int index = 0;
     keys = new(SendSid);
     tls_session(keys, 1);
     check(keys.mode == mz_pkg::MODE_AES256, "session keys for AES-256");
-    // The report's case at full size; the formal build's 1 KiB host buffer takes a shorter
-    // message in segments of 300 bytes
+    // A 3,000-byte message in segments of 1,000 at full size. The formal build's 1 KiB host
+    // buffer takes 700 bytes in segments of 300.
     if (mz_pkg::CfgHostBufBytes >= 4096) begin
       mss = 1000;
       length = 3000;
@@ -363,29 +367,22 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
     // The tick delays step finely where the hit reaches the frame builder about when the
     // stopped session's first segments are dropped or the last one is, and coarsely between,
     // where the hit waits for the same drops. +STEP sweeps evenly from +FIRST_DELAY to
-    // +LAST_DELAY instead.
+    // +LAST_DELAY with the RST at the write response instead.
     if ($value$plusargs("STEP=%d", step)) begin
       if (!$value$plusargs("FIRST_DELAY=%d", first_delay)) first_delay = -10;
       if (!$value$plusargs("LAST_DELAY=%d", last_delay)) last_delay = 118;
-      for (int delay = first_delay; delay <= last_delay; delay += step)
-      tick_delays.push_back(delay);
-      rst_delays = '{0};
+      sweep(0, first_delay, last_delay, step);
     end else if (mz_pkg::CfgHostBufBytes >= 4096) begin
-      for (int delay = -10; delay <= 24; delay += 2) tick_delays.push_back(delay);
-      for (int delay = 30; delay <= 90; delay += 15) tick_delays.push_back(delay);
-      for (int delay = 96; delay <= 120; delay += 2) tick_delays.push_back(delay);
-      rst_delays = '{0};
+      sweep(0, -10, 24, 2);
+      sweep(0, 30, 90, 15);
+      sweep(0, 96, 120, 2);
     end else begin
-      for (int delay = -10; delay <= 24; delay += 2) tick_delays.push_back(delay);
-      for (int delay = 30; delay <= 50; delay += 10) tick_delays.push_back(delay);
-      for (int delay = 54; delay <= 80; delay += 2) tick_delays.push_back(delay);
-      rst_delays = '{0, 23};
-    end
-    foreach (rst_delays[r]) begin
-      foreach (tick_delays[t]) begin
-        round(index, rst_delays[r], tick_delays[t]);
-        index++;
-      end
+      sweep(0, -10, 24, 2);
+      sweep(0, 30, 50, 10);
+      sweep(0, 54, 80, 2);
+      sweep(23, -40, -10, 2);
+      sweep(23, -5, 40, 15);
+      sweep(23, 42, 60, 2);
     end
     progress($sformatf("%0d rounds, %0d failed", rounds_run, failed_rounds));
     foreach (failed_text[i]) progress({"failed: ", failed_text[i]});
