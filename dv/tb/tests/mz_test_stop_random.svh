@@ -27,6 +27,7 @@ class mz_test_stop_random extends mz_tcp_test;
   mz_prng prng;
   int sessions;
   int epochs;
+  int epochs_run;
   int max_length;
   int max_mss;
   int min_mss;
@@ -36,6 +37,8 @@ class mz_test_stop_random extends mz_tcp_test;
   int next_port;
   int install_count;
   semaphore command_lock;
+  // The feed drives one tick at a time
+  semaphore tick_lock;
   // Books of one epoch
   role_e roles[int];
   int ticks_of[int];
@@ -54,6 +57,7 @@ class mz_test_stop_random extends mz_tcp_test;
     super.new(env, "stop_random");
     watchdog_cycles = 3000000;
     command_lock = new(1);
+    tick_lock = new(1);
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     prng = new(longint'(seed) ^ 64'h5354_4f50);
   endfunction
@@ -153,7 +157,9 @@ class mz_test_stop_random extends mz_tcp_test;
 
   task tick_session(int sid);
     mz_tick hit = make_tick(instrument(sid), 64'(hits));
+    tick_lock.get();
     send_tick(hit);
+    tick_lock.put();
     ticks_of[sid]   = ticks_of.exists(sid) ? ticks_of[sid] + 1 : 1;
     hits_total[sid] = hits_total.exists(sid) ? hits_total[sid] + 1 : 1;
     hits++;
@@ -448,11 +454,20 @@ class mz_test_stop_random extends mz_tcp_test;
     // ACKs meet fires at random, so each fire may end in any outcome the guide allows
     env.model.open_outcomes = 1'b1;
     // Stop after the first failed epoch, whose hang leaves the later epochs without meaning
-    for (int number = 0; number < epochs && failures == 0; number++) epoch(number);
+    for (int number = 0; number < epochs && failures == 0; number++) begin
+      epoch(number);
+      epochs_run++;
+    end
     if (failures == 0) quiet_checks();
     else progress("traffic stopped after a failed epoch");
     progress($sformatf(
-             "%0d epochs: %0d sends, %0d RSTs, %0d DDR errors", epochs, sends, rsts, ddr_errors));
+             "%0d of %0d epochs: %0d sends, %0d RSTs, %0d DDR errors",
+             epochs_run,
+             epochs,
+             sends,
+             rsts,
+             ddr_errors
+             ));
     check_capture();
   endtask
 endclass
