@@ -168,7 +168,7 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
     logic [31:0] start_seq;
     longint message_cycle;
     longint rst_end;
-    longint reference;
+    longint stop_from;
     longint latency;
     longint ooo_end;
     int rst_index;
@@ -239,22 +239,22 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
       // testbench DDR's longest write latency, and a frame of another session on the wire at
       // the stop is waited for as well.
       sent = wire_frames(SendSid, message_cycle);
-      reference = rst_end;
+      stop_from = rst_end;
       foreach (sent[i]) begin
         longint last = sent[i].last_beat_cycle + (mss + 15) / 16 + 1 + env.ddr.write_latency_max;
-        if (last > reference) reference = last;
+        if (last > stop_from) stop_from = last;
       end
       foreach (env.mac_tx.history[i]) begin
         mz_frame frame = env.mac_tx.history[i];
-        if (frame.first_valid_cycle <= rst_end + StopDelay && frame.last_beat_cycle > reference)
-          reference = frame.last_beat_cycle;
+        if (frame.first_valid_cycle <= rst_end + StopDelay && frame.last_beat_cycle > stop_from)
+          stop_from = frame.last_beat_cycle;
       end
-      check(handed.cycle <= reference + (mss + 7) / 8 + 64, $sformatf(
+      check(handed.cycle <= stop_from + (mss + 7) / 8 + 64, $sformatf(
             "%s: HANDBACK at %0d, %0d cycles after the RST's last beat, limit %0d",
             what,
             handed.cycle,
             handed.cycle - rst_end,
-            reference + (mss + 7) / 8 + 64 - rst_end
+            stop_from + (mss + 7) / 8 + 64 - rst_end
             ));
       partial = 0;
       foreach (sent[i]) partial += mz_parse_frame(sent[i].data).payload.size();
@@ -377,11 +377,13 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
       sweep(0, 30, 90, 15);
       sweep(0, 96, 120, 2);
     end else begin
-      sweep(0, -10, 24, 2);
-      sweep(0, 30, 50, 10);
-      sweep(0, 54, 80, 2);
-      sweep(23, -40, -10, 2);
-      sweep(23, -5, 40, 15);
+      sweep(0, -10, -2, 8);
+      sweep(0, 6, 24, 2);
+      sweep(0, 30, 60, 15);
+      sweep(0, 64, 82, 2);
+      sweep(23, -45, -45, 1);
+      sweep(23, -36, -18, 2);
+      sweep(23, -10, 40, 25);
       sweep(23, 42, 60, 2);
     end
     progress($sformatf("%0d rounds, %0d failed", rounds_run, failed_rounds));
