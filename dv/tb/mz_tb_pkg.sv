@@ -158,6 +158,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_drop_beside_fire.svh"
   `include "tests/mz_test_meeting_stress.svh"
   `include "tests/mz_test_held_none_start.svh"
+  `include "tests/mz_test_stop_random.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -688,6 +689,10 @@ package mz_tb_pkg;
       end
       "held_none_start": begin
         mz_test_held_none_start test = new(env);
+        return test;
+      end
+      "stop_random": begin
+        mz_test_stop_random test = new(env);
         return test;
       end
       default: return null;

@@ -168,7 +168,7 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
     logic [31:0] start_seq;
     longint message_cycle;
     longint rst_end;
-    longint reference;
+    longint stop_from;
     longint latency;
     longint ooo_end;
     int rst_index;
@@ -239,22 +239,22 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
       // testbench DDR's longest write latency, and a frame of another session on the wire at
       // the stop is waited for as well.
       sent = wire_frames(SendSid, message_cycle);
-      reference = rst_end;
+      stop_from = rst_end;
       foreach (sent[i]) begin
         longint last = sent[i].last_beat_cycle + (mss + 15) / 16 + 1 + env.ddr.write_latency_max;
-        if (last > reference) reference = last;
+        if (last > stop_from) stop_from = last;
       end
       foreach (env.mac_tx.history[i]) begin
         mz_frame frame = env.mac_tx.history[i];
-        if (frame.first_valid_cycle <= rst_end + StopDelay && frame.last_beat_cycle > reference)
-          reference = frame.last_beat_cycle;
+        if (frame.first_valid_cycle <= rst_end + StopDelay && frame.last_beat_cycle > stop_from)
+          stop_from = frame.last_beat_cycle;
       end
-      check(handed.cycle <= reference + (mss + 7) / 8 + 64, $sformatf(
+      check(handed.cycle <= stop_from + (mss + 7) / 8 + 64, $sformatf(
             "%s: HANDBACK at %0d, %0d cycles after the RST's last beat, limit %0d",
             what,
             handed.cycle,
             handed.cycle - rst_end,
-            reference + (mss + 7) / 8 + 64 - rst_end
+            stop_from + (mss + 7) / 8 + 64 - rst_end
             ));
       partial = 0;
       foreach (sent[i]) partial += mz_parse_frame(sent[i].data).payload.size();
@@ -337,18 +337,22 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
     end
   endtask
 
+  // Rounds at evenly spaced tick delays
+  task sweep(int rst_delay, int first, int last, int step);
+    for (int delay = first; delay <= last; delay += step) begin
+      round(rounds_run, rst_delay, delay);
+    end
+  endtask
+
   task body();
-    int rst_delays  [$];
-    int tick_delays [$];
     int first_delay;
     int last_delay;
     int step;
-    int index = 0;
     keys = new(SendSid);
     tls_session(keys, 1);
     check(keys.mode == mz_pkg::MODE_AES256, "session keys for AES-256");
-    // The report's case at full size; the formal build's 1 KiB host buffer takes a shorter
-    // message in segments of 300 bytes
+    // A 3,000-byte message in segments of 1,000 at full size. The formal build's 1 KiB host
+    // buffer takes 700 bytes in segments of 300.
     if (mz_pkg::CfgHostBufBytes >= 4096) begin
       mss = 1000;
       length = 3000;
@@ -363,29 +367,24 @@ class mz_test_drop_beside_fire extends mz_tcp_test;
     // The tick delays step finely where the hit reaches the frame builder about when the
     // stopped session's first segments are dropped or the last one is, and coarsely between,
     // where the hit waits for the same drops. +STEP sweeps evenly from +FIRST_DELAY to
-    // +LAST_DELAY instead.
+    // +LAST_DELAY with the RST at the write response instead.
     if ($value$plusargs("STEP=%d", step)) begin
       if (!$value$plusargs("FIRST_DELAY=%d", first_delay)) first_delay = -10;
       if (!$value$plusargs("LAST_DELAY=%d", last_delay)) last_delay = 118;
-      for (int delay = first_delay; delay <= last_delay; delay += step)
-      tick_delays.push_back(delay);
-      rst_delays = '{0};
+      sweep(0, first_delay, last_delay, step);
     end else if (mz_pkg::CfgHostBufBytes >= 4096) begin
-      for (int delay = -10; delay <= 24; delay += 2) tick_delays.push_back(delay);
-      for (int delay = 30; delay <= 90; delay += 15) tick_delays.push_back(delay);
-      for (int delay = 96; delay <= 120; delay += 2) tick_delays.push_back(delay);
-      rst_delays = '{0};
+      sweep(0, -10, 24, 2);
+      sweep(0, 30, 90, 15);
+      sweep(0, 96, 120, 2);
     end else begin
-      for (int delay = -10; delay <= 24; delay += 2) tick_delays.push_back(delay);
-      for (int delay = 30; delay <= 50; delay += 10) tick_delays.push_back(delay);
-      for (int delay = 54; delay <= 80; delay += 2) tick_delays.push_back(delay);
-      rst_delays = '{0, 23};
-    end
-    foreach (rst_delays[r]) begin
-      foreach (tick_delays[t]) begin
-        round(index, rst_delays[r], tick_delays[t]);
-        index++;
-      end
+      sweep(0, -10, -2, 8);
+      sweep(0, 6, 24, 2);
+      sweep(0, 30, 60, 15);
+      sweep(0, 64, 82, 2);
+      sweep(23, -45, -45, 1);
+      sweep(23, -36, -18, 2);
+      sweep(23, -10, 40, 25);
+      sweep(23, 42, 60, 2);
     end
     progress($sformatf("%0d rounds, %0d failed", rounds_run, failed_rounds));
     foreach (failed_text[i]) progress({"failed: ", failed_text[i]});
