@@ -65,6 +65,8 @@ class mz_expect_frame;
   // Recipe of a fire payload whose time fields are filled at comparison
   bit                     timed;
   mz_fire_recipe          recipe;
+  // Fire of a whole fire frame, so that a later disable can take the prediction back
+  mz_model_fire           fire;
   longint                 earliest_cycle;
   string                  context_text;
 
@@ -368,6 +370,14 @@ class mz_ref_model;
   // issue of the write that set it again; -1 while a span is open
   longint disabled_from[$];
   longint disabled_until[$];
+  // Fires that reach the head of their session while CTRL.enable is 0 or being cleared. Each
+  // waits for the enable, or is refused with STALE once its wait passes FIRE_WAIT_LIMIT.
+  mz_model_fire disabled_held[Sessions][$];
+  // Issue of the last write that cleared CTRL.enable, and the cycles from which it and the
+  // write that set it again take effect; -1 while not known
+  longint disable_issued;
+  longint disable_effect;
+  longint enable_effect;
   // Resent segments that left whole, as RESENDS counts them
   int resends_whole;
   // Hits counted in order, and the last hit of each session refused with QUEUE_FULL
@@ -393,6 +403,12 @@ class mz_ref_model;
   localparam int KillSeenCycles = 3;
   // CTRL.enable = 0 holds ticks and frames from the third cycle after its write response, as a kill
   localparam int EnableSeenCycles = 3;
+  // A write of CTRL.enable takes effect in the second cycle after its write response
+  localparam int EnableEffectCycles = 2;
+  // A fire waits from its tick's last beat at the earliest and from its hit reaching the
+  // session table (HitSeenCycles) at the latest. Once enabled, a held fire on an idle port
+  // reaches the wire within the tick-to-wire limit.
+  localparam int TickToWireCycles = 12;
   // On an idle engine a start is decided 11 cycles after the HOST_SEND's last beat, a hit is
   // seen by the start rule from the fourth cycle after its tick, and a fire's frame starts at
   // least 7 cycles after the fire is taken
@@ -438,6 +454,7 @@ class mz_ref_model;
       sending[i].delete();
       deferred[i].delete();
       behind[i].delete();
+      disabled_held[i].delete();
       rx_no_room[i]  = 1'b0;
       piece_limit[i] = 0;
       host_pending[i].delete();
@@ -496,6 +513,9 @@ class mz_ref_model;
     deferred_fires = 0;
     disabled_from.delete();
     disabled_until.delete();
+    disable_issued = -1;
+    disable_effect = -1;
+    enable_effect = -1;
     resends_whole = 0;
     fires_before_message = 0;
     messages_before_fire = 0;
@@ -523,6 +543,12 @@ class mz_ref_model;
   function void register_write(logic [11:0] addr, logic [31:0] data);
     case (addr)
       12'h008: begin
+        if (enable && !data[0]) begin
+          disable_issued = mz_now();
+          disable_effect = -1;
+          enable_effect  = -1;
+          withdraw_fires();
+        end
         enable   = data[0];
         kill_all = data[1];
         if (data[0] && disabled_until.size() > 0 && disabled_until[$] < 0)
@@ -544,6 +570,13 @@ class mz_ref_model;
     if (addr == 12'h008 && !data[0] && !(disabled_until.size() > 0 && disabled_until[$] < 0)) begin
       disabled_from.push_back(mz_now());
       disabled_until.push_back(-1);
+    end
+    if (addr == 12'h008 && disable_issued >= 0) begin
+      if (!data[0] && disable_effect < 0) disable_effect = mz_now() + EnableEffectCycles;
+      if (data[0] && enable_effect < 0) begin
+        enable_effect = mz_now() + EnableEffectCycles;
+        settle_disabled();
+      end
     end
     foreach (kill_answered[i]) kill_answered[i].set(32'(kill_all || kill_mask[i]));
   endfunction
@@ -1345,6 +1378,7 @@ class mz_ref_model;
 
   // Settle every session at the end of a run: fires first, then messages that may start
   function void settle_all();
+    settle_disabled_end();
     foreach (sessions[i]) start_messages(i);
   endfunction
 
@@ -1362,6 +1396,12 @@ class mz_ref_model;
   function void resolve_frame(int sid, mz_bytes_t payload, bit aborted, logic [31:0] seq,
                               longint first_beat);
     mz_model_session session = sessions[sid];
+    // A frame that starts before the tick of the waiting fire is not that fire's frame
+    if (disabled_held[sid].size() > 0) begin
+      foreach (frames[i]) if (frames[i].sid == sid) return;
+      if (first_beat >= disabled_held[sid][0].tick.last_beat_cycle) disabled_frame(sid, first_beat);
+      return;
+    end
     for (int round = 0; round < 64; round++) begin
       bit has_fire = deferred[sid].size() > 0;
       bit has_message = session.installed && waiting[sid].size() > 0;
@@ -1395,6 +1435,9 @@ class mz_ref_model;
   function bit fire_undecided(int trg);
     for (int i = 0; i < Sessions; i++)
     for (int j = 0; j < deferred[i].size(); j++) if (deferred[i][j].trg == trg) return 1'b1;
+    for (int i = 0; i < Sessions; i++)
+    for (int j = 0; j < disabled_held[i].size(); j++)
+    if (disabled_held[i][j].trg == trg) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1464,6 +1507,7 @@ class mz_ref_model;
   // goes to a fire of its trigger that can have it, wherever that fire waits.
   function void resolve_outcome(int trg, bit fired, int reason, logic [31:0] seq);
     int sid = -1;
+    if (disabled_outcome(trg, fired, reason)) return;
     for (int i = 0; i < Sessions; i++)
     for (int j = 0; j < deferred[i].size(); j++) if (sid < 0 && deferred[i][j].trg == trg) sid = i;
     if (sid < 0) return;
@@ -1662,6 +1706,159 @@ class mz_ref_model;
   // Fires held behind a message reach the head of their session in order
   function void release_behind(int sid);
     while (behind[sid].size() > 0) fire_head(behind[sid].pop_front());
+  endfunction
+
+  // CTRL.enable is 0, or a write that clears it has not yet taken effect
+  function bit engine_held();
+    return disable_issued >= 0 && enable_effect < 0;
+  endfunction
+
+  // A write that clears CTRL.enable holds every fire frame that has not started by the time
+  // it takes effect. Take back the prediction of the newest fire of each session whose frame
+  // is not yet on the wire, with the sequence, record, IP ID and counter state it took, and
+  // let the fire wait with those that reach the head while the engine is held.
+  function void withdraw_fires();
+    foreach (sessions[sid]) begin
+      mz_model_session session = sessions[sid];
+      mz_expect_frame frame = null;
+      int frame_index = -1;
+      int event_index = -1;
+      int len;
+      foreach (frames[i]) if (frames[i].sid == sid) frame_index = i;
+      if (frame_index < 0) continue;
+      frame = frames[frame_index];
+      if (frame.kind != mz_expect_frame::KIND_FIRE || frame.abort || frame.fire == null) continue;
+      len = templates[frame.fire.tmpl].len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
+      if (session.snd_nxt != frame.seq + 32'(len)) continue;
+      if (env.mac_tx.current != null && env.mac_tx.current.size() >= 6 && 48'(mz_get_be(
+              env.mac_tx.current.data, 0, 6
+          )) == session.dst_mac)
+        continue;
+      foreach (events[i])
+      if (events[i].etype == mz_pkg::EVT_FIRED && events[i].key == frame.trg) event_index = i;
+      if (event_index < 0) continue;
+
+      // Undo the commit of the fire
+      session.snd_nxt = frame.seq;
+      session.ip_id--;
+      void'(session.segment_ends.pop_back());
+      committed_at[sid].delete(frame.seq + 32'(len));
+      if (session.mode != mz_pkg::MODE_TCP) session.rec_seq--;
+      foreach (templates[frame.fire.tmpl].patches[i]) begin
+        mz_model_patch patch = templates[frame.fire.tmpl].patches[i];
+        bit seen = 1'b0;
+        if (patch.kind != mz_pkg::PATCH_BIN_CTR && patch.kind != mz_pkg::PATCH_ASCII_CTR) continue;
+        for (int j = 0; j < i; j++) begin
+          mz_model_patch other = templates[frame.fire.tmpl].patches[j];
+          if ((other.kind == mz_pkg::PATCH_BIN_CTR || other.kind == mz_pkg::PATCH_ASCII_CTR) &&
+              other.arg == patch.arg)
+            seen = 1'b1;
+        end
+        if (!seen) session.counters[patch.arg]--;
+      end
+      frames.delete(frame_index);
+      events.delete(event_index);
+      predicted_fires--;
+      note($sformatf("fire of trigger %0d held by the write that clears CTRL.enable", frame.trg));
+      disabled_held[sid].push_front(frame.fire);
+    end
+  endfunction
+
+  function void refuse_stale(mz_model_fire item, string why);
+    expect_refused(item.trg, item.sid, item.tmpl, mz_pkg::RSN_STALE, $sformatf(
+                   "trigger %0d on %s, %s", item.trg, item.tick.describe(), why));
+  endfunction
+
+  // The write that sets CTRL.enable again has been answered. A fire that was still held when
+  // its wait passed FIRE_WAIT_LIMIT is refused with STALE, and one that can reach the wire
+  // within the limit goes to the head of its session. The wire decides those in between.
+  function void settle_disabled();
+    foreach (disabled_held[sid]) begin
+      while (disabled_held[sid].size() > 0) begin
+        mz_model_fire item = disabled_held[sid][0];
+        longint tick_cycle = item.tick.last_beat_cycle;
+        if (enable_effect > tick_cycle + HitSeenCycles + longint'(fire_wait_limit)) begin
+          void'(disabled_held[sid].pop_front());
+          refuse_stale(item, $sformatf("held while CTRL.enable was 0 until cycle %0d", enable_effect
+                       ));
+        end else if (enable_effect + TickToWireCycles <= tick_cycle + longint'(fire_wait_limit))
+        begin
+          void'(disabled_held[sid].pop_front());
+          fire_head(item, -3);
+        end else break;
+      end
+    end
+  endfunction
+
+  // A frame of a session whose fire waits while the engine is held. It may start before the
+  // clearing write takes effect, or after the enable and within FIRE_WAIT_LIMIT.
+  function void disabled_frame(int sid, longint first_beat);
+    mz_model_fire item = disabled_held[sid].pop_front();
+    longint tick_cycle = item.tick.last_beat_cycle;
+    bit early = disable_effect < 0 || first_beat < disable_effect;
+    bit enabled = enable_effect >= 0 && first_beat >= enable_effect;
+    if (!early && !enabled)
+      outcome_faults.push_back($sformatf(
+                               "trigger %0d on %s: frame started at cycle %0d while CTRL.enable was 0 (from cycle %0d)",
+                               item.trg,
+                               item.tick.describe(),
+                               first_beat,
+                               disable_effect
+                               ));
+    else if (!early && first_beat > tick_cycle + HitSeenCycles + longint'(fire_wait_limit))
+      outcome_faults.push_back($sformatf(
+                               "trigger %0d on %s: frame started %0d cycles after the tick, past FIRE_WAIT_LIMIT %0d, after a wait while CTRL.enable was 0, where the guide gives STALE",
+                               item.trg,
+                               item.tick.describe(),
+                               first_beat - tick_cycle,
+                               fire_wait_limit
+                               ));
+    fire_head(item, -3);
+  endfunction
+
+  // An outcome event of a fire that waits while the engine is held: 1 when it settles one
+  function bit disabled_outcome(int trg, bit fired, int reason);
+    foreach (disabled_held[sid]) begin
+      mz_model_fire item;
+      longint waited;
+      if (disabled_held[sid].size() == 0 || disabled_held[sid][0].trg != trg) continue;
+      item   = disabled_held[sid][0];
+      waited = mz_now() - item.tick.last_beat_cycle;
+      if (fired) begin
+        disabled_frame(sid, mz_now());
+        return 1'b1;
+      end
+      if (reason != mz_pkg::RSN_STALE) return 1'b0;
+      void'(disabled_held[sid].pop_front());
+      if (waited <= longint'(fire_wait_limit))
+        outcome_faults.push_back($sformatf(
+                                 "trigger %0d on %s: STALE after %0d cycles, FIRE_WAIT_LIMIT %0d",
+                                 trg,
+                                 item.tick.describe(),
+                                 waited,
+                                 fire_wait_limit
+                                 ));
+      refuse_stale(item, "held while CTRL.enable was 0");
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Fires still held at the end: refused with STALE if their wait has passed the limit
+  function void settle_disabled_end();
+    foreach (disabled_held[sid]) begin
+      while (disabled_held[sid].size() > 0) begin
+        mz_model_fire item = disabled_held[sid].pop_front();
+        if (mz_now() > item.tick.last_beat_cycle + HitSeenCycles + longint'(fire_wait_limit))
+          refuse_stale(item, "still held at the end of the run");
+        else
+          outcome_faults.push_back($sformatf(
+                                   "trigger %0d on %s: no outcome after a wait while CTRL.enable was 0",
+                                   item.trg,
+                                   item.tick.describe()
+                                   ));
+      end
+    end
   endfunction
 
   // A segment of a cut message that starts this many cycles after the RST's last beat should
@@ -2510,11 +2707,20 @@ class mz_ref_model;
     string text = $sformatf("trigger %0d on %s", trg, tick_item.describe());
 
     // A handback or reinstall since the hit
-    if (decided == -2 && (!session.installed || item.generation != session.generation) ||
+    if (decided <= -2 && (!session.installed || item.generation != session.generation) ||
         decided == mz_pkg::RSN_SESSION) begin
       expect_refused(trg, sid, tmpl, 5, text);
       return;
     end
+
+    // While the engine is held the fire waits, behind any fire of its session that waits
+    // already. A fire that the wire shows comes back with -3.
+    if (decided == -2 && (engine_held() || disabled_held[sid].size() > 0)) begin
+      note($sformatf("fire of trigger %0d waits while CTRL.enable is 0", trg));
+      disabled_held[sid].push_back(item);
+      return;
+    end
+    if (decided == -3) decided = -2;
 
     // Checks at the head of the session
     len = entry.len + ((session.mode == mz_pkg::MODE_TCP) ? 0 : 22);
@@ -2536,6 +2742,7 @@ class mz_ref_model;
     frame.recipe = recipe;
     frame.timed = has_time_field(recipe);
     frame.earliest_cycle = tick_item.last_beat_cycle;
+    frame.fire = item;
 
     if (reason >= 0) begin
       // Behind a started message that the peer window holds, the fire is refused at

@@ -127,6 +127,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_stop_queued_segments.svh"
   `include "tests/mz_test_tick_lone_beat.svh"
   `include "tests/mz_test_enable_hold.svh"
+  `include "tests/mz_test_fire_disabled_stale.svh"
   `include "tests/mz_test_stat_resends.svh"
   `include "tests/mz_test_formal_tls_templates.svh"
   `include "tests/mz_test_arm_after_reserve.svh"
@@ -567,6 +568,10 @@ package mz_tb_pkg;
       end
       "enable_hold": begin
         mz_test_enable_hold test = new(env);
+        return test;
+      end
+      "fire_disabled_stale": begin
+        mz_test_fire_disabled_stale test = new(env);
         return test;
       end
       "stat_resends": begin
