@@ -24,7 +24,7 @@ class mz_model_rx extends mz_frame_observer;
   endfunction
 
   function void frame_sent(mz_frame frame);
-    if (!frame.dropped) begin
+    if (!frame.dropped && env.model_on) begin
       env.model.rx_frame(frame);
       env.scoreboard.flush();
     end
@@ -49,6 +49,8 @@ class mz_tb_env;
   string run_name;
   // Ticks go to the model as they are accepted unless a test sequences them itself
   bit model_ticks;
+  // A test that checks by the guide's rules alone turns the model and scoreboard off
+  bit model_on;
 
   function new(virtual mz_tb_axil_if lite, virtual mz_tb_axi_host_if win, virtual mz_tb_evt_if evt,
                virtual mz_tb_tick_if tick, virtual mz_tb_axis_tx_if tx, virtual mz_tb_axis_rx_if rx,
@@ -67,6 +69,7 @@ class mz_tb_env;
     end
     run_name = base;
     model_ticks = 1'b1;
+    model_on = 1'b1;
     pcap = new({base, ".pcap"}, 1739);
     keylog = new({base, ".keylog"});
     mac_tx = new(tx, pcap);
@@ -115,7 +118,7 @@ class mz_tb_env;
     forever begin
       mz_frame frame;
       mac_tx.frames.get(frame);
-      scoreboard.actual_frame(frame);
+      if (model_on) scoreboard.actual_frame(frame);
       peer.receive(frame);
     end
   endtask
@@ -124,7 +127,7 @@ class mz_tb_env;
     forever begin
       mz_event item;
       host.events.get(item);
-      scoreboard.actual_event(item);
+      if (model_on) scoreboard.actual_event(item);
     end
   endtask
 

@@ -152,6 +152,7 @@ package mz_tb_pkg;
   `include "tests/mz_test_held_message_order.svh"
   `include "tests/mz_test_held_fire_none.svh"
   `include "tests/mz_test_held_second_fire_desc.svh"
+  `include "tests/mz_test_meeting_stress.svh"
 
   // Test by name
   function automatic mz_test mz_make_test(string name, mz_tb_env env);
@@ -658,6 +659,10 @@ package mz_tb_pkg;
       end
       "held_second_fire_desc": begin
         mz_test_held_second_fire_desc test = new(env);
+        return test;
+      end
+      "meeting_stress": begin
+        mz_test_meeting_stress test = new(env);
         return test;
       end
       default: return null;

@@ -139,7 +139,7 @@ virtual class mz_test;
     write_reg(12'h008, 32'h1);
     body();
     drain();
-    env.scoreboard.final_check();
+    if (env.model_on) env.scoreboard.final_check();
     env.close();
     errors = failures + env.scoreboard.mismatches + env.peer.bad_checksums + env.ddr.hazard_errors;
     progress($sformatf(
@@ -164,10 +164,12 @@ virtual class mz_test;
 
   // Send a command to the engine and to the model at once
   task command(logic [127:0] words[$]);
-    env.model.command(words);
-    env.scoreboard.flush();
+    if (env.model_on) begin
+      env.model.command(words);
+      env.scoreboard.flush();
+    end
     env.host.command(words);
-    env.model.command_accepted(words[0], mz_now());
+    if (env.model_on) env.model.command_accepted(words[0], mz_now());
   endtask
 
   // Run an outside checker on the capture; it must exit 0
@@ -270,9 +272,9 @@ virtual class mz_test;
   endtask
 
   task write_reg(logic [11:0] addr, logic [31:0] data);
-    env.model.register_write(addr, data);
+    if (env.model_on) env.model.register_write(addr, data);
     env.host.write_reg(addr, data);
-    env.model.register_done(addr, data);
+    if (env.model_on) env.model.register_done(addr, data);
   endtask
 
   task write_buffer(int offset, mz_bytes_t bytes);
