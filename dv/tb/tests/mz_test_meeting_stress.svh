@@ -126,6 +126,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
   localparam int KeySets = 64;
 
   mz_prng prng;
+  // The tick port has one driver at a time
+  semaphore feed_lock;
   int sessions;
   int rounds;
   int calm_rounds;
@@ -173,6 +175,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
     watchdog_cycles = 4000000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     prng = new(longint'(seed) ^ 64'h6d65_6574);
+    feed_lock = new(1);
     formal = mz_pkg::CfgSessions <= 4;
     next_port = 31000;
     key_index = 0;
@@ -542,7 +545,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
 
   function mz_session_cfg session_config(int sid, int mode_choice);
     mz_session_cfg cfg = new(sid);
-    cfg.mss = formal ? prng.range(160, 64) : prng.range(900, 200);
+    cfg.mss = formal ? prng.range(160, 64) : prng.range(1460, 200);
     cfg.ts_on = prng.range(1);
     cfg.vlan_on = (prng.range(3) == 0);
     cfg.peer_wscale = 7;
@@ -664,8 +667,10 @@ class mz_test_meeting_stress extends mz_recovery_test;
     mz_tick hit;
     if (no_ticks.exists(sid) || !live(sid)) return;
     hit = make_tick(instr_of(sid), longint'(prng.range(1000)), 1'b1, longint'(prng.range(500)));
+    feed_lock.get();
     hit.feed_time = 32'(mz_now());
     env.feed.send(hit);
+    feed_lock.put();
     ticks_sent++;
     round_ticks++;
     foreach (triggers[i]) begin
@@ -759,6 +764,17 @@ class mz_test_meeting_stress extends mz_recovery_test;
           env.wait_cycles(1);
           inst.stop_cycle = rx_end_cycle(index);
         end
+        // Fires of other sessions while the stop drops the session's frames
+        fork
+          begin
+            env.wait_cycles(prng.range(30));
+            for (int i = 0; i < 20; i++) begin
+              int other = prng.range(sessions - 1);
+              if (other != sid) tick_session(other);
+              env.wait_cycles(prng.range(4));
+            end
+          end
+        join_none
       end
       STOP_FIN: begin
         inst.stop_kind = STOP_FIN;
@@ -919,7 +935,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
 
   // On an idle engine, one tick on a session's header trigger reaches the wire within the
   // tick-to-wire limit, and a second hit of the tick on the session follows within 3 cycles
-  task idle_tick(string when);
+  task idle_tick(string when, bit required = 1'b1);
     int sid = -1;
     int start = prng.range(sessions - 1);
     int hits = 0;
@@ -933,7 +949,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
         sid = candidate;
     end
     if (sid < 0) begin
-      check(1'b0, $sformatf("%s: a live session with a header trigger for the idle tick", when));
+      check(!required, $sformatf("%s: a live session with a header trigger for the idle tick", when
+            ));
       return;
     end
     foreach (triggers[j]) if (triggers[j].sid == sid && triggers[j].armed) hits++;
@@ -1061,13 +1078,16 @@ class mz_test_meeting_stress extends mz_recovery_test;
     bit ddr_used = 1'b0;
     round_ticks = 0;
     send_next = send_base;
-    env.mac_tx.stall_percent = prng.range(40);
+    // Half the rounds with the MAC taking every beat
+    env.mac_tx.stall_percent = prng.range(1) ? 0 : prng.range(40);
     no_ticks.delete();
     if (!calm) begin
-      int count = prng.range(2, 1);
+      int count = prng.range(formal ? 2 : 3, 1);
       for (int i = 0; i < count; i++) begin
         int sid = prng.range(sessions - 1);
-        stop_e kind = stop_e'(prng.range(4));
+        // RST in two of five stops, because it drops frames at once
+        int pick = prng.range(9);
+        stop_e kind = (pick < 4) ? STOP_RST : stop_e'((pick - 4) % 4 + 1);
         // One DDR error a round, because the DDR model's error settings are shared
         if (kind inside {STOP_DDR_WRITE, STOP_DDR_READ}) begin
           if (ddr_used) kind = STOP_RST;
@@ -1126,7 +1146,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
         foreach (victims[i]) begin
           automatic int sid = victims[i];
           automatic stop_e kind = kinds[i];
-          automatic int delay = prng.range(300, 10);
+          // Half the stops land as the message is dispatched
+          automatic int delay = prng.range(1) ? prng.range(60) : prng.range(300, 10);
           fork
             begin
               // Most stops meet a message of the session just issued
@@ -1227,7 +1248,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
 
     for (int round = calm_rounds; round < calm_rounds + rounds; round++) begin
       round_traffic(round, 1'b0);
-      idle_tick($sformatf("round %0d", round));
+      // Every session with a header trigger may have stopped in the round
+      idle_tick($sformatf("round %0d", round), 1'b0);
       wait_quiet();
       idle_dup_ack($sformatf("round %0d", round));
       wait_quiet();
