@@ -593,6 +593,14 @@ class mz_test_meeting_stress extends mz_recovery_test;
     item = new(tag, $sformatf("SESS_INSTALL of session %0d", sid), sid, 0, 1'b0);
     commands.push_back(item);
     expect_status(item, 20000, mz_pkg::ST_OK);
+    progress($sformatf(
+             "session %0d installed in %s, mss %0d, port %0d, template of %0d bytes",
+             sid,
+             cfg.mode.name(),
+             cfg.mss,
+             cfg.local_port,
+             len
+             ));
     env.peer.suspend_acks(sid, 1'b0);
     no_ticks.delete(sid);
     // A template without fields, so that a plain fire carries the body itself
@@ -1222,6 +1230,11 @@ class mz_test_meeting_stress extends mz_recovery_test;
     send_base = TemplateMax * sessions;
     progress($sformatf("%0d sessions, %0d calm rounds against the model, %0d rounds with stops",
                        sessions, calm_rounds, rounds));
+    // Ticks and DDR bursts in the log, to reduce a failure
+    if ($test$plusargs("TRACE")) begin
+      env.feed.verbose = 1'b1;
+      env.ddr.verbose  = 1'b1;
+    end
     // Hits met by ACKs and window changes are decided by the wire within the guide's bounds
     env.model.open_outcomes = 1'b1;
     write_reg(12'h048, 32'(FireWaitLimit));
