@@ -805,6 +805,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
         env.ddr.error_range_on = 1'b0;
         if (env.ddr.errors_sent == errors) begin
           inst.stop_kind = -1;
+          no_ticks.delete(sid);
           stop_misses++;
         end
       end
@@ -816,6 +817,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
         env.ddr.read_errors_pending = 0;
         if (env.ddr.errors_sent == errors) begin
           inst.stop_kind = -1;
+          no_ticks.delete(sid);
           stop_misses++;
         end
       end
@@ -962,6 +964,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
       return;
     end
     foreach (triggers[j]) if (triggers[j].sid == sid && triggers[j].armed) hits++;
+    no_ticks.delete(sid);
     env.mac_tx.stall_percent = 0;
     env.wait_cycles(50);
     tick_session(sid);
