@@ -285,8 +285,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
     len = segment.payload.size();
     if (len == 0) begin
       // Pure ACK or probe: snd_nxt, or snd_una - 1 for a probe
-      check($signed(segment.seq - (inst.first_seq - 32'd1)) >= 0 &&
-                $signed(inst.seq_end - segment.seq) >= 0, $sformatf(
+      check($signed(segment.seq - (inst.first_seq - 32'd1)) >= 0 && $signed(
+            inst.seq_end - segment.seq) >= 0, $sformatf(
             "session %0d: control frame %0d has seq 0x%08x outside 0x%08x to 0x%08x",
             inst.sid,
             frame.index,
@@ -370,12 +370,10 @@ class mz_test_meeting_stress extends mz_recovery_test;
         mz_segment segment = mz_parse_frame(item.payload);
         int port = int'(segment.dst_port);
         raw_events++;
-        check(segment.tuple_valid && by_port.exists(port) && by_port[port].stop_kind >= 0,
-              $sformatf(
-              "RX_RAW at cycle %0d carries a frame of no stopped session (port %0d)",
-              item.cycle,
-              port
-              ));
+        check(
+            segment.tuple_valid && by_port.exists(port) && by_port[port].stop_kind >= 0, $sformatf(
+            "RX_RAW at cycle %0d carries a frame of no stopped session (port %0d)", item.cycle, port
+            ));
       end
       default: check(1'b0, $sformatf("event %s unexpected", item.describe()));
     endcase
@@ -524,12 +522,10 @@ class mz_test_meeting_stress extends mz_recovery_test;
   task expect_status(mz_meeting_command item, int limit, logic [7:0] status);
     wait_command(item, limit);
     if (item.done != null)
-      check(item.done.beats[0][47:40] == status, $sformatf(
-            "%s completed with 0x%02x, expected 0x%02x",
-            item.what,
-            item.done.beats[0][47:40],
-            status
-            ));
+      check(
+          item.done.beats[0][47:40] == status, $sformatf(
+          "%s completed with 0x%02x, expected 0x%02x", item.what, item.done.beats[0][47:40], status
+          ));
   endtask
 
   // A send range in the host buffer of this round, or -1 when it is full
@@ -838,7 +834,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
     logic [31:0] snd_una;
     logic [31:0] rcv_nxt;
     if (inst.handback == null) return;
-    reason = int'(inst.handback.beats[0][27:24]);
+    reason  = int'(inst.handback.beats[0][27:24]);
     snd_nxt = inst.handback.beats[0][63:32];
     snd_una = inst.handback.beats[0][95:64];
     rcv_nxt = inst.handback.beats[0][127:96];
@@ -853,16 +849,14 @@ class mz_test_meeting_stress extends mz_recovery_test;
           snd_nxt,
           inst.seq_end
           ));
-    check($signed(snd_nxt - snd_una) >= 0 && $signed(snd_una - inst.first_seq) >= 0,
-          $sformatf(
+    check($signed(snd_nxt - snd_una) >= 0 && $signed(snd_una - inst.first_seq) >= 0, $sformatf(
           "session %0d: HANDBACK snd_una 0x%08x between 0x%08x and snd_nxt",
           sid,
           snd_una,
           inst.first_seq
           ));
     check(rcv_nxt == env.peer.by_sid(sid).snd_nxt - ((inst.stop_kind == STOP_FIN) ? 1 : 0),
-          $sformatf(
-          "session %0d: HANDBACK rcv_nxt 0x%08x", sid, rcv_nxt));
+          $sformatf("session %0d: HANDBACK rcv_nxt 0x%08x", sid, rcv_nxt));
     // Sends of the session: OK with len, or HANDED_BACK with the bytes sent of the cut one
     foreach (commands[i]) begin
       mz_meeting_command item = commands[i];
@@ -874,13 +868,14 @@ class mz_test_meeting_stress extends mz_recovery_test;
       item.judged = 1'b1;
       status = item.done.beats[0][47:40];
       detail = int'(item.done.beats[0][79:64]);
-      if (status == mz_pkg::ST_OK) check(detail == item.len, $sformatf("%s: detail %0d", item.what,
-                                                                         detail));
+      if (status == mz_pkg::ST_OK)
+        check(detail == item.len, $sformatf("%s: detail %0d", item.what, detail));
       else if (status == mz_pkg::ST_HANDED_BACK) begin
         if (detail > 0) cut++;
-        check(detail == 0 || detail == partial, $sformatf(
-              "%s: HANDED_BACK with %0d bytes, HANDBACK partial_bytes %0d", item.what, detail,
-              partial));
+        check(
+            detail == 0 || detail == partial, $sformatf(
+            "%s: HANDED_BACK with %0d bytes, HANDBACK partial_bytes %0d", item.what, detail, partial
+            ));
       end else check(1'b0, $sformatf("%s completed with 0x%02x", item.what, status));
     end
     check(cut <= 1, $sformatf("session %0d: %0d sends cut with bytes sent", sid, cut));
@@ -955,7 +950,9 @@ class mz_test_meeting_stress extends mz_recovery_test;
       int candidate = (start + i) % sessions;
       foreach (triggers[j])
       if (triggers[j].sid == candidate && triggers[j].armed && triggers[j].spec == mz_pkg::SPEC_HEADER
-          && live(candidate))
+          && live(
+              candidate
+          ))
         sid = candidate;
     end
     if (sid < 0) begin
@@ -982,7 +979,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
     end
     begin
       mz_frame first = env.mac_tx.history[frames_before];
-      longint latency = first.first_valid_cycle - hit.last_beat_cycle;
+      longint  latency = first.first_valid_cycle - hit.last_beat_cycle;
       if (latency > worst_tick) worst_tick = latency;
       check(latency <= TickToWire, $sformatf(
             "%s: tick on session %0d (%s) reached the wire %0d cycles after its last beat at %0d, limit %0d",
@@ -1018,7 +1015,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
     longint arrived = -1;
     mz_bytes_t data;
     mz_peer_session peer;
-    for (int i = 0; i < sessions && sid < 0; i++) if (live((start + i) % sessions)) sid = (start + i) % sessions;
+    for (int i = 0; i < sessions && sid < 0; i++)
+      if (live((start + i) % sessions)) sid = (start + i) % sessions;
     if (sid < 0) return;
     peer = env.peer.by_sid(sid);
     for (int i = 0; i < 16; i++) data.push_back(8'(i));
@@ -1058,25 +1056,25 @@ class mz_test_meeting_stress extends mz_recovery_test;
       if (installs[sid].stop_kind >= 0 && installs[sid].handback == null) open = 1'b1;
     end
     foreach (commands[i])
-    if (commands[i].done == null) begin
-      check(1'b0, $sformatf(
-            "round %0d: %s issued at cycle %0d not complete %0d cycles after the traffic",
-            round,
-            commands[i].what,
-            commands[i].issued,
-            bound
-            ));
-      // Count it once
-      commands[i].done = new();
-    end
+      if (commands[i].done == null) begin
+        check(1'b0, $sformatf(
+              "round %0d: %s issued at cycle %0d not complete %0d cycles after the traffic",
+              round,
+              commands[i].what,
+              commands[i].issued,
+              bound
+              ));
+        // Count it once
+        commands[i].done = new();
+      end
     foreach (installs[sid])
-    if (installs[sid].stop_kind >= 0 && installs[sid].handback == null)
-      check(1'b0, $sformatf(
-            "round %0d: no HANDBACK of session %0d after its stop of kind %0d",
-            round,
-            sid,
-            installs[sid].stop_kind
-            ));
+      if (installs[sid].stop_kind >= 0 && installs[sid].handback == null)
+        check(1'b0, $sformatf(
+              "round %0d: no HANDBACK of session %0d after its stop of kind %0d",
+              round,
+              sid,
+              installs[sid].stop_kind
+              ));
   endtask
 
   // One round: sends, raw frames, ticks, duplicate ACKs and stops with tight random timing
@@ -1188,19 +1186,21 @@ class mz_test_meeting_stress extends mz_recovery_test;
       if (!item.is_send || item.judged || item.done == null || item.done.beats.size() == 0)
         continue;
       item.judged = 1'b1;
-      check(item.done.beats[0][47:40] == mz_pkg::ST_OK && int'(item.done.beats[0][79:64]) == item.len,
-            $sformatf(
-            "%s completed with 0x%02x and detail %0d",
-            item.what,
-            item.done.beats[0][47:40],
-            item.done.beats[0][79:64]
-            ));
+      check(
+          item.done.beats[0][47:40] == mz_pkg::ST_OK && int'(item.done.beats[0][79:64]) == item.len,
+          $sformatf(
+          "%s completed with 0x%02x and detail %0d",
+          item.what,
+          item.done.beats[0][47:40],
+          item.done.beats[0][79:64]
+          ));
     end
     // Let every held ACK go
-    foreach (installs[sid]) if (live(sid)) begin
-      env.peer.suspend_acks(sid, 1'b0);
-      env.peer.send_ack(env.peer.by_sid(sid));
-    end
+    foreach (installs[sid])
+      if (live(sid)) begin
+        env.peer.suspend_acks(sid, 1'b0);
+        env.peer.send_ack(env.peer.by_sid(sid));
+      end
     wait_quiet();
   endtask
 
@@ -1215,7 +1215,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
         bring_up(sid, prng.range(2));
       end else begin
         bit renew = 1'b0;
-        foreach (triggers[i]) if (triggers[i].sid == sid && triggers[i].fires_used > 200) renew = 1'b1;
+        foreach (triggers[i])
+        if (triggers[i].sid == sid && triggers[i].fires_used > 200) renew = 1'b1;
         if (renew) begin
           foreach (triggers[i]) if (triggers[i].sid == sid) disarm_trigger(triggers[i]);
           foreach (triggers[i]) if (triggers[i].sid == sid) arm_trigger(triggers[i]);
@@ -1230,9 +1231,13 @@ class mz_test_meeting_stress extends mz_recovery_test;
       sessions = prng.range((mz_pkg::CfgSessions < 8) ? mz_pkg::CfgSessions : 8, 3);
     if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 12;
     calm_rounds = 2;
-    send_base = TemplateMax * sessions;
-    progress($sformatf("%0d sessions, %0d calm rounds against the model, %0d rounds with stops",
-                       sessions, calm_rounds, rounds));
+    send_base   = TemplateMax * sessions;
+    progress($sformatf(
+             "%0d sessions, %0d calm rounds against the model, %0d rounds with stops",
+             sessions,
+             calm_rounds,
+             rounds
+             ));
     // Ticks and DDR bursts in the log, to reduce a failure
     if ($test$plusargs("TRACE")) begin
       env.feed.verbose = 1'b1;
@@ -1273,6 +1278,11 @@ class mz_test_meeting_stress extends mz_recovery_test;
       wait_quiet();
       idle_tick($sformatf("round %0d after the restore", round));
       wait_quiet();
+      // A failed round leaves the engine in a state the later rounds cannot judge
+      if (failures > 0) begin
+        progress($sformatf("stopping after round %0d, which failed", round));
+        break;
+      end
     end
     monitor_on = 1'b0;
     env.wait_cycles(2);
