@@ -126,6 +126,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
   localparam int KeySets = 64;
 
   mz_prng prng;
+  // The tick port has one driver at a time
+  semaphore feed_lock;
   int sessions;
   int rounds;
   int calm_rounds;
@@ -173,6 +175,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
     watchdog_cycles = 4000000;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     prng = new(longint'(seed) ^ 64'h6d65_6574);
+    feed_lock = new(1);
     formal = mz_pkg::CfgSessions <= 4;
     next_port = 31000;
     key_index = 0;
@@ -538,7 +541,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
 
   function mz_session_cfg session_config(int sid, int mode_choice);
     mz_session_cfg cfg = new(sid);
-    cfg.mss = formal ? prng.range(160, 64) : prng.range(900, 200);
+    cfg.mss = formal ? prng.range(160, 64) : prng.range(1460, 200);
     cfg.ts_on = prng.range(1);
     cfg.vlan_on = (prng.range(3) == 0);
     cfg.peer_wscale = 7;
@@ -586,6 +589,14 @@ class mz_test_meeting_stress extends mz_recovery_test;
     item = new(tag, $sformatf("SESS_INSTALL of session %0d", sid), sid, 0, 1'b0);
     commands.push_back(item);
     expect_status(item, 20000, mz_pkg::ST_OK);
+    progress($sformatf(
+             "session %0d installed in %s, mss %0d, port %0d, template of %0d bytes",
+             sid,
+             cfg.mode.name(),
+             cfg.mss,
+             cfg.local_port,
+             len
+             ));
     env.peer.suspend_acks(sid, 1'b0);
     no_ticks.delete(sid);
     // A template without fields, so that a plain fire carries the body itself
@@ -660,8 +671,10 @@ class mz_test_meeting_stress extends mz_recovery_test;
     mz_tick hit;
     if (no_ticks.exists(sid) || !live(sid)) return;
     hit = make_tick(instr_of(sid), longint'(prng.range(1000)), 1'b1, longint'(prng.range(500)));
+    feed_lock.get();
     hit.feed_time = 32'(mz_now());
     env.feed.send(hit);
+    feed_lock.put();
     ticks_sent++;
     round_ticks++;
     foreach (triggers[i]) begin
@@ -755,6 +768,17 @@ class mz_test_meeting_stress extends mz_recovery_test;
           env.wait_cycles(1);
           inst.stop_cycle = rx_end_cycle(index);
         end
+        // Fires of other sessions while the stop drops the session's frames
+        fork
+          begin
+            env.wait_cycles(prng.range(30));
+            for (int i = 0; i < 20; i++) begin
+              int other = prng.range(sessions - 1);
+              if (other != sid) tick_session(other);
+              env.wait_cycles(prng.range(4));
+            end
+          end
+        join_none
       end
       STOP_FIN: begin
         inst.stop_kind = STOP_FIN;
@@ -777,6 +801,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
         env.ddr.error_range_on = 1'b0;
         if (env.ddr.errors_sent == errors) begin
           inst.stop_kind = -1;
+          no_ticks.delete(sid);
           stop_misses++;
         end
       end
@@ -788,6 +813,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
         env.ddr.read_errors_pending = 0;
         if (env.ddr.errors_sent == errors) begin
           inst.stop_kind = -1;
+          no_ticks.delete(sid);
           stop_misses++;
         end
       end
@@ -914,7 +940,7 @@ class mz_test_meeting_stress extends mz_recovery_test;
 
   // On an idle engine, one tick on a session's header trigger reaches the wire within the
   // tick-to-wire limit, and a second hit of the tick on the session follows within 3 cycles
-  task idle_tick(string when);
+  task idle_tick(string when, bit required = 1'b1);
     int sid = -1;
     int start = prng.range(sessions - 1);
     int hits = 0;
@@ -930,10 +956,12 @@ class mz_test_meeting_stress extends mz_recovery_test;
         sid = candidate;
     end
     if (sid < 0) begin
-      check(1'b0, $sformatf("%s: a live session with a header trigger for the idle tick", when));
+      check(!required, $sformatf("%s: a live session with a header trigger for the idle tick", when
+            ));
       return;
     end
     foreach (triggers[j]) if (triggers[j].sid == sid && triggers[j].armed) hits++;
+    no_ticks.delete(sid);
     env.mac_tx.stall_percent = 0;
     env.wait_cycles(50);
     tick_session(sid);
@@ -1059,13 +1087,16 @@ class mz_test_meeting_stress extends mz_recovery_test;
     bit ddr_used = 1'b0;
     round_ticks = 0;
     send_next = send_base;
-    env.mac_tx.stall_percent = prng.range(40);
+    // Half the rounds with the MAC taking every beat
+    env.mac_tx.stall_percent = prng.range(1) ? 0 : prng.range(40);
     no_ticks.delete();
     if (!calm) begin
-      int count = prng.range(2, 1);
+      int count = prng.range(formal ? 2 : 3, 1);
       for (int i = 0; i < count; i++) begin
         int sid = prng.range(sessions - 1);
-        stop_e kind = stop_e'(prng.range(4));
+        // RST in two of five stops, because it drops frames at once
+        int pick = prng.range(9);
+        stop_e kind = (pick < 4) ? STOP_RST : stop_e'((pick - 4) % 4 + 1);
         // One DDR error a round, because the DDR model's error settings are shared
         if (kind inside {STOP_DDR_WRITE, STOP_DDR_READ}) begin
           if (ddr_used) kind = STOP_RST;
@@ -1124,7 +1155,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
         foreach (victims[i]) begin
           automatic int sid = victims[i];
           automatic stop_e kind = kinds[i];
-          automatic int delay = prng.range(300, 10);
+          // Half the stops land as the message is dispatched
+          automatic int delay = prng.range(1) ? prng.range(60) : prng.range(300, 10);
           fork
             begin
               // Most stops meet a message of the session just issued
@@ -1206,6 +1238,11 @@ class mz_test_meeting_stress extends mz_recovery_test;
              calm_rounds,
              rounds
              ));
+    // Ticks and DDR bursts in the log, to reduce a failure
+    if ($test$plusargs("TRACE")) begin
+      env.feed.verbose = 1'b1;
+      env.ddr.verbose  = 1'b1;
+    end
     // Hits met by ACKs and window changes are decided by the wire within the guide's bounds
     env.model.open_outcomes = 1'b1;
     write_reg(12'h048, 32'(FireWaitLimit));
@@ -1232,7 +1269,8 @@ class mz_test_meeting_stress extends mz_recovery_test;
 
     for (int round = calm_rounds; round < calm_rounds + rounds; round++) begin
       round_traffic(round, 1'b0);
-      idle_tick($sformatf("round %0d", round));
+      // Every session with a header trigger may have stopped in the round
+      idle_tick($sformatf("round %0d", round), 1'b0);
       wait_quiet();
       idle_dup_ack($sformatf("round %0d", round));
       wait_quiet();
@@ -1240,6 +1278,11 @@ class mz_test_meeting_stress extends mz_recovery_test;
       wait_quiet();
       idle_tick($sformatf("round %0d after the restore", round));
       wait_quiet();
+      // A failed round leaves the engine in a state the later rounds cannot judge
+      if (failures > 0) begin
+        progress($sformatf("stopping after round %0d, which failed", round));
+        break;
+      end
     end
     monitor_on = 1'b0;
     env.wait_cycles(2);
