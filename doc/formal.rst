@@ -2,7 +2,7 @@
 Formal proofs
 =============
 
-The formal proofs check, at the formal build size, the properties that simulation misses most easily: that a trigger never fires more often than it was armed for, that sequence and record numbers move only with whole frames, that a TLS record number is never used for two records and every byte of ciphertext is encrypted with the keystream of its own record, that the retransmit ring is never overwritten ahead of the acknowledgments, and that the MAC stream never stalls inside a frame. The formal size has 4 sessions, 4 templates, one bucket of two ways in each bank and a 4-entry overflow CAM, and is chosen with the define ``MZ_CFG_FORMAL``. Trigger IDs run to the number of places in the two banks (2 × buckets × ways), so the formal size has 4 trigger IDs and 8 table places (4 in the banks and 4 in the CAM). The requirements ask for 8 triggers, which would need four ways or two buckets in each bank of the formal size.
+The formal proofs check, at the formal build size, the properties that simulation misses most easily: that a trigger never fires more often than it was armed for, that sequence and record numbers move only with whole frames, that a TLS record number is never used for two records and every byte of ciphertext is encrypted with the keystream of its own record, that the retransmit ring is never overwritten ahead of the acknowledgments, that the MAC stream never stalls inside a frame, and that the frame builder's two job slots keep their pointers and start the jobs of a session in order. The formal size has 4 sessions, 4 templates, one bucket of two ways in each bank and a 4-entry overflow CAM, and is chosen with the define ``MZ_CFG_FORMAL``. Trigger IDs run to the number of places in the two banks (2 × buckets × ways), so the formal size has 4 trigger IDs and 8 table places (4 in the banks and 4 in the CAM). The requirements ask for 8 triggers, which would need four ways or two buckets in each bank of the formal size.
 
 Each proof is a SymbiYosys job in ``formal/``, and ``make formal`` runs them all, with logs and traces in ``build/formal/``. A job reads the whole formal file list, ``rtl/mz_formal.f``, and elaborates a harness ``formal/mz_*_fv.sv``. The harness instantiates one unit with real interface instances, drives every input of the unit from a free input of the harness, and narrows those inputs with ``assume`` to what the neighbouring units promise in their interface comments and in the interface guide. Yosys takes immediate assertions and a clocked ``assert property`` of one expression, so every property of a harness is written that way. The same properties are written as concurrent SVA in the unit's bound checker (``rtl/<unit>/mz_<unit>_chk.sv``), so that every simulation checks them too.
 
@@ -25,6 +25,7 @@ Jobs
    ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                                      ``abc bmc3``         bounded, 20 cycles  3,600 s  not timed
    ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  11 s
    ``txb_nonce``        mz_txb   Every byte of ciphertext uses the keystream of the frame's own record, and an aborted fire sends none  ``abc bmc3``         bounded, 17 cycles  3,600 s  1,078 s
+   ``txb_queue``        mz_txb   The two job slots stay a ring behind the head, and jobs start in their session's order                 ``abc bmc3``         bounded, 14 cycles  1,800 s  64 s
    ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record                                  ``smtbmc bitwuzla``  bounded, 12 cycles  1,800 s  63 s
    ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
 
@@ -158,6 +159,58 @@ For fires, host segments and raw frames no unbounded proof exists yet. In a tria
 
 Left out: TLS frames (every job is on a plain session, and the keystream, tag and host-send GHASH sources stay idle), fires waiting in the session unit (``follow`` stays 0, so an early abort is held back only by a fire of its session in the other slot or on the job port), and the contents of the frame.
 
+Frame builder job queue
+=======================
+
+The sequencer of the frame builder (``mz_txb_ctl``) keeps up to two jobs in two slots. ``head`` names the slot whose frame starts next, and ``tail`` the slot that takes the next job. A slot holds a job from the cycle after the job is taken until its frame has been generated to the last beat or the job has been dropped. A fire's slot stays reserved after that until the template information of the fire has returned, but it no longer holds a job in this sense.
+
+These events change ``head``, ``tail`` or the slot state (``occ`` and ``gen_done``):
+
+.. table:: Queue events
+
+   ==============  ===========================================================================================
+   Event           Effect
+   ==============  ===========================================================================================
+   Accept          A job is taken into the tail slot. The tail moves on, unless the accept is a swap by offer.
+   Slot free       A slot whose job has ended, and for a fire whose template information is in, is freed. It can
+                   take the next job in the same cycle.
+   Frame end       The last beat of the head frame is generated, whole or aborted. The head moves on.
+   Drop            The head job leaves without a beat: a job of a stopped session, or a skipped or flushed host
+                   segment. The head moves on.
+   Swap by offer   A fire of another session is taken while the head holds a host segment or raw frame that has
+                   not started. The head moves to the fire's slot and the tail stays.
+   Swap behind     A fire that waits in the other slot passes such a head. The head and the tail move.
+   Flush           The drop of a staged host segment starts (``flush_start``) and runs until the drop.
+                   While it runs, the head is not passed.
+   ==============  ===========================================================================================
+
+The pairs of events that can meet in one cycle are an accept with a slot that frees (either slot), with a frame end, with a drop, and with a swap by offer, a swap with a slot that frees, a drop or a frame end with the other slot freeing, and a flush with an accept. A swap by offer or a swap behind can meet a drop, and the pointer update must then move the head only once and the tail as for an accept without a swap. A swap never meets a frame end, because the head does not start while a fire is offered or waits behind it, and a swap behind never meets an accept, because both slots then hold a job and the tail slot cannot take one.
+
+``txb_queue`` checks the queue with the frame builder harness and the define ``MZ_FV_QUEUE``. The harness keeps its own list of the jobs that were taken and have neither started (first beat generated) nor been dropped, in the order in which they were taken, and checks:
+
+* ``a_queue_empty``: with no slot holding a job, ``head`` equals ``tail``.
+* ``a_queue_single``: a single slot that holds a job is the head, and ``tail`` names the other slot.
+* ``a_queue_done_occupied``: a slot whose frame has ended is still reserved until it frees.
+* ``a_queue_known`` and ``a_queue_room``: every frame that starts and every job dropped is on the list, and the list never holds more than two jobs.
+* ``a_queue_session_order``: a job starts only when every job of its session that was taken before it has started or been dropped. Raw frames belong to no session and keep their order among themselves.
+* ``a_queue_front``: while no frame is being generated, the head slot holds the oldest job on the list, or a fire that may pass it (the oldest is a host segment of another session or a raw frame).
+* ``a_queue_fire_progress``: a fire that has no job ahead of it on the list that it may not pass never waits 4 cycles in which ``CTRL.enable`` is 1 and no frame is being generated. The frame builder takes a fire in cycle 8 after its tick and the first beat is due by the tick-to-wire limit of 12 cycles, which leaves it 4 cycles. The check counts only the cycles after the take and before the start of the frame's generation, so it is looser than that limit. It applies in runs whose sources answer at once: the MAC takes every beat, template requests and host buffer reads are granted, resend data is ready, the ring writer starts empty and drains in every cycle, and no job speculates or carries a second variant. A fire behind a job of a stopped session waits for that job's drop, and those cycles are not counted.
+
+The first three properties and ``a_queue_front`` together mean that no slot that holds a job waits behind a head that holds none. A job at the head waits only for its own sources (staging, template data, resend data, ring room or a verdict), whose delays are bounded by the contracts of the neighbouring units and are not checked here except for fires.
+
+The harness keeps the assumptions listed under `MAC tvalid`_ and adds these:
+
+* The session table gives a job ID again only after the frame result of the job that had it, because the ID is the index of its frame in the session table.
+* Jobs name sessions of the build only.
+* ``CTRL.enable`` is free in every cycle, because it is a register bit that you can write at any time.
+* Headers carry no VLAN tag and no timestamp option, and the PTP time is constant, because the queue sees only the length of a frame and this keeps the checksum logic small.
+
+The job runs 14 cycles with ``abc bmc3``. On this tree it fails after 64 s, as described below. On a copy of the RTL in which a swap is withheld in a cycle in which the head ends, it passes all 14 cycles in 122 s, run alone at a load average of about 35 on 8 cores, so it is part of ``make formal``. Each further cycle about doubles the engine time. A cover run to 12 cycles (``formal/race/txb_queue_cover.sby`` with ``depth 12``) on such a copy reaches a job taken while the tail slot frees, while the other slot frees, while the head frame ends and while the head is dropped, a swap by offer, a swap beside a slot that frees, a drop and a frame end while the other slot frees, both slots holding a job and a later job of another session starting ahead of an older one, all by step 5. Two frames end by step 7 and a whole fire by step 11. A swap behind, a flush that meets an accept or ends in a drop, and a fire that waits for one counted cycle in a run whose sources answer at once are not reached within 12 cycles. The flush needs a host segment to be staged first, which takes longer than the bound. By reading of ``mz_txb_ctl``, a fire waits behind a head of another session that it may pass only if that head was not idle when the fire was taken, that is, while it was being flushed, and a flush ends only in the drop. The swap behind may therefore never happen with the session stops held to their contract.
+
+On the RTL of this tree the job fails ``a_queue_single`` in step 7. A host segment of stopped session 0 is taken into slot 0 two cycles after reset, and the staging buffer skips it. Three cycles later it is dropped, and in the same cycle a plain fire of session 1 is taken into slot 1 and swaps ahead of it. The head should move to slot 1 and the tail to slot 0. Instead the swap and the drop together move the head once, to slot 1, and the tail stays on slot 1, so both name the slot of the fire. The fire still leaves, but then the head names the free slot 0 and the tail slot 1. The next job goes into slot 1 and waits until a further job is taken into slot 0, which then starts ahead of it. The same parting follows when the fire goes into a slot that frees in that cycle. The counterexample is in ``build/formal/txb_queue/engine_0/trace.vcd``.
+
+Left out: TLS frames (every session is plain, as in `MAC tvalid`_), the flush of a staged host segment and the swap behind, which are not reached within the bound, a fire that waits while another is on the wire in the runs whose sources answer at once, and a bound on the wait of host segments, raw frames, control segments and resends, for which the specification gives no figure at the frame builder.
+
 Unbounded proofs
 ================
 
@@ -289,5 +342,7 @@ Running the proofs
 ``make formal`` runs the jobs side by side, ``FORMAL_JOBS`` at a time (``NPROC`` unless you set it), the longest time limit first. To run one job, change to ``formal/`` and run SymbiYosys on its file, for example ``sby -f --prefix ../build/formal/sess_seq sess_seq.sby``. The cover points of the harnesses are compiled with ``MZ_FV_COVER``. Add it to the ``read_slang`` line of a copy of the job, set ``mode cover`` and the engine ``smtbmc yices`` (``smtbmc bitwuzla`` for ``aes_ks_nonce``), and the run shows how deep each one is reached.
 
 The trigger race runs are in ``formal/race/`` and run the same way from that folder, for example ``sby -f --prefix ../../build/formal/trig_cover trig_cover.sby``. ``MZ_FV_RACE`` narrows the inputs as described under `Trigger fires and DISARM`_.
+
+The cover points of the job queue run from the same folder with ``sby -f --prefix ../../build/formal/txb_queue_cover txb_queue_cover.sby``. The run ends with ``DONE (FAIL)`` while a cover point is unreached, and its log lists each point with its step.
 
 Reach runs show the depth of one event with ``abc bmc3``, which is faster than a cover run at these depths. Each reach define adds an assertion that the event never happens, so a bounded run that fails gives the first cycle of the event. ``MZ_FV_REACH_DISARM`` and ``MZ_FV_REACH_MODIFY`` of the trigger harness assert that no DISARM or MODIFY of the watched trigger completes after one of its hits. ``MZ_FV_REACH_CIPHER``, ``MZ_FV_REACH_ALT`` and ``MZ_FV_REACH_ABORT`` of the frame builder harness, with ``MZ_FV_NONCE``, assert that no byte of the watched block goes out, that none goes out in a second variant, and that no TLS fire ends aborted.

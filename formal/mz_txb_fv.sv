@@ -45,6 +45,9 @@ module mz_txb_fv
     // MAC
     input logic mac_tready,
 
+    // CTRL.enable
+    input logic ctrl_enable,
+
     // TLS fires, preparations and tags
     input logic [CfgSessions-1:0] sess_tls,
     input logic [7:0] job_rec,
@@ -112,6 +115,12 @@ module mz_txb_fv
   assign ptp_in  = '0;
   assign vlan_in = 1'b0;
   assign ts_in   = 1'b0;
+`elsif MZ_FV_QUEUE
+  // Headers of one layout and a constant clock: the queue sees only the
+  // frame lengths, and the checksum logic is kept small
+  assign ptp_in  = '0;
+  assign vlan_in = 1'b0;
+  assign ts_in   = 1'b0;
 `else
   assign ptp_in  = ptp_time;
   assign vlan_in = job_vlan_en;
@@ -175,8 +184,12 @@ module mz_txb_fv
 
   // Registers
   always_comb begin
-    cfg.ready  = 1'b1;
+    cfg.ready = 1'b1;
+`ifdef MZ_FV_QUEUE
+    cfg.enable = ctrl_enable;
+`else
     cfg.enable = 1'b1;
+`endif
 `ifdef MZ_FV_NONCE
     cfg.kill_all  = 1'b0;
     cfg.kill_sess = '0;
@@ -535,6 +548,294 @@ module mz_txb_fv
 
   c_two_frames :
   cover property (@(posedge clk) !rst && frame_done.valid && in_frame_count == 2'd2);
+`endif
+`ifdef MZ_FV_QUEUE
+  // Job queue of the sequencer against a reference list of the jobs taken
+  // and not yet started or dropped, kept in the order they were taken
+  localparam int unsigned QueueIds = 1 << JobIdW;
+  localparam int unsigned Waiting = 2;
+  localparam int unsigned WaitW = $clog2(Waiting + 1);
+  localparam int unsigned FireWaitLimit = 4;
+
+  typedef struct packed {
+    job_id_t id;
+    job_kind_e kind;
+    sid_t sid;
+  } queued_t;
+
+  logic q_take;
+  logic q_start;
+  logic q_drop;
+  logic q_leave;
+  job_id_t q_leave_id;
+  queued_t q_in;
+  queued_t q_list[Waiting];
+  logic [WaitW-1:0] q_count;
+  logic [Waiting-1:0] q_live;
+  logic [1:0] q_held;
+  logic q_head;
+  logic q_tail;
+
+  assign q_take = job.valid && job.ready;
+  assign q_start = u_txb.gen_first;
+  assign q_drop = u_txb.drop;
+  assign q_leave = q_start || q_drop;
+  assign q_leave_id = u_txb.frame_id;
+  assign q_in = '{id: job.id, kind: job.kind, sid: job.sid};
+  assign q_head = u_txb.u_ctl.head;
+  assign q_tail = u_txb.u_ctl.tail;
+
+  always_comb begin
+    for (int i = 0; i < Waiting; i++) begin
+      q_live[i] = WaitW'(i) < q_count;
+    end
+    for (int i = 0; i < 2; i++) begin
+      q_held[i] = u_txb.u_ctl.occ[i] && !u_txb.u_ctl.gen_done[i];
+    end
+  end
+
+  // Raw frames belong to no session and keep their order among themselves
+  function automatic logic same_session(input queued_t a, input queued_t b);
+    if ((a.kind == JOB_RAW) || (b.kind == JOB_RAW)) begin
+      return (a.kind == JOB_RAW) && (b.kind == JOB_RAW);
+    end
+    return a.sid == b.sid;
+  endfunction
+
+  // The session table gives a job ID again only after the frame result of
+  // the job that had it, and issues only the sessions of the build
+  logic [QueueIds-1:0] id_out;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      id_out <= '0;
+    end else begin
+      for (int v = 0; v < QueueIds; v++) begin
+        if (q_take && (job.id == job_id_t'(v))) begin
+          id_out[v] <= 1'b1;
+        end else if (frame_done.valid && (frame_done.id == job_id_t'(v))) begin
+          id_out[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst && job_valid) begin
+      assume (!id_out[job_id]);
+      assume (32'(job_sid) < CfgSessions);
+    end
+  end
+
+  // Update the list: the job that starts or is dropped leaves, the job taken
+  // joins at the end
+  logic [Waiting-1:0] q_match;
+  logic q_known;
+  logic q_overflow;
+
+  always_comb begin
+    q_known = 1'b0;
+    for (int i = 0; i < Waiting; i++) begin
+      q_match[i] = q_live[i] && (q_list[i].id == q_leave_id);
+      q_known = q_known || q_match[i];
+    end
+    q_overflow = q_take && (q_count == WaitW'(Waiting)) && !(q_leave && q_known);
+  end
+
+  always_ff @(posedge clk) begin
+    queued_t next_list[Waiting];
+    logic [WaitW-1:0] next_count;
+    next_list  = q_list;
+    next_count = q_count;
+    if (q_leave && q_match[0]) begin
+      next_list[0] = q_list[1];
+      next_count   = next_count - 1'b1;
+    end else if (q_leave && q_match[1]) begin
+      next_count = next_count - 1'b1;
+    end
+    if (q_take && (next_count < WaitW'(Waiting))) begin
+      next_list[next_count[0]] = q_in;
+      next_count = next_count + 1'b1;
+    end
+    if (rst) begin
+      q_count <= '0;
+    end else begin
+      q_count <= next_count;
+    end
+    q_list <= next_list;
+  end
+
+  // A fire may pass a host segment of another session or a raw frame that
+  // has not started
+  function automatic logic passes(input queued_t later, input queued_t older);
+    return (later.kind == JOB_FIRE) &&
+        ((older.kind == JOB_RAW) || ((older.kind == JOB_HOST_SEG) && (older.sid != later.sid)));
+  endfunction
+
+  // Ring of the two slots: with no slot held head and tail meet, and a single
+  // held slot is the head, with the tail on the other slot
+  a_queue_empty :
+  assert property (@(posedge clk) rst || (q_held != '0) || (q_head == q_tail));
+
+  a_queue_single :
+  assert property (@(posedge clk) rst || !(q_held == 2'b01 || q_held == 2'b10) ||
+                   (q_held[q_head] && (q_tail != q_head)));
+
+  a_queue_done_occupied :
+  assert property (@(posedge clk) rst || ((u_txb.u_ctl.gen_done & ~u_txb.u_ctl.occ) == '0));
+
+  // Every frame that starts and every job dropped was taken and is still
+  // waiting, and no more than two jobs wait
+  a_queue_known :
+  assert property (@(posedge clk) rst || !q_leave || q_known);
+
+  a_queue_room :
+  assert property (@(posedge clk) rst || !q_overflow);
+
+  // A job starts only when every job of its session taken before it has
+  // started or been dropped
+  logic q_overtakes;
+
+  assign q_overtakes = q_start && q_match[1] && same_session(q_list[0], q_list[1]);
+
+  a_queue_session_order :
+  assert property (@(posedge clk) rst || !q_overtakes);
+
+  // While the port is free the head slot holds the oldest waiting job, or a
+  // fire that may pass it
+  logic q_front_ok;
+
+  always_comb begin
+    q_front_ok = 1'b1;
+    if (q_count != '0) begin
+      q_front_ok = q_held[q_head] && ((u_txb.frame_id == q_list[0].id) ||
+          (q_live[1] && (u_txb.frame_id == q_list[1].id) && passes(q_list[1], q_list[0])));
+    end
+  end
+
+  a_queue_front :
+  assert property (@(posedge clk) rst || u_txb.active || q_front_ok);
+
+  // Progress of fires. The sources answer at once: the MAC takes every beat,
+  // template requests and host buffer reads are granted, resend data is
+  // ready, the ring is empty at reset and drains every cycle, and no job
+  // speculates or carries a second variant. A fire that has no older job
+  // ahead of it that it may not pass then never waits FireWaitLimit cycles in
+  // which the port is enabled and free. The limit is the part of the
+  // tick-to-wire limit of 12 cycles that follows the take of the fire in
+  // cycle 8 on an idle port.
+  logic prompt;
+  logic prompt_now;
+  logic [2**SidW-1:0] stop_wide;
+  logic [Waiting-1:0] fire_free;
+  logic [2:0] fire_wait;
+
+  assign prompt_now = mac_tready && tpl_req_ready && hbuf_gnt && resend_data_valid &&
+      ring_drain && ring_head_drain &&
+      (!job_valid || (job.spec == SPEC_NONE && !job_alt_valid));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      prompt <= (ring_start_level == '0) && (ring_start_heads == '0);
+    end else if (!prompt_now) begin
+      prompt <= 1'b0;
+    end
+  end
+
+  assign stop_wide = (2 ** SidW)'(job_stop);
+
+  // An older job of a stopped session is dropped ahead of the fire
+  always_comb begin
+    fire_free[0] = q_live[0] && (q_list[0].kind == JOB_FIRE);
+    fire_free[1] = q_live[1] && passes(q_list[1], q_list[0]) &&
+        !((q_list[0].kind != JOB_RAW) && stop_wide[q_list[0].sid]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !ctrl_enable || u_txb.active || q_leave || (fire_free == '0)) begin
+      fire_wait <= '0;
+    end else if (fire_wait != '1) begin
+      fire_wait <= fire_wait + 1'b1;
+    end
+  end
+
+  a_queue_fire_progress :
+  assert property (@(posedge clk) rst || !prompt || (fire_wait < 3'(FireWaitLimit)));
+
+`ifdef MZ_FV_COVER
+  // Meetings of the queue events within the bound
+  logic c_accept;
+  logic c_swap;
+  logic c_drop;
+  logic c_end;
+  logic [1:0] c_free;
+
+  assign c_accept = u_txb.u_ctl.accept;
+  assign c_swap = u_txb.u_ctl.swap;
+  assign c_drop = u_txb.u_ctl.drop;
+  assign c_end = u_txb.gen_end;
+  assign c_free = u_txb.u_ctl.slot_free;
+
+  c_accept_tail_frees :
+  cover property (@(posedge clk) !rst && c_accept && c_free[q_tail]);
+
+  c_accept_other_frees :
+  cover property (@(posedge clk) !rst && c_accept && c_free[!q_tail]);
+
+  c_accept_end :
+  cover property (@(posedge clk) !rst && c_accept && c_end);
+
+  c_accept_drop :
+  cover property (@(posedge clk) !rst && c_accept && c_drop);
+
+  c_accept_drop_tail_frees :
+  cover property (@(posedge clk) !rst && c_accept && c_drop && c_free[q_tail]);
+
+  c_swap_offer :
+  cover property (@(posedge clk) !rst && c_swap && c_accept);
+
+  c_swap_behind :
+  cover property (@(posedge clk) !rst && c_swap && !c_accept);
+
+  c_swap_offer_drop :
+  cover property (@(posedge clk) !rst && c_swap && c_accept && c_drop);
+
+  c_swap_behind_drop :
+  cover property (@(posedge clk) !rst && c_swap && !c_accept && c_drop);
+
+  c_swap_frees :
+  cover property (@(posedge clk) !rst && c_swap && (c_free != '0));
+
+  c_drop_other_frees :
+  cover property (@(posedge clk) !rst && c_drop && c_free[!q_head]);
+
+  c_end_other_frees :
+  cover property (@(posedge clk) !rst && c_end && c_free[!q_head]);
+
+  c_end_accept_frees :
+  cover property (@(posedge clk) !rst && c_end && c_accept && c_free[q_tail]);
+
+  c_flush_accept :
+  cover property (@(posedge clk) !rst && u_txb.u_ctl.flush_start && c_accept);
+
+  c_flush_drop :
+  cover property (@(posedge clk) !rst && u_txb.u_ctl.flushing && c_drop);
+
+  c_two_held :
+  cover property (@(posedge clk) !rst && q_held == 2'b11);
+
+  c_later_starts :
+  cover property (@(posedge clk) !rst && q_start && q_match[1]);
+
+  c_second_start :
+  cover property (@(posedge clk) !rst && q_start && u_txb.u_done.count != '0);
+
+  c_prompt_fire_start :
+  cover property (@(posedge clk) !rst && prompt && q_start && u_txb.frame_fire);
+
+  c_prompt_fire_waits :
+  cover property (@(posedge clk) !rst && prompt && fire_wait != '0);
+`endif
 `endif
 `ifdef MZ_FV_CTRL_RESEND
   // Invariants that carry the induction for control segments and resends

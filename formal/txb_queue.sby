@@ -1,0 +1,18 @@
+[options]
+mode bmc
+depth 14
+timeout 1800
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -f rtl/mz_formal.f -DMZ_FV_QUEUE dv/macros/fakeregfile_128x64.sv mz_txb_fv.sv --top mz_txb_fv
+prep -top mz_txb_fv
+cutpoint t:$mem_v2 n:*.u_rf.mem %i
+opt_clean
+
+[files]
+rtl ../rtl
+dv/macros ../dv/macros
+mz_txb_fv.sv
