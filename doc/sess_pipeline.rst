@@ -191,7 +191,9 @@ The pool keeps ``FirePoolDepth`` = 8 places for all sessions. The limit of 4 pla
 
 A held fire taken in this way is checked as if the segment on the wire had committed. The segment's bytes, sequence space, IP ID and record are issued numbers by then, so the window, congestion and ring checks and the fire's own numbers count them, as the commit variant of a follower counts the frame ahead. The segment's descriptor is pushed only when the segment commits at its end. The build therefore marks a ``spec = header`` fire that it samples while ``msg_held`` of its session is set (``desc_late``) and lets it pass DESC in stage C. The commit block holds the verdict of such a frame until ``msg_held`` falls, which is one cycle after ``desc_avail`` has taken in the segment's push, and then fails both variants with DESC unless the session has a free descriptor. The verdict still reaches the frame builder before the fire's checksum beat.
 
-A fire with ``spec = none`` gets no verdict, so its DESC check is made in stage C. The commit block counts, for every session, the frames in flight that will push a descriptor and can no longer abort (host segments, and fires past their checksum beat), and registers whether a descriptor is still free once they have pushed (``held_desc``). The ring manager gives the room after one and after two further pushes (``desc_after_one``, ``desc_after_two``) beside ``desc_avail``, and the count lags the flight table by the cycle by which ``desc_avail`` lags a commit, so a frame that ends is counted once. The build samples ``held_desc`` for a ``spec = none`` fire taken while its session is held, and stage C refuses the fire with DESC if it is clear. The sample is one cycle old, which can only miss a descriptor freed in that cycle. Such a fire is prepared as it is taken, like a ``spec = header`` fire, because it is taken before the port frees. If stage C refuses a fire prepared in this way, its prepare request is withdrawn and its ID freed. A last segment can be lost only by a stop of its session before its first beat, and the fire behind it is then dropped and reported with SESSION.
+A fire with ``spec = none`` must not start before its DESC outcome is sure. The commit block counts, for every session, the frames in flight that will push a descriptor and can no longer abort (host segments, and fires past their checksum beat), and registers whether a descriptor is still free once they have pushed (``held_desc``). The ring manager gives the room after one and after two further pushes (``desc_after_one``, ``desc_after_two``) beside ``desc_avail``, and the count lags the flight table by the cycle by which ``desc_avail`` lags a commit, so a frame that ends is counted once. The build samples ``held_desc`` for a ``spec = none`` fire taken while its session is held. If it is set, the fire passes DESC in stage C and starts as soon as the port frees. If it is clear, the build marks the job (``desc_wait``, also ``desc_late``), the fire passes DESC in stage C, and its flight entry takes a verdict as a ``spec = header`` fire does. The verdict passes as soon as ``held_desc`` of the session is set while the entry has had no open frame ahead for two cycles (``held_desc`` counts the flight table of two cycles earlier), or once the session has stopped. Otherwise it is given after the segment has committed, with the same DESC check as for ``spec = header``. The frame builder keeps the job's frame from starting until a passing verdict has come (``desc_hold_q`` of its slot). On a failing verdict it drops the job without a beat, and the fire is reported REFUSED with DESC, which gives back its prepare ID, its template counters and its issued numbers as an aborted fire does. A waiting fire does not go ahead of a frame of another session. Such a fire is prepared as it is taken, like a ``spec = header`` fire, because it is taken before the port frees. If stage C refuses a fire prepared in this way, its prepare request is withdrawn and its ID freed. A last segment can be lost only by a stop of its session before its first beat, and the fire behind it is then dropped and reported with SESSION.
+
+The start of a waiting fire follows from the registers on its way, with the segment's last beat in cycle L. When ``held_desc`` is set in cycle H, the verdict is picked in H, the frame builder sees it in H + 1, its slot's hold clears in H + 2 and the first beat leaves in H + 3, so the fire starts within 3 cycles of the last beat when the freeing ACK has reached ``held_desc`` by L. Without such an ACK, the segment's end reaches the commit block in L + 1, releases the entry in L + 2 and L + 3, where the verdict is picked with ``desc_avail`` holding the segment's push, and the first beat leaves in L + 6.
 
 An entry is ready only as the oldest entry of its session in the pool. The pool registers, with each entry as it is written, which older entries belong to the same session, so the test reads registers only. Fires of one session therefore leave in arming order, even when an older entry waits for its template's slot and a younger one's slot is current.
 

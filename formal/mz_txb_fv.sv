@@ -257,6 +257,7 @@ module mz_txb_fv
     job.rec_seq = '0;
 `endif
     job.age = '0;
+    job.desc_wait = 1'b0;
     job.hbuf_offset = job_hbuf_offset;
     job.rtx_slot = job_rtx_slot;
     job.pay_sum = job_pay_sum;

@@ -41,6 +41,10 @@ interface mz_job_if;
   // counted on in every cycle it is offered and saturating at 65,535
   logic [15:0] age;
 
+  // A spec = none fire whose frame starts only after a passing verdict, which
+  // is due whatever the outcome, and is dropped without a beat on a failing one
+  logic desc_wait;
+
   // Host segment, raw frame and resend sources
   logic [HbufAddrW-1:0] hbuf_offset;
   logic [3:0] rtx_slot;
@@ -124,6 +128,7 @@ interface mz_job_if;
       output tmpl,
       output rec_seq,
       output age,
+      output desc_wait,
       output hbuf_offset,
       output rtx_slot,
       output pay_sum,
@@ -179,6 +184,7 @@ interface mz_job_if;
       input tmpl,
       input rec_seq,
       input age,
+      input desc_wait,
       input hbuf_offset,
       input rtx_slot,
       input pay_sum,

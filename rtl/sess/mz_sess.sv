@@ -705,6 +705,7 @@ module mz_sess
   assign job.tmpl = out_job.tmpl;
   assign job.rec_seq = out_job.rec_seq;
   assign job.age = out_job.age;
+  assign job.desc_wait = out_job.desc_wait;
   assign job.hbuf_offset = out_job.hbuf_offset;
   assign job.rtx_slot = out_job.rtx_slot;
   assign job.pay_sum = out_job.pay_sum;

@@ -161,8 +161,13 @@ module mz_sess_build
     b_job.early_pair = a_req.early_pair;
     b_job.early_id = a_req.early_id;
     // The descriptor of the segment on the wire is pushed only at its commit, so the
-    // check of a header fire behind it waits for that commit in the verdict
-    b_job.desc_late = take_held && a_req.kind == JOB_FIRE && a_req.spec == SPEC_HEADER;
+    // check of a header fire behind it waits for that commit in the verdict. A spec =
+    // none fire that finds no descriptor once the frames ahead have committed waits for
+    // the same verdict before its start.
+    b_job.desc_wait = take_held && a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE &&
+        !take_held_desc;
+    b_job.desc_late = (take_held && a_req.kind == JOB_FIRE && a_req.spec == SPEC_HEADER) ||
+        b_job.desc_wait;
     b_job.tcp_flags = 8'(1 << TcpAck);
     b_job.seq = take_nxt;
     case (a_req.kind)
@@ -225,12 +230,8 @@ module mz_sess_build
     b_chk.wnd_edge = take_wnd_edge;
     b_chk.cwnd_edge = take_cwnd_edge;
     b_chk.ring_edge = take_ring_edge;
-    b_chk.desc = take_desc || b_job.desc_late;
-    // Check a spec = none fire behind its message's last segment as if the frames ahead
-    // had committed. The sample is a cycle older, which only misses descriptors freed since.
-    if (take_held && a_req.kind == JOB_FIRE && a_req.spec == SPEC_NONE) begin
-      b_chk.desc = take_held_desc;
-    end
+    // A fire behind its message's last segment passes DESC here, or waits for it
+    b_chk.desc = take_desc || (take_held && a_req.kind == JOB_FIRE);
   end
 
   // The scheduler counts the age of the request in stage A

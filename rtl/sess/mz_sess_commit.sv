@@ -94,6 +94,7 @@ module mz_sess_commit
   logic verdict_any;
   flight_idx_t verdict_pick;
   logic [FlightDepth-1:0] desc_now;
+  logic [FlightDepth-1:0] desc_sure;
   logic desc_fail;
   logic tail_more;
   logic tail_q;
@@ -125,6 +126,7 @@ module mz_sess_commit
   logic [1:0] push_owed[CfgSessions];
   logic [CfgSessions-1:0] lead_now;
   flight_idx_t lead_idx_now[CfgSessions];
+  logic [1:0] settled[FlightDepth];
 
   // Changes to the issued numbers, applied one cycle after their event, with the
   // sessions they name decoded
@@ -313,9 +315,14 @@ module mz_sess_commit
     tail_q_sid <= done_entry.sid;
   end
 
+  // A waiting spec = none fire passes DESC without the end of the segment ahead once a
+  // descriptor is sure for it, or once its session has stopped, where the frame builder
+  // drops it for the stop
   always_comb begin
     for (int i = 0; i < FlightDepth; i++) begin
       desc_now[i] = desc_avail[flight[i].sid];
+      desc_sure[i] = flight[i].spec == SPEC_NONE && settled[i] == 2'd2 &&
+          (held_desc[flight[i].sid] || stopped[flight[i].sid]);
     end
   end
 
@@ -325,7 +332,7 @@ module mz_sess_commit
     verdict_pick = '0;
     for (int i = FlightDepth - 1; i >= 0; i--) begin
       if (used[i] && flight[i].verdict_due && flight[i].checked && !flight[i].has_lead &&
-          !flight[i].desc_late) begin
+          (!flight[i].desc_late || desc_sure[i])) begin
         verdict_any  = 1'b1;
         verdict_pick = flight_idx_t'(i);
       end
@@ -369,11 +376,32 @@ module mz_sess_commit
     new_entry.desc_late = alloc_job.desc_late && msg_held[alloc_job.sid] &&
         !(tail_q && tail_q_sid == alloc_job.sid);
     new_entry.desc_check = alloc_job.desc_late;
+    // A waiting spec = none fire passed the rest in stage C and takes a verdict on DESC
+    if (alloc_job.desc_wait) begin
+      new_entry.verdict_due = 1'b1;
+      new_entry.reason = RSN_DESC;
+      new_entry.reason_alt = RSN_DESC;
+    end
     if (res_valid && res_abort && alloc_job.has_lead && alloc_job.lead == res_idx) begin
       new_entry.has_lead = 1'b0;
       new_entry.alt_used = 1'b1;
     end else if (res_valid && alloc_job.has_lead && alloc_job.lead == res_idx) begin
       new_entry.has_lead = 1'b0;
+    end
+  end
+
+  // Count the cycles that each entry has been in the table with no open frame ahead,
+  // up to 2. held_desc counts the frames in the table two cycles earlier, so it covers
+  // every frame ahead of an entry from then on.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < FlightDepth; i++) begin
+      if (alloc_valid && free_pick == flight_idx_t'(i)) begin
+        settled[i] <= '0;
+      end else if (flight[i].has_lead) begin
+        settled[i] <= '0;
+      end else if (settled[i] != 2'd2) begin
+        settled[i] <= settled[i] + 1'b1;
+      end
     end
   end
 
@@ -423,7 +451,8 @@ module mz_sess_commit
     end
   end
 
-  assign desc_fail = flight[verdict_pick].desc_check && !desc_now[verdict_pick];
+  assign desc_fail = flight[verdict_pick].desc_check && !desc_now[verdict_pick] &&
+      !desc_sure[verdict_pick];
 
   // Verdict pulse
   always_ff @(posedge clk) begin

@@ -136,6 +136,8 @@ package mz_sess_pkg;
     prep_id_t early_id;
     // Built behind its message's last segment, so DESC waits for that segment's commit
     logic desc_late;
+    // A spec = none fire that starts only on a passing verdict of its DESC check
+    logic desc_wait;
     logic [AgeW-1:0] age;
   } job_t;
 

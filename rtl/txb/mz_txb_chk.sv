@@ -83,7 +83,12 @@ module mz_txb_chk
     input logic head_end,
     input logic frame_active,
     input logic [4:0] port_free_in,
-    input logic [4:0] abort_free_in
+    input logic [4:0] abort_free_in,
+    input logic job_desc_wait,
+    input logic go_valid,
+    input job_id_t go_id,
+    input logic go_ok,
+    input job_id_t frame_id
 );
   localparam int unsigned MaxStaged = 2048;
 
@@ -420,6 +425,39 @@ module mz_txb_chk
   assert property (@(posedge clk) disable iff (rst) frame_active && !head_end |=> $stable(head))
   else $error("mz_txb: head slot changed while its frame was on the wire");
 
+  // Mark the IDs with a passing verdict, from the verdict to the end of the frame,
+  // and the slots whose fire waits for its DESC verdict
+  localparam int unsigned JobIds = 2 ** JobIdW;
+
+  logic [JobIds-1:0] go_passed;
+  logic [1:0] desc_waits;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      go_passed  <= '0;
+      desc_waits <= '0;
+    end else begin
+      for (int v = 0; v < JobIds; v++) begin
+        if (go_valid && go_id == JobIdW'(v)) begin
+          go_passed[v] <= go_ok;
+        end else if (head_end && frame_id == JobIdW'(v)) begin
+          go_passed[v] <= 1'b0;
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (job_load[i]) begin
+          desc_waits[i] <= job_kind == JOB_FIRE && job_desc_wait;
+        end
+      end
+    end
+  end
+
+  // A spec = none fire that waits for its DESC verdict starts only after a pass
+  a_desc_sure :
+  assert property (@(posedge clk) disable iff (rst) gen_first && desc_waits[head] |->
+      frame_kind == JOB_FIRE && go_passed[frame_id])
+  else $error("mz_txb: fire %0d started before its DESC verdict passed", frame_id);
+
   // Both outcomes of a fire prepared in two variants
   logic variant_take;
 
@@ -512,5 +550,10 @@ bind mz_txb mz_txb_chk u_mz_txb_chk (
     .head_end(frame_end),
     .frame_active(active),
     .port_free_in(job.port_free_in),
-    .abort_free_in(job.abort_free_in)
+    .abort_free_in(job.abort_free_in),
+    .job_desc_wait(job.desc_wait),
+    .go_valid(job.go_valid),
+    .go_id(job.go_id),
+    .go_ok(job.go_ok),
+    .frame_id(frame_id)
 );

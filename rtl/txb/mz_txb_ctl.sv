@@ -123,6 +123,9 @@ module mz_txb_ctl
   logic [47:0] tod_q[Slots];
   logic [3:0] rtx_slot_q[Slots];
   logic [Slots-1:0] stop_q;
+  logic [Slots-1:0] desc_need_q;
+  logic [Slots-1:0] desc_hold_q;
+  logic [Slots-1:0] desc_fail_q;
   logic tail;
 
   // End of the head job, on the wire or dropped
@@ -847,14 +850,15 @@ module mz_txb_ctl
 
   assign head_idle = occ[head] && !gen_done[head] && !active && !flushing && !flush_start &&
       ((yield_kind == JOB_HOST_SEG) || (yield_kind == JOB_RAW));
-  assign fire_offered = job.valid && job_fire && tail_open && offered_other;
+  assign fire_offered = job.valid && job_fire && !job.desc_wait && tail_open && offered_other;
   assign fire_behind = occ[!head] && !gen_done[!head] && (kind_q[!head] == JOB_FIRE) &&
-      behind_other;
+      !desc_hold_q[!head] && behind_other;
   assign hold_head = head_idle && (fire_offered || fire_behind);
   // A head that ends in this cycle moves the head on its own, and a fire taken
   // beside it is then the next head already. Swapping as well would move the
   // head twice and hold the tail, which parts the pointers.
-  assign swap = head_idle && !head_end && ((accept && job_fire && offered_other) || fire_behind);
+  assign swap = head_idle && !head_end &&
+      ((accept && job_fire && !job.desc_wait && offered_other) || fire_behind);
 
   // The template unit has a fire's first payload beat out 7 cycles after its
   // request at the earliest. A TLS record beat is formed a cycle after its
@@ -914,7 +918,7 @@ module mz_txb_ctl
       JOB_FIRE: begin
         // A fire starts before it is late, and once its payload, or its tag
         // and sum, will be in by the checksum beat
-        startable = startable && !late_q[head] && ring_ok_q[head] &&
+        startable = startable && !late_q[head] && !desc_hold_q[head] && ring_ok_q[head] &&
             (tls_q[head] ? ((req_lead[head] || !pay_at_csum[head]) && (tag_got[head] ||
              (prep_fix[pid_q[head]] && (prep_age[pid_q[head]] >= AgeW'(TagLead))))) :
              (pay_lead[head] || (prep_age[pid_q[head]] >= AgeW'(PayLead))));
@@ -924,6 +928,31 @@ module mz_txb_ctl
       JOB_RESEND: startable = startable && rd_started[head] && (resend.data_valid || resend.dry);
       default: startable = startable;
     endcase
+  end
+
+  // Follow the DESC verdict of each slot's waiting fire, which may come before the
+  // fire is taken into the slot. A pass lets the frame start, and a fail drops it.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      logic pass_now;
+      logic fail_now;
+      pass_now = (job.go_valid && (job.go_id == id_q[i]) && job.go_ok) ||
+          (verdict_seen[id_q[i]] && verdict_pass[id_q[i]]);
+      fail_now = (job.go_valid && (job.go_id == id_q[i]) && !job.go_ok) ||
+          (verdict_seen[id_q[i]] && !verdict_pass[id_q[i]]);
+      if (rst) begin
+        desc_need_q[i] <= 1'b0;
+        desc_hold_q[i] <= 1'b0;
+        desc_fail_q[i] <= 1'b0;
+      end else if (slot_capture[i]) begin
+        desc_need_q[i] <= job_fire && job.desc_wait;
+        desc_hold_q[i] <= job_fire && job.desc_wait;
+        desc_fail_q[i] <= 1'b0;
+      end else begin
+        desc_hold_q[i] <= desc_hold_q[i] && !pass_now;
+        desc_fail_q[i] <= desc_need_q[i] && (desc_fail_q[i] || fail_now);
+      end
+    end
   end
 
   // Follow the stop of each slot's session. Raw frames belong to no session.
@@ -947,13 +976,13 @@ module mz_txb_ctl
   // A host segment that the staging buffer has not begun is skipped there
   // unread and unsealed. One that it has begun is staged, then dropped from the staged
   // queue unread. A resend waits for its read, so that the ring manager sees
-  // the read end. A speculative fire waits for its verdict, which could
-  // otherwise arrive after the drop and be taken for the next job with the
-  // same ID.
+  // the read end. A speculative fire, or one that waits for its DESC verdict,
+  // waits for the verdict, which could otherwise arrive after the drop and be
+  // taken for the next job with the same ID.
   assign slot_stop = stop_q;
-  assign drop_head = occ[head] && !gen_done[head] && !active &&
-      (stop_q[head] || skipped[head] || flushing || (frame_fire && late_q[head]));
-  assign drop_stale = frame_fire && late_q[head] && !stop_q[head];
+  assign drop_head = occ[head] && !gen_done[head] && !active && (stop_q[head] || skipped[head] ||
+      flushing || (frame_fire && (late_q[head] || desc_fail_q[head])));
+  assign drop_stale = frame_fire && late_q[head] && !stop_q[head] && !desc_fail_q[head];
   assign flush_start = drop_head && (head_kind == JOB_HOST_SEG) && staged[head] && !skipped[head];
   assign stage_drop_req = flush_start;
 
@@ -963,7 +992,7 @@ module mz_txb_ctl
       unique case (head_kind)
         JOB_HOST_SEG: drop = staged[head] && (skipped[head] || stage_drop_gone);
         JOB_RESEND: drop = rd_started[head];
-        JOB_FIRE: drop = !frame_spec_wait || verdict_valid;
+        JOB_FIRE: drop = !(frame_spec_wait || desc_need_q[head]) || verdict_valid;
         default: drop = 1'b1;
       endcase
     end

@@ -761,6 +761,7 @@ module tb_txb;
     job.prep_round = '0;
     job.rec_seq = j.rec_seq;
     job.age = '0;
+    job.desc_wait = 1'b0;
     job.hbuf_offset = 16'(j.hbuf_offset);
     job.rtx_slot = 4'(j.rtx_slot);
     job.pay_sum = j.payload_sum();
