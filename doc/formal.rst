@@ -25,7 +25,7 @@ Jobs
    ``txb_tvalid``       mz_txb   tvalid never drops inside a frame                                                                      ``abc bmc3``         bounded, 20 cycles  3,600 s  not timed
    ``txb_tvalid_ctrl``  mz_txb   The same for control segments and resends alone                                                        ``smtbmc yices``     k-induction, k = 3  1,800 s  11 s
    ``txb_nonce``        mz_txb   Every byte of ciphertext uses the keystream of the frame's own record, and an aborted fire sends none  ``abc bmc3``         bounded, 17 cycles  3,600 s  1,078 s
-   ``txb_queue``        mz_txb   The two job slots stay a ring behind the head, and jobs start in their session's order                 ``abc bmc3``         bounded, 14 cycles  1,800 s  64 s
+   ``txb_queue``        mz_txb   The two job slots stay a ring behind the head, and jobs start in their session's order                 ``abc bmc3``         bounded, 14 cycles  1,800 s  141 s
    ``aes_ks_nonce``     mz_aes   A fire reads keystream written for its session, generation and record                                  ``smtbmc bitwuzla``  bounded, 12 cycles  1,800 s  63 s
    ===================  =======  =====================================================================================================  ===================  ==================  =======  ==========
 
@@ -204,12 +204,13 @@ The harness keeps the assumptions listed under `MAC tvalid`_ and adds these:
 
 * The session table gives a job ID again only after the frame result of the job that had it, because the ID is the index of its frame in the session table.
 * Jobs name sessions of the build only.
+* ``FIRE_WAIT_LIMIT`` and the wait that a fire brings with it are free values from 0 to 15, so that fires become late and are dropped within the bound. No fire waits for a DESC verdict (``desc_wait`` is 0), because the verdicts of the harness are free and a fire that waits for one would break the progress property.
 * ``CTRL.enable`` is free in every cycle, because it is a register bit that you can write at any time.
 * Headers carry no VLAN tag and no timestamp option, and the PTP time is constant, because the queue sees only the length of a frame and this keeps the checksum logic small.
 
-The job runs 14 cycles with ``abc bmc3``. On this tree it fails after 64 s, as described below. On a copy of the RTL in which a swap is withheld in a cycle in which the head ends, it passes all 14 cycles in 122 s, run alone at a load average of about 35 on 8 cores, so it is part of ``make formal``. Each further cycle about doubles the engine time. A cover run to 14 cycles (``formal/race/txb_queue_cover.sby``, 34 minutes at the same load) on such a copy reaches a job taken while the tail slot frees, while the other slot frees, while the head frame ends and while the head is dropped, a swap by offer, a swap beside a slot that frees, a drop and a frame end while the other slot frees, both slots holding a job and a later job of another session starting ahead of an older one, all by step 5. Two frames end by step 7 and a whole fire by step 11. A swap behind, a flush that meets an accept or ends in a drop, and a fire that waits for one counted cycle in a run whose sources answer at once are not reached within 14 cycles. The flush needs a host segment to be staged first, which takes longer than the bound. By reading of ``mz_txb_ctl``, a fire waits behind a head of another session that it may pass only if that head was not idle when the fire was taken, that is, while it was being flushed, and a flush ends only in the drop. The swap behind may therefore never happen with the session stops held to their contract.
+The job runs 14 cycles with ``abc bmc3`` and passes in 141 s at a load average of about 45 on 8 cores, so it is part of ``make formal``. Each further cycle about doubles the engine time. A cover run to 14 cycles (``formal/race/txb_queue_cover.sby``, 34 minutes at a load average of about 35), made before the late drop and the DESC wait were added and with the wait limit held at its maximum, reaches a job taken while the tail slot frees, while the other slot frees, while the head frame ends and while the head is dropped, a swap by offer, a swap beside a slot that frees, a drop and a frame end while the other slot frees, both slots holding a job and a later job of another session starting ahead of an older one, all by step 5. Two frames end by step 7 and a whole fire by step 11. A swap behind, a flush that meets an accept or ends in a drop, and a fire that waits for one counted cycle in a run whose sources answer at once are not reached within 14 cycles. The flush needs a host segment to be staged first, which takes longer than the bound. By reading of ``mz_txb_ctl``, a fire waits behind a head of another session that it may pass only if that head was not idle when the fire was taken, that is, while it was being flushed, and a flush ends only in the drop. The swap behind may therefore never happen with the session stops held to their contract.
 
-On the RTL of this tree the job fails ``a_queue_single`` in step 7. A host segment of stopped session 0 is taken into slot 0 two cycles after reset, and the staging buffer skips it. Three cycles later it is dropped, and in the same cycle a plain fire of session 1 is taken into slot 1 and swaps ahead of it. The head should move to slot 1 and the tail to slot 0. Instead the swap and the drop together move the head once, to slot 1, and the tail stays on slot 1, so both name the slot of the fire. The fire still leaves, but then the head names the free slot 0 and the tail slot 1. The next job goes into slot 1 and waits until a further job is taken into slot 0, which then starts ahead of it. The same parting follows when the fire goes into a slot that frees in that cycle. The counterexample is in ``build/formal/txb_queue/engine_0/trace.vcd``.
+A drop of the head in the cycle in which a fire is accepted and would swap ahead of it is the meeting that this job was written for. The head then moves once, for the drop, and the fire that was accepted becomes the next head.
 
 Left out: TLS frames (every session is plain, as in `MAC tvalid`_), the flush of a staged host segment and the swap behind, which are not reached within the bound, a fire that waits while another is on the wire in the runs whose sources answer at once, and a bound on the wait of host segments, raw frames, control segments and resends, for which the specification gives no figure at the frame builder.
 

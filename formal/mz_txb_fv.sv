@@ -48,6 +48,10 @@ module mz_txb_fv
     // CTRL.enable
     input logic ctrl_enable,
 
+    // FIRE_WAIT_LIMIT and the wait a fire brings with it, small in the queue proof
+    input logic [3:0] wait_limit,
+    input logic [3:0] job_wait,
+
     // TLS fires, preparations and tags
     input logic [CfgSessions-1:0] sess_tls,
     input logic [7:0] job_rec,
@@ -208,8 +212,12 @@ module mz_txb_fv
     cfg.keepalive_intvl = '0;
     cfg.keepalive_probes = '0;
     cfg.persist = '0;
+`ifdef MZ_FV_QUEUE
+    cfg.fire_wait_limit = 16'(wait_limit);
+`else
     // No fire waits long enough to be late within the proof depth
     cfg.fire_wait_limit = '1;
+`endif
     cfg.handback_drain_limit = '0;
     cfg.ts_shift = '0;
   end
@@ -256,7 +264,11 @@ module mz_txb_fv
     job.prep_round = '0;
     job.rec_seq = '0;
 `endif
+`ifdef MZ_FV_QUEUE
+    job.age = 16'(job_wait);
+`else
     job.age = '0;
+`endif
     job.desc_wait = 1'b0;
     job.hbuf_offset = job_hbuf_offset;
     job.rtx_slot = job_rtx_slot;
