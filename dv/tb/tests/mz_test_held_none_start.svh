@@ -1,4 +1,4 @@
-// Start of a held spec = none fire against the 3-cycle bound
+// Start of a held spec = none fire against its descriptor
 
 class mz_test_held_none_start extends mz_wire_test;
   localparam bit Formal = mz_pkg::CfgSessions == 4;
@@ -13,11 +13,18 @@ class mz_test_held_none_start extends mz_wire_test;
   // second segment, one of the third and one of the last (segment 0)
   localparam int Segments[5] = '{2, 2, 2, 3, 0};
   localparam int Offsets[5] = '{0, 8, 16, 8, 0};
-  // Interface guide, The fire path: a fire that finds a frame on the wire starts within 3
-  // cycles of that frame's last beat, and a fire held behind its own session's started
-  // message, which passes its checks, starts within 3 cycles of the message's last segment's
-  // last beat, whatever its spec
+  // Interface guide, Host sends and raw frames: a held spec = none fire whose session has a
+  // free descriptor for it by the cycle before the last segment's last beat, with that
+  // segment counted as committed, starts within 3 cycles of that beat. Otherwise it starts
+  // within 6 cycles of it or is refused with DESC.
   localparam int StartLimit = 3;
+  localparam int LateLimit = 6;
+  // Interface guide, Where requests meet: an ACK's first free is seen 8 cycles after the ACK
+  // frame's last beat, and each further free of the session 5 cycles after the one before
+  localparam int AckSeen = mz_ref_model::AckSeenCycles;
+  localparam int DescStep = mz_ref_model::DescSeenStep;
+  // Interface guide, Retransmission: three descriptors a session are kept back
+  localparam int DescLimit = int'(mz_pkg::CfgDescPerSession) - 3;
   // A tick in the last segment ends at least the tick-to-wire limit of 12 cycles before that
   // segment's last beat, so that the bound covers it
   localparam int TickToWire = 12;
@@ -26,6 +33,8 @@ class mz_test_held_none_start extends mz_wire_test;
   int worst[Modes];
   int late[Modes];
   int cases[Modes];
+  int late_worst[Modes];
+  int late_cases[Modes];
   int refused[Modes];
 
   function new(mz_tb_env env);
@@ -72,6 +81,94 @@ class mz_test_held_none_start extends mz_wire_test;
     return null;
   endfunction
 
+  // ACK frame that the peer sent to a session
+  function bit peer_ack(mz_segment segment, int sid);
+    mz_model_session session = env.model.sessions[sid];
+    return segment.valid && segment.dst_port == session.src_port &&
+        segment.dst_ip == session.src_ip && segment.src_port == session.dst_port &&
+        (segment.flags & TcpFlagAck) != 0;
+  endfunction
+
+  // Ends of a session's data segments that started by a cycle, in wire order
+  function void segment_ends(int sid, longint by, ref logic [31:0] ends[$]);
+    bit known[logic [31:0]];
+    foreach (env.mac_tx.history[i]) begin
+      mz_frame frame = env.mac_tx.history[i];
+      mz_segment segment;
+      logic [31:0] segment_end;
+      if (frame.aborted || frame.first_valid_cycle > by) continue;
+      segment = mz_parse_frame(frame.data);
+      if (!of_session(segment, sid) || segment.payload.size() == 0) continue;
+      segment_end = segment.seq + 32'(segment.payload.size());
+      if (known.exists(segment_end)) continue;
+      known[segment_end] = 1'b1;
+      ends.push_back(segment_end);
+    end
+  endfunction
+
+  // Cycle from which the check sees each descriptor that the peer's ACKs freed, by segment
+  // end, counted from the ACK frames at the port. A descriptor that a lower-numbered session
+  // frees between the ACK and the free delays it by one cycle.
+  function void seen_cycles(int sid, longint by, ref longint seen[logic [31:0]],
+                            ref longint lower_frees[$]);
+    logic [31:0] ends[$];
+    longint previous = -1;
+    segment_ends(sid, by, ends);
+    foreach (env.mac_rx.history[i]) begin
+      mz_frame frame = env.mac_rx.history[i];
+      mz_segment segment = mz_parse_frame(frame.data);
+      int index = 0;
+      if (frame.error || frame.dropped || !peer_ack(segment, sid)) continue;
+      foreach (ends[j]) begin
+        longint cycle;
+        int delay = 0;
+        if (seen.exists(ends[j]) || $signed(ends[j] - segment.ack) > 0) continue;
+        cycle = frame.last_beat_cycle + AckSeen + DescStep * index;
+        if (previous >= 0 && previous + DescStep > cycle) cycle = previous + DescStep;
+        foreach (lower_frees[k])
+        if (lower_frees[k] >= frame.last_beat_cycle && lower_frees[k] < cycle) delay++;
+        cycle += delay;
+        seen[ends[j]] = cycle;
+        previous = cycle;
+        index++;
+      end
+    end
+  endfunction
+
+  // Whether the session had a free descriptor for its fire by the cycle before the last
+  // segment's last beat, with every segment that started by that beat in use until seen freed
+  function bit desc_in_time(int sid, longint last_beat, string label);
+    longint seen[logic [31:0]];
+    longint lower_frees[$];
+    logic [31:0] ends[$];
+    int in_use = 0;
+    longint last_ack = -1;
+    for (int lower = 0; lower < sid; lower++) begin
+      longint lower_seen[logic [31:0]];
+      longint none[$];
+      seen_cycles(lower, last_beat, lower_seen, none);
+      foreach (lower_seen[segment_end]) lower_frees.push_back(lower_seen[segment_end]);
+    end
+    seen_cycles(sid, last_beat, seen, lower_frees);
+    segment_ends(sid, last_beat, ends);
+    foreach (ends[i]) if (!seen.exists(ends[i]) || seen[ends[i]] > last_beat - 1) in_use++;
+    foreach (env.mac_rx.history[i]) begin
+      mz_frame frame = env.mac_rx.history[i];
+      if (frame.last_beat_cycle <= last_beat && peer_ack(mz_parse_frame(frame.data), sid))
+        last_ack = frame.last_beat_cycle;
+    end
+    progress($sformatf(
+             "%s: %0d descriptors in use the cycle before the last beat at %0d, limit %0d, last ACK ended at %0d, %0d cycles before",
+             label,
+             in_use,
+             last_beat,
+             DescLimit,
+             last_ack,
+             last_beat - last_ack
+             ));
+    return in_use <= DescLimit;
+  endfunction
+
   function int fire_events_after(int trg, longint after);
     mz_event found[$];
     int count = 0;
@@ -101,6 +198,8 @@ class mz_test_held_none_start extends mz_wire_test;
     mz_event outcome[$];
     logic [15:0] tag;
     bit in_target;
+    bit in_time;
+    int limit;
     int gap;
 
     progress($sformatf(
@@ -153,13 +252,18 @@ class mz_test_held_none_start extends mz_wire_test;
     while (outcome.size() > 0 && outcome[0].cycle <= begin_cycle) void'(outcome.pop_front());
     check(outcome.size() == 1, $sformatf(
           "%s: one outcome of trigger %0d, saw %0d", label, trg, outcome.size()));
+    if (last_segment == null) return;
 
-    // The formal build keeps one of its 4 descriptors for the check, so the fire passes only
-    // once the previous segment's ACK is seen, which the guide does not time. A DESC
-    // refusal is allowed there, and the scoreboard checks it against the model.
+    // Class the round by the descriptor count the cycle before the last beat. A late one may
+    // start within 6 cycles or be refused with DESC, which the scoreboard checks against the
+    // model.
+    in_time = desc_in_time(sid, last_segment.last_beat_cycle, label);
+    limit   = in_time ? StartLimit : LateLimit;
+    progress($sformatf(
+             "%s: class %s, start limit %0d cycles", label, in_time ? "in time" : "late", limit));
     if (outcome.size() > 0 && outcome[0].etype == mz_pkg::EVT_REFUSED) begin
       int reason = int'(outcome[0].beats[0][39:36]);
-      check(Formal && reason == mz_pkg::RSN_DESC, $sformatf(
+      check(!in_time && reason == mz_pkg::RSN_DESC, $sformatf(
             "%s: trigger %0d refused with reason %0d", label, trg, reason));
       refused[mode]++;
       progress($sformatf("%s: the fire was refused with reason %0d", label, reason));
@@ -193,30 +297,42 @@ class mz_test_held_none_start extends mz_wire_test;
             ));
     end
     check(aborted_frames(sid) == 0, $sformatf("%s: no frame of session %0d aborted", label, sid));
-    if (last_segment == null || fire_frame == null) return;
+    if (fire_frame == null) return;
 
     // Measure the start against the last segment's last beat
     gap = int'(fire_frame.first_valid_cycle - last_segment.last_beat_cycle);
-    cases[mode]++;
-    if (gap > worst[mode]) worst[mode] = gap;
-    if (gap > StartLimit) late[mode]++;
+    if (in_time) begin
+      cases[mode]++;
+      if (gap > worst[mode]) worst[mode] = gap;
+    end else begin
+      late_cases[mode]++;
+      if (gap > late_worst[mode]) late_worst[mode] = gap;
+    end
+    if (gap > limit) late[mode]++;
     progress($sformatf(
              "%s: last segment ends at cycle %0d, the fire starts %0d cycles later",
              label,
              last_segment.last_beat_cycle,
              gap
              ));
-    check(gap <= StartLimit, $sformatf(
+    check(gap <= limit, $sformatf(
           "%s: the held fire starts %0d cycles after the last segment's last beat, limit %0d",
           label,
           gap,
-          StartLimit
+          limit
           ));
   endtask
+
+  function string figure(int value, int count);
+    return (count > 0) ? $sformatf("%0d", value) : "none";
+  endfunction
 
   task body();
     int index = 0;
     int tls_worst = -1;
+    int tls_cases = 0;
+    int all_late_worst = -1;
+    int all_late_cases = 0;
 
     // One session of each mode with a 30-byte template and a spec = none trigger
     for (int mode = 0; mode < Modes; mode++) begin
@@ -232,6 +348,8 @@ class mz_test_held_none_start extends mz_wire_test;
       worst[mode] = -1;
       late[mode] = 0;
       cases[mode] = 0;
+      late_worst[mode] = -1;
+      late_cases[mode] = 0;
       refused[mode] = 0;
     end
     for (int mode = 0; mode < Modes; mode++) begin
@@ -255,19 +373,38 @@ class mz_test_held_none_start extends mz_wire_test;
     end
     for (int mode = 0; mode < Modes; mode++) begin
       progress($sformatf(
-               "%s: worst held fire start %0d cycles, limit %0d, %0d of %0d cases late, %0d refused",
+               "%s: in time %0d started, worst %0d cycles, limit %0d; late %0d started, worst %0d cycles, limit %0d; %0d over their limit, %0d refused",
                mode_names[mode],
+               cases[mode],
                worst[mode],
                StartLimit,
+               late_cases[mode],
+               late_worst[mode],
+               LateLimit,
                late[mode],
-               cases[mode],
                refused[mode]
                ));
-      check(cases[mode] > 0, $sformatf("%s: the bound was measured", mode_names[mode]));
+
+      // Require a measured start in time on the full build, and in either class on the
+      // formal build, whose 4 descriptors make most rounds wait for an ACK
+      if (Formal)
+        check(cases[mode] + late_cases[mode] > 0, $sformatf(
+              "%s: the start was measured", mode_names[mode]));
+      else
+        check(cases[mode] > 0, $sformatf("%s: the 3-cycle bound was measured", mode_names[mode]));
       if (mode > 0 && worst[mode] > tls_worst) tls_worst = worst[mode];
+      if (mode > 0) tls_cases += cases[mode];
+      if (late_worst[mode] > all_late_worst) all_late_worst = late_worst[mode];
+      all_late_cases += late_cases[mode];
     end
-    $display("FIGURE held_none_start_plain %0d cycles limit %0d", worst[0], StartLimit);
-    $display("FIGURE held_none_start_tls %0d cycles limit %0d", tls_worst, StartLimit);
+
+    // Print a class without a measured start as none
+    $display("FIGURE held_none_start_plain %s cycles limit %0d", figure(worst[0], cases[0]),
+             StartLimit);
+    $display("FIGURE held_none_start_tls %s cycles limit %0d", figure(tls_worst, tls_cases),
+             StartLimit);
+    $display("FIGURE held_none_start_late %s cycles limit %0d", figure(all_late_worst,
+                                                                       all_late_cases), LateLimit);
     drain();
     check_capture();
     check_records(1'b1);
