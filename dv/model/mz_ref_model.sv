@@ -401,8 +401,6 @@ class mz_ref_model;
   localparam int FreedKept = 1024;
   // A kill whose write response comes 3 cycles before a beat ends the frame by that beat
   localparam int KillSeenCycles = 3;
-  // CTRL.enable = 0 holds ticks and frames from the third cycle after its write response, as a kill
-  localparam int EnableSeenCycles = 3;
   // A write of CTRL.enable takes effect in the second cycle after its write response
   localparam int EnableEffectCycles = 2;
   // A fire waits from its tick's last beat at the earliest and from its hit reaching the
@@ -2156,7 +2154,7 @@ class mz_ref_model;
   // The cycle lies where CTRL.enable = 0 holds the engine
   function bit disabled_at(longint cycle);
     foreach (disabled_from[i])
-    if (cycle > disabled_from[i] + EnableSeenCycles &&
+    if (cycle >= disabled_from[i] + EnableEffectCycles &&
           (disabled_until[i] < 0 || cycle <= disabled_until[i]))
       return 1'b1;
     return 1'b0;
