@@ -712,7 +712,7 @@ On a TLS session the message is sent as one record of ``len + 22`` bytes: the fi
 
 All three segments carry record r, and PSH is set on segment 3 only.
 
-Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If the next segment of that message does not fit the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A message that waits for ring room or a segment descriptor keeps the fire waiting. A fire waits behind a started message until the message's last segment has left the port. It is taken and prepared while that segment is on the wire, and checked at the head of its session with every segment of the message counted as committed. A fire with ``spec = header`` starts within 3 cycles of the segment's last beat, as for a fire that finds a frame on the wire, and takes its DESC outcome after the segment has committed. A fire with ``spec = none`` cannot be aborted, so its frame starts only once its DESC outcome is sure. If its session has a free segment descriptor for it, with the segment on the wire counted as committed, by the cycle before that segment's last beat, its frame starts within 3 cycles of that beat. A descriptor that an ACK frees counts from the cycle in which it is seen (`Where requests meet`_), so the first descriptor that an ACK frees is in time when the ACK frame's last beat comes 9 or more cycles before the segment's last beat. Otherwise the frame starts within 6 cycles of that beat, or the fire is refused with DESC and starts no frame. The DESC outcome is the same for both values of ``spec``. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE. The wait counts from the cycle in which the fire joins its session's fire queue until its frame starts, so a fire that has been taken for the port and then waits behind other frames or while ``CTRL.enable`` is 0 is refused too, and its frame never starts.
+Fires and messages meet only at message boundaries. A fire goes ahead of every message that has not started, and waits behind a message that has started. A message cannot start before its HOST_SEND is dispatched, so a tick that arrives while the command still waits in the queue fires ahead of it. If the next segment of that message does not fit the peer window, the fire is refused at once with PEER_WINDOW and starts no frame. A message that waits for ring room or a segment descriptor keeps the fire waiting. A fire waits behind a started message until the message's last segment has left the port. It is taken and prepared while that segment is on the wire, and checked at the head of its session with every segment of the message counted as committed. A fire with ``spec = header`` starts within 3 cycles of the segment's last beat, as for a fire that finds a frame on the wire, and takes its DESC outcome after the segment has committed. A fire with ``spec = none`` cannot be aborted, so its frame starts only once its DESC outcome is sure. If its session has a free segment descriptor for it, with the segment on the wire counted as committed, by the cycle before that segment's last beat, its frame starts within 3 cycles of that beat. The first descriptor that an ACK frees counts for such a fire from the 12th cycle after the ACK frame's last beat, so it is in time when that beat comes 13 or more cycles before the segment's last beat. Each further descriptor that the ACK frees counts 5 cycles after the one before it, and one cycle later for each descriptor that a lower-numbered session frees in the meantime. Otherwise the frame starts within 6 cycles of that beat, or the fire is refused with DESC and starts no frame. The DESC outcome is the same for both values of ``spec``. A fire that waits longer than ``FIRE_WAIT_LIMIT`` cycles for any reason is refused with STALE. The wait counts from the cycle in which the fire joins its session's fire queue until its frame starts, so a fire that has been taken for the port and then waits behind other frames or while ``CTRL.enable`` is 0 is refused too, and its frame never starts.
 
 The start of a message is decided in the cycle *d* in which the session table reads the message from its session's queue, and confirmed in cycle *d* + 4, the first cycle in which its first segment can be taken for the frame builder. A hit is seen by the start rule from the fourth cycle after its tick's last beat is accepted until its fire is taken for the frame builder, wherever it waits in between (in the trigger unit's hit queue or in the session's fire queue). From its confirmation on, a start is held in every cycle in which a hit of its session is seen, until the first cycle in which it is offered without a hold. From then on it counts as started for the fires of its session. A hit whose tick's last beat is accepted in or before the cycle of the decision therefore always fires ahead of the message. A later hit fires ahead of it only if it is seen while the start is still held, and otherwise waits behind the whole message. On an idle engine the decision comes 11 cycles after the last beat of the HOST_SEND command is accepted on the command window, so a tick whose last beat is accepted up to 11 cycles after that beat fires first.
 

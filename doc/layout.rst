@@ -210,16 +210,15 @@ Results
 Every unit of ``PNR_UNITS`` was laid out under the hold budget, each with
 ``make pnr-unit PNR_TOP=UNIT NPROC=3`` and one at a time, on the RTL of the
 commit given in the table (``rtl_commit.txt``, with no file of ``rtl/``
-changed). The session, ring manager, template, timer and frame builder
-units were laid out on the RTL of the commits named, and no file of these
-units changed after them up to 97363fb, the last change of ``rtl/``. The
-frame builder's RTL is that of its earlier layout (only its checker, which
-is not synthesized, changed), and its run gave the same figures. The trigger
-and GHASH units were laid out on the RTL of commit dead661. The routed
+changed). The session unit and the frame builder were laid out on the RTL
+of commit 6f54a84 and the ring manager on that of 43decf5, and no file of
+these units changed after them. The template and timer units were laid out
+on the RTL of the commits named, and their files did not change after
+them. The trigger and GHASH units were laid out on the RTL of commit dead661. The routed
 netlists of the host, receive and cipher units, laid out on earlier RTL,
 were checked again with ``make pnr-equiv`` against the RTL of dead661 and
 proved equal to it. The files of these five units, the package, the
-interfaces and the shared blocks did not change after dead661. Every step
+interfaces they use and the shared blocks did not change after dead661. Every step
 of each run passed, and the hold repair reached its margin in every stage.
 The machine was shared with other jobs at a load average of 10 to 45 on 8
 cores.
@@ -231,13 +230,13 @@ Unit           RTL      Setup WC    Hold WC     Setup BC    Hold BC     Router  
 ``mz_host``    16cf7ab  +188.2      +44.0       +741.4      +9.6        0           proved        passed
 ``mz_rx``      16cf7ab  +284.6      +49.6       +886.1      +12.2       0           proved        passed
 ``mz_aes``     16cf7ab  +223.5      +51.8       +831.8      +10.9       0           proved        passed
-``mz_txb``     e25ab1e  +195.2      +34.1       +617.1      +12.0       0           proved        passed
+``mz_txb``     6f54a84  +186.4      +48.7       +635.2      +14.4       0           proved        passed
 ``mz_tmr``     fba4360  +245.0      +56.9       +904.5      +12.1       0           proved        passed
-``mz_rtx``     961315a  +134.6      +45.8       +746.0      +13.1       0           proved        passed
+``mz_rtx``     43decf5  +130.7      +55.6       +760.2      +13.8       0           proved        passed
 ``mz_trig``    dead661  +296.1      +71.3       +729.2      +12.0       0           proved        passed
 ``mz_tmpl``    f0deb00  +65.7       +63.5       +764.9      +14.5       0           proved        passed
 ``mz_ghash``   dead661  +75.5       +30.2       +693.4      +14.8       0           proved        passed
-``mz_sess``    97363fb  +117.8      +55.2       +708.5      +11.8       0           proved        passed
+``mz_sess``    6f54a84  +96.7       +73.2       +729.7      +16.6       0           proved        passed
 =============  =======  ==========  ==========  ==========  ==========  ==========  ============  ========
 
 The next table gives the hold slack of the paths from the inputs and to the
@@ -252,18 +251,18 @@ Unit           Inputs WC   Outputs WC  Inputs BC   Outputs BC  Earliest    Hold 
 ``mz_host``    +123.5      +217.8      +45.4       +85.3       78.7        15,221, 1,608 and 0
 ``mz_rx``      +49.6       +186.5      +40.0       +30.4       82.4        14,673, 1,098 and 151
 ``mz_aes``     +96.0       +258.0      +52.4       +73.9       96.0        36,731, 2,770 and 0
-``mz_txb``     +34.1       +87.4       +23.1       +13.5       78.2        19,657, 724 and none logged
+``mz_txb``     +48.7       +82.7       +20.7       +20.7       84.1        21,650, 2,534 and none logged
 ``mz_tmr``     +56.9       +162.2      +37.7       +18.4       80.3        20,063, 864 and none logged
-``mz_rtx``     +59.2       +220.5      +28.4       +54.7       60.9        16,007, 1,018 and none logged
+``mz_rtx``     +68.0       +216.1      +23.2       +56.8       54.1        16,643, 1,320 and none logged
 ``mz_trig``    +81.5       +245.6      +43.6       +69.8       129.2       36,364, 3,798 and none logged
 ``mz_tmpl``    +98.6       +258.8      +55.3       +79.4       163.7       41,010, 6,577 and none logged
 ``mz_ghash``   +143.6      +410.6      +71.1       +161.7      145.0       98,915, 33,161 and 1,165
-``mz_sess``    +84.9       +226.5      +42.7       +60.6       151.8       51,818, 3,005 and none logged
+``mz_sess``    +103.2      +244.6      +50.2       +66.3       160.1       52,348, 7,724 and none logged
 =============  ==========  ==========  ==========  ==========  ==========  ===========================
 
 Every unit's outputs change at least 13 ps later at BC than the budget
 asks, also in the units whose earliest register clock lies before that of
-``mz_host`` (60.9 ps in ``mz_rtx``). "None logged" means that the router's
+``mz_host`` (54.1 ps in ``mz_rtx``). "None logged" means that the router's
 log of the repair after detailed routing names no hold buffer. The count of hold buffers follows from
 the budget that the inputs carry at WC (`Hold budget between units`_), and
 the buffers cost setup slack there. The worst setup path of ``mz_host`` at
@@ -272,8 +271,9 @@ layout.
 
 ``mz_txb``, ``mz_tmr`` and ``mz_tmpl`` were also laid out under the budget
 on the RTL of commit 16cf7ab, and ``mz_txb`` on that of commit 133267d.
-``mz_rtx``, ``mz_trig`` and ``mz_ghash`` were laid out on 16cf7ab and
-``mz_sess`` on 133267d before their final runs. Every step of these runs
+``mz_rtx``, ``mz_trig`` and ``mz_ghash`` were laid out on 16cf7ab,
+``mz_sess`` on 133267d and 97363fb, ``mz_txb`` on e25ab1e and ``mz_rtx``
+on 961315a before their final runs. Every step of these runs
 passed, with the figures below.
 
 =============  =======  ==========  ==========
@@ -288,6 +288,9 @@ Unit           RTL      Setup WC    Hold BC
 ``mz_trig``    16cf7ab  +287.3      +12.8
 ``mz_ghash``   16cf7ab  +75.5       +14.8
 ``mz_sess``    133267d  +154.0      +13.6
+``mz_txb``     e25ab1e  +195.2      +12.0
+``mz_rtx``     961315a  +134.6      +13.1
+``mz_sess``    97363fb  +117.8      +11.8
 =============  =======  ==========  ==========
 
 Unit-to-unit hold is signed off on every path whose driving and receiving
@@ -307,13 +310,13 @@ Unit           Cells after  Standard    Macros  Cell and    Die area    Utilizat
 ``mz_host``    19,371       47,419      18      14,184.1    28,427.0    52.4%
 ``mz_rx``      32,905       56,982      16      11,167.7    22,072.7    53.6%
 ``mz_aes``     122,080      174,647     9       24,506.4    46,591.2    54.7%
-``mz_txb``     39,462       66,841      4       8,869.4     16,022.0    59.2%
+``mz_txb``     39,672       71,171      4       9,265.2     16,165.9    61.3%
 ``mz_tmr``     30,810       57,667      10      9,842.7     18,142.2    57.8%
-``mz_rtx``     30,491       56,605      16      10,815.6    20,919.6    54.8%
+``mz_rtx``     29,884       56,565      16      10,848.1    20,860.3    55.2%
 ``mz_trig``    153,979      222,110     28      34,855.4    68,291.8    52.7%
 ``mz_tmpl``    157,387      230,940     7       41,116.4    80,460.2    52.6%
 ``mz_ghash``   268,902      444,128     31      61,038.0    107,466.0   58.3%
-``mz_sess``    130,984      203,406     0       25,444.9    44,555.6    59.4%
+``mz_sess``    133,371      211,880     0       26,113.8    45,014.4    60.4%
 =============  ===========  ==========  ======  ==========  ==========  ===========
 
 Run times are wall-clock seconds (``times/`` and the flow's logs).
@@ -325,13 +328,13 @@ Unit           Synthesis  Floorplan  Placement  Clock   Global  Detailed  Fill a
 ``mz_host``    4          10         25         41      20      19        9         192    6         13
 ``mz_rx``      8          13         34         22      20      47        13        218    7         31
 ``mz_aes``     27         18         45         58      54      77        29        347    14        69
-``mz_txb``     7          6          12         9       7       8         5         81     4         11
+``mz_txb``     14         12         33         29      25      29        15        205    10        40
 ``mz_tmr``     4          6          11         9       6       8         6         88     4         19
-``mz_rtx``     6          5          18         24      19      25        10        148    6         16
+``mz_rtx``     5          5          13         9       7       11        7         89     5         12
 ``mz_trig``    36         24         153        195     91      97        51        712    32        146
 ``mz_tmpl``    33         15         80         66      46      55        26        357    10        62
 ``mz_ghash``   46         24         83         278     69      115       37        692    19        208
-``mz_sess``    69         24         83         64      105     37        17        412    6         43
+``mz_sess``    37         17         121        95      60      87        43        509    18        104
 =============  =========  =========  =========  ======  ======  ========  ========  =====  ========  ===========
 
 Earlier layouts

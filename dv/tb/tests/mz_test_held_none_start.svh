@@ -19,9 +19,10 @@ class mz_test_held_none_start extends mz_wire_test;
   // within 6 cycles of it or is refused with DESC.
   localparam int StartLimit = 3;
   localparam int LateLimit = 6;
-  // Interface guide, Where requests meet: an ACK's first free is seen 8 cycles after the ACK
-  // frame's last beat, and each further free of the session 5 cycles after the one before
-  localparam int AckSeen = mz_ref_model::AckSeenCycles;
+  // Interface guide, Host sends and raw frames: an ACK's first free counts for a held
+  // spec = none fire from the 12th cycle after the ACK frame's last beat, and each further
+  // free of the session 5 cycles after the one before (Where requests meet)
+  localparam int AckSeen = 12;
   localparam int DescStep = mz_ref_model::DescSeenStep;
   // Interface guide, Retransmission: three descriptors a session are kept back
   localparam int DescLimit = int'(mz_pkg::CfgDescPerSession) - 3;
@@ -403,8 +404,10 @@ class mz_test_held_none_start extends mz_wire_test;
              StartLimit);
     $display("FIGURE held_none_start_tls %s cycles limit %0d", figure(tls_worst, tls_cases),
              StartLimit);
-    $display("FIGURE held_none_start_late %s cycles limit %0d", figure(all_late_worst,
-                                                                       all_late_cases), LateLimit);
+    // Report a class that no round reached as such, not as a figure
+    if (all_late_cases > 0)
+      $display("FIGURE held_none_start_late %0d cycles limit %0d", all_late_worst, LateLimit);
+    else $display("held_none_start: no round started in the late class");
     drain();
     check_capture();
     check_records(1'b1);
