@@ -193,6 +193,73 @@ the control block into the write pointers of the host-send block.
    -70.9   ``u_trig.u_order.pick_onehot[21]``                          ``u_trig.u_order.oldest[0]``
    ======  ==========================================================  ==========================================
 
+Merged design after the slot, wait limit and held spec = none fixes
+-------------------------------------------------------------------
+
+The eleventh run is of commit ``6f54a84``. It adds the frame builder's head
+move when a drop meets a fire, the wait of a fire counted into the frame
+builder's slots with the drop of a late fire, the count of descriptors owed
+by the frames ahead of a held fire and the DESC wait of a held ``spec =
+none`` fire. It was made with ``make synth NPROC=2`` on a machine that other
+jobs shared, and took about 10 minutes. The clock is missed again, and the
+best figure stays the seventh run's -32.1 ps.
+
+==========================================  ==================
+Figure                                      Eleventh run
+==========================================  ==================
+Commit                                      ``6f54a84``
+Worst slack, ideal clock (ps)               -80.2
+Total negative slack (ps)                   -18,099.2
+Failing endpoints                           575
+Estimate of the layout (at 100 ps)          met, 18 ps
+Cells                                       1,500,947
+Registers                                   288,460
+Area (um²)                                  442,081.4
+==========================================  ==================
+
+.. table:: Failing endpoints by unit, eleventh run
+
+   ==========  =========  ================  =====================
+   Unit        Endpoints  Worst slack (ps)  Total negative (ps)
+   ==========  =========  ================  =====================
+   mz_sess     6          -42.5             -110.2
+   mz_txb      1          -7.2              -7.2
+   mz_trig     3          -28.5             -68.2
+   mz_tmpl     0          met               0
+   mz_ghash    134        -80.2             -5,788.3
+   mz_aes      0          met               0
+   mz_rtx      428        -62.6             -12,060.4
+   mz_tmr      1          -3.0              -3.0
+   mz_rx       2          -34.5             -60.8
+   mz_host     0          met               0
+   ==========  =========  ================  =====================
+
+The worst endpoints are the keystream open bits of the GHASH unit's
+precompute (``u_ghash.u_pre.ks_open``) from ``ev_load_sid``, and the ring
+manager's write packer lines (``u_rtx.u_wpack.u_lines.mem``) from the write
+FIFO, neither of which this change touched. The ring manager alone meets the
+clock by 99.1 ps. The session unit's stage C and stage A paths, which failed
+982 endpoints in the tenth run, fail 6 here, in ``u_ctl.state`` from
+``host_hb_sid``. The paths that fail move with the netlist from run to run.
+
+The changed units were also synthesized alone with ``make synth TOP=unit
+NPROC=2`` on the RTL of ``6f54a84``.
+
+==========  ========  ================  ==============================================================
+Unit        Commit    Worst slack (ps)  Worst path
+==========  ========  ================  ==============================================================
+mz_txb      6f54a84   +16.9             ``u_ctl.pid_q`` through the prepare age and the port count to
+                                        ``job.port_free_in``
+mz_sess     6f54a84   -56.0             ``u_sched.tail_near_q`` to the stage A request ``u_sched.a_req``
+mz_rtx      43decf5   +99.1             to ``u_desc.u1_sid`` of the ring-edge refresh pick
+==========  ========  ================  ==============================================================
+
+The frame builder keeps no 50 ps margin after two attempts on this change
+(+3.0 ps and +16.9 ps), on a path that the change did not touch. The session
+unit misses the clock on the stage A request pick, which the fire's age
+reaches. A form of the held ``spec = none`` change that refused the fire at
+its take gave -72.8 ps on the same pick.
+
 Merged design after the timer, descriptor and held-fire fixes
 -------------------------------------------------------------
 
