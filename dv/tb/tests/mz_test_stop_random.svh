@@ -202,6 +202,34 @@ class mz_test_stop_random extends mz_tcp_test;
   endfunction
 
   // One epoch of sends, ticks and stops
+
+  // One session's send, tick or RST in an epoch
+  task automatic session_thread(int session, int start, int length, int rst_delay, int tick_delay,
+                                int companion);
+    logic [15:0] tag;
+    env.wait_cycles(start);
+    case (roles[session])
+      ROLE_SEND, ROLE_RST: post_send(session, length, tag);
+      ROLE_DDR_FIRE: tick_session(session);
+      default: ;
+    endcase
+    if (roles[session] == ROLE_RST) begin
+      env.wait_cycles(rst_delay);
+      // A tick of another session follows the RST closely, so that its fire meets the drop
+      // of the stopped session's segments
+      if (companion >= 0)
+        fork
+          begin
+            env.wait_cycles(tick_delay);
+            tick_session(companion);
+          end
+        join_none
+      env.peer.suspend_acks(session, 1'b1);
+      env.peer.send_rst(session);
+      if (mz_now() > last_stimulus) last_stimulus = mz_now();
+    end
+  endtask
+
   task epoch(int number);
     int ddr_sid = -1;
     int stop_count = 0;
@@ -265,31 +293,10 @@ class mz_test_stop_random extends mz_tcp_test;
           automatic int tick_delay = int'(prng.range(100));
           automatic int companion = int'(prng.range(sessions - 1));
           if (roles[companion] != ROLE_IDLE && roles[companion] != ROLE_SEND) companion = -1;
+          // Run each session's thread in a task of its own, so that every thread keeps its
+          // own values also where it forks again
           fork
-            begin
-              logic [15:0] tag;
-              env.wait_cycles(start);
-              case (roles[session])
-                ROLE_SEND, ROLE_RST: post_send(session, length, tag);
-                ROLE_DDR_FIRE: tick_session(session);
-                default: ;
-              endcase
-              if (roles[session] == ROLE_RST) begin
-                env.wait_cycles(rst_delay);
-                // A tick of another session follows the RST closely, so that its fire meets
-                // the drop of the stopped session's segments
-                if (companion >= 0)
-                  fork
-                    begin
-                      env.wait_cycles(tick_delay);
-                      tick_session(companion);
-                    end
-                  join_none
-                env.peer.suspend_acks(session, 1'b1);
-                env.peer.send_rst(session);
-                if (mz_now() > last_stimulus) last_stimulus = mz_now();
-              end
-            end
+            session_thread(session, start, length, rst_delay, tick_delay, companion);
           join_none
         end
         begin
